@@ -1,0 +1,230 @@
+module fsn_ram_1rw #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned LANES = 1,
+    localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 req_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    WIDTH-1:0] wdata_i,
+    input  logic [    LANES-1:0] wmask_i,
+    output logic [    WIDTH-1:0] rdata_o
+);
+
+  localparam int unsigned LaneWidth = WIDTH / LANES;
+  localparam int unsigned FlopLimit = 4096;
+  localparam int unsigned MacroCount = 15;
+
+  // macro table, area in units of 0.01 um2 from the LEF outlines
+  function automatic int unsigned macro_depth(int unsigned index);
+    case (index)
+      0: return 64;
+      1: return 64;
+      2: return 64;
+      3: return 64;
+      4: return 128;
+      5: return 256;
+      6: return 256;
+      7: return 256;
+      8: return 2048;
+      9: return 256;
+      10: return 256;
+      11: return 512;
+      12: return 32;
+      13: return 64;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned index);
+    case (index)
+      0: return 21;
+      1: return 25;
+      2: return 28;
+      3: return 256;
+      4: return 64;
+      5: return 32;
+      6: return 34;
+      7: return 256;
+      8: return 39;
+      9: return 64;
+      10: return 128;
+      11: return 8;
+      12: return 46;
+      13: return 20;
+      default: return 22;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_area(int unsigned index);
+    case (index)
+      0: return 6171;
+      1: return 7866;
+      2: return 8778;
+      3: return 155610;
+      4: return 36115;
+      5: return 35112;
+      6: return 37506;
+      7: return 279300;
+      8: return 338698;
+      9: return 70224;
+      10: return 140448;
+      11: return 17556;
+      12: return 6810;
+      13: return 5958;
+      default: return 6597;
+    endcase
+  endfunction
+
+  function automatic longint unsigned tiling_area(int unsigned index);
+    longint unsigned banks;
+    longint unsigned columns;
+    banks   = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
+    columns = LANES * ((LaneWidth + macro_width(index) - 1) / macro_width(index));
+    return banks * columns * macro_area(index);
+  endfunction
+
+  function automatic int unsigned best_macro();
+    int unsigned best;
+    best = 0;
+    for (int unsigned i = 1; i < MacroCount; i++) begin
+      if (tiling_area(i) < tiling_area(best)) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  if (LANES * LaneWidth != WIDTH) begin : g_lane_check
+    $error("fsn_ram_1rw: WIDTH must be a multiple of LANES");
+  end
+
+  if (WIDTH * DEPTH <= FlopLimit) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          if (wmask_i[lane]) begin
+            mem_q[addr_i][lane*LaneWidth+:LaneWidth] <= wdata_i[lane*LaneWidth+:LaneWidth];
+          end
+        end
+      end
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macros
+
+    localparam int unsigned Macro = best_macro();
+    localparam int unsigned MacroDepth = macro_depth(Macro);
+    localparam int unsigned MacroWidth = macro_width(Macro);
+    localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+    localparam int unsigned Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
+    localparam int unsigned Slices = (LaneWidth + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PadWidth = Slices * MacroWidth;
+
+    logic [MacroAddrWidth-1:0] word;
+    logic [BankWidth-1:0] bank;
+    logic [BankWidth-1:0] read_bank_q;
+    logic [LANES-1:0][PadWidth-1:0] write_pad;
+    logic [Banks-1:0][LANES-1:0][PadWidth-1:0] read_pad;
+
+    assign word = addr_i[MacroAddrWidth-1:0];
+    if (Banks > 1) begin : g_bank
+      assign bank = BankWidth'(addr_i >> MacroAddrWidth);
+    end else begin : g_one_bank
+      assign bank = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_bank_q <= bank;
+      end
+    end
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign write_pad[lane] = PadWidth'(wdata_i[lane*LaneWidth+:LaneWidth]);
+      assign rdata_o[lane*LaneWidth+:LaneWidth] = read_pad[read_bank_q][lane][LaneWidth-1:0];
+    end
+
+    // every write lane has macros of its own, written only when its mask bit is set, because
+    // the one-port macros have no write mask
+    for (genvar b = 0; b < Banks; b++) begin : g_bank_row
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_column
+        logic enable;
+        logic write;
+        assign enable = req_i && (bank == BankWidth'(b)) && (!we_i || wmask_i[lane]);
+        assign write  = we_i;
+        for (genvar s = 0; s < Slices; s++) begin : g_slice
+          logic [MacroWidth-1:0] wd;
+          logic [MacroWidth-1:0] rd;
+          assign wd = write_pad[lane][s*MacroWidth+:MacroWidth];
+          assign read_pad[b][lane][s*MacroWidth+:MacroWidth] = rd;
+          case (Macro)
+            0: begin : g_m
+              fakeram7_64x21 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            1: begin : g_m
+              fakeram7_64x25 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            2: begin : g_m
+              fakeram7_64x28 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            3: begin : g_m
+              fakeram7_64x256 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            4: begin : g_m
+              fakeram7_128x64 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            5: begin : g_m
+              fakeram7_256x32 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            6: begin : g_m
+              fakeram7_256x34 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            7: begin : g_m
+              fakeram7_256x256 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            8: begin : g_m
+              fakeram7_2048x39 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            9: begin : g_m
+              fakeram_256x64 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            10: begin : g_m
+              fakeram_256x128 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            11: begin : g_m
+              fakeram_512x8 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            12: begin : g_m
+              fakeram_32x46 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            13: begin : g_m
+              fakeram_64x20 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+            default: begin : g_m
+              fakeram_64x22 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            end
+          endcase
+        end
+      end
+    end
+
+  end
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> addr_i < AddrWidth'(DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown({we_i, addr_i}));
+
+endmodule

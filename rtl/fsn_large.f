@@ -1,0 +1,1 @@
+-f rtl/fsn_rtl.f

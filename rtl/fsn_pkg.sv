@@ -1,0 +1,763 @@
+package fsn_pkg;
+
+  // build configuration
+  typedef struct packed {
+    int unsigned tile_size;
+    int unsigned lanes;
+    int unsigned render_targets;
+    int unsigned tags;
+    int unsigned open_lists;
+    int unsigned tail_entries;
+    int unsigned list_reads;
+    int unsigned tiles_ahead;
+    int unsigned state_sets;
+    int unsigned axi_reads;
+    int unsigned axi_writes;
+  } fsn_cfg_t;
+
+  localparam fsn_cfg_t FSN_CFG_LARGE = '{
+      tile_size: 32,
+      lanes: 4,
+      render_targets: 4,
+      tags: 256,
+      open_lists: 64,
+      tail_entries: 1024,
+      list_reads: 16,
+      tiles_ahead: 4,
+      state_sets: 8,
+      axi_reads: 32,
+      axi_writes: 32
+  };
+
+  localparam fsn_cfg_t FSN_CFG_SMALL = '{
+      tile_size: 16,
+      lanes: 1,
+      render_targets: 2,
+      tags: 64,
+      open_lists: 64,
+      tail_entries: 1024,
+      list_reads: 16,
+      tiles_ahead: 4,
+      state_sets: 8,
+      axi_reads: 32,
+      axi_writes: 32
+  };
+
+`ifdef FSN_SMALL
+  localparam fsn_cfg_t FSN_CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t FSN_CFG = FSN_CFG_LARGE;
+`endif
+
+  // derived sizes of the selected build
+  localparam int unsigned LANES = FSN_CFG.lanes;
+  localparam int unsigned RTS = FSN_CFG.render_targets;
+  localparam int unsigned MAX_RTS = 4;
+  localparam int unsigned TILE = FSN_CFG.tile_size;
+  localparam int unsigned TILE_W = $clog2(TILE);
+  localparam int unsigned TILE_QUADS = TILE * TILE / 4;
+  localparam int unsigned TAG_IDX_W = $clog2(FSN_CFG.tags);
+  localparam int unsigned TAG_GEN_W = 2;
+  localparam int unsigned SLOT_W = $clog2(FSN_CFG.state_sets);
+
+  // geometry ranges
+  localparam int unsigned SUBPIXEL_BITS = 8;
+  localparam int unsigned MAX_TARGET = 8192;
+  localparam int unsigned PIXEL_W = 13;
+  localparam int unsigned QUAD_POS_W = PIXEL_W - 1;
+  localparam int unsigned TILE_POS_W = PIXEL_W - 4;
+  localparam int unsigned FIX_W = 24;
+  localparam int unsigned EDGE_W = 49;
+  localparam int unsigned Z_W = 49;
+  localparam int unsigned SAMPLES = 4;
+  localparam int unsigned QUAD_SAMPLES = 4 * SAMPLES;
+
+  // memory and buses
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 6;
+  localparam int unsigned BURST_LEN_W = 8;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned CHUNK_BYTES = 4096;
+  localparam int unsigned CHUNK_W = ADDR_W - 12;
+  localparam int unsigned EPOCH_W = 16;
+  localparam int unsigned DRAW_ID_W = 16;
+  localparam int unsigned DRAW_SEQ_W = 16;
+
+  typedef logic [31:0] f32_t;
+  typedef logic [15:0] f16_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic signed [FIX_W-1:0] fix_t;
+  typedef logic [Z_W-1:0] zfix_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [DRAW_ID_W-1:0] draw_id_t;
+  typedef logic [QUAD_SAMPLES-1:0] coverage_t;
+
+  // shader tags
+  typedef struct packed {
+    logic [TAG_GEN_W-1:0] gen;
+    logic [TAG_IDX_W-1:0] idx;
+  } fsn_tag_t;
+
+  // command port
+  typedef struct packed {
+    logic [63:0] data;
+    logic last;
+  } fsn_cmd_t;
+
+  // vertex port
+  typedef struct packed {
+    f32_t x;
+    f32_t y;
+    f32_t z;
+    f32_t w;
+    logic [31:0] handle;
+    logic last;
+    logic [DRAW_SEQ_W-1:0] seq;
+  } fsn_vertex_t;
+
+  // quad dispatch, coverage bit 4*pixel+sample, pixel = 2*dy+dx
+  typedef struct packed {
+    fsn_tag_t tag;
+    logic [QUAD_POS_W-1:0] quad_x;
+    logic [QUAD_POS_W-1:0] quad_y;
+    coverage_t coverage;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    draw_id_t draw_id;
+    f32_t [3:0][1:0] bary;
+  } fsn_dispatch_t;
+
+  // quad return, color per target, pixel, channel (r lowest)
+  typedef struct packed {
+    fsn_tag_t tag;
+    f16_t [RTS-1:0][3:0][3:0] color;
+    coverage_t keep;
+    f32_t [3:0] depth;
+    logic depth_valid;
+  } fsn_return_t;
+
+  // APB4
+  typedef struct packed {
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [APB_DATA_W/8-1:0] pstrb;
+    logic [2:0] pprot;
+  } fsn_apb_req_t;
+
+  typedef struct packed {
+    logic pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic pslverr;
+  } fsn_apb_rsp_t;
+
+  // AXI4
+  typedef enum logic [1:0] {
+    AXI_OKAY   = 2'b00,
+    AXI_EXOKAY = 2'b01,
+    AXI_SLVERR = 2'b10,
+    AXI_DECERR = 2'b11
+  } fsn_axi_resp_e;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    addr_t addr;
+    logic [BURST_LEN_W-1:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [3:0] cache;
+    logic [2:0] prot;
+  } fsn_axi_ax_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+  } fsn_axi_w_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    fsn_axi_resp_e resp;
+  } fsn_axi_b_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:0] data;
+    fsn_axi_resp_e resp;
+    logic last;
+  } fsn_axi_r_t;
+
+  typedef struct packed {
+    fsn_axi_ax_t aw;
+    logic aw_valid;
+    fsn_axi_w_t w;
+    logic w_valid;
+    logic b_ready;
+    fsn_axi_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } fsn_axi_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    fsn_axi_b_t b;
+    logic b_valid;
+    logic ar_ready;
+    fsn_axi_r_t r;
+    logic r_valid;
+  } fsn_axi_rsp_t;
+
+  // memory clients of fsn_axi, valid/ready each
+  typedef enum logic [1:0] {
+    RD_BIN    = 2'd0,
+    RD_TSCHED = 2'd1,
+    RD_WOUT   = 2'd2
+  } fsn_rd_client_e;
+
+  typedef enum logic [1:0] {
+    WR_BIN  = 2'd0,
+    WR_PBM  = 2'd1,
+    WR_WOUT = 2'd2
+  } fsn_wr_client_e;
+
+  localparam int unsigned RD_CLIENTS = 3;
+  localparam int unsigned WR_CLIENTS = 3;
+
+  // bursts are INCR, 16 bytes a beat, len is beats minus one, never across 4 KB
+  typedef struct packed {
+    addr_t addr;
+    logic [BURST_LEN_W-1:0] len;
+  } fsn_mem_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic last;
+    logic error;
+  } fsn_mem_rdata_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+  } fsn_mem_wdata_t;
+
+  typedef struct packed {logic error;} fsn_mem_wrsp_t;
+
+  // render state
+  typedef enum logic [2:0] {
+    CMP_NEVER    = 3'd0,
+    CMP_LESS     = 3'd1,
+    CMP_EQUAL    = 3'd2,
+    CMP_LEQUAL   = 3'd3,
+    CMP_GREATER  = 3'd4,
+    CMP_NOTEQUAL = 3'd5,
+    CMP_GEQUAL   = 3'd6,
+    CMP_ALWAYS   = 3'd7
+  } fsn_cmp_e;
+
+  typedef enum logic [2:0] {
+    STENCIL_KEEP      = 3'd0,
+    STENCIL_ZERO      = 3'd1,
+    STENCIL_REPLACE   = 3'd2,
+    STENCIL_INCR      = 3'd3,
+    STENCIL_DECR      = 3'd4,
+    STENCIL_INVERT    = 3'd5,
+    STENCIL_INCR_WRAP = 3'd6,
+    STENCIL_DECR_WRAP = 3'd7
+  } fsn_stencil_op_e;
+
+  typedef enum logic [4:0] {
+    BLEND_ADD              = 5'd0,
+    BLEND_SUBTRACT         = 5'd1,
+    BLEND_REVERSE_SUBTRACT = 5'd2,
+    BLEND_MIN              = 5'd3,
+    BLEND_MAX              = 5'd4,
+    BLEND_MULTIPLY         = 5'd5,
+    BLEND_SCREEN           = 5'd6,
+    BLEND_OVERLAY          = 5'd7,
+    BLEND_DARKEN           = 5'd8,
+    BLEND_LIGHTEN          = 5'd9,
+    BLEND_COLORDODGE       = 5'd10,
+    BLEND_COLORBURN        = 5'd11,
+    BLEND_HARDLIGHT        = 5'd12,
+    BLEND_SOFTLIGHT        = 5'd13,
+    BLEND_DIFFERENCE       = 5'd14,
+    BLEND_EXCLUSION        = 5'd15,
+    BLEND_HSL_HUE          = 5'd16,
+    BLEND_HSL_SATURATION   = 5'd17,
+    BLEND_HSL_COLOR        = 5'd18,
+    BLEND_HSL_LUMINOSITY   = 5'd19
+  } fsn_blend_eq_e;
+
+  typedef enum logic [3:0] {
+    FACTOR_ZERO                     = 4'd0,
+    FACTOR_ONE                      = 4'd1,
+    FACTOR_SRC_COLOR                = 4'd2,
+    FACTOR_ONE_MINUS_SRC_COLOR      = 4'd3,
+    FACTOR_DST_COLOR                = 4'd4,
+    FACTOR_ONE_MINUS_DST_COLOR      = 4'd5,
+    FACTOR_SRC_ALPHA                = 4'd6,
+    FACTOR_ONE_MINUS_SRC_ALPHA      = 4'd7,
+    FACTOR_DST_ALPHA                = 4'd8,
+    FACTOR_ONE_MINUS_DST_ALPHA      = 4'd9,
+    FACTOR_CONSTANT_COLOR           = 4'd10,
+    FACTOR_ONE_MINUS_CONSTANT_COLOR = 4'd11,
+    FACTOR_CONSTANT_ALPHA           = 4'd12,
+    FACTOR_ONE_MINUS_CONSTANT_ALPHA = 4'd13,
+    FACTOR_SRC_ALPHA_SATURATE       = 4'd14
+  } fsn_blend_factor_e;
+
+  typedef enum logic [1:0] {
+    CULL_NONE  = 2'd0,
+    CULL_FRONT = 2'd1,
+    CULL_BACK  = 2'd2,
+    CULL_BOTH  = 2'd3
+  } fsn_cull_e;
+
+  typedef enum logic [1:0] {
+    TOPO_LIST  = 2'd0,
+    TOPO_STRIP = 2'd1,
+    TOPO_FAN   = 2'd2
+  } fsn_topology_e;
+
+  typedef enum logic [1:0] {
+    FMT_RGBA8   = 2'd0,
+    FMT_RGB565  = 2'd1,
+    FMT_RGB10A2 = 2'd2,
+    FMT_RGBA16F = 2'd3
+  } fsn_color_format_e;
+
+  typedef enum logic {
+    DEPTH_D24S8 = 1'b0,
+    DEPTH_D32F  = 1'b1
+  } fsn_depth_format_e;
+
+  typedef struct packed {
+    logic [PIXEL_W:0] x0;
+    logic [PIXEL_W:0] y0;
+    logic [PIXEL_W:0] x1;
+    logic [PIXEL_W:0] y1;
+  } fsn_rect_t;
+
+  typedef struct packed {
+    logic enable;
+    logic write;
+    fsn_cmp_e func;
+    logic early_enable;
+    logic hiz_enable;
+  } fsn_depth_state_t;
+
+  typedef struct packed {
+    fsn_cmp_e func;
+    fsn_stencil_op_e fail_op;
+    fsn_stencil_op_e depth_fail_op;
+    fsn_stencil_op_e pass_op;
+    logic [7:0] reference;
+    logic [7:0] read_mask;
+    logic [7:0] write_mask;
+  } fsn_stencil_face_t;
+
+  typedef struct packed {
+    logic enable;
+    fsn_stencil_face_t front;
+    fsn_stencil_face_t back;
+  } fsn_stencil_state_t;
+
+  typedef struct packed {
+    logic enable;
+    fsn_blend_eq_e eq_rgb;
+    fsn_blend_eq_e eq_alpha;
+    fsn_blend_factor_e src_rgb;
+    fsn_blend_factor_e dst_rgb;
+    fsn_blend_factor_e src_alpha;
+    fsn_blend_factor_e dst_alpha;
+    logic [3:0] write_mask;
+  } fsn_blend_target_t;
+
+  typedef struct packed {
+    fsn_blend_target_t [MAX_RTS-1:0] target;
+    f32_t [3:0] constant;
+    logic dither;
+  } fsn_blend_state_t;
+
+  // per draw flags that shape the depth mode
+  typedef struct packed {
+    logic shader_depth;
+    logic may_discard;
+  } fsn_draw_flags_t;
+
+  // one version of the render state, as the render side needs it
+  typedef struct packed {
+    fsn_rect_t scissor;
+    logic scissor_enable;
+    fsn_rect_t viewport_rect;
+    fsn_depth_state_t depth;
+    fsn_stencil_state_t stencil;
+    fsn_blend_state_t blend;
+    fsn_draw_flags_t flags;
+  } fsn_render_state_t;
+
+  // one version of the geometry state
+  typedef struct packed {
+    logic [PIXEL_W:0] viewport_x;
+    logic [PIXEL_W:0] viewport_y;
+    logic [PIXEL_W:0] viewport_width;
+    logic [PIXEL_W:0] viewport_height;
+    f32_t depth_near;
+    f32_t depth_far;
+    fsn_cull_e cull;
+    logic front_ccw;
+    logic provoking_last;
+    fsn_render_state_t render;
+  } fsn_state_t;
+
+  // render pass descriptor
+  typedef struct packed {
+    addr_t base;
+    logic [19:0] pitch;
+    fsn_color_format_e format;
+    logic per_sample;
+    logic load;
+    logic [63:0] clear_value;
+    addr_t signature_base;
+    addr_t spill_base;
+  } fsn_target_desc_t;
+
+  typedef struct packed {
+    fsn_target_desc_t [MAX_RTS-1:0] target;
+    logic [MAX_RTS-1:0] target_enable;
+    logic [PIXEL_W:0] width;
+    logic [PIXEL_W:0] height;
+    fsn_depth_format_e depth_format;
+    logic [31:0] depth_clear;
+    logic [7:0] stencil_clear;
+    addr_t depth_spill_base;
+    addr_t header_base;
+    logic write_all;
+  } fsn_pass_t;
+
+  // pass phases of the front end
+  typedef enum logic [2:0] {
+    PHASE_IDLE    = 3'd0,
+    PHASE_BIN     = 3'd1,
+    PHASE_PARTIAL = 3'd2,
+    PHASE_FINAL   = 3'd3,
+    PHASE_DRAIN   = 3'd4
+  } fsn_phase_e;
+
+  // in-band stream kinds of the geometry path
+  typedef enum logic [1:0] {
+    ITEM_TRIANGLE = 2'd0,
+    ITEM_DRAW_END = 2'd1,
+    ITEM_PASS_END = 2'd2
+  } fsn_item_e;
+
+  // draw header as the front end hands it to primitive assembly
+  typedef struct packed {
+    fsn_topology_e topology;
+    logic [31:0] count;
+    logic restart;
+    logic discard;
+    logic pass_end;
+    logic [DRAW_SEQ_W-1:0] seq;
+    draw_id_t draw_id;
+    slot_t slot;
+  } fsn_draw_t;
+
+  typedef struct packed {
+    f32_t x;
+    f32_t y;
+    f32_t z;
+    f32_t w;
+  } fsn_clip_pos_t;
+
+  // assembled triangle, provoking vertex first, winding kept
+  typedef struct packed {
+    fsn_item_e kind;
+    fsn_clip_pos_t [2:0] pos;
+    logic [2:0][31:0] handle;
+    logic needs_clip;
+    slot_t slot;
+    draw_id_t draw_id;
+  } fsn_prim_t;
+
+  // snapped vertex, window z, 1/w and barycentrics in the original triangle
+  typedef struct packed {
+    fix_t x;
+    fix_t y;
+    f32_t z;
+    f32_t inv_w;
+    f32_t [1:0] bary;
+  } fsn_snap_vertex_t;
+
+  // projected triangle, binned as it is and read back by the render side
+  typedef struct packed {
+    fsn_item_e kind;
+    fsn_snap_vertex_t [2:0] vertex;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    logic clipped;
+    slot_t slot;
+    draw_id_t draw_id;
+  } fsn_tri_t;
+
+  // tile commands of the render side
+  typedef struct packed {
+    logic [TILE_POS_W-1:0] tile_x;
+    logic [TILE_POS_W-1:0] tile_y;
+    logic buffer;
+    logic reload;
+    logic last;
+    logic partial;
+  } fsn_tile_t;
+
+  typedef enum logic [1:0] {
+    RITEM_TRIANGLE   = 2'd0,
+    RITEM_TILE_START = 2'd1,
+    RITEM_TILE_END   = 2'd2
+  } fsn_ritem_e;
+
+  // list reader to setup
+  typedef struct packed {
+    fsn_ritem_e kind;
+    fsn_tile_t tile;
+    fsn_tri_t triangle;
+  } fsn_render_item_t;
+
+  // per-pixel interpolants at the pixel center, binary32 rounded once
+  typedef struct packed {
+    f32_t inv_w;
+    f32_t [1:0] bary_w;
+  } fsn_pixel_interp_t;
+
+  // rasterized quad, one per lane
+  typedef struct packed {
+    logic [TILE_W-2:0] quad_x;
+    logic [TILE_W-2:0] quad_y;
+    coverage_t coverage;
+    zfix_t [QUAD_SAMPLES-1:0] depth;
+    fsn_pixel_interp_t [3:0] interp;
+  } fsn_quad_t;
+
+  // rasterizer beat: a tile marker, or quads of one triangle
+  typedef struct packed {
+    fsn_ritem_e kind;
+    fsn_tile_t tile;
+    logic [LANES-1:0] lane_valid;
+    fsn_quad_t [LANES-1:0] quad;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    slot_t slot;
+    draw_id_t draw_id;
+    logic hiz_loosen;
+  } fsn_raster_beat_t;
+
+  // quad leaving the ordering unit towards the perspective divide
+  typedef struct packed {
+    fsn_tag_t tag;
+    logic [QUAD_POS_W-1:0] quad_x;
+    logic [QUAD_POS_W-1:0] quad_y;
+    coverage_t coverage;
+    fsn_pixel_interp_t [3:0] interp;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    draw_id_t draw_id;
+  } fsn_early_quad_t;
+
+  // retired quad towards the color back end
+  typedef struct packed {
+    logic buffer;
+    logic [TILE_W-2:0] quad_x;
+    logic [TILE_W-2:0] quad_y;
+    coverage_t mask;
+    slot_t slot;
+    f16_t [RTS-1:0][3:0][3:0] color;
+  } fsn_retire_t;
+
+  // error events towards the log
+  typedef enum logic [7:0] {
+    ERR_NONE            = 8'h00,
+    ERR_OPCODE          = 8'h01,
+    ERR_LENGTH          = 8'h02,
+    ERR_RESERVED        = 8'h03,
+    ERR_RANGE           = 8'h04,
+    ERR_PHASE           = 8'h05,
+    ERR_COMBINATION     = 8'h06,
+    ERR_VERTEX_COUNT    = 8'h07,
+    ERR_NONFINITE       = 8'h10,
+    ERR_POOL_PRIMITIVE  = 8'h20,
+    ERR_POOL_TOO_SMALL  = 8'h21,
+    ERR_POOL_OVERFLOW   = 8'h22,
+    ERR_TAG_UNKNOWN     = 8'h30,
+    ERR_TAG_DUPLICATE   = 8'h31,
+    ERR_TAG_GENERATION  = 8'h32,
+    ERR_TAG_LANE        = 8'h33,
+    ERR_QUAD_LOST       = 8'h34,
+    ERR_UNDECLARED      = 8'h35,
+    ERR_POINTER         = 8'h40,
+    ERR_CHAIN           = 8'h41,
+    ERR_AXI_SLVERR      = 8'h50,
+    ERR_AXI_DECERR      = 8'h51,
+    ERR_CLIP_PENDING    = 8'h60
+  } fsn_err_code_e;
+
+  typedef struct packed {
+    fsn_err_code_e code;
+    logic abort;
+    logic [ADDR_W-1:0] info;
+  } fsn_err_t;
+
+  localparam int unsigned ERR_SOURCES = 8;
+
+  // event counts towards the counters
+  typedef struct packed {
+    logic [2:0] quads_retired;
+    logic [2:0] quads_dispatched;
+    logic [2:0] quads_early_killed;
+    logic [2:0] quads_rasterized;
+    logic tile_skipped;
+    logic tile_written;
+    logic tile_rendered;
+    logic bin_entry;
+    logic tri_binned;
+    logic tri_culled_degenerate;
+    logic tri_culled_facing;
+    logic tri_culled_frustum;
+    logic tri_culled_nonfinite;
+    logic tri_needs_clip;
+    logic tri_assembled;
+    logic partial_render;
+  } fsn_events_t;
+
+  // memory traffic for the access-time report
+  typedef struct packed {
+    logic [AXI_STRB_W:0] read_bytes;
+    logic [AXI_STRB_W:0] write_bytes;
+    logic read_burst;
+    logic write_burst;
+    logic [ADDR_W-1:0] burst_addr;
+  } fsn_mem_stats_t;
+
+  // front end to every unit
+  typedef struct packed {
+    fsn_phase_e phase;
+    logic abort;
+    logic [EPOCH_W-1:0] epoch;
+    logic [EPOCH_W-1:0] first_epoch;
+    addr_t pool_base;
+    logic [CHUNK_W-1:0] pool_chunks;
+    logic flush;
+    logic pool_release;
+    logic render_start;
+    logic render_partial;
+    logic [15:0] age_limit;
+  } fsn_ctrl_t;
+
+  // every unit to the front end
+  typedef struct packed {
+    logic idle;
+    logic overflow;
+    logic flush_done;
+    logic binning_done;
+    logic render_done;
+  } fsn_status_t;
+
+  typedef enum logic [3:0] {
+    UNIT_PA     = 4'd0,
+    UNIT_CLIP   = 4'd1,
+    UNIT_BIN    = 4'd2,
+    UNIT_PBM    = 4'd3,
+    UNIT_TSCHED = 4'd4,
+    UNIT_SETUP  = 4'd5,
+    UNIT_RAST   = 4'd6,
+    UNIT_ZS     = 4'd7,
+    UNIT_QORD   = 4'd8,
+    UNIT_BARY   = 4'd9,
+    UNIT_CBE    = 4'd10,
+    UNIT_WOUT   = 4'd11,
+    UNIT_AXI    = 4'd12
+  } fsn_unit_e;
+
+  localparam int unsigned UNITS = 13;
+
+  // binner and parameter-buffer manager
+  typedef struct packed {
+    fsn_tri_t triangle;
+    logic reserve_segment;
+  } fsn_bin_req_t;
+
+  typedef struct packed {
+    addr_t block;
+    logic [4:0] index;
+    addr_t segment;
+    logic fail;
+  } fsn_pbm_rsp_t;
+
+  // setup to rasterizer
+  typedef struct packed {
+    fsn_ritem_e kind;
+    fsn_tile_t tile;
+    logic [2:0][FIX_W:0] edge_a;
+    logic [2:0][FIX_W:0] edge_b;
+    logic [2:0][EDGE_W-1:0] edge_c;
+    logic [TILE_W-1:0] box_x0;
+    logic [TILE_W-1:0] box_y0;
+    logic [TILE_W-1:0] box_x1;
+    logic [TILE_W-1:0] box_y1;
+    logic [3:0][63:0] plane;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    slot_t slot;
+    draw_id_t draw_id;
+  } fsn_setup_t;
+
+  // ordering unit and depth unit
+  typedef struct packed {
+    logic late;
+    fsn_tag_t tag;
+    logic buffer;
+    logic [TILE_W-2:0] quad_x;
+    logic [TILE_W-2:0] quad_y;
+    coverage_t coverage;
+    zfix_t [QUAD_SAMPLES-1:0] depth;
+    logic front_facing;
+    slot_t slot;
+  } fsn_zs_req_t;
+
+  typedef struct packed {
+    fsn_tag_t tag;
+    coverage_t pass;
+  } fsn_zs_rsp_t;
+
+  // tile buffers towards write-out, 512-bit color words and 640-bit depth words
+  typedef struct packed {
+    logic write;
+    logic buffer;
+    logic [1:0] target;
+    logic [7:0] word;
+    logic [511:0] data;
+  } fsn_cbuf_req_t;
+
+  typedef struct packed {logic [511:0] data;} fsn_cbuf_rsp_t;
+
+  typedef struct packed {
+    logic write;
+    logic buffer;
+    logic [7:0] word;
+    logic [639:0] data;
+  } fsn_zbuf_req_t;
+
+  typedef struct packed {logic [639:0] data;} fsn_zbuf_rsp_t;
+
+  // tile hand-over between ordering, color and write-out
+  typedef struct packed {
+    fsn_tile_t tile;
+  } fsn_tile_done_t;
+
+endpackage

@@ -1,0 +1,17 @@
+rtl/fsn_pkg.sv
+-f rtl/common/common.f
+rtl/cfe/fsn_cfe.sv
+rtl/pa/fsn_pa.sv
+rtl/clip/fsn_clip.sv
+rtl/bin/fsn_bin.sv
+rtl/pbm/fsn_pbm.sv
+rtl/tsched/fsn_tsched.sv
+rtl/setup/fsn_setup.sv
+rtl/rast/fsn_rast.sv
+rtl/qord/fsn_qord.sv
+rtl/zs/fsn_zs.sv
+rtl/bary/fsn_bary.sv
+rtl/cbe/fsn_cbe.sv
+rtl/wout/fsn_wout.sv
+rtl/axi/fsn_axi.sv
+rtl/fsn_top.sv

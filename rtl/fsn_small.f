@@ -1,0 +1,2 @@
++define+FSN_SMALL
+-f rtl/fsn_rtl.f
