@@ -358,7 +358,7 @@ package fsn_pkg;
     fsn_stencil_op_e fail_op;
     fsn_stencil_op_e depth_fail_op;
     fsn_stencil_op_e pass_op;
-    logic [7:0] reference;
+    logic [7:0] ref_value;
     logic [7:0] read_mask;
     logic [7:0] write_mask;
   } fsn_stencil_face_t;
@@ -635,13 +635,14 @@ package fsn_pkg;
     logic partial_render;
   } fsn_events_t;
 
-  // memory traffic for the access-time report
+  // memory traffic for the access-time report, one burst each way a cycle at most
   typedef struct packed {
     logic [AXI_STRB_W:0] read_bytes;
     logic [AXI_STRB_W:0] write_bytes;
     logic read_burst;
+    logic [BURST_LEN_W-1:0] read_len;
     logic write_burst;
-    logic [ADDR_W-1:0] burst_addr;
+    logic [BURST_LEN_W-1:0] write_len;
   } fsn_mem_stats_t;
 
   // front end to every unit
@@ -688,14 +689,20 @@ package fsn_pkg;
 
   // binner and parameter-buffer manager
   typedef struct packed {
+    enum logic [1:0] {
+      PBM_TRIANGLE = 2'd0,
+      PBM_SEGMENT  = 2'd1,
+      PBM_FLUSH    = 2'd2
+    } kind;
     fsn_tri_t triangle;
-    logic reserve_segment;
   } fsn_bin_req_t;
 
+  // pointers are pool offsets in 16-byte units
   typedef struct packed {
-    addr_t block;
+    logic [1:0] kind;
+    logic [31:0] pointer;
     logic [4:0] index;
-    addr_t segment;
+    logic first;
     logic fail;
   } fsn_pbm_rsp_t;
 
@@ -717,20 +724,30 @@ package fsn_pkg;
     draw_id_t draw_id;
   } fsn_setup_t;
 
-  // ordering unit and depth unit
+  // ordering unit and depth unit, in order per lane and bank
+  typedef enum logic [1:0] {
+    ZS_EARLY  = 2'd0,
+    ZS_STORE  = 2'd1,
+    ZS_RETIRE = 2'd2,
+    ZS_CLEAR  = 2'd3
+  } fsn_zs_op_e;
+
   typedef struct packed {
-    logic late;
+    fsn_zs_op_e op;
     fsn_tag_t tag;
     logic buffer;
     logic [TILE_W-2:0] quad_x;
     logic [TILE_W-2:0] quad_y;
     coverage_t coverage;
     zfix_t [QUAD_SAMPLES-1:0] depth;
+    f32_t [3:0] shader_depth;
+    logic shader_depth_valid;
     logic front_facing;
     slot_t slot;
   } fsn_zs_req_t;
 
   typedef struct packed {
+    logic retire;
     fsn_tag_t tag;
     coverage_t pass;
   } fsn_zs_rsp_t;

@@ -13,5 +13,7 @@ rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout.sv
+rtl/axi/fsn_axi_rd.sv
+rtl/axi/fsn_axi_wr.sv
 rtl/axi/fsn_axi.sv
 rtl/fsn_top.sv

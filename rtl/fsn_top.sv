@@ -506,7 +506,6 @@ module fsn_top
   ) u_axi (
       .clk_i,
       .rst_ni(rst_n),
-      .ctrl_i(ctrl),
       .rd_req_valid_i(rd_req_valid),
       .rd_req_i(rd_req),
       .rd_req_ready_o(rd_req_ready),

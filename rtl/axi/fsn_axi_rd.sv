@@ -1,0 +1,239 @@
+module fsn_axi_rd
+  import fsn_pkg::*;
+#(
+    parameter int unsigned CLIENTS = RD_CLIENTS,
+    parameter int unsigned OUTSTANDING = 32,
+    parameter int unsigned WRITE_SLOTS = 32,
+    parameter int unsigned BUDGET[CLIENTS] = '{8, 16, 16},
+    localparam int unsigned CountWidth = $clog2(OUTSTANDING + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic           [CLIENTS-1:0] req_valid_i,
+    input  fsn_mem_req_t   [CLIENTS-1:0] req_i,
+    output logic           [CLIENTS-1:0] req_ready_o,
+    output logic           [CLIENTS-1:0] data_valid_o,
+    output fsn_mem_rdata_t [CLIENTS-1:0] data_o,
+    input  logic           [CLIENTS-1:0] data_ready_i,
+
+    output fsn_axi_ax_t ar_o,
+    output logic        ar_valid_o,
+    input  logic        ar_ready_i,
+    input  fsn_axi_r_t  r_i,
+    input  logic        r_valid_i,
+    output logic        r_ready_o,
+
+    input logic [WRITE_SLOTS-1:0] pending_valid_i,
+    input logic [WRITE_SLOTS-1:0][ADDR_W-13:0] pending_page_i,
+    input logic [WRITE_SLOTS-1:0][7:0] pending_first_i,
+    input logic [WRITE_SLOTS-1:0][8:0] pending_end_i,
+
+    output logic error_valid_o,
+    output fsn_err_t error_o,
+    output logic idle_o
+);
+
+  typedef logic [$clog2(CLIENTS)-1:0] client_t;
+
+  logic [CLIENTS-1:0] hold_valid_q;
+  fsn_mem_req_t [CLIENTS-1:0] hold_q;
+  logic [CLIENTS-1:0] blocked;
+  logic [CLIENTS-1:0] under_budget;
+  logic [CLIENTS-1:0][CountWidth-1:0] client_count_q;
+  logic [CountWidth-1:0] total_count_q;
+  logic [CLIENTS-1:0] grant;
+  logic issue;
+  client_t issue_client;
+  logic ar_free;
+
+  logic [CLIENTS-1:0] addr_fifo_ready;
+  logic [CLIENTS-1:0] addr_fifo_valid;
+  addr_t [CLIENTS-1:0] addr_head;
+  logic [CLIENTS-1:0] burst_done;
+
+  logic r_skid_valid;
+  logic r_skid_ready;
+  fsn_axi_r_t r_skid;
+  client_t r_client;
+  logic r_done;
+  logic [CLIENTS-1:0] error_seen_q;
+
+  // requests wait here until no pending write overlaps them
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_hold
+    logic [WRITE_SLOTS-1:0] overlap;
+    logic [8:0] read_end;
+
+    assign read_end = 9'(hold_q[c].addr[11:4]) + 9'(hold_q[c].len) + 9'd1;
+
+    for (genvar s = 0; s < WRITE_SLOTS; s++) begin : g_slot
+      assign overlap[s] = pending_valid_i[s] && (pending_page_i[s] == hold_q[c].addr[ADDR_W-1:12])
+          && (9'(hold_q[c].addr[11:4]) < pending_end_i[s])
+          && (9'(pending_first_i[s]) < read_end);
+    end
+
+    assign blocked[c] = |overlap;
+    assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
+    assign req_ready_o[c] = !hold_valid_q[c] || (issue && grant[c]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[c] <= 1'b0;
+        hold_q[c] <= '0;
+      end else if (req_valid_i[c] && req_ready_o[c]) begin
+        hold_valid_q[c] <= 1'b1;
+        hold_q[c] <= req_i[c];
+      end else if (issue && grant[c]) begin
+        hold_valid_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  // address channel
+  assign ar_free = !ar_valid_o || ar_ready_i;
+
+  fsn_rr_arb #(
+      .N(CLIENTS)
+  ) u_issue_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i  (hold_valid_q & ~blocked & under_budget & addr_fifo_ready),
+      .ready_i(ar_free && (total_count_q < CountWidth'(OUTSTANDING))),
+      .hold_i (1'b0),
+      .gnt_o  (grant)
+  );
+
+  assign issue = (grant != '0) && ar_free && (total_count_q < CountWidth'(OUTSTANDING));
+
+  always_comb begin
+    issue_client = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (grant[c]) issue_client = client_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_o <= 1'b0;
+      ar_o <= '0;
+    end else if (ar_free) begin
+      ar_valid_o <= issue;
+      if (issue) begin
+        ar_o <= '{
+            id: AXI_ID_W'(issue_client),
+            addr: hold_q[issue_client].addr,
+            len: hold_q[issue_client].len,
+            size: 3'd4,
+            burst: 2'b01,
+            cache: 4'b0011,
+            prot: 3'b000
+        };
+      end
+    end
+  end
+
+  // outstanding bursts and their addresses, per client in order
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    assign burst_done[c] = r_done && r_skid.last && (r_client == client_t'(c));
+
+    fsn_fifo #(
+        .data_t(addr_t),
+        .DEPTH (BUDGET[c])
+    ) u_addr_fifo (
+        .clk_i,
+        .rst_ni,
+        .in_valid_i (issue && grant[c]),
+        .in_ready_o (addr_fifo_ready[c]),
+        .in_data_i  (hold_q[c].addr),
+        .out_valid_o(addr_fifo_valid[c]),
+        .out_ready_i(burst_done[c]),
+        .out_data_o (addr_head[c]),
+        .count_o    (),
+        .full_o     (),
+        .empty_o    ()
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        client_count_q[c] <= '0;
+      end else begin
+        client_count_q[c] <= client_count_q[c] + CountWidth'(issue && grant[c])
+            - CountWidth'(burst_done[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_count_q <= '0;
+    end else begin
+      total_count_q <= total_count_q + CountWidth'(issue) - CountWidth'(|burst_done);
+    end
+  end
+
+  // read data
+  fsn_skid #(
+      .data_t(fsn_axi_r_t)
+  ) u_r_skid (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (r_valid_i),
+      .in_ready_o (r_ready_o),
+      .in_data_i  (r_i),
+      .out_valid_o(r_skid_valid),
+      .out_ready_i(r_skid_ready),
+      .out_data_o (r_skid)
+  );
+
+  assign r_client = client_t'(r_skid.id);
+  assign r_skid_ready = data_ready_i[r_client];
+  assign r_done = r_skid_valid && r_skid_ready;
+
+  always_comb begin
+    data_valid_o = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      data_o[c] = '{data: r_skid.data, last: r_skid.last, error: r_skid.resp[1]};
+    end
+    if (r_skid_valid) data_valid_o[r_client] = 1'b1;
+  end
+
+  // error capture, once a burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_seen_q <= '0;
+      error_valid_o <= 1'b0;
+      error_o <= '0;
+    end else begin
+      error_valid_o <= r_done && r_skid.resp[1] && !error_seen_q[r_client];
+      error_o <= '{
+          code: (r_skid.resp == AXI_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR,
+          abort: 1'b1,
+          info: addr_head[r_client]
+      };
+      if (r_done) begin
+        error_seen_q[r_client] <= r_skid.resp[1] && !r_skid.last;
+      end
+    end
+  end
+
+  assign idle_o = (hold_valid_q == '0) && (total_count_q == '0) && !ar_valid_o && !r_skid_valid;
+
+  // assertions
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_client_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] |-> (req_i[c].addr[3:0] == '0)
+        && ({1'b0, req_i[c].addr[11:4]} + 9'(req_i[c].len) < 9'd256));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && !req_ready_o[c] |=> req_valid_i[c] && $stable(
+        req_i[c]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue && grant[c] |-> !blocked[c]);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_skid_valid |-> addr_fifo_valid[r_client]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total_count_q <= CountWidth'(OUTSTANDING));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+
+endmodule
