@@ -9,16 +9,31 @@ module fsn_bary
     input logic [CFG.lanes-1:0] early_valid_i,
     input fsn_early_quad_t [CFG.lanes-1:0] early_i,
     output logic [CFG.lanes-1:0] early_ready_o,
-    input fsn_ctrl_t ctrl_i,
     output logic [CFG.lanes-1:0] disp_valid_o,
     output dispatch_t [CFG.lanes-1:0] disp_o,
     input logic [CFG.lanes-1:0] disp_ready_i,
     output fsn_status_t status_o
 );
 
-  assign early_ready_o = '0;
-  assign disp_valid_o = '0;
-  assign disp_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+  logic [CFG.lanes-1:0] lane_idle;
+
+  // lanes
+  for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane
+    fsn_bary_lane #(
+        .dispatch_t(dispatch_t)
+    ) u_lane (
+        .clk_i,
+        .rst_ni,
+        .early_valid_i(early_valid_i[l]),
+        .early_i(early_i[l]),
+        .early_ready_o(early_ready_o[l]),
+        .disp_valid_o(disp_valid_o[l]),
+        .disp_o(disp_o[l]),
+        .disp_ready_i(disp_ready_i[l]),
+        .idle_o(lane_idle[l])
+    );
+  end
+
+  assign status_o = '{idle: &lane_idle, default: '0};
 
 endmodule
