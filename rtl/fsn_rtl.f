@@ -10,7 +10,9 @@ rtl/setup/fsn_setup.sv
 rtl/rast/fsn_rast.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs.sv
+rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
+rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv

@@ -13,7 +13,8 @@ module fsn_cbe
     output logic tile_done_ready_o,
     input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
     input fsn_pass_t pass_i,
-    input fsn_ctrl_t ctrl_i,
+    input logic buffer_free_valid_i,
+    input logic buffer_free_i,
     input logic cbuf_req_valid_i,
     input fsn_cbuf_req_t cbuf_req_i,
     output logic cbuf_req_ready_o,
@@ -26,14 +27,284 @@ module fsn_cbe
     output fsn_status_t status_o
 );
 
-  assign retire_ready_o = '0;
-  assign tile_done_ready_o = '0;
-  assign cbuf_req_ready_o = '0;
-  assign cbuf_rsp_valid_o = '0;
-  assign cbuf_rsp_o = '0;
-  assign tile_ready_valid_o = '0;
-  assign tile_ready_o = '0;
+  localparam int unsigned Banks = CFG.lanes;
+  localparam int unsigned QuadWidth = TILE_W - 1;
+  localparam int unsigned BankSelWidth = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned BankQuads = TILE_QUADS / Banks;
+  localparam int unsigned BankQuadWidth = $clog2(BankQuads);
+  localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads);
+  localparam int unsigned WordWidth = 512;
+  localparam int unsigned CountWidth = $clog2(TILE_QUADS + CFG.lanes + 1);
+  localparam int unsigned TargetWidth = (RTS > 1) ? $clog2(RTS) : 1;
+
+  typedef logic [RTS-1:0][WordWidth-1:0] colors_t;
+
+  logic [Banks-1:0][CFG.lanes-1:0] bank_request;
+  logic [Banks-1:0][CFG.lanes-1:0] bank_grant;
+  logic [Banks-1:0] bank_in_valid;
+  logic [Banks-1:0] bank_in_ready;
+  logic [Banks-1:0] bank_in_buffer;
+  logic [Banks-1:0][BankQuadWidth-1:0] bank_in_quad;
+  coverage_t [Banks-1:0] bank_in_mask;
+  logic [Banks-1:0][RTS-1:0][3:0] bank_in_write_mask;
+  colors_t [Banks-1:0] bank_in_color;
+  logic [Banks-1:0][RTS-1:0] bank_in_cleared;
+  logic [Banks-1:0] bank_done;
+  logic [Banks-1:0] bank_done_buffer;
+  logic [Banks-1:0] bank_idle;
+  logic [Banks-1:0] bank_read_valid;
+  logic [Banks-1:0] bank_read_ready;
+  logic [Banks-1:0][WordWidth-1:0] bank_read_data;
+
+  logic [CFG.lanes-1:0][BankSelWidth-1:0] lane_bank;
+  logic [CFG.lanes-1:0][BankQuadWidth-1:0] lane_quad;
+  colors_t [CFG.lanes-1:0] lane_color;
+  logic [RTS-1:0] targets;
+  logic [RTS-1:0][31:0] clear_value;
+
+  logic [1:0][RTS-1:0][TILE_QUADS-1:0] cleared_q;
+  logic [1:0][CountWidth-1:0] busy_q;
+  logic tile_pending_q;
+  fsn_tile_done_t tile_q;
+
+  logic [BankSelWidth-1:0] read_bank;
+  logic [BankQuadWidth-1:0] read_quad;
+  logic read_accept;
+  logic read_cleared_q;
+  logic [31:0] read_clear_q;
+  logic [BankSelWidth-1:0] read_bank_q;
+
+  // enabled targets and clear values
+  for (genvar t = 0; t < RTS; t++) begin : g_target
+    assign targets[t] = pass_i.target_enable[t];
+    assign clear_value[t] = pass_i.target[t].clear_value[31:0];
+  end
+
+  // lane decode, a 2x2 group of quads spreads over four banks
+  for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane
+    if (Banks > 1) begin : g_banked
+      assign lane_bank[l] = {retire_i[l].quad_y[0], retire_i[l].quad_x[0]};
+      assign lane_quad[l] = {retire_i[l].quad_y[QuadWidth-1:1], retire_i[l].quad_x[QuadWidth-1:1]};
+    end else begin : g_single
+      assign lane_bank[l] = '0;
+      assign lane_quad[l] = {retire_i[l].quad_y, retire_i[l].quad_x};
+    end
+
+    for (genvar t = 0; t < RTS; t++) begin : g_target
+      for (genvar p = 0; p < 4; p++) begin : g_pixel
+        logic [31:0] packed_pixel;
+
+        for (genvar c = 0; c < 4; c++) begin : g_channel
+          assign packed_pixel[8*c+:8] = unorm8(retire_i[l].color[t][p][c]);
+        end
+
+        for (genvar s = 0; s < SAMPLES; s++) begin : g_sample
+          assign lane_color[l][t][32*(4*p+s)+:32] = packed_pixel;
+        end
+      end
+    end
+  end
+
+  // lanes to banks
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    for (genvar l = 0; l < CFG.lanes; l++) begin : g_request
+      assign bank_request[b][l] = retire_valid_i[l] && (lane_bank[l] == BankSelWidth'(b));
+    end
+
+    fsn_rr_arb #(
+        .N(CFG.lanes)
+    ) u_arb (
+        .clk_i,
+        .rst_ni,
+        .req_i  (bank_request[b]),
+        .ready_i(bank_in_ready[b]),
+        .hold_i (1'b0),
+        .gnt_o  (bank_grant[b])
+    );
+
+    always_comb begin
+      bank_in_valid[b] = 1'b0;
+      bank_in_buffer[b] = 1'b0;
+      bank_in_quad[b] = '0;
+      bank_in_mask[b] = '0;
+      bank_in_write_mask[b] = '0;
+      bank_in_color[b] = '0;
+      bank_in_cleared[b] = '0;
+      for (int l = 0; l < CFG.lanes; l++) begin
+        if (bank_grant[b][l]) begin
+          bank_in_valid[b]  = 1'b1;
+          bank_in_buffer[b] = retire_i[l].buffer;
+          bank_in_quad[b]   = lane_quad[l];
+          bank_in_mask[b]   = retire_i[l].mask;
+          bank_in_color[b]  = lane_color[l];
+          for (int t = 0; t < RTS; t++) begin
+            bank_in_write_mask[b][t] = rstate_i[retire_i[l].slot].blend.target[t].write_mask;
+            bank_in_cleared[b][t] = cleared_q[retire_i[l].buffer][t][
+                quad_index(retire_i[l].quad_x, retire_i[l].quad_y)];
+          end
+        end
+      end
+    end
+
+    fsn_cbe_bank #(
+        .CFG(CFG)
+    ) u_bank (
+        .clk_i,
+        .rst_ni,
+        .in_valid_i(bank_in_valid[b]),
+        .in_buffer_i(bank_in_buffer[b]),
+        .in_quad_i(bank_in_quad[b]),
+        .in_mask_i(bank_in_mask[b]),
+        .in_targets_i(targets),
+        .in_write_mask_i(bank_in_write_mask[b]),
+        .in_color_i(bank_in_color[b]),
+        .in_cleared_i(bank_in_cleared[b]),
+        .in_clear_value_i(clear_value),
+        .in_ready_o(bank_in_ready[b]),
+        .done_o(bank_done[b]),
+        .done_buffer_o(bank_done_buffer[b]),
+        .read_valid_i(bank_read_valid[b]),
+        .read_buffer_i(cbuf_req_i.buffer),
+        .read_addr_i(BankAddrWidth'({cbuf_req_i.target[TargetWidth-1:0], read_quad})),
+        .read_ready_o(bank_read_ready[b]),
+        .read_data_o(bank_read_data[b]),
+        .idle_o(bank_idle[b])
+    );
+  end
+
+  always_comb begin
+    retire_ready_o = '0;
+    for (int b = 0; b < Banks; b++) begin
+      for (int l = 0; l < CFG.lanes; l++) begin
+        if (bank_grant[b][l] && bank_in_ready[b]) retire_ready_o[l] = 1'b1;
+      end
+    end
+  end
+
+  // clear flags and work in flight per buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cleared_q <= '1;
+      busy_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        automatic logic [CountWidth-1:0] added = '0;
+        automatic logic [CountWidth-1:0] finished = '0;
+        for (int l = 0; l < CFG.lanes; l++) begin
+          if (retire_valid_i[l] && retire_ready_o[l] && (retire_i[l].buffer == 1'(b))) added++;
+        end
+        for (int k = 0; k < Banks; k++) begin
+          if (bank_done[k] && (bank_done_buffer[k] == 1'(b))) finished++;
+        end
+        busy_q[b] <= busy_q[b] + added - finished;
+      end
+
+      for (int l = 0; l < CFG.lanes; l++) begin
+        if (retire_valid_i[l] && retire_ready_o[l]) begin
+          for (int t = 0; t < RTS; t++) begin
+            if (targets[t])
+              cleared_q[retire_i[l].buffer][t][quad_index(
+                  retire_i[l].quad_x, retire_i[l].quad_y
+              )] <= 1'b0;
+          end
+        end
+      end
+
+      if (buffer_free_valid_i) cleared_q[buffer_free_i] <= '1;
+    end
+  end
+
+  // a tile goes to write-out once every update of its buffer has landed
+  assign tile_done_ready_o = !tile_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_pending_q <= 1'b0;
+      tile_q <= '0;
+    end else if (tile_done_valid_i && tile_done_ready_o) begin
+      tile_pending_q <= 1'b1;
+      tile_q <= tile_done_i;
+    end else if (tile_ready_valid_o && tile_ready_ready_i) begin
+      tile_pending_q <= 1'b0;
+    end
+  end
+
+  assign tile_ready_valid_o = tile_pending_q && (busy_q[tile_q.tile.buffer] == '0);
+  assign tile_ready_o = tile_q;
+
+  // write-out reads
+  assign read_bank = (Banks > 1) ? BankSelWidth'({cbuf_req_i.word[QuadWidth], cbuf_req_i.word[0]}) : '0;
+  assign read_quad = (Banks > 1) ? BankQuadWidth'({cbuf_req_i.word[2*QuadWidth-1:QuadWidth+1], cbuf_req_i.word[QuadWidth-1:1]})
+                                 : BankQuadWidth'(cbuf_req_i.word);
+
+  for (genvar b = 0; b < Banks; b++) begin : g_read
+    assign bank_read_valid[b] = cbuf_req_valid_i && !cbuf_req_i.write && (read_bank == BankSelWidth'(b));
+  end
+
+  assign cbuf_req_ready_o = bank_read_ready[read_bank];
+  assign read_accept = cbuf_req_valid_i && cbuf_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbuf_rsp_valid_o <= 1'b0;
+      read_cleared_q <= 1'b0;
+      read_clear_q <= '0;
+      read_bank_q <= '0;
+    end else begin
+      cbuf_rsp_valid_o <= read_accept;
+      if (read_accept) begin
+        read_cleared_q <= cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]];
+        read_clear_q <= clear_value[cbuf_req_i.target[TargetWidth-1:0]];
+        read_bank_q <= read_bank;
+      end
+    end
+  end
+
+  assign cbuf_rsp_o.data = read_cleared_q ? {QUAD_SAMPLES{read_clear_q}} : bank_read_data[read_bank_q];
+
   assign events_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+  assign status_o = '{
+          idle: (&bank_idle) && !tile_pending_q && (busy_q == '0) && (retire_valid_i == '0),
+          default: '0
+      };
+
+  // helpers
+  function automatic logic [2*QuadWidth-1:0] quad_index(logic [QuadWidth-1:0] x,
+                                                        logic [QuadWidth-1:0] y);
+    return {y, x};
+  endfunction
+
+  // binary16 to an 8-bit unorm, round(clamp(x, 0, 1) * 255) with ties up
+  function automatic logic [7:0] unorm8(f16_t value);
+    logic [4:0] exponent;
+    logic [10:0] significand;
+    logic [19:0] scaled;
+    logic [45:0] shifted;
+    int unsigned shift;
+    exponent = value[14:10];
+    significand = (exponent == 0) ? {1'b0, value[9:0]} : {1'b1, value[9:0]};
+    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return 8'd0;
+    if (exponent >= 5'd15) return 8'd255;
+    // value = significand * 2^(e - 25) with e = max(exponent, 1)
+    scaled  = 20'(significand) * 20'd255;
+    shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
+    shifted = (46'(scaled) << 1) + (46'(1) << shift);
+    return 8'(shifted >> (shift + 1));
+  endfunction
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tile_ready_valid_o && !tile_ready_ready_i |=> tile_ready_valid_o && $stable(
+      tile_ready_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cbuf_req_valid_i |-> !cbuf_req_i.write);
+  for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_valid_i[l] && !retire_ready_o[l] |=> retire_valid_i[l] && $stable(
+        retire_i[l]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_valid_i[l] |-> !(tile_pending_q && (retire_i[l].buffer == tile_q.tile.buffer)));
+  end
 
 endmodule

@@ -9,7 +9,6 @@ module fsn_wout
     input fsn_tile_done_t tile_ready_i,
     output logic tile_ready_ready_o,
     input fsn_pass_t pass_i,
-    input fsn_ctrl_t ctrl_i,
     output logic cbuf_req_valid_o,
     output fsn_cbuf_req_t cbuf_req_o,
     input logic cbuf_req_ready_i,
@@ -43,24 +42,301 @@ module fsn_wout
     output fsn_status_t status_o
 );
 
-  assign tile_ready_ready_o = '0;
-  assign cbuf_req_valid_o = '0;
-  assign cbuf_req_o = '0;
-  assign zbuf_req_valid_o = '0;
-  assign zbuf_req_o = '0;
-  assign buffer_free_valid_o = '0;
-  assign buffer_free_o = '0;
-  assign rd_req_valid_o = '0;
+  localparam int unsigned QuadWidth = TILE_W - 1;
+  localparam int unsigned RowQuads = TILE / 2;
+  localparam int unsigned TargetWidth = (RTS > 1) ? $clog2(RTS) : 1;
+  localparam int unsigned BeatsMax = TILE;
+  localparam int unsigned BeatWidth = $clog2(BeatsMax + 1);
+  localparam int unsigned PendingWidth = 10;
+
+  typedef enum logic [2:0] {
+    WOUT_IDLE,
+    WOUT_TARGET,
+    WOUT_READ,
+    WOUT_REQUEST,
+    WOUT_DATA,
+    WOUT_FREE
+  } wout_state_e;
+
+  wout_state_e state_q;
+  fsn_tile_t tile_q;
+  logic [TargetWidth-1:0] target_q;
+  logic [QuadWidth-1:0] quad_row_q;
+  logic [QuadWidth:0] read_count_q;
+  logic [QuadWidth-1:0] read_column_q;
+  logic [QuadWidth:0] rsp_count_q;
+  logic row_q;
+  logic second_q;
+  logic [BeatWidth-1:0] beat_q;
+
+  // two pixel rows of the quad row, a 16-byte beat per pixel for per-sample targets
+  logic [1:0][TILE-1:0][127:0] samples_q;
+  logic [1:0][TILE-1:0][31:0] resolved_q;
+
+  logic [PIXEL_W:0] pixel_x0;
+  logic [PIXEL_W:0] pixel_y;
+  logic [PIXEL_W:0] columns;
+  logic row_inside;
+  logic per_sample;
+  logic [BeatWidth-1:0] beats;
+  addr_t row_addr;
+  addr_t beat_addr;
+  logic [12:0] first_part_bytes;
+  logic [BeatWidth-1:0] first_part_beats;
+  logic split;
+  logic [BeatWidth-1:0] part_first_beat;
+  logic [BeatWidth-1:0] part_beats;
+  logic [PendingWidth-1:0] pending_q;
+  logic last_tile_q;
+  logic render_done_q;
+  logic [RTS-1:0] targets;
+  logic next_target_found;
+  logic [TargetWidth-1:0] next_target;
+
+  assign targets = pass_i.target_enable[RTS-1:0];
+
+  // first enabled target above the current one
+  always_comb begin
+    next_target_found = 1'b0;
+    next_target = '0;
+    for (int t = RTS - 1; t >= 0; t--) begin
+      if (targets[t] && ((state_q == WOUT_IDLE) || (TargetWidth'(t) > target_q))) begin
+        next_target_found = 1'b1;
+        next_target = TargetWidth'(t);
+      end
+    end
+  end
+
+  // row geometry
+  assign pixel_x0 = (PIXEL_W + 1)'(tile_q.tile_x) << TILE_W;
+  assign pixel_y = ((PIXEL_W + 1)'(tile_q.tile_y) << TILE_W) + (PIXEL_W + 1)'({quad_row_q, row_q});
+  assign columns = ((pass_i.width - pixel_x0) < (PIXEL_W + 1)'(TILE)) ? (pass_i.width - pixel_x0)
+                                                                       : (PIXEL_W + 1)'(TILE);
+  assign row_inside = pixel_y < pass_i.height;
+  assign per_sample = pass_i.target[target_q].per_sample;
+  assign beats = per_sample ? BeatWidth'(columns) : BeatWidth'((columns + 3) >> 2);
+  assign row_addr = pass_i.target[target_q].base + addr_t'(pixel_y) * addr_t'(pass_i.target[target_q].pitch)
+      + (per_sample ? (addr_t'(pixel_x0) << 4) : (addr_t'(pixel_x0) << 2));
+
+  // a row that crosses 4 KB goes out as two bursts
+  assign first_part_bytes = 13'd4096 - 13'(row_addr[11:0]);
+  assign first_part_beats = BeatWidth'(first_part_bytes >> 4);
+  assign split = (13'(beats) << 4) > first_part_bytes;
+  assign part_first_beat = second_q ? first_part_beats : '0;
+  assign part_beats = split ? (second_q ? beats - first_part_beats : first_part_beats) : beats;
+  assign beat_addr = row_addr + (addr_t'(part_first_beat) << 4);
+
+  // sequencing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WOUT_IDLE;
+      tile_q <= '0;
+      target_q <= '0;
+      quad_row_q <= '0;
+      read_count_q <= '0;
+      row_q <= 1'b0;
+      second_q <= 1'b0;
+      beat_q <= '0;
+    end else begin
+      unique case (state_q)
+        WOUT_IDLE: begin
+          if (tile_ready_valid_i) begin
+            tile_q   <= tile_ready_i.tile;
+            state_q  <= next_target_found ? WOUT_TARGET : WOUT_FREE;
+            target_q <= next_target;
+          end
+        end
+        WOUT_TARGET: begin
+          quad_row_q <= '0;
+          read_count_q <= '0;
+          state_q <= WOUT_READ;
+        end
+        WOUT_READ: begin
+          if (cbuf_req_valid_o && cbuf_req_ready_i) read_count_q <= read_count_q + 1'b1;
+          if ((rsp_count_q == (QuadWidth + 1)'(RowQuads - 1)) && cbuf_rsp_valid_i) begin
+            row_q <= 1'b0;
+            second_q <= 1'b0;
+            state_q <= WOUT_REQUEST;
+          end
+        end
+        WOUT_REQUEST: begin
+          if (!row_inside) begin
+            state_q <= WOUT_FREE;
+          end else if (wr_req_ready_i) begin
+            beat_q  <= '0;
+            state_q <= WOUT_DATA;
+          end
+        end
+        WOUT_DATA: begin
+          if (wr_data_valid_o && wr_data_ready_i) begin
+            beat_q <= beat_q + 1'b1;
+            if (wr_data_o.last) begin
+              if (split && !second_q) begin
+                second_q <= 1'b1;
+                state_q  <= WOUT_REQUEST;
+              end else if (!row_q) begin
+                row_q <= 1'b1;
+                second_q <= 1'b0;
+                state_q <= WOUT_REQUEST;
+              end else if (quad_row_q != QuadWidth'(RowQuads - 1)) begin
+                quad_row_q <= quad_row_q + 1'b1;
+                read_count_q <= '0;
+                state_q <= WOUT_READ;
+              end else if (next_target_found) begin
+                target_q <= next_target;
+                state_q  <= WOUT_TARGET;
+              end else begin
+                state_q <= WOUT_FREE;
+              end
+            end
+          end
+        end
+        WOUT_FREE: begin
+          state_q <= WOUT_IDLE;
+        end
+        default: state_q <= WOUT_IDLE;
+      endcase
+
+      // rows below the target end the target early
+      if ((state_q == WOUT_REQUEST) && !row_inside) begin
+        if (next_target_found) begin
+          target_q <= next_target;
+          state_q  <= WOUT_TARGET;
+        end else begin
+          state_q <= WOUT_FREE;
+        end
+      end
+    end
+  end
+
+  assign tile_ready_ready_o = (state_q == WOUT_IDLE);
+
+  // tile buffer reads, one quad a cycle
+  assign cbuf_req_valid_o = (state_q == WOUT_READ) && (read_count_q < (QuadWidth + 1)'(RowQuads));
+  assign cbuf_req_o = '{
+          write: 1'b0,
+          buffer: tile_q.buffer,
+          target: 2'(target_q),
+          word: 8'({quad_row_q, read_count_q[QuadWidth-1:0]}),
+          data: '0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_column_q <= '0;
+      rsp_count_q <= '0;
+      samples_q <= '0;
+      resolved_q <= '0;
+    end else begin
+      if (cbuf_req_valid_o && cbuf_req_ready_i) read_column_q <= read_count_q[QuadWidth-1:0];
+      if (state_q != WOUT_READ) begin
+        rsp_count_q <= '0;
+      end else if (cbuf_rsp_valid_i) begin
+        rsp_count_q <= rsp_count_q + 1'b1;
+      end
+      if (cbuf_rsp_valid_i) begin
+        for (int dy = 0; dy < 2; dy++) begin
+          for (int dx = 0; dx < 2; dx++) begin
+            samples_q[dy][2*read_column_q+dx]  <= cbuf_rsp_i.data[128*(2*dy+dx)+:128];
+            resolved_q[dy][2*read_column_q+dx] <= resolve8(cbuf_rsp_i.data[128*(2*dy+dx)+:128]);
+          end
+        end
+      end
+    end
+  end
+
+  // write bursts
+  assign wr_req_valid_o = (state_q == WOUT_REQUEST) && row_inside;
+  assign wr_req_o = '{addr: beat_addr, len: BURST_LEN_W'(part_beats - 1'b1)};
+
+  logic [BeatWidth-1:0] beat_index;
+
+  assign beat_index = part_first_beat + beat_q;
+
+  always_comb begin
+    wr_data_o = '0;
+    wr_data_o.last = (beat_q == part_beats - 1'b1);
+    if (per_sample) begin
+      wr_data_o.data = samples_q[row_q][beat_index[TILE_W-1:0]];
+      wr_data_o.strb = '1;
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        automatic int unsigned column = 4 * int'(beat_index) + k;
+        wr_data_o.data[32*k+:32] = resolved_q[row_q][column[TILE_W-1:0]];
+        wr_data_o.strb[4*k+:4]   = ((PIXEL_W + 1)'(column) < columns) ? 4'hf : 4'h0;
+      end
+    end
+  end
+
+  assign wr_data_valid_o = (state_q == WOUT_DATA);
+
+  // responses and the end of the render
+  assign wr_rsp_ready_o  = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      last_tile_q <= 1'b0;
+      render_done_q <= 1'b0;
+    end else begin
+      pending_q <= pending_q + PendingWidth'(wr_req_valid_o && wr_req_ready_i)
+          - PendingWidth'(wr_rsp_valid_i && wr_rsp_ready_o);
+      if (state_q == WOUT_FREE && tile_q.last) last_tile_q <= 1'b1;
+      render_done_q <= 1'b0;
+      if (last_tile_q && (state_q == WOUT_IDLE) && (pending_q == '0)) begin
+        last_tile_q   <= 1'b0;
+        render_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign buffer_free_valid_o = (state_q == WOUT_FREE);
+  assign buffer_free_o = tile_q.buffer;
+
+  // reload and spill are not built, so the read port and depth port stay quiet
+  assign rd_req_valid_o = 1'b0;
   assign rd_req_o = '0;
-  assign rd_data_ready_o = '0;
-  assign wr_req_valid_o = '0;
-  assign wr_req_o = '0;
-  assign wr_data_valid_o = '0;
-  assign wr_data_o = '0;
-  assign wr_rsp_ready_o = '0;
-  assign err_valid_o = '0;
+  assign rd_data_ready_o = 1'b1;
+  assign zbuf_req_valid_o = 1'b0;
+  assign zbuf_req_o = '0;
+  assign err_valid_o = 1'b0;
   assign err_o = '0;
-  assign events_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+
+  always_comb begin
+    events_o = '0;
+    events_o.tile_written = (state_q == WOUT_FREE);
+  end
+
+  assign status_o = '{
+          idle: (state_q == WOUT_IDLE) && (pending_q == '0) && !last_tile_q,
+          render_done: render_done_q,
+          default: '0
+      };
+
+  // rounded mean of four RGBA8 samples
+  function automatic logic [31:0] resolve8(logic [127:0] pixel);
+    logic [31:0] result;
+    for (int c = 0; c < 4; c++) begin
+      automatic
+      logic [9:0]
+      sum = 10'(pixel[8*c+:8]) + 10'(pixel[32+8*c+:8]) + 10'(pixel[64+8*c+:8])
+          + 10'(pixel[96+8*c+:8]) + 10'd2;
+      result[8*c+:8] = sum[9:2];
+    end
+    return result;
+  endfunction
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_data_valid_o && !wr_data_ready_i |=> wr_data_valid_o && $stable(
+      wr_data_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o |-> (13'(wr_req_o.addr[11:0]) + ((13'(wr_req_o.len) + 13'd1) << 4) <= 13'd4096));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> (pending_q != '0));
 
 endmodule
