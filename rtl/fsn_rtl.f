@@ -5,6 +5,7 @@ rtl/pa/fsn_pa.sv
 rtl/clip/fsn_clip.sv
 rtl/bin/fsn_bin.sv
 rtl/pbm/fsn_pbm.sv
+rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched.sv
 rtl/setup/fsn_setup.sv
 rtl/rast/fsn_rast.sv

@@ -45,6 +45,7 @@ module fsn_top
   } error_source_e;
 
   logic rst_n;
+  logic render_drained;
 
   logic draw_valid;
   fsn_draw_t draw;
@@ -299,6 +300,7 @@ module fsn_top
       .ctrl_i(ctrl),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
+      .drained_i(render_drained),
       .rd_req_valid_o(rd_req_valid[RD_TSCHED]),
       .rd_req_o(rd_req[RD_TSCHED]),
       .rd_req_ready_i(rd_req_ready[RD_TSCHED]),
@@ -527,6 +529,10 @@ module fsn_top
       .err_o(err[SRC_AXI]),
       .status_o(status[UNIT_AXI])
   );
+
+  // render side empty, for the state cache
+  assign render_drained = status[UNIT_SETUP].idle && status[UNIT_RAST].idle && status[UNIT_QORD].idle
+      && status[UNIT_ZS].idle && status[UNIT_BARY].idle && status[UNIT_CBE].idle;
 
   // event merge
   assign events = events_pa | events_clip | events_bin | events_pbm | events_tsched | events_rast | events_qord | events_cbe | events_wout;

@@ -9,6 +9,7 @@ module fsn_tsched
     input fsn_ctrl_t ctrl_i,
     input logic buffer_free_valid_i,
     input logic buffer_free_i,
+    input logic drained_i,
     output logic rd_req_valid_o,
     output fsn_mem_req_t rd_req_o,
     input logic rd_req_ready_i,
@@ -25,15 +26,697 @@ module fsn_tsched
     output fsn_status_t status_o
 );
 
-  assign rd_req_valid_o = '0;
-  assign rd_req_o = '0;
-  assign rd_data_ready_o = '0;
-  assign item_valid_o = '0;
-  assign item_o = '0;
-  assign rstate_o = '0;
-  assign err_valid_o = '0;
-  assign err_o = '0;
-  assign events_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+  localparam int unsigned Slots = CFG.state_sets;
+  localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned TagDepth = 8;
+  localparam int unsigned VertexMax = 96;
+  localparam int unsigned VertexWidth = 7;
+  localparam int unsigned RecordWidth = 224;
+
+  typedef enum logic [4:0] {
+    LIST_IDLE,
+    LIST_TILE,
+    LIST_START,
+    LIST_SEGMENT,
+    LIST_SEGMENT_DATA,
+    LIST_ENTRY,
+    LIST_BLOCK,
+    LIST_BLOCK_DATA,
+    LIST_STATE,
+    LIST_STATE_DRAIN,
+    LIST_STATE_READ,
+    LIST_STATE_DATA,
+    LIST_VERTEX,
+    LIST_VERTEX_DATA,
+    LIST_EMIT,
+    LIST_EMIT_WAIT,
+    LIST_END,
+    LIST_FAULT,
+    LIST_DRAIN
+  } list_state_e;
+
+  list_state_e state_q;
+
+  // tile walk and header prefetch
+  logic walk_req_valid;
+  fsn_mem_req_t walk_req;
+  logic walk_req_ready;
+  logic walk_rsp_valid;
+  logic tile_valid;
+  logic [TILE_POS_W-1:0] tile_x;
+  logic [TILE_POS_W-1:0] tile_y;
+  logic tile_last;
+  logic [127:0] tile_header;
+  logic tile_error;
+  logic tile_take;
+  logic walk_busy;
+  logic [TILE_POS_W:0] tiles_x;
+  logic [TILE_POS_W:0] tiles_y;
+
+  // read routing, responses come back in request order
+  logic list_req_valid;
+  fsn_mem_req_t list_req;
+  logic tag_valid;
+  logic tag_is_list;
+  logic [$clog2(TagDepth+1)-1:0] tag_count;
+  logic rsp_to_list;
+  logic list_rsp_ready;
+
+  // list state
+  fsn_tile_t tile_q;
+  logic [127:0] header_q;
+  logic [31:0] segment_q;
+  logic [31:0] chain_q;
+  logic [511:0] segment_data_q;
+  logic [1:0] beat_q;
+  logic [2:0] entry_q;
+  logic [2:0] entry_limit_q;
+  logic [31:0] block_q;
+  logic [31:0] mask_q;
+  logic [31:0] emit_mask_q;
+  logic [127:0] block_header_q;
+  logic [31:0][25:0] index_q;
+  logic [3:0] block_beat_q;
+  logic [1:0] buffer_busy_q;
+  logic next_buffer_q;
+  logic [SlotWidth-1:0] slot_q;
+  logic [Slots-1:0] slot_valid_q;
+  logic [Slots-1:0][31:0] slot_pointer_q;
+  logic [Slots-1:0][EPOCH_W-1:0] slot_epoch_q;
+  logic [Slots-1:0][15:0] slot_tile_q;
+  logic [15:0] tiles_started_q;
+  logic [15:0] tiles_done_q;
+  logic [SlotWidth-1:0] victim;
+  logic victim_found;
+  logic [SlotWidth-1:0] hit_slot;
+  logic hit;
+  logic [511:0] record_q;
+  logic [6:0] vmin;
+  logic [6:0] vmax;
+  logic [4:0] emit_index;
+  logic [1:0] emit_vertex_q;
+  logic [2:0][RecordWidth-1:0] emit_record_q;
+  logic fault_q;
+  fsn_err_code_e fault_code_q;
+
+  // vertex stream parse
+  logic [5:0] stride;
+  logic [11:0] span_first_byte;
+  logic [11:0] span_last_byte;
+  logic [4:0] skip_q;
+  logic [7:0] span_beats_q;
+  logic [7:0] span_beat_q;
+  logic [6:0] vertex_next_q;
+  logic [6:0] vertex_left_q;
+  logic [63:0][7:0] parse_q;
+  logic [6:0] parse_count_q;
+  logic vertex_write;
+  logic [VertexWidth-1:0] vertex_write_index;
+  logic [RecordWidth-1:0] vertex_write_record;
+  logic vertex_read;
+  logic [VertexWidth-1:0] vertex_read_index;
+  logic [RecordWidth-1:0] vertex_read_record;
+
+  logic [31:0] pool_limit;
+  logic [31:0] chain_limit;
+
+  assign tiles_x = (TILE_POS_W + 1)'((pass_i.width + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
+  assign tiles_y = (TILE_POS_W + 1)'((pass_i.height + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
+  assign pool_limit = 32'(ctrl_i.pool_chunks) << 8;
+  assign chain_limit = 32'(ctrl_i.pool_chunks) << 6;
+
+  fsn_tsched_walk #(
+      .AHEAD(CFG.tiles_ahead)
+  ) u_walk (
+      .clk_i,
+      .rst_ni,
+      .start_i(ctrl_i.render_start),
+      .stop_i(ctrl_i.abort),
+      .tiles_x_i(tiles_x),
+      .tiles_y_i(tiles_y),
+      .header_base_i(pass_i.header_base),
+      .req_valid_o(walk_req_valid),
+      .req_o(walk_req),
+      .req_ready_i(walk_req_ready),
+      .rsp_valid_i(walk_rsp_valid),
+      .rsp_data_i(rd_data_i.data),
+      .rsp_error_i(rd_data_i.error),
+      .tile_valid_o(tile_valid),
+      .tile_x_o(tile_x),
+      .tile_y_o(tile_y),
+      .tile_last_o(tile_last),
+      .tile_header_o(tile_header),
+      .tile_error_o(tile_error),
+      .tile_ready_i(tile_take),
+      .busy_o(walk_busy)
+  );
+
+  // one read port, the list reader first unless a header read is already on offer
+  logic walk_first;
+  logic list_req_accept;
+  logic walk_waiting_q;
+  logic tags_free;
+
+  assign tags_free = tag_count < ($bits(tag_count))'(TagDepth);
+  assign walk_first = walk_req_valid && (walk_waiting_q || !list_req_valid);
+  assign rd_req_valid_o = (list_req_valid || walk_req_valid) && tags_free;
+  assign rd_req_o = walk_first ? walk_req : list_req;
+  assign walk_req_ready = walk_first && rd_req_ready_i && tags_free;
+  assign list_req_accept = list_req_valid && !walk_first && rd_req_ready_i && tags_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_waiting_q <= 1'b0;
+    end else begin
+      walk_waiting_q <= walk_first && rd_req_valid_o && !rd_req_ready_i;
+    end
+  end
+
+  fsn_fifo #(
+      .data_t(logic),
+      .DEPTH (TagDepth)
+  ) u_tag_fifo (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (rd_req_valid_o && rd_req_ready_i),
+      .in_ready_o (),
+      .in_data_i  (!walk_first),
+      .out_valid_o(tag_valid),
+      .out_ready_i(rd_data_valid_i && rd_data_ready_o && rd_data_i.last),
+      .out_data_o (tag_is_list),
+      .count_o    (tag_count),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  assign rsp_to_list = tag_valid && tag_is_list;
+  assign walk_rsp_valid = rd_data_valid_i && tag_valid && !tag_is_list;
+  assign rd_data_ready_o = rsp_to_list ? list_rsp_ready : 1'b1;
+
+  // state cache: a slot is reused once every tile that used it has left, or the pipeline is empty
+  always_comb begin
+    hit = 1'b0;
+    hit_slot = '0;
+    victim_found = 1'b0;
+    victim = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (slot_valid_q[s] && slot_pointer_q[s] == block_header_q[31:0] && slot_epoch_q[s] == ctrl_i.epoch) begin
+        hit = 1'b1;
+        hit_slot = SlotWidth'(s);
+      end
+      if (!slot_valid_q[s] || (16'(tiles_done_q - slot_tile_q[s]) < 16'h8000)) begin
+        victim_found = 1'b1;
+        victim = SlotWidth'(s);
+      end
+    end
+  end
+
+  logic [511:0] record_bits;
+
+  assign record_bits = {rd_data_i.data, record_q[383:0]};
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    fsn_render_state_t slot_state_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_state_q <= '0;
+      end else if (state_q == LIST_STATE_DATA && rd_data_valid_i && rsp_to_list && rd_data_i.last
+                   && slot_q == SlotWidth'(s)) begin
+        slot_state_q <= record_bits[$bits(fsn_render_state_t)-1:0];
+      end
+    end
+
+    assign rstate_o[s] = slot_state_q;
+  end
+
+  // vertex table
+  fsn_ram_1r1w #(
+      .WIDTH(RecordWidth),
+      .DEPTH(VertexMax + 32)
+  ) u_vertices (
+      .clk_i,
+      .rst_ni,
+      .we_i(vertex_write),
+      .waddr_i(vertex_write_index),
+      .wdata_i(vertex_write_record),
+      .wmask_i(1'b1),
+      .re_i(vertex_read),
+      .raddr_i(vertex_read_index),
+      .rdata_o(vertex_read_record)
+  );
+
+  // vertex span of the masked triangles
+  always_comb begin
+    vmin = 7'h7f;
+    vmax = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (mask_q[i]) begin
+        for (int k = 0; k < 3; k++) begin
+          if (index_q[i][8*k+:7] < vmin) vmin = index_q[i][8*k+:7];
+          if (index_q[i][8*k+:7] > vmax) vmax = index_q[i][8*k+:7];
+        end
+      end
+    end
+  end
+
+  assign stride = block_header_q[48] ? 6'd28 : 6'd20;
+  assign span_first_byte = 12'd144 + 12'(stride) * 12'(vmin);
+  assign span_last_byte = 12'd144 + 12'(stride) * (12'(vmax) + 12'd1) - 12'd1;
+
+  // lowest triangle still to emit
+  always_comb begin
+    emit_index = '0;
+    for (int i = 31; i >= 0; i--) begin
+      if (emit_mask_q[i]) emit_index = 5'(i);
+    end
+  end
+
+  assign vertex_read = (state_q == LIST_EMIT) && (emit_vertex_q != 2'd3);
+  assign vertex_read_index = vertex_read ? VertexWidth'(index_q[emit_index][8*emit_vertex_q+:7]) : '0;
+
+  // list reader
+  assign tile_take = (state_q == LIST_TILE) && tile_valid && (!buffer_busy_q[next_buffer_q] || ctrl_i.abort)
+      || (state_q == LIST_DRAIN) && tile_valid;
+
+  always_comb begin
+    list_req_valid = 1'b0;
+    list_req = '0;
+    unique case (state_q)
+      LIST_SEGMENT: begin
+        list_req_valid = 1'b1;
+        list_req = '{addr: ctrl_i.pool_base + (addr_t'(segment_q) << 4), len: 8'd3};
+      end
+      LIST_BLOCK: begin
+        list_req_valid = 1'b1;
+        list_req = '{
+            addr: ctrl_i.pool_base + (addr_t'(block_q) << 4),
+            len: 8'(1 + (highest(mask_q) >> 2))
+        };
+      end
+      LIST_STATE_READ: begin
+        list_req_valid = 1'b1;
+        list_req = '{addr: ctrl_i.pool_base + (addr_t'(block_header_q[31:0]) << 4), len: 8'd3};
+      end
+      LIST_VERTEX: begin
+        list_req_valid = 1'b1;
+        list_req = '{
+            addr:
+            ctrl_i.pool_base
+            + (
+            addr_t'(block_q) << 4
+            ) +
+            addr_t
+            '(
+            {span_first_byte[11:4], 4'h0}
+            ),
+            len: 8'(span_last_byte[11:4] - span_first_byte[11:4])
+        };
+      end
+      default: ;
+    endcase
+  end
+
+  assign list_rsp_ready = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LIST_IDLE;
+      tile_q <= '0;
+      header_q <= '0;
+      segment_q <= '0;
+      chain_q <= '0;
+      segment_data_q <= '0;
+      beat_q <= '0;
+      entry_q <= '0;
+      entry_limit_q <= '0;
+      block_q <= '0;
+      mask_q <= '0;
+      emit_mask_q <= '0;
+      block_header_q <= '0;
+      index_q <= '0;
+      block_beat_q <= '0;
+      next_buffer_q <= 1'b0;
+      slot_q <= '0;
+      slot_valid_q <= '0;
+      slot_pointer_q <= '0;
+      slot_epoch_q <= '0;
+      slot_tile_q <= '0;
+      tiles_started_q <= '0;
+      record_q <= '0;
+      emit_vertex_q <= '0;
+      emit_record_q <= '0;
+      fault_q <= 1'b0;
+      fault_code_q <= ERR_NONE;
+    end else begin
+      fault_q <= 1'b0;
+
+      unique case (state_q)
+        LIST_IDLE: begin
+          if (ctrl_i.render_start) begin
+            state_q <= LIST_TILE;
+            next_buffer_q <= 1'b0;
+            slot_valid_q <= '0;
+          end
+        end
+
+        LIST_TILE: begin
+          if (tile_take) begin
+            tile_q <= '{
+                tile_x: tile_x,
+                tile_y: tile_y,
+                buffer: next_buffer_q,
+                reload: 1'b0,
+                last: tile_last,
+                partial: ctrl_i.render_partial
+            };
+            header_q <= tile_header;
+            state_q <= tile_error ? LIST_DRAIN : LIST_START;
+          end
+        end
+
+        LIST_START: begin
+          if (item_ready_i) begin
+            tiles_started_q <= tiles_started_q + 1'b1;
+            next_buffer_q   <= !next_buffer_q;
+            if (header_q[79:64] == ctrl_i.epoch) begin
+              segment_q <= header_q[31:0];
+              chain_q   <= '0;
+              state_q   <= LIST_SEGMENT;
+            end else begin
+              state_q <= LIST_END;
+            end
+          end
+        end
+
+        LIST_SEGMENT: begin
+          if (segment_q >= pool_limit || segment_q[1:0] != 2'b00) begin
+            fault_q <= 1'b1;
+            fault_code_q <= ERR_POINTER;
+            state_q <= LIST_FAULT;
+          end else if (chain_q >= chain_limit) begin
+            fault_q <= 1'b1;
+            fault_code_q <= ERR_CHAIN;
+            state_q <= LIST_FAULT;
+          end else if (list_req_accept) begin
+            chain_q <= chain_q + 1'b1;
+            beat_q  <= '0;
+            state_q <= LIST_SEGMENT_DATA;
+          end
+        end
+
+        LIST_SEGMENT_DATA: begin
+          if (rd_data_valid_i && rsp_to_list) begin
+            segment_data_q[128*beat_q+:128] <= rd_data_i.data;
+            beat_q <= beat_q + 1'b1;
+            if (rd_data_i.last) begin
+              entry_q <= '0;
+              entry_limit_q <= (segment_q == header_q[63:32]) ? header_q[82:80] : 3'd7;
+              state_q <= rd_data_i.error ? LIST_DRAIN : LIST_ENTRY;
+            end
+          end
+        end
+
+        LIST_ENTRY: begin
+          if (entry_q == entry_limit_q) begin
+            if (segment_q == header_q[63:32]) begin
+              state_q <= LIST_END;
+            end else begin
+              segment_q <= segment_data_q[479:448];
+              state_q   <= LIST_SEGMENT;
+            end
+          end else begin
+            entry_q <= entry_q + 1'b1;
+            if (segment_data_q[64*entry_q+32+:32] != '0) begin
+              block_q <= segment_data_q[64*entry_q+:32];
+              mask_q  <= segment_data_q[64*entry_q+32+:32];
+              if (segment_data_q[64*entry_q+:32] >= pool_limit) begin
+                fault_q <= 1'b1;
+                fault_code_q <= ERR_POINTER;
+                state_q <= LIST_FAULT;
+              end else begin
+                state_q <= LIST_BLOCK;
+              end
+            end
+          end
+        end
+
+        LIST_BLOCK: begin
+          if (list_req_accept) begin
+            block_beat_q <= '0;
+            state_q <= LIST_BLOCK_DATA;
+          end
+        end
+
+        LIST_BLOCK_DATA: begin
+          if (rd_data_valid_i && rsp_to_list) begin
+            block_beat_q <= block_beat_q + 1'b1;
+            if (block_beat_q == '0) begin
+              block_header_q <= rd_data_i.data;
+            end else begin
+              for (int k = 0; k < 4; k++) index_q[4*(block_beat_q-1)+k] <= rd_data_i.data[32*k+:26];
+            end
+            if (rd_data_i.last) state_q <= rd_data_i.error ? LIST_DRAIN : LIST_STATE;
+          end
+        end
+
+        LIST_STATE: begin
+          if (block_header_q[31:0] >= pool_limit || block_header_q[39:32] > 8'd32 || 8'(highest(
+                  mask_q
+              )) >= block_header_q[39:32] || block_header_q[47:40] > 8'(VertexMax) ||
+                  8'(vmax) >= block_header_q[47:40]) begin
+            fault_q <= 1'b1;
+            fault_code_q <= ERR_POINTER;
+            state_q <= LIST_FAULT;
+          end else if (hit) begin
+            slot_q <= hit_slot;
+            slot_tile_q[hit_slot] <= tiles_started_q;
+            state_q <= LIST_VERTEX;
+          end else if (victim_found) begin
+            slot_q <= victim;
+            slot_valid_q[victim] <= 1'b0;
+            state_q <= LIST_STATE_READ;
+          end else begin
+            state_q <= LIST_STATE_DRAIN;
+          end
+        end
+
+        // every slot is held by a tile in flight, so wait for the pipeline to empty
+        LIST_STATE_DRAIN: begin
+          if (drained_i && !item_valid_o) begin
+            slot_valid_q <= '0;
+            state_q <= LIST_STATE;
+          end
+        end
+
+        LIST_STATE_READ: begin
+          if (list_req_accept) begin
+            beat_q  <= '0;
+            state_q <= LIST_STATE_DATA;
+          end
+        end
+
+        LIST_STATE_DATA: begin
+          if (rd_data_valid_i && rsp_to_list) begin
+            record_q[128*beat_q+:128] <= rd_data_i.data;
+            beat_q <= beat_q + 1'b1;
+            if (rd_data_i.last) begin
+              slot_valid_q[slot_q] <= !rd_data_i.error;
+              slot_pointer_q[slot_q] <= block_header_q[31:0];
+              slot_epoch_q[slot_q] <= ctrl_i.epoch;
+              slot_tile_q[slot_q] <= tiles_started_q;
+              state_q <= rd_data_i.error ? LIST_DRAIN : LIST_VERTEX;
+            end
+          end
+        end
+
+        LIST_VERTEX: begin
+          if (list_req_accept) state_q <= LIST_VERTEX_DATA;
+        end
+
+        LIST_VERTEX_DATA: begin
+          if (vertex_left_q == '0 && span_beat_q == span_beats_q && span_beats_q != '0) begin
+            emit_mask_q <= mask_q;
+            emit_vertex_q <= '0;
+            state_q <= LIST_EMIT;
+          end
+        end
+
+        // three table reads a triangle
+        LIST_EMIT: begin
+          emit_vertex_q <= emit_vertex_q + 1'b1;
+          if (emit_vertex_q != '0) emit_record_q[emit_vertex_q-1] <= vertex_read_record;
+          if (emit_vertex_q == 2'd3) begin
+            emit_vertex_q <= '0;
+            state_q <= LIST_EMIT_WAIT;
+          end
+        end
+
+        LIST_EMIT_WAIT: begin
+          if (item_ready_i) begin
+            emit_mask_q[emit_index] <= 1'b0;
+            if (emit_mask_q == (32'(1) << emit_index)) begin
+              state_q <= LIST_ENTRY;
+            end else begin
+              state_q <= LIST_EMIT;
+            end
+          end
+        end
+
+        LIST_END: begin
+          if (item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
+        end
+
+        LIST_FAULT: begin
+          state_q <= LIST_DRAIN;
+        end
+
+        // an abort or a fault drops the rest of the render
+        LIST_DRAIN: begin
+          if (!walk_busy && !tag_valid && !ctrl_i.render_start) state_q <= LIST_IDLE;
+        end
+
+        default: state_q <= LIST_IDLE;
+      endcase
+
+      if (ctrl_i.abort && state_q != LIST_IDLE && state_q != LIST_DRAIN) state_q <= LIST_DRAIN;
+    end
+  end
+
+  // vertex records arrive as a byte stream and are cut at the stride
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+      span_beats_q <= '0;
+      span_beat_q <= '0;
+      vertex_next_q <= '0;
+      vertex_left_q <= '0;
+      parse_q <= '0;
+      parse_count_q <= '0;
+    end else if (state_q == LIST_VERTEX) begin
+      skip_q <= 5'(span_first_byte[3:0]);
+      span_beats_q <= 8'(span_last_byte[11:4] - span_first_byte[11:4]) + 8'd1;
+      span_beat_q <= '0;
+      vertex_next_q <= vmin;
+      vertex_left_q <= vmax - vmin + 7'd1;
+      parse_count_q <= '0;
+    end else if (state_q == LIST_VERTEX_DATA) begin
+      automatic logic [63:0][7:0] bytes = parse_q;
+      automatic int count = int'(parse_count_q);
+      if (vertex_write) begin
+        for (int k = 0; k < 36; k++) bytes[k] = bytes[k+int'(stride)];
+        count -= int'(stride);
+        vertex_next_q <= vertex_next_q + 1'b1;
+        vertex_left_q <= vertex_left_q - 1'b1;
+      end
+      if (rd_data_valid_i && rsp_to_list) begin
+        span_beat_q <= span_beat_q + 1'b1;
+        for (int k = 0; k < 16; k++) begin
+          if (k >= int'(skip_q) || span_beat_q != '0) begin
+            bytes[count] = rd_data_i.data[8*k+:8];
+            count++;
+          end
+        end
+      end
+      parse_q <= bytes;
+      parse_count_q <= 7'(count);
+    end
+  end
+
+  assign vertex_write = (state_q == LIST_VERTEX_DATA) && (int'(parse_count_q) >= int'(stride)) && (vertex_left_q != '0);
+  assign vertex_write_index = vertex_next_q;
+  assign vertex_write_record = stride == 6'd28 ? RecordWidth'({parse_q[27:0]}) : RecordWidth'({parse_q[19:0]});
+
+  // render items
+  always_comb begin
+    item_valid_o = 1'b0;
+    item_o = '0;
+    item_o.tile = tile_q;
+    unique case (state_q)
+      LIST_START: begin
+        item_valid_o = 1'b1;
+        item_o.kind  = RITEM_TILE_START;
+      end
+      LIST_END: begin
+        item_valid_o = 1'b1;
+        item_o.kind  = RITEM_TILE_END;
+      end
+      LIST_EMIT_WAIT: begin
+        item_valid_o = 1'b1;
+        item_o.kind = RITEM_TRIANGLE;
+        item_o.triangle.kind = ITEM_TRIANGLE;
+        for (int v = 0; v < 3; v++) begin
+          item_o.triangle.vertex[v].x = emit_record_q[v][23:0];
+          item_o.triangle.vertex[v].y = emit_record_q[v][55:32];
+          item_o.triangle.vertex[v].z = emit_record_q[v][95:64];
+          item_o.triangle.vertex[v].inv_w = emit_record_q[v][127:96];
+          item_o.triangle.handle[v] = emit_record_q[v][159:128];
+          if (stride == 6'd28) begin
+            item_o.triangle.vertex[v].bary[0] = emit_record_q[v][191:160];
+            item_o.triangle.vertex[v].bary[1] = emit_record_q[v][223:192];
+          end else begin
+            item_o.triangle.vertex[v].bary[0] = (v == 1) ? 32'h3f80_0000 : 32'h0;
+            item_o.triangle.vertex[v].bary[1] = (v == 2) ? 32'h3f80_0000 : 32'h0;
+          end
+        end
+        item_o.triangle.front_facing = index_q[emit_index][24];
+        item_o.triangle.clipped = index_q[emit_index][25];
+        item_o.triangle.slot = slot_t'(slot_q);
+        item_o.triangle.draw_id = block_header_q[79:64];
+      end
+      default: ;
+    endcase
+  end
+
+  // buffers in use between tile start and write-out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_busy_q <= '0;
+      tiles_done_q  <= '0;
+    end else begin
+      if (buffer_free_valid_i) begin
+        buffer_busy_q[buffer_free_i] <= 1'b0;
+        tiles_done_q <= tiles_done_q + 1'b1;
+      end
+      if (state_q == LIST_START && item_ready_i) buffer_busy_q[tile_q.buffer] <= 1'b1;
+      if (ctrl_i.render_start) begin
+        tiles_done_q  <= '0;
+        buffer_busy_q <= '0;
+      end
+    end
+  end
+
+  assign err_valid_o = fault_q;
+  assign err_o = '{
+          code: fault_code_q,
+          abort: 1'b1,
+          info: ADDR_W'({tile_q.tile_y, tile_q.tile_x})
+      };
+
+  always_comb begin
+    events_o = '0;
+    events_o.tile_rendered = (state_q == LIST_END) && item_ready_i;
+  end
+
+  assign status_o = '{idle: (state_q == LIST_IDLE) && !walk_busy && !tag_valid, default: '0};
+
+  // helpers
+  function automatic logic [4:0] highest(logic [31:0] mask);
+    logic [4:0] result = '0;
+    for (int i = 0; i < 32; i++) if (mask[i]) result = 5'(i);
+    return result;
+  endfunction
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      item_valid_o && !item_ready_i |=> item_valid_o && $stable(
+      item_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == LIST_START) |-> !buffer_busy_q[tile_q.buffer]);
 
 endmodule

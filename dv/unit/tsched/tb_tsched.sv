@@ -1,0 +1,485 @@
+module tb_tsched;
+  import fsn_pkg::*;
+
+  localparam int unsigned MemBytes = 1 << 21;
+  localparam int unsigned PoolBase = 'h10_0000;
+  localparam int unsigned PoolChunks = 256;
+  localparam int unsigned HeaderBase = 'h1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  fsn_pass_t pass;
+  fsn_ctrl_t ctrl;
+  logic buffer_free_valid;
+  logic buffer_free;
+  logic drained;
+  logic rd_req_valid;
+  fsn_mem_req_t rd_req;
+  logic rd_req_ready;
+  logic rd_data_valid;
+  fsn_mem_rdata_t rd_data;
+  logic rd_data_ready;
+  logic item_valid;
+  fsn_render_item_t item;
+  logic item_ready;
+  fsn_render_state_t [FSN_CFG.state_sets-1:0] rstate;
+  logic err_valid;
+  fsn_err_t err;
+  fsn_events_t events;
+  fsn_status_t status;
+
+  fsn_tsched dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .pass_i(pass),
+      .ctrl_i(ctrl),
+      .buffer_free_valid_i(buffer_free_valid),
+      .buffer_free_i(buffer_free),
+      .drained_i(drained),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_o(rd_req),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i(rd_data),
+      .rd_data_ready_o(rd_data_ready),
+      .item_valid_o(item_valid),
+      .item_o(item),
+      .item_ready_i(item_ready),
+      .rstate_o(rstate),
+      .err_valid_o(err_valid),
+      .err_o(err),
+      .events_o(events),
+      .status_o(status)
+  );
+
+  // memory with in-order reads
+  logic [7:0] mem[MemBytes];
+  typedef struct {
+    fsn_mem_req_t req;
+    int unsigned  due;
+  } read_t;
+  read_t reads[$];
+  int unsigned now;
+  int unsigned beat;
+  int unsigned stall;
+
+  always @(posedge clk) begin
+    now <= now + 1;
+    rd_req_ready <= $urandom_range(0, 99) >= stall;
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      if (rd_req.addr[3:0] != 0) $error("unaligned read %h", rd_req.addr);
+      if (13'(rd_req.addr[11:0]) + ((13'(rd_req.len) + 1) << 4) > 13'd4096)
+        $error("read crosses 4 KB");
+      reads.push_back('{rd_req, now + $urandom_range(4, 30)});
+    end
+    if (rst_n && rd_data_valid && rd_data_ready) begin
+      if (rd_data.last) begin
+        void'(reads.pop_front());
+        beat = 0;
+      end else begin
+        beat++;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_data_valid = 1'b0;
+    rd_data = '0;
+    if (reads.size() > 0 && reads[0].due <= now) begin
+      automatic addr_t addr = reads[0].req.addr + addr_t'(beat) * 16;
+      rd_data_valid = 1'b1;
+      for (int k = 0; k < 16; k++)
+      rd_data.data[8*k+:8] = (addr + k < MemBytes) ? mem[addr+k] : 8'hee;
+      rd_data.last = (beat == int'(reads[0].req.len));
+    end
+  end
+
+  // memory writers in the parameter-buffer format
+  function automatic void put32(int unsigned addr, logic [31:0] value);
+    for (int k = 0; k < 4; k++) mem[addr+k] = value[8*k+:8];
+  endfunction
+
+  function automatic void put16(int unsigned addr, logic [15:0] value);
+    for (int k = 0; k < 2; k++) mem[addr+k] = value[8*k+:8];
+  endfunction
+
+  typedef struct {
+    int unsigned addr;
+    int unsigned count;
+    logic bary;
+    int unsigned state;
+    logic [15:0] draw_id;
+    fsn_tri_t triangle[32];
+  } block_t;
+
+  block_t blocks[$];
+  int unsigned state_addr[4];
+  fsn_render_state_t states[4];
+  int unsigned block_cursor;
+  int unsigned segment_cursor;
+  logic [15:0] epoch;
+
+  function automatic fsn_snap_vertex_t random_vertex(logic bary);
+    fsn_snap_vertex_t v;
+    v.x = fix_t'($urandom);
+    v.y = fix_t'($urandom);
+    v.z = $urandom;
+    v.inv_w = $urandom;
+    v.bary[0] = bary ? $urandom : 32'h0;
+    v.bary[1] = bary ? $urandom : 32'h0;
+    return v;
+  endfunction
+
+  // blocks keep each vertex once and share the first vertex across triangles, as a fan does
+  function automatic void make_block(int unsigned state);
+    block_t b;
+    int unsigned vertices = 0;
+    logic [31:0] handles[96];
+    fsn_snap_vertex_t records[96];
+    b.addr = block_cursor;
+    b.count = $urandom_range(1, 32);
+    b.bary = $urandom_range(0, 1);
+    b.state = state;
+    b.draw_id = 16'($urandom);
+    records[0] = random_vertex(b.bary);
+    handles[0] = $urandom;
+    vertices = 1;
+    for (int i = 0; i < int'(b.count); i++) begin
+      automatic int unsigned index[3];
+      index[0] = 0;
+      for (int k = 1; k < 3; k++) begin
+        records[vertices] = random_vertex(b.bary);
+        handles[vertices] = $urandom;
+        index[k] = vertices;
+        vertices++;
+      end
+      b.triangle[i] = '0;
+      b.triangle[i].kind = ITEM_TRIANGLE;
+      b.triangle[i].front_facing = $urandom_range(0, 1);
+      b.triangle[i].clipped = b.bary;
+      b.triangle[i].draw_id = b.draw_id;
+      for (int k = 0; k < 3; k++) begin
+        b.triangle[i].vertex[k] = records[index[k]];
+        b.triangle[i].handle[k] = handles[index[k]];
+        if (!b.bary) begin
+          b.triangle[i].vertex[k].bary[0] = (k == 1) ? 32'h3f80_0000 : 32'h0;
+          b.triangle[i].vertex[k].bary[1] = (k == 2) ? 32'h3f80_0000 : 32'h0;
+        end
+      end
+      put32(b.addr + 16 + 4 * i, {
+            6'h0,
+            b.triangle[i].clipped,
+            b.triangle[i].front_facing,
+            1'b0,
+            7'(index[2]),
+            1'b0,
+            7'(index[1]),
+            1'b0,
+            7'(index[0])
+            });
+    end
+    put32(b.addr, (state_addr[state] - PoolBase) / 16);
+    mem[b.addr+4] = 8'(b.count);
+    mem[b.addr+5] = 8'(vertices);
+    mem[b.addr+6] = {7'h0, b.bary};
+    mem[b.addr+7] = 8'h0;
+    put16(b.addr + 8, b.draw_id);
+    put16(b.addr + 10, epoch);
+    for (int j = 0; j < vertices; j++) begin
+      automatic int unsigned base = b.addr + 144 + (b.bary ? 28 : 20) * j;
+      put32(base, 32'(signed'(records[j].x)));
+      put32(base + 4, 32'(signed'(records[j].y)));
+      put32(base + 8, records[j].z);
+      put32(base + 12, records[j].inv_w);
+      put32(base + 16, handles[j]);
+      if (b.bary) begin
+        put32(base + 20, records[j].bary[0]);
+        put32(base + 24, records[j].bary[1]);
+      end
+    end
+    // the next block starts in a fresh chunk when this one would not fit
+    block_cursor = (b.addr + 144 + (b.bary ? 28 : 20) * vertices + 15) / 16 * 16;
+    if ((block_cursor % 4096) + 144 + 28 * 96 > 4096)
+      block_cursor = (block_cursor + 4095) / 4096 * 4096;
+    blocks.push_back(b);
+  endfunction
+
+  // expected stream per tile
+  typedef struct {
+    int unsigned block;
+    int unsigned index;
+  } ref_t;
+
+  ref_t expected[int][$];
+  int unsigned tiles_x, tiles_y;
+
+  function automatic void make_list(int unsigned tile, int unsigned entries, logic corrupt);
+    int unsigned segs[$];
+    int unsigned tail_count;
+    int unsigned slot = 0;
+    int unsigned next_block = 0;
+    int unsigned header = HeaderBase + 16 * tile;
+    segs.push_back(segment_cursor);
+    segment_cursor += 64;
+    for (int e = 0; e < int'(entries); e++) begin
+      automatic int unsigned b;
+      automatic logic [31:0] mask = '0;
+      if (next_block >= blocks.size()) break;
+      b = $urandom_range(next_block,
+                         (next_block + 3 < blocks.size()) ? next_block + 3 : blocks.size() - 1);
+      next_block = b + 1;
+      while (mask == 0)
+      mask = $urandom & ((blocks[b].count == 32) ? 32'hffff_ffff : ((32'(1) << blocks[b].count) - 1));
+      if (slot == 7) begin
+        put32(segs[$] + 56, (segment_cursor - PoolBase) / 16);
+        segs.push_back(segment_cursor);
+        segment_cursor += 64;
+        slot = 0;
+      end
+      // an empty slot now and then, as a resumed list has
+      if ($urandom_range(0, 9) == 0 && slot < 6) begin
+        put32(segs[$] + 8 * slot, 0);
+        put32(segs[$] + 8 * slot + 4, 0);
+        slot++;
+      end
+      put32(segs[$] + 8 * slot, (blocks[b].addr - PoolBase) / 16);
+      put32(segs[$] + 8 * slot + 4, mask);
+      slot++;
+      for (int i = 0; i < 32; i++) if (mask[i]) expected[tile].push_back('{b, i});
+    end
+    tail_count = slot;
+    if (tail_count == 0) begin
+      expected[tile] = {};
+      return;
+    end
+    put32(header, (segs[0] - PoolBase) / 16);
+    put32(header + 4, (segs[$] - PoolBase) / 16);
+    put16(header + 8, epoch);
+    mem[header+10] = 8'(tail_count);
+    mem[header+11] = 8'h0;
+    if (corrupt) put32(segs[0] + 56, 32'hffff_fff0);
+    if (corrupt && segs.size() == 1) put32(header, 32'h0fff_fff0);
+  endfunction
+
+  // rectangular morton order, as a sort key
+  function automatic int unsigned morton(int unsigned x, int unsigned y);
+    int unsigned bx = $clog2(tiles_x);
+    int unsigned by = $clog2(tiles_y);
+    int unsigned shared = (bx < by) ? bx : by;
+    int unsigned code = 0;
+    for (int k = 0; k < int'(shared); k++) begin
+      code |= ((x >> k) & 1) << (2 * k);
+      code |= ((y >> k) & 1) << (2 * k + 1);
+    end
+    for (int k = shared; k < 16; k++) begin
+      if (bx > by) code |= ((x >> k) & 1) << (shared + k);
+      else code |= ((y >> k) & 1) << (shared + k);
+    end
+    return code;
+  endfunction
+
+  // fake back end: tiles leave in order some time after their end marker
+  int unsigned tiles_in_flight[$];
+  logic [1:0] buffer_open;
+  always @(posedge clk) begin
+    buffer_free_valid <= 1'b0;
+    if (tiles_in_flight.size() > 0 && $urandom_range(0, 20) == 0) begin
+      buffer_free_valid <= 1'b1;
+      buffer_free <= 1'(tiles_in_flight.pop_front());
+    end
+    drained <= (tiles_in_flight.size() == 0) && (buffer_open == '0);
+    item_ready <= $urandom_range(0, 99) >= stall;
+  end
+
+  // checker
+  int unsigned tiles_seen;
+  int unsigned triangles_seen;
+  int unsigned last_code;
+  int current_tile;
+  int unsigned position;
+  logic saw_last;
+
+  always @(posedge clk) begin
+    if (rst_n && item_valid && item_ready) begin
+      automatic int tile = int'(item.tile.tile_y) * tiles_x + int'(item.tile.tile_x);
+      case (item.kind)
+        RITEM_TILE_START: begin
+          if (buffer_open[item.tile.buffer]) $error("tile %0d starts in a busy buffer", tile);
+          buffer_open[item.tile.buffer] = 1'b1;
+          if (tiles_seen > 0 && morton(item.tile.tile_x, item.tile.tile_y) <= last_code)
+            $error("tile %0d out of morton order", tile);
+          last_code = morton(item.tile.tile_x, item.tile.tile_y);
+          current_tile = tile;
+          position = 0;
+          if (item.tile.last != (tiles_seen + 1 == tiles_x * tiles_y))
+            $error("last flag wrong on tile %0d", tile);
+          saw_last = item.tile.last;
+        end
+        RITEM_TRIANGLE: begin
+          automatic ref_t r;
+          automatic fsn_tri_t t = item.triangle;
+          if (tile != current_tile) $error("triangle outside its tile");
+          if (position >= expected[tile].size()) $error("tile %0d: extra triangle", tile);
+          else begin
+            automatic fsn_tri_t e;
+            r = expected[tile][position];
+            e = blocks[r.block].triangle[r.index];
+            t.slot = '0;
+            if (t !== e)
+              $error(
+                  "tile %0d triangle %0d (block %0d index %0d) differs:\n  %p\n  %p",
+                  tile,
+                  position,
+                  r.block,
+                  r.index,
+                  t,
+                  e
+              );
+            if (rstate[item.triangle.slot] !== states[blocks[r.block].state])
+              $error(
+                  "tile %0d triangle %0d: wrong state in slot %0d",
+                  tile,
+                  position,
+                  item.triangle.slot
+              );
+          end
+          position++;
+          triangles_seen++;
+        end
+        RITEM_TILE_END: begin
+          if (position != expected[tile].size())
+            $error("tile %0d: %0d of %0d triangles", tile, position, expected[tile].size());
+          tiles_seen++;
+          buffer_open[item.tile.buffer] = 1'b0;
+          tiles_in_flight.push_back(item.tile.buffer);
+        end
+        default: $error("unknown item kind");
+      endcase
+    end
+  end
+
+  int unsigned errors_logged;
+  always @(posedge clk) if (rst_n && err_valid) errors_logged++;
+
+  task automatic build_pass(int unsigned w, int unsigned h, int unsigned block_count,
+                            logic corrupt);
+    blocks = {};
+    expected.delete();
+    for (int i = 0; i < MemBytes; i++) mem[i] = 8'h0;
+    tiles_x = (w + TILE - 1) / TILE;
+    tiles_y = (h + TILE - 1) / TILE;
+    epoch = 16'($urandom_range(2, 60000));
+    block_cursor = PoolBase;
+    for (int s = 0; s < 4; s++) begin
+      state_addr[s] = block_cursor;
+      states[s] = fsn_render_state_t'({
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      });
+      for (int k = 0; k < 56; k++) mem[block_cursor+k] = states[s][8*k+:8];
+      block_cursor += 64;
+    end
+    for (int i = 0; i < int'(block_count); i++) make_block($urandom_range(0, 3));
+    segment_cursor = (block_cursor + 4095) / 4096 * 4096;
+    for (int t = 0; t < int'(tiles_x * tiles_y); t++) expected[t] = {};
+    for (int t = 0; t < int'(tiles_x * tiles_y); t++) begin
+      // stale headers, from an older epoch
+      if ($urandom_range(0, 5) == 0) begin
+        put32(HeaderBase + 16 * t, 32'h1234);
+        put16(HeaderBase + 16 * t + 8, epoch - 1);
+      end else begin
+        make_list(t, $urandom_range(1, 20), corrupt && t == int'(tiles_x * tiles_y) / 2);
+      end
+    end
+    pass = '0;
+    pass.width = 14'(w);
+    pass.height = 14'(h);
+    pass.header_base = addr_t'(HeaderBase);
+    ctrl = '0;
+    ctrl.phase = PHASE_FINAL;
+    ctrl.epoch = epoch;
+    ctrl.pool_base = addr_t'(PoolBase);
+    ctrl.pool_chunks = CHUNK_W'(PoolChunks);
+  endtask
+
+  task automatic render(string name);
+    tiles_seen = 0;
+    triangles_seen = 0;
+    saw_last = 1'b0;
+    @(posedge clk);
+    ctrl.render_start <= 1'b1;
+    @(posedge clk);
+    ctrl.render_start <= 1'b0;
+    for (int i = 0; i < 400000 && !(saw_last && tiles_seen == tiles_x * tiles_y); i++)
+      @(posedge clk);
+    if (tiles_seen != tiles_x * tiles_y)
+      $fatal(1, "%s: %0d of %0d tiles", name, tiles_seen, tiles_x * tiles_y);
+    for (int i = 0; i < 2000 && !status.idle; i++) @(posedge clk);
+    if (!status.idle) $fatal(1, "%s: not idle", name);
+    $display("%s: %0d tiles, %0d triangles", name, tiles_seen, triangles_seen);
+  endtask
+
+  initial begin
+    ctrl = '0;
+    pass = '0;
+    buffer_open = '0;
+    stall = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    build_pass(3 * TILE, 2 * TILE, 40, 1'b0);
+    render("3x2 tiles");
+    stall = 30;
+    build_pass(7 * TILE - 3, 3 * TILE + 1, 60, 1'b0);
+    render("7x4 tiles with stalls");
+    stall = 0;
+    build_pass(1, 1, 5, 1'b0);
+    render("1x1 pixel");
+    build_pass(20 * TILE, 2 * TILE, 30, 1'b0);
+    render("20x2 tiles");
+
+    // a pointer outside the pool ends the render with a logged error
+    build_pass(4 * TILE, 4 * TILE, 30, 1'b1);
+    errors_logged = 0;
+    tiles_seen = 0;
+    @(posedge clk);
+    ctrl.render_start <= 1'b1;
+    @(posedge clk);
+    ctrl.render_start <= 1'b0;
+    for (int i = 0; i < 100000 && errors_logged == 0; i++) @(posedge clk);
+    if (errors_logged != 1 || !(err.code inside {ERR_POINTER, ERR_CHAIN}))
+      $fatal(1, "bad pointer not reported");
+    ctrl.abort <= 1'b1;
+    for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
+    if (!status.idle) $fatal(1, "not idle after the pointer error");
+    ctrl.abort <= 1'b0;
+    while (tiles_in_flight.size() > 0) @(posedge clk);
+    buffer_open = '0;
+
+    // and the next render runs normally
+    build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
+    render("after the error");
+    $display("PASS %s", LANES == 1 ? "tsched_small" : "tsched_large");
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $fatal(1, "watchdog: the test did not finish");
+  end
+
+endmodule

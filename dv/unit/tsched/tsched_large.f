@@ -1,0 +1,5 @@
+rtl/fsn_pkg.sv
+-f rtl/common/common.f
+rtl/tsched/fsn_tsched_walk.sv
+rtl/tsched/fsn_tsched.sv
+dv/unit/tsched/tb_tsched.sv
