@@ -2,7 +2,6 @@ module fsn_cbe_bank
   import fsn_pkg::*;
 #(
     parameter fsn_cfg_t CFG = FSN_CFG,
-    localparam int unsigned QuadWidth = TILE_W - 1,
     localparam int unsigned BankQuads = TILE_QUADS / CFG.lanes,
     localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads),
     localparam int unsigned WordWidth = 512

@@ -311,7 +311,7 @@ module fsn_tsched
         list_req_valid = 1'b1;
         list_req = '{
             addr: ctrl_i.pool_base + (addr_t'(block_q) << 4),
-            len: 8'(1 + (highest(mask_q) >> 2))
+            len: 8'd1 + 8'(highest(mask_q) >> 2)
         };
       end
       LIST_STATE_READ: begin
@@ -474,7 +474,8 @@ module fsn_tsched
             if (block_beat_q == '0) begin
               block_header_q <= rd_data_i.data;
             end else begin
-              for (int k = 0; k < 4; k++) index_q[4*(block_beat_q-1)+k] <= rd_data_i.data[32*k+:26];
+              for (int k = 0; k < 4; k++)
+              index_q[4*(int'(block_beat_q)-1)+k] <= rd_data_i.data[32*k+:26];
             end
             if (rd_data_i.last) state_q <= rd_data_i.error ? LIST_DRAIN : LIST_STATE;
           end

@@ -97,7 +97,11 @@ module fsn_tsched_walk
   assign issue = active_q && in_grid && (credits_q != '0) && req_ready_i;
   assign req_valid_o = active_q && in_grid && (credits_q != '0);
   assign req_o = '{
-          addr: header_base_i + (addr_t'(32'(decode_y) * 32'(tiles_x_i) + 32'(decode_x)) << 4),
+          addr:
+          header_base_i
+          + (
+          (addr_t'(decode_y) * addr_t'(tiles_x_i) + addr_t'(decode_x)) << 4
+          ),
           len: '0
       };
 

@@ -114,7 +114,7 @@ module fsn_wout
                                                                        : (PIXEL_W + 1)'(TILE);
   assign row_inside = pixel_y < pass_i.height;
   assign per_sample = pass_i.target[target_q].per_sample;
-  assign beats = per_sample ? BeatWidth'(columns) : BeatWidth'((columns + 3) >> 2);
+  assign beats = per_sample ? BeatWidth'(columns) : BeatWidth'((columns + (PIXEL_W + 1)'(3)) >> 2);
   assign row_addr = pass_i.target[target_q].base + addr_t'(pixel_y) * addr_t'(pass_i.target[target_q].pitch)
       + (per_sample ? (addr_t'(pixel_x0) << 4) : (addr_t'(pixel_x0) << 2));
 
@@ -261,9 +261,9 @@ module fsn_wout
       wr_data_o.strb = '1;
     end else begin
       for (int k = 0; k < 4; k++) begin
-        automatic int unsigned column = 4 * int'(beat_index) + k;
+        automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(4 * int'(beat_index) + k);
         wr_data_o.data[32*k+:32] = resolved_q[row_q][column[TILE_W-1:0]];
-        wr_data_o.strb[4*k+:4]   = ((PIXEL_W + 1)'(column) < columns) ? 4'hf : 4'h0;
+        wr_data_o.strb[4*k+:4]   = (column < columns) ? 4'hf : 4'h0;
       end
     end
   end
