@@ -626,14 +626,36 @@ package fsn_pkg;
     logic tile_rendered;
     logic bin_entry;
     logic tri_binned;
-    logic tri_culled_degenerate;
-    logic tri_culled_facing;
+    logic [1:0] tri_culled_degenerate;
+    logic [1:0] tri_culled_facing;
     logic tri_culled_frustum;
     logic tri_culled_nonfinite;
     logic tri_needs_clip;
     logic tri_assembled;
     logic partial_render;
   } fsn_events_t;
+
+  // field-wise sum, no unit raises one field above its width
+  function automatic fsn_events_t fsn_events_add(fsn_events_t a, fsn_events_t b);
+    fsn_events_t sum;
+    sum.quads_retired = a.quads_retired + b.quads_retired;
+    sum.quads_dispatched = a.quads_dispatched + b.quads_dispatched;
+    sum.quads_early_killed = a.quads_early_killed + b.quads_early_killed;
+    sum.quads_rasterized = a.quads_rasterized + b.quads_rasterized;
+    sum.tile_skipped = a.tile_skipped | b.tile_skipped;
+    sum.tile_written = a.tile_written | b.tile_written;
+    sum.tile_rendered = a.tile_rendered | b.tile_rendered;
+    sum.bin_entry = a.bin_entry | b.bin_entry;
+    sum.tri_binned = a.tri_binned | b.tri_binned;
+    sum.tri_culled_degenerate = a.tri_culled_degenerate + b.tri_culled_degenerate;
+    sum.tri_culled_facing = a.tri_culled_facing + b.tri_culled_facing;
+    sum.tri_culled_frustum = a.tri_culled_frustum | b.tri_culled_frustum;
+    sum.tri_culled_nonfinite = a.tri_culled_nonfinite | b.tri_culled_nonfinite;
+    sum.tri_needs_clip = a.tri_needs_clip | b.tri_needs_clip;
+    sum.tri_assembled = a.tri_assembled | b.tri_assembled;
+    sum.partial_render = a.partial_render | b.partial_render;
+    return sum;
+  endfunction
 
   // memory traffic for the access-time report, one burst each way a cycle at most
   typedef struct packed {
@@ -688,18 +710,20 @@ package fsn_pkg;
   localparam int unsigned UNITS = 13;
 
   // binner and parameter-buffer manager
+  typedef enum logic [1:0] {
+    PBM_TRIANGLE = 2'd0,
+    PBM_SEGMENT  = 2'd1,
+    PBM_FLUSH    = 2'd2
+  } fsn_pbm_op_e;
+
   typedef struct packed {
-    enum logic [1:0] {
-      PBM_TRIANGLE = 2'd0,
-      PBM_SEGMENT  = 2'd1,
-      PBM_FLUSH    = 2'd2
-    } kind;
+    fsn_pbm_op_e kind;
     fsn_tri_t triangle;
   } fsn_bin_req_t;
 
   // pointers are pool offsets in 16-byte units
   typedef struct packed {
-    logic [1:0] kind;
+    fsn_pbm_op_e kind;
     logic [31:0] pointer;
     logic [4:0] index;
     logic first;

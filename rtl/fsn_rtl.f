@@ -1,7 +1,10 @@
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/cfe/fsn_cfe.sv
+rtl/pa/fsn_pa_delay.sv
+rtl/pa/fsn_pa_det.sv
 rtl/pa/fsn_pa.sv
+rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip.sv
 rtl/bin/fsn_bin.sv
 rtl/pbm/fsn_pbm.sv

@@ -534,7 +534,7 @@ module fsn_top
   assign render_drained = status[UNIT_SETUP].idle && status[UNIT_RAST].idle && status[UNIT_QORD].idle
       && status[UNIT_ZS].idle && status[UNIT_BARY].idle && status[UNIT_CBE].idle;
 
-  // event merge
-  assign events = events_pa | events_clip | events_bin | events_pbm | events_tsched | events_rast | events_qord | events_cbe | events_wout;
+  // event merge, each field has one producer except the two cull counts
+  assign events = fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(events_pa, events_clip), events_bin), events_pbm), events_tsched), events_rast), events_qord), events_cbe), events_wout);
 
 endmodule

@@ -19,12 +19,475 @@ module fsn_clip
     output fsn_status_t status_o
 );
 
-  assign prim_ready_o = '0;
-  assign triangle_valid_o = '0;
-  assign triangle_o = '0;
-  assign err_valid_o = '0;
-  assign err_o = '0;
-  assign events_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+  localparam int unsigned QueueDepth = 28;
+  localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned FlightWidth = 7;
+  localparam int unsigned ScaleDelay = 21;
+  localparam int unsigned OffsetDelay = 26;
+  localparam int unsigned AddLatency = 6;
+  localparam int unsigned VertexLatency = 36;
+  localparam logic signed [FIX_W-1:0] GuardLow = -(FIX_W'(16384) << SUBPIXEL_BITS);
+  localparam logic signed [FIX_W-1:0] GuardHigh = FIX_W'(16384) << SUBPIXEL_BITS;
+  localparam f32_t One = 32'h3f80_0000;
+
+  typedef struct packed {
+    fsn_item_e kind;
+    logic needs_clip;
+    logic [2:0][31:0] handle;
+    slot_t slot;
+    draw_id_t draw_id;
+  } meta_t;
+
+  typedef struct packed {
+    fix_t x;
+    fix_t y;
+    f32_t z;
+    f32_t inv_w;
+  } projected_t;
+
+  // the queue leaves out the barycentrics and the clipped flag, which are constant here
+  typedef struct packed {
+    fsn_item_e kind;
+    projected_t [2:0] vertex;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    slot_t slot;
+    draw_id_t draw_id;
+  } queued_t;
+
+  typedef logic signed [FIX_W:0] delta_t;
+  typedef logic signed [2*FIX_W+1:0] product_t;
+
+  // value n/2 as binary32, exact for n below 2^24
+  function automatic f32_t halves(logic [16:0] n);
+    logic [7:0] exponent;
+    logic [22:0] fraction;
+    int top;
+    top = 0;
+    for (int i = 0; i < 17; i++) begin
+      if (n[i]) begin
+        top = i;
+      end
+    end
+    if (n == '0) begin
+      return '0;
+    end
+    exponent = 8'(126 + top);
+    fraction = 23'(40'(n) << (23 - top));
+    return {1'b0, exponent, fraction};
+  endfunction
+
+  // admission
+  logic abort;
+  logic [FlightWidth-1:0] flight_q;
+  logic [CountWidth-1:0] queue_count;
+  logic issue;
+  logic retire;
+
+  // no transfer is taken in the first cycle after reset
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign abort = ctrl_i.abort;
+  assign prim_ready_o = started_q && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth));
+  assign issue = prim_valid_i && prim_ready_o && !abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + FlightWidth'(issue) - FlightWidth'(retire);
+    end
+  end
+
+  // per-slot constants along the pipeline
+  logic  dz_valid;
+  slot_t slot_dz;
+  slot_t slot_scale;
+  slot_t slot_offset;
+  f32_t  depth_range;
+
+  fsn_pa_delay #(
+      .data_t(slot_t),
+      .DEPTH (ScaleDelay - AddLatency)
+  ) u_slot_dz (
+      .clk_i,
+      .rst_ni,
+      .valid_i(issue),
+      .data_i (prim_i.slot),
+      .valid_o(dz_valid),
+      .data_o (slot_dz)
+  );
+
+  fsn_pa_delay #(
+      .data_t(slot_t),
+      .DEPTH (AddLatency - 1)
+  ) u_slot_scale (
+      .clk_i,
+      .rst_ni,
+      .valid_i(1'b0),
+      .data_i (slot_dz),
+      .valid_o(),
+      .data_o (slot_scale)
+  );
+
+  fsn_pa_delay #(
+      .data_t(slot_t),
+      .DEPTH (OffsetDelay - ScaleDelay)
+  ) u_slot_offset (
+      .clk_i,
+      .rst_ni,
+      .valid_i(1'b0),
+      .data_i (slot_scale),
+      .valid_o(),
+      .data_o (slot_offset)
+  );
+
+  fsn_f32_add u_depth_range (
+      .clk_i,
+      .rst_ni,
+      .valid_i (dz_valid),
+      .a_i     (state_i[slot_dz].depth_far),
+      .b_i     (state_i[slot_dz].depth_near),
+      .sub_i   (1'b1),
+      .valid_o (),
+      .result_o(depth_range)
+  );
+
+  // only some fields of these structs are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fsn_state_t scale_state;
+  fsn_state_t offset_state;
+  fsn_state_t area_state;
+  fsn_ctrl_t unused_ctrl;
+  logic [2:0] projected_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_ctrl = ctrl_i;
+
+  // constants are registered one cycle ahead of their use
+  f32_t scale_x;
+  f32_t scale_y;
+  f32_t offset_x;
+  f32_t offset_y;
+  f32_t offset_z;
+
+  assign scale_state  = state_i[slot_scale];
+  assign offset_state = state_i[slot_offset];
+
+  always_ff @(posedge clk_i) begin
+    scale_x  <= halves(17'(scale_state.viewport_width));
+    scale_y  <= halves(17'(scale_state.viewport_height));
+    offset_x <= halves((17'(offset_state.viewport_x) << 1) + 17'(offset_state.viewport_width));
+    offset_y <= halves((17'(offset_state.viewport_y) << 1) + 17'(offset_state.viewport_height));
+    offset_z <= offset_state.depth_near;
+  end
+
+  // projection of the three vertices
+  projected_t [2:0] projected;
+
+  for (genvar i = 0; i < 3; i++) begin : g_vertex
+    fsn_clip_vertex u_vertex (
+        .clk_i,
+        .rst_ni,
+        .valid_i   (issue),
+        .pos_i     (prim_i.pos[i]),
+        .scale_x_i (scale_x),
+        .scale_y_i (scale_y),
+        .scale_z_i (depth_range),
+        .offset_x_i(offset_x),
+        .offset_y_i(offset_y),
+        .offset_z_i(offset_z),
+        .valid_o   (projected_valid[i]),
+        .x_o       (projected[i].x),
+        .y_o       (projected[i].y),
+        .z_o       (projected[i].z),
+        .inv_w_o   (projected[i].inv_w)
+    );
+  end
+
+  logic  meta_valid;
+  meta_t meta;
+
+  fsn_pa_delay #(
+      .data_t(meta_t),
+      .DEPTH (VertexLatency)
+  ) u_meta (
+      .clk_i,
+      .rst_ni,
+      .valid_i(issue),
+      .data_i(
+      '{
+          kind: prim_i.kind,
+          needs_clip: prim_i.needs_clip,
+          handle: prim_i.handle,
+          slot: prim_i.slot,
+          draw_id: prim_i.draw_id
+      }
+      ),
+      .valid_o(meta_valid),
+      .data_o(meta)
+  );
+
+  // edge vectors and range check
+  logic delta_valid_q;
+  meta_t delta_meta_q;
+  projected_t [2:0] delta_vertex_q;
+  delta_t [3:0] delta_q;
+  logic in_range_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_valid_q <= 1'b0;
+    end else begin
+      delta_valid_q <= meta_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic in_range;
+    in_range = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      if (projected[i].x < GuardLow || projected[i].x >= GuardHigh || projected[i].y < GuardLow
+          || projected[i].y >= GuardHigh) begin
+        in_range = 1'b0;
+      end
+    end
+    delta_meta_q <= meta;
+    delta_vertex_q <= projected;
+    delta_q[0] <= delta_t'(projected[1].x) - delta_t'(projected[0].x);
+    delta_q[1] <= delta_t'(projected[2].y) - delta_t'(projected[0].y);
+    delta_q[2] <= delta_t'(projected[2].x) - delta_t'(projected[0].x);
+    delta_q[3] <= delta_t'(projected[1].y) - delta_t'(projected[0].y);
+    in_range_q <= in_range;
+  end
+
+  // area products, each split in two partial products to meet the clock
+  typedef logic signed [FIX_W+13:0] partial_t;
+
+  logic partial_valid_q;
+  meta_t partial_meta_q;
+  projected_t [2:0] partial_vertex_q;
+  partial_t [1:0] partial_low_q;
+  partial_t [1:0] partial_high_q;
+  logic partial_in_range_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_valid_q <= 1'b0;
+    end else begin
+      partial_valid_q <= delta_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    partial_meta_q <= delta_meta_q;
+    partial_vertex_q <= delta_vertex_q;
+    partial_in_range_q <= in_range_q;
+    for (int i = 0; i < 2; i++) begin
+      partial_low_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed(
+          {1'b0, delta_q[2*i+1][12:0]}
+      ));
+      partial_high_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed(delta_q[2*i+1][FIX_W:13]));
+    end
+  end
+
+  logic product_valid_q;
+  meta_t product_meta_q;
+  projected_t [2:0] product_vertex_q;
+  product_t [1:0] product_q;
+  logic product_in_range_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+    end else begin
+      product_valid_q <= partial_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    product_meta_q <= partial_meta_q;
+    product_vertex_q <= partial_vertex_q;
+    product_in_range_q <= partial_in_range_q;
+    for (int i = 0; i < 2; i++) begin
+      product_q[i] <= (product_t'(partial_high_q[i]) <<< 13) + product_t'(partial_low_q[i]);
+    end
+  end
+
+  // doubled area
+  logic area_valid_q;
+  meta_t area_meta_q;
+  projected_t [2:0] area_vertex_q;
+  logic area_in_range_q;
+  logic area_zero_q;
+  logic area_positive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      area_valid_q <= 1'b0;
+    end else begin
+      area_valid_q <= product_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    area_meta_q <= product_meta_q;
+    area_vertex_q <= product_vertex_q;
+    area_in_range_q <= product_in_range_q;
+    area_zero_q <= (product_q[0] == product_q[1]);
+    area_positive_q <= (product_q[0] > product_q[1]);
+  end
+
+  // final decision
+  typedef enum logic [2:0] {
+    FATE_PUSH,
+    FATE_CLIP,
+    FATE_DEGENERATE,
+    FATE_FACING,
+    FATE_DROP
+  } fate_e;
+
+  logic counter_clockwise;
+  logic front;
+  fate_e fate;
+  queued_t result;
+
+  assign area_state = state_i[area_meta_q.slot];
+  assign counter_clockwise = area_positive_q;
+  assign front = (counter_clockwise == area_state.front_ccw);
+  assign retire = area_valid_q;
+
+  always_comb begin
+    fate = FATE_PUSH;
+    if (abort) begin
+      fate = FATE_DROP;
+    end else if (area_meta_q.kind != ITEM_TRIANGLE) begin
+      fate = FATE_PUSH;
+    end else if (area_meta_q.needs_clip || !area_in_range_q) begin
+      fate = FATE_CLIP;
+    end else if (area_zero_q) begin
+      fate = FATE_DEGENERATE;
+    end else if (area_state.cull == CULL_BOTH || (area_state.cull == CULL_FRONT && front)
+                 || (area_state.cull == CULL_BACK && !front)) begin
+      fate = FATE_FACING;
+    end
+
+    result = '0;
+    result.kind = area_meta_q.kind;
+    result.slot = area_meta_q.slot;
+    result.draw_id = area_meta_q.draw_id;
+    if (area_meta_q.kind == ITEM_TRIANGLE) begin
+      result.handle = area_meta_q.handle;
+      result.front_facing = front;
+      result.vertex = area_vertex_q;
+    end
+  end
+
+  // output queue
+  logic push;
+  logic queue_ready;
+  logic head_valid;
+  queued_t head;
+  logic head_pop;
+  logic load;
+
+  assign push = area_valid_q && (fate == FATE_PUSH);
+
+  fsn_fifo #(
+      .data_t(queued_t),
+      .DEPTH (QueueDepth)
+  ) u_queue (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (result),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (queue_count),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  assign load = head_valid && !abort && (!triangle_valid_o || triangle_ready_i);
+  assign head_pop = head_valid && (abort || load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      triangle_valid_o <= 1'b0;
+    end else if (load) begin
+      triangle_valid_o <= 1'b1;
+    end else if (triangle_ready_i) begin
+      triangle_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      triangle_o <= '0;
+      triangle_o.kind <= head.kind;
+      triangle_o.handle <= head.handle;
+      triangle_o.front_facing <= head.front_facing;
+      triangle_o.slot <= head.slot;
+      triangle_o.draw_id <= head.draw_id;
+      for (int i = 0; i < 3; i++) begin
+        triangle_o.vertex[i].x <= head.vertex[i].x;
+        triangle_o.vertex[i].y <= head.vertex[i].y;
+        triangle_o.vertex[i].z <= head.vertex[i].z;
+        triangle_o.vertex[i].inv_w <= head.vertex[i].inv_w;
+      end
+      if (head.kind == ITEM_TRIANGLE) begin
+        triangle_o.vertex[1].bary[0] <= One;
+        triangle_o.vertex[2].bary[1] <= One;
+      end
+    end
+  end
+
+  // events and errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+      err_valid_o <= 1'b0;
+      err_o <= '0;
+    end else begin
+      events_o <= '0;
+      events_o.tri_needs_clip <= area_valid_q && (fate == FATE_CLIP);
+      events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE));
+      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING));
+      err_valid_o <= area_valid_q && (fate == FATE_CLIP);
+      if (area_valid_q && fate == FATE_CLIP) begin
+        err_o.code  <= ERR_CLIP_PENDING;
+        err_o.abort <= 1'b0;
+        err_o.info  <= {8'd0, area_meta_q.draw_id, 16'd0};
+      end
+    end
+  end
+
+  assign status_o = '{
+          idle: (flight_q == '0) && (queue_count == '0) && !triangle_valid_o,
+          default: '0
+      };
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) meta_valid == projected_valid[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> flight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   triangle_valid_o && !triangle_ready_i |=> triangle_valid_o && $stable(
+      triangle_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prim_valid_i && !prim_ready_o |=> prim_valid_i && $stable(
+      prim_i
+  ));
 
 endmodule

@@ -23,13 +23,567 @@ module fsn_pa
     output fsn_status_t status_o
 );
 
-  assign vertex_ready_o = '0;
-  assign draw_ready_o = '0;
-  assign prim_valid_o = '0;
-  assign prim_o = '0;
-  assign err_valid_o = '0;
-  assign err_o = '0;
-  assign events_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+  localparam int unsigned QueueDepth = 40;
+  localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
+  localparam logic [31:0] RestartHandle = 32'hffff_ffff;
+
+  typedef enum logic [1:0] {
+    DRAW_IDLE,
+    DRAW_ACTIVE,
+    DRAW_ENDING
+  } draw_state_e;
+
+  typedef enum logic [1:0] {
+    TOKEN_VERTEX,
+    TOKEN_DRAW_END,
+    TOKEN_PASS_END
+  } token_e;
+
+  typedef enum logic [2:0] {
+    CULL_KEEP,
+    CULL_NONFINITE,
+    CULL_FRUSTUM,
+    CULL_DEGENERATE,
+    CULL_FACING
+  } cull_e;
+
+  typedef struct packed {
+    logic nonfinite;
+    logic [5:0] outcode;
+    logic needs_clip;
+    logic usable;
+  } vertex_flags_t;
+
+  typedef struct packed {
+    fsn_clip_pos_t pos;
+    logic [31:0]   handle;
+    vertex_flags_t flags;
+  } assembly_vertex_t;
+
+  typedef struct packed {
+    token_e kind;
+    assembly_vertex_t vertex;
+    logic restart;
+    fsn_topology_e topology;
+    logic provoking_last;
+    fsn_cull_e cull;
+    logic cull_ccw;
+    slot_t slot;
+    draw_id_t draw_id;
+  } token_t;
+
+  typedef struct packed {
+    fsn_prim_t prim;
+    cull_e early;
+    logic facing_test;
+    logic cull_ccw;
+  } entry_t;
+
+  typedef struct packed {
+    logic decisive;
+    logic positive;
+  } decision_t;
+
+  // float helpers
+  function automatic logic signed [32:0] order_key(f32_t value);
+    return value[31] ? -$signed({2'b00, value[30:0]}) : $signed({2'b00, value[30:0]});
+  endfunction
+
+  function automatic logic less(f32_t a, f32_t b);
+    return order_key(a) < order_key(b);
+  endfunction
+
+  function automatic logic [3:0] guard_exponent(logic [PIXEL_W:0] size);
+    logic [3:0] exponent;
+    exponent = 4'd0;
+    for (int k = 1; k <= 14; k++) begin
+      if ((32'(size) << k) <= 32'd16384) begin
+        exponent = 4'(k);
+      end
+    end
+    return exponent;
+  endfunction
+
+  function automatic logic beyond_guard(logic [30:0] value, logic [30:0] w, logic [3:0] exponent);
+    return {1'b0, value} > {({1'b0, w[30:23]} + 9'(exponent)), w[22:0]};
+  endfunction
+
+  function automatic logic usable_component(logic [30:0] value);
+    return (value == '0) || (value[30:23] >= 8'd64);
+  endfunction
+
+  // draw tracking
+  draw_state_e state_q;
+  logic [31:0] taken_q;
+  logic logged_q;
+
+  // only some fields of these structs are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fsn_draw_t draw_q;
+  fsn_state_t draw_state;
+  fsn_ctrl_t unused_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_ctrl = ctrl_i;
+
+  logic stage_valid_q;
+  token_t stage_q;
+  logic token_valid;
+  token_t token;
+
+  logic [CountWidth-1:0] queue_count;
+  logic space;
+  logic abort;
+
+  assign abort = ctrl_i.abort;
+  assign draw_state = state_i[draw_q.slot];
+  assign space = (32'(queue_count) + 32'(stage_valid_q)) < QueueDepth;
+
+  logic seq_match;
+  logic seq_ahead;
+  logic [DRAW_SEQ_W-1:0] seq_diff;
+
+  assign seq_diff  = vertex_i.seq - draw_q.seq;
+  assign seq_match = (seq_diff == '0);
+  assign seq_ahead = (seq_diff != '0) && !seq_diff[DRAW_SEQ_W-1];
+
+  // no transfer is taken in the first cycle after reset
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign draw_ready_o = started_q && (abort || ((state_q == DRAW_IDLE) && space));
+  assign vertex_ready_o = started_q && (abort || ((state_q == DRAW_ACTIVE) && space && !seq_ahead));
+
+  logic draw_take;
+  logic vertex_take;
+  logic vertex_ends;
+  logic count_reached;
+  logic count_mismatch;
+  logic err_set;
+
+  assign draw_take = draw_valid_i && draw_ready_o && !abort;
+  assign vertex_take = vertex_valid_i && vertex_ready_o && !abort;
+  assign count_reached = (taken_q + 32'd1 == draw_q.count);
+  assign vertex_ends = seq_match && (vertex_i.last || count_reached);
+  assign count_mismatch = seq_match && (vertex_i.last != count_reached);
+
+  // vertex classification
+  vertex_flags_t flags;
+  logic [3:0] guard_x;
+  logic [3:0] guard_y;
+
+  // guard-band exponents are taken once per draw, from the slot of the header
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_x <= '0;
+      guard_y <= '0;
+    end else if (draw_take) begin
+      guard_x <= guard_exponent(state_i[draw_i.slot].viewport_width);
+      guard_y <= guard_exponent(state_i[draw_i.slot].viewport_height);
+    end
+  end
+
+  always_comb begin
+    f32_t w_neg;
+    w_neg = {!vertex_i.w[31], vertex_i.w[30:0]};
+    flags.nonfinite = (vertex_i.x[30:23] == 8'hff) || (vertex_i.y[30:23] == 8'hff)
+                      || (vertex_i.z[30:23] == 8'hff) || (vertex_i.w[30:23] == 8'hff);
+    flags.outcode[0] = less(vertex_i.x, w_neg);
+    flags.outcode[1] = less(vertex_i.w, vertex_i.x);
+    flags.outcode[2] = less(vertex_i.y, w_neg);
+    flags.outcode[3] = less(vertex_i.w, vertex_i.y);
+    flags.outcode[4] = less(vertex_i.z, 32'd0);
+    flags.outcode[5] = less(vertex_i.w, vertex_i.z);
+    flags.needs_clip = vertex_i.w[31] || (vertex_i.w[30:23] == '0) || flags.outcode[4]
+                       || flags.outcode[5] || beyond_guard(vertex_i.x[30:0], vertex_i.w[30:0],
+                                                           guard_x) ||
+        beyond_guard(vertex_i.y[30:0], vertex_i.w[30:0], guard_y);
+    flags.usable = usable_component(vertex_i.y[30:0]) && usable_component(vertex_i.w[30:0]);
+  end
+
+  // token towards assembly
+  always_comb begin
+    token_valid = 1'b0;
+    token = '0;
+    token.topology = draw_q.topology;
+    token.provoking_last = draw_state.provoking_last;
+    token.cull = draw_state.cull;
+    token.cull_ccw = (draw_state.cull == CULL_FRONT) ? draw_state.front_ccw : !draw_state.front_ccw;
+    token.slot = draw_q.slot;
+    token.draw_id = draw_q.draw_id;
+    token.vertex.pos = '{x: vertex_i.x, y: vertex_i.y, z: vertex_i.z, w: vertex_i.w};
+    token.vertex.handle = vertex_i.handle;
+    token.vertex.flags = flags;
+    token.restart = draw_q.restart && (vertex_i.handle == RestartHandle);
+    if (draw_take && draw_i.pass_end) begin
+      token_valid = !draw_i.discard;
+      token.kind = TOKEN_PASS_END;
+      token.slot = draw_i.slot;
+      token.draw_id = draw_i.draw_id;
+    end else if (state_q == DRAW_ENDING && space && !abort) begin
+      token_valid = !draw_q.discard;
+      token.kind  = TOKEN_DRAW_END;
+    end else if (vertex_take && seq_match && !draw_q.discard) begin
+      token_valid = 1'b1;
+      token.kind  = TOKEN_VERTEX;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= DRAW_IDLE;
+      draw_q   <= '0;
+      taken_q  <= '0;
+      logged_q <= 1'b0;
+    end else if (abort) begin
+      state_q <= DRAW_IDLE;
+    end else begin
+      case (state_q)
+        DRAW_IDLE: begin
+          if (draw_take && !draw_i.pass_end) begin
+            draw_q   <= draw_i;
+            taken_q  <= '0;
+            logged_q <= 1'b0;
+            state_q  <= (draw_i.count == '0) ? DRAW_ENDING : DRAW_ACTIVE;
+          end
+        end
+        DRAW_ACTIVE: begin
+          if (vertex_valid_i && space && seq_ahead) begin
+            state_q <= DRAW_ENDING;
+          end else if (vertex_take && seq_match) begin
+            taken_q <= taken_q + 32'd1;
+            if (vertex_ends) begin
+              state_q <= DRAW_ENDING;
+            end
+          end
+          if (err_set) begin
+            logged_q <= 1'b1;
+          end
+        end
+        default: begin
+          if (space) begin
+            state_q <= DRAW_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // malformed draw report
+  assign err_set = !abort && (state_q == DRAW_ACTIVE) && !logged_q && vertex_valid_i && space
+                   && (seq_ahead || (vertex_ready_o && (!seq_match || count_mismatch)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o <= '0;
+    end else begin
+      err_valid_o <= err_set;
+      if (err_set) begin
+        err_o.code  <= ERR_VERTEX_COUNT;
+        err_o.abort <= 1'b1;
+        err_o.info  <= {8'd0, draw_q.draw_id, draw_q.seq};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= token_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_valid) begin
+      stage_q <= token;
+    end
+  end
+
+  // assembly
+  logic [1:0] seen_q;
+  logic [1:0] list_phase_q;
+  logic odd_q;
+  assembly_vertex_t hub_q;
+  assembly_vertex_t older_q;
+  assembly_vertex_t newer_q;
+
+  logic assembling;
+  logic form;
+  assembly_vertex_t [2:0] wound;
+  logic [1:0] provoking;
+  assembly_vertex_t [2:0] ordered;
+  entry_t entry;
+  logic entry_valid;
+
+  assign assembling = stage_valid_q && !abort && (stage_q.kind == TOKEN_VERTEX) && !stage_q.restart;
+
+  always_comb begin
+    form = 1'b0;
+    wound = '0;
+    provoking = '0;
+    case (stage_q.topology)
+      TOPO_STRIP: begin
+        form = (seen_q == 2'd2);
+        wound[0] = older_q;
+        wound[1] = odd_q ? stage_q.vertex : newer_q;
+        wound[2] = odd_q ? newer_q : stage_q.vertex;
+        provoking = !stage_q.provoking_last ? 2'd0 : (odd_q ? 2'd1 : 2'd2);
+      end
+      TOPO_FAN: begin
+        form = (seen_q == 2'd2);
+        wound[0] = hub_q;
+        wound[1] = newer_q;
+        wound[2] = stage_q.vertex;
+        provoking = stage_q.provoking_last ? 2'd2 : 2'd1;
+      end
+      default: begin
+        form = (list_phase_q == 2'd2);
+        wound[0] = older_q;
+        wound[1] = newer_q;
+        wound[2] = stage_q.vertex;
+        provoking = stage_q.provoking_last ? 2'd2 : 2'd0;
+      end
+    endcase
+    form = form && assembling;
+    case (provoking)
+      2'd1: ordered = {wound[0], wound[2], wound[1]};
+      2'd2: ordered = {wound[1], wound[0], wound[2]};
+      default: ordered = wound;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      list_phase_q <= '0;
+      odd_q <= 1'b0;
+    end else if (abort || (stage_valid_q && (stage_q.kind != TOKEN_VERTEX || stage_q.restart)))
+    begin
+      seen_q <= '0;
+      list_phase_q <= '0;
+      odd_q <= 1'b0;
+    end else if (assembling) begin
+      if (seen_q != 2'd2) begin
+        seen_q <= seen_q + 2'd1;
+      end
+      list_phase_q <= (list_phase_q == 2'd2) ? 2'd0 : list_phase_q + 2'd1;
+      if (seen_q == 2'd2) begin
+        odd_q <= !odd_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (assembling) begin
+      if (seen_q == 2'd0) begin
+        hub_q <= stage_q.vertex;
+      end
+      if (stage_q.topology == TOPO_LIST) begin
+        if (list_phase_q == 2'd0) begin
+          older_q <= stage_q.vertex;
+        end
+        if (list_phase_q == 2'd1) begin
+          newer_q <= stage_q.vertex;
+        end
+      end else begin
+        older_q <= newer_q;
+        newer_q <= stage_q.vertex;
+      end
+    end
+  end
+
+  // cull decisions known at assembly
+  logic [5:0] common_outcode;
+  logic repeated;
+  logic any_nonfinite;
+
+
+  always_comb begin
+    any_nonfinite = ordered[0].flags.nonfinite || ordered[1].flags.nonfinite
+                    || ordered[2].flags.nonfinite;
+    common_outcode = ordered[0].flags.outcode & ordered[1].flags.outcode & ordered[2].flags.outcode;
+    repeated = ({ordered[0].pos.x, ordered[0].pos.y, ordered[0].pos.w}
+                == {ordered[1].pos.x, ordered[1].pos.y, ordered[1].pos.w})
+               || ({ordered[1].pos.x, ordered[1].pos.y, ordered[1].pos.w}
+                == {ordered[2].pos.x, ordered[2].pos.y, ordered[2].pos.w})
+               || ({ordered[2].pos.x, ordered[2].pos.y, ordered[2].pos.w}
+                == {ordered[0].pos.x, ordered[0].pos.y, ordered[0].pos.w});
+
+    entry = '0;
+    entry_valid = 1'b0;
+    entry.prim.slot = stage_q.slot;
+    entry.prim.draw_id = stage_q.draw_id;
+    entry.cull_ccw = stage_q.cull_ccw;
+    if (stage_valid_q && !abort && stage_q.kind == TOKEN_DRAW_END) begin
+      entry_valid = 1'b1;
+      entry.prim.kind = ITEM_DRAW_END;
+    end else if (stage_valid_q && !abort && stage_q.kind == TOKEN_PASS_END) begin
+      entry_valid = 1'b1;
+      entry.prim.kind = ITEM_PASS_END;
+    end else if (form) begin
+      entry_valid = 1'b1;
+      entry.prim.kind = ITEM_TRIANGLE;
+      for (int i = 0; i < 3; i++) begin
+        entry.prim.pos[i] = ordered[i].pos;
+        entry.prim.handle[i] = ordered[i].handle;
+      end
+      entry.prim.needs_clip = ordered[0].flags.needs_clip || ordered[1].flags.needs_clip
+                              || ordered[2].flags.needs_clip;
+      entry.facing_test = (stage_q.cull == CULL_FRONT) || (stage_q.cull == CULL_BACK);
+      if (any_nonfinite) begin
+        entry.early = CULL_NONFINITE;
+      end else if (common_outcode != '0) begin
+        entry.early = CULL_FRUSTUM;
+      end else if (repeated) begin
+        entry.early = CULL_DEGENERATE;
+      end else if (stage_q.cull == CULL_BOTH) begin
+        entry.early = CULL_FACING;
+      end else begin
+        entry.early = CULL_KEEP;
+      end
+    end
+  end
+
+  // determinant
+  logic det_valid;
+  decision_t det_result;
+
+  fsn_pa_det u_det (
+      .clk_i,
+      .rst_ni,
+      .valid_i(entry_valid),
+      .x_i({entry.prim.pos[2].x, entry.prim.pos[1].x, entry.prim.pos[0].x}),
+      .y_i({entry.prim.pos[2].y, entry.prim.pos[1].y, entry.prim.pos[0].y}),
+      .w_i({entry.prim.pos[2].w, entry.prim.pos[1].w, entry.prim.pos[0].w}),
+      .usable_i(ordered[0].flags.usable && ordered[1].flags.usable && ordered[2].flags.usable),
+      .valid_o(det_valid),
+      .decisive_o(det_result.decisive),
+      .positive_o(det_result.positive)
+  );
+
+  // queues
+  logic entry_ready;
+  logic head_valid;
+  entry_t head;
+  logic head_pop;
+  logic decision_valid;
+  decision_t decision;
+  logic decision_ready;
+
+  fsn_fifo #(
+      .data_t(entry_t),
+      .DEPTH (QueueDepth)
+  ) u_queue (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (entry_valid),
+      .in_ready_o (entry_ready),
+      .in_data_i  (entry),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (queue_count),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  fsn_fifo #(
+      .data_t(decision_t),
+      .DEPTH (QueueDepth)
+  ) u_decisions (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (det_valid),
+      .in_ready_o (decision_ready),
+      .in_data_i  (det_result),
+      .out_valid_o(decision_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (decision),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  // release in order
+  cull_e verdict;
+  logic  load;
+
+  always_comb begin
+    verdict = head.early;
+    if (head.early == CULL_KEEP && head.facing_test && decision.decisive
+        && decision.positive == head.cull_ccw) begin
+      verdict = CULL_FACING;
+    end
+  end
+
+  assign load = head_valid && decision_valid && !abort && verdict == CULL_KEEP
+                && (!prim_valid_o || prim_ready_i);
+  assign head_pop = head_valid && decision_valid && (abort || verdict != CULL_KEEP || load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prim_valid_o <= 1'b0;
+    end else if (load) begin
+      prim_valid_o <= 1'b1;
+    end else if (prim_ready_i) begin
+      prim_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      prim_o <= head.prim;
+    end
+  end
+
+  // events
+  logic culled;
+
+  assign culled = head_pop && !abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= '0;
+      events_o.tri_assembled <= form;
+      events_o.tri_culled_nonfinite <= culled && (verdict == CULL_NONFINITE);
+      events_o.tri_culled_frustum <= culled && (verdict == CULL_FRUSTUM);
+      events_o.tri_culled_degenerate <= 2'(culled && (verdict == CULL_DEGENERATE));
+      events_o.tri_culled_facing <= 2'(culled && (verdict == CULL_FACING));
+    end
+  end
+
+  assign status_o = '{
+          idle: (state_q == DRAW_IDLE) && !stage_valid_q && (queue_count == '0) && !prim_valid_o,
+          default: '0
+      };
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> entry_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) det_valid |-> decision_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decision_valid |-> head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prim_valid_o && !prim_ready_i |=> prim_valid_o && $stable(
+      prim_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vertex_valid_i && !vertex_ready_o |=> vertex_valid_i && $stable(
+      vertex_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   draw_valid_i && !draw_ready_o |=> draw_valid_i && $stable(
+      draw_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(draw_take && vertex_take));
 
 endmodule

@@ -1,0 +1,423 @@
+Geometry path
+=============
+
+Primitive assembly (``fsn_pa``) turns draw headers from the command front end and the vertex stream
+from the shader cluster into triangles in clip space, culls what can be decided there, and marks the
+triangles that need clipping. Projection (``fsn_clip``) takes each triangle that needs no clipping
+to window space, snaps it to the 16.8 fixed-point grid and makes the final facing and degeneracy
+decisions. Both keep submission order, and the in-band markers (``ITEM_DRAW_END`` and
+``ITEM_PASS_END``) leave in order with the triangles.
+
+Binary32 arithmetic is IEEE 754 round to nearest even, with no fused operation. ``fl(a op b)``
+denotes one such rounding. Subnormal inputs and results are kept (no flush to zero). Comparisons of
+binary32 values are exact, and ``+0`` equals ``-0`` in them.
+
+Interfaces
+----------
+
+.. list-table:: ``fsn_pa`` ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``draw_valid_i``, ``draw_i``, ``draw_ready_o``
+     - in
+     - draw headers (``fsn_draw_t``), one per draw
+   * - ``vertex_valid_i``, ``vertex_i``, ``vertex_ready_o``
+     - in
+     - vertices (``fsn_vertex_t``), matched to draws by ``seq``
+   * - ``state_i``
+     - in
+     - geometry state of every slot, read through the draw's ``slot``
+   * - ``ctrl_i``
+     - in
+     - ``abort`` is used, other fields are ignored
+   * - ``prim_valid_o``, ``prim_o``, ``prim_ready_i``
+     - out
+     - triangles and markers (``fsn_prim_t``)
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - one-cycle error pulses
+   * - ``events_o``, ``status_o``
+     - out
+     - event counts and ``idle``
+
+.. list-table:: ``fsn_clip`` ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``prim_valid_i``, ``prim_i``, ``prim_ready_o``
+     - in
+     - triangles and markers from assembly
+   * - ``state_i``, ``ctrl_i``
+     - in
+     - as for ``fsn_pa``
+   * - ``triangle_valid_o``, ``triangle_o``, ``triangle_ready_i``
+     - out
+     - window-space triangles and markers (``fsn_tri_t``)
+   * - ``err_valid_o``, ``err_o``, ``events_o``, ``status_o``
+     - out
+     - as for ``fsn_pa``
+
+A geometry state slot must not change while a draw that uses it is in either unit. The slot is
+released by the binner when it sees the draw's ``ITEM_DRAW_END``.
+
+Draws and vertices
+------------------
+
+A draw header is taken when primitive assembly has finished the previous draw. A header with
+``pass_end`` set is a marker only: it takes no vertices, its ``count``, ``topology`` and other flags
+are ignored, and it produces one ``ITEM_PASS_END`` item carrying its ``slot`` and ``draw_id``. Any
+other header opens a draw.
+
+The vertices of an open draw are those whose ``seq`` equals the header's ``seq``. The draw ends at
+the first of these events:
+
+* a matching vertex with ``last`` set,
+* the matching vertex that brings the number of vertices taken to ``count``,
+* a vertex whose ``seq`` is ahead of the draw's (see below), which is left on the port for the
+  following draws,
+* a header with ``count`` equal to zero, which ends the draw at once.
+
+When a draw ends, one ``ITEM_DRAW_END`` item with the draw's ``slot`` and ``draw_id`` follows its
+last triangle, also for a malformed draw. A draw with ``discard`` set holds no state slot. Its
+vertices are taken and dropped by the same rules, and it produces no item at all. A header with
+both ``pass_end`` and ``discard`` set is dropped as well.
+
+A vertex of the wrong ``seq`` is classed by the 16-bit difference ``d = vertex.seq - draw.seq``
+taken modulo 2\ :sup:`16`. With ``d`` in 1 to 32,767 the vertex belongs to a later draw, so the open
+draw has lost vertices: the open draw ends and the vertex waits. Otherwise the vertex is left over
+from an earlier draw and is taken and dropped. A vertex that arrives while no draw is open waits on
+the port until a header is taken.
+
+A draw is malformed when ``last`` and ``count`` disagree (``last`` on a vertex before the
+``count``-th, or the ``count``-th vertex without ``last``), when it ends because a later vertex
+arrived, or when it drops a left-over vertex. A malformed draw is reported once with
+``ERR_VERTEX_COUNT`` and ``abort`` set, and ``info[31:16]`` holding ``draw_id`` and ``info[15:0]``
+holding ``seq``. Its triangles assembled so far are still sent. The front end is expected to abort
+the pass.
+
+Topologies
+----------
+
+Assembly restarts at the start of every draw and at every restart marker. A restart marker is a
+vertex whose ``handle`` is ``32'hffff_ffff`` in a draw whose ``restart`` bit is set. It counts
+towards ``count`` and ``last`` like any vertex, but its position is never used. Without the
+``restart`` bit that handle is an ordinary vertex.
+
+Let ``v[0]``, ``v[1]``, ... be the vertices since the last restart and ``k`` the triangle number
+since then. Each triangle is first formed in winding order ``(a, b, c)``, and its provoking vertex
+is chosen by ``provoking_last`` of the draw's state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - topology
+     - triangle ``k``
+     - winding order ``(a, b, c)``
+     - provoking first
+     - provoking last
+   * - list
+     - completed by ``v[3k+2]``
+     - ``v[3k], v[3k+1], v[3k+2]``
+     - ``v[3k]``
+     - ``v[3k+2]``
+   * - strip, ``k`` even
+     - completed by ``v[k+2]``
+     - ``v[k], v[k+1], v[k+2]``
+     - ``v[k]``
+     - ``v[k+2]``
+   * - strip, ``k`` odd
+     - completed by ``v[k+2]``
+     - ``v[k], v[k+2], v[k+1]``
+     - ``v[k]``
+     - ``v[k+2]``
+   * - fan
+     - completed by ``v[k+2]``
+     - ``v[0], v[k+1], v[k+2]``
+     - ``v[k+1]``
+     - ``v[k+2]``
+
+The triangle leaves assembly rotated so that the provoking vertex is vertex 0: ``(a, b, c)``,
+``(b, c, a)`` or ``(c, a, b)``. Rotation keeps the winding. Vertices that do not complete a list
+triangle before a restart or the end of the draw are dropped without a report.
+
+Assembly culling
+----------------
+
+Every assembled triangle is counted in ``tri_assembled`` and then goes through these tests in
+order. The first test that culls it decides the counter.
+
+1. **Non-finite.** A vertex is non-finite when any of ``x``, ``y``, ``z`` or ``w`` is a NaN or an
+   infinity. A triangle with a non-finite vertex is culled (``tri_culled_nonfinite``). Nothing is
+   logged.
+2. **Frustum.** Each vertex gets six outcodes: ``x < -w``, ``x > w``, ``y < -w``, ``y > w``,
+   ``z < 0`` and ``z > w``. A triangle whose three vertices share an outcode is culled
+   (``tri_culled_frustum``).
+3. **Repeated vertex.** A triangle in which two vertices have bit-identical ``x``, ``y`` and ``w``
+   has zero area in every space and is culled (``tri_culled_degenerate``).
+4. **Facing.** With cull mode ``CULL_BOTH`` the triangle is culled. With ``CULL_FRONT`` or
+   ``CULL_BACK`` it is culled when the determinant test below is decisive and its facing matches
+   the mode (``tri_culled_facing``). With ``CULL_NONE`` this test does nothing.
+
+A triangle that survives is sent with ``needs_clip`` set when any vertex has:
+
+* ``w`` negative, zero or subnormal (sign bit set, or biased exponent zero),
+* ``z < 0`` or ``z > w``,
+* ``|x| > 2^gx * w`` or ``|y| > 2^gy * w``.
+
+The guard-band exponent ``gx`` is the largest integer in 0 to 14 with
+``viewport_width * 2^gx <= 16384``, or 14 when the width is zero, and ``gy`` is defined the same
+way from ``viewport_height``. The products with powers of two are exact, so these tests are exact
+comparisons. For a viewport inside [0, 8192] every vertex that passes lands within
+[-16384, 16384 - width/2] pixels after projection.
+
+Determinant test
+~~~~~~~~~~~~~~~~
+
+The determinant of the triangle's clip-space ``(x, y, w)`` rows, taken in the order leaving
+assembly (vertex 0 first), is evaluated in binary32 exactly as follows, with ``i, j, k`` the
+cyclic triples ``(0, 1, 2)``, ``(1, 2, 0)`` and ``(2, 0, 1)``:
+
+.. code-block:: text
+
+   m_i  = fl(y_j * w_k)             n_i = fl(y_k * w_j)
+   a_i  = fl(m_i - n_i)             s_i = fl(|m_i| + |n_i|)
+   p_i  = fl(x_i * a_i)             q_i = fl(|x_i| * s_i)
+   D    = fl(fl(p_0 + p_1) + p_2)
+   T    = fl(fl(q_0 + q_1) + q_2)
+
+With the unit roundoff ``u = 2^-24``, the standard error analysis of these five rounding steps
+gives ``|D - det| <= gamma_5 * T_exact`` with ``gamma_5 = 5u / (1 - 5u)``, where ``T_exact`` is
+``T`` without rounding. Because ``T`` is computed from non-negative terms through at most five
+roundings, ``T_exact <= T / (1 - u)^5``, so the relative part of the error is below
+``2^-21 * T``. With the input condition below, only the products ``p_i`` and ``q_i`` can
+underflow. Gradual underflow adds at most half a subnormal unit to each, less than ``2^-146`` in
+all, and an underflow in ``q_i`` lowers ``T`` by less than that.
+
+The test is decisive when ``D`` and ``T`` are finite and
+
+* every ``y`` and ``w`` of the triangle is zero or has a biased exponent of at least 64, so that
+  no ``m_i`` or ``n_i`` underflows,
+* the biased exponent of ``D`` is at least 27 (``|D| >= 2^-100``), and
+* the biased exponent of ``D`` is at least the biased exponent of ``T`` minus 19.
+
+Then ``|D| >= 2^(eT - 19) > 2 * 2^-21 * T`` and ``|D| >= 2^-100 > 2 * 2^-146``, so ``|D|`` exceeds
+the whole error bound and the exact determinant has the sign of ``D`` and is not zero. The test is
+never decisive for a triangle whose exact determinant might be zero or of the other sign.
+
+For three vertices with positive ``w`` the sign of the determinant is the sign of the
+normalized-device area. For any other triangle it is the sign of the projected area of its part in
+front of the eye, so the same rule holds for triangles that need clipping. A decisive triangle is
+counter-clockwise when ``D > 0``. It is front-facing when it is counter-clockwise and
+``front_ccw`` is set, or clockwise and ``front_ccw`` is clear. This is the facing of the exact
+triangle, which can differ from its facing after snapping when it covers a fraction of a pixel.
+
+Projection
+----------
+
+Triangles without ``needs_clip`` are projected vertex by vertex. The viewport constants are exact
+in binary32:
+
+.. code-block:: text
+
+   hw = viewport_width / 2          cx = viewport_x + viewport_width / 2
+   hh = viewport_height / 2         cy = viewport_y + viewport_height / 2
+   dz = fl(depth_far - depth_near)
+
+and every vertex is transformed in this order:
+
+.. code-block:: text
+
+   rw = 1 / w                       correctly rounded
+   xn = fl(x * rw)     xs = fl(xn * hw)     xw = fl(xs + cx)
+   yn = fl(y * rw)     ys = fl(yn * hh)     yw = fl(ys + cy)
+   zn = fl(z * rw)     zs = fl(zn * dz)     zw = fl(zs + depth_near)
+
+Window y is not flipped: it grows with normalized-device y. The snapped coordinates are
+``X = round(xw * 256)`` and ``Y = round(yw * 256)``, rounded to the nearest integer with ties to
+even and saturated to the 24-bit range of ``fix_t``. The triangle record carries ``X``, ``Y``,
+``zw`` and ``rw`` for each vertex.
+
+Facing comes from the exact doubled area in units of 2\ :sup:`-16` square pixels, computed with
+integers:
+
+.. code-block:: text
+
+   A = (X1 - X0) * (Y2 - Y0) - (X2 - X0) * (Y1 - Y0)
+
+The triangle is counter-clockwise when ``A > 0``, and front-facing as defined for the determinant
+test. The projected triangle is then, in this order:
+
+1. sent to the clipper when a snapped ``X`` or ``Y`` lies outside [-16384, 16384) pixels
+   (possible only with a viewport outside [0, 8192]),
+2. culled when ``A = 0`` (``tri_culled_degenerate``),
+3. culled when the cull mode is ``CULL_BOTH``, or ``CULL_FRONT`` and it is front-facing, or
+   ``CULL_BACK`` and it is back-facing (``tri_culled_facing``).
+
+A triangle that is not culled leaves with ``front_facing``, ``clipped`` clear, its three handles,
+``slot``, ``draw_id`` and ``kind``, and the barycentrics of its vertices in the original
+triangle. These are the weights of vertices 1 and 2 in the order leaving assembly (``bary[0]`` and
+``bary[1]``): ``(0, 0)`` for vertex 0, ``(1.0, 0)`` for vertex 1 and ``(0, 1.0)`` for vertex 2.
+The weight of vertex 0 is one minus their sum.
+
+Triangles that need clipping
+----------------------------
+
+The clipper is not yet built. A triangle with ``needs_clip`` set, or sent to the clipper by the
+range check above, is dropped, counted in ``tri_needs_clip`` and reported with
+``ERR_CLIP_PENDING`` (``abort`` clear, ``info[31:16]`` holding ``draw_id``). The clipper will
+follow these rules.
+
+* **Planes.** The polygon is clipped, in this order, against ``z >= 0`` (near), ``z <= w`` (far),
+  ``x >= -2^gx * w``, ``x <= 2^gx * w``, ``y >= -2^gy * w`` and ``y <= 2^gy * w``, with ``gx`` and
+  ``gy`` as for ``needs_clip``. The signed distances are ``z``, ``fl(w - z)``, ``fl(2^gx * w + x)``,
+  ``fl(2^gx * w - x)``, ``fl(2^gy * w + y)`` and ``fl(2^gy * w - y)``, and a vertex is inside when
+  its distance is zero or positive. Planes that the triangle does not cross are skipped. x and y
+  are never clipped to the viewport, since the rasterizer limits coverage to it.
+* **Intersections.** An edge that crosses a plane has one inside endpoint ``I`` and one outside
+  endpoint ``O``, and the new vertex is always computed from ``I`` towards ``O``, whatever the
+  direction of the edge in the polygon. With distances ``dI`` and ``dO``,
+  ``t = fl(dI * recip(fl(dI - dO)))``, and each of ``x``, ``y``, ``z``, ``w`` and the two
+  barycentrics becomes ``fl(I + fl(t * fl(O - I)))``. Two triangles that share an edge therefore
+  produce bit-identical vertices on it.
+* **Size.** Six planes cut a triangle into a convex polygon of at most 9 vertices, sent as a fan.
+* **Positive w.** Every output vertex must have a positive normal ``w``. A polygon with any other
+  vertex, which can arise only next to the clip-space origin, is culled
+  (``tri_culled_degenerate``).
+* **Snapping.** Every polygon vertex is projected and snapped as above, then clamped to
+  [-16384, 16384 - 2^-8] pixels. A vertex that snaps onto its predecessor is removed.
+* **Facing.** The facing of the whole polygon comes from the sign of its exact snapped doubled area
+  (the shoelace sum over all its vertices). A polygon whose area is zero is culled
+  (``tri_culled_degenerate``). The back-face cull uses this facing, and every sub-triangle carries
+  it.
+* **Diagonals.** Snapping can bend the polygon, so the diagonals are chosen after snapping from
+  exact integer areas. The polygon ``P0 .. Pn-1`` is sent as the fan of the first vertex ``Pk``
+  (lowest ``k``) for which no fan triangle ``(Pk, Pk+j, Pk+j+1)`` has an area of the opposite sign
+  to the polygon. Fan triangles of zero area are left out. When no vertex qualifies, the polygon is
+  cut by ear clipping: the ear at the lowest remaining index whose area has the polygon's sign and
+  which contains no other remaining vertex (exact test, boundary included) is sent and removed,
+  until three vertices remain. If no ear qualifies, the rest of the polygon is culled and counted
+  in ``tri_culled_degenerate``.
+* **No partial culling.** A sub-triangle is never culled on its own sign. Every boundary edge of
+  the polygon belongs to exactly one sent sub-triangle (or to a left-out zero-area one), so a
+  clipped triangle never overlaps its neighbour on a shared edge nor leaves a gap on it.
+* **Attributes.** Sub-triangles keep the three original handles in the order leaving assembly,
+  ``clipped`` is set, and each vertex carries its barycentrics in the original triangle.
+
+Reset and abort
+---------------
+
+While ``rst_ni`` is asserted and in the first cycle after it, neither unit asserts a ready output.
+
+While ``ctrl_i.abort`` is asserted, both units take and drop every input, drop the work in their
+pipelines, and send nothing new. An item already presented on the output stays until it is taken,
+so the handshake stays legal. ``status_o.idle`` is asserted when no draw is open and every stage
+and queue is empty. When ``abort`` is released, assembly starts with no draw open.
+
+Events and errors
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - unit
+     - counted once per
+   * - ``tri_assembled``
+     - ``fsn_pa``
+     - triangle formed by assembly
+   * - ``tri_culled_nonfinite``
+     - ``fsn_pa``
+     - triangle with a non-finite vertex
+   * - ``tri_culled_frustum``
+     - ``fsn_pa``
+     - triangle outside one frustum plane
+   * - ``tri_culled_degenerate``
+     - both
+     - repeated vertex in assembly, zero snapped area in projection
+   * - ``tri_culled_facing``
+     - both
+     - facing cull in either unit
+   * - ``tri_needs_clip``
+     - ``fsn_clip``
+     - triangle dropped for the clipper
+
+Events and errors are not counted for work dropped during an abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - error
+     - unit
+     - ``abort``
+     - cause
+   * - ``ERR_VERTEX_COUNT``
+     - ``fsn_pa``
+     - set
+     - malformed draw, once per draw
+   * - ``ERR_CLIP_PENDING``
+     - ``fsn_clip``
+     - clear
+     - triangle dropped for the clipper
+
+Rates
+-----
+
+Assembly takes one vertex per clock within a draw and spends one further clock on each header and
+one on each draw end. Projection accepts one triangle per clock while its output queue of 28
+entries has room for every triangle in flight. Its pipeline is 40 clocks deep, so it sustains
+about 28 triangles in 42 clocks when the output is never stalled.
+
+.. list-table:: Rates measured by ``make run-geom_rate``
+   :header-rows: 1
+
+   * - measurement
+     - required
+     - measured
+   * - assembly, vertices per clock in a list draw of 3,000 vertices
+     - 1
+     - 1.000
+   * - projection, triangles per clock in a strip draw of 3,000 vertices
+     - 0.5
+     - 0.667
+
+Verification
+------------
+
+The unit testbench (``dv/unit/geom``) runs assembly and projection together and compares every
+item leaving each unit, the event totals and the error pulses with a model written from this
+chapter, in which every binary32 operation is computed by softfloatpy and every exact part with
+Python integers. The model also checks each decisive determinant against the exact rational
+determinant of the same inputs, so a bound that allowed a wrong sign would stop vector
+generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``geom_basic``
+     - every topology with and without restart, provoking first and last, every cull mode and
+       front-face setting, non-finite components, frustum planes one by one, guard-band and near
+       or far crossings, slivers that snap to zero area, a vertex at ``w = 0`` with the others
+       behind the eye, repeated vertices, tiny and huge magnitudes, empty and discarded draws,
+       and 300 random draws, with random input gaps and output stalls on three seeds
+   * - ``geom_errors``
+     - short and long draws, a lost batch, a left-over vertex and sequence numbers wrapping
+       through zero
+   * - ``geom_mesh``
+     - four dense perspective meshes of sub-pixel triangles (down to about 0.002 pixels on a
+       side) under back-face culling, one of them reversed. The vector generator also checks, at
+       the 4x sample positions, that every sample inside a front-facing mesh is covered by exactly
+       one surviving triangle and that the reversed mesh covers none.
+   * - ``geom_abort``
+     - abort raised in the middle of a draw, the rest of the stream drained, then a second stream
+   * - ``geom_reset``
+     - reset in the middle of a draw, then a second stream, with a check that no port is ready in
+       reset or in the first cycle after it
+   * - ``geom_rate``
+     - the rate measurements above, with no stalls

@@ -1,0 +1,395 @@
+"""Model of primitive assembly and projection, written from the geometry chapter of the
+specification. Every binary32 operation goes through softfloatpy, exact parts use integers."""
+
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+import softfloatpy as sf
+
+RNE = sf.RoundingMode.NEAR_EVEN
+sf.set_rounding_mode(RNE)
+
+TOPO_LIST, TOPO_STRIP, TOPO_FAN = 0, 1, 2
+CULL_NONE, CULL_FRONT, CULL_BACK, CULL_BOTH = 0, 1, 2, 3
+ITEM_TRIANGLE, ITEM_DRAW_END, ITEM_PASS_END = 0, 1, 2
+RESTART_HANDLE = 0xFFFFFFFF
+ONE = 0x3F800000
+FIX_MIN, FIX_MAX = -(1 << 23), (1 << 23) - 1
+GUARD = 16384 * 256
+
+
+def f32(bits):
+    return sf.Float32.from_bytes((bits & 0xFFFFFFFF).to_bytes(4, "big"))
+
+
+def bits(value):
+    return int.from_bytes(value.to_bytes(), "big")
+
+
+def add(a, b):
+    return bits(sf.f32_add(f32(a), f32(b)))
+
+
+def sub(a, b):
+    return bits(sf.f32_sub(f32(a), f32(b)))
+
+
+def mul(a, b):
+    return bits(sf.f32_mul(f32(a), f32(b)))
+
+
+def recip(a):
+    return bits(sf.f32_div(f32(ONE), f32(a)))
+
+
+def absolute(a):
+    return a & 0x7FFFFFFF
+
+
+def from_float(value):
+    return bits(sf.Float32.from_float(value))
+
+
+def exponent(a):
+    return (a >> 23) & 0xFF
+
+
+def nonfinite(a):
+    return exponent(a) == 0xFF
+
+
+def key(a):
+    magnitude = a & 0x7FFFFFFF
+    return -magnitude if a >> 31 else magnitude
+
+
+def less(a, b):
+    return key(a) < key(b)
+
+
+def exact(a):
+    """Exact rational value of a finite binary32."""
+    sign = -1 if a >> 31 else 1
+    e = exponent(a)
+    frac = a & 0x7FFFFF
+    if e == 0:
+        return sign * Fraction(frac, 1 << 149)
+    return sign * Fraction((1 << 23) | frac) * Fraction(2) ** (e - 150)
+
+
+def snap(a):
+    scaled = sf.f32_mul(f32(a), f32(0x43800000))
+    value = sf.f32_to_i32(scaled, RNE, False).to_int()
+    return max(FIX_MIN, min(FIX_MAX, value))
+
+
+def guard_exponent(size):
+    result = 0
+    for k in range(1, 15):
+        if (size << k) <= 16384:
+            result = k
+    return result
+
+
+def beyond_guard(value, w, k):
+    return (value & 0x7FFFFFFF) > ((((w >> 23) & 0xFF) + k) << 23 | (w & 0x7FFFFF))
+
+
+def usable(value):
+    return (value & 0x7FFFFFFF) == 0 or exponent(value) >= 64
+
+
+def halves(n):
+    return from_float(n / 2.0)
+
+
+@dataclass
+class Slot:
+    vx: int = 0
+    vy: int = 0
+    width: int = 256
+    height: int = 256
+    near: int = 0
+    far: int = ONE
+    cull: int = CULL_NONE
+    front_ccw: int = 1
+    provoking_last: int = 0
+
+
+@dataclass
+class Draw:
+    topology: int = TOPO_LIST
+    count: int = 0
+    restart: int = 0
+    discard: int = 0
+    pass_end: int = 0
+    seq: int = 0
+    draw_id: int = 0
+    slot: int = 0
+
+
+@dataclass
+class Vertex:
+    x: int
+    y: int
+    z: int
+    w: int
+    handle: int
+    last: int = 0
+    seq: int = 0
+
+
+@dataclass
+class Result:
+    prims: list = field(default_factory=list)
+    tris: list = field(default_factory=list)
+    events: dict = field(default_factory=dict)
+    errors: dict = field(default_factory=dict)
+    notes: dict = field(default_factory=dict)
+
+
+EVENTS = ["tri_assembled", "tri_culled_nonfinite", "tri_culled_frustum", "tri_culled_degenerate",
+          "tri_culled_facing", "tri_needs_clip"]
+ERRORS = ["vertex_count", "clip_pending"]
+
+
+def vertex_flags(v, slot):
+    neg_w = v.w ^ 0x80000000
+    outcode = [less(v.x, neg_w), less(v.w, v.x), less(v.y, neg_w), less(v.w, v.y),
+               less(v.z, 0), less(v.w, v.z)]
+    needs_clip = (v.w >> 31) == 1 or exponent(v.w) == 0 or outcode[4] or outcode[5] \
+        or beyond_guard(v.x, v.w, guard_exponent(slot.width)) \
+        or beyond_guard(v.y, v.w, guard_exponent(slot.height))
+    return {
+        "nonfinite": any(nonfinite(c) for c in (v.x, v.y, v.z, v.w)),
+        "outcode": outcode,
+        "needs_clip": needs_clip,
+        "usable": usable(v.y) and usable(v.w),
+    }
+
+
+def determinant(tri):
+    """Binary32 determinant D and its bound T, in the order of the specification."""
+    p, q = [], []
+    for i in range(3):
+        j, k = (i + 1) % 3, (i + 2) % 3
+        m = mul(tri[j].y, tri[k].w)
+        n = mul(tri[k].y, tri[j].w)
+        a = sub(m, n)
+        s = add(absolute(m), absolute(n))
+        p.append(mul(tri[i].x, a))
+        q.append(mul(absolute(tri[i].x), s))
+    return add(add(p[0], p[1]), p[2]), add(add(q[0], q[1]), q[2])
+
+
+def decisive(tri, det, bound):
+    if not all(usable(v.y) and usable(v.w) for v in tri):
+        return False
+    if nonfinite(det) or nonfinite(bound):
+        return False
+    return exponent(det) >= 27 and exponent(det) + 19 >= exponent(bound)
+
+
+def exact_determinant(tri):
+    total = Fraction(0)
+    for i in range(3):
+        j, k = (i + 1) % 3, (i + 2) % 3
+        total += exact(tri[i].x) * (exact(tri[j].y) * exact(tri[k].w)
+                                    - exact(tri[k].y) * exact(tri[j].w))
+    return total
+
+
+class Model:
+    def __init__(self, slots):
+        self.slots = slots
+        self.result = Result(events={e: 0 for e in EVENTS}, errors={e: 0 for e in ERRORS},
+                             notes={"decisive": 0, "early_facing": 0, "flipped_by_snap": 0,
+                                    "visible_culled_early": 0, "snapped_front_lost": 0})
+
+    def count(self, name):
+        self.result.events[name] += 1
+
+    # assembly
+    def run(self, draws, vertices):
+        queue = list(vertices)
+        position = 0
+        for draw in draws:
+            if draw.pass_end:
+                if not draw.discard:
+                    self.emit_marker(ITEM_PASS_END, draw)
+                continue
+            slot = self.slots[draw.slot]
+            taken = 0
+            logged = False
+            assembled = []
+            ended = draw.count == 0
+            while not ended:
+                if position >= len(queue):
+                    raise ValueError(f"draw {draw.draw_id} runs out of vertices")
+                v = queue[position]
+                diff = (v.seq - draw.seq) & 0xFFFF
+                if diff == 0:
+                    position += 1
+                    taken += 1
+                    reached = taken == draw.count
+                    if bool(v.last) != reached and not logged:
+                        self.result.errors["vertex_count"] += 1
+                        logged = True
+                    if not draw.discard:
+                        assembled.append(v)
+                    ended = bool(v.last) or reached
+                elif 1 <= diff < 0x8000:
+                    if not logged:
+                        self.result.errors["vertex_count"] += 1
+                        logged = True
+                    ended = True
+                else:
+                    position += 1
+                    if not logged:
+                        self.result.errors["vertex_count"] += 1
+                        logged = True
+            self.assemble(draw, slot, assembled)
+            if not draw.discard:
+                self.emit_marker(ITEM_DRAW_END, draw)
+        if position != len(queue):
+            raise ValueError("vertices left over after the last draw")
+        return self.result
+
+    def emit_marker(self, kind, draw):
+        self.result.prims.append({"kind": kind, "needs_clip": 0, "slot": draw.slot,
+                                  "draw_id": draw.draw_id, "handle": [0, 0, 0],
+                                  "pos": [(0, 0, 0, 0)] * 3})
+        self.result.tris.append({"kind": kind, "front": 0, "clipped": 0, "slot": draw.slot,
+                                 "draw_id": draw.draw_id, "handle": [0, 0, 0],
+                                 "vertex": [(0, 0, 0, 0, 0, 0)] * 3})
+
+    def assemble(self, draw, slot, vertices):
+        run = []
+        for v in vertices:
+            if draw.restart and v.handle == RESTART_HANDLE:
+                run = []
+                continue
+            run.append(v)
+            k = len(run) - 3
+            if draw.topology == TOPO_LIST:
+                if len(run) % 3 != 0:
+                    continue
+                a, b, c = run[-3], run[-2], run[-1]
+                provoking = 2 if slot.provoking_last else 0
+            elif draw.topology == TOPO_STRIP:
+                if k < 0:
+                    continue
+                if k % 2 == 0:
+                    a, b, c = run[k], run[k + 1], run[k + 2]
+                    provoking = 2 if slot.provoking_last else 0
+                else:
+                    a, b, c = run[k], run[k + 2], run[k + 1]
+                    provoking = 1 if slot.provoking_last else 0
+            else:
+                if k < 0:
+                    continue
+                a, b, c = run[0], run[k + 1], run[k + 2]
+                provoking = 2 if slot.provoking_last else 1
+            wound = [a, b, c]
+            tri = [wound[(provoking + i) % 3] for i in range(3)]
+            self.triangle(draw, slot, tri)
+
+    def triangle(self, draw, slot, tri):
+        self.count("tri_assembled")
+        flags = [vertex_flags(v, slot) for v in tri]
+        if any(f["nonfinite"] for f in flags):
+            self.count("tri_culled_nonfinite")
+            return
+        if any(all(f["outcode"][i] for f in flags) for i in range(6)):
+            self.count("tri_culled_frustum")
+            return
+        same = lambda u, v: (u.x, u.y, u.w) == (v.x, v.y, v.w)
+        if same(tri[0], tri[1]) or same(tri[1], tri[2]) or same(tri[2], tri[0]):
+            self.count("tri_culled_degenerate")
+            return
+        if slot.cull == CULL_BOTH:
+            self.count("tri_culled_facing")
+            return
+        det, bound = determinant(tri)
+        sure = decisive(tri, det, bound)
+        exact_det = exact_determinant(tri)
+        if sure:
+            self.result.notes["decisive"] += 1
+            # the bound must make the sign certain
+            if exact_det == 0 or (exact_det > 0) != (det >> 31 == 0):
+                raise AssertionError(f"determinant bound unsafe for {tri}")
+        if slot.cull in (CULL_FRONT, CULL_BACK) and sure:
+            ccw = det >> 31 == 0
+            front = ccw == bool(slot.front_ccw)
+            if front == (slot.cull == CULL_FRONT):
+                self.result.notes["early_facing"] += 1
+                exact_front = (exact_det > 0) == bool(slot.front_ccw) and exact_det != 0
+                if exact_front != (slot.cull == CULL_FRONT):
+                    self.result.notes["visible_culled_early"] += 1
+                snapped = self.snapped_front(slot, tri)
+                if snapped is not None and snapped != (slot.cull == CULL_FRONT):
+                    self.result.notes["snapped_front_lost"] += 1
+                self.count("tri_culled_facing")
+                return
+        needs_clip = any(f["needs_clip"] for f in flags)
+        self.result.prims.append({
+            "kind": ITEM_TRIANGLE, "needs_clip": int(needs_clip), "slot": draw.slot,
+            "draw_id": draw.draw_id, "handle": [v.handle for v in tri],
+            "pos": [(v.x, v.y, v.z, v.w) for v in tri]})
+        self.project(draw, slot, tri, needs_clip, exact_det)
+
+    # projection
+    def project(self, draw, slot, tri, needs_clip, exact_det):
+        if needs_clip:
+            self.clip_pending()
+            return
+        hw, hh = halves(slot.width), halves(slot.height)
+        cx, cy = halves(2 * slot.vx + slot.width), halves(2 * slot.vy + slot.height)
+        dz = sub(slot.far, slot.near)
+        out = []
+        for v in tri:
+            rw = recip(v.w)
+            xw = add(mul(mul(v.x, rw), hw), cx)
+            yw = add(mul(mul(v.y, rw), hh), cy)
+            zw = add(mul(mul(v.z, rw), dz), slot.near)
+            out.append((snap(xw), snap(yw), zw, rw))
+        if any(not (-GUARD <= c < GUARD) for o in out for c in o[:2]):
+            self.clip_pending()
+            return
+        (x0, y0, _, _), (x1, y1, _, _), (x2, y2, _, _) = out
+        area = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)
+        if area != 0 and exact_det != 0 and (area > 0) != (exact_det > 0):
+            self.result.notes["flipped_by_snap"] += 1
+        if area == 0:
+            self.count("tri_culled_degenerate")
+            return
+        front = (area > 0) == bool(slot.front_ccw)
+        if slot.cull == CULL_BOTH or (slot.cull == CULL_FRONT and front) or \
+                (slot.cull == CULL_BACK and not front):
+            self.count("tri_culled_facing")
+            return
+        bary = [(0, 0), (ONE, 0), (0, ONE)]
+        self.result.tris.append({
+            "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 0, "slot": draw.slot,
+            "draw_id": draw.draw_id, "handle": [v.handle for v in tri],
+            "vertex": [out[i] + bary[i] for i in range(3)]})
+
+    def snapped_front(self, slot, tri):
+        if any(vertex_flags(v, slot)["needs_clip"] for v in tri):
+            return None
+        hw, hh = halves(slot.width), halves(slot.height)
+        cx, cy = halves(2 * slot.vx + slot.width), halves(2 * slot.vy + slot.height)
+        points = []
+        for v in tri:
+            rw = recip(v.w)
+            points.append((snap(add(mul(mul(v.x, rw), hw), cx)),
+                           snap(add(mul(mul(v.y, rw), hh), cy))))
+        (x0, y0), (x1, y1), (x2, y2) = points
+        area = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)
+        if area == 0:
+            return None
+        return (area > 0) == bool(slot.front_ccw)
+
+    def clip_pending(self):
+        self.count("tri_needs_clip")
+        self.result.errors["clip_pending"] += 1

@@ -1,0 +1,13 @@
+rtl/fsn_pkg.sv
+rtl/common/fsn_fp_pkg.sv
+rtl/common/fsn_f32_add.sv
+rtl/common/fsn_f32_mul.sv
+rtl/common/fsn_f32_recip.sv
+rtl/common/fsn_fifo.sv
+rtl/pa/fsn_pa_delay.sv
+rtl/pa/fsn_pa_det.sv
+rtl/pa/fsn_pa.sv
+rtl/common/fsn_f32_to_fixed.sv
+rtl/clip/fsn_clip_vertex.sv
+rtl/clip/fsn_clip.sv
+dv/unit/geom/tb_geom.sv

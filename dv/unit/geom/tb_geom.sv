@@ -1,0 +1,525 @@
+module tb_geom;
+  import fsn_pkg::*;
+
+  localparam int unsigned Slots = FSN_CFG.state_sets;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Events = 6;
+  localparam int unsigned Errors = 2;
+
+  typedef logic [31:0] word_t;
+  typedef word_t record_t[$];
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // stimulus and expectations
+  fsn_draw_t draws[$];
+  fsn_vertex_t vertices[$];
+  record_t expected_prims[$];
+  record_t expected_tris[$];
+  word_t expected_counts[$];
+  fsn_state_t [Slots-1:0] state;
+
+  function automatic record_t read_line(int fd, int words);
+    record_t record;
+    word_t   value;
+    for (int i = 0; i < words; i++) begin
+      if ($fscanf(fd, "%h", value) != 1) begin
+        return {};
+      end
+      record.push_back(value);
+    end
+    return record;
+  endfunction
+
+  function automatic int open_file(string name);
+    int fd;
+    fd = $fopen(name, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", name);
+    end
+    return fd;
+  endfunction
+
+  task automatic load_state();
+    int fd;
+    record_t r;
+    fd = open_file("state.txt");
+    state = '0;
+    for (int i = 0; i < Slots; i++) begin
+      r = read_line(fd, 9);
+      if (r.size() != 9) begin
+        $fatal(1, "short state.txt");
+      end
+      state[i].viewport_x = r[0][PIXEL_W:0];
+      state[i].viewport_y = r[1][PIXEL_W:0];
+      state[i].viewport_width = r[2][PIXEL_W:0];
+      state[i].viewport_height = r[3][PIXEL_W:0];
+      state[i].depth_near = r[4];
+      state[i].depth_far = r[5];
+      state[i].cull = fsn_cull_e'(r[6][1:0]);
+      state[i].front_ccw = r[7][0];
+      state[i].provoking_last = r[8][0];
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_batch(string prefix);
+    int fd;
+    record_t r;
+    fsn_draw_t d;
+    fsn_vertex_t v;
+    draws.delete();
+    vertices.delete();
+    expected_prims.delete();
+    expected_tris.delete();
+    fd = open_file({prefix, "draws.txt"});
+    forever begin
+      r = read_line(fd, 8);
+      if (r.size() == 0) break;
+      d = '0;
+      d.topology = fsn_topology_e'(r[0][1:0]);
+      d.count = r[1];
+      d.restart = r[2][0];
+      d.discard = r[3][0];
+      d.pass_end = r[4][0];
+      d.seq = r[5][DRAW_SEQ_W-1:0];
+      d.draw_id = r[6][DRAW_ID_W-1:0];
+      d.slot = r[7][SLOT_W-1:0];
+      draws.push_back(d);
+    end
+    $fclose(fd);
+    fd = open_file({prefix, "vertices.txt"});
+    forever begin
+      r = read_line(fd, 7);
+      if (r.size() == 0) break;
+      v = '{
+          x: r[0],
+          y: r[1],
+          z: r[2],
+          w: r[3],
+          handle: r[4],
+          last: r[5][0],
+          seq: r[6][15:0]
+      };
+      vertices.push_back(v);
+    end
+    $fclose(fd);
+    fd = open_file({prefix, "prims.txt"});
+    forever begin
+      r = read_line(fd, 19);
+      if (r.size() == 0) break;
+      expected_prims.push_back(r);
+    end
+    $fclose(fd);
+    fd = open_file({prefix, "tris.txt"});
+    forever begin
+      r = read_line(fd, 26);
+      if (r.size() == 0) break;
+      expected_tris.push_back(r);
+    end
+    $fclose(fd);
+    fd = open_file({prefix, "expect.txt"});
+    r  = read_line(fd, Events + Errors + 4);
+    if (r.size() != Events + Errors + 4) begin
+      $fatal(1, "short %sexpect.txt", prefix);
+    end
+    expected_counts = r;
+    $fclose(fd);
+    if (expected_counts[Events+Errors] != expected_prims.size()
+        || expected_counts[Events+Errors+1] != expected_tris.size()
+        || expected_counts[Events+Errors+2] != draws.size()
+        || expected_counts[Events+Errors+3] != vertices.size()) begin
+      $fatal(1, "record counts of batch '%s' disagree with expect.txt", prefix);
+    end
+  endtask
+
+  // device under test
+  logic vertex_valid;
+  fsn_vertex_t vertex;
+  logic vertex_ready;
+  logic draw_valid;
+  fsn_draw_t draw;
+  logic draw_ready;
+  fsn_ctrl_t ctrl;
+  logic prim_valid;
+  fsn_prim_t prim;
+  logic prim_ready;
+  logic triangle_valid;
+  fsn_tri_t triangle;
+  logic triangle_ready;
+  logic pa_err_valid;
+  fsn_err_t pa_err;
+  logic clip_err_valid;
+  fsn_err_t clip_err;
+  fsn_events_t pa_events;
+  fsn_events_t clip_events;
+  fsn_status_t pa_status;
+  fsn_status_t clip_status;
+
+  fsn_pa u_pa (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .vertex_valid_i(vertex_valid),
+      .vertex_i(vertex),
+      .vertex_ready_o(vertex_ready),
+      .draw_valid_i(draw_valid),
+      .draw_i(draw),
+      .draw_ready_o(draw_ready),
+      .state_i(state),
+      .ctrl_i(ctrl),
+      .prim_valid_o(prim_valid),
+      .prim_o(prim),
+      .prim_ready_i(prim_ready),
+      .err_valid_o(pa_err_valid),
+      .err_o(pa_err),
+      .events_o(pa_events),
+      .status_o(pa_status)
+  );
+
+  fsn_clip u_clip (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .prim_valid_i(prim_valid),
+      .prim_i(prim),
+      .prim_ready_o(prim_ready),
+      .state_i(state),
+      .ctrl_i(ctrl),
+      .triangle_valid_o(triangle_valid),
+      .triangle_o(triangle),
+      .triangle_ready_i(triangle_ready),
+      .err_valid_o(clip_err_valid),
+      .err_o(clip_err),
+      .events_o(clip_events),
+      .status_o(clip_status)
+  );
+
+  // settings
+  int ready_pct = 100;
+  int gap_pct = 0;
+  bit abort_test = 1'b0;
+  bit reset_test = 1'b0;
+  int mismatches = 0;
+  bit rate_test = 1'b0;
+  string name = "geom";
+
+  // handshakes seen at the clock edge
+  logic draw_fire;
+  logic vertex_fire;
+  logic prim_fire;
+  logic triangle_fire;
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    draw_fire <= draw_valid && draw_ready;
+    vertex_fire <= vertex_valid && vertex_ready;
+    if (cycle > Watchdog) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", Watchdog);
+    end
+  end
+
+  // nothing is taken in reset or in the first cycle after it
+  logic rst_n_q;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if ((!rst_n || !rst_n_q) && (draw_ready || vertex_ready || prim_ready)) begin
+      $error("a port is ready in reset or in the first cycle after it");
+      mismatches++;
+    end
+  end
+
+  // drivers
+  int draw_index;
+  int vertex_index;
+
+  bit hold = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n || hold) begin
+      draw_valid   <= 1'b0;
+      vertex_valid <= 1'b0;
+    end else begin
+      if (draw_fire) begin
+        draw_index++;
+      end
+      if (!draw_valid || draw_fire) begin
+        draw_valid <= (draw_index < draws.size()) && ($urandom_range(99) >= gap_pct);
+        if (draw_index < draws.size()) begin
+          draw <= draws[draw_index];
+        end
+      end
+      if (vertex_fire) begin
+        vertex_index++;
+      end
+      if (!vertex_valid || vertex_fire) begin
+        vertex_valid <= (vertex_index < vertices.size()) && ($urandom_range(99) >= gap_pct);
+        if (vertex_index < vertices.size()) begin
+          vertex <= vertices[vertex_index];
+        end
+      end
+      triangle_ready <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // checkers
+  int prims_seen;
+  int tris_seen;
+  longint counts[Events+Errors];
+
+  function automatic record_t prim_record(fsn_prim_t p);
+    record_t r;
+    r = {32'(p.kind), 32'(p.needs_clip), 32'(p.slot), 32'(p.draw_id)};
+    for (int i = 0; i < 3; i++) r.push_back(p.handle[i]);
+    for (int i = 0; i < 3; i++) begin
+      r.push_back(p.pos[i].x);
+      r.push_back(p.pos[i].y);
+      r.push_back(p.pos[i].z);
+      r.push_back(p.pos[i].w);
+    end
+    return r;
+  endfunction
+
+  function automatic record_t tri_record(fsn_tri_t t);
+    record_t r;
+    r = {32'(t.kind), 32'(t.front_facing), 32'(t.clipped), 32'(t.slot), 32'(t.draw_id)};
+    for (int i = 0; i < 3; i++) r.push_back(t.handle[i]);
+    for (int i = 0; i < 3; i++) begin
+      r.push_back(32'(t.vertex[i].x) & 32'h00ff_ffff);
+      r.push_back(32'(t.vertex[i].y) & 32'h00ff_ffff);
+      r.push_back(t.vertex[i].z);
+      r.push_back(t.vertex[i].inv_w);
+      r.push_back(t.vertex[i].bary[0]);
+      r.push_back(t.vertex[i].bary[1]);
+    end
+    return r;
+  endfunction
+
+  function automatic string show(record_t r);
+    string s;
+    s = "";
+    foreach (r[i]) s = {s, $sformatf(" %h", r[i])};
+    return s;
+  endfunction
+
+  function automatic void check(string what, ref record_t queue[$], input record_t got,
+                                input int index);
+    record_t want;
+    bit same;
+    if (queue.size() == 0) begin
+      $error("%s %0d unexpected:%s", what, index, show(got));
+      mismatches++;
+      return;
+    end
+    want = queue.pop_front();
+    for (int i = 0; i < 26 && i < want.size(); i++) begin
+      if (what == "triangle" && i >= 8 && (i - 8) % 6 < 2) begin
+        want[i] &= 32'h00ff_ffff;
+      end
+    end
+    same = (want.size() == got.size());
+    foreach (want[i]) begin
+      if (same && want[i] != got[i]) same = 1'b0;
+    end
+    if (!same) begin
+      $error("%s %0d mismatch\n  got :%s\n  want:%s", what, index, show(got), show(want));
+      mismatches++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (prim_valid && prim_ready) begin
+        check("prim", expected_prims, prim_record(prim), prims_seen);
+        prims_seen++;
+      end
+      if (triangle_valid && triangle_ready) begin
+        check("triangle", expected_tris, tri_record(triangle), tris_seen);
+        tris_seen++;
+      end
+      counts[0] += pa_events.tri_assembled + clip_events.tri_assembled;
+      counts[1] += pa_events.tri_culled_nonfinite + clip_events.tri_culled_nonfinite;
+      counts[2] += pa_events.tri_culled_frustum + clip_events.tri_culled_frustum;
+      counts[3] += pa_events.tri_culled_degenerate + clip_events.tri_culled_degenerate;
+      counts[4] += pa_events.tri_culled_facing + clip_events.tri_culled_facing;
+      counts[5] += pa_events.tri_needs_clip + clip_events.tri_needs_clip;
+      if (pa_err_valid) begin
+        if (pa_err.code != ERR_VERTEX_COUNT || !pa_err.abort) begin
+          $error("unexpected error from assembly: %s", pa_err.code.name());
+          mismatches++;
+        end
+        counts[6]++;
+      end
+      if (clip_err_valid) begin
+        if (clip_err.code != ERR_CLIP_PENDING || clip_err.abort) begin
+          $error("unexpected error from projection: %s", clip_err.code.name());
+          mismatches++;
+        end
+        counts[7]++;
+      end
+    end
+  end
+
+  // rate measurement
+  longint first_vertex_cycle;
+  longint last_vertex_cycle;
+  longint list_vertices;
+  longint first_prim_cycle;
+  longint last_prim_cycle;
+  longint strip_prims;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_test) begin
+      if (vertex_valid && vertex_ready && vertex.seq == draws[0].seq) begin
+        if (list_vertices == 0) first_vertex_cycle = cycle;
+        last_vertex_cycle = cycle;
+        list_vertices++;
+      end
+      if (prim_valid && prim_ready && prim.kind == ITEM_TRIANGLE
+          && prim.draw_id == draws[1].draw_id) begin
+        if (strip_prims == 0) first_prim_cycle = cycle;
+        last_prim_cycle = cycle;
+        strip_prims++;
+      end
+    end
+  end
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (pa_status.idle && clip_status.idle && !prim_valid && !triangle_valid
+          && draw_index >= draws.size() && vertex_index >= vertices.size()) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  task automatic compare_counts();
+    string names[Events+Errors] = '{
+        "tri_assembled",
+        "tri_culled_nonfinite",
+        "tri_culled_frustum",
+        "tri_culled_degenerate",
+        "tri_culled_facing",
+        "tri_needs_clip",
+        "ERR_VERTEX_COUNT",
+        "ERR_CLIP_PENDING"
+    };
+    for (int i = 0; i < Events + Errors; i++) begin
+      if (counts[i] != expected_counts[i]) begin
+        $error("%s counted %0d, expected %0d", names[i], counts[i], expected_counts[i]);
+        mismatches++;
+      end
+    end
+    if (expected_prims.size() != 0 || expected_tris.size() != 0) begin
+      $error("%0d prims and %0d triangles never arrived", expected_prims.size(),
+             expected_tris.size());
+      mismatches++;
+    end
+  endtask
+
+  task automatic next_batch(string prefix);
+    hold = 1'b1;
+    repeat (2) @(negedge clk);
+    load_batch(prefix);
+    draw_index   = 0;
+    vertex_index = 0;
+    foreach (counts[i]) counts[i] = 0;
+    hold = 1'b0;
+  endtask
+
+  initial begin
+    int abort_after;
+    longint abort_cycle;
+    void'($value$plusargs("name=%s", name));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    abort_test = $test$plusargs("abort");
+    reset_test = $test$plusargs("reset");
+    rate_test = $test$plusargs("rate");
+    ctrl = '0;
+    triangle_ready = 1'b0;
+    load_state();
+    load_batch((abort_test || reset_test) ? "b1_" : "");
+    draw_index   = 0;
+    vertex_index = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    if (abort_test) begin
+      // abort in the middle of a draw, drain the rest of the batch, then run the second batch
+      abort_after = vertices.size() / 2;
+      wait (vertex_index >= abort_after && u_pa.state_q == u_pa.DRAW_ACTIVE);
+      @(negedge clk);
+      ctrl.abort  = 1'b1;
+      abort_cycle = cycle;
+      $display("abort raised at cycle %0d in a draw after %0d vertices, %0d triangles out", cycle,
+               vertex_index, tris_seen);
+      wait (pa_status.idle && clip_status.idle);
+      $display("idle %0d cycles after the abort", cycle - abort_cycle);
+      wait_idle();
+      @(negedge clk);
+      ctrl.abort = 1'b0;
+      next_batch("b2_");
+      tris_seen  = 0;
+      prims_seen = 0;
+      wait_idle();
+    end else if (reset_test) begin
+      // reset in the middle of a draw with traffic on every port, then run the second batch
+      abort_after = vertices.size() / 2;
+      wait (vertex_index >= abort_after && u_pa.state_q == u_pa.DRAW_ACTIVE);
+      hold = 1'b1;
+      @(negedge clk);
+      rst_n = 1'b0;
+      $display("reset at cycle %0d after %0d vertices, %0d triangles out", cycle, vertex_index,
+               tris_seen);
+      repeat (3) @(negedge clk);
+      load_batch("b2_");
+      draw_index = 0;
+      vertex_index = 0;
+      tris_seen = 0;
+      prims_seen = 0;
+      rst_n = 1'b1;
+      hold = 1'b0;
+      foreach (counts[i]) counts[i] = 0;
+      wait_idle();
+    end else begin
+      wait_idle();
+    end
+    compare_counts();
+
+    if (rate_test) begin
+      real vertex_rate;
+      real triangle_rate;
+      vertex_rate   = real'(list_vertices) / real'(last_vertex_cycle - first_vertex_cycle + 1);
+      triangle_rate = real'(strip_prims) / real'(last_prim_cycle - first_prim_cycle + 1);
+      $display("rate assembly %0d vertices in %0d cycles: %0.3f vertices per clock", list_vertices,
+               last_vertex_cycle - first_vertex_cycle + 1, vertex_rate);
+      $display("rate projection %0d triangles in %0d cycles: %0.3f triangles per clock",
+               strip_prims, last_prim_cycle - first_prim_cycle + 1, triangle_rate);
+      if (vertex_rate < 0.99) begin
+        $error("assembly below one vertex per clock");
+        mismatches++;
+      end
+      if (triangle_rate < 0.5) begin
+        $error("projection below one triangle per two clocks");
+        mismatches++;
+      end
+    end
+
+    $display("%0d prims and %0d triangles checked in %0d cycles", prims_seen, tris_seen, cycle);
+    if (mismatches != 0) begin
+      $fatal(1, "%0d mismatches", mismatches);
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,38 @@
+GEOM_GEN = python3 $(ROOT)/dv/scripts/gen_geometry_vectors.py
+
+TESTS += geom_basic
+geom_basic_F := dv/unit/geom/geom.f
+geom_basic_TOP := tb_geom
+geom_basic_PRE := $(GEOM_GEN) basic --seed 1
+geom_basic_ARGS := +name=geom_basic +ready_pct=70 +gap_pct=20
+geom_basic_SEEDS := 1 2 3
+
+TESTS += geom_errors
+geom_errors_F := dv/unit/geom/geom.f
+geom_errors_TOP := tb_geom
+geom_errors_PRE := $(GEOM_GEN) errors --seed 2
+geom_errors_ARGS := +name=geom_errors +ready_pct=50 +gap_pct=30
+
+TESTS += geom_mesh
+geom_mesh_F := dv/unit/geom/geom.f
+geom_mesh_TOP := tb_geom
+geom_mesh_PRE := $(GEOM_GEN) mesh --seed 3
+geom_mesh_ARGS := +name=geom_mesh +ready_pct=90 +gap_pct=5
+
+TESTS += geom_abort
+geom_abort_F := dv/unit/geom/geom.f
+geom_abort_TOP := tb_geom
+geom_abort_PRE := $(GEOM_GEN) abort --seed 4
+geom_abort_ARGS := +name=geom_abort +abort +ready_pct=60 +gap_pct=10
+
+TESTS += geom_rate
+geom_rate_F := dv/unit/geom/geom.f
+geom_rate_TOP := tb_geom
+geom_rate_PRE := $(GEOM_GEN) rate
+geom_rate_ARGS := +name=geom_rate +rate
+
+TESTS += geom_reset
+geom_reset_F := dv/unit/geom/geom.f
+geom_reset_TOP := tb_geom
+geom_reset_PRE := $(GEOM_GEN) abort --seed 5
+geom_reset_ARGS := +name=geom_reset +reset +ready_pct=60 +gap_pct=10
