@@ -1,0 +1,3 @@
+project = "Fussen-TBR"
+root_doc = "index"
+exclude_patterns = ["_build"]

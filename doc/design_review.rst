@@ -1,0 +1,229 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL by working concrete cases through
+it (operations that meet on the same state, full queues, and errors and resets
+in mid-operation). Each fault below was shown by a failing case and fixed in
+the architecture and this specification. Severity is high for a wrong image, a
+lost quad or a hang, and medium for a missed performance target. A test marked
+"not yet written" does not exist in the project yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - A draw with discard makes its quads late, but their sample depths from
+       the early stage are not kept and the shader returns none, so the late
+       test has nothing to compare. Two-sided stencil at retirement lacks the
+       facing bit.
+     - high
+     - Late depth storage per tag, written at the early stage, and the facing
+       bit in the quad context.
+     - Alpha-tested draws over overlapping depth and two-sided stencil with
+       late quads, per sample against the model: not yet written.
+   * - 2
+     - A LESS draw at z = 0.3 covers a block while its quads wait for tags,
+       then a GREATER draw at z = 0.6 is culled against the block's stale
+       minimum of 1.0 although it is visible.
+     - high
+     - Loosening updates of hierarchical Z are applied when the rasterizer
+       accepts a block, in rasterization order. Only tightening updates arrive
+       later.
+     - A GREATER draw after a LESS writer with dispatch stalled on tags,
+       hierarchical Z on: not yet written.
+   * - 3
+     - A tile is evicted (segment and header written) and missed again 130
+       cycles later. Its header read returns before the write lands, and the
+       tile's earlier entries are lost.
+     - high
+     - The AXI unit holds a read that overlaps an outstanding write until the
+       write's response.
+     - Unit test ``axi_random`` (read hold of the AXI unit). Top-level case
+       with late writes, early reads and more than 64 tiles in rotation: not
+       yet written.
+   * - 4
+     - A partial render spills a tile, and the binner then rewrites its header
+       in the next epoch with the spilled flag clear. The final render clears
+       the tile and loses its first draws.
+     - high
+     - The spilled flag counts from the pass's first epoch, and every header
+       rewrite carries it.
+     - Unit test ``bin_random`` (header rewrites keep preloaded spilled
+       flags). Partial render, then draws on some spilled tiles and none on
+       others, compared with a run on a large pool: not yet written (partial
+       renders are not built).
+   * - 5
+     - A 0.2 square-pixel triangle in a dense perspective mesh has a true
+       determinant below the binary32 rounding error. It is culled as
+       back-facing and leaves a hole.
+     - high
+     - Facing comes from the exact snapped area, and primitive assembly culls
+       early only where the determinant exceeds its rounding bound.
+     - Dense meshes of sub-pixel triangles with back-face culling, every
+       sample covered exactly once: not yet written.
+   * - 6
+     - A draw packet whose length field grows by two swallows the next header,
+       so draws and vertex batches no longer pair up, and a swallowed end
+       packet hangs the pass.
+     - high
+     - ``last`` frames every command packet, and every vertex carries its
+       draw's sequence number.
+     - Unit tests ``cfe_errors`` and ``cfe_random`` (malformed packets at the
+       front end alone, among them wrong length fields and ``last``, also on
+       the packet before the end packet). The same with vertex batches at the top level: not yet
+       written.
+   * - 7
+     - A spurious return with a live tag blends garbage, and a real return
+       with a corrupted tag never retires, so its position and tile never
+       complete.
+     - high
+     - Generation bits in the tag, and an age watchdog that logs a lost quad,
+       aborts the pass and reclaims the tags.
+     - Unit tests ``qord_bogus_large`` and ``qord_bogus_small`` (returns with
+       wrong generation, wrong lane and repeated tags at the ordering unit).
+       The same at the top level with a check of idle within 10,000 cycles:
+       not yet written.
+   * - 8
+     - A one-tile target with a tiny pool reloads tile 0 before its spill
+       writes have landed.
+     - high
+     - The read hold of finding 3, and a spill or flush ends only when all its
+       write responses are back.
+     - One-tile target, minimal pool, write latency above read latency: not
+       yet written (partial renders are not built).
+   * - 9
+     - A full-screen pair on an 8,192 x 8,192 target with a 4 MB pool fits in
+       the large build but not in the small one, because a primitive reserved
+       its space for every tile at once, so the builds disagree.
+     - high
+     - Resumable binning with reservation tile by tile. A primitive larger
+       than the pool is drawn across partial renders and logged.
+     - The same stream on both builds with pools from the minimum upwards,
+       images bit-identical: not yet written.
+   * - 10
+     - After a reset in mid-traffic the epoch restarts, and an old header
+       whose epoch matches is followed into overwritten chunks.
+     - high
+     - Header arrays are zeroed at allocation and after any reset, and every
+       pointer and chain length read back is checked against the pool
+       (epochs as in case 4 of the second table).
+     - Unit test ``cfe_reset`` (epoch back to 0 after a reset in traffic).
+       Reset in mid-pass, then a new pass on the same header array, and
+       corrupted segment pointers in memory: not yet written.
+   * - 11
+     - Header, segment and block reads in series take 300 to 1,200 cycles
+       against 512 cycles per tile, which caps the rate at 2.7 (large) and
+       0.68 (small) quads per clock.
+     - medium
+     - Header reads are streamed ahead, and the list reader works four tiles
+       ahead.
+     - The quad-rate workload at memory latency 100 to 400, measured by the
+       rate target's make target: not yet written.
+   * - 12
+     - Each tile re-reads about 10 KB of primitive blocks that it uses only in
+       part, at least 624 cycles of reads against 512 per tile.
+     - medium
+     - Only the index records of the triangles in an entry's mask are
+       fetched, then the span of vertices they use.
+     - As finding 11, with each triangle pair drawn as its own strip: not yet
+       written.
+   * - 13
+     - A header read, a segment write and a header write per tile visit need
+       about 75 outstanding writes at the binner's target rate.
+     - medium
+     - A tail cache of 1,024 tiles, header reads only on its misses, segment
+       appends by strobed writes, and a transaction budget per client.
+     - The binner workload at memory latency 100 to 400: not yet written.
+   * - 14
+     - A quad whose return never comes keeps its position and tile busy, so
+       the block never becomes idle.
+     - high
+     - The age watchdog of finding 7.
+     - Unit tests ``qord_lost_large`` and ``qord_lost_small`` (a quad never
+       returns, the loss is logged with an abort within the age window). The
+       top-level idle check: not yet written.
+   * - 15
+     - With one-port macros and no write mask, the early depth
+       read-modify-write halves a bank's rate, to 3.56 and 0.89 quads per
+       clock on the quad-rate workload.
+     - medium
+     - Depth banks are 1R1W with early and late stages arbitrated. Color banks
+       stay one-port, since a fully covered opaque retirement is one write and
+       the shading bound (1.46 and 0.37 quads per clock) is below a bank's
+       read-modify-write rate.
+     - The quad-rate workload, and a blending workload showing that
+       retirement keeps up with returns: not yet written.
+
+Six further cases are fixed in this specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - A late quad's tightening of a block's hierarchical Z bound, computed
+       from the depths before a newer draw loosened the bound at block
+       acceptance, overwrites that loosening. The newer draw's quads are then
+       culled although visible.
+     - high
+     - The hierarchical Z update rule of :doc:`quad_ordering`.
+     - ``qord_hiz_tighten``: not yet written.
+   * - 2
+     - A pass is aborted during its final render after some tiles and their
+       signatures were written. In the next frame a tile whose new signature
+       equals the stored one is skipped, although the target holds other data.
+     - high
+     - The ``write_all`` bit of the pass descriptor, which the driver sets for
+       the first pass on a target and after any abort or reset.
+     - Not yet written.
+   * - 3
+     - After snapping, one fan sub-triangle of a clipped polygon reverses.
+       Culling it on its own sign leaves the neighbouring sub-triangles
+       overlapping the adjacent triangle on the shared edge, so a sample is
+       covered twice.
+     - high
+     - The polygon's diagonals are chosen after snapping from exact areas, so
+       that no sub-triangle reverses (:doc:`geometry`). The clipper is not
+       built yet, and such triangles are dropped with ``ERR_CLIP_PENDING``.
+     - Not yet written.
+   * - 4
+     - A driver queues the next pass with a first epoch above the last one it
+       knows, while the current pass still bins. A partial render of the
+       current pass advances its epoch into the queued pass's range, so the
+       queued pass reads the other pass's headers as current.
+     - high
+     - The block generates epochs itself, continuing from the last one used,
+       and the descriptor has no epoch field.
+     - Unit test ``cfe_epoch`` (epochs up to the last one, rejection, and a
+       restart). A queued pass behind a partial render: not yet written.
+   * - 5
+     - A draw that declares no discard returns a keep mask with cleared bits.
+       As an early quad the mask cannot apply, but the same quad demoted to
+       late behind a slow late quad would apply it, so the image depends on
+       shader latency. Shader depth behaves the same way.
+     - high
+     - A keep mask or depth that the draw did not declare is ignored and
+       logged as ``ERR_UNDECLARED``, for early and demoted quads alike.
+     - Unit tests ``qord_random_large`` and ``qord_random_small`` (undeclared
+       keep masks and depths among random returns, checked against their
+       model and the log). The directed ``qord_undeclared_keep``: not yet
+       written.
+   * - 6
+     - A malformed end packet starts a discard that lasts until the next end
+       packet, so the next pass is swallowed, and a command processor that
+       stops sending leaves the block busy past the idle limit.
+     - high
+     - ``abort_o`` tells the command processor and the vertex source to drop
+       the rest of the pass, and a begin packet always ends a discard.
+     - Not yet written.

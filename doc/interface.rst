@@ -1,0 +1,635 @@
+Interface
+=========
+
+Fussen-TBR is the tile binner and ordered raster back end of a mobile GPU. It
+takes a command stream and a vertex stream, dispatches shaded quads to the
+shader cluster and takes their results back in any order, and writes finished
+tiles to memory through one AXI4 master. Everything is on one clock.
+
+A render pass runs in phases. During binning, commands and vertices flow
+through the geometry path, and every triangle is written once to a parameter
+buffer in memory and referenced from the list of each tile it touches. When the
+parameter-buffer pool fills during binning, a partial render draws every tile
+that has work, spills its samples to memory and releases the pool, and binning
+resumes. The final render then draws every tile in Morton order into on-chip
+tile buffers at 4x MSAA, reloading spilled tiles first, and writes each tile
+once, resolved or per sample, with a CRC-32 signature. The next pass starts
+binning when the final render of the previous one has ended.
+
+One RTL gives two builds through the configuration struct ``fsn_cfg_t``
+(``FSN_CFG_LARGE``, or ``FSN_CFG_SMALL`` with the define ``FSN_SMALL``). The two
+builds produce bit-identical images from the same input.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - ``fsn_cfg_t`` field or derived width
+     - large
+     - small
+   * - ``tile_size`` (pixels on a side)
+     - 32
+     - 16
+   * - ``lanes`` (dispatch and return lanes, quads per clock)
+     - 4
+     - 1
+   * - ``render_targets``
+     - 4
+     - 2
+   * - ``tags`` (quads in flight)
+     - 256
+     - 64
+   * - tag index bits (``TAG_IDX_W``) and generation bits (``TAG_GEN_W``)
+     - 8 and 2
+     - 6 and 2
+   * - ``open_lists`` (binner write combining)
+     - 64
+     - 64
+   * - ``tail_entries`` (binner tail cache)
+     - 1,024
+     - 1,024
+   * - ``list_reads`` (list reads in flight)
+     - 16
+     - 16
+   * - ``tiles_ahead`` (list reader lookahead)
+     - 4
+     - 4
+   * - ``state_sets`` (state versions in flight)
+     - 8
+     - 8
+   * - ``axi_reads`` and ``axi_writes`` (outstanding)
+     - 32 and 32
+     - 32 and 32
+
+Both builds run 4x MSAA only, with render targets of 1 to 8,192 pixels on each
+side. The numerics are in :doc:`numerics`, the memory layouts in :doc:`memory`,
+the command packets in :doc:`commands` and the registers in :doc:`registers`.
+
+Clock and reset
+---------------
+
+``clk_i`` is the only clock (450 MHz target). APB, AXI and every stream are
+synchronous to it.
+
+``rst_ni`` is active low. It is asserted asynchronously and released
+synchronously inside the block. While it is asserted, and in the first cycle
+after its synchronized release, no port accepts a transfer: ``cmd_ready_o``,
+``vertex_ready_o``, ``ret_ready_o`` and ``pready`` are low, and every valid
+output (``disp_valid_o``, AXI ``aw_valid``, ``w_valid``, ``ar_valid``) as well
+as ``irq_o`` and ``abort_o`` are low. An APB access that starts in that cycle
+waits in its access phase until the block is out of reset.
+
+A reset loses every pass, queue, counter, error log entry and register value
+(registers return to the reset values of :doc:`registers`). The last-used
+epoch returns to 0, so every tile header array must be zeroed again before the
+next pass uses it (see Epochs). The AXI slave must be reset together with the
+block, because AXI4 has no way to abandon outstanding transactions. The
+shader cluster should be reset with the block or drained first. A return that
+arrives after the reset for a quad dispatched before it is checked like any
+other and is dropped as ``ERR_TAG_UNKNOWN`` when its index is not in flight,
+but one that matches a live tag and generation of the new pass is taken
+(:doc:`quad_ordering`).
+
+Ports
+-----
+
+.. list-table:: Ports of ``fsn_top``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - large
+     - small
+     - protocol
+   * - ``clk_i``
+     - in
+     - logic
+     - 1
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - 1
+     - 1
+     - asynchronous reset, active low
+   * - ``cmd_valid_i``, ``cmd_i``, ``cmd_ready_o``
+     - in
+     - ``fsn_cmd_t``
+     - 65
+     - 65
+     - valid/ready stream
+   * - ``vertex_valid_i``, ``vertex_i``, ``vertex_ready_o``
+     - in
+     - ``fsn_vertex_t``
+     - 177
+     - 177
+     - valid/ready stream
+   * - ``disp_valid_o``, ``disp_o``, ``disp_ready_i``
+     - out
+     - ``fsn_dispatch_t`` per lane
+     - 4 x 419
+     - 1 x 417
+     - valid/ready stream per lane
+   * - ``ret_valid_i``, ``ret_i``, ``ret_ready_o``
+     - in
+     - ``fsn_return_t`` per lane
+     - 4 x 1179
+     - 1 x 665
+     - valid/ready stream per lane
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - ``fsn_apb_req_t``, ``fsn_apb_rsp_t``
+     - 54, 34
+     - 54, 34
+     - APB4 completer
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - ``fsn_axi_req_t``, ``fsn_axi_rsp_t``
+     - 282, 150
+     - 282, 150
+     - AXI4 manager
+   * - ``irq_o``
+     - out
+     - logic
+     - 1
+     - 1
+     - level, active high
+   * - ``abort_o``
+     - out
+     - logic
+     - 1
+     - 1
+     - level, active high
+
+Every struct is a SystemVerilog packed struct of ``fsn_pkg``, so its first
+field occupies the most significant bits. Packed arrays have element 0 in the
+least significant bits. The struct types are type parameters of ``fsn_top``
+with these defaults.
+
+Handshakes
+~~~~~~~~~~
+
+Every stream transfers a word in a cycle where valid and ready are both high.
+A sender that raises valid keeps it high, and its data unchanged, until the
+transfer. A receiver may raise or drop ready at any time and may wait for
+valid before raising it. The block follows these rules on its outputs and
+requires them on its inputs. Lanes of the dispatch and return ports are
+independent streams.
+
+Command port
+~~~~~~~~~~~~
+
+.. list-table:: ``fsn_cmd_t``
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``data``
+     - 64
+     - packet word, header first
+   * - ``last``
+     - 1
+     - asserted on the final word of every packet
+
+The packets, their fields and their checks are specified in :doc:`commands`.
+
+Vertex port
+~~~~~~~~~~~
+
+.. list-table:: ``fsn_vertex_t``
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``x``, ``y``, ``z``, ``w``
+     - 4 x 32
+     - clip-space position, binary32
+   * - ``handle``
+     - 32
+     - attribute handle, passed to the shader unchanged (``0xFFFFFFFF`` is the
+       restart marker in a draw with restart enabled)
+   * - ``last``
+     - 1
+     - asserted on the final vertex of a draw
+   * - ``seq``
+     - 16
+     - draw sequence number, equal to that of the draw's ``DRAW`` packet
+
+The vertices of a draw arrive in order, and the vertices of different draws in
+the order of their ``DRAW`` packets. How vertices are matched to draws, and
+what a mismatch does, is specified in :doc:`geometry`.
+
+Quad dispatch
+~~~~~~~~~~~~~
+
+.. list-table:: ``fsn_dispatch_t``
+   :header-rows: 1
+
+   * - field
+     - bits (large, small)
+     - meaning
+   * - ``tag.gen``
+     - 2
+     - generation of the tag
+   * - ``tag.idx``
+     - 8, 6
+     - tag index
+   * - ``quad_x``, ``quad_y``
+     - 12 each
+     - quad position in the render target, the quad's top-left pixel is
+       ``(2*quad_x, 2*quad_y)``
+   * - ``coverage``
+     - 16
+     - samples to shade, bit ``4*pixel + sample`` with ``pixel = 2*dy + dx``
+   * - ``handle[0..2]``
+     - 3 x 32
+     - attribute handles of the original triangle, ``handle[0]`` the provoking
+       vertex
+   * - ``front_facing``
+     - 1
+     - facing of the triangle
+   * - ``draw_id``
+     - 16
+     - draw id of the ``DRAW`` packet
+   * - ``bary[pixel][k]``
+     - 4 x 2 x 32
+     - perspective-correct barycentrics at the pixel center, binary32,
+       ``bary[p][0]`` the weight of ``handle[1]`` and ``bary[p][1]`` of
+       ``handle[2]``
+
+Every pixel of the quad carries barycentrics, also a pixel without coverage.
+The coverage holds the covered samples that survived the early depth and
+stencil test (see :doc:`quad_ordering`), and a quad with none left is never
+dispatched. Quads of one triangle are dispatched in rasterization order on
+each lane, and the lanes are independent, so a receiver must not assume any
+order between lanes.
+
+Quad return
+~~~~~~~~~~~
+
+.. list-table:: ``fsn_return_t``
+   :header-rows: 1
+
+   * - field
+     - bits (large, small)
+     - meaning
+   * - ``tag``
+     - 10, 8
+     - the dispatched tag, unchanged
+   * - ``color[target][pixel][channel]``
+     - 4 x 4 x 4 x 16, 2 x 4 x 4 x 16
+     - binary16 color, channel 0 red to 3 alpha, ignored for targets not
+       enabled
+   * - ``keep``
+     - 16
+     - a sample whose bit is clear is discarded, bits of samples outside the
+       dispatched coverage are ignored
+   * - ``depth[pixel]``
+     - 4 x 32
+     - shader-written depth, binary32, for all four samples of the pixel
+   * - ``depth_valid``
+     - 1
+     - ``depth`` is valid
+
+Tags are allocated by the block. Lane ``i`` carries only tags whose index is
+congruent to ``i`` modulo the lane count, and a quad must return on the lane
+it was dispatched on. The generation of a tag index advances when its quad
+retires and when an abort reclaims it, so a late return of an earlier quad on
+the same index can be told from the live one. A quad may return at any time
+after its dispatch, in any order relative to other quads, and the block accepts
+returns also during an abort. The effect of a return on color, depth and
+stencil follows :doc:`numerics` and the ordering rules of :doc:`quad_ordering`.
+
+A draw declares in its ``DRAW`` packet whether the shader may discard and
+whether it writes depth. A keep mask or a depth that the draw did not declare
+is ignored and logged (``ERR_UNDECLARED``), so the image never depends on
+shader latency. A draw that declares shader depth and returns ``depth_valid``
+clear uses the interpolated depth for that quad.
+
+APB port
+~~~~~~~~
+
+.. list-table:: ``fsn_apb_req_t`` and ``fsn_apb_rsp_t``
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - 12
+     - byte address, bits 1:0 are ignored
+   * - ``pwdata``
+     - 32
+     - write data
+   * - ``pstrb``
+     - 4
+     - write strobes
+   * - ``pprot``
+     - 3
+     - ignored
+   * - ``pready``
+     - 1
+     - ends the access phase, wait states are allowed
+   * - ``prdata``
+     - 32
+     - read data
+   * - ``pslverr``
+     - 1
+     - error response
+
+The register map, the use of ``pstrb``, the accesses that return ``pslverr``
+and the side effects of reads and writes are specified in :doc:`registers`.
+
+AXI4 port
+~~~~~~~~~
+
+.. list-table:: ``fsn_axi_req_t`` and ``fsn_axi_rsp_t``
+   :header-rows: 1
+
+   * - channel
+     - fields (bits)
+     - values driven by the block
+   * - AW, AR (``fsn_axi_ax_t``)
+     - ``id`` (6), ``addr`` (40), ``len`` (8), ``size`` (3), ``burst`` (2),
+       ``cache`` (4), ``prot`` (3)
+     - ``size`` 4 (16 bytes), ``burst`` INCR, ``cache`` ``0b0011``, ``prot``
+       0, ``addr`` 16-byte aligned
+   * - W (``fsn_axi_w_t``)
+     - ``data`` (128), ``strb`` (16), ``last`` (1)
+     - partial beats use ``strb``
+   * - B (``fsn_axi_b_t``)
+     - ``id`` (6), ``resp`` (2)
+     -
+   * - R (``fsn_axi_r_t``)
+     - ``id`` (6), ``data`` (128), ``resp`` (2), ``last`` (1)
+     -
+
+Each channel has its own valid and ready (``aw_valid``, ``aw_ready``, and so
+on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
+
+- A burst is 1 to 256 beats of 16 bytes and never crosses a 4 KB boundary.
+- At most 32 read bursts (address accepted, last beat not yet received) and
+  32 write bursts (address accepted, response not yet received) are
+  outstanding.
+- Each internal client uses its own ID, one for reads and one for writes, so
+  responses of one client come back in order and the slave may reorder
+  responses of different IDs.
+- No read is issued while a write burst whose bytes overlap it is
+  outstanding, so a read always returns data written by every earlier write.
+- ``SLVERR`` and ``DECERR`` on any beat or response are errors (see Errors).
+  ``EXOKAY`` is never requested and is taken as ``OKAY``.
+- The slave may accept write data before or after its address, as AXI4
+  allows.
+
+Interrupt and abort
+~~~~~~~~~~~~~~~~~~~
+
+``irq_o`` is the OR of the status bits enabled in the interrupt enable
+register (:doc:`registers`). It stays asserted until software clears the
+status bits or their enables.
+
+``abort_o`` is a level towards the command processor and the vertex source.
+It rises when the block aborts a pass and falls when the abort has drained,
+that is when every unit is idle again. While it is asserted the command
+processor and the vertex source must drop the rest of the current pass, its
+packets and its vertices, including any already queued, because the idle bound
+below depends on it. The block accepts and discards whatever they still
+present. After ``abort_o`` falls it goes on discarding command words up to the
+next ``PASS_BEGIN`` header, which always ends a discard, also when the
+malformed packet was the ``PASS_END`` itself. The block is idle while it waits
+for that header. State packets before it are discarded too, so after an abort
+the driver sends the state of the next pass after its ``PASS_BEGIN``. Vertices
+presented while ``abort_o`` is asserted are dropped, and after it falls the
+vertex source must present only vertices of later passes.
+
+Render passes
+-------------
+
+The driver starts a pass with a ``PASS_BEGIN`` packet that holds the pass
+descriptor (``fsn_pass_t``). The pool (base and size in 4 KB chunks) and the
+age limit are registers, sampled when the pass starts.
+
+Epochs
+~~~~~~
+
+Tile headers carry a 16-bit epoch, and a header counts only when its epoch is
+current, so a tile header array is never cleared between passes. The block
+generates epochs itself. Each pass, and each partial render within it, takes
+the epoch after the last one used, which ``LAST_EPOCH`` reports, so the
+descriptor has no epoch field. Epoch 0 is never used, and the first pass after
+a reset takes epoch 1.
+
+The driver must zero a tile header array when it allocates it, after any reset
+of the block, and before the epoch would wrap. A pass that would need epoch
+65,536 is rejected with ``ERR_RANGE``. The epoch counter can be restarted at 0
+through the control register while the block is idle, after every header array
+has been zeroed (:doc:`commands`, :doc:`registers`).
+
+Signatures
+~~~~~~~~~~
+
+Each render target has a signature array with one CRC-32 per tile
+(:doc:`memory`). In the final render the block computes each tile's signature,
+compares it with the stored one and skips the tile's write when they are
+equal. A tile that is written gets its new signature stored. When the
+descriptor's ``write_all`` bit is set, stored signatures are ignored and every
+tile is written, and fresh signatures are stored for all of them. The driver
+must set ``write_all`` for the first pass on a target, and for the next pass
+after any abort or reset, because an aborted pass can leave signatures that do
+not match the target's contents.
+
+Errors
+------
+
+Errors are reported in an error log (a FIFO read through APB, with an overflow
+flag), a sticky status bit and the interrupt when it is enabled. Each entry
+holds an ``fsn_err_code_e`` code, its source, an abort flag and 40 bits of
+information.
+
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - code
+     - value
+     - cause
+     - action
+   * - ``ERR_OPCODE``
+     - 0x01
+     - unknown opcode
+     - logged, the pass open on the command port is aborted and the rest of
+       it discarded, its render targets left unwritten
+   * - ``ERR_LENGTH``
+     - 0x02
+     - length field or ``last`` wrong
+     - as ``ERR_OPCODE``
+   * - ``ERR_RESERVED``
+     - 0x03
+     - reserved bit set
+     - as ``ERR_OPCODE``
+   * - ``ERR_RANGE``
+     - 0x04
+     - field out of range, or epochs used up
+     - as ``ERR_OPCODE``
+   * - ``ERR_PHASE``
+     - 0x05
+     - packet in the wrong phase
+     - as ``ERR_OPCODE``
+   * - ``ERR_COMBINATION``
+     - 0x06
+     - unsupported combination
+     - as ``ERR_OPCODE``
+   * - ``ERR_VERTEX_COUNT``
+     - 0x07
+     - vertices of a draw disagree with its count, ``last`` or ``seq``
+     - as ``ERR_OPCODE``
+   * - ``ERR_NONFINITE``
+     - 0x10
+     - NaN or infinite vertex component
+     - the triangles that use the vertex are culled and counted
+       (``tri_culled_nonfinite``), not logged
+   * - ``ERR_POOL_PRIMITIVE``
+     - 0x20
+     - one primitive fills the whole pool
+     - logged, the primitive is drawn across partial renders
+   * - ``ERR_POOL_TOO_SMALL``
+     - 0x21
+     - pool below one block, one state record and one segment
+     - logged, the pass is rejected at its start and discarded as for
+       ``ERR_OPCODE``
+   * - ``ERR_POOL_OVERFLOW``
+     - 0x22
+     - pool full during binning
+     - logged, a partial render follows
+   * - ``ERR_TAG_UNKNOWN``
+     - 0x30
+     - returned tag index not in flight
+     - return dropped and logged, rendering goes on
+   * - ``ERR_TAG_DUPLICATE``
+     - 0x31
+     - tag returned twice
+     - as ``ERR_TAG_UNKNOWN``
+   * - ``ERR_TAG_GENERATION``
+     - 0x32
+     - tag index in flight with another generation
+     - as ``ERR_TAG_UNKNOWN``
+   * - ``ERR_TAG_LANE``
+     - 0x33
+     - return on a lane other than its dispatch lane
+     - as ``ERR_TAG_UNKNOWN``
+   * - ``ERR_QUAD_LOST``
+     - 0x34
+     - oldest tag older than the age limit
+     - logged, pass aborted, tags reclaimed, later returns of them dropped and
+       logged as unknown or wrong generation
+   * - ``ERR_UNDECLARED``
+     - 0x35
+     - returned keep mask or depth that the draw did not declare
+     - the mask or depth is ignored and logged, rendering goes on
+   * - ``ERR_POINTER``
+     - 0x40
+     - list or block pointer outside the pool
+     - logged, pass aborted
+   * - ``ERR_CHAIN``
+     - 0x41
+     - tile list longer than the pool's segment count
+     - logged, pass aborted
+   * - ``ERR_AXI_SLVERR``
+     - 0x50
+     - ``SLVERR`` on a read beat or a write response
+     - logged with the burst address, pass aborted, every outstanding
+       transaction and quad drained, render targets and signatures of the pass
+       undefined
+   * - ``ERR_AXI_DECERR``
+     - 0x51
+     - ``DECERR``
+     - as ``ERR_AXI_SLVERR``
+   * - ``ERR_CLIP_PENDING``
+     - 0x60
+     - triangle needs near, far or guard-band clipping
+     - the triangle is dropped, counted (``tri_needs_clip``) and logged, since
+       the clipper is not built
+
+The information field of each code is specified by the unit that logs it
+(:doc:`commands`, :doc:`geometry`, :doc:`parameter_buffer`,
+:doc:`quad_ordering`). Partial renders are not built yet. Until they are,
+``ERR_POOL_PRIMITIVE`` and ``ERR_POOL_OVERFLOW`` abort the pass instead.
+
+An aborted pass leaves its render targets unwritten when the abort comes
+before the final render, and undefined when it comes during it. Spill
+surfaces, the tile header array and the signature arrays of an aborted pass are
+undefined.
+
+Idle
+~~~~
+
+The block is idle when no AXI transaction is outstanding, no quad is in flight,
+every pipeline is empty, and the front end waits for a ``PASS_BEGIN``, whether
+it discards words meanwhile or not. ``STATUS.IDLE`` reports it. After any error
+the block is idle within 10,000 cycles of its last AXI response, provided that
+the command processor and the vertex source drop the aborted pass as required, that the shader cluster returns each
+dispatched quad within the age limit or not at all, and that the age limit is
+below 4,096 cycles (its reset value is 1,024).
+
+Meeting points
+--------------
+
+The table lists every place where two requests can meet on one address or
+resource, and its outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - two quads at one sample position
+     - color, depth and stencil updates land in submission order, whatever
+       the return order (:doc:`quad_ordering`)
+   * - returns of quads at different positions
+     - free order, and the result does not depend on it
+   * - header read after a header write to the same tile
+     - the read waits for the write's response and returns the written data
+   * - spill and reload of one tile
+     - a spill ends only when all its write responses are back, and the reload
+       reads of the next render follow it
+   * - any read overlapping an outstanding write
+     - the read waits for the write's response
+   * - signature read and write of one tile and target
+     - the stored signature is read before the new one is written
+   * - render target load and write of one tile
+     - the load completes before the tile is rendered and written
+   * - reads of one internal client
+     - data returns in request order
+   * - requests of different internal clients
+     - free order
+   * - two draws with different state
+     - each draw uses the state in force at its ``DRAW`` packet, kept in one of
+       8 versions, and the command port stalls when none is free
+       (:doc:`commands`)
+   * - error log push while the log is read
+     - an entry is removed only by its own read, and a push is kept unless
+       the log is full or the source's capture register is still occupied, in
+       which case it is dropped and sets the overflow flag (:doc:`registers`)
+   * - counter read while counting
+     - the read returns the count of every event before the access cycle
+       (:doc:`registers`)
+   * - APB write while a pass runs
+     - the pool and age-limit registers take effect at the next pass, the
+       epoch restart is ignored unless the block is idle, and every other
+       register takes effect at once (:doc:`registers`)
+   * - abort during binning or a partial render
+     - binning or the partial render stops, the pool is released, nothing is
+       written to the render targets, and the next pass takes a new epoch
+   * - abort during the final render
+     - tiles already written stay written, the rest are not written, and
+       signatures are undefined (``write_all`` for the next pass)
+   * - ``PASS_BEGIN`` while the previous pass renders
+     - it waits on the command port until the final render has ended
+   * - render targets, spill surfaces, signature arrays, header array or
+       pool that overlap in memory
+     - not allowed, the result is undefined
