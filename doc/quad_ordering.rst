@@ -1,0 +1,429 @@
+Quad ordering
+=============
+
+Every sample's color, depth and stencil updates land in submission order,
+whatever order the shader returns quads in. The depth unit (``fsn_zs``)
+decides at its early stage how each quad is tested, and the ordering unit
+(``fsn_qord``) owns the tags, links the quads of each sample position into a
+chain in submission order, holds returned payloads until their turn and
+retires them. Quads at different positions retire in any order.
+
+Tags
+----
+
+A tag names one quad between dispatch and retirement. It holds an index and a
+generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - large build
+     - small build
+     - use
+   * - ``tag.idx``
+     - 8 bits (256 tags)
+     - 6 bits (64 tags)
+     - index of the per-tag tables
+   * - ``tag.gen``
+     - 2 bits
+     - 2 bits
+     - generation, compared on every return
+   * - lane
+     - ``tag.idx`` modulo 4
+     - 0
+     - dispatch and return lane of the tag
+
+Each lane allocates from its own free list, which holds the tags of that lane.
+A quad is always dispatched on the lane of its color bank, so every quad of one
+sample position uses one lane, and a position's chain, ready queue and bank
+stay in one lane. Tag exhaustion on a lane stalls that lane's dispatch.
+
+The generation of an index advances by one when its quad retires and when an
+abort reclaims it. A quad that the early test culls after its tag was taken
+gives the tag back unchanged, because the shader never saw it.
+
+Depth modes
+-----------
+
+The early stage of the depth unit fixes the depth mode of each quad, in
+rasterization order. It keeps a pending count per sample position, which
+counts the late and demoted quads in flight there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - condition at the early stage
+     - depth and stencil test and update
+   * - early
+     - the draw declares neither discard nor shader depth, the early test is
+       enabled, and the position's pending count is zero
+     - at the early stage, before dispatch
+   * - late
+     - the draw declares discard or shader depth
+     - at retirement
+   * - demoted
+     - the draw allows early, but the position's pending count is not zero
+     - at retirement, as a late quad
+
+A late or demoted quad increments the pending count when its mode is decided.
+The count reaches at most the 64 tags of one lane, so it is 7 bits wide in
+both builds.
+Its retirement decrements the count in the cycle its depth write lands, so an
+early decision in the next cycle reads the written depth. An early quad's
+color is still written at retirement, in its turn in the chain. The sample
+depths of a late or demoted quad are computed at the early stage and kept in
+the late depth storage of its tag until retirement.
+
+Interlock tables
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries
+     - contents
+   * - tail table
+     - one per buffer and quad position
+     - valid bit and the tag of the youngest quad in flight at the position
+   * - successor link
+     - one per tag
+     - valid bit and the tag of the next younger quad at the same position
+   * - quad context
+     - one per tag
+     - position, buffer, coverage, draw, depth mode, facing, ``head`` (oldest
+       in flight at its position), ``returned``
+   * - reorder storage
+     - one per tag, banked by lane
+     - returned colors and keep mask
+   * - late depth storage
+     - one per tag
+     - 16 sample depths written at the early stage
+   * - ready queue
+     - one per lane, as deep as the lane's tags
+     - tags whose quad is both ``head`` and ``returned``, in the order they
+       became so
+   * - free list
+     - one per lane
+     - the lane's free tags
+
+At dispatch, the new tag ``n`` reads the tail entry of its position. If the
+entry is invalid, ``n`` is the head. Otherwise ``n`` is written as the
+successor of the tail tag and is not the head. The tail entry then names
+``n``.
+
+A return with a live tag and its current generation writes the reorder
+storage and sets ``returned``. The tag enters the ready queue if it is the
+head.
+
+Retirement
+----------
+
+Retirement takes the tag at the front of the lane's ready queue and runs two
+stages. The first reads the depth and stencil bank, the color bank, the
+reorder storage and the late depth storage. The second applies the late depth
+and stencil test of a late or demoted quad with the keep mask, then blending
+and the color write, frees the tag and unlinks it. If the tail entry names the
+retiring tag, the entry is cleared. Otherwise the successor becomes the head,
+and it enters the ready queue if it has returned.
+
+A color bank is one-port, so a retirement that reads color starts only in a
+cycle in which the previous one on the bank does not write (one retirement per
+two cycles). The depth and stencil bank has one read and one write port shared
+by the early stage and retirement. Retirement wins the read port, and the early
+stage needs it only for an early quad, so a late or demoted quad can be
+dispatched in the same cycle as a retirement. A stage whose read was issued
+before the last write to the same position takes the written value by
+forwarding.
+
+Two same-cycle cases need a bypass, because each stage reads the tables as they
+were at the start of the cycle.
+
+* A quad dispatched behind the tail tag that retires in the same cycle becomes
+  the head at once. Without this, the retirement finds itself in the tail
+  entry and makes no successor the head, while the dispatch links the new tag
+  behind it, and the new quad does not retire.
+* A successor that is made head in the cycle its return arrives enters the
+  ready queue. Without this, the return sees a quad that is not the head and
+  the retirement sees a quad that has not returned, and neither queues it.
+
+The ready queue therefore takes up to two entries per cycle, one from a return
+and one from a retirement.
+
+Returned keep mask and depth
+----------------------------
+
+A draw declares in its state whether its shader may discard and whether it
+writes depth. Retirement uses the returned keep mask only if the draw declares
+discard, and the returned depth only if it declares shader depth. Otherwise
+all dispatched samples are kept and the interpolated depth is used, and a
+keep mask with a cleared bit on a dispatched sample or a set ``depth_valid``
+is logged as ``ERR_UNDECLARED``. The rule is the same for early and demoted
+quads, so the image does not depend on whether a quad was demoted, which
+depends on shader latency. A draw that declares shader depth and returns
+``depth_valid`` clear uses the interpolated depth for that quad, without a log
+entry.
+
+Returned tags
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - return
+     - action
+   * - index not in flight
+     - dropped, ``ERR_TAG_UNKNOWN``
+   * - index in flight with another generation
+     - dropped, ``ERR_TAG_GENERATION``
+   * - index in flight with its generation, already returned
+     - dropped, ``ERR_TAG_DUPLICATE``
+   * - on a lane other than the tag's lane
+     - dropped, ``ERR_TAG_LANE``
+   * - index in flight with its generation, not yet returned
+     - taken
+
+A return that names a live tag with its current generation is taken, whether
+the shader meant it for that quad or not. A spurious return of that kind, or a
+late return of a quad whose index has since been reused until its generation
+came round again (with 2 bits, on every fourth use of the index), therefore
+replaces the live quad's payload. The live quad's own return then arrives as a
+surplus and is dropped and logged. The error is logged once that return
+arrives, which can be after the write-out of the tile that the wrong payload
+reached.
+
+Hierarchical Z
+--------------
+
+The rasterizer keeps a minimum and maximum depth bound per 8x8 block and
+rejects a block whose quads would all fail the depth test against it. The bound
+must stay conservative against the depth that each later quad will be tested
+against in submission order.
+
+The rasterizer applies every loosening when it accepts a block, in
+rasterization order. A loosening is a lower minimum, a higher maximum, or no
+bound at all for a draw that writes shader depth. Each block also keeps a
+loosening count, which the rasterizer increments for every quad it accepts that
+loosens the block, and each such quad carries a loosening bit. The depth unit
+counts, per block, the loosening quads whose depth update has landed: an early
+quad at the early stage (also when it is culled there), a late or demoted quad
+at retirement.
+
+A tightening is computed by the depth unit from the depth buffer and carries
+the block, the bound and the block's resolved count at the time of the
+computation. The rasterizer applies it only if the resolved count equals its
+loosening count for the block, and then narrows the bound to the intersection
+of the current bound and the tightened one. Otherwise the tightening is dropped.
+A quad that does not loosen the block only moves depths inside the bound (a
+LESS writer lowers them), so the bound stays conservative while such quads are
+still in flight.
+
+The counts are modular and 12 bits wide in both builds. The rasterizer takes a
+tightening in the cycle it arrives, so the number of loosening quads of one
+block that are accepted and not resolved stays below the tags plus the quad
+queue between rasterizer and depth unit, which must stay below 4,096.
+
+Watchdog and abort
+------------------
+
+A tag that has been in flight for longer than ``AGE_LIMIT`` cycles is logged
+as ``ERR_QUAD_LOST`` and aborts the pass. During the abort, dispatch and
+retirement stop, the quads waiting ahead of the early stage are discarded, and
+every tag in flight is reclaimed with its generation advanced. Pending counts,
+tail entries and the hierarchical Z bounds of the pass are cleared. The return
+port keeps accepting returns during and after the abort. A return for a tag not
+yet reclaimed is checked as usual and its payload is discarded with the tag, and
+a return for a reclaimed tag is dropped as ``ERR_TAG_UNKNOWN`` or
+``ERR_TAG_GENERATION``.
+
+Protocol models
+---------------
+
+Two Murphi models in ``dv/murphi`` check the protocol. ``make model`` runs them
+with the rumur model checker and fails if a model reports an error, a deadlock
+or a violated liveness property, or if a run exceeds five minutes. It does not
+run in CI.
+
+The message model (``qord_msg.m``) covers dispatch with tag and generation,
+shader returns in any order, retirement, the early, late and demoted modes from
+the pending count, tag reuse, hierarchical Z loosening and tightening on one
+block, the age watchdog with abort and tag reclaim, and returns that arrive
+during and after the abort. A return can carry any keep mask and depth for a
+field the draw did not declare. In its run with bogus returns, one return
+names any index and generation with any payload, which covers unknown,
+duplicate and wrong-generation tags. Returns are the only messages that can
+arrive in any state. Each is classified by the state of its tag, and a return
+of a live quad that is dropped, without an earlier spoofed or stale return
+having taken its tag, fails an assertion.
+
+The pipeline model (``qord_pipe.m``) follows one lane cycle by cycle. It holds
+the tail table, successor links, quad context with ``head`` and ``returned``,
+reorder storage, the ready queue, the free list, the two early stages, the two
+retirement stages, the shared depth bank with forwarding, the one-port color
+bank and the return lane. It has only the stalls stated above (tag exhaustion,
+the read port, the color bank) and the bypasses stated above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - message model
+     - pipeline model
+   * - a tag has one owner (free list, early stage or one chain)
+     - yes
+     - yes
+   * - chains, successor links and tail entries follow submission order, and
+       the head is the oldest quad at its position
+     - chains only
+     - yes
+   * - a position retires in submission order
+     - yes
+     - yes
+   * - the pending count equals the late and demoted quads in flight
+     - yes
+     - yes
+   * - a quad waiting for its return is held by the shader
+     - yes
+     - yes
+   * - a returned head is queued or retiring
+     - no ready queue
+     - yes
+   * - a drained tile equals in-order application of the draws
+     - yes, unless an error was logged
+     - yes
+   * - the maximum depth bound covers the in-order depth
+     - yes
+     - no
+   * - every quad retires or is reclaimed (from every state a drained state
+       is reachable)
+     - yes
+     - yes
+
+.. list-table::
+   :header-rows: 1
+
+   * - run (``make model``)
+     - size
+     - states
+   * - ``model-message``
+     - 2 positions, 3 tags, 1 generation bit, 3 quads
+     - 1,048,289
+   * - ``model-message-bogus``
+     - as above with 2 quads and one bogus return
+     - 64,192
+   * - ``model-pipeline``
+     - 2 positions, 3 tags, 4 quads, one lane
+     - 1,413,946
+
+On an 8-thread host each run took at most 90 seconds. Every quad is one draw
+with its own state, drawn from LESS or ALWAYS at depth 0 or 1 over a cleared
+depth of 2, with or without declared discard or shader depth.
+
+The models leave out the following.
+
+* The message model runs bogus returns at two quads only, because at three
+  quads the run comes close to the five-minute limit.
+* The models have one lane and one buffer. Wrong-lane returns, chains across
+  lanes and two tiles in flight are not modelled.
+* A quad has one sample, and stencil, blending and the minimum bound with
+  GREATER tests are not modelled. The maximum bound with LESS and ALWAYS is.
+* The age limit is not timed. A return that the shader holds past the limit is
+  marked overdue, and the watchdog fires only on an overdue quad.
+* The pipeline model has an honest shader (each dispatched tag returns once),
+  no generations, no abort, and no hierarchical Z.
+* Progress is checked as reachability of a drained state from every state,
+  without fairness.
+
+Decisions
+---------
+
+The architecture left the following open, and the models were run with them.
+
+* The generation advances at retirement and at reclaim, and a tag given back
+  by a culled quad keeps its generation.
+* A quad uses the lane of its color bank.
+* The pending count falls in the cycle of the late depth write.
+* Retirement has priority on the depth read port, which the early stage needs
+  only for early quads.
+* The two same-cycle bypasses of the interlock, and a ready queue that takes
+  two entries per cycle.
+* An undeclared keep mask or depth is ignored and logged, and a declared depth
+  without ``depth_valid`` falls back to the interpolated depth.
+* Loosening quads are numbered per block, and a tightening applies only when
+  every numbered quad had been resolved when it was computed.
+* A return with a live tag and its current generation is taken, and the
+  surplus return that follows is logged.
+* An abort reclaims every tag with its generation advanced and clears the
+  pending counts, tail entries and hierarchical Z bounds of the pass.
+
+Counterexamples
+---------------
+
+``make model`` replays each counterexample below on a copy of a model with the
+decision undone, and passes only if the named property fails. Each must also be
+carried as a test of the RTL testbench. The tests use depths in [0, 1] with
+the buffer cleared to 1.0, and P is one quad position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected
+   * - ``qord_hiz_tighten``
+       (``model-hiz-tightening``)
+     - Hierarchical Z on, one 8x8 block cleared to 1.0. Draw 1 (LESS, z = 0.5,
+       writes) covers the block. Draw 2 (ALWAYS, z = 0.9, writes) is accepted
+       by the rasterizer before draw 1's tightening of the maximum to 0.5
+       reaches it. Draw 3 (LESS, z = 0.7) covers the block.
+     - Draw 1's tightening is dropped. Draw 3 is visible, with depth 0.7 and
+       its color on every sample of the block.
+   * - ``qord_undeclared_keep``
+       (``model-undeclared-keep``)
+     - Draw 1 (LESS, z = 0.5) declares discard and keeps all samples at P.
+       Draw 2 (LESS, z = 0.3) declares neither discard nor shader depth, and
+       its shader returns keep mask zero and a valid depth of 0.9 at P. Run
+       once with draw 1's return held until draw 2 is demoted, and once with
+       draw 1 retired before draw 2 reaches the early stage. Repeat with draw
+       2 alone.
+     - Every run gives depth 0.3 and draw 2's color at P, and one
+       ``ERR_UNDECLARED`` entry per returned quad of draw 2.
+   * - ``qord_spoofed_return``
+       (``model-spoofed-return``)
+     - A late quad Q (discard declared, keep mask zero) is the only quad in
+       flight at its position. A return
+       with Q's tag, its current generation and all samples kept is injected
+       before Q's own return.
+     - The injected return is taken and Q retires with it. Q's own return is
+       dropped and logged (``ERR_TAG_UNKNOWN`` while the tag is free,
+       ``ERR_TAG_GENERATION`` once it is reused), and the block reaches idle.
+   * - ``qord_stale_return``
+       (``model-stale-return``)
+     - Quad Q1 (tag T) does not return within the age limit, and the watchdog
+       aborts the pass. The next pass dispatches on T until T's generation
+       equals Q1's again (the fourth dispatch on T after the abort), and Q1's
+       return arrives before that quad's own.
+     - Q1's return is taken for the live quad. The live quad's own return is
+       dropped and logged, and the block reaches idle.
+   * - ``qord_link_race``
+       (``model-link-race``)
+     - At P, an early quad A returns, and a discard quad B reaches dispatch in
+       the cycle that A's retirement writes.
+     - B becomes the head, retires after its return, and its update lands
+       after A's.
+   * - ``qord_ready_race``
+       (``model-ready-race``)
+     - At P, quad A retires, and the return of the next quad B arrives in the
+       cycle that A's retirement makes B the head.
+     - B enters the ready queue and retires.
+   * - ``qord_forward``
+       (``model-no-forwarding``)
+     - Two early quads at P on consecutive cycles, LESS with z = 0.0 and then
+       LESS with z = 0.5, over a depth of 1.0.
+     - The second quad is culled. P holds depth 0.0 and the first quad's color.
+
+The spoofed and stale returns are not faults of the design. They follow from
+the rule that a live tag with its current generation is taken, and their tests
+check that the surplus return is logged and that the block does not hang.
