@@ -401,9 +401,11 @@ processor and the vertex source must drop the rest of the current pass, its
 packets and its vertices, including any already queued, because the idle bound
 below depends on it. The block accepts and discards whatever they still
 present. After ``abort_o`` falls it goes on discarding command words up to the
-next ``PASS_BEGIN`` header, which always ends a discard, also when the
-malformed packet was the ``PASS_END`` itself. The block is idle while it waits
-for that header. State packets before it are discarded too, so after an abort
+pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
+A ``PASS_BEGIN`` always ends a discard, also when the malformed packet was the
+``PASS_END`` itself. The block is idle while it waits. A discard that starts
+outside a running pass (a malformed ``PASS_BEGIN``, or a stray ``DRAW``) raises
+``abort_o`` for one cycle. State packets before it are discarded too, so after an abort
 the driver sends the state of the next pass after its ``PASS_BEGIN``. Vertices
 presented while ``abort_o`` is asserted are dropped, and after it falls the
 vertex source must present only vertices of later passes.

@@ -1,5 +1,11 @@
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
+rtl/cfe/fsn_cfe_slots.sv
+rtl/cfe/fsn_cfe_parse.sv
+rtl/cfe/fsn_cfe_seq.sv
+rtl/cfe/fsn_cfe_errlog.sv
+rtl/cfe/fsn_cfe_counters.sv
+rtl/cfe/fsn_cfe_regs.sv
 rtl/cfe/fsn_cfe.sv
 rtl/pa/fsn_pa_delay.sv
 rtl/pa/fsn_pa_det.sv

@@ -1,0 +1,617 @@
+Command stream
+==============
+
+The command processor drives a 64-bit valid/ready stream with a ``last`` bit.
+The stream is a sequence of packets. A packet is a header word followed by
+its payload words, and ``last`` is asserted on the final word of every packet.
+The command front end (``fsn_cfe``) takes one word per clock. It checks every
+field, keeps the current render state, hands draw headers to primitive
+assembly and sequences the render pass through binning and rendering.
+
+Packet framing
+--------------
+
+Every header word has the same low bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 7:0
+     - Opcode
+   * - 15:8
+     - Length of the packet in words, header included
+   * - 63:16
+     - Opcode-specific fields, reserved where the tables below give none
+
+Every opcode has a fixed length. A packet is always framed by ``last``, never by
+its length field, so a corrupted length cannot swallow the following packet.
+The length is checked in two ways. The length field must equal the opcode's
+length, and ``last`` must be asserted on word ``length - 1`` and on no earlier
+word. A packet whose ``last`` comes early ends there. A packet whose ``last``
+is missing on its final word continues, and its further words are dropped
+until ``last`` arrives.
+
+Reserved bits must be zero. Bit ranges that no table below names are reserved.
+
+Opcodes
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - Opcode
+     - Packet
+     - Length
+     - Allowed
+   * - 0x01
+     - ``PASS_BEGIN``
+     - 20
+     - outside a pass, and inside a pass as described under Errors
+   * - 0x02
+     - ``PASS_END``
+     - 1
+     - inside a pass
+   * - 0x10
+     - ``VIEWPORT``
+     - 3
+     - anywhere
+   * - 0x11
+     - ``SCISSOR``
+     - 2
+     - anywhere
+   * - 0x12
+     - ``RASTER``
+     - 1
+     - anywhere
+   * - 0x13
+     - ``DEPTH``
+     - 1
+     - anywhere
+   * - 0x14
+     - ``STENCIL``
+     - 3
+     - anywhere
+   * - 0x15
+     - ``BLEND_TARGET``
+     - 2
+     - anywhere
+   * - 0x16
+     - ``BLEND_CONSTANT``
+     - 3
+     - anywhere
+   * - 0x17
+     - ``DITHER``
+     - 1
+     - anywhere
+   * - 0x20
+     - ``DRAW``
+     - 2
+     - inside a pass
+
+Any other opcode, 0x00 included, is unknown. A pass is open from an accepted
+``PASS_BEGIN`` to its ``PASS_END``. State packets outside a pass change the
+current state, which carries over into the next pass.
+
+Render pass
+-----------
+
+``PASS_BEGIN`` carries the full pass descriptor (``fsn_pass_t``). Word 0 is the
+header, words 1 to 3 describe the pass, and words 4 to 19 hold four words for
+each of the four render targets, target 0 first.
+
+.. list-table:: ``PASS_BEGIN`` words 0 to 3
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0
+     - 19:16
+     - Target enable mask, bit *t* for target *t*
+     - not zero, and no bit at or above the build's target count (2 or 4)
+   * - 0
+     - 20
+     - Depth format
+     - 0 is D24S8, 1 is D32F
+   * - 0
+     - 21
+     - ``write_all``: write every tile, even when its signature matches
+     - any
+   * - 1
+     - 13:0
+     - Width in pixels
+     - 1 to 8192
+   * - 1
+     - 29:16
+     - Height in pixels
+     - 1 to 8192
+   * - 1
+     - 63:32
+     - Clear depth
+     - 0 to 0xFFFFFF for D24S8, binary32 from +0.0 to 1.0 (0x00000000 to 0x3F800000) for D32F
+   * - 2
+     - 39:0
+     - Depth spill surface base
+     - 16-byte aligned
+   * - 2
+     - 47:40
+     - Clear stencil
+     - any
+   * - 3
+     - 39:0
+     - Tile header array base
+     - 16-byte aligned
+
+.. list-table:: ``PASS_BEGIN`` words of target *t* (word 4 + 4 *t* is word A)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - A
+     - 39:0
+     - Target base
+     - 16-byte aligned
+   * - A
+     - 59:40
+     - Pitch in bytes
+     - a multiple of 16, at least width x bytes per pixel, times 4 for the per-sample layout
+   * - A
+     - 61:60
+     - Format
+     - 0 RGBA8 (4 bytes), 1 RGB565 (2 bytes), 2 RGB10A2 (4 bytes), 3 RGBA16F (8 bytes)
+   * - A
+     - 62
+     - Layout
+     - 0 resolved, 1 all four samples per pixel
+   * - A
+     - 63
+     - Load operation
+     - 0 clear with the clear value, 1 load
+   * - B
+     - 63:0
+     - Clear value, packed as the format stores a pixel, red lowest
+     - bits above the format's pixel size are zero, and RGBA16F channels are finite
+   * - C
+     - 39:0
+     - Signature array base
+     - 16-byte aligned
+   * - D
+     - 39:0
+     - Color spill surface base
+     - 16-byte aligned
+
+Only the reserved bits of a disabled target's words are checked. Its other
+fields and the clear value of a target that loads are passed on unchecked.
+Every format can be written in either layout. The pitch check needs no
+multiplier, because the bytes per sample are a power of two.
+
+``PASS_END`` (length 1) has no fields.
+
+State packets
+-------------
+
+Each state packet overwrites its part of the current state. A field that is
+out of range leaves the whole packet unapplied.
+
+.. list-table:: ``VIEWPORT`` (length 3)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 1
+     - 13:0
+     - x
+     - 0 to 8191
+   * - 1
+     - 29:16
+     - y
+     - 0 to 8191
+   * - 1
+     - 45:32
+     - Width
+     - 1 to 8192
+   * - 1
+     - 61:48
+     - Height
+     - 1 to 8192
+   * - 2
+     - 31:0
+     - Depth near, binary32
+     - +0.0 to 1.0 (0x00000000 to 0x3F800000)
+   * - 2
+     - 63:32
+     - Depth far, binary32
+     - +0.0 to 1.0
+
+Negative zero is out of range. Near may be greater than far. The viewport
+rectangle handed to the rasterizer runs from (x, y) to (x + width, y + height),
+exclusive.
+
+.. list-table:: ``SCISSOR`` (length 2)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0
+     - 16
+     - Scissor enable
+     - any
+   * - 1
+     - 13:0
+     - x0
+     - 0 to x1
+   * - 1
+     - 29:16
+     - y0
+     - 0 to y1
+   * - 1
+     - 45:32
+     - x1, exclusive
+     - x0 to 8192
+   * - 1
+     - 61:48
+     - y1, exclusive
+     - y0 to 8192
+
+An empty rectangle is legal and passes no sample.
+
+.. list-table:: ``RASTER`` (length 1)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0
+     - 17:16
+     - Cull mode
+     - 0 none, 1 front, 2 back, 3 both
+   * - 0
+     - 18
+     - Front face
+     - 0 clockwise, 1 counter-clockwise
+   * - 0
+     - 19
+     - Provoking vertex
+     - 0 first, 1 last
+
+.. list-table:: ``DEPTH`` (length 1)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0
+     - 16
+     - Depth test enable
+     - any
+   * - 0
+     - 17
+     - Depth write enable
+     - any
+   * - 0
+     - 20:18
+     - Compare function (``fsn_cmp_e``)
+     - any
+   * - 0
+     - 21
+     - Early test enable
+     - any
+   * - 0
+     - 22
+     - Hierarchical Z enable
+     - any
+
+``STENCIL`` (length 3) has the stencil test enable in bit 16 of the header,
+the front face in word 1 and the back face in word 2. Both face words have the
+same layout, and every field takes any value.
+
+.. list-table:: Stencil face word
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 2:0
+     - Compare function
+     - ``fsn_cmp_e``
+   * - 6:4
+     - Stencil fail operation
+     - ``fsn_stencil_op_e``
+   * - 10:8
+     - Depth fail operation
+     - ``fsn_stencil_op_e``
+   * - 14:12
+     - Pass operation
+     - ``fsn_stencil_op_e``
+   * - 23:16
+     - Reference
+     - unsigned
+   * - 31:24
+     - Read mask
+     - unsigned
+   * - 39:32
+     - Write mask
+     - unsigned
+
+.. list-table:: ``BLEND_TARGET`` (length 2)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0
+     - 17:16
+     - Target
+     - below the build's target count
+   * - 1
+     - 0
+     - Blend enable
+     - any
+   * - 1
+     - 12:8
+     - Color equation (``fsn_blend_eq_e``)
+     - 0 to 19
+   * - 1
+     - 20:16
+     - Alpha equation
+     - 0 to 19
+   * - 1
+     - 27:24
+     - Color source factor (``fsn_blend_factor_e``)
+     - 0 to 14
+   * - 1
+     - 31:28
+     - Color destination factor
+     - 0 to 14
+   * - 1
+     - 35:32
+     - Alpha source factor
+     - 0 to 14
+   * - 1
+     - 39:36
+     - Alpha destination factor
+     - 0 to 14
+   * - 1
+     - 43:40
+     - Write mask, bit 0 red
+     - any
+
+An advanced equation (5, multiply, to 19, HSL luminosity) applies to color and
+alpha together, so when either equation is advanced the two must be equal.
+The factors are checked but not used with an advanced equation.
+
+``BLEND_CONSTANT`` (length 3) holds the constant color as four binary32 values:
+red in word 1 bits 31:0, green in word 1 bits 63:32, blue in word 2 bits 31:0
+and alpha in word 2 bits 63:32. Each must be finite.
+
+``DITHER`` (length 1) has the dither enable in bit 16. It applies to RGB565
+targets only.
+
+Draw
+----
+
+.. list-table:: ``DRAW`` (length 2)
+   :header-rows: 1
+   :widths: 8 10 30 52
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0
+     - 17:16
+     - Topology
+     - 0 list, 1 strip, 2 fan
+   * - 0
+     - 18
+     - Primitive restart enable
+     - any
+   * - 0
+     - 19
+     - Shader writes depth
+     - any
+   * - 0
+     - 20
+     - Shader may discard
+     - any
+   * - 0
+     - 47:32
+     - Draw sequence number
+     - any
+   * - 0
+     - 63:48
+     - Draw id
+     - any
+   * - 1
+     - 31:0
+     - Vertex count
+     - 1 or more
+
+A draw also fails when the pass enables more than one target and any enabled
+target has blending enabled with an advanced equation.
+
+Every accepted draw is handed to primitive assembly as an ``fsn_draw_t`` with
+its sequence number, which primitive assembly matches against the vertex port.
+The sequence number is not checked here. The draw names the state slot that
+holds its state (see State table).
+
+Draw headers towards primitive assembly
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Header
+     - ``discard``
+     - Meaning
+   * - draw
+     - 0
+     - Assemble the draw's vertices with the state in ``slot``
+   * - draw
+     - 1
+     - Drop the vertices whose sequence number matches. No slot is held.
+   * - ``pass_end``
+     - 0
+     - End of a pass that was not aborted, forwarded down the geometry path
+   * - ``pass_end``
+     - 1
+     - End of a discarded stretch, forwarded no further
+
+A discarded stretch always ends with a ``pass_end`` header with ``discard``
+set. The ``count``, ``seq``, ``draw_id`` and ``slot`` fields of a ``pass_end``
+header are zero.
+
+State table
+-----------
+
+The current state is copied into one of eight slots (``state_o``) when a draw
+needs it, so that draws in flight keep the state that they were issued with.
+The slot's state also holds the draw's shader-depth and may-discard flags. A
+draw takes a new slot when any state packet was applied since the previous
+draw, when its flags differ from those of the previous draw, or when it is the
+first draw of a pass. Otherwise it reuses the previous draw's slot.
+
+Each slot counts its draws in flight. The count rises when a draw header is
+handed over and falls on each ``slot_release`` that names the slot, which the
+binner sends once per draw when the draw's end marker leaves it. A slot is free
+when its count is zero and it is not the slot of the most recent draw. When a
+draw needs a new slot and none is free, or its slot's count is at 255, the
+command port stalls on the draw's last word. Every count is cleared when a pass
+ends or an abort has drained, because no draw of the pass is then in flight.
+
+Pass sequence
+-------------
+
+The front end runs one pass at a time through the phases of ``fsn_ctrl_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - Ends when
+   * - ``PHASE_IDLE``
+     - a valid ``PASS_BEGIN`` has been accepted and the pool and epoch checks pass
+   * - ``PHASE_BIN``
+     - the pass-end header has been handed over and then any unit reports ``binning_done``
+   * - ``PHASE_FINAL``
+     - any unit reports ``render_done`` (``render_start`` is asserted in the first cycle of the phase)
+   * - ``PHASE_DRAIN``
+     - every unit reports ``idle`` and the command stream has reached the end of the pass
+
+``pool_release`` is asserted for one cycle when a pass returns to
+``PHASE_IDLE``. A ``PASS_BEGIN`` header waits on the command port until the
+phase is ``PHASE_IDLE``, so the next pass starts binning only after the final
+render of the previous one has ended. State packets after a ``PASS_END`` are
+taken while the previous pass still renders.
+
+The pool base, the pool size and the age limit are sampled from their
+registers when a pass starts and held in ``fsn_ctrl_t`` until it ends.
+
+Each pass takes the epoch after the last one used. Epoch 0 is never used,
+because a zeroed tile header carries it, so the first pass after reset takes
+epoch 1. ``first_epoch`` equals ``epoch`` for the whole pass while partial
+renders are not built. A pass that would need epoch 65536 is rejected with
+``ERR_RANGE``. The epoch can be restarted at zero through the control register
+while the block is idle, once the driver has zeroed every tile header array.
+
+A pass is rejected at its start with ``ERR_POOL_TOO_SMALL`` when the pool has
+fewer than 3 chunks, which is the space for one primitive block, one state
+record and one list segment, each in a chunk of its own.
+
+Partial renders are not built yet. A reservation failure, which any unit
+reports as ``overflow``, aborts the pass with ``ERR_POOL_OVERFLOW`` instead of
+starting a partial render.
+
+Errors
+------
+
+Each packet is checked at one word per clock. The first error of a packet is
+logged, the pass is aborted, and the rest of the pass is discarded up to its
+``PASS_END`` or the next ``PASS_BEGIN``, whichever comes first. Within a word
+the errors rank as follows, first reported first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Code
+     - Case
+   * - ``ERR_OPCODE``
+     - unknown opcode
+   * - ``ERR_LENGTH``
+     - length field not the opcode's length (header), ``last`` before the final word, or ``last`` missing on it
+   * - ``ERR_PHASE``
+     - ``DRAW`` or ``PASS_END`` outside a pass, ``PASS_BEGIN`` inside a pass
+   * - ``ERR_RESERVED``
+     - a reserved bit set
+   * - ``ERR_RANGE``
+     - a field outside its legal values, or epochs used up
+   * - ``ERR_COMBINATION``
+     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw
+   * - ``ERR_POOL_TOO_SMALL``
+     - pool below 3 chunks at pass start
+   * - ``ERR_POOL_OVERFLOW``
+     - a unit reports ``overflow``
+
+The log entry's info field gives the packet's position. Bits 31:0 hold the
+number of the packet in the stream, counted from 0 at reset over every header
+word, and bits 39:32 hold the index of the word within the packet, saturated
+at 255.
+
+While a stretch is discarded, state packets are not applied and draws are
+handed over with ``discard`` set, so that primitive assembly drops any of their
+vertices already sent. No further error is logged until the stretch ends.
+A ``PASS_END`` ends the stretch even if the packet is malformed, and a
+``PASS_BEGIN`` header ends it and is then checked as a new pass. A
+``PASS_BEGIN`` inside an open pass is logged as ``ERR_PHASE`` against that pass,
+which is aborted, and the begin packet then starts the new pass once the abort
+has drained. A ``DRAW`` outside a pass is logged as ``ERR_PHASE`` and starts a
+discarded stretch, and a ``PASS_END`` outside a pass is logged and ends the
+stretch that it starts. A malformed ``DRAW`` is handed over with ``discard``
+set as well. Since the current state is not changed
+while a stretch is discarded, a driver should send the state again after an
+error.
+
+An error in an open pass, including a ``PASS_BEGIN`` that finds the previous
+pass still open, aborts that pass. ``ctrl_o.abort`` is then asserted, with the
+phase ``PHASE_DRAIN``, and held until every unit reports ``idle`` and no draw
+header waits at the front end's output. Errors that other units log with
+``abort`` set, a unit's ``overflow`` and a soft abort from the control register
+abort a pass in the same way while it bins or renders, and the rest of the pass
+is discarded if it is still open. They have no effect while the phase is idle.
+An error between passes, or in a ``PASS_BEGIN`` that is rejected, starts a
+discarded stretch but aborts no pass, so the final render of the previous pass
+goes on.
+
+``abort_o`` is asserted while ``ctrl_o.abort`` is asserted, and for one cycle
+when a discarded stretch starts outside a running pass. On seeing it, the
+command processor and the vertex source must drop the rest of the current pass
+and resume with the next ``PASS_BEGIN``. The abort ends when the units have
+drained, whether or not the rest of the pass was sent, so the block reaches
+idle without waiting for the sources. The block still discards whatever it is
+given up to the pass's ``PASS_END`` or the next ``PASS_BEGIN``, and counts as
+idle while it waits there.

@@ -1,0 +1,152 @@
+module fsn_cfe_counters
+  import fsn_pkg::*;
+#(
+    localparam int unsigned Events = 16,
+    localparam int unsigned WideWidth = 48,
+    localparam int unsigned BurstWidth = BURST_LEN_W + 1 + 16 + 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input fsn_events_t events_i,
+    input fsn_mem_stats_t mem_stats_i,
+    input logic [15:0] t_rp_i,
+    input logic [15:0] t_rcd_i,
+    input logic [15:0] t_ac_i,
+    input logic [15:0] t_ck_i,
+    input logic [1:0] width_log2_i,
+    output logic [Events-1:0][31:0] event_count_o,
+    output logic [WideWidth-1:0] read_bytes_o,
+    output logic [WideWidth-1:0] write_bytes_o,
+    output logic [WideWidth-1:0] access_time_o,
+    output logic [31:0] read_bursts_o,
+    output logic [31:0] write_bursts_o
+);
+
+  fsn_events_t events_q;
+  logic [Events-1:0][2:0] increment;
+  logic [Events-1:0][31:0] count_q;
+
+  logic [AXI_STRB_W:0] read_bytes_q;
+  logic [AXI_STRB_W:0] write_bytes_q;
+  logic read_burst_q;
+  logic write_burst_q;
+  logic [BURST_LEN_W-1:0] read_len_q;
+  logic [BURST_LEN_W-1:0] write_len_q;
+  logic [17:0] burst_fixed_q;
+  logic [BurstWidth-1:0] read_data_q;
+  logic [BurstWidth-1:0] write_data_q;
+  logic [1:0] bursts_q;
+  logic [BurstWidth+1:0] time_term_q;
+  logic [WideWidth-1:0] read_total_q;
+  logic [WideWidth-1:0] write_total_q;
+  logic [WideWidth-1:0] time_total_q;
+  logic [31:0] read_bursts_q;
+  logic [31:0] write_bursts_q;
+
+  logic [2:0] transfer_shift;
+
+  // event counts in register order
+  always_comb begin
+    increment[0]  = events_q.quads_retired;
+    increment[1]  = events_q.quads_dispatched;
+    increment[2]  = events_q.quads_early_killed;
+    increment[3]  = events_q.quads_rasterized;
+    increment[4]  = 3'(events_q.tile_skipped);
+    increment[5]  = 3'(events_q.tile_written);
+    increment[6]  = 3'(events_q.tile_rendered);
+    increment[7]  = 3'(events_q.bin_entry);
+    increment[8]  = 3'(events_q.tri_binned);
+    increment[9]  = 3'(events_q.tri_culled_degenerate);
+    increment[10] = 3'(events_q.tri_culled_facing);
+    increment[11] = 3'(events_q.tri_culled_frustum);
+    increment[12] = 3'(events_q.tri_culled_nonfinite);
+    increment[13] = 3'(events_q.tri_needs_clip);
+    increment[14] = 3'(events_q.tri_assembled);
+    increment[15] = 3'(events_q.partial_render);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+      count_q  <= '0;
+    end else begin
+      events_q <= events_i;
+      for (int e = 0; e < Events; e++) begin
+        if (clear_i) begin
+          count_q[e] <= '0;
+        end else begin
+          count_q[e] <= count_q[e] + 32'(increment[e]);
+        end
+      end
+    end
+  end
+
+  // access time per burst, four stages
+  assign transfer_shift = 3'd3 - 3'(width_log2_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bytes_q <= '0;
+      write_bytes_q <= '0;
+      read_burst_q <= 1'b0;
+      write_burst_q <= 1'b0;
+      read_len_q <= '0;
+      write_len_q <= '0;
+      burst_fixed_q <= '0;
+      read_data_q <= '0;
+      write_data_q <= '0;
+      bursts_q <= '0;
+      time_term_q <= '0;
+    end else begin
+      read_bytes_q <= mem_stats_i.read_bytes;
+      write_bytes_q <= mem_stats_i.write_bytes;
+      read_burst_q <= mem_stats_i.read_burst;
+      write_burst_q <= mem_stats_i.write_burst;
+      read_len_q <= mem_stats_i.read_len;
+      write_len_q <= mem_stats_i.write_len;
+      burst_fixed_q <= 18'(t_rp_i) + 18'(t_rcd_i) + 18'(t_ac_i) + (18'(t_ck_i) << 1);
+
+      read_data_q <= read_burst_q ? ((BurstWidth'(read_len_q) + BurstWidth'(1)) * BurstWidth'(t_ck_i)) << transfer_shift : '0;
+      write_data_q <= write_burst_q ? ((BurstWidth'(write_len_q) + BurstWidth'(1)) * BurstWidth'(t_ck_i)) << transfer_shift : '0;
+      bursts_q <= 2'(read_burst_q) + 2'(write_burst_q);
+
+      time_term_q <= (BurstWidth + 2)'(read_data_q) + (BurstWidth + 2)'(write_data_q) +
+          (BurstWidth + 2)'(bursts_q * burst_fixed_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_total_q   <= '0;
+      write_total_q  <= '0;
+      time_total_q   <= '0;
+      read_bursts_q  <= '0;
+      write_bursts_q <= '0;
+    end else if (clear_i) begin
+      read_total_q   <= '0;
+      write_total_q  <= '0;
+      time_total_q   <= '0;
+      read_bursts_q  <= '0;
+      write_bursts_q <= '0;
+    end else begin
+      read_total_q   <= read_total_q + WideWidth'(read_bytes_q);
+      write_total_q  <= write_total_q + WideWidth'(write_bytes_q);
+      time_total_q   <= time_total_q + WideWidth'(time_term_q);
+      read_bursts_q  <= read_bursts_q + 32'(read_burst_q);
+      write_bursts_q <= write_bursts_q + 32'(write_burst_q);
+    end
+  end
+
+  assign event_count_o  = count_q;
+  assign read_bytes_o   = read_total_q;
+  assign write_bytes_o  = write_total_q;
+  assign access_time_o  = time_total_q;
+  assign read_bursts_o  = read_bursts_q;
+  assign write_bursts_o = write_bursts_q;
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(mem_stats_i.read_bytes) <= AXI_STRB_W && 32'(mem_stats_i.write_bytes) <= AXI_STRB_W);
+
+endmodule

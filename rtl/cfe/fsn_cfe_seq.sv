@@ -1,0 +1,162 @@
+module fsn_cfe_seq
+  import fsn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input addr_t pool_base_i,
+    input logic [CHUNK_W-1:0] pool_chunks_i,
+    input logic [15:0] age_limit_i,
+    input logic epoch_restart_i,
+    input logic command_abort_i,
+    input logic unit_abort_i,
+    input logic draws_quiet_i,
+    input logic soft_abort_i,
+    input logic end_handed_i,
+    input fsn_status_t [UNITS-1:0] status_i,
+    output fsn_ctrl_t ctrl_o,
+    output logic idle_o,
+    output logic [EPOCH_W-1:0] last_epoch_o,
+    output logic epoch_exhausted_o,
+    output logic err_valid_o,
+    output fsn_err_t err_o,
+    output logic pass_done_o,
+    output logic abort_done_o,
+    output logic clear_o
+);
+
+  fsn_phase_e phase_q;
+  logic end_handed_q;
+  logic [EPOCH_W-1:0] last_epoch_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  addr_t pool_base_q;
+  logic [CHUNK_W-1:0] pool_chunks_q;
+  logic [15:0] age_limit_q;
+  logic render_start_q;
+  logic pool_release_q;
+
+  logic units_idle;
+  logic binning_done;
+  logic render_done;
+  logic overflow;
+  logic abort_request;
+  logic leave;
+
+  always_comb begin
+    units_idle = 1'b1;
+    binning_done = 1'b0;
+    render_done = 1'b0;
+    overflow = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      units_idle &= status_i[u].idle;
+      binning_done |= status_i[u].binning_done;
+      render_done |= status_i[u].render_done;
+      overflow |= status_i[u].overflow;
+    end
+  end
+
+  // an abort only concerns a running pass
+  assign abort_request = command_abort_i || unit_abort_i || soft_abort_i;
+  assign leave = (phase_q == PHASE_FINAL && render_done && !abort_request) ||
+      (phase_q == PHASE_DRAIN && units_idle && draws_quiet_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PHASE_IDLE;
+      end_handed_q <= 1'b0;
+      last_epoch_q <= '0;
+      epoch_q <= '0;
+      pool_base_q <= '0;
+      pool_chunks_q <= '0;
+      age_limit_q <= '0;
+      render_start_q <= 1'b0;
+      pool_release_q <= 1'b0;
+      err_valid_o <= 1'b0;
+      err_o <= '0;
+      pass_done_o <= 1'b0;
+      abort_done_o <= 1'b0;
+    end else begin
+      render_start_q <= 1'b0;
+      pool_release_q <= leave;
+      err_valid_o <= 1'b0;
+      pass_done_o <= (phase_q == PHASE_FINAL) && leave;
+      abort_done_o <= (phase_q == PHASE_DRAIN) && leave;
+
+      if (phase_q == PHASE_BIN && end_handed_i) begin
+        end_handed_q <= 1'b1;
+      end
+
+      case (phase_q)
+        PHASE_IDLE: begin
+          if (start_i) begin
+            phase_q <= PHASE_BIN;
+            end_handed_q <= 1'b0;
+            epoch_q <= last_epoch_q + 1'b1;
+            last_epoch_q <= last_epoch_q + 1'b1;
+            pool_base_q <= pool_base_i;
+            pool_chunks_q <= pool_chunks_i;
+            age_limit_q <= age_limit_i;
+          end else if (epoch_restart_i) begin
+            last_epoch_q <= '0;
+          end
+        end
+        PHASE_BIN: begin
+          if (abort_request || overflow) begin
+            phase_q <= PHASE_DRAIN;
+          end else if (end_handed_q && binning_done) begin
+            phase_q <= PHASE_FINAL;
+            render_start_q <= 1'b1;
+          end
+          if (overflow && !abort_request) begin
+            err_valid_o <= 1'b1;
+            err_o.code  <= ERR_POOL_OVERFLOW;
+            err_o.abort <= 1'b1;
+            err_o.info  <= ADDR_W'(epoch_q);
+          end
+        end
+        PHASE_FINAL: begin
+          if (abort_request) begin
+            phase_q <= PHASE_DRAIN;
+          end else if (render_done) begin
+            phase_q <= PHASE_IDLE;
+          end
+        end
+        PHASE_DRAIN: begin
+          if (leave) begin
+            phase_q <= PHASE_IDLE;
+          end
+        end
+        default: phase_q <= PHASE_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    ctrl_o = '0;
+    ctrl_o.phase = phase_q;
+    ctrl_o.abort = (phase_q == PHASE_DRAIN);
+    ctrl_o.epoch = epoch_q;
+    ctrl_o.first_epoch = epoch_q;
+    ctrl_o.pool_base = pool_base_q;
+    ctrl_o.pool_chunks = pool_chunks_q;
+    ctrl_o.flush = 1'b0;
+    ctrl_o.pool_release = pool_release_q;
+    ctrl_o.render_start = render_start_q;
+    ctrl_o.render_partial = 1'b0;
+    ctrl_o.age_limit = age_limit_q;
+  end
+
+  assign idle_o = (phase_q == PHASE_IDLE);
+  assign last_epoch_o = last_epoch_q;
+  assign epoch_exhausted_o = (last_epoch_q == '1);
+  assign clear_o = leave;
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_q inside {PHASE_IDLE, PHASE_BIN, PHASE_FINAL, PHASE_DRAIN});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> phase_q == PHASE_IDLE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   render_start_q |-> phase_q == PHASE_FINAL);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !epoch_exhausted_o);
+
+endmodule
