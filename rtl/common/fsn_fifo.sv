@@ -3,17 +3,17 @@ module fsn_fifo #(
     parameter int unsigned DEPTH = 2,
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  in_valid_i,
-    output logic                  in_ready_o,
-    input  data_t                 in_data_i,
-    output logic                  out_valid_o,
-    input  logic                  out_ready_i,
-    output data_t                 out_data_o,
-    output logic [CountWidth-1:0] count_o,
-    output logic                  full_o,
-    output logic                  empty_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   in_valid_i,
+    output logic                   in_ready_o,
+    input  data_t                  in_data_i,
+    output logic                   out_valid_o,
+    input  logic                   out_ready_i,
+    output data_t                  out_data_o,
+    output logic  [CountWidth-1:0] count_o,
+    output logic                   full_o,
+    output logic                   empty_o
 );
 
   // the head entry sits in its own register and the rest in a ring behind it
@@ -76,9 +76,9 @@ module fsn_fifo #(
 
     // ring holds everything but the head
     assign ring_empty = (count_q <= CountWidth'(1));
-    assign head_load = push && (!head_valid_q || (pop && ring_empty));
-    assign ring_push = push && !head_load;
-    assign ring_pop = pop && !ring_empty;
+    assign head_load  = push && (!head_valid_q || (pop && ring_empty));
+    assign ring_push  = push && !head_load;
+    assign ring_pop   = pop && !ring_empty;
 
     function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
       return (ptr == PtrWidth'(RingDepth - 1)) ? '0 : ptr + 1'b1;
@@ -104,26 +104,49 @@ module fsn_fifo #(
       end
     end
 
+    // decoded access keeps every index inside the ring at any depth
+    data_t ring_head;
+
+    always_comb begin
+      ring_head = ring_q[0];
+      for (int unsigned i = 1; i < RingDepth; i++) begin
+        if (read_ptr_q == PtrWidth'(i)) begin
+          ring_head = ring_q[i];
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      if (ring_push) begin
-        ring_q[write_ptr_q] <= in_data_i;
+      for (int unsigned i = 0; i < RingDepth; i++) begin
+        if (ring_push && write_ptr_q == PtrWidth'(i)) begin
+          ring_q[i] <= in_data_i;
+        end
       end
       if (head_load) begin
         head_q <= in_data_i;
       end else if (ring_pop) begin
-        head_q <= ring_q[read_ptr_q];
+        head_q <= ring_head;
       end
     end
 
   end
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(DEPTH));
+  logic out_stalled;
+  logic in_stalled;
+
+  assign out_stalled = out_valid_o && !out_ready_i;
+  assign in_stalled  = in_valid_i && !in_ready_o;
+
+  if ((2 ** CountWidth) - 1 > DEPTH) begin : g_count_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(DEPTH));
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q == (count_q != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) full_o |-> !in_ready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(out_data_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stalled |=> in_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stalled |=> $stable(in_data_i));
 
 endmodule

@@ -18,7 +18,7 @@ module fsn_ram_1rw #(
   localparam int unsigned FlopLimit = 4096;
   localparam int unsigned MacroCount = 15;
 
-  // macro table, area in units of 0.01 um2 from the LEF outlines
+  // macro table, area in units of 0.01 um2 from the LEF outline grown by the 2 um placement halo
   function automatic int unsigned macro_depth(int unsigned index);
     case (index)
       0: return 64;
@@ -61,30 +61,34 @@ module fsn_ram_1rw #(
 
   function automatic int unsigned macro_area(int unsigned index);
     case (index)
-      0: return 6171;
-      1: return 7866;
-      2: return 8778;
-      3: return 155610;
-      4: return 36115;
-      5: return 35112;
-      6: return 37506;
-      7: return 279300;
-      8: return 338698;
-      9: return 70224;
-      10: return 140448;
-      11: return 17556;
-      12: return 6810;
-      13: return 5958;
-      default: return 6597;
+      0: return 14455;
+      1: return 17110;
+      2: return 18630;
+      3: return 189230;
+      4: return 53043;
+      5: return 56856;
+      6: return 59478;
+      7: return 327800;
+      8: return 415070;
+      9: return 95312;
+      10: return 182336;
+      11: return 37628;
+      12: return 15322;
+      13: return 14166;
+      default: return 15033;
     endcase
   endfunction
 
   function automatic longint unsigned tiling_area(int unsigned index);
     longint unsigned banks;
     longint unsigned columns;
-    banks   = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
-    columns = LANES * ((LaneWidth + macro_width(index) - 1) / macro_width(index));
-    return banks * columns * macro_area(index);
+    longint unsigned depth;
+    longint unsigned width;
+    depth   = longint'(macro_depth(index));
+    width   = longint'(macro_width(index));
+    banks   = (longint'(DEPTH) + depth - 1) / depth;
+    columns = longint'(LANES) * ((longint'(LaneWidth) + width - 1) / width);
+    return banks * columns * longint'(macro_area(index));
   endfunction
 
   function automatic int unsigned best_macro();
@@ -132,16 +136,19 @@ module fsn_ram_1rw #(
     localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
     localparam int unsigned Slices = (LaneWidth + MacroWidth - 1) / MacroWidth;
     localparam int unsigned PadWidth = Slices * MacroWidth;
+    localparam int unsigned WideWidth = (AddrWidth > MacroAddrWidth) ? AddrWidth : MacroAddrWidth;
 
+    logic [WideWidth-1:0] addr_wide;
     logic [MacroAddrWidth-1:0] word;
     logic [BankWidth-1:0] bank;
     logic [BankWidth-1:0] read_bank_q;
     logic [LANES-1:0][PadWidth-1:0] write_pad;
     logic [Banks-1:0][LANES-1:0][PadWidth-1:0] read_pad;
 
-    assign word = addr_i[MacroAddrWidth-1:0];
+    assign addr_wide = WideWidth'(addr_i);
+    assign word = addr_wide[MacroAddrWidth-1:0];
     if (Banks > 1) begin : g_bank
-      assign bank = BankWidth'(addr_i >> MacroAddrWidth);
+      assign bank = BankWidth'(addr_wide >> MacroAddrWidth);
     end else begin : g_one_bank
       assign bank = '0;
     end
@@ -152,9 +159,24 @@ module fsn_ram_1rw #(
       end
     end
 
+    // decoded bank select keeps the index inside the banks, and padding bits of the last
+    // slice are read and dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LANES-1:0][PadWidth-1:0] read_row;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      read_row = read_pad[0];
+      for (int unsigned b = 1; b < Banks; b++) begin
+        if (read_bank_q == BankWidth'(b)) begin
+          read_row = read_pad[b];
+        end
+      end
+    end
+
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign write_pad[lane] = PadWidth'(wdata_i[lane*LaneWidth+:LaneWidth]);
-      assign rdata_o[lane*LaneWidth+:LaneWidth] = read_pad[read_bank_q][lane][LaneWidth-1:0];
+      assign rdata_o[lane*LaneWidth+:LaneWidth] = read_row[lane][LaneWidth-1:0];
     end
 
     // every write lane has macros of its own, written only when its mask bit is set, because
@@ -172,49 +194,155 @@ module fsn_ram_1rw #(
           assign read_pad[b][lane][s*MacroWidth+:MacroWidth] = rd;
           case (Macro)
             0: begin : g_m
-              fakeram7_64x21 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_64x21 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             1: begin : g_m
-              fakeram7_64x25 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_64x25 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             2: begin : g_m
-              fakeram7_64x28 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_64x28 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             3: begin : g_m
-              fakeram7_64x256 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_64x256 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             4: begin : g_m
-              fakeram7_128x64 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_128x64 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             5: begin : g_m
-              fakeram7_256x32 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_256x32 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             6: begin : g_m
-              fakeram7_256x34 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_256x34 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             7: begin : g_m
-              fakeram7_256x256 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_256x256 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             8: begin : g_m
-              fakeram7_2048x39 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram7_2048x39 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             9: begin : g_m
-              fakeram_256x64 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram_256x64 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             10: begin : g_m
-              fakeram_256x128 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram_256x128 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             11: begin : g_m
-              fakeram_512x8 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram_512x8 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             12: begin : g_m
-              fakeram_32x46 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram_32x46 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
             13: begin : g_m
-              fakeram_64x20 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+              fakeram_64x20 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
-            default: begin : g_m
-              fakeram_64x22 u_macro (.clk(clk_i), .ce_in(enable), .we_in(write), .addr_in(word), .wd_in(wd), .rd_out(rd));
+            default:
+            begin : g_m
+              fakeram_64x22 u_macro (
+                  .clk(clk_i),
+                  .ce_in(enable),
+                  .we_in(write),
+                  .addr_in(word),
+                  .wd_in(wd),
+                  .rd_out(rd)
+              );
             end
           endcase
         end
@@ -224,7 +352,9 @@ module fsn_ram_1rw #(
   end
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> addr_i < AddrWidth'(DEPTH));
+  localparam logic [AddrWidth:0] AddressLimit = (AddrWidth + 1)'(DEPTH);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> {1'b0, addr_i} < AddressLimit);
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown({we_i, addr_i}));
 
 endmodule

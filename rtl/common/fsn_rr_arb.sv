@@ -56,7 +56,7 @@ module fsn_rr_arb #(
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_i != '0) && !locked_q |-> gnt_o != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i != '0 && !locked_q |-> gnt_o != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) locked_q |-> $onehot(lock_gnt_q));
 
 endmodule

@@ -6,6 +6,8 @@ module fsn_rst_sync #(
     output logic rst_no
 );
 
+  localparam int unsigned Lag = STAGES - 1;
+
   logic [STAGES-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -24,6 +26,6 @@ module fsn_rst_sync #(
   end
 
   assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(rst_no) |-> $past(sync_q[0], STAGES - 1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(rst_no) |-> $past(sync_q[0], Lag));
 
 endmodule

@@ -59,10 +59,16 @@ module fsn_skid #(
   end
 
   // assertions
+  logic out_stalled;
+  logic in_stalled;
+
+  assign out_stalled = out_valid_o && !out_ready_i;
+  assign in_stalled  = in_valid_i && !in_ready_o;
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> main_valid_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_stalled |=> $stable(out_data_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stalled |=> in_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_stalled |=> $stable(in_data_i));
 
 endmodule

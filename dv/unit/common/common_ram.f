@@ -1,0 +1,4 @@
+-f rtl/macro/macro_sim.f
+rtl/common/fsn_ram_1rw.sv
+rtl/common/fsn_ram_1r1w.sv
+dv/unit/common/tb_fsn_ram.sv
