@@ -18,4 +18,5 @@ finished tile once.
    quad_ordering
    numerics
    memory
+   library
    design_review
