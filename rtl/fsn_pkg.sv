@@ -731,9 +731,16 @@ package fsn_pkg;
   } fsn_pbm_rsp_t;
 
   // setup to rasterizer
+  localparam int unsigned DEPTH_PLANE_W = 68;
+  localparam int unsigned DEPTH_COEF_W = 66;
+  localparam int unsigned INTERP_PLANE_W = 100;
+  localparam int unsigned INTERP_COEF_W = 76;
+
+  // edges and planes are relative to the tile corner, an edge passes where its value is >= 0
   typedef struct packed {
     fsn_ritem_e kind;
     fsn_tile_t tile;
+    logic empty;
     logic [2:0][FIX_W:0] edge_a;
     logic [2:0][FIX_W:0] edge_b;
     logic [2:0][EDGE_W-1:0] edge_c;
@@ -741,7 +748,12 @@ package fsn_pkg;
     logic [TILE_W-1:0] box_y0;
     logic [TILE_W-1:0] box_x1;
     logic [TILE_W-1:0] box_y1;
-    logic [3:0][63:0] plane;
+    logic [DEPTH_PLANE_W-1:0] depth_c;
+    logic [DEPTH_COEF_W-1:0] depth_x;
+    logic [DEPTH_COEF_W-1:0] depth_y;
+    logic [2:0][INTERP_PLANE_W-1:0] interp_c;
+    logic [2:0][INTERP_COEF_W-1:0] interp_x;
+    logic [2:0][INTERP_COEF_W-1:0] interp_y;
     logic [2:0][31:0] handle;
     logic front_facing;
     slot_t slot;

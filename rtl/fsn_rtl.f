@@ -12,7 +12,13 @@ rtl/pa/fsn_pa_det.sv
 rtl/pa/fsn_pa.sv
 rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip.sv
+rtl/pbm/fsn_pbm_burst.sv
+rtl/bin/fsn_bin_setup.sv
+rtl/bin/fsn_bin_walk.sv
+rtl/bin/fsn_bin_tile.sv
+rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin.sv
+rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched.sv

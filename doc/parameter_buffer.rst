@@ -1,0 +1,542 @@
+Parameter buffer
+================
+
+The binner (``fsn_bin``) and the parameter-buffer manager (``fsn_pbm``) turn the stream of projected
+triangles of a pass into the parameter buffer. Every triangle that touches at least one tile is
+stored once, in a primitive block, and each tile that it touches gets an entry in its list. The
+lists and blocks are written into a pool of 4 KB chunks that the driver gives (``pool_base``,
+``pool_chunks``), and one 16-byte header per tile in the tile header array (``header_base`` of the
+pass descriptor) gives the head and tail of each list. The tile scheduler reads the buffer back
+after ``binning_done``.
+
+All multi-byte fields are little-endian. Readers must ignore reserved fields. The units write them
+as zero wherever they write the bytes around them.
+
+Pool and pointers
+-----------------
+
+The pool is ``pool_chunks`` chunks of 4,096 bytes starting at ``pool_base``, which is 4 KB aligned.
+Every pointer that the binner and the parameter-buffer manager write is a 32-bit pool offset in
+units of 16 bytes, so the byte address is ``pool_base + 16 * pointer``. A pointer is valid when it
+is below ``256 * pool_chunks``. Segment pointers are also multiples of 4 (64-byte aligned). A reader
+must check both conditions for every pointer that it follows and report ``ERR_POINTER`` when one
+fails.
+
+Chunks are handed out in increasing order, starting with chunk 0 of the pool, and each chunk
+belongs to exactly one of two append-only streams:
+
+* the block stream, which holds render state records and primitive blocks,
+* the segment stream, which holds list segments.
+
+Nothing in the pool is freed before the pool is released as a whole (``pool_release``, or the
+start of the next pass).
+
+Tile header array
+-----------------
+
+The render target of width ``W`` and height ``H`` pixels is cut into tiles of ``T`` x ``T`` pixels,
+with ``T`` = 32 in the large build and 16 in the small build. There are ``tiles_x = ceil(W / T)``
+columns and ``tiles_y = ceil(H / T)`` rows, and tile (``tx``, ``ty``) has the index
+``tiles_x * ty + tx``. Its header is the 16 bytes at ``header_base + 16 * index``.
+
+.. list-table:: Tile header
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0-3
+     - ``head``
+     - Pointer to the first segment of the list
+   * - 4-7
+     - ``tail``
+     - Pointer to the last segment of the list
+   * - 8-9
+     - ``epoch``
+     - Epoch (``ctrl.epoch``) of the binning that wrote the header
+   * - 10
+     - ``tail_count``
+     - Bits 2:0, number of entry slots used in the tail segment (1 to 7)
+   * - 11
+     - ``spilled``
+     - Bit 0, tile was spilled by a partial render of the pass
+   * - 12-15
+     - reserved
+     -
+
+The list of a tile exists only when ``epoch`` equals the current epoch. Otherwise the tile has no
+primitive in this epoch, and its other fields are meaningless. The spilled flag counts when
+``epoch`` is at or above the pass's ``first_epoch`` (unsigned 16-bit compare). Whenever the binner
+rewrites a header whose spilled flag counts, it writes the flag back unchanged. The binner writes
+headers only for tiles that received at least one entry in the current epoch, so the array is never
+cleared per pass.
+
+List segments
+-------------
+
+A list is a chain of 64-byte segments, each 64-byte aligned.
+
+.. list-table:: List segment
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 8e to 8e+3
+     - ``block``
+     - Entry ``e`` (0 to 6): pointer to a primitive block
+   * - 8e+4 to 8e+7
+     - ``mask``
+     - Entry ``e``: bit ``i`` set when triangle ``i`` of the block touches the tile
+   * - 56-59
+     - ``next``
+     - Pointer to the next segment, valid in every segment but the tail
+   * - 60-61
+     - ``epoch``
+     - Epoch in which ``next`` was written, valid in every segment but the tail
+   * - 62
+     - ``count``
+     - Bits 2:0, number of entry slots used (1 to 7), valid in every segment but the tail
+   * - 63
+     - reserved
+     -
+
+In the tail segment the first ``tail_count`` slots of the header are used, and in any other
+segment the first ``count`` slots. Slots beyond them are never written and hold any value. A
+segment other than the tail holds fewer than 7 entries when its list was continued after a
+tail-cache miss (see below). ``next``, ``epoch`` and ``count`` are written together, and a reader
+may check ``epoch`` against the current epoch.
+
+The triangles of a tile are, in order: the entries of its segments in chain order, and within one
+entry the set bits of the mask from bit 0 upwards. This is submission order. Two entries that follow
+each other may name the same block, and their masks are then disjoint.
+
+A reader must stop and report ``ERR_CHAIN`` when a chain is longer than the number of segments in
+the pool (``64 * pool_chunks``).
+
+Primitive blocks
+----------------
+
+A primitive block holds 1 to 32 triangles of one state version and one draw. It is 16-byte aligned
+and lies inside one chunk. Its layout is fixed by offsets from the block address, so the list
+reader can fetch only the index records of the triangles in a mask, and then the span of vertex
+records that they name.
+
+.. list-table:: Primitive block
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Offset
+     - Contents
+   * - 0
+     - Block header, 16 bytes
+   * - 16 + 4i
+     - Index record of triangle ``i`` (0 to 31)
+   * - 144 + S j
+     - Vertex record ``j``, with the vertex stride ``S`` = 20 bytes, or 28 bytes in a block with
+       barycentrics
+
+.. list-table:: Block header
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0-3
+     - ``state``
+     - Pointer to the render state record of the block's triangles
+   * - 4
+     - ``triangles``
+     - Number of triangles (1 to 32)
+   * - 5
+     - ``vertices``
+     - Number of vertex records (3 to 96)
+   * - 6
+     - ``bary``
+     - Bit 0, the vertex records carry barycentrics (``S`` = 28)
+   * - 7
+     - reserved
+     -
+   * - 8-9
+     - ``draw_id``
+     - Draw id of the block's triangles
+   * - 10-11
+     - ``epoch``
+     - Epoch in which the block was written
+   * - 12-15
+     - reserved
+     -
+
+.. list-table:: Index record (32 bits)
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 6:0
+     - ``v0``
+     - Vertex record of the triangle's vertex 0 (the provoking vertex)
+   * - 14:8
+     - ``v1``
+     - Vertex record of vertex 1
+   * - 22:16
+     - ``v2``
+     - Vertex record of vertex 2
+   * - 24
+     - ``front_facing``
+     - Facing of the triangle
+   * - 25
+     - ``clipped``
+     - The triangle came out of the clipper
+
+.. list-table:: Vertex record
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0-3
+     - ``x``
+     - Snapped x, 16.8 fixed point relative to the render target origin, sign-extended to 32 bits
+   * - 4-7
+     - ``y``
+     - Snapped y, as ``x``
+   * - 8-11
+     - ``z``
+     - Window z, binary32
+   * - 12-15
+     - ``inv_w``
+     - 1/w, binary32
+   * - 16-19
+     - ``handle``
+     - Attribute handle of the vertex
+   * - 20-23
+     - ``bary0``
+     - Blocks with barycentrics only: ``bary[0]`` of the vertex, binary32
+   * - 24-27
+     - ``bary1``
+     - Blocks with barycentrics only: ``bary[1]`` of the vertex, binary32
+
+A triangle is stored without barycentrics when its vertices carry exactly the barycentrics of an
+unclipped triangle, (0, 0) for vertex 0, (1.0, 0) for vertex 1 and (0, 1.0) for vertex 2 (binary32
+patterns 0x00000000 and 0x3F800000). The reader then restores these values from the vertex position
+in the triangle. Any other triangle goes into a block with barycentrics, whose records keep them.
+Index records beyond ``triangles`` are not written.
+
+Each vertex is stored once per block as far as consecutive triangles share it: a vertex of a
+triangle that is equal in every stored field to a vertex of the previous triangle in the same block
+reuses that record. This covers the shared vertices of strips and fans (and of clipper fans). Other
+repeated vertices may be stored twice.
+
+Render state records
+--------------------
+
+A render state record is 64 bytes, 16-byte aligned, in the block stream. It holds the slot's
+``fsn_render_state_t`` as a 512-bit little-endian integer: bit ``k`` of the packed struct is bit
+``k mod 8`` of byte ``k / 8``, and bits 448 to 511 are zero. Inside each field the sub-fields follow
+the packed order of the package, the first declared in the highest bits.
+
+.. list-table:: Render state record
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - 447:392
+     - ``scissor`` (``x0`` in 447:434, ``y0``, ``x1``, ``y1`` in 405:392)
+   * - 391
+     - ``scissor_enable``
+   * - 390:335
+     - ``viewport_rect``
+   * - 334:328
+     - ``depth``
+   * - 327:255
+     - ``stencil``
+   * - 254:2
+     - ``blend`` (``target[3]`` to ``target[0]`` in 254:131, ``constant`` in 130:3, ``dither`` in 2)
+   * - 1:0
+     - ``flags`` (``shader_depth`` in 1, ``may_discard`` in 0)
+
+A record is written before the first block that refers to it. The geometry-side slot of a triangle
+names its state version while draws reuse the slot, so a new record is written whenever a triangle's
+slot differs from the slot of the previous binned triangle, and after every pool release.
+
+Allocation
+----------
+
+The block stream places objects back to back at 16-byte alignment inside its current chunk, and
+takes the next free chunk of the pool when an object does not fit in the rest of it. A block is
+opened with room for its header and all 32 index records (144 bytes) and grows by one vertex record
+at a time. A triangle joins the open block when the block has the same slot, draw id and vertex
+stride, holds fewer than 32 triangles, and its new vertex records fit in the block's chunk.
+Otherwise the open block is closed and a new block is opened for it, after a new state record when
+one is needed. The segment stream hands out the 64 segments of its current chunk in address order
+and then takes the next free chunk.
+
+The binner makes two kinds of reservation, and each one either succeeds in full or changes
+nothing.
+
+* Before a triangle enters a block, its state record (when one is needed), its block bytes and
+  vertex records are allocated. The reservation succeeds only when at least one segment is still
+  available afterwards (free slots in the current segment chunk, or a free chunk). This keeps the
+  first entry of every admitted triangle possible.
+* A segment reservation allocates one segment and succeeds while one is available.
+
+Once a reservation has failed, every later reservation fails until the pool is started again. The
+binner keeps up to two segments allocated ahead of need and refills them as they are used, so that
+an entry that opens a segment does not wait for the manager. The failure point is the first entry
+that needs a segment when no spare is left and the last refill failed, or the first triangle whose
+reservation failed, whichever comes first in binning order. Spares that are left at the end of the
+pass are never linked and stay unused.
+
+A pool too small for one block chunk and one segment chunk cannot hold a triangle. The front end
+rejects such a pool at the start of the pass.
+
+Binning rules
+-------------
+
+A triangle has snapped vertices ``P0``, ``P1`` and ``P2`` (16.8 fixed point, 1/256 pixel units).
+Its doubled area is ``A = (X1 - X0) * (Y2 - Y0) - (X2 - X0) * (Y1 - Y0)``. A triangle with
+``A = 0`` touches no tile. For edge ``i`` (from ``Pi`` to ``Pi+1``, indices modulo 3) the edge
+function is
+
+.. code-block:: none
+
+   E_i(x, y) = sign(A) * ((X[i+1] - X[i]) * (y - Y[i]) - (Y[i+1] - Y[i]) * (x - X[i]))
+
+which is positive inside the triangle and zero on its edge. All arithmetic is exact.
+
+The clamp rectangle of a triangle is the intersection of the render target (0 to ``W``, 0 to
+``H``), the slot's ``viewport_rect`` and, when ``scissor_enable`` is set, its ``scissor``. The
+rectangles are in pixels with ``x1`` and ``y1`` exclusive.
+
+The standard 4x pattern places every sample between 32 and 224 (in 1/256 pixel) of its pixel, in
+both axes. The sample rectangle of tile (``tx``, ``ty``) is therefore
+
+.. code-block:: none
+
+   256 T tx + 32  <=  x  <=  256 T tx + 256 T - 32,   and likewise in y
+
+and no sample of the tile lies outside it. The tile receives the triangle when all of these hold:
+
+1. ``floor((min(Xi) + 31) / 256T) <= tx <= floor((max(Xi) - 32) / 256T)``, and likewise in y,
+   which is the overlap of the triangle's bounding box with the sample rectangle,
+2. ``x0 / T <= tx <= (x1 - 1) / T`` for the clamp rectangle (integer division), and likewise in y,
+   with no tile when ``x1 <= x0`` or ``y1 <= y0``,
+3. for every edge, ``E_i`` is zero or positive at the corner of the sample rectangle where it is
+   largest.
+
+Conditions 1 and 3 are the separating-axis test of the closed triangle against the closed sample
+rectangle, so a tile is listed exactly when the closed triangle and the sample rectangle share a
+point of the 1/256 grid. Two rules make the test conservative, and no others. Every edge is treated
+as closed, because the top-left rule covers samples on top and left edges. The sample rectangle
+stands for the tile's samples, so a triangle that reaches the rectangle only between samples is
+listed and receives no coverage. A triangle whose vertices lie on tile boundaries (a strip of
+tile-sized triangles) touches only the tiles that it covers.
+
+The binner walks the candidate tiles of condition 1 and 2 in rows from the top, and from left to
+right within a row. A triangle's entries reach every tile in submission order, since the binner
+finishes each triangle's walk before the next triangle's first entry.
+
+Write combining and the tail cache
+----------------------------------
+
+The binner holds 64 open tile lists, one per line, each line holding the tail segment of one tile.
+Tile index ``n`` maps to line ``n mod 64``. An entry appended to an open list is written into the
+line. When the entry's block is the block of the line's last entry, the triangle's bit is set in
+that entry instead. When the tail segment is full, a new segment is allocated, the full segment is
+written with its ``next`` pointer, and the line continues with the new segment.
+
+A line is written out (evicted) when another tile needs it, and at the end of the pass. The write
+covers the 16-byte beats that hold the entries added since the segment was last written, with byte
+strobes on those entries, and the last beat when ``next``, ``epoch`` and ``count`` are written.
+
+The state of an evicted tile (head, tail, tail count, spilled flag) is kept in a direct-mapped tail
+cache of 1,024 entries, indexed by the tile index modulo 1,024. A tile that returns and finds its
+entry appends to its tail segment again. When the tail cache entry holds another tile, that tile's
+header is written, and the returning tile's header is read only in these cases:
+
+* the entry held another tile in the current epoch, so the returning tile may have a list already,
+* the epoch is above ``first_epoch``, so the returning tile's header may carry the spilled flag.
+
+The read does not stall the binner. The tile starts a new segment at once. When the read returns
+and the header holds a list of the current epoch, ``next`` of the old tail segment is written to
+point to the new segment, with ``count`` set to the header's ``tail_count``, and the list keeps its
+old head. The old tail segment may then
+contain unused slots. The spilled flag of the read header is kept when it counts.
+
+A header read is issued only after every header write that the binner queued before it has been
+accepted by the AXI unit, which then holds the read until the write's response. A header write made
+on a tail-cache replacement is sent as a burst of its own at once, so that the reads behind it do
+not wait. While a tile waits for its header read, its tail-cache entry is not replaced, and a tile
+that needs the entry waits for the read.
+
+Pass end, overflow and abort
+----------------------------
+
+On ``ITEM_PASS_END`` the open block is closed, every open line is written, a header is written for
+every tile in a line or the tail cache, and ``binning_done`` is asserted when every write of both
+units has received its response. It stays asserted until the next pass starts (``phase`` enters
+``PHASE_BIN``, or ``pool_release``) or the pass is aborted. Items behind ``ITEM_PASS_END`` wait at
+the input until then. The geometry state slot of a draw is released (``slot_release_valid_o``) when its
+``ITEM_DRAW_END`` leaves the binner, after the parameter-buffer manager has taken the state of
+every triangle of the draw.
+
+When a reservation fails, the binner keeps the failing triangle and the tile at which its walk
+stopped, writes everything binned so far as at a pass end, logs the error and asserts ``overflow``.
+The error is ``ERR_POOL_PRIMITIVE`` when the failing triangle was the first triangle admitted since
+the pool was last started, and ``ERR_POOL_OVERFLOW`` otherwise. ``info`` holds the triangle's
+``draw_id`` in bits 33:18 and the tile index of the stopped walk in bits 17:0. Every
+entry written before the failure is in the buffer, and no entry after it.
+
+Partial renders and resumption are not yet supported, and the front end aborts the pass on
+overflow. After a failed segment reservation the failing entry stays at the head of the binner's
+entry queue and the tile walk stops behind it with its position kept. The parameter-buffer manager
+restarts its allocator and forgets its state record on ``pool_release``. Still missing are: keeping
+the failing triangle's vertices and state so that its block can be reserved again after the
+release (the manager does not keep them), keeping the walk descriptor of a triangle whose own
+reservation failed (it is consumed), reserving again the triangles queued behind the failing one,
+and the sequence that resumes the walk after ``pool_release``.
+
+On ``abort`` both units drop their triangles, lines and open block without writing them, finish
+every burst already started, wait for every outstanding read and write response, and then assert
+``idle``. Writes already queued for the burst former are completed. ``abort`` must stay asserted
+until both units are idle. A request between the two units can be withdrawn in the first cycle of
+an abort, because the manager takes no request while ``abort`` is asserted.
+
+Neither unit logs a write or read error response. The AXI unit logs it and aborts the pass.
+
+Interface between the units
+---------------------------
+
+The binner sends requests (``fsn_bin_req_t``) in order, and the parameter-buffer manager answers
+each one with one response (``fsn_pbm_rsp_t``) in order, which repeats the request's ``kind``. The
+manager takes one request a clock. Triangle reservations may run up to four ahead of the tile walk,
+and the binner takes every response at once.
+
+.. list-table:: Requests
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``kind``
+     - Action and response
+   * - ``PBM_TRIANGLE``
+     - Reserve and store ``triangle``. Response: block ``pointer`` and ``index`` of the triangle in
+       it, ``first`` when it is the first triangle admitted since the pool started, or ``fail``.
+   * - ``PBM_SEGMENT``
+     - Reserve one segment. Response: segment ``pointer``, or ``fail``.
+   * - ``PBM_FLUSH``
+     - Close the open block and wait for every write response. Response when done.
+
+Memory traffic
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Client
+     - Traffic
+   * - ``fsn_bin``
+     - ``RD_BIN``
+     - Header reads on tail-cache misses, one beat each
+   * - ``fsn_bin``
+     - ``WR_BIN``
+     - Segment writes, link writes and header writes
+   * - ``fsn_pbm``
+     - ``WR_PBM``
+     - Blocks and state records
+
+Both units combine writes to consecutive addresses into INCR bursts of up to 16 beats (256 bytes),
+never crossing a 256-byte boundary and so never a 4 KB one. A burst is requested once all its beats
+are queued, so its data is never held back. An open burst is closed by a beat at another address,
+by the end of its 256 bytes, or after 64 idle clocks. Blocks are written as their vertex records
+arrive, and the header and index records of a block follow when the block is closed.
+
+Verification
+------------
+
+The testbench (``dv/unit/bin``) runs both units against a memory model whose writes land and answer
+100 to 400 clocks after their data and whose reads answer 20 to 120 clocks after the request,
+unless a test sets other figures. A read that overlaps a write already requested waits for that
+write, as in the AXI unit. After the pass the testbench decodes the parameter buffer from the memory
+model, following every header, segment and block as this section describes, and compares each
+tile's triangles, with their vertices, state record, facing and draw id, against an overlap model
+written from the binning rules above. It also checks pointers, chain lengths, chunk ownership, burst
+limits and the address range of every write.
+
+.. list-table:: Tests (each also in the small build, with the suffix ``_small``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``bin_list``
+     - two passes of 800 random triangles on a 300 x 200 target, random viewport and scissor
+       clamps, degenerate and clipped triangles, vertices shared with the previous triangle
+   * - ``bin_random``
+     - 3,100 triangles up to 2,000 pixels on 1920 x 1080, ``epoch`` above ``first_epoch`` with
+       stale and spilled headers in memory, input and memory backpressure
+   * - ``bin_pingpong``
+     - triangles alternating between tiles that share a line and a tail-cache entry
+   * - ``bin_overflow``
+     - pools of 2, 3, 12 and 14 chunks, and a first triangle larger than a pool of 2 chunks: the
+       failure point, the error entry and its ``info``, then an abort
+   * - ``bin_abort``
+     - three aborts at random points in a pass, each to idle, then a full pass
+   * - ``bin_strip``
+     - binner workload below, memory at 100 to 400 clocks each way, 32 writes outstanding per unit
+   * - ``bin_strip_fast``
+     - binner workload, memory at 10 to 30 clocks
+
+The binner workload covers the 1920 x 1080 target row by row with strips of tile-sized triangles
+whose vertices lie on tile corners, so that every triangle touches one tile and adds one vertex.
+Pairs of rows are drawn twice, then the whole target once or twice more, so that lines are evicted
+and the tail cache both hits and misses. The rate counts triangles from the first to the last one
+taken at the input.
+
+.. list-table:: Binner rate on the workload (target 0.5 triangles a clock)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Make target
+     - Triangles
+     - Clocks
+     - Triangles a clock
+   * - ``run-bin_strip``
+     - 10,080
+     - 110,919
+     - 0.091
+   * - ``run-bin_strip_small``
+     - 19,200
+     - 184,142
+     - 0.104
+   * - ``run-bin_strip_fast``
+     - 10,080
+     - 18,350
+     - 0.549
+   * - ``run-bin_strip_fast_small``
+     - 19,200
+     - 34,932
+     - 0.550
+
+The units reach the target when memory answers within 30 clocks, and miss it at 100 to 400 clocks.
+There the binner is held by its outstanding writes: every tile visit makes a segment write, and
+every tail-cache replacement a header write, so about one write burst leaves per triangle, while 32
+outstanding writes at a mean latency of 250 clocks carry about 0.13 bursts a clock. Each test prints
+its burst counts and the peak number of outstanding writes.
+
+Known limits
+------------
+
+* At the memory latency of the budgets the binner rate is below its target, as measured above.
+* The rule that a header read waits for the header writes queued before it is not shown to be
+  needed by any test: ``bin_random``, ``bin_strip`` and ``bin_pingpong`` still passed on a copy of
+  the binner without the rule.
+* Partial renders and resumption after ``pool_release`` are not built (see above).

@@ -1,0 +1,13 @@
+rtl/fsn_pkg.sv
+rtl/common/fsn_fifo.sv
+rtl/common/fsn_ram_1r1w.sv
+rtl/pbm/fsn_pbm_burst.sv
+rtl/pbm/fsn_pbm_pack.sv
+rtl/pbm/fsn_pbm.sv
+rtl/bin/fsn_bin_setup.sv
+rtl/bin/fsn_bin_walk.sv
+rtl/bin/fsn_bin_tile.sv
+rtl/bin/fsn_bin_write.sv
+rtl/bin/fsn_bin.sv
+dv/unit/bin/bin_mem.sv
+dv/unit/bin/bin_tb.sv

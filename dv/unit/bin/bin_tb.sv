@@ -1,0 +1,996 @@
+module bin_tb;
+  import fsn_pkg::*;
+
+  localparam fsn_cfg_t CFG = FSN_CFG;
+  localparam int T = CFG.tile_size;
+  localparam longint unsigned PoolBase = 64'h10_0000_0000;
+  localparam longint unsigned HeaderBase = 64'h20_0000_0000;
+  localparam int SampleLow = 32;
+  localparam int SampleHigh = 224;
+
+  typedef struct {
+    int id;
+    fsn_tri_t shape;
+  } sent_t;
+
+  typedef struct {
+    int id;
+    int tile;
+  } event_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // design
+  logic triangle_valid;
+  fsn_tri_t triangle;
+  logic triangle_ready;
+  fsn_state_t [CFG.state_sets-1:0] state;
+  fsn_pass_t pass;
+  fsn_ctrl_t ctrl;
+  logic slot_release_valid;
+  slot_t slot_release;
+  logic pbm_req_valid;
+  fsn_bin_req_t pbm_req;
+  logic pbm_req_ready;
+  logic pbm_rsp_valid;
+  fsn_pbm_rsp_t pbm_rsp;
+  logic pbm_rsp_ready;
+  logic rd_req_valid;
+  fsn_mem_req_t rd_req;
+  logic rd_req_ready;
+  logic rd_data_valid;
+  fsn_mem_rdata_t rd_data;
+  logic rd_data_ready;
+  logic [1:0] wr_req_valid;
+  fsn_mem_req_t [1:0] wr_req;
+  logic [1:0] wr_req_ready;
+  logic [1:0] wr_data_valid;
+  fsn_mem_wdata_t [1:0] wr_data;
+  logic [1:0] wr_data_ready;
+  logic [1:0] wr_rsp_valid;
+  fsn_mem_wrsp_t [1:0] wr_rsp;
+  logic [1:0] wr_rsp_ready;
+  logic bin_err_valid;
+  fsn_err_t bin_err;
+  logic pbm_err_valid;
+  fsn_err_t pbm_err;
+  fsn_events_t bin_events;
+  fsn_events_t pbm_events;
+  fsn_status_t bin_status;
+  fsn_status_t pbm_status;
+
+  fsn_bin u_bin (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .triangle_valid_i(triangle_valid),
+      .triangle_i(triangle),
+      .triangle_ready_o(triangle_ready),
+      .state_i(state),
+      .pass_i(pass),
+      .ctrl_i(ctrl),
+      .slot_release_valid_o(slot_release_valid),
+      .slot_release_o(slot_release),
+      .pbm_req_valid_o(pbm_req_valid),
+      .pbm_req_o(pbm_req),
+      .pbm_req_ready_i(pbm_req_ready),
+      .pbm_rsp_valid_i(pbm_rsp_valid),
+      .pbm_rsp_i(pbm_rsp),
+      .pbm_rsp_ready_o(pbm_rsp_ready),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_o(rd_req),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i(rd_data),
+      .rd_data_ready_o(rd_data_ready),
+      .wr_req_valid_o(wr_req_valid[0]),
+      .wr_req_o(wr_req[0]),
+      .wr_req_ready_i(wr_req_ready[0]),
+      .wr_data_valid_o(wr_data_valid[0]),
+      .wr_data_o(wr_data[0]),
+      .wr_data_ready_i(wr_data_ready[0]),
+      .wr_rsp_valid_i(wr_rsp_valid[0]),
+      .wr_rsp_i(wr_rsp[0]),
+      .wr_rsp_ready_o(wr_rsp_ready[0]),
+      .err_valid_o(bin_err_valid),
+      .err_o(bin_err),
+      .events_o(bin_events),
+      .status_o(bin_status)
+  );
+
+  fsn_pbm u_pbm (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .pbm_req_valid_i(pbm_req_valid),
+      .pbm_req_i(pbm_req),
+      .pbm_req_ready_o(pbm_req_ready),
+      .pbm_rsp_valid_o(pbm_rsp_valid),
+      .pbm_rsp_o(pbm_rsp),
+      .pbm_rsp_ready_i(pbm_rsp_ready),
+      .state_i(state),
+      .pass_i(pass),
+      .ctrl_i(ctrl),
+      .wr_req_valid_o(wr_req_valid[1]),
+      .wr_req_o(wr_req[1]),
+      .wr_req_ready_i(wr_req_ready[1]),
+      .wr_data_valid_o(wr_data_valid[1]),
+      .wr_data_o(wr_data[1]),
+      .wr_data_ready_i(wr_data_ready[1]),
+      .wr_rsp_valid_i(wr_rsp_valid[1]),
+      .wr_rsp_i(wr_rsp[1]),
+      .wr_rsp_ready_o(wr_rsp_ready[1]),
+      .err_valid_o(pbm_err_valid),
+      .err_o(pbm_err),
+      .events_o(pbm_events),
+      .status_o(pbm_status)
+  );
+
+  bin_mem u_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_i(rd_req),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_data_valid_o(rd_data_valid),
+      .rd_data_o(rd_data),
+      .rd_data_ready_i(rd_data_ready),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_i(wr_req),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_data_valid_i(wr_data_valid),
+      .wr_data_i(wr_data),
+      .wr_data_ready_o(wr_data_ready),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_o(wr_rsp),
+      .wr_rsp_ready_i(wr_rsp_ready)
+  );
+
+  // test state
+  string test_name;
+  int errors = 0;
+  int width;
+  int height;
+  int tiles_x;
+  int tiles_y;
+  int pool_chunks;
+  int epoch;
+  int first_epoch;
+  fsn_tri_t items[$];
+  sent_t sent[$];
+  int next_id = 0;
+  int expected[int][$];
+  event_t events[$];
+  int walk_start[int];
+  int valid_percent = 100;
+  longint cycle = 0;
+  longint first_accept = -1;
+  longint last_accept = -1;
+  int accepted_triangles = 0;
+  int releases[CFG.state_sets];
+  int draw_ends[CFG.state_sets];
+  fsn_err_t errs[$];
+  bit preload_spilled[int];
+  int preload_epoch[int];
+  int chunk_kind[int];
+
+  logic triangle_ready_sampled = 1'b0;
+
+  always @(posedge clk) cycle++;
+
+  // triangle driver
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      triangle_valid <= 1'b0;
+    end else if (!triangle_valid || triangle_ready_sampled) begin
+      if (items.size() != 0 && $urandom_range(99) < valid_percent) begin
+        triangle_valid <= 1'b1;
+        triangle <= items[0];
+      end else begin
+        triangle_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    triangle_ready_sampled <= 1'b0;
+    if (rst_n && triangle_valid && triangle_ready) begin
+      triangle_ready_sampled <= 1'b1;
+      void'(items.pop_front());
+      if (triangle.kind == ITEM_TRIANGLE) begin
+        if (first_accept < 0) first_accept = cycle;
+        last_accept = cycle;
+        accepted_triangles++;
+      end
+      if (triangle.kind == ITEM_DRAW_END) draw_ends[triangle.slot]++;
+    end
+    if (rst_n && slot_release_valid) begin
+      releases[slot_release]++;
+    end
+    if (rst_n && bin_err_valid) errs.push_back(bin_err);
+    if (rst_n && pbm_err_valid) begin
+      $error("unexpected error from the manager");
+      errors++;
+    end
+  end
+
+  // reference model of tile overlap, from the binning rules
+  function automatic longint floor_div(longint value, longint divisor);
+    longint q = value / divisor;
+    if ((value % divisor) != 0 && value < 0) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic void reference_tiles(fsn_tri_t shape, output int tiles[$], output int start);
+    longint x[3];
+    longint y[3];
+    longint area;
+    longint sign;
+    longint grid = 256 * T;
+    longint cx0, cy0, cx1, cy1;
+    longint tx0, tx1, ty0, ty1;
+    fsn_render_state_t render = state[shape.slot].render;
+    tiles.delete();
+    start = -1;
+    for (int i = 0; i < 3; i++) begin
+      x[i] = longint'(shape.vertex[i].x);
+      y[i] = longint'(shape.vertex[i].y);
+    end
+    area = (x[1] - x[0]) * (y[2] - y[0]) - (x[2] - x[0]) * (y[1] - y[0]);
+    if (area == 0) return;
+    sign = (area > 0) ? 1 : -1;
+    cx0  = render.viewport_rect.x0;
+    cy0  = render.viewport_rect.y0;
+    cx1  = render.viewport_rect.x1;
+    cy1  = render.viewport_rect.y1;
+    if (width < cx1) cx1 = width;
+    if (height < cy1) cy1 = height;
+    if (render.scissor_enable) begin
+      if (render.scissor.x0 > cx0) cx0 = render.scissor.x0;
+      if (render.scissor.y0 > cy0) cy0 = render.scissor.y0;
+      if (render.scissor.x1 < cx1) cx1 = render.scissor.x1;
+      if (render.scissor.y1 < cy1) cy1 = render.scissor.y1;
+    end
+    if (cx1 <= cx0 || cy1 <= cy0) return;
+    tx0 = floor_div(min3(x) + 31, grid);
+    tx1 = floor_div(max3(x) - 32, grid);
+    ty0 = floor_div(min3(y) + 31, grid);
+    ty1 = floor_div(max3(y) - 32, grid);
+    if (cx0 / T > tx0) tx0 = cx0 / T;
+    if (cy0 / T > ty0) ty0 = cy0 / T;
+    if ((cx1 - 1) / T < tx1) tx1 = (cx1 - 1) / T;
+    if ((cy1 - 1) / T < ty1) ty1 = (cy1 - 1) / T;
+    if (tx0 > tx1 || ty0 > ty1) return;
+    start = int'(ty0 * tiles_x + tx0);
+    for (longint ty = ty0; ty <= ty1; ty++) begin
+      for (longint tx = tx0; tx <= tx1; tx++) begin
+        bit listed = 1;
+        for (int i = 0; i < 3; i++) begin
+          longint dx = x[(i+1)%3] - x[i];
+          longint dy = y[(i+1)%3] - y[i];
+          longint best = -(64'sd1 << 62);
+          for (int corner = 0; corner < 4; corner++) begin
+            longint px = tx * grid + ((corner & 1) ? SampleHigh + grid - 256 : SampleLow);
+            longint py = ty * grid + ((corner & 2) ? SampleHigh + grid - 256 : SampleLow);
+            longint value = sign * (dx * (py - y[i]) - dy * (px - x[i]));
+            if (value > best) best = value;
+          end
+          if (best < 0) listed = 0;
+        end
+        if (listed) tiles.push_back(int'(ty * tiles_x + tx));
+      end
+    end
+  endfunction
+
+  function automatic longint min3(longint v[3]);
+    longint m = v[0];
+    if (v[1] < m) m = v[1];
+    if (v[2] < m) m = v[2];
+    return m;
+  endfunction
+
+  function automatic longint max3(longint v[3]);
+    longint m = v[0];
+    if (v[1] > m) m = v[1];
+    if (v[2] > m) m = v[2];
+    return m;
+  endfunction
+
+  // stimulus
+  typedef struct {
+    longint x;
+    longint y;
+    logic [31:0] z;
+    logic [31:0] inv_w;
+    logic [31:0] handle;
+    logic [31:0] bary0;
+    logic [31:0] bary1;
+  } vertex_t;
+
+  function automatic vertex_t new_vertex(longint x, longint y, bit clipped);
+    vertex_t v;
+    v.x = x;
+    v.y = y;
+    v.z = $urandom();
+    v.inv_w = $urandom();
+    v.handle = $urandom();
+    v.bary0 = clipped ? ($urandom() & 32'h3f7f_ffff) : 32'd0;
+    v.bary1 = clipped ? ($urandom() & 32'h3f7f_ffff) : 32'd0;
+    return v;
+  endfunction
+
+  function automatic void add_triangle(vertex_t a, vertex_t b, vertex_t c, int slot, int draw,
+                                       bit clipped);
+    fsn_tri_t shape = '0;
+    sent_t record;
+    vertex_t v[3];
+    v[0] = a;
+    v[1] = b;
+    v[2] = c;
+    shape.kind = ITEM_TRIANGLE;
+    for (int k = 0; k < 3; k++) begin
+      shape.vertex[k].x = fix_t'(v[k].x);
+      shape.vertex[k].y = fix_t'(v[k].y);
+      shape.vertex[k].z = v[k].z;
+      shape.vertex[k].inv_w = v[k].inv_w;
+      shape.handle[k] = v[k].handle;
+      if (clipped) begin
+        shape.vertex[k].bary[0] = v[k].bary0;
+        shape.vertex[k].bary[1] = v[k].bary1;
+      end else begin
+        shape.vertex[k].bary[0] = (k == 1) ? 32'h3f80_0000 : 32'd0;
+        shape.vertex[k].bary[1] = (k == 2) ? 32'h3f80_0000 : 32'd0;
+      end
+    end
+    shape.front_facing = $urandom_range(1);
+    shape.clipped = clipped;
+    shape.slot = slot_t'(slot);
+    shape.draw_id = draw_id_t'(draw);
+    items.push_back(shape);
+    record.id = next_id++;
+    record.shape = shape;
+    sent.push_back(record);
+  endfunction
+
+  function automatic void add_marker(fsn_item_e kind, int slot, int draw);
+    fsn_tri_t shape = '0;
+    shape.kind = kind;
+    shape.slot = slot_t'(slot);
+    shape.draw_id = draw_id_t'(draw);
+    items.push_back(shape);
+  endfunction
+
+  function automatic void random_states(bit clamps);
+    for (int s = 0; s < CFG.state_sets; s++) begin
+      fsn_state_t st;
+      st = '0;
+      st.render.blend.constant[0] = $urandom();
+      st.render.blend.constant[3] = $urandom();
+      st.render.depth.func = fsn_cmp_e'($urandom_range(7));
+      st.render.stencil.front.ref_value = $urandom();
+      st.render.flags.may_discard = $urandom_range(1);
+      st.render.viewport_rect.x0 = 0;
+      st.render.viewport_rect.y0 = 0;
+      st.render.viewport_rect.x1 = 14'(width);
+      st.render.viewport_rect.y1 = 14'(height);
+      if (clamps && s >= 2) begin
+        st.render.viewport_rect.x0 = 14'($urandom_range(width / 2));
+        st.render.viewport_rect.y0 = 14'($urandom_range(height / 2));
+        st.render.viewport_rect.x1 = 14'($urandom_range(width, width / 2));
+        st.render.viewport_rect.y1 = 14'($urandom_range(height, height / 2));
+        if (s == 7) st.render.viewport_rect.x1 = 14'(8192);
+      end
+      if (clamps && s >= 4) begin
+        st.render.scissor_enable = 1'b1;
+        st.render.scissor.x0 = 14'($urandom_range(width / 2));
+        st.render.scissor.y0 = 14'($urandom_range(height / 2));
+        st.render.scissor.x1 = 14'($urandom_range(width));
+        st.render.scissor.y1 = 14'($urandom_range(height));
+      end
+      state[s] = st;
+    end
+  endfunction
+
+  // a mix of sizes, with some degenerate and some clipped triangles
+  function automatic void random_triangles(int count, int draws, int max_size, bit odd_ok);
+    int per_draw = (count + draws - 1) / draws;
+    int done = 0;
+    for (int d = 0; d < draws && done < count; d++) begin
+      int slot = $urandom_range(CFG.state_sets - 1);
+      int draw = $urandom_range(65535);
+      for (int k = 0; k < per_draw && done < count; k++) begin
+        longint size = 256 * (1 + $urandom_range(max_size));
+        longint cx = $urandom_range(256 * (width + 64)) - 256 * 32;
+        longint cy = $urandom_range(256 * (height + 64)) - 256 * 32;
+        bit clipped = odd_ok && ($urandom_range(9) == 0);
+        vertex_t v[3];
+        for (int i = 0; i < 3; i++) begin
+          longint vx = cx + longint'($urandom_range(2 * size)) - size;
+          longint vy = cy + longint'($urandom_range(2 * size)) - size;
+          v[i] = new_vertex(vx, vy, clipped);
+        end
+        if (odd_ok && $urandom_range(19) == 0) v[2] = v[1];
+        add_triangle(v[0], v[1], v[2], slot, draw, clipped);
+        if (odd_ok && $urandom_range(3) == 0 && k + 1 < per_draw && done + 1 < count) begin
+          vertex_t extra = new_vertex(
+              cx + longint'($urandom_range(
+                  2 * size
+              )) - size,
+              cy + longint'($urandom_range(
+                  2 * size
+              )) - size,
+              clipped
+          );
+          // a clipped neighbour may share a position with other barycentrics
+          if (clipped && $urandom_range(1)) v[1].bary0 = v[1].bary0 ^ 32'h0000_0100;
+          add_triangle(v[2], v[1], extra, slot, draw, clipped);
+          k++;
+          done++;
+        end
+        done++;
+      end
+      add_marker(ITEM_DRAW_END, slot, draw);
+    end
+  endfunction
+
+  // strips of tile-sized triangles with vertices on tile corners, one new vertex a triangle
+  function automatic void strip_row(int row, int draw);
+    longint grid = 256 * T;
+    int slot = draw % CFG.state_sets;
+    vertex_t top = new_vertex(0, row * grid, 0);
+    vertex_t bottom = new_vertex(0, (row + 1) * grid, 0);
+    for (int c = 0; c < tiles_x; c++) begin
+      vertex_t next_top = new_vertex((c + 1) * grid, row * grid, 0);
+      vertex_t next_bottom = new_vertex((c + 1) * grid, (row + 1) * grid, 0);
+      add_triangle(top, bottom, next_top, slot, draw, 0);
+      add_triangle(bottom, next_top, next_bottom, slot, draw, 0);
+      top = next_top;
+      bottom = next_bottom;
+    end
+    add_marker(ITEM_DRAW_END, slot, draw);
+  endfunction
+
+  // expected lists and the order of entries
+  function automatic void build_expected();
+    expected.delete();
+    events.delete();
+    walk_start.delete();
+    foreach (sent[k]) begin
+      int tiles [$];
+      int start;
+      reference_tiles(sent[k].shape, tiles, start);
+      if ($test$plusargs("trace"))
+        $display(
+            "MODEL %0d start %0d tiles %p v %0d %0d %0d %0d %0d %0d slot %0d",
+            k,
+            start,
+            tiles,
+            sent[k].shape.vertex[0].x,
+            sent[k].shape.vertex[0].y,
+            sent[k].shape.vertex[1].x,
+            sent[k].shape.vertex[1].y,
+            sent[k].shape.vertex[2].x,
+            sent[k].shape.vertex[2].y,
+            sent[k].shape.slot
+        );
+      walk_start[sent[k].id] = start;
+      foreach (tiles[j]) begin
+        event_t e;
+        expected[tiles[j]].push_back(sent[k].id);
+        e.id   = sent[k].id;
+        e.tile = tiles[j];
+        events.push_back(e);
+      end
+    end
+  endfunction
+
+  // memory access for the decoder
+  function automatic longint unsigned read_bytes(longint unsigned addr, int bytes);
+    longint unsigned value = 0;
+    for (int b = bytes - 1; b >= 0; b--) begin
+      value = (value << 8) | (u_mem.mem.exists(addr + b) ? u_mem.mem[addr+b] : 0);
+    end
+    return value;
+  endfunction
+
+  function automatic bit pointer_ok(longint unsigned pointer, string what);
+    if (pointer >= 256 * pool_chunks) begin
+      $error("%s pointer %0d outside the pool of %0d chunks", what, pointer, pool_chunks);
+      errors++;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void own_chunk(longint unsigned pointer, int kind, string what);
+    int chunk = int'(pointer >> 8);
+    if (chunk_kind.exists(chunk) && chunk_kind[chunk] != kind) begin
+      $error("chunk %0d holds both segments and blocks (%s)", chunk, what);
+      errors++;
+    end
+    chunk_kind[chunk] = kind;
+  endfunction
+
+  // one triangle of a block against the triangle that was sent
+  function automatic bit triangle_matches(longint unsigned block, int index, fsn_tri_t want);
+    longint unsigned base = PoolBase + 16 * block;
+    longint unsigned state_pointer = read_bytes(base, 4);
+    int triangles = int'(read_bytes(base + 4, 1));
+    int vertices = int'(read_bytes(base + 5, 1));
+    bit bary = read_bytes(base + 6, 1) & 1;
+    int draw = int'(read_bytes(base + 8, 2));
+    int stride = bary ? 28 : 20;
+    longint unsigned record = read_bytes(base + 16 + 4 * index, 4);
+    logic [511:0] render_bits;
+    if (index >= triangles || triangles > 32 || vertices > 96) return 0;
+    if (((16 * block) & 'hfff) + 144 + stride * vertices > 4096) begin
+      $error("block %0d crosses its chunk", block);
+      errors++;
+    end
+    if (int'(read_bytes(base + 10, 2)) != epoch) return 0;
+    own_chunk(block, 2, "block");
+    if (!pointer_ok(state_pointer, "state")) return 0;
+    own_chunk(state_pointer, 2, "state");
+    for (int b = 0; b < 64; b++)
+    render_bits[b*8+:8] = 8'(read_bytes(PoolBase + 16 * state_pointer + b, 1));
+    if (render_bits[447:0] != 448'(state[want.slot].render) || render_bits[511:448] != '0) return 0;
+    if (draw != int'(want.draw_id)) return 0;
+    if (record[24] != want.front_facing || record[25] != want.clipped) return 0;
+    for (int k = 0; k < 3; k++) begin
+      int j = int'((record >> (8 * k)) & 'h7f);
+      longint unsigned v = base + 144 + stride * j;
+      logic [31:0] bary0 = (k == 1) ? 32'h3f80_0000 : 32'd0;
+      logic [31:0] bary1 = (k == 2) ? 32'h3f80_0000 : 32'd0;
+      if (j >= vertices) return 0;
+      if (32'(read_bytes(v, 4)) != 32'(signed'(want.vertex[k].x))) return 0;
+      if (32'(read_bytes(v + 4, 4)) != 32'(signed'(want.vertex[k].y))) return 0;
+      if (32'(read_bytes(v + 8, 4)) != want.vertex[k].z) return 0;
+      if (32'(read_bytes(v + 12, 4)) != want.vertex[k].inv_w) return 0;
+      if (32'(read_bytes(v + 16, 4)) != want.handle[k]) return 0;
+      if (bary) begin
+        bary0 = 32'(read_bytes(v + 20, 4));
+        bary1 = 32'(read_bytes(v + 24, 4));
+      end
+      if (bary0 != want.vertex[k].bary[0] || bary1 != want.vertex[k].bary[1]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // walk every tile list and compare it with the model
+  function automatic void decode_and_check(bit truncated, output int matched_events);
+    int decoded[int][$];
+    int block_of[int];
+    int lists = 0;
+    int entries = 0;
+    int segments = 0;
+    chunk_kind.delete();
+    matched_events = 0;
+    for (int tile = 0; tile < tiles_x * tiles_y; tile++) begin
+      longint unsigned header = HeaderBase + 16 * tile;
+      longint unsigned head = read_bytes(header, 4);
+      longint unsigned tail = read_bytes(header + 4, 4);
+      int header_epoch = int'(read_bytes(header + 8, 2));
+      int tail_count = int'(read_bytes(header + 10, 1));
+      int spilled = int'(read_bytes(header + 11, 1));
+      longint unsigned segment = head;
+      int chain = 0;
+      if (header_epoch != epoch) continue;
+      lists++;
+      if (preload_epoch.exists(tile)) begin
+        bit want = preload_spilled[tile] && preload_epoch[tile] >= first_epoch;
+        if (spilled != int'(want)) begin
+          $error("tile %0d spilled flag %0d, expected %0d", tile, spilled, want);
+          errors++;
+        end
+      end else if (spilled != 0) begin
+        $error("tile %0d spilled flag set", tile);
+        errors++;
+      end
+      if (tail_count < 1 || tail_count > 7) begin
+        $error("tile %0d tail count %0d", tile, tail_count);
+        errors++;
+        continue;
+      end
+      forever begin
+        longint unsigned address;
+        int limit;
+        if (!pointer_ok(segment, "segment")) break;
+        if (segment % 4 != 0) begin
+          $error("segment pointer %0d not 64-byte aligned", segment);
+          errors++;
+          break;
+        end
+        if (++chain > 64 * pool_chunks) begin
+          $error("tile %0d chain longer than the pool", tile);
+          errors++;
+          break;
+        end
+        own_chunk(segment, 1, "segment");
+        segments++;
+        address = PoolBase + 16 * segment;
+        limit   = (segment == tail) ? tail_count : int'(read_bytes(address + 62, 1));
+        if (limit < 1 || limit > 7) begin
+          $error("segment %0d of tile %0d has %0d entries", segment, tile, limit);
+          errors++;
+          break;
+        end
+        if (segment != tail && int'(read_bytes(address + 60, 2)) != epoch) begin
+          $error("segment %0d of tile %0d has epoch %0d", segment, tile, read_bytes(address + 60, 2
+                 ));
+          errors++;
+        end
+        for (int e = 0; e < limit; e++) begin
+          longint unsigned block = read_bytes(address + 8 * e, 4);
+          longint unsigned mask = read_bytes(address + 8 * e + 4, 4);
+          if (mask == 0) continue;
+          entries++;
+          if (!pointer_ok(block, "block")) continue;
+          for (int i = 0; i < 32; i++) begin
+            if (mask[i]) begin
+              int position = decoded[tile].size();
+              if (position >= expected[tile].size()) begin
+                $error("tile %0d has more than the %0d expected triangles", tile,
+                       expected[tile].size());
+                errors++;
+              end else if (!triangle_matches(block, i, sent[expected[tile][position]].shape)) begin
+                $error("tile %0d triangle %0d differs from sent triangle %0d", tile, position,
+                       expected[tile][position]);
+                errors++;
+              end
+              decoded[tile].push_back(position);
+            end
+          end
+        end
+        if (segment == tail) break;
+        segment = read_bytes(address + 56, 4);
+      end
+      if (!truncated && decoded[tile].size() != expected[tile].size()) begin
+        $error("tile %0d has %0d triangles, expected %0d", tile, decoded[tile].size(),
+               expected[tile].size());
+        errors++;
+      end
+      matched_events += decoded[tile].size();
+    end
+    foreach (expected[tile]) begin
+      if (!truncated && expected[tile].size() != 0 && !decoded.exists(tile)) begin
+        $error("tile %0d has no list, expected %0d triangles", tile, expected[tile].size());
+        errors++;
+      end
+    end
+    if (truncated) begin
+      // what was written is exactly the events before the failure
+      int seen[int];
+      foreach (decoded[tile]) seen[tile] = decoded[tile].size();
+      for (int k = 0; k < events.size(); k++) begin
+        int have = seen.exists(events[k].tile) ? seen[events[k].tile] : 0;
+        bit in_buffer = 0;
+        int count = 0;
+        for (int j = 0; j < k; j++) if (events[j].tile == events[k].tile) count++;
+        in_buffer = (count < have);
+        if (k < matched_events && !in_buffer) begin
+          $error("entry %0d (triangle %0d, tile %0d) missing before the failure", k, events[k].id,
+                 events[k].tile);
+          errors++;
+          break;
+        end
+        if (k >= matched_events && in_buffer) begin
+          $error("entry %0d (triangle %0d, tile %0d) written after the failure", k, events[k].id,
+                 events[k].tile);
+          errors++;
+          break;
+        end
+      end
+    end
+    $display(
+        "decode: %0d lists, %0d segments, %0d entries, %0d triangle references, %0d chunks used",
+        lists, segments, entries, matched_events, chunk_kind.size());
+  endfunction
+
+  // pass control
+  task automatic reset_all();
+    rst_n = 1'b0;
+    ctrl  = '0;
+    pass  = '0;
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic start_pass(int w, int h, int chunks, int new_epoch, int first);
+    width = w;
+    height = h;
+    tiles_x = (w + T - 1) / T;
+    tiles_y = (h + T - 1) / T;
+    pool_chunks = chunks;
+    epoch = new_epoch;
+    first_epoch = first;
+    u_mem.allow_base[0] = PoolBase;
+    u_mem.allow_size[0] = 4096 * chunks;
+    u_mem.allow_base[1] = HeaderBase;
+    u_mem.allow_size[1] = 16 * tiles_x * tiles_y;
+    @(negedge clk);
+    pass.width = 14'(w);
+    pass.height = 14'(h);
+    pass.header_base = addr_t'(HeaderBase);
+    ctrl.pool_base = addr_t'(PoolBase);
+    ctrl.pool_chunks = CHUNK_W'(chunks);
+    ctrl.epoch = 16'(new_epoch);
+    ctrl.first_epoch = 16'(first);
+    ctrl.phase = PHASE_BIN;
+    sent.delete();
+    next_id = 0;
+    errs.delete();
+    first_accept = -1;
+    accepted_triangles = 0;
+    // status of the previous pass clears at the start of this one
+    repeat (2) @(posedge clk);
+    if (bin_status.binning_done || bin_status.overflow) begin
+      $error("binning status of the previous pass still set");
+      errors++;
+    end
+  endtask
+
+  task automatic wait_done(longint limit, output bit overflow);
+    longint start = cycle;
+    overflow = 0;
+    while (!bin_status.binning_done && !bin_status.overflow) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        $error("watchdog: binning did not end within %0d cycles", limit);
+        $fatal(1, "FAIL %s", test_name);
+      end
+    end
+    overflow = bin_status.overflow;
+    @(negedge clk);
+    ctrl.phase = PHASE_IDLE;
+  endtask
+
+  task automatic check_clean();
+    if (!u_mem.idle()) begin
+      $error("memory transactions still outstanding");
+      errors++;
+    end
+    for (int s = 0; s < CFG.state_sets; s++) begin
+      if (releases[s] != draw_ends[s]) begin
+        $error("slot %0d released %0d times for %0d draw ends", s, releases[s], draw_ends[s]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic run_and_check(string label, longint limit);
+    bit overflow;
+    int matched;
+    build_expected();
+    wait_done(limit, overflow);
+    repeat (20) @(posedge clk);
+    if (overflow) begin
+      $error("%s: unexpected overflow", label);
+      errors++;
+    end
+    if (errs.size() != 0) begin
+      $error("%s: unexpected error log entry %s", label, errs[0].code.name());
+      errors++;
+    end
+    decode_and_check(0, matched);
+    check_clean();
+    $display("%s: %0d triangles, %0d expected entries, %0d found", label, sent.size(),
+             events.size(), matched);
+  endtask
+
+  task automatic preload_headers(int count);
+    preload_spilled.delete();
+    preload_epoch.delete();
+    for (int k = 0; k < count; k++) begin
+      int tile = $urandom_range(tiles_x * tiles_y - 1);
+      int old = $urandom_range(1) ? first_epoch : first_epoch - 1 - $urandom_range(3);
+      bit spilled = $urandom_range(3) != 0;
+      longint unsigned header = HeaderBase + 16 * tile;
+      for (int b = 0; b < 16; b++) u_mem.mem[header+b] = 8'($urandom());
+      u_mem.mem[header+8]   = 8'(old);
+      u_mem.mem[header+9]   = 8'(old >> 8);
+      u_mem.mem[header+11]  = 8'(spilled);
+      preload_epoch[tile]   = old;
+      preload_spilled[tile] = spilled;
+    end
+  endtask
+
+  // tests
+  task automatic test_list();
+    for (int pass_index = 0; pass_index < 2; pass_index++) begin
+      start_pass(300, 200, 256, 7 + pass_index, 7 + pass_index);
+      random_states(1);
+      random_triangles(600, 24, 48, 1);
+      random_triangles(200, 10, 300, 1);
+      add_marker(ITEM_PASS_END, 0, 0);
+      run_and_check(pass_index == 0 ? "lists" : "lists, second pass", 400000);
+    end
+  endtask
+
+  task automatic test_random();
+    u_mem.ready_percent = 60;
+    valid_percent = 70;
+    start_pass(1920, 1080, 2048, 41, 40);
+    random_states(1);
+    preload_headers(300);
+    random_triangles(3000, 60, 100, 1);
+    random_triangles(100, 10, 2000, 1);
+    add_marker(ITEM_PASS_END, 0, 0);
+    run_and_check("random", 4000000);
+  endtask
+
+  task automatic test_strip(int bands, int layers);
+    longint cycles;
+    real rate;
+    start_pass(1920, 1080, 4096, 3, 3);
+    random_states(0);
+    for (int band = 0; band < bands; band++) begin
+      for (int layer = 0; layer < 2; layer++) begin
+        for (int row = 2 * band; row < 2 * band + 2 && row < tiles_y; row++)
+        strip_row(row, row + 100 * layer);
+      end
+    end
+    for (int layer = 0; layer < layers; layer++) begin
+      for (int row = 0; row < tiles_y; row++) strip_row(row, 1000 + row + 100 * layer);
+    end
+    add_marker(ITEM_PASS_END, 0, 0);
+    run_and_check("strips", 8000000);
+    cycles = last_accept - first_accept + 1;
+    rate   = real'(accepted_triangles) / real'(cycles);
+    $display("RATE %s: %0d one-tile triangles in %0d cycles, %0.3f per clock (target 0.5)",
+             test_name, accepted_triangles, cycles, rate);
+    for (int w = 0; w < 2; w++) begin
+      $display("  %s writes: %0d bursts, %0.1f beats a burst, peak %0d outstanding",
+               w == 0 ? "binner" : "manager", u_mem.total_bursts[w],
+               real'(u_mem.total_beats[w]) / real'(u_mem.total_bursts[w]), u_mem.peak_writes[w]);
+    end
+  endtask
+
+  task automatic test_overflow(int chunks, int new_epoch, bit big);
+    bit overflow;
+    int matched;
+    int failing;
+    start_pass(640, 480, chunks, new_epoch, new_epoch);
+    random_states(0);
+    // a first triangle over the whole target fills a small pool by itself
+    if (big) begin
+      add_triangle(new_vertex(-256 * 16, -256 * 16, 0), new_vertex(256 * 1400, 0, 0), new_vertex(
+                   0, 256 * 1000, 0), 1, 77, 0);
+      add_marker(ITEM_DRAW_END, 1, 77);
+    end
+    random_triangles(700, 8, 160, 0);
+    build_expected();
+    add_marker(ITEM_PASS_END, 0, 0);
+    wait_done(2000000, overflow);
+    repeat (20) @(posedge clk);
+    if (!overflow) begin
+      $error("pool of %0d chunks did not overflow", chunks);
+      errors++;
+    end
+    if (errs.size() != 1) begin
+      $error("%0d error log entries on overflow, expected 1", errs.size());
+      errors++;
+    end
+    decode_and_check(1, matched);
+    failing = matched;
+    if (errs.size() != 0 && failing < events.size()) begin
+      int tile = int'(errs[0].info[17:0]);
+      int draw = int'(errs[0].info[33:18]);
+      event_t e = events[failing];
+      bit first_of_triangle = (failing == 0) || (events[failing-1].id != e.id);
+      bit ok_tile = (tile == e.tile) || (first_of_triangle && tile == walk_start[e.id]);
+      if (!ok_tile || draw != int'(sent[e.id].shape.draw_id)) begin
+        $error("overflow reported at tile %0d draw %0d, expected tile %0d draw %0d", tile, draw,
+               e.tile, sent[e.id].shape.draw_id);
+        errors++;
+      end
+      if (errs[0].code != ((events[0].id == e.id) ? ERR_POOL_PRIMITIVE : ERR_POOL_OVERFLOW)) begin
+        $error("overflow logged as %s", errs[0].code.name());
+        errors++;
+      end
+    end
+    $display("overflow: failed at entry %0d of %0d with %0d chunks", failing, events.size(),
+             chunks);
+    abort_pass();
+  endtask
+
+  task automatic abort_pass();
+    longint start = cycle;
+    @(negedge clk);
+    ctrl.abort = 1'b1;
+    items.delete();
+    do begin
+      @(posedge clk);
+      if (cycle - start > 100000) begin
+        $error("watchdog: no idle after abort");
+        $fatal(1, "FAIL %s", test_name);
+      end
+    end while (!(bin_status.idle && pbm_status.idle && u_mem.idle()));
+    @(negedge clk);
+    ctrl.abort = 1'b0;
+    ctrl.phase = PHASE_IDLE;
+    repeat (200) @(posedge clk);
+    for (int s = 0; s < CFG.state_sets; s++) begin
+      releases[s]  = 0;
+      draw_ends[s] = 0;
+    end
+  endtask
+
+  // tiles that share a tail entry and a line, so each visit evicts the other tile
+  task automatic test_pingpong();
+    longint grid = 256 * T;
+    start_pass(1920, 1080, 1024, 50, 50);
+    random_states(0);
+    for (int k = 0; k < 600; k++) begin
+      int pair = (k / 2) % 4;
+      int tile = 7 * pair + 3 + ((k % 2) ? CFG.tail_entries : 0);
+      longint x = longint'(tile % tiles_x) * grid + grid / 4;
+      longint y = longint'(tile / tiles_x) * grid + grid / 4;
+      vertex_t a = new_vertex(x, y, 0);
+      vertex_t b = new_vertex(x + grid / 2, y, 0);
+      vertex_t c = new_vertex(x, y + grid / 2, 0);
+      add_triangle(a, b, c, k % 3, 7, 0);
+    end
+    for (int s = 0; s < 3; s++) add_marker(ITEM_DRAW_END, s, 7);
+    add_marker(ITEM_PASS_END, 0, 0);
+    run_and_check("ping-pong", 2000000);
+  endtask
+
+  task automatic test_abort();
+    for (int round = 0; round < 3; round++) begin
+      int when = 200 + $urandom_range(4000);
+      u_mem.ready_percent = 50 + 20 * round;
+      start_pass(800, 600, 512, 20 + 2 * round, 20 + 2 * round);
+      random_states(1);
+      random_triangles(3000, 20, 200, 1);
+      add_marker(ITEM_PASS_END, 0, 0);
+      repeat (when) @(posedge clk);
+      abort_pass();
+      $display("abort: round %0d aborted after %0d cycles, idle reached", round, when);
+    end
+    u_mem.ready_percent = 80;
+    start_pass(800, 600, 512, 30, 30);
+    random_states(1);
+    random_triangles(500, 10, 100, 1);
+    add_marker(ITEM_PASS_END, 0, 0);
+    run_and_check("after abort", 1000000);
+  endtask
+
+  initial begin
+    int bands = 4;
+    int layers = 1;
+    int chunks = 12;
+    string kind;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "bin_list";
+    void'($value$plusargs("bands=%d", bands));
+    void'($value$plusargs("layers=%d", layers));
+    void'($value$plusargs("chunks=%d", chunks));
+    triangle_valid = 1'b0;
+    state = '0;
+    reset_all();
+    // a name ending in _small runs the same test on the small build
+    kind = test_name;
+    if (kind.len() > 6 && kind.substr(kind.len() - 6, kind.len() - 1) == "_small")
+      kind = kind.substr(0, kind.len() - 7);
+    case (kind)
+      "bin_list": test_list();
+      "bin_random": test_random();
+      "bin_strip", "bin_strip_fast": test_strip(bands, layers);
+      "bin_overflow": begin
+        test_overflow(chunks, 9, 0);
+        test_overflow(chunks + 2, 10, 0);
+        test_overflow(3, 11, 0);
+        test_overflow(2, 12, 0);
+        test_overflow(2, 13, 1);
+      end
+      "bin_abort": test_abort();
+      "bin_pingpong": test_pingpong();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    errors += u_mem.errors;
+    if (errors != 0) $fatal(1, "FAIL %s with %0d errors", test_name, errors);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+# binner and parameter-buffer manager
+BIN_TESTS := bin_list bin_random bin_overflow bin_abort bin_pingpong bin_strip bin_strip_fast
+BIN_TESTS += $(addsuffix _small,$(BIN_TESTS))
+TESTS += $(BIN_TESTS)
+
+$(foreach t,$(BIN_TESTS),$(eval $(t)_F := dv/unit/bin/bin.f))
+$(foreach t,$(BIN_TESTS),$(eval $(t)_TOP := bin_tb))
+$(foreach t,$(BIN_TESTS),$(eval $(t)_ARGS := +test=$(t)))
+
+$(foreach t,$(filter %_small,$(BIN_TESTS)),$(eval $(t)_F := dv/unit/bin/bin_small.f))
+
+# binner workload at the memory latency of the budgets, 32 writes outstanding per client
+BIN_SLOW_MEMORY := +write_min=100 +write_max=400 +read_min=100 +read_max=400 +write_cap=32 \
+  +read_cap=16 +ready_percent=100
+BIN_FAST_MEMORY := +write_min=10 +write_max=30 +read_min=5 +read_max=20 +write_cap=64 \
+  +read_cap=16 +ready_percent=100
+bin_strip_ARGS := +test=bin_strip +bands=4 +layers=2 $(BIN_SLOW_MEMORY)
+bin_strip_small_ARGS := +test=bin_strip_small +bands=3 +layers=1 $(BIN_SLOW_MEMORY)
+bin_strip_fast_ARGS := +test=bin_strip_fast +bands=4 +layers=2 $(BIN_FAST_MEMORY)
+bin_strip_fast_small_ARGS := +test=bin_strip_fast_small +bands=3 +layers=1 $(BIN_FAST_MEMORY)
