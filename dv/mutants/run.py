@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "mutants.tsv")
+DISPOSITIONS = os.path.join(HERE, "dispositions.tsv")
+RECORD = os.path.join(HERE, "results.tsv")
+BUILD = os.path.join("build", "mutants")
+MAX_WAIVERS = 2
+
+
+def read_tsv(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        lines = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+    header, rows = lines[0], lines[1:]
+    return [dict(zip(header, row)) for row in rows]
+
+
+def locate(lines, number, old):
+    if 0 < number <= len(lines) and lines[number - 1].strip() == old:
+        return number - 1, ""
+    matches = [k for k, text in enumerate(lines) if text.strip() == old]
+    if len(matches) == 1:
+        return matches[0], f"line moved to {matches[0] + 1}"
+    if not matches:
+        return None, "line is gone"
+    return None, f"old text is on {len(matches)} lines and line {number} no longer holds it"
+
+
+def slang(files, tree):
+    command = ["slang", "--quiet", "--error-limit", "20", "-y", os.path.join(tree, "rtl", "macro"),
+               "--libext", ".sv"] + files
+    done = subprocess.run(command, capture_output=True, text=True, timeout=300)
+    return done.returncode == 0, done.stdout + done.stderr
+
+
+def build_check(files_list, tree, mutated, original):
+    with open(files_list) as handle:
+        words = handle.read().split()
+    sources = []
+    skip = False
+    for word in words:
+        if skip:
+            sources.append(word)
+            skip = False
+        elif word in ("-y", "-v", "-I"):
+            skip = True
+            sources.append(word)
+        elif word.startswith("+") or word.startswith("-"):
+            sources.append(word)
+        elif not word.startswith(os.path.join(tree, "dv") + os.sep):
+            sources.append(word)
+    if mutated not in sources:
+        return "error", f"{os.path.relpath(mutated, tree)} is not in the test's file list"
+    baseline = [original if word == mutated else word for word in sources]
+    ok, log = slang(baseline, tree)
+    if not ok:
+        return "error", "the sources do not elaborate without the mutant: " + log.strip().splitlines()[0]
+    ok, log = slang(sources, tree)
+    if not ok:
+        first = next((line for line in log.splitlines() if "error" in line), log.strip()[:200])
+        return "removed", "does not build: " + re.sub(r"^\S*/tree/", "", first.strip())
+    return "ok", ""
+
+
+def run_row(row, timeout):
+    ident = row["id"]
+    folder = os.path.join(ROOT, BUILD, ident)
+    tree = os.path.join(folder, "tree")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, "rtl"), ignore=ignore)
+    shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(tree, "dv"), ignore=ignore)
+
+    # the one-line change, in the copy only
+    target = os.path.join(tree, row["file"])
+    if not os.path.exists(target):
+        return ident, "removed", "file is gone"
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index, note = locate(lines, int(row["line"]), row["old"])
+    if index is None:
+        return ident, "removed", note
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+
+    test = row["test"]
+    out = os.path.join(BUILD, ident, "out")
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    start = time.time()
+    subprocess.run(
+        ["make", "--no-print-directory", "-C", ROOT, f"run-{test}", f"ROOT={tree}", f"BUILD={out}",
+         f"TEST_TIMEOUT={timeout}"],
+        capture_output=True, text=True, env=env,
+    )
+    seconds = time.time() - start
+    result_file = os.path.join(ROOT, out, "test", test, "result")
+    if not os.path.exists(result_file):
+        return ident, "error", f"{test} left no result"
+    with open(result_file) as handle:
+        results = [line.strip() for line in handle if line.strip()]
+
+    files_list = os.path.join(ROOT, out, "test", test, "files.f")
+    if not os.path.exists(files_list):
+        return ident, "error", f"{test} has no file list: {results[0] if results else ''}"
+    verdict, detail = build_check(files_list, tree, target, os.path.join(ROOT, row["file"]))
+    if verdict != "ok":
+        return ident, verdict, detail
+
+    where = f" ({note})" if note else ""
+    failed = [line for line in results if not line.startswith("PASS ")]
+    if not failed:
+        seeds = f"{len(results)} seed" + ("s" if len(results) > 1 else "")
+        return ident, "survived", f"{test} passed on {seeds}{where}"
+    first = failed[0]
+    if "time limit" in first:
+        return ident, "timeout", f"{first}{where}"
+    if "preparation failed" in first or "file list" in first or "no " + test + "_F" in first:
+        return ident, "error", f"{first}{where}"
+    if "no PASS line" in first:
+        return ident, "unclear", f"{test} ended without PASS and without a failure{where}"
+    seed = re.search(r"seed (\d+)", first)
+    log = os.path.join(ROOT, out, "test", test, f"seed{seed.group(1) if seed else 1}.log")
+    reason = "no failure line in the log"
+    if os.path.exists(log):
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        for line in text.splitlines():
+            found = re.search(r"/tree/((?:rtl|dv)/\S+?\.sv:\d+):?\s*(.*)", line)
+            if not found or not re.search(r"error|fatal|assert", line, re.I):
+                continue
+            place, message = found.groups()
+            # text in brackets after the place is the simulator's own, not the testbench's
+            if place.startswith("rtl/") or message.startswith("["):
+                reason = f"assertion at {place}"
+            else:
+                reason = f"check at {place}: {message[:120]}"
+            break
+    return ident, "caught", f"{test} failed in {seconds:.0f} s: {reason}{where}"
+
+
+def prove(disposition):
+    script = os.path.join(HERE, disposition.get("proof", "").strip())
+    if not disposition.get("proof", "").strip() or not os.path.exists(script):
+        return False, "no eqy proof file"
+    folder = os.path.join(ROOT, BUILD, disposition["id"], "eqy")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(os.path.dirname(folder), exist_ok=True)
+    try:
+        done = subprocess.run(["eqy", "-f", script, "-d", folder], cwd=ROOT, capture_output=True,
+                              text=True, timeout=1200)
+    except (OSError, subprocess.TimeoutExpired) as failure:
+        return False, f"eqy did not finish: {failure}"
+    return done.returncode == 0, "proved by eqy" if done.returncode == 0 else f"eqy exit {done.returncode}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--units", default="", help="run the rows of these units")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=120)
+    parser.add_argument("--record", action="store_true", help="write dv/mutants/results.tsv")
+    args = parser.parse_args()
+
+    rows = read_tsv(TABLE)
+    units = set(args.units.split())
+    chosen = [r for r in rows if r["id"] in args.ids or r["unit"] in units]
+    if not chosen:
+        sys.exit("run.py: no row chosen")
+    dispositions = {d["id"]: d for d in read_tsv(DISPOSITIONS)}
+    waivers = [d for d in dispositions.values() if d["disposition"] == "waived"]
+
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = sorted(pool.map(lambda r: run_row(r, args.timeout), chosen))
+
+    failures = 0
+    lines = []
+    for ident, result, note in outcomes:
+        disposition = dispositions.get(ident)
+        ok = result in ("caught", "removed")
+        shown = result
+        if result in ("survived", "timeout", "unclear") and disposition:
+            if disposition["disposition"] == "equivalent":
+                ok, proof = prove(disposition)
+                shown = "equivalent" if ok else f"{result}, proof failed"
+                note = f"{note}; {proof}; {disposition['reason']}"
+            elif disposition["disposition"] == "waived":
+                ok = True
+                shown = "waived"
+                note = f"{note}; {disposition['reason']}"
+        if not ok:
+            failures += 1
+        lines.append((ident, shown, note))
+        print(f"{ident}\t{shown}\t{note}")
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        failures += 1
+    for d in waivers:
+        if not d.get("reason", "").strip():
+            print(f"waiver of {d['id']} gives no reason")
+            failures += 1
+    summary = {}
+    for _, shown, _ in lines:
+        summary[shown] = summary.get(shown, 0) + 1
+    print(", ".join(f"{v} {k}" for k, v in sorted(summary.items())) + f" in {time.time() - start:.0f} s")
+
+    output = os.path.join(ROOT, BUILD, "results.tsv")
+    targets = [output] + ([RECORD] if args.record else [])
+    for path in targets:
+        with open(path, "w") as handle:
+            handle.write("id\tresult\tnote\n")
+            for line in lines:
+                handle.write("\t".join(line) + "\n")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
