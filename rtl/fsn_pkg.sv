@@ -62,7 +62,6 @@ package fsn_pkg;
 
   // geometry ranges
   localparam int unsigned SUBPIXEL_BITS = 8;
-  localparam int unsigned MAX_TARGET = 8192;
   localparam int unsigned PIXEL_W = 13;
   localparam int unsigned QUAD_POS_W = PIXEL_W - 1;
   localparam int unsigned TILE_POS_W = PIXEL_W - 4;

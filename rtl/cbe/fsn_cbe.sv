@@ -16,7 +16,10 @@ module fsn_cbe
     input logic buffer_free_valid_i,
     input logic buffer_free_i,
     input logic cbuf_req_valid_i,
+    // reload writes are not built, so the write data is unread
+    // verilator lint_off UNUSEDSIGNAL
     input fsn_cbuf_req_t cbuf_req_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic cbuf_req_ready_o,
     output logic cbuf_rsp_valid_o,
     output fsn_cbuf_rsp_t cbuf_rsp_o,

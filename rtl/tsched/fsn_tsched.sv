@@ -84,6 +84,8 @@ module fsn_tsched
 
   // list state
   fsn_tile_t tile_q;
+  // headers and block headers are kept whole, though not every field is read yet
+  // verilator lint_off UNUSEDSIGNAL
   logic [127:0] header_q;
   logic [31:0] segment_q;
   logic [31:0] chain_q;
@@ -95,6 +97,7 @@ module fsn_tsched
   logic [31:0] mask_q;
   logic [31:0] emit_mask_q;
   logic [127:0] block_header_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [31:0][25:0] index_q;
   logic [3:0] block_beat_q;
   logic [1:0] buffer_busy_q;
@@ -110,7 +113,7 @@ module fsn_tsched
   logic victim_found;
   logic [SlotWidth-1:0] hit_slot;
   logic hit;
-  logic [511:0] record_q;
+  logic [383:0] record_q;
   logic [6:0] vmin;
   logic [6:0] vmax;
   logic [4:0] emit_index;
@@ -122,7 +125,11 @@ module fsn_tsched
   // vertex stream parse
   logic [5:0] stride;
   logic [11:0] span_first_byte;
+  // verilator lint_off UNUSEDSIGNAL
   logic [11:0] span_last_byte;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [7:0] span_last_beat;
+  logic [7:0] span_first_beat;
   logic [4:0] skip_q;
   logic [7:0] span_beats_q;
   logic [7:0] span_beat_q;
@@ -231,9 +238,9 @@ module fsn_tsched
     end
   end
 
-  logic [511:0] record_bits;
+  logic [$bits(fsn_render_state_t)-1:0] record_bits;
 
-  assign record_bits = {rd_data_i.data, record_q[383:0]};
+  assign record_bits = $bits(fsn_render_state_t)'({rd_data_i.data, record_q});
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     fsn_render_state_t slot_state_q;
@@ -283,6 +290,8 @@ module fsn_tsched
   assign stride = block_header_q[48] ? 6'd28 : 6'd20;
   assign span_first_byte = 12'd144 + 12'(stride) * 12'(vmin);
   assign span_last_byte = 12'd144 + 12'(stride) * (12'(vmax) + 12'd1) - 12'd1;
+  assign span_last_beat = span_last_byte[11:4];
+  assign span_first_beat = span_first_byte[11:4];
 
   // lowest triangle still to emit
   always_comb begin
@@ -330,7 +339,7 @@ module fsn_tsched
             '(
             {span_first_byte[11:4], 4'h0}
             ),
-            len: 8'(span_last_byte[11:4] - span_first_byte[11:4])
+            len: 8'(span_last_beat - span_first_beat)
         };
       end
       default: ;
@@ -519,7 +528,7 @@ module fsn_tsched
 
         LIST_STATE_DATA: begin
           if (rd_data_valid_i && rsp_to_list) begin
-            record_q[128*beat_q+:128] <= rd_data_i.data;
+            if (beat_q != 2'd3) record_q[128*beat_q+:128] <= rd_data_i.data;
             beat_q <= beat_q + 1'b1;
             if (rd_data_i.last) begin
               slot_valid_q[slot_q] <= !rd_data_i.error;
@@ -596,7 +605,7 @@ module fsn_tsched
       parse_count_q <= '0;
     end else if (state_q == LIST_VERTEX) begin
       skip_q <= 5'(span_first_byte[3:0]);
-      span_beats_q <= 8'(span_last_byte[11:4] - span_first_byte[11:4]) + 8'd1;
+      span_beats_q <= 8'(span_last_beat - span_first_beat) + 8'd1;
       span_beat_q <= '0;
       vertex_next_q <= vmin;
       vertex_left_q <= vmax - vmin + 7'd1;

@@ -15,18 +15,23 @@ module fsn_wout
     input logic cbuf_rsp_valid_i,
     input fsn_cbuf_rsp_t cbuf_rsp_i,
     output logic zbuf_req_valid_o,
+    // spill, reload and response errors are not built, so these inputs are unread
+    // verilator lint_off UNUSEDSIGNAL
     output fsn_zbuf_req_t zbuf_req_o,
     input logic zbuf_req_ready_i,
     input logic zbuf_rsp_valid_i,
     input fsn_zbuf_rsp_t zbuf_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic buffer_free_valid_o,
     output logic buffer_free_o,
+    // verilator lint_off UNUSEDSIGNAL
     output logic rd_req_valid_o,
     output fsn_mem_req_t rd_req_o,
     input logic rd_req_ready_i,
     input logic rd_data_valid_i,
     input fsn_mem_rdata_t rd_data_i,
     output logic rd_data_ready_o,
+    // verilator lint_on UNUSEDSIGNAL
     output logic wr_req_valid_o,
     output fsn_mem_req_t wr_req_o,
     input logic wr_req_ready_i,
@@ -34,7 +39,9 @@ module fsn_wout
     output fsn_mem_wdata_t wr_data_o,
     input logic wr_data_ready_i,
     input logic wr_rsp_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
     input fsn_mem_wrsp_t wr_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic wr_rsp_ready_o,
     output logic err_valid_o,
     output fsn_err_t err_o,
@@ -43,7 +50,7 @@ module fsn_wout
 );
 
   localparam int unsigned QuadWidth = TILE_W - 1;
-  localparam int unsigned RowQuads = TILE / 2;
+  localparam int unsigned RowQuads = CFG.tile_size / 2;
   localparam int unsigned TargetWidth = (RTS > 1) ? $clog2(RTS) : 1;
   localparam int unsigned BeatsMax = TILE;
   localparam int unsigned BeatWidth = $clog2(BeatsMax + 1);
@@ -59,7 +66,10 @@ module fsn_wout
   } wout_state_e;
 
   wout_state_e state_q;
+  // the reload and partial flags matter once spills are built
+  // verilator lint_off UNUSEDSIGNAL
   fsn_tile_t tile_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [TargetWidth-1:0] target_q;
   logic [QuadWidth-1:0] quad_row_q;
   logic [QuadWidth:0] read_count_q;
@@ -321,7 +331,7 @@ module fsn_wout
       logic [9:0]
       sum = 10'(pixel[8*c+:8]) + 10'(pixel[32+8*c+:8]) + 10'(pixel[64+8*c+:8])
           + 10'(pixel[96+8*c+:8]) + 10'd2;
-      result[8*c+:8] = sum[9:2];
+      result[8*c+:8] = 8'(sum >> 2);
     end
     return result;
   endfunction
