@@ -35,7 +35,9 @@ def locate(lines, number, old):
         return matches[0], f"line moved to {matches[0] + 1}"
     if not matches:
         return None, "line is gone"
-    return None, f"old text is on {len(matches)} lines and line {number} no longer holds it"
+    # edits above the line shift it, so the nearest copy of the text is the moved line
+    nearest = min(matches, key=lambda k: abs(k + 1 - number))
+    return nearest, f"line moved to {nearest + 1}, the nearest of {len(matches)} lines with its text"
 
 
 def slang(files, tree):
