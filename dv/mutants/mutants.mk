@@ -1,6 +1,6 @@
 # units whose share of the mutant table runs in CI
-MUTANT_UNITS := axi bary cbe wout tsched pa clip common
-MUTANT_TIMEOUT ?= 120
+MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe bin pbm
+MUTANT_TIMEOUT ?= 300
 
 .PHONY: mutants
 

@@ -76,7 +76,7 @@ def build_check(files_list, tree, mutated, original):
     return "ok", ""
 
 
-def run_row(row, timeout):
+def run_row(row, timeout, test=None):
     ident = row["id"]
     folder = os.path.join(ROOT, BUILD, ident)
     tree = os.path.join(folder, "tree")
@@ -100,7 +100,7 @@ def run_row(row, timeout):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
-    test = row["test"]
+    test = test or row["test"]
     out = os.path.join(BUILD, ident, "out")
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     start = time.time()
@@ -189,7 +189,13 @@ def main():
 
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = sorted(pool.map(lambda r: run_row(r, args.timeout), chosen))
+        # a survivor of its drawn test runs against the test added for it
+        def run(row):
+            disposition = dispositions.get(row["id"])
+            extra = disposition["proof"] if disposition and disposition["disposition"] == "test" else None
+            return run_row(row, args.timeout, extra)
+
+        outcomes = sorted(pool.map(run, chosen))
 
     failures = 0
     lines = []

@@ -743,6 +743,8 @@ task automatic test_reset();
       end
     join
     reg_check(RegLastEpoch, 32'd0);
+    reg_check(RegIrqStatus, 32'd0);
+    if (irq) fail("interrupt raised by a reset");
     reg_check(RegPoolChunks, 32'd0);
     reg_check(RegLogHead, 32'h0001_0000);
     reg_write(RegPoolChunks, 32'd16);
