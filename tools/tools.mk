@@ -1,0 +1,12 @@
+FLOW_TOOLS := gatesyn poppy
+
+# simulator
+# Memory macros are found by library search, so test file lists need not name them.
+sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) -y $(ROOT)/$(MACRO_DIR) +libext+.sv $(4)
+
+# elaboration check
+# The macro models are read as trusted files and kept as black boxes, as the
+# macros are in synthesis.
+MACRO_MODELS = $(sort $(wildcard $(MACRO_DIR)/*.sv))
+ELAB_MACROS = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
+elab_cmd = gatesyn lint --top $(TOP) --rules chip --no-latches $(ELAB_MACROS) -f $(1)
