@@ -1,0 +1,147 @@
+ROOT := $(CURDIR)
+BUILD := build
+TOP := fsn_top
+BUILDS := large small
+MACRO_DIR := rtl/macro
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TEST_TIMEOUT ?= 300
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+# test registration
+# A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.
+# NAME_PRE, NAME_ARGS, NAME_SEEDS and NAME_TIMEOUT are optional.
+TESTS :=
+include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
+
+.PHONY: all check lint elab test model clean format format-check tools-check
+.PHONY: $(foreach step,lint verilator slang elab,$(addprefix $(step)-,$(BUILDS)))
+
+all: check
+
+check: lint elab test
+
+# lint
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: verilator-% slang-%
+
+$(addprefix verilator-,$(BUILDS)): verilator-%:
+	@mkdir -p $(BUILD)/lint/$*
+	verilator --lint-only -Wall --Mdir $(BUILD)/lint/$* --top-module $(TOP) \
+	  -y $(MACRO_DIR) rtl/lint/verilator.vlt -f rtl/fsn_$*.f
+
+$(addprefix slang-,$(BUILDS)): slang-%:
+	slang --quiet --top $(TOP) --error-limit 0 -Wextra -Werror \
+	  -y $(MACRO_DIR) --libext .sv -f rtl/lint/slang.f -f rtl/fsn_$*.f
+
+# elaboration check
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call elab_cmd,rtl/fsn_$*.f)
+
+# tests
+TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+test:
+	@mkdir -p $(BUILD)/test
+	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(addprefix run-,$(TESTS))
+	@pass=0; fail=0; \
+	if [ -z "$(strip $(TESTS))" ]; then echo "no test is registered"; fail=1; fi; \
+	for t in $(sort $(TESTS)); do \
+	  if [ ! -s $(BUILD)/test/$$t/result ]; then echo "FAIL $$t (no result)"; fail=$$((fail + 1)); continue; fi; \
+	  p=$$(grep -c '^PASS ' $(BUILD)/test/$$t/result); \
+	  f=$$(grep -c -v '^PASS ' $(BUILD)/test/$$t/result); \
+	  grep -v '^PASS ' $(BUILD)/test/$$t/result; \
+	  pass=$$((pass + p)); fail=$$((fail + f)); \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# The simulator runs in the folder of the test. Its file list is rewritten
+# there with absolute paths, and nested lists are read in place.
+define FLATTEN_AWK
+function path(p) { return p ~ /^\// ? p : root "/" p }
+function expand(list,    line, word, n, i, j, dirs, k, out) {
+  if ((getline line < list) < 0) { print "cannot read " list > "/dev/stderr"; exit 1 }
+  do {
+    sub(/\/\/.*/, "", line)
+    n = split(line, word)
+    for (i = 1; i <= n; i++) {
+      if (word[i] == "-f") {
+        expand(path(word[++i]))
+      } else if (word[i] ~ /^\+incdir\+/) {
+        k = split(substr(word[i], 9), dirs, "+")
+        out = "+incdir"
+        for (j = 1; j <= k; j++) if (dirs[j] != "") out = out "+" path(dirs[j])
+        print out
+      } else if (word[i] ~ /^(-I|-y|-v)$$/) {
+        print word[i]; print path(word[++i])
+      } else if (word[i] ~ /^(-D|-U|-G)$$/) {
+        print word[i]; print word[++i]
+      } else if (word[i] ~ /^[-+]/) {
+        print word[i]
+      } else {
+        print path(word[i])
+      }
+    }
+  } while ((getline line < list) > 0)
+  close(list)
+}
+BEGIN { expand(path(list)) }
+endef
+export FLATTEN_AWK
+
+run-%:
+	@dir=$(BUILD)/test/$*; timeout=$(or $($*_TIMEOUT),$(TEST_TIMEOUT)); \
+	rm -rf $$dir; mkdir -p $$dir; \
+	result() { echo "$$1" >> $$dir/result; echo "$$1"; }; \
+	if [ -z "$($*_F)" ] || [ -z "$($*_TOP)" ]; then \
+	  result "FAIL $* (no $*_F or $*_TOP)"; exit 0; \
+	fi; \
+	if ! awk -v root=$(ROOT) -v list=$($*_F) "$$FLATTEN_AWK" > $$dir/files.f; then \
+	  result "FAIL $* (file list $($*_F))"; exit 0; \
+	fi; \
+	$(if $($*_PRE),if ! (cd $$dir && $($*_PRE)) > $$dir/pre.log 2>&1; then \
+	  result "FAIL $* (preparation failed: $$dir/pre.log)"; exit 0; \
+	fi;) \
+	for seed in $(or $($*_SEEDS),$(SEED)); do \
+	  log=$$dir/seed$$seed.log; \
+	  (cd $$dir && timeout -k 10 $$timeout $(call sim_cmd,files.f,$($*_TOP),$$seed,$($*_ARGS))) > $$log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then result "FAIL $* seed $$seed (time limit of $$timeout s)"; \
+	  elif [ $$rc -ne 0 ]; then result "FAIL $* seed $$seed (exit $$rc, see $$log)"; \
+	  elif ! grep -qx 'PASS $*' $$log; then result "FAIL $* seed $$seed (no PASS line, see $$log)"; \
+	  else result "PASS $* seed $$seed"; fi; \
+	done
+
+# protocol models
+ifneq ($(wildcard dv/murphi/model.mk),)
+include dv/murphi/model.mk
+else
+model:
+	@echo "dv/murphi/model.mk is missing" >&2; exit 1
+endif
+
+# tools on PATH
+tools-check:
+	@for tool in verilator slang $(FLOW_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+# formatting
+SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+format:
+	@verible-verilog-format --inplace $(SV_SOURCES)
+
+# --inplace is needed for a list of files and writes nothing under --verify
+format-check:
+	@verible-verilog-format --verify --inplace $(SV_SOURCES)
+
+clean:
+	rm -rf $(BUILD)

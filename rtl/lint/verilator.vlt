@@ -1,0 +1,22 @@
+`verilator_config
+
+// an output left open is written as an empty connection on purpose
+lint_off -rule PINCONNECTEMPTY
+
+// names that clash with C++ words are renamed in the generated model, so they
+// are harmless
+lint_off -rule SYMRSVDWORD
+
+// each build uses one of the two configurations in the package
+lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_LARGE'"
+lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_SMALL'"
+
+// the reset and the synchronizer stages are sampled at the clock only by
+// assertions, which build no synchronous logic
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'fsn_top.u_rst_sync.sync_q'"
+
+// the pass descriptor and the control registers go to every unit as whole
+// structs, and each unit reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: 'pass_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: 'ctrl_i'*"
