@@ -93,7 +93,7 @@ module fsn_cbe
       assign lane_quad[l] = {retire_i[l].quad_y, retire_i[l].quad_x};
     end
 
-    for (genvar t = 0; t < RTS; t++) begin : g_target
+    for (genvar t = 0; t < RTS; t++) begin : g_lane_target
       for (genvar p = 0; p < 4; p++) begin : g_pixel
         logic [31:0] packed_pixel;
 

@@ -116,6 +116,12 @@ module fsn_tsched
   logic [383:0] record_q;
   logic [6:0] vmin;
   logic [6:0] vmax;
+  logic [6:0] vmin_q;
+  logic [6:0] vmax_q;
+  logic [6:0] beat_vmin;
+  logic [6:0] beat_vmax;
+  logic [11:0] span_first_q;
+  logic [11:0] span_last_q;
   logic [4:0] emit_index;
   logic [1:0] emit_vertex_q;
   logic [2:0][RecordWidth-1:0] emit_record_q;
@@ -273,23 +279,26 @@ module fsn_tsched
       .rdata_o(vertex_read_record)
   );
 
-  // vertex span of the masked triangles
+  // vertex span of the masked triangles, gathered as the index records arrive
   always_comb begin
-    vmin = 7'h7f;
-    vmax = '0;
-    for (int i = 0; i < 32; i++) begin
-      if (mask_q[i]) begin
-        for (int k = 0; k < 3; k++) begin
-          if (index_q[i][8*k+:7] < vmin) vmin = index_q[i][8*k+:7];
-          if (index_q[i][8*k+:7] > vmax) vmax = index_q[i][8*k+:7];
+    beat_vmin = vmin_q;
+    beat_vmax = vmax_q;
+    for (int k = 0; k < 4; k++) begin
+      if (block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32]) begin
+        for (int v = 0; v < 3; v++) begin
+          if (rd_data_i.data[32*k+8*v+:7] < beat_vmin) beat_vmin = rd_data_i.data[32*k+8*v+:7];
+          if (rd_data_i.data[32*k+8*v+:7] > beat_vmax) beat_vmax = rd_data_i.data[32*k+8*v+:7];
         end
       end
     end
   end
 
+  assign vmin = vmin_q;
+  assign vmax = vmax_q;
+
   assign stride = block_header_q[48] ? 6'd28 : 6'd20;
-  assign span_first_byte = 12'd144 + 12'(stride) * 12'(vmin);
-  assign span_last_byte = 12'd144 + 12'(stride) * (12'(vmax) + 12'd1) - 12'd1;
+  assign span_first_byte = span_first_q;
+  assign span_last_byte = span_last_q;
   assign span_last_beat = span_last_byte[11:4];
   assign span_first_beat = span_first_byte[11:4];
 
@@ -373,6 +382,10 @@ module fsn_tsched
       slot_tile_q <= '0;
       tiles_started_q <= '0;
       record_q <= '0;
+      vmin_q <= 7'h7f;
+      vmax_q <= '0;
+      span_first_q <= '0;
+      span_last_q <= '0;
       emit_vertex_q <= '0;
       emit_record_q <= '0;
       fault_q <= 1'b0;
@@ -472,6 +485,8 @@ module fsn_tsched
 
         LIST_BLOCK: begin
           if (list_req_accept) begin
+            vmin_q <= 7'h7f;
+            vmax_q <= '0;
             block_beat_q <= '0;
             state_q <= LIST_BLOCK_DATA;
           end
@@ -485,12 +500,16 @@ module fsn_tsched
             end else begin
               for (int k = 0; k < 4; k++)
               index_q[4*(int'(block_beat_q)-1)+k] <= rd_data_i.data[32*k+:26];
+              vmin_q <= beat_vmin;
+              vmax_q <= beat_vmax;
             end
             if (rd_data_i.last) state_q <= rd_data_i.error ? LIST_DRAIN : LIST_STATE;
           end
         end
 
         LIST_STATE: begin
+          span_first_q <= 12'd144 + 12'(stride) * 12'(vmin_q);
+          span_last_q <= 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
           if (block_header_q[31:0] >= pool_limit || block_header_q[39:32] > 8'd32 || 8'(highest(
                   mask_q
               )) >= block_header_q[39:32] || block_header_q[47:40] > 8'(VertexMax) ||
