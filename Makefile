@@ -17,12 +17,12 @@ include tools/tools.mk
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 
-.PHONY: all check lint elab test model clean format format-check tools-check
+.PHONY: all check lint elab test model clean format format-check tools-check mutants
 .PHONY: $(foreach step,lint verilator slang elab,$(addprefix $(step)-,$(BUILDS)))
 
 all: check
 
-check: lint elab test
+check: lint elab test mutants
 
 # lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -126,6 +126,9 @@ else
 model:
 	@echo "dv/murphi/model.mk is missing" >&2; exit 1
 endif
+
+# planted faults, run against the unit tests
+include dv/mutants/mutants.mk
 
 # tools on PATH
 tools-check:
