@@ -735,7 +735,8 @@ package fsn_pkg;
   localparam int unsigned INTERP_PLANE_W = 100;
   localparam int unsigned INTERP_COEF_W = 76;
 
-  // edges and planes are relative to the tile corner, an edge passes where its value is >= 0
+  // edges and depth at the tile corner, interpolants at the center of its first pixel
+  // a sample passes an edge where the edge value is zero or more
   typedef struct packed {
     fsn_ritem_e kind;
     fsn_tile_t tile;

@@ -24,7 +24,9 @@ rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched.sv
 rtl/setup/fsn_setup.sv
 rtl/rast/fsn_rast.sv
+rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
+rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv

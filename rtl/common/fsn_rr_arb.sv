@@ -17,7 +17,7 @@ module fsn_rr_arb #(
   logic [N-1:0] plain_gnt;
   logic [N-1:0] free_gnt;
   logic         accept;
-  logic [N:0]   above_winner;
+  logic [N-1:0] above_winner;
 
   // priority_q is a thermometer mask of the requesters at or above the pointer
   assign masked_req = req_i & priority_q;
@@ -36,7 +36,7 @@ module fsn_rr_arb #(
   end
 
   assign free_gnt = (masked_req != '0) ? masked_gnt : plain_gnt;
-  assign above_winner = ({1'b0, gnt_o} << 1) - 1'b1;
+  assign above_winner = N'(({1'b0, gnt_o} << 1) - 1'b1);
   assign gnt_o = locked_q ? lock_gnt_q : free_gnt;
   assign accept = (gnt_o != '0) && ready_i;
 
@@ -50,7 +50,7 @@ module fsn_rr_arb #(
       lock_gnt_q <= gnt_o;
       if (!hold_i) begin
         // next search starts one above the winner
-        priority_q <= ~above_winner[N-1:0];
+        priority_q <= ~above_winner;
       end
     end
   end
