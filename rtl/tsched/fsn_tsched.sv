@@ -498,8 +498,9 @@ module fsn_tsched
             if (block_beat_q == '0) begin
               block_header_q <= rd_data_i.data;
             end else begin
-              for (int k = 0; k < 4; k++)
-              index_q[4*(int'(block_beat_q)-1)+k] <= rd_data_i.data[32*k+:26];
+              for (int k = 0; k < 4; k++) begin
+                index_q[4*(int'(block_beat_q)-1)+k] <= rd_data_i.data[32*k+:26];
+              end
               vmin_q <= beat_vmin;
               vmax_q <= beat_vmax;
             end
@@ -509,7 +510,7 @@ module fsn_tsched
 
         LIST_STATE: begin
           span_first_q <= 12'd144 + 12'(stride) * 12'(vmin_q);
-          span_last_q <= 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
+          span_last_q  <= 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
           if (block_header_q[31:0] >= pool_limit || block_header_q[39:32] > 8'd32 || 8'(highest(
                   mask_q
               )) >= block_header_q[39:32] || block_header_q[47:40] > 8'(VertexMax) ||
