@@ -1,0 +1,2 @@
+# each name here has a line in the README's known issues
+KNOWN_FAILURES :=
