@@ -756,3 +756,32 @@ task automatic test_reset();
   send_pass(2);
   finish_test();
 endtask
+
+// an abort whose pass the command processor stops sending: idle without the rest
+task automatic test_abort_idle();
+  bit [31:0] data;
+  int unsigned start;
+  for (int round = 0; round < 3; round++) begin
+    send(begin_packet(random_pass(Targets)));
+    send(draw_packet(0, 0, 0, 0, seq++, 16'd1, 32'd3));
+    send(draw_packet(0, 0, 0, 0, seq++, 16'd2, 32'd6));
+    wait_stream();
+    repeat ($urandom_range(5, 60)) @(posedge clk);
+    abort_seen = 0;
+    err_valid[round] <= 1'b1;
+    err[round] <= '{code: ERR_AXI_DECERR, abort: 1'b1, info: 40'h12_3400};
+    model.external_abort();
+    @(posedge clk);
+    err_valid[round] <= 1'b0;
+    start = cycle;
+    do reg_read(RegStatus, data); while (!data[0] && cycle - start < 10_000);
+    if (!data[0]) fail("not idle within 10,000 cycles while the rest of the pass is unsent");
+    if (!abort_seen) fail("no abort_o after an aborting error");
+
+    // the rest of the pass, sent late, is dropped and the next pass runs
+    if (round != 0) send(draw_packet(0, 0, 0, 0, seq++, 16'd3, 32'd3));
+    if (round == 2) send(single(OpEnd));
+    send_pass(2);
+  end
+  finish_test(3);
+endtask

@@ -49,3 +49,9 @@ cfe_random_init_F := dv/unit/cfe/cfe.f
 cfe_random_init_TOP := tb_cfe
 cfe_random_init_ARGS := +test=cfe_random +name=cfe_random_init --two-state=random:7 --two-state-module fsn_cfe
 cfe_random_init_SEEDS := 5
+
+TESTS += cfe_abort_idle
+cfe_abort_idle_F := dv/unit/cfe/cfe.f
+cfe_abort_idle_TOP := tb_cfe
+cfe_abort_idle_ARGS := +test=cfe_abort_idle
+cfe_abort_idle_SEEDS := 1 2
