@@ -213,14 +213,14 @@ module fsn_cfe_parse
       target_format
   ) + (data[62] ? 3'd2 : 3'd0));
 
+  // blending is not built yet, so a draw that enables it on a target is refused
   always_comb begin
     logic [MAX_RTS-1:0] blends;
     advanced_conflict = 1'b0;
     for (int t = 0; t < MAX_RTS; t++) begin
-      blends[t] = pass_q.target_enable[t] && state_q.render.blend.target[t].enable &&
-          advanced(state_q.render.blend.target[t].eq_rgb);
+      blends[t] = pass_q.target_enable[t] && state_q.render.blend.target[t].enable;
     end
-    if ((|blends) && ($countones(pass_q.target_enable) > 1)) begin
+    if (|blends) begin
       advanced_conflict = 1'b1;
     end
   end
@@ -254,8 +254,11 @@ module fsn_cfe_parse
             default: begin
               if (target_enabled) begin
                 case (target_word)
-                  2'd0:
-                  error_range = (data[3:0] != '0) || (data[43:40] != '0) || (data[59:40] < row_bytes);
+                  2'd0: begin
+                    error_range = (data[3:0] != '0) || (data[43:40] != '0) || (data[59:40] < row_bytes);
+                    // only RGBA8 and the clear load operation are built so far
+                    error_combination = (data[61:60] != FMT_RGBA8) || data[63];
+                  end
                   2'd1: begin
                     if (!pass_q.target[target].load) begin
                       case (pass_q.target[target].format)

@@ -496,6 +496,7 @@ module tb_cfe;
     reg_write(RegPoolChunks, 32'd16);
     pool_chunks_expected = 16;
     reg_write(RegIrqEnable, 32'h1);
+    if (!(test_name inside {"cfe_random", "cfe_errors"})) unbuilt_percent = 0;
     case (test_name)
       "cfe_basic": test_basic();
       "cfe_errors": test_errors();

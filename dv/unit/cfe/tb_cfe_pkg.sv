@@ -156,6 +156,13 @@ package tb_cfe_pkg;
     return h;
   endfunction
 
+  // share of random passes and blend states that ask for what is not built yet
+  int unsigned unbuilt_percent = 10;
+
+  function automatic bit unbuilt();
+    return $urandom_range(0, 99) < unbuilt_percent;
+  endfunction
+
   function automatic pass_desc_t random_pass(int targets);
     pass_desc_t p;
     p.enable = 4'($urandom_range(1, (1 << targets) - 1));
@@ -171,9 +178,9 @@ package tb_cfe_pkg;
     p.header_base = {36'($urandom), 4'h0};
     for (int t = 0; t < 4; t++) begin
       int minimum;
-      p.format[t] = 2'($urandom);
+      p.format[t] = unbuilt() ? 2'($urandom) : 2'd0;
       p.per_sample[t] = 1'($urandom);
-      p.load[t] = 1'($urandom);
+      p.load[t] = unbuilt() ? 1'($urandom) : 1'b0;
       p.base[t] = {36'($urandom), 4'h0};
       minimum = int'(p.width) << (bytes_log2(p.format[t]) + (p.per_sample[t] ? 2 : 0));
       p.pitch[t] = 20'(((minimum + 15) / 16 + $urandom_range(0, 4)) * 16);
@@ -373,7 +380,7 @@ package tb_cfe_pkg;
                 0, targets - 1
             ),
             blend_word(
-                1'($urandom),
+                unbuilt() ? 1'($urandom) : 1'b0,
                 eq,
                 eq_alpha,
                 4'($urandom_range(
@@ -508,6 +515,7 @@ package tb_cfe_pkg;
                   desc.load[t] = d[63];
                   row = int'(desc.width) << (bytes_log2(d[61:60]) + (d[62] ? 2 : 0));
                   if (d[3:0] != 0 || d[43:40] != 0 || int'(d[59:40]) < row) range_error = 1;
+                  if (d[61:60] != 0 || d[63]) combination_error = 1;
                 end else if (part == 1) begin
                   if (!desc.load[t]) begin
                     case (desc.format[t])
@@ -561,11 +569,7 @@ package tb_cfe_pkg;
               int enabled = $countones(pass.enable);
               range_error = d[17:16] == 3;
               for (int t = 0; t < 4; t++) begin
-                if (pass.enable[t] && state.render.blend.target[t].enable && enabled > 1 &&
-                    advanced(
-                        state.render.blend.target[t].eq_rgb
-                    ))
-                  combination_error = 1;
+                if (pass.enable[t] && state.render.blend.target[t].enable) combination_error = 1;
               end
             end else begin
               range_error = d[31:0] == 0;
