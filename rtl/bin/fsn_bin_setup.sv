@@ -311,8 +311,8 @@ module fsn_bin_setup
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int i = 0; i < 4; i++) begin
-        first_sum_q4[i]  <= product_q3.low_y[i] + (product_q3.high_y[i] <<< HalfWidth);
-        second_sum_q4[i] <= product_q3.low_x[i] + (product_q3.high_x[i] <<< HalfWidth);
+        first_sum_q4[i]  <= product_sum(product_q3.low_y[i], product_q3.high_y[i]);
+        second_sum_q4[i] <= product_sum(product_q3.low_x[i], product_q3.high_x[i]);
       end
       range_q4 <= product_q3.range;
       dx_q4 <= dx_q3;
@@ -379,6 +379,23 @@ module fsn_bin_setup
   end
 
   assign busy_o = (valid_q != '0);
+
+  // The partial products are summed as a carry-select pair of halves, because
+  // one 42-bit adder left the stage without margin.
+  localparam int unsigned SumLow = HalfWidth + (EdgeWidth - HalfWidth) / 2;
+  localparam int unsigned SumHigh = EdgeWidth - SumLow;
+
+  function automatic edge_t product_sum(edge_t low_product, edge_t high_product);
+    edge_t shifted;
+    logic [SumLow:0] low;
+    logic [SumHigh-1:0] high;
+    logic [SumHigh-1:0] high_carry;
+    shifted = high_product <<< HalfWidth;
+    low = {1'b0, low_product[SumLow-1:0]} + {1'b0, shifted[SumLow-1:0]};
+    high = low_product[EdgeWidth-1:SumLow] + shifted[EdgeWidth-1:SumLow];
+    high_carry = low_product[EdgeWidth-1:SumLow] + shifted[EdgeWidth-1:SumLow] + 1'b1;
+    return {low[SumLow] ? high_carry : high, low[SumLow-1:0]};
+  endfunction
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -163,20 +163,35 @@ module fsn_bin_walk
         index_q <= row_index_q + tiles_x;
         row_index_q <= row_index_q + tiles_x;
         for (int i = 0; i < 3; i++) begin
-          edge_q[i] <= row_edge_q[i] + step_y_q[i];
-          row_edge_q[i] <= row_edge_q[i] + step_y_q[i];
+          edge_q[i] <= edge_step(row_edge_q[i], step_y_q[i]);
+          row_edge_q[i] <= edge_step(row_edge_q[i], step_y_q[i]);
         end
       end else begin
         tx_q <= tx_q + 1'b1;
         index_q <= index_q + 1'b1;
         for (int i = 0; i < 3; i++) begin
-          edge_q[i] <= edge_q[i] + step_x_q[i];
+          edge_q[i] <= edge_step(edge_q[i], step_x_q[i]);
         end
       end
     end
   end
 
   assign busy_o = active_q;
+
+  // Edges step as carry-select sums of two halves, because one 56-bit adder
+  // missed the clock and the walk steps a tile every cycle.
+  localparam int unsigned EdgeLow = EdgeWidth / 2;
+  localparam int unsigned EdgeHigh = EdgeWidth - EdgeLow;
+
+  function automatic edge_t edge_step(edge_t value, edge_t delta);
+    logic [EdgeLow:0] low;
+    logic [EdgeHigh-1:0] high;
+    logic [EdgeHigh-1:0] high_carry;
+    low = {1'b0, value[EdgeLow-1:0]} + {1'b0, delta[EdgeLow-1:0]};
+    high = value[EdgeWidth-1:EdgeLow] + delta[EdgeWidth-1:EdgeLow];
+    high_carry = value[EdgeWidth-1:EdgeLow] + delta[EdgeWidth-1:EdgeLow] + 1'b1;
+    return {low[EdgeLow] ? high_carry : high, low[EdgeLow-1:0]};
+  endfunction
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -83,15 +83,17 @@ module fsn_f32_mul (
   logic s2_sign;
   special_t s2_special;
   exp_t s2_exp;
-  logic [35:0] s2_low;
-  logic [35:0] s2_high;
+  logic [31:0] s2_low;
+  logic [31:0] s2_mid;
+  logic [31:0] s2_high;
 
   always_ff @(posedge clk_i) begin
     s2_sign <= s1_sign;
     s2_special <= s1_special;
     s2_exp <= s1_exp;
-    s2_low <= s1_a * s1_b[11:0];
-    s2_high <= s1_a * s1_b[23:12];
+    s2_low <= s1_a * s1_b[7:0];
+    s2_mid <= s1_a * s1_b[15:8];
+    s2_high <= s1_a * s1_b[23:16];
   end
 
   // product sum
@@ -104,7 +106,7 @@ module fsn_f32_mul (
     s3_sign <= s2_sign;
     s3_special <= s2_special;
     s3_exp <= s2_exp;
-    s3_product <= {s2_high, 12'd0} + 48'(s2_low);
+    s3_product <= {s2_high, 16'd0} + {8'd0, s2_mid, 8'd0} + 48'(s2_low);
   end
 
   // normalize and denormalize

@@ -102,6 +102,14 @@ module fsn_wout
   logic [RTS-1:0] targets;
   logic next_target_found;
   logic [TargetWidth-1:0] next_target;
+  logic geometry_valid_q;
+  logic row_inside_q;
+  logic per_sample_q;
+  logic split_q;
+  logic [PIXEL_W:0] columns_q;
+  logic [BeatWidth-1:0] part_first_beat_q;
+  logic [BeatWidth-1:0] part_beats_q;
+  addr_t beat_addr_q;
 
   assign targets = pass_i.target_enable[RTS-1:0];
 
@@ -135,6 +143,28 @@ module fsn_wout
   assign part_first_beat = second_q ? first_part_beats : '0;
   assign part_beats = split ? (second_q ? beats - first_part_beats : first_part_beats) : beats;
   assign beat_addr = row_addr + (addr_t'(part_first_beat) << 4);
+
+  // The row geometry is registered, so a burst is offered from the second
+  // cycle of WOUT_REQUEST on. The pitch product and the 4 KB split took too
+  // long to reach the write ports in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      geometry_valid_q <= 1'b0;
+    end else begin
+      geometry_valid_q <= (state_q == WOUT_REQUEST) && !(geometry_valid_q && !row_inside_q)
+          && !(wr_req_valid_o && wr_req_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_inside_q <= row_inside;
+    per_sample_q <= per_sample;
+    split_q <= split;
+    columns_q <= columns;
+    part_first_beat_q <= part_first_beat;
+    part_beats_q <= part_beats;
+    beat_addr_q <= beat_addr;
+  end
 
   // sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,9 +200,9 @@ module fsn_wout
           end
         end
         WOUT_REQUEST: begin
-          if (!row_inside) begin
+          if (geometry_valid_q && !row_inside_q) begin
             state_q <= WOUT_FREE;
-          end else if (wr_req_ready_i) begin
+          end else if (wr_req_valid_o && wr_req_ready_i) begin
             beat_q  <= '0;
             state_q <= WOUT_DATA;
           end
@@ -181,7 +211,7 @@ module fsn_wout
           if (wr_data_valid_o && wr_data_ready_i) begin
             beat_q <= beat_q + 1'b1;
             if (wr_data_o.last) begin
-              if (split && !second_q) begin
+              if (split_q && !second_q) begin
                 second_q <= 1'b1;
                 state_q  <= WOUT_REQUEST;
               end else if (!row_q) begin
@@ -208,7 +238,7 @@ module fsn_wout
       endcase
 
       // rows below the target end the target early
-      if ((state_q == WOUT_REQUEST) && !row_inside) begin
+      if ((state_q == WOUT_REQUEST) && geometry_valid_q && !row_inside_q) begin
         if (next_target_found) begin
           target_q <= next_target;
           state_q  <= WOUT_TARGET;
@@ -256,24 +286,24 @@ module fsn_wout
   end
 
   // write bursts
-  assign wr_req_valid_o = (state_q == WOUT_REQUEST) && row_inside;
-  assign wr_req_o = '{addr: beat_addr, len: BURST_LEN_W'(part_beats - 1'b1)};
+  assign wr_req_valid_o = (state_q == WOUT_REQUEST) && geometry_valid_q && row_inside_q;
+  assign wr_req_o = '{addr: beat_addr_q, len: BURST_LEN_W'(part_beats_q - 1'b1)};
 
   logic [BeatWidth-1:0] beat_index;
 
-  assign beat_index = part_first_beat + beat_q;
+  assign beat_index = part_first_beat_q + beat_q;
 
   always_comb begin
     wr_data_o = '0;
-    wr_data_o.last = (beat_q == part_beats - 1'b1);
-    if (per_sample) begin
+    wr_data_o.last = (beat_q == part_beats_q - 1'b1);
+    if (per_sample_q) begin
       wr_data_o.data = samples_q[row_q][beat_index[TILE_W-1:0]];
       wr_data_o.strb = '1;
     end else begin
       for (int k = 0; k < 4; k++) begin
         automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(4 * int'(beat_index) + k);
         wr_data_o.data[32*k+:32] = resolved_q[row_q][column[TILE_W-1:0]];
-        wr_data_o.strb[4*k+:4]   = (column < columns) ? 4'hf : 4'h0;
+        wr_data_o.strb[4*k+:4]   = (column < columns_q) ? 4'hf : 4'h0;
       end
     end
   end
