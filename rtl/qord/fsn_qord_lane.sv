@@ -728,8 +728,10 @@ module fsn_qord_lane
   assign retire_o = retire_q;
 
   // tag table updates
+  // a quad already offered to dispatch keeps its tag until it is taken, so the
+  // reclaim waits for it rather than withdraw the offer
   assign pipe_empty = !op_valid_q && (outstanding_q == '0) && !pend_valid && !read_valid_q &&
-      !issue_valid && !retiring_valid;
+      !issue_valid && !retiring_valid && !early_valid_q;
   assign reclaim = abort_i && pipe_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
