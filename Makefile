@@ -10,6 +10,7 @@ TEST_TIMEOUT ?= 300
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
+include tools/synth.mk
 
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.
@@ -139,6 +140,9 @@ endif
 
 # planted faults, run against the unit tests
 include dv/mutants/mutants.mk
+
+# proofs, outside CI for now
+include dv/formal/formal.mk
 
 # tools on PATH
 tools-check:

@@ -19,4 +19,6 @@ finished tile once.
    numerics
    memory
    library
+   formal
+   synthesis
    design_review

@@ -1,0 +1,321 @@
+Formal proofs
+=============
+
+Two blocks are proved with SymbiYosys at small sizes: the chunk allocator of the parameter-buffer
+manager (``fsn_pbm``) and the quad interlock of one ordering lane (``fsn_qord_lane``). Each proof
+puts the unit in a wrapper whose inputs are free, and a checker holds the properties and the
+assumptions of the legal protocol. ``make formal`` runs every proof, and the simulator runs the
+same checkers in two tests of ``make test``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File (``dv/formal``)
+     - Contents
+   * - ``fsn_pbm_formal.sv``
+     - Wrapper of ``fsn_pbm``, with the allocator registers tapped by hierarchical name
+   * - ``fsn_pbm_alloc_check.sv``
+     - Ownership model of the pool, allocator properties and protocol assumptions
+   * - ``cut/fsn_pbm_pack.sv``, ``cut/fsn_pbm_burst.sv``
+     - Port lists of the packer and the burst former without a body, for the allocator task
+   * - ``fsn_qord_order_formal.sv``
+     - Wrapper of ``fsn_qord_lane`` with an in-order stand-in for the depth unit
+   * - ``fsn_qord_order_check.sv``
+     - Tag model of the lane, interlock properties and protocol assumptions
+   * - ``pbm_alloc.sby``, ``qord_order.sby``
+     - Proof tasks
+   * - ``formal.mk``
+     - Targets ``formal`` and ``formal-mutants``, and the two simulation tests
+   * - ``run_mutant.sh``
+     - Runs one proof on a copy of an RTL file with a planted fault
+   * - ``tb_pbm_alloc.sv``, ``tb_qord_order.sv`` and their file lists
+     - Random testbenches that run the two wrappers in the simulator
+
+The units carry concurrent assertions with implications and ``$stable``, which the proof reader
+(``read_slang``) does not take. The checker is therefore read first, on its own, and the RTL and
+the wrapper are read after it with ``--ignore-assertions``, so that the wrapper instantiates the
+checker that is already loaded. As a consequence the wrapper cannot override the checker's
+parameters, and the sizes below are the checker's defaults.
+
+Every property is written twice in its checker. The proof form is a clocked ``assert property``
+of one expression, which the proofs and the simulator both run. Below ``ifndef FORMAL`` the same
+property is written as concurrent SVA with implications and ``$past``, which only the simulator
+runs. The assumptions are ``assume property`` statements in the checker, and the simulator checks
+them against the testbench's stimulus.
+
+Chunk allocator
+---------------
+
+The checker follows the responses of the manager with a model of the pool: the owner of each
+chunk (none, block stream or segment stream), the number of chunks handed out, the current chunk
+of each stream, the next segment of the segment chunk, the last block pointer and index, and
+whether a reservation has failed since the pool started. The model restarts on ``pool_release``
+and when ``phase`` enters ``PHASE_BIN``, taken from the control inputs.
+
+.. list-table:: Allocator properties
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Statement
+   * - ``inside_ok``
+     - Every granted block or segment pointer lies in a chunk below ``pool_chunks``.
+   * - ``exclusive_ok``
+     - A granted chunk is free or owned by the same stream.
+   * - ``order_ok``
+     - A chunk that is handed out for the first time is the next one in order, starting at 0.
+   * - ``once_ok``
+     - A stream never returns to a chunk that it has left.
+   * - ``segment_order_ok``
+     - Segments are 64-byte aligned and handed out in address order within their chunk.
+   * - ``block_order_ok``
+     - A triangle joins the last block with the next index, or opens a block at index 0 at
+       least 13 units (208 bytes) beyond it.
+   * - ``sticky_ok``
+     - After a failed reservation every reservation fails until the pool starts again.
+   * - ``segment_exact_ok``
+     - A segment reservation succeeds exactly when a segment is left in the current segment
+       chunk or a chunk is free, and no reservation has failed.
+   * - ``spare_ok``
+     - After a successful triangle reservation a segment is still available.
+   * - ``triangle_ok``
+     - A triangle reservation does not fail while two chunks are free, or one chunk is free and
+       the segment chunk has room.
+   * - ``abort_ok``
+     - A request decided during an abort is answered with ``fail``.
+   * - ``unchanged_ok``
+     - A failed reservation leaves every allocator register as it was, apart from the failure
+       flag.
+   * - ``quiet_ok``
+     - A failed reservation queues no write.
+   * - ``write_ok``
+     - Every write burst of the manager lies inside one chunk of the pool that the block stream
+       owns.
+
+The first eight properties together state that no chunk has two owners, that each chunk is handed
+out once between pool starts, and that a release returns every chunk, since the next pool hands out
+chunk 0 again and a segment reservation must then succeed.
+
+The environment assumptions are those of the binner and the front end: the binner takes every
+response at once (``pbm_rsp_ready_i`` is tied high), requests carry a known ``kind``, the pool
+starts only when the manager is idle, ``pool_base`` and ``pool_chunks`` change only when the pool
+starts, ``abort`` stays asserted until the manager is idle, and a write response comes only for an
+outstanding write. Request valid and data are otherwise free, which is a superset of the
+handshake rules.
+
+The pool has at most 8 chunks and a 4 KB aligned base. The vertices of a request are drawn from 8
+values (``FSN_PBM_FEW_VERTICES``), which gives every pattern of sharing between two triangles,
+and the barycentrics are either the plain pattern or not. The task ``bmc`` cuts the packer and the
+burst former: their outputs (ready, done and busy flags, write requests) are free inputs, which
+is a superset of their behaviour, and ``write_ok`` is left out. The task ``write`` keeps the
+whole manager and proves ``write_ok`` with the others.
+
+Quad interlock
+--------------
+
+The checker keeps a model of the tags of the lane: taken by a late quad at the early stage, live
+in a chain with its place (buffer and position) and its age relative to every other live tag,
+sent to the shader, returned, and its generation. It follows these events inside the lane: tag
+allocation at the early stage (``alloc_fire``), linking (``link_fire``), the return that is taken
+(``ret_accept``), retirement (``chain_step``) and the reclaim of an abort (``reclaim``), and the
+dispatch handshake at the ports (``early_valid_o``).
+
+.. list-table:: Interlock properties
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``order_ok``
+     - A retiring quad is the oldest live quad at its place.
+   * - ``take_ok``
+     - A tag taken at the early stage is neither taken nor live.
+   * - ``link_ok``
+     - A tag that joins a chain is not live, and it was taken at the early stage exactly when
+       the quad is late.
+   * - ``send_ok``
+     - A quad sent to the shader has a live tag with its current generation and is sent once.
+   * - ``back_ok``
+     - A return is taken only for a live tag that was sent and has not returned.
+   * - ``step_ok``
+     - A retirement names a live tag that has returned, so no quad retires twice.
+   * - ``generation_ok``
+     - A tag joins a chain with the generation of the model, which advances at retirement and at
+       reclaim.
+   * - ``drained_ok``
+     - When the lane is idle no tag is taken or live, so every quad has retired or was
+       reclaimed.
+   * - ``progress_ok``
+     - With every consumer ready and no abort, a returned quad that is the oldest live quad at
+       its place leaves its chain (``chain_step``) at most 4 clocks after the clock in which it
+       became so (task ``progress``).
+
+The lane has 4 tags in the configuration of the wrapper (one lane, 16-pixel tiles), and quads
+come at two positions in each of the two buffers. The depth unit stand-in takes one operation at a
+time, answers in order, and stalls at will. The shader is honest: a return names a tag that was
+sent and has not returned, with its current generation. The wrapper follows the beat decode of
+``fsn_qord``: quads and clears do not come together or during an abort, a quad is early only for a
+draw that declares neither discard nor shader depth, and no quad has empty coverage. ``abort``
+stays asserted until the lane is idle.
+
+Results
+-------
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+   :widths: 24 30 14 10 22
+
+   * - Proof
+     - Properties
+     - Engine
+     - Depth
+     - Time, result
+   * - ``pbm_alloc-bmc``
+     - allocator, without ``write_ok``
+     - abc bmc3
+     - 12
+     - 219 s, pass
+   * - ``pbm_alloc-write``
+     - allocator with ``write_ok``
+     - abc bmc3
+     - 12
+     - 180 s, pass
+   * - ``qord_order-bmc``
+     - interlock
+     - abc bmc3
+     - 14
+     - 208 s, pass
+   * - ``qord_order-progress``
+     - interlock with ``progress_ok``
+     - abc bmc3
+     - 15
+     - 278 s, pass
+
+``make formal`` runs the four proofs in parallel and took 278 s on an 8-core host that other jobs
+kept at a load of about 27. The time of one step roughly doubles beyond these depths.
+
+The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
+error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
+(``run_mutant.sh`` shows how to find the source line). For a waveform, the task is run again with
+the engine ``smtbmc bitwuzla``, which is slower but writes ``engine_0/trace.vcd``.
+
+Every proof is bounded. The tasks ``pbm_alloc-prove``, ``qord_order-prove`` and
+``qord_order-progress_prove`` run the same properties with abc pdr for an unbounded proof. None of
+them decided within 15 minutes, so they are not part of ``make formal``.
+
+Fault found
+-----------
+
+An earlier version of the lane failed ``send_ok`` at depth 7. A quad that waited in the dispatch
+register when an abort started kept ``early_valid_o`` asserted, while the abort reclaimed its tag
+and advanced the generation, so the shader could take a quad whose tag was no longer live. The
+reclaim now waits until the offered quad has been taken, and ``send_ok`` is part of
+``qord_order-bmc`` and of the simulation run ``qord_order_sim``.
+
+Planted faults
+--------------
+
+``make formal-mutants`` applies each fault below to a copy of one RTL file and passes only when
+the proof fails. These are deliberate test bugs, never switches in the design. The eleven faults
+took 70 s together, and the table gives the first assertion that failed.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 26 34 22 18
+
+   * - Mutant
+     - Fault
+     - Proof
+     - Caught by
+   * - ``pbm_segment_chunk_kept``
+     - a new segment chunk does not advance ``next_chunk_q``
+     - ``pbm_alloc-bmc``
+     - ``once_ok`` at frame 5
+   * - ``pbm_no_spare_segment``
+     - a triangle may take the last free chunk
+     - ``pbm_alloc-bmc``
+     - ``spare_ok`` at frame 4
+   * - ``pbm_fail_forgotten``
+     - a failed triangle reservation does not set ``fail_q``
+     - ``pbm_alloc-bmc``
+     - ``segment_exact_ok`` at frame 5
+   * - ``pbm_write_outside_pool``
+     - the packer drops ``pool_base`` from the record and header addresses
+     - ``pbm_alloc-write``
+     - ``write_ok`` at frame 6
+   * - ``qord_every_quad_head``
+     - every linked quad becomes the head of its position
+     - ``qord_order-bmc``
+     - ``order_ok`` at frame 11
+   * - ``qord_generation_kept``
+     - retirement does not advance the generation
+     - ``qord_order-bmc``
+     - ``generation_ok`` at frame 11
+   * - ``qord_tag_left_free``
+     - a linked tag stays in the free list
+     - ``qord_order-bmc``
+     - ``link_ok`` at frame 6
+   * - ``qord_retire_waits_for_tick``
+     - a ready quad is not selected in a clock with ``tick_i``
+     - ``qord_order-progress``
+     - ``progress_ok`` at frame 13
+   * - ``pbm_abort_granted``
+     - a segment request decided during an abort can succeed
+     - ``pbm_alloc-bmc``
+     - ``abort_ok`` at frame 5
+   * - ``pbm_block_index_skipped``
+     - a triangle that joins the open block gets the index after its own
+     - ``pbm_alloc-bmc``
+     - ``block_order_ok`` at frame 6
+   * - ``qord_idle_with_tags``
+     - the lane reports idle while tags are in flight
+     - ``qord_order-bmc``
+     - ``drained_ok`` at frame 6
+
+Simulation
+----------
+
+.. list-table:: Tests of ``make test``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``pbm_alloc_sim``
+     - 40 passes of up to 900 random requests on pools of 0 to 8 chunks, with releases, aborts,
+       flushes, and memory that answers writes 1 to 8 clocks after their request
+   * - ``qord_order_sim``
+     - 100,000 clocks of random quads at two positions in two buffers, an honest shader that
+       returns in any order, random stalls of every consumer, and an abort every 500 to 6,000
+       clocks
+
+Each test fails when an assertion or an assumption of its checker fails, and when its stimulus
+falls below a minimum count of grants, pool exhaustions, aborts or retirements. With the first and
+the fifth fault above, each test fails on the corresponding assertion in both of its forms.
+
+Limits
+------
+
+* The proofs are bounded at the depths above. A depth of 12 reaches only the first requests
+  of a pass, so the allocator properties are not shown at pool exhaustion for pools larger than
+  two chunks, and only the simulation test covers that case. A depth of 14 holds a few quads per
+  position. A quad can exceed the progress bound of 4 clocks within the depth of 15 only if it
+  is due by the ninth clock after reset.
+* The allocator task cuts the packer and the burst former, and only the ``write`` task runs them,
+  at the same depth.
+* The allocator proof does not check the byte layout inside a block or that vertex records fit
+  in their chunk, beyond ``write_ok``.
+* The lane proof has one lane with 4 tags. Wrong-lane returns, spoofed and stale returns, and
+  hierarchical Z are outside it.
+* No planted fault has been shown to fail ``inside_ok``, ``exclusive_ok``, ``order_ok`` of the
+  allocator, ``segment_order_ok``, ``sticky_ok``, ``triangle_ok``, ``unchanged_ok``,
+  ``quiet_ok``, ``take_ok``, ``back_ok`` or ``step_ok``, so it is not shown that these can fail
+  within their depth.
+* The proofs read the units with their own assertions removed, so those assertions are checked
+  only in simulation.
+* The lane properties observe internal signals by name, so a renamed signal of the lane breaks
+  ``make formal`` until the wrapper follows it.

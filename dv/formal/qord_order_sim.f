@@ -1,0 +1,9 @@
++define+FSN_SMALL
+rtl/fsn_pkg.sv
+rtl/common/fsn_fifo.sv
+rtl/common/fsn_rr_arb.sv
+rtl/common/fsn_ram_1r1w.sv
+rtl/qord/fsn_qord_lane.sv
+dv/formal/fsn_qord_order_check.sv
+dv/formal/fsn_qord_order_formal.sv
+dv/formal/tb_qord_order.sv
