@@ -114,23 +114,48 @@ in ``[0, 2^48]`` (unsigned 1.48 fixed point). Vertex ``v0`` is
 
 ``Ny = df2 * dX1 - df1 * dX2``
 
-The exact gradient of the plane is ``(Nx / S, Ny / S)`` per 1/256 pixel. The
-coefficients are rounded once per triangle to 16 fractional bits:
+The exact gradient of the plane is ``(Nx / S, Ny / S)`` per 1/256 pixel.
+``Nx`` and ``Ny`` are exact integers, and so is the scaled plane
 
-``Cx = round(2^16 * Nx / S)`` and ``Cy = round(2^16 * Ny / S)``
+``V(X, Y) = |S| * f0 + sigma * (Nx * (X - X0) + Ny * (Y - Y0))``
+
+which is ``|S|`` times the interpolated value. It equals
+``sigma * (f0 * E1(X, Y) + f1 * E2(X, Y) + f2 * E0(X, Y))``, the weighted sum
+of the edge functions, so an implementation can build it from the edge
+constants. The perspective interpolants use ``V`` as it is, and ``S`` cancels
+in their divide. Only depth needs the value itself, and it is divided by ``S``
+through one reciprocal per triangle.
+
+Let ``s`` be the bit length of ``|S|`` (``2^(s-1) <= |S| < 2^s``) and
+``Sn = |S| * 2^(47 - s)`` the normalized area in ``[2^46, 2^47)``. The
+reciprocal is the integer
+
+``U = floor(2^86 / Sn)``
+
+in ``(2^39, 2^40]``, so ``U * 2^-(39 + s)`` is ``1 / |S|`` to a relative error
+below ``2^-39`` and never above it. The depth coefficients are rounded once per
+triangle to 16 fractional bits:
+
+``Cx = round(sigma * Nx * U * 2^-(23 + s))`` and
+``Cy = round(sigma * Ny * U * 2^-(23 + s))``
 
 except that a plane with ``|Nx| >= 2^48 * |S|`` or ``|Ny| >= 2^48 * |S|`` is
 flat, with ``Cx = Cy = 0``. Such a gradient changes the value by more than the
-whole range within 1/256 pixel, which only a sliver reaches. The value of the
-plane at ``(X, Y)`` is the exact integer
+whole range within 1/256 pixel, which only a sliver reaches. The depth plane at
+``(X, Y)`` is the exact integer
 
 ``P(X, Y) = 2^16 * f0 + Cx * (X - X0) + Cy * (Y - Y0)``
 
-in units of ``2^-64``. Because ``P`` is exact, evaluation relative to a tile
-origin, by stepping or in any order gives the same integer. At a covered
-sample ``|P| < 2^65``, and at the center of any pixel of a quad that has a
-covered sample ``|P| < 2^75``, so an implementation can evaluate ``P`` modulo
-``2^76``.
+in units of ``2^-64``. Because ``P`` and ``V`` are exact, evaluation relative
+to a tile origin, by stepping or in any order gives the same integers.
+
+Snapped coordinates inside the guard band keep ``|S| < 2^47``, so ``s <= 47``
+and every shift above is to the right by at least 24 bits. A triangle with a
+vertex outside [-16384, 16384) pixels, or with ``S = 0``, cannot come from the
+geometry side and covers no sample. At a covered sample ``|P| < 2^65``, and
+at the center of any pixel of a quad that has a covered sample ``|V| < 2^97``,
+so an implementation can evaluate ``P`` modulo ``2^68`` and ``V`` modulo
+``2^100``.
 
 Depth
 -----
@@ -141,17 +166,26 @@ The window z of each vertex (binary32, :doc:`geometry`) is clamped to
 
 ``zfix = clamp(round(Pz(X, Y) / 2^16), 0, 2^48)``
 
-at the sample's position, where ``Pz`` is the plane of these values. This is
-the value carried per sample in ``fsn_quad_t.depth``. It is converted once to
-the depth buffer's format:
+at the sample's position, where ``Pz`` is the depth plane of these values.
+This is the value carried per sample in ``fsn_quad_t.depth``, and a sample
+outside the coverage carries 0. It is converted once to the depth buffer's
+format:
 
 - D24 is ``round(zfix * (2^24 - 1) / 2^48)``, an integer in
-  ``[0, 2^24 - 1]``,
+  ``[0, 2^24 - 1]``;
 - D32F is ``zfix / 2^48`` rounded to binary32 (RNE), a value in ``[0, 1]``.
 
-A shader-written depth (``fsn_return_t.depth[p]`` with ``depth_valid``, in a
-draw that declares shader depth) replaces the interpolated depth of all four
-samples of pixel ``p``. It is
+Unless the depth plane is flat, the depth of a covered sample is within
+``2^-38 + 2^-49`` of the exact interpolated value ``z*`` of the ``fi / 2^48``,
+far below the D24 step of ``2^-24``. At a covered sample ``z*`` lies in
+``[0, 1]``, because the sample is inside or on the triangle. The reciprocal
+scales the whole difference from ``f0`` by a factor within ``2^-39`` of one,
+which moves it by at most ``2^-39``. The two coefficient roundings add at
+most ``2^-17 * (|X - X0| + |Y - Y0|) * 2^-48``, below ``2^-40``, and the final
+rounding ``2^-49``.
+
+A shader-written depth (``fsn_return_t.depth[p]`` with ``depth_valid``)
+replaces the interpolated depth of all four samples of pixel ``p``. It is
 clamped to ``[0, 1]`` (NaN and -0.0 become +0.0) and converted once. D24 is
 ``round(d * (2^24 - 1))`` of the exact binary32 value ``d``, and D32F is
 ``d`` itself.
@@ -159,28 +193,32 @@ clamped to ``[0, 1]`` (NaN and -0.0 become +0.0) and converted once. D24 is
 Perspective interpolants
 ------------------------
 
-Each vertex carries ``qi = inv_w`` (the correctly rounded binary32 reciprocal of
-its clip w, always positive at setup) and its barycentrics in the original
-triangle ``(bi1, bi2)`` (``fsn_snap_vertex_t.bary``, which is (0, 0), (1, 0)
-and (0, 1) for the three vertices of an unclipped triangle). Because a common
+Each vertex carries ``qi = inv_w`` (the correctly rounded binary32 reciprocal
+of its clip w) and its barycentrics in the original triangle ``(bi1, bi2)``
+(``fsn_snap_vertex_t.bary``, which is (0, 0), (1, 0) and (0, 1) for the three
+vertices of an unclipped triangle). Setup first limits them to the values the
+geometry side produces: a ``qi`` below ``2^-126`` (zero, subnormal, negative
+or NaN) is taken as ``2^-126`` and an infinity as the largest finite binary32,
+and each ``bik`` is clamped to ``[0, 1]`` with NaN taken as 0. Because a common
 scale of the ``qi`` cancels in the divide, they are normalized by a power of
 two. With ``E`` the exponent of the largest ``qi``
 (``2^E <= max qi < 2^(E+1)``) and ``ti = qi * 2^-(E+1)``:
 
-- the 1/w plane ``Pq`` has the vertex values ``fi = max(1, round(2^48 * ti))``,
-- barycentric plane ``Pk`` (k = 1, 2) has ``fi = round(2^48 * bik * ti)``.
+- the 1/w plane ``Vq`` has the vertex values ``fi = max(1, round(2^48 * ti))``;
+- barycentric plane ``Vk`` (k = 1, 2) has ``fi = round(2^48 * bik * ti)``.
 
-These three planes are computed as above, except that the flat rule applies to
-them together: when any one of them is flat, all three are. At the center of
-each of the four pixels of a dispatched quad, covered or not, the interpolants
-of ``fsn_pixel_interp_t`` are rounded once to binary32:
+Each ``round`` acts on the exact product. At the center of each of the four
+pixels of a dispatched quad, covered or not, the interpolants of
+``fsn_pixel_interp_t`` are rounded once to binary32:
 
-- ``inv_w = Pq(Xc, Yc) * 2^-64``
-- ``bary_w[k-1] = Pk(Xc, Yc) * 2^-64``
+- ``inv_w = Vq(Xc, Yc) * 2^-96``
+- ``bary_w[k-1] = Vk(Xc, Yc) * 2^-96``
 
-Both are exact rationals before this rounding, and they are at least
-``2^-64`` in magnitude or zero, so no subnormal occurs. The dispatched
-barycentrics are
+``inv_w`` is therefore 1/w times a positive factor of the triangle
+(``|S| * 2^-(E + 49)``), which cancels in the divide. Both values are exact
+integers times ``2^-96`` before the rounding, and they are at least ``2^-96``
+in magnitude or zero and below 16, so no subnormal or overflow occurs. The
+dispatched barycentrics are
 
 ``bary[p][k-1] = bary_w[k-1] * recip(inv_w)``
 
@@ -198,22 +236,30 @@ The reference ``b64`` is the float64 evaluation of the same snapped triangle
 at the pixel center, with the same binary32 ``qi`` and ``bik``:
 ``lambda_i = E_(i+1)(Xc, Yc) / S`` (the edge opposite ``vi``) and
 ``b64_k = sum(lambda_i * bik * qi) / sum(lambda_i * qi)``. For every pixel
-center inside or on the triangle (every ``lambda_i >= 0``) of a triangle whose
-interpolation planes are not flat, and with ``w_max / w_min`` the ratio of the
+center inside or on the triangle (every ``lambda_i >= 0``), with ``qi`` and
+``bik`` inside the limits above, and with ``w_max / w_min`` the ratio of the
 largest to the smallest vertex w,
 
 ``|bary[p][k-1] - b64_k| <= 2^-21 * |b64_k| + 2^-37 * (w_max / w_min)``.
 
-The first term is four binary32 roundings (``inv_w``, ``bary_w``, ``recip`` and
-the multiply), at most ``4 * 2^-24`` relative, doubled to cover second-order
-terms and the float64 reference's own error. The second term comes from the
-fixed-point planes, whose absolute error is below ``2^-49`` from the vertex
-values plus ``2^-65 * 2^24`` from the coefficients, less than ``2^-40`` in
-units of the normalized ``ti``. Divided by the denominator, which is at least
-``w_min / (2 * w_max)`` inside the triangle, and counted once in the numerator
-and once in the denominator, it gives ``2^-38 * w_max / w_min``, doubled for
-margin. For pixel centers outside the triangle no bound is stated, and the
-values are checked bit-exactly against the rule above.
+The first term is four binary32 roundings (``inv_w``, ``bary_w``, ``recip``
+and the multiply), at most ``4 * 2^-24`` relative, doubled to cover
+second-order terms and the float64 reference's own error. The second term
+comes from the vertex values alone, since ``V`` is exact. ``Vk / (|S| 2^48)``
+is ``sum(lambda_i * fi) * 2^-48``, whose error against
+``sum(lambda_i * bik * ti)`` is at most ``2^-49`` because the ``lambda_i`` sum
+to one. The 1/w plane has at most ``2^-48``, as ``max(1, ...)`` adds at most
+one unit. The denominator ``sum(lambda_i * ti)`` is at least
+``w_min / (2 * w_max)``, and with ``b64_k <= 1`` the quotient moves by at most
+``(2^-49 + 2^-48) * 2 * w_max / w_min < 2^-46 * w_max / w_min``. The stated
+``2^-37`` keeps a wide margin over this. For pixel centers outside the triangle
+no bound is stated, and the values are checked bit-exactly against the rule
+above.
+
+The vector generator of the rasterizer tests (``make test``, tests
+``raster_*``) asserts the depth bound and this barycentric bound at every pixel
+center of an expected quad that lies inside its triangle, with softfloatpy
+for the reciprocal and the multiply and NumPy float64 for ``b64``.
 
 Depth and stencil tests
 -----------------------

@@ -22,7 +22,13 @@ rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched.sv
+rtl/setup/fsn_setup_pkg.sv
+rtl/setup/fsn_setup_mul.sv
+rtl/setup/fsn_setup_div.sv
+rtl/setup/fsn_setup_edge.sv
+rtl/setup/fsn_setup_plane.sv
 rtl/setup/fsn_setup.sv
+rtl/rast/fsn_rast_lane.sv
 rtl/rast/fsn_rast.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv

@@ -16,9 +16,147 @@ module fsn_setup
     output fsn_status_t status_o
 );
 
-  assign item_ready_o = '0;
-  assign setup_valid_o = '0;
-  assign setup_o = '0;
-  assign status_o = '{idle: 1'b1, default: '0};
+  import fsn_setup_pkg::*;
+
+  localparam int unsigned FrontStages = 6;
+  localparam int unsigned BackStages = 9;
+  localparam int unsigned RingDepth = 32;
+  localparam int unsigned RingW = $clog2(RingDepth);
+
+  // reset release
+  logic started_q;
+  logic abort;
+  logic adv;
+
+  assign abort = ctrl_i.abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // valid chain, every stage moves on adv
+  logic [FrontStages-1:0] front_valid_q;
+  logic [Digits-1:0] div_valid_q;
+  logic [BackStages-1:0] back_valid_q;
+  logic take;
+
+  assign adv = !back_valid_q[BackStages-1] || setup_ready_i;
+  assign item_ready_o = started_q && (adv || abort);
+  assign take = item_valid_i && item_ready_o && !abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_valid_q <= '0;
+      div_valid_q   <= '0;
+      back_valid_q  <= '0;
+    end else if (abort) begin
+      front_valid_q <= '0;
+      div_valid_q <= '0;
+      back_valid_q[BackStages-2:0] <= '0;
+      if (adv) begin
+        back_valid_q[BackStages-1] <= 1'b0;
+      end
+    end else if (adv) begin
+      front_valid_q <= {front_valid_q[FrontStages-2:0], take};
+      div_valid_q   <= {div_valid_q[Digits-2:0], front_valid_q[FrontStages-1]};
+      back_valid_q  <= {back_valid_q[BackStages-2:0], div_valid_q[Digits-1]};
+    end
+  end
+
+  // edges, area and depth gradient
+  context_t front4_ctx;
+  logic [NormW-1:0] area_norm;
+
+  fsn_setup_edge #(
+      .CFG(CFG)
+  ) u_edge (
+      .clk_i    (clk_i),
+      .en_i     (adv),
+      .item_i   (item_i),
+      .context_o(front4_ctx),
+      .area_o   (area_norm)
+  );
+
+  // one reciprocal of the area per triangle
+  logic [RecipW-1:0] recip;
+
+  fsn_setup_div #(
+      .DW(NormW),
+      .DIGITS(Digits)
+  ) u_div (
+      .clk_i     (clk_i),
+      .en_i      (adv),
+      .divisor_i (area_norm),
+      .quotient_o(recip)
+  );
+
+  // context ring, read one cycle ahead of the divider output
+  logic [RingW-1:0] ring_wptr_q;
+  logic [RingW-1:0] ring_raddr;
+  context_t ring_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_wptr_q <= '0;
+    end else if (adv) begin
+      ring_wptr_q <= ring_wptr_q + 1'b1;
+    end
+  end
+
+  assign ring_raddr = ring_wptr_q + RingW'(adv) - RingW'(Digits);
+
+  fsn_ram_1r1w #(
+      .WIDTH($bits(context_t)),
+      .DEPTH(RingDepth),
+      .LANES(1)
+  ) u_ring (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (adv),
+      .waddr_i(ring_wptr_q),
+      .wdata_i(front4_ctx),
+      .wmask_i(1'b1),
+      .re_i   (1'b1),
+      .raddr_i(ring_raddr),
+      .rdata_o(ring_rdata)
+  );
+
+  // reciprocal-based depth and perspective planes
+  fsn_setup_t back6_out;
+  fsn_setup_t out_q;
+
+  fsn_setup_plane u_plane (
+      .clk_i    (clk_i),
+      .en_i     (adv),
+      .context_i(ring_rdata),
+      .recip_i  (recip),
+      .setup_o  (back6_out)
+  );
+
+  // back 7: output register
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      out_q <= back6_out;
+    end
+  end
+
+  assign setup_valid_o = back_valid_q[BackStages-1];
+  assign setup_o = out_q;
+  assign status_o = '{idle: !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q), default: '0};
+
+  logic unused_inputs;
+  assign unused_inputs = ^{rstate_i, ctrl_i};
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_valid_o && !setup_ready_i && !ctrl_i.abort
+                   |=> setup_valid_o && $stable(
+      setup_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !item_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup_valid_o && setup_o.kind == RITEM_TRIANGLE &&
+                   !setup_o.empty |-> setup_o.box_x0 <= setup_o.box_x1 && setup_o.box_y0 <= setup_o.box_y1);
 
 endmodule

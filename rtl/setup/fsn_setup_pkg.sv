@@ -1,0 +1,74 @@
+package fsn_setup_pkg;
+  import fsn_pkg::*;
+
+  localparam int unsigned CoordW = FIX_W + 1;
+  localparam int unsigned OffsetW = FIX_W + 2;
+  localparam int unsigned ProductW = CoordW + OffsetW;
+  localparam int unsigned CenterW = EDGE_W + 1;
+  localparam int unsigned ValueW = Z_W + 1;
+  localparam int unsigned GradW = 75;
+  localparam int unsigned AreaW = 48;
+  localparam int unsigned NormW = 47;
+  localparam int unsigned Digits = 21;
+  localparam int unsigned RecipW = 2 * Digits;
+
+  typedef logic signed [CoordW-1:0] coord_t;
+  typedef logic signed [OffsetW-1:0] offset_t;
+  typedef logic [Z_W-1:0] value_t;
+
+  // triangle context held beside the reciprocal
+  typedef struct packed {
+    fsn_ritem_e kind;
+    fsn_tile_t tile;
+    logic empty;
+    logic [2:0][CoordW-1:0] edge_a;
+    logic [2:0][CoordW-1:0] edge_b;
+    logic [2:0][EDGE_W-1:0] edge_c;
+    logic [2:0][CenterW-1:0] center;
+    logic [TILE_W-1:0] box_x0;
+    logic [TILE_W-1:0] box_y0;
+    logic [TILE_W-1:0] box_x1;
+    logic [TILE_W-1:0] box_y1;
+    logic [OffsetW-1:0] corner_dx;
+    logic [OffsetW-1:0] corner_dy;
+    value_t depth0;
+    logic [GradW-1:0] depth_nx;
+    logic [GradW-1:0] depth_ny;
+    logic flat;
+    logic [5:0] area_bits;
+    f32_t [2:0] inv_w;
+    f32_t [2:0][1:0] bary;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    slot_t slot;
+    draw_id_t draw_id;
+  } context_t;
+
+  // float inputs to 1.48 fixed point
+  function automatic value_t round_shift(input logic [Z_W-1:0] value, input logic [8:0] shift);
+    logic [Z_W:0] sum;
+    if (shift == 0) return value;
+    if (shift > 9'(Z_W)) return '0;
+    sum = {1'b0, value} + ((Z_W + 1)'(1) << (shift - 1));
+    return value_t'(sum >> shift);
+  endfunction
+
+  function automatic value_t depth_fix(input f32_t z);
+    logic [ 7:0] exponent;
+    logic [ 7:0] scale;
+    logic [23:0] mantissa;
+    exponent = z[30:23];
+    if (z[31] || (exponent == 8'hff && z[22:0] != '0)) return '0;
+    if (exponent >= 8'd127) return value_t'(1) << 48;
+    mantissa = {exponent != 0, z[22:0]};
+    scale = (exponent == 0) ? 8'd1 : exponent;
+    return round_shift({mantissa, 25'd0}, {1'b0, 8'd127 - scale});
+  endfunction
+
+  function automatic f32_t limit_inv_w(input f32_t q);
+    if (q[31] || q[30:23] == 8'h00 || (q[30:23] == 8'hff && q[22:0] != '0)) return 32'h0080_0000;
+    if (q[30:23] == 8'hff) return 32'h7f7f_ffff;
+    return q;
+  endfunction
+
+endpackage

@@ -1,0 +1,328 @@
+module fsn_setup_plane
+  import fsn_pkg::*;
+  import fsn_setup_pkg::*;
+(
+    input logic clk_i,
+    input logic en_i,
+    input context_t context_i,
+    input logic [RecipW-1:0] recip_i,
+    output fsn_setup_t setup_o
+);
+
+  localparam int unsigned RawW = GradW + RecipW + 1;
+
+  logic adv;
+
+  assign adv = en_i;
+
+  // ring data straight into flops
+  context_t read_ctx_q;
+  logic [RecipW-1:0] read_recip_q;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      read_ctx_q   <= context_i;
+      read_recip_q <= recip_i;
+    end
+  end
+
+  // vertex value products, 1/w limited and barycentrics clamped
+  context_t ring_rdata;
+  logic [RecipW-1:0] recip;
+  logic [2:0][23:0] q_man_q;
+  logic [2:0][8:0] q_gap_q;
+  logic [1:0][2:0][47:0] bary_q_q;
+  logic [1:0][2:0][8:0] bary_shift_q;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      f32_t [2:0] q;
+      logic [7:0] q_max;
+      ring_rdata <= read_ctx_q;
+      recip <= read_recip_q;
+      for (int i = 0; i < 3; i++) begin
+        q[i] = limit_inv_w(read_ctx_q.inv_w[i]);
+      end
+      q_max = q[0][30:23];
+      for (int i = 1; i < 3; i++) begin
+        if (q[i][30:23] > q_max) q_max = q[i][30:23];
+      end
+      for (int i = 0; i < 3; i++) begin
+        logic [23:0] q_man;
+        logic [ 8:0] q_gap;
+        q_man = {1'b1, q[i][22:0]};
+        q_gap = 9'(q_max - q[i][30:23]);
+        q_man_q[i] <= q_man;
+        q_gap_q[i] <= q_gap;
+        for (int k = 0; k < 2; k++) begin
+          f32_t b;
+          logic [23:0] b_man;
+          logic [7:0] b_exp;
+          b = read_ctx_q.bary[i][k];
+          if (b[31] || (b[30:23] == 8'hff && b[22:0] != '0)) begin
+            b_man = '0;
+            b_exp = 8'd1;
+          end else if (b[30:23] >= 8'd127) begin
+            b_man = 24'h80_0000;
+            b_exp = 8'd127;
+          end else begin
+            b_man = {b[30:23] != 0, b[22:0]};
+            b_exp = (b[30:23] == 0) ? 8'd1 : b[30:23];
+          end
+          bary_q_q[k][i] <= 48'(b_man) * 48'(q_man);
+          bary_shift_q[k][i] <= 9'(127 - b_exp) + q_gap;
+        end
+      end
+    end
+  end
+
+  // back 0: depth coefficients times the reciprocal, perspective vertex values rounded
+  logic [RawW-1:0] raw_x;
+  logic [RawW-1:0] raw_y;
+  value_t [2:0] back0_fq;
+  value_t [1:0][2:0] back0_fk;
+
+  fsn_setup_mul #(
+      .AW(GradW),
+      .BW(RecipW + 1),
+      .PW(RawW)
+  ) u_raw_x (
+      .clk_i(clk_i),
+      .en_i (adv),
+      .a_i  (ring_rdata.depth_nx),
+      .b_i  ({1'b0, recip}),
+      .p_o  (raw_x)
+  );
+
+  fsn_setup_mul #(
+      .AW(GradW),
+      .BW(RecipW + 1),
+      .PW(RawW)
+  ) u_raw_y (
+      .clk_i(clk_i),
+      .en_i (adv),
+      .a_i  (ring_rdata.depth_ny),
+      .b_i  ({1'b0, recip}),
+      .p_o  (raw_y)
+  );
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      value_t fq;
+      fq = round_shift({1'b0, q_man_q[i], 24'd0}, q_gap_q[i]);
+      back0_fq[i] = (fq == '0) ? value_t'(1) : fq;
+      for (int k = 0; k < 2; k++) begin
+        back0_fk[k][i] = round_shift({bary_q_q[k][i], 1'b0}, bary_shift_q[k][i]);
+      end
+    end
+  end
+
+  // back 1: perspective planes from the vertex values and the edges
+  context_t back1_ctx_q;
+  value_t [2:0][2:0] back1_f_q;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      back1_ctx_q <= ring_rdata;
+      back1_f_q   <= {back0_fk[1], back0_fk[0], back0_fq};
+    end
+  end
+
+  logic [2:0][2:0][ INTERP_COEF_W-1:0] plane_x_p;
+  logic [2:0][2:0][ INTERP_COEF_W-1:0] plane_y_p;
+  logic [2:0][2:0][INTERP_PLANE_W-1:0] plane_c_p;
+
+  for (genvar k = 0; k < 3; k++) begin : g_plane
+    for (genvar i = 0; i < 3; i++) begin : g_vertex
+      fsn_setup_mul #(
+          .AW(ValueW),
+          .BW(CoordW),
+          .PW(INTERP_COEF_W)
+      ) u_x (
+          .clk_i(clk_i),
+          .en_i (adv),
+          .a_i  ({1'b0, back1_f_q[k][i]}),
+          .b_i  (back1_ctx_q.edge_a[(i+1)%3]),
+          .p_o  (plane_x_p[k][i])
+      );
+      fsn_setup_mul #(
+          .AW(ValueW),
+          .BW(CoordW),
+          .PW(INTERP_COEF_W)
+      ) u_y (
+          .clk_i(clk_i),
+          .en_i (adv),
+          .a_i  ({1'b0, back1_f_q[k][i]}),
+          .b_i  (back1_ctx_q.edge_b[(i+1)%3]),
+          .p_o  (plane_y_p[k][i])
+      );
+      fsn_setup_mul #(
+          .AW(ValueW),
+          .BW(CenterW),
+          .PW(INTERP_PLANE_W)
+      ) u_c (
+          .clk_i(clk_i),
+          .en_i (adv),
+          .a_i  ({1'b0, back1_f_q[k][i]}),
+          .b_i  (back1_ctx_q.center[(i+1)%3]),
+          .p_o  (plane_c_p[k][i])
+      );
+    end
+  end
+
+  // back 2: scale the depth coefficients, one bit short of the rounding
+  context_t back2_ctx_q;
+  logic [RawW-1:0] back2_shift_x;
+  logic [RawW-1:0] back2_shift_y;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      back2_ctx_q <= back1_ctx_q;
+    end
+  end
+
+  assign back2_shift_x = RawW'($signed(raw_x) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
+  assign back2_shift_y = RawW'($signed(raw_y) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
+
+  // back 3: round the depth coefficients, sum the perspective planes
+  context_t back3_ctx_q;
+  logic [RawW-1:0] back3_shift_x_q;
+  logic [RawW-1:0] back3_shift_y_q;
+  logic [DEPTH_COEF_W-1:0] back3_depth_x;
+  logic [DEPTH_COEF_W-1:0] back3_depth_y;
+  logic [2:0][INTERP_COEF_W-1:0] back3_plane_x;
+  logic [2:0][INTERP_COEF_W-1:0] back3_plane_y;
+  logic [2:0][INTERP_PLANE_W-1:0] back3_plane_c;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      back3_ctx_q <= back2_ctx_q;
+      back3_shift_x_q <= back2_shift_x;
+      back3_shift_y_q <= back2_shift_y;
+    end
+  end
+
+  assign back3_depth_x = back3_ctx_q.flat ? '0 : DEPTH_COEF_W'(($signed(
+      back3_shift_x_q
+  ) + 1) >>> 1);
+  assign back3_depth_y = back3_ctx_q.flat ? '0 : DEPTH_COEF_W'(($signed(
+      back3_shift_y_q
+  ) + 1) >>> 1);
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      back3_plane_x[k] = plane_x_p[k][0] + plane_x_p[k][1] + plane_x_p[k][2];
+      back3_plane_y[k] = plane_y_p[k][0] + plane_y_p[k][1] + plane_y_p[k][2];
+      back3_plane_c[k] = plane_c_p[k][0] + plane_c_p[k][1] + plane_c_p[k][2];
+    end
+  end
+
+  // back 4: depth coefficients times the corner offset
+  context_t back4_ctx_q;
+  logic [DEPTH_COEF_W-1:0] back4_depth_x_q;
+  logic [DEPTH_COEF_W-1:0] back4_depth_y_q;
+  logic [2:0][INTERP_COEF_W-1:0] back4_plane_x_q;
+  logic [2:0][INTERP_COEF_W-1:0] back4_plane_y_q;
+  logic [2:0][INTERP_PLANE_W-1:0] back4_plane_c_q;
+  logic [DEPTH_PLANE_W-1:0] corner_zx;
+  logic [DEPTH_PLANE_W-1:0] corner_zy;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      back4_ctx_q <= back3_ctx_q;
+      back4_depth_x_q <= back3_depth_x;
+      back4_depth_y_q <= back3_depth_y;
+      back4_plane_x_q <= back3_plane_x;
+      back4_plane_y_q <= back3_plane_y;
+      back4_plane_c_q <= back3_plane_c;
+    end
+  end
+
+  fsn_setup_mul #(
+      .AW(DEPTH_COEF_W),
+      .BW(OffsetW),
+      .PW(DEPTH_PLANE_W)
+  ) u_corner_zx (
+      .clk_i(clk_i),
+      .en_i (adv),
+      .a_i  (back4_depth_x_q),
+      .b_i  (back4_ctx_q.corner_dx),
+      .p_o  (corner_zx)
+  );
+
+  fsn_setup_mul #(
+      .AW(DEPTH_COEF_W),
+      .BW(OffsetW),
+      .PW(DEPTH_PLANE_W)
+  ) u_corner_zy (
+      .clk_i(clk_i),
+      .en_i (adv),
+      .a_i  (back4_depth_y_q),
+      .b_i  (back4_ctx_q.corner_dy),
+      .p_o  (corner_zy)
+  );
+
+  // back 5 and 6: wait for the corner products, then the depth plane at the corner
+  context_t back5_ctx_q;
+  context_t back6_ctx_q;
+  logic [DEPTH_COEF_W-1:0] back5_depth_x_q;
+  logic [DEPTH_COEF_W-1:0] back5_depth_y_q;
+  logic [DEPTH_COEF_W-1:0] back6_depth_x_q;
+  logic [DEPTH_COEF_W-1:0] back6_depth_y_q;
+  logic [2:0][INTERP_COEF_W-1:0] back5_plane_x_q;
+  logic [2:0][INTERP_COEF_W-1:0] back5_plane_y_q;
+  logic [2:0][INTERP_PLANE_W-1:0] back5_plane_c_q;
+  logic [2:0][INTERP_COEF_W-1:0] back6_plane_x_q;
+  logic [2:0][INTERP_COEF_W-1:0] back6_plane_y_q;
+  logic [2:0][INTERP_PLANE_W-1:0] back6_plane_c_q;
+  fsn_setup_t back6_out;
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      back5_ctx_q <= back4_ctx_q;
+      back5_depth_x_q <= back4_depth_x_q;
+      back5_depth_y_q <= back4_depth_y_q;
+      back5_plane_x_q <= back4_plane_x_q;
+      back5_plane_y_q <= back4_plane_y_q;
+      back5_plane_c_q <= back4_plane_c_q;
+      back6_ctx_q <= back5_ctx_q;
+      back6_depth_x_q <= back5_depth_x_q;
+      back6_depth_y_q <= back5_depth_y_q;
+      back6_plane_x_q <= back5_plane_x_q;
+      back6_plane_y_q <= back5_plane_y_q;
+      back6_plane_c_q <= back5_plane_c_q;
+    end
+  end
+
+  always_comb begin
+    back6_out = '0;
+    back6_out.kind = back6_ctx_q.kind;
+    back6_out.tile = back6_ctx_q.tile;
+    back6_out.empty = back6_ctx_q.empty;
+    back6_out.edge_a = back6_ctx_q.edge_a;
+    back6_out.edge_b = back6_ctx_q.edge_b;
+    back6_out.edge_c = back6_ctx_q.edge_c;
+    back6_out.box_x0 = back6_ctx_q.box_x0;
+    back6_out.box_y0 = back6_ctx_q.box_y0;
+    back6_out.box_x1 = back6_ctx_q.box_x1;
+    back6_out.box_y1 = back6_ctx_q.box_y1;
+    back6_out.depth_c = (DEPTH_PLANE_W'(back6_ctx_q.depth0) << 16) + DEPTH_PLANE_W'(1 << 15) + corner_zx +
+        corner_zy;
+    back6_out.depth_x = back6_depth_x_q;
+    back6_out.depth_y = back6_depth_y_q;
+    back6_out.interp_c = back6_plane_c_q;
+    back6_out.interp_x = back6_plane_x_q;
+    back6_out.interp_y = back6_plane_y_q;
+    back6_out.handle = back6_ctx_q.handle;
+    back6_out.front_facing = back6_ctx_q.front_facing;
+    back6_out.slot = back6_ctx_q.slot;
+    back6_out.draw_id = back6_ctx_q.draw_id;
+  end
+
+
+  assign setup_o = back6_out;
+
+  logic unused_context;
+  assign unused_context = ^back6_ctx_q;
+
+endmodule
