@@ -83,8 +83,11 @@ the first of these events:
 * a header with ``count`` equal to zero, which ends the draw at once.
 
 When a draw ends, one ``ITEM_DRAW_END`` item with the draw's ``slot`` and ``draw_id`` follows its
-last triangle, also for a malformed draw. A draw with ``discard`` set holds no state slot. Its
-vertices are taken and dropped by the same rules, and it produces no item at all. A header with
+last triangle, also for a malformed draw. A draw with ``discard`` set holds no state slot and
+produces no item at all. It ends as soon as it is taken and waits for no vertex, because every
+discard raises ``abort_o`` and the vertex source then drops the rest of the pass. A vertex of it
+that was presented before the source saw ``abort_o`` is dropped during the abort, or later as a
+vertex that is behind the next draw. A header with
 both ``pass_end`` and ``discard`` set is dropped as well.
 
 A vertex of the wrong ``seq`` is classed by the 16-bit difference ``d = vertex.seq - draw.seq``

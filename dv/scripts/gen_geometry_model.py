@@ -218,6 +218,9 @@ class Model:
                 if not draw.discard:
                     self.emit_marker(ITEM_PASS_END, draw)
                 continue
+            # a discarded draw waits for no vertex
+            if draw.discard:
+                continue
             slot = self.slots[draw.slot]
             taken = 0
             logged = False

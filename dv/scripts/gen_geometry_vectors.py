@@ -41,6 +41,9 @@ class Stream:
         self.draws.append(Draw(topology=topology, count=count, restart=restart, discard=discard,
                                seq=seq, draw_id=self.draw_id, slot=slot))
         for i, p in enumerate(points):
+            # the vertex source drops a discarded draw's vertices on abort_o
+            if discard:
+                break
             if p is None:
                 v = Vertex(0, 0, 0, F(1.0), gm.RESTART_HANDLE)
             else:

@@ -246,8 +246,9 @@ module fsn_pa
       state_q <= DRAW_IDLE;
     end else begin
       case (state_q)
+        // a discarded draw waits for no vertex, since its source drops them on abort_o
         DRAW_IDLE: begin
-          if (draw_take && !draw_i.pass_end) begin
+          if (draw_take && !draw_i.pass_end && !draw_i.discard) begin
             draw_q   <= draw_i;
             taken_q  <= '0;
             logged_q <= 1'b0;
