@@ -86,8 +86,9 @@ When a draw ends, one ``ITEM_DRAW_END`` item with the draw's ``slot`` and ``draw
 last triangle, also for a malformed draw. A draw with ``discard`` set holds no state slot and
 produces no item at all. It ends as soon as it is taken and waits for no vertex, because every
 discard raises ``abort_o`` and the vertex source then drops the rest of the pass. A vertex of it
-that was presented before the source saw ``abort_o`` is dropped during the abort, or later as a
-vertex that is behind the next draw. A header with
+that was presented before the source saw ``abort_o`` is dropped without a log entry while no draw
+is open: every vertex whose ``seq`` equals or is behind that of the last discarded draw is taken
+and dropped then. A header with
 both ``pass_end`` and ``discard`` set is dropped as well.
 
 A vertex of the wrong ``seq`` is classed by the 16-bit difference ``d = vertex.seq - draw.seq``

@@ -42,8 +42,8 @@ Register map
    * - 0x014
      - ``STATUS``
      - RO
-     - 0x00000001
-     - Pass and port state
+     - 0x00000000, then 0x00000001
+     - Pass and port state; ``IDLE`` rises once the units have initialized
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -217,7 +217,7 @@ software keeps bit 0 set when it writes a one-shot bit.
      - Meaning
    * - 0
      - ``IDLE``
-     - Phase idle, every unit idle, the command stream between passes and no word waiting at the port
+     - Phase idle, every unit idle, the command stream between passes and no word waiting at the port. After a reset it reads 0 for up to 132 cycles while the binner fills its free list of 128 segment lines, one a cycle
    * - 3:1
      - ``PHASE``
      - ``fsn_phase_e`` of the pass sequence

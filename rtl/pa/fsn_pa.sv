@@ -158,10 +158,31 @@ module fsn_pa
     end
   end
 
-  assign draw_ready_o = started_q && (abort || ((state_q == DRAW_IDLE) && space));
-  assign vertex_ready_o = started_q && (abort || ((state_q == DRAW_ACTIVE) && space && !seq_ahead));
-
+  // a vertex of a discarded draw, or older, is dropped while no draw is open
   logic draw_take;
+  logic [DRAW_SEQ_W-1:0] discard_seq_q;
+  logic discard_seen_q;
+  logic [DRAW_SEQ_W-1:0] stray_diff;
+  logic stray;
+
+  assign stray_diff = vertex_i.seq - discard_seq_q;
+  assign stray = (state_q == DRAW_IDLE) && discard_seen_q &&
+      ((stray_diff == '0) || stray_diff[DRAW_SEQ_W-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_seq_q  <= '0;
+      discard_seen_q <= 1'b0;
+    end else if (draw_take && draw_i.discard && !draw_i.pass_end) begin
+      discard_seq_q  <= draw_i.seq;
+      discard_seen_q <= 1'b1;
+    end
+  end
+
+  assign draw_ready_o = started_q && (abort || ((state_q == DRAW_IDLE) && space));
+  assign vertex_ready_o = started_q &&
+      (abort || stray || ((state_q == DRAW_ACTIVE) && space && !seq_ahead));
+
   logic vertex_take;
   logic vertex_ends;
   logic count_reached;
@@ -230,7 +251,7 @@ module fsn_pa
     end else if (state_q == DRAW_ENDING && space && !abort) begin
       token_valid = !draw_q.discard;
       token.kind  = TOKEN_DRAW_END;
-    end else if (vertex_take && seq_match && !draw_q.discard) begin
+    end else if (vertex_take && (state_q == DRAW_ACTIVE) && seq_match && !draw_q.discard) begin
       token_valid = 1'b1;
       token.kind  = TOKEN_VERTEX;
     end
