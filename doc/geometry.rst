@@ -87,8 +87,8 @@ last triangle, also for a malformed draw. A draw with ``discard`` set holds no s
 produces no item at all. It ends as soon as it is taken and waits for no vertex, because every
 discard raises ``abort_o`` and the vertex source then drops the rest of the pass. A vertex of it
 that was presented before the source saw ``abort_o`` is dropped without a log entry while no draw
-is open: every vertex whose ``seq`` equals or is behind that of the last discarded draw is taken
-and dropped then. A header with
+is open: every vertex whose ``seq`` equals or is behind that of the last discarded draw, and any
+vertex presented while ``abort_o`` is asserted, is taken and dropped then. A header with
 both ``pass_end`` and ``discard`` set is dropped as well.
 
 A vertex of the wrong ``seq`` is classed by the 16-bit difference ``d = vertex.seq - draw.seq``

@@ -190,6 +190,7 @@ module fsn_top
       .draw_ready_o(draw_ready),
       .state_i(state),
       .ctrl_i(ctrl),
+      .source_abort_i(abort_o),
       .prim_valid_o(prim_valid),
       .prim_o(prim),
       .prim_ready_i(prim_ready),
@@ -535,6 +536,26 @@ module fsn_top
       && status[UNIT_ZS].idle && status[UNIT_BARY].idle && status[UNIT_CBE].idle;
 
   // event merge, each field has one producer except the two cull counts
-  assign events = fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(fsn_events_add(events_pa, events_clip), events_bin), events_pbm), events_tsched), events_rast), events_qord), events_cbe), events_wout);
+  assign events = fsn_events_add(
+      fsn_events_add(
+          fsn_events_add(
+              fsn_events_add(
+                  fsn_events_add(
+                      fsn_events_add(
+                          fsn_events_add(
+                              fsn_events_add(events_pa, events_clip), events_bin
+                          ),
+                          events_pbm
+                      ),
+                      events_tsched
+                  ),
+                  events_rast
+              ),
+              events_qord
+          ),
+          events_cbe
+      ),
+      events_wout
+  );
 
 endmodule

@@ -14,6 +14,7 @@ module fsn_pa
     output logic draw_ready_o,
     input fsn_state_t [CFG.state_sets-1:0] state_i,
     input fsn_ctrl_t ctrl_i,
+    input logic source_abort_i,
     output logic prim_valid_o,
     output fsn_prim_t prim_o,
     input logic prim_ready_i,
@@ -166,8 +167,9 @@ module fsn_pa
   logic stray;
 
   assign stray_diff = vertex_i.seq - discard_seq_q;
-  assign stray = (state_q == DRAW_IDLE) && discard_seen_q &&
-      ((stray_diff == '0) || stray_diff[DRAW_SEQ_W-1]);
+  // abort_o also covers a discard outside a running pass, so a vertex offered then is dropped
+  assign stray = (state_q == DRAW_IDLE) && (source_abort_i || (discard_seen_q &&
+      ((stray_diff == '0) || stray_diff[DRAW_SEQ_W-1])));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -606,6 +608,6 @@ module fsn_pa
                    draw_valid_i && !draw_ready_o |=> draw_valid_i && $stable(
       draw_i
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(draw_take && vertex_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(draw_take && vertex_take && !stray));
 
 endmodule
