@@ -1,0 +1,743 @@
+class fsn_ref_model extends fsn_ref_stream;
+
+  ref_counts_t counts;
+  ref_quad_t quads[string];
+
+  // initial memory, read by load operations
+  logic [7:0] memory[longint];
+
+  local bit predict_only;
+  local bit pass_error_seen;
+
+  // whole run
+
+  function void finish();
+    logic [15:0] dropped[$];
+    int next = 0;
+    foreach (passes[p])
+    if (passes[p].aborted_by_stream)
+      foreach (passes[p].draws[d]) dropped.push_back(passes[p].draws[d].seq);
+    foreach (passes[p]) begin
+      if (passes[p].aborted_by_stream) continue;
+      if (!passes[p].ended && !passes[p].aborted) begin
+        notes.push_back($sformatf("pass %0d never ended", p));
+        continue;
+      end
+      // an abort from another unit: its cause is predicted, nothing is drawn
+      predict_only = passes[p].aborted;
+      pass_error_seen = 0;
+      if (!predict_only) init_buffers(passes[p]);
+      foreach (passes[p].draws[d]) assemble(passes[p], passes[p].draws[d], next, dropped);
+    end
+  endfunction
+
+  local function bit seq_dropped(logic [15:0] seq, ref logic [15:0] dropped[$]);
+    foreach (dropped[i]) if (dropped[i] == seq) return 1;
+    foreach (discarded_seqs[i]) if (discarded_seqs[i] == seq) return 1;
+    return 0;
+  endfunction
+
+  // primitive assembly: match vertices, build triangles, rotate to the provoking vertex
+  local function void assemble(ref_pass pass, ref_draw draw, ref int next,
+                               ref logic [15:0] dropped[$]);
+    ref_vertex_t taken[$];
+    bit malformed = 0;
+    int unsigned number = 0;
+    while (1) begin
+      ref_vertex_t v;
+      logic [15:0] d;
+      if (next >= vertices.size()) begin
+        notes.push_back($sformatf("draw %0d ran out of vertices", draw.draw_id));
+        malformed = 1;
+        break;
+      end
+      v = vertices[next];
+      if (seq_dropped(v.seq, dropped) && v.seq != draw.seq) begin
+        next++;
+        continue;
+      end
+      d = v.seq - draw.seq;
+      if (d == 0) begin
+        next++;
+        number++;
+        taken.push_back(v);
+        if (v.last || number == draw.count) begin
+          if (v.last != (number == draw.count)) malformed = 1;
+          break;
+        end
+      end else if (d <= 16'd32767) begin
+        malformed = 1;
+        break;
+      end else begin
+        next++;
+        malformed = 1;
+      end
+    end
+    if (malformed) begin
+      ref_err_t e;
+      e.code = ERR_VERTEX_COUNT;
+      e.source = PA_SOURCE;
+      e.abort = 1;
+      e.info = {8'h00, draw.draw_id, draw.seq};
+      e.info_mask = 40'h00_FFFF_FFFF;
+      e.optional = pass_error_seen;
+      expected_errors.push_back(e);
+      pass_error_seen = 1;
+      pass.aborted = 1;
+      notes.push_back($sformatf("draw %0d is malformed", draw.draw_id));
+      return;
+    end
+    build_triangles(pass, draw, taken);
+  endfunction
+
+  local function void build_triangles(ref_pass pass, ref_draw draw, ref ref_vertex_t taken[$]);
+    ref_vertex_t run[$];
+    int tri_number = 0;
+    for (int i = 0; i <= taken.size(); i++) begin
+      bit restart = (i == taken.size()) || (draw.restart && taken[i].handle == 32'hFFFF_FFFF);
+      if (restart) begin
+        emit_run(pass, draw, run, tri_number);
+        run.delete();
+      end else begin
+        run.push_back(taken[i]);
+      end
+    end
+  endfunction
+
+  local function void emit_run(ref_pass pass, ref_draw draw, ref ref_vertex_t run[$],
+                               ref int tri_number);
+    int n = run.size();
+    int triangles;
+    case (draw.topology)
+      TOPO_LIST: triangles = n / 3;
+      default:   triangles = (n >= 3) ? n - 2 : 0;
+    endcase
+    for (int k = 0; k < triangles; k++) begin
+      ref_vertex_t a, b, c, winding[3], prim[3];
+      int provoking;
+      case (draw.topology)
+        TOPO_LIST: begin
+          a = run[3*k];
+          b = run[3*k+1];
+          c = run[3*k+2];
+          provoking = draw.state.provoking_last ? 2 : 0;
+        end
+        TOPO_STRIP: begin
+          a = run[k];
+          b = (k % 2 == 0) ? run[k+1] : run[k+2];
+          c = (k % 2 == 0) ? run[k+2] : run[k+1];
+          provoking = draw.state.provoking_last ? ((k % 2 == 0) ? 2 : 1) : 0;
+        end
+        default: begin
+          a = run[0];
+          b = run[k+1];
+          c = run[k+2];
+          provoking = draw.state.provoking_last ? 2 : 1;
+        end
+      endcase
+      winding = '{a, b, c};
+      for (int i = 0; i < 3; i++) prim[i] = winding[(provoking+i)%3];
+      process_triangle(pass, draw, prim, tri_number);
+      tri_number++;
+    end
+  endfunction
+
+  // assembly culling
+
+  static function automatic bit vertex_nonfinite(ref_vertex_t v);
+    return !f32_is_finite(v.x) || !f32_is_finite(v.y) || !f32_is_finite(v.z) || !f32_is_finite(v.w);
+  endfunction
+
+  static function automatic logic [5:0] outcodes(ref_vertex_t v);
+    real x = f32_to_real(v.x), y = f32_to_real(v.y), z = f32_to_real(v.z), w = f32_to_real(v.w);
+    return {z > w, z < 0.0, y > w, y < -w, x > w, x < -w};
+  endfunction
+
+  static function automatic int biased_exp(logic [31:0] f);
+    return int'(f[30:23]);
+  endfunction
+
+  // sign of the clip-space determinant when the binary32 test is decisive, else 0
+  static function automatic int decisive_sign(ref_vertex_t v[3]);
+    logic [31:0] m, n, a, s, p[3], q[3], d, t;
+    foreach (v[i]) begin
+      if ((v[i].y[30:0] != 0 && biased_exp(
+              v[i].y
+          ) < 64) || (v[i].w[30:0] != 0 && biased_exp(
+              v[i].w
+          ) < 64))
+        return 0;
+    end
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3, k = (i + 2) % 3;
+      m = f32_mul(v[j].y, v[k].w);
+      n = f32_mul(v[k].y, v[j].w);
+      a = f32_sub(m, n);
+      s = f32_add(f32_abs(m), f32_abs(n));
+      p[i] = f32_mul(v[i].x, a);
+      q[i] = f32_mul(f32_abs(v[i].x), s);
+    end
+    d = f32_add(f32_add(p[0], p[1]), p[2]);
+    t = f32_add(f32_add(q[0], q[1]), q[2]);
+    if (!f32_is_finite(d) || !f32_is_finite(t)) return 0;
+    if (biased_exp(d) < 27) return 0;
+    if (biased_exp(d) < biased_exp(t) - 19) return 0;
+    return d[31] ? -1 : 1;
+  endfunction
+
+  static function automatic bit needs_clip(ref_vertex_t v, fsn_state_t st);
+    int gx = 14, gy = 14;
+    real x = f32_to_real(v.x), y = f32_to_real(v.y), z = f32_to_real(v.z), w = f32_to_real(v.w);
+    while (gx > 0 && real'(st.viewport_width) * (2.0 ** gx) > 16384.0) gx--;
+    while (gy > 0 && real'(st.viewport_height) * (2.0 ** gy) > 16384.0) gy--;
+    if (v.w[31] || v.w[30:23] == 0) return 1;
+    if (z < 0.0 || z > w) return 1;
+    if ((x < 0.0 ? -x : x) > (2.0 ** gx) * w) return 1;
+    if ((y < 0.0 ? -y : y) > (2.0 ** gy) * w) return 1;
+    return 0;
+  endfunction
+
+  local function void clip_pending(ref_draw draw);
+    ref_err_t e;
+    counts.needs_clip++;
+    e.code = ERR_CLIP_PENDING;
+    e.source = CLIP_SOURCE;
+    e.abort = 0;
+    e.info = {8'h00, draw.draw_id, 16'h0000};
+    e.info_mask = 40'h00_FFFF_0000;
+    e.optional = 0;
+    expected_errors.push_back(e);
+  endfunction
+
+  local function void process_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
+    fsn_state_t  st = draw.state;
+    ref_triangle prim;
+    logic [31:0] hw, hh, cx, cy, dz;
+    longint area;
+    bit ccw, front;
+    int sign;
+    counts.assembled++;
+    if (vertex_nonfinite(v[0]) || vertex_nonfinite(v[1]) || vertex_nonfinite(v[2])) begin
+      counts.nonfinite++;
+      return;
+    end
+    if ((outcodes(v[0]) & outcodes(v[1]) & outcodes(v[2])) != 0) begin
+      counts.frustum++;
+      return;
+    end
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3;
+      if (v[i].x == v[j].x && v[i].y == v[j].y && v[i].w == v[j].w) begin
+        counts.degenerate++;
+        return;
+      end
+    end
+    if (st.cull == CULL_BOTH) begin
+      counts.facing++;
+      return;
+    end
+    if (st.cull != CULL_NONE) begin
+      sign = decisive_sign(v);
+      if (sign != 0) begin
+        front = (sign > 0) == st.front_ccw;
+        if ((st.cull == CULL_FRONT && front) || (st.cull == CULL_BACK && !front)) begin
+          counts.facing++;
+          return;
+        end
+      end
+    end
+    if (needs_clip(v[0], st) || needs_clip(v[1], st) || needs_clip(v[2], st)) begin
+      clip_pending(draw);
+      return;
+    end
+
+    // projection and snap
+    hw = f32_from_scaled(wide_t'(st.viewport_width), -1);
+    hh = f32_from_scaled(wide_t'(st.viewport_height), -1);
+    cx = f32_from_scaled(2 * wide_t'(st.viewport_x) + wide_t'(st.viewport_width), -1);
+    cy = f32_from_scaled(2 * wide_t'(st.viewport_y) + wide_t'(st.viewport_height), -1);
+    dz = f32_sub(st.depth_far, st.depth_near);
+    prim = new();
+    prim.draw = draw;
+    prim.number = number;
+    foreach (v[i]) begin
+      logic [31:0] rw = f32_recip(v[i].w);
+      logic [31:0] xw = f32_add(f32_mul(f32_mul(v[i].x, rw), hw), cx);
+      logic [31:0] yw = f32_add(f32_mul(f32_mul(v[i].y, rw), hh), cy);
+      prim.z[i] = f32_add(f32_mul(f32_mul(v[i].z, rw), dz), st.depth_near);
+      prim.x[i] = f32_to_fix_rne(xw, 8, FIX_W);
+      prim.y[i] = f32_to_fix_rne(yw, 8, FIX_W);
+      prim.inv_w[i] = rw;
+      prim.handle[i] = v[i].handle;
+      prim.bary[i] = '{32'h0, 32'h0};
+    end
+    prim.bary[1][0] = 32'h3F80_0000;
+    prim.bary[2][1] = 32'h3F80_0000;
+    foreach (prim.x[i]) begin
+      if (prim.x[i] < -16384 * 256 || prim.x[i] >= 16384 * 256 ||
+          prim.y[i] < -16384 * 256 || prim.y[i] >= 16384 * 256) begin
+        clip_pending(draw);
+        return;
+      end
+    end
+    area = (prim.x[1] - prim.x[0]) * (prim.y[2] - prim.y[0]) -
+        (prim.x[2] - prim.x[0]) * (prim.y[1] - prim.y[0]);
+    if (area == 0) begin
+      counts.degenerate++;
+      return;
+    end
+    ccw   = area > 0;
+    front = ccw == st.front_ccw;
+    if ((st.cull == CULL_FRONT && front) || (st.cull == CULL_BACK && !front)) begin
+      counts.facing++;
+      return;
+    end
+    prim.front_facing = front;
+    if (!predict_only) rasterize(pass, prim);
+  endfunction
+
+  // rasterization and per-sample operations
+
+  static function automatic longint edge_value(longint xi, longint yi, longint xj, longint yj,
+                                               longint x, longint y);
+    return (xj - xi) * (y - yi) - (yj - yi) * (x - xi);
+  endfunction
+
+  static function automatic bit inside_rect(fsn_rect_t r, int px, int py);
+    return px >= r.x0 && px < r.x1 && py >= r.y0 && py < r.y1;
+  endfunction
+
+  local function void rasterize(ref_pass pass, ref_triangle prim);
+    fsn_state_t st = prim.draw.state;
+    longint min_x, max_x, min_y, max_y;
+    int qx0, qx1, qy0, qy1;
+    fsn_ref_planes planes = new(prim.x, prim.y);
+    planes.set_depth(prim.z);
+    planes.set_perspective(prim.inv_w, prim.bary);
+    min_x = prim.x[0];
+    max_x = prim.x[0];
+    min_y = prim.y[0];
+    max_y = prim.y[0];
+    for (int i = 1; i < 3; i++) begin
+      if (prim.x[i] < min_x) min_x = prim.x[i];
+      if (prim.x[i] > max_x) max_x = prim.x[i];
+      if (prim.y[i] < min_y) min_y = prim.y[i];
+      if (prim.y[i] > max_y) max_y = prim.y[i];
+    end
+    qx0 = int'(floor_div(min_x, 512));
+    qx1 = int'(floor_div(max_x, 512));
+    qy0 = int'(floor_div(min_y, 512));
+    qy1 = int'(floor_div(max_y, 512));
+    if (qx0 < 0) qx0 = 0;
+    if (qy0 < 0) qy0 = 0;
+    if (qx1 > (int'(pass.desc.width) - 1) / 2) qx1 = (int'(pass.desc.width) - 1) / 2;
+    if (qy1 > (int'(pass.desc.height) - 1) / 2) qy1 = (int'(pass.desc.height) - 1) / 2;
+    for (int qy = qy0; qy <= qy1; qy++) begin
+      for (int qx = qx0; qx <= qx1; qx++) begin
+        logic [15:0] coverage = 0;
+        for (int p = 0; p < 4; p++) begin
+          int px = 2 * qx + p % 2, py = 2 * qy + p / 2;
+          if (px >= pass.desc.width || py >= pass.desc.height) continue;
+          if (!inside_rect(st.render.viewport_rect, px, py)) continue;
+          if (st.render.scissor_enable && !inside_rect(st.render.scissor, px, py)) continue;
+          for (int s = 0; s < 4; s++) begin
+            longint sx = 256 * px + 128 + SAMPLE_DX[s];
+            longint sy = 256 * py + 128 + SAMPLE_DY[s];
+            if (sample_covered(prim.x, prim.y, sx, sy)) coverage[4*p+s] = 1;
+          end
+        end
+        if (coverage != 0) shade_quad(pass, prim, planes, qx, qy, coverage);
+      end
+    end
+  endfunction
+
+  static function automatic bit compare(fsn_cmp_e func, longint unsigned a, longint unsigned b);
+    case (func)
+      CMP_NEVER: return 0;
+      CMP_LESS: return a < b;
+      CMP_EQUAL: return a == b;
+      CMP_LEQUAL: return a <= b;
+      CMP_GREATER: return a > b;
+      CMP_NOTEQUAL: return a != b;
+      CMP_GEQUAL: return a >= b;
+      default: return 1;
+    endcase
+  endfunction
+
+  static function automatic logic [7:0] stencil_op(fsn_stencil_op_e op, logic [7:0] stored,
+                                                   logic [7:0] reference);
+    case (op)
+      STENCIL_KEEP: return stored;
+      STENCIL_ZERO: return 0;
+      STENCIL_REPLACE: return reference;
+      STENCIL_INCR: return stored == 255 ? 8'd255 : stored + 1;
+      STENCIL_DECR: return stored == 0 ? 8'd0 : stored - 1;
+      STENCIL_INVERT: return ~stored;
+      STENCIL_INCR_WRAP: return stored + 1;
+      default: return stored - 1;
+    endcase
+  endfunction
+
+  // buffer value of a zfix or of a shader depth
+  static function automatic logic [31:0] depth_from_zfix(fsn_depth_format_e format,
+                                                         longint unsigned zfix);
+    if (format == DEPTH_D32F) return f32_from_scaled(wide_t'(zfix), -48);
+    return 32'(round_half_up(wide_t'(zfix) * ((1 << 24) - 1), wide_t'(1) <<< 48));
+  endfunction
+
+  static function automatic logic [31:0] depth_from_shader(fsn_depth_format_e format,
+                                                           logic [31:0] d);
+    if (f32_is_nan(d) || d[31]) d = 32'h0;
+    if (!f32_lt(d, 32'h3F80_0000)) d = 32'h3F80_0000;
+    if (format == DEPTH_D32F) return d;
+    return 32'(f32_to_unorm(d, (1 << 24) - 1));
+  endfunction
+
+  // depth test value: D24 as unsigned, D32F as a non-negative binary32 (ordered as bits)
+  static function automatic longint unsigned depth_key(logic [31:0] value);
+    return longint'(value);
+  endfunction
+
+  local function void shade_quad(ref_pass pass, ref_triangle prim, fsn_ref_planes planes, int qx,
+                                 int qy, logic [15:0] coverage);
+    fsn_state_t st = prim.draw.state;
+    fsn_render_state_t rs = st.render;
+    fsn_depth_format_e format = pass.desc.depth_format;
+    logic [15:0] keep = 16'hFFFF;
+    logic [15:0] early = 0;
+    bit use_shader_depth = 0;
+    logic [31:0] shader_depth[4];
+    ref_quad_t quad;
+    string key;
+    bit early_allowed = !prim.draw.may_discard && !prim.draw.shader_depth && rs.depth.early_enable;
+
+    if (prim.draw.may_discard) keep = fsn_ref_shader::keep(prim.handle, prim.draw.draw_id, qx, qy);
+    if (prim.draw.shader_depth && fsn_ref_shader::depth_valid(
+            prim.handle, prim.draw.draw_id, qx, qy
+        )) begin
+      use_shader_depth = 1;
+      for (int p = 0; p < 4; p++)
+      shader_depth[p] = fsn_ref_shader::depth(prim.handle, prim.draw.draw_id, qx, qy, p);
+    end
+
+    for (int p = 0; p < 4; p++) begin
+      int px = 2 * qx + p % 2, py = 2 * qy + p / 2;
+      logic [63:0] color[MAX_RTS];
+      for (int t = 0; t < MAX_RTS; t++) color[t] = source_color(pass, prim, qx, qy, p, t, px, py);
+      for (int s = 0; s < 4; s++) begin
+        int bit_index = 4 * p + s;
+        int sample_key = (py * int'(pass.desc.width) + px) * 4 + s;
+        longint sx = 256 * px + 128 + SAMPLE_DX[s];
+        longint sy = 256 * py + 128 + SAMPLE_DY[s];
+        logic [31:0] new_depth, stored_depth;
+        logic [7:0] stored_stencil, masked_ref, masked_stored, result;
+        fsn_stencil_face_t face;
+        bit stencil_pass, depth_pass;
+        ref_update_t update;
+        if (!coverage[bit_index]) continue;
+        face = prim.front_facing ? rs.stencil.front : rs.stencil.back;
+        stored_depth = pass.depth[sample_key];
+        stored_stencil = pass.stencil[sample_key];
+        new_depth = depth_from_zfix(format, planes.depth_at(sx, sy));
+        masked_ref = face.ref_value & face.read_mask;
+        masked_stored = stored_stencil & face.read_mask;
+        stencil_pass = !rs.stencil.enable || format == DEPTH_D32F ||
+            compare(face.func, masked_ref, masked_stored);
+        depth_pass = !rs.depth.enable ||
+            compare(rs.depth.func, depth_key(new_depth), depth_key(stored_depth));
+        if (early_allowed && stencil_pass && depth_pass) early[bit_index] = 1;
+        if (!keep[bit_index]) continue;
+        if (use_shader_depth) begin
+          new_depth = depth_from_shader(format, shader_depth[p]);
+          depth_pass = !rs.depth.enable ||
+              compare(rs.depth.func, depth_key(new_depth), depth_key(stored_depth));
+        end
+        update.sample_key = sample_key;
+        update.pass_index = pass.index;
+        update.draw_id = prim.draw.draw_id;
+        update.triangle = prim.number;
+        update.stencil_write = 0;
+        update.depth_write = 0;
+        update.color_write = 0;
+        if (rs.stencil.enable && format == DEPTH_D24S8) begin
+          fsn_stencil_op_e op = !stencil_pass ? face.fail_op :
+              !depth_pass ? face.depth_fail_op : face.pass_op;
+          result = stencil_op(op, stored_stencil, face.ref_value);
+          result = (stored_stencil & ~face.write_mask) | (result & face.write_mask);
+          pass.stencil[sample_key] = result;
+          update.stencil_write = 1;
+        end
+        if (stencil_pass && depth_pass && rs.depth.enable && rs.depth.write) begin
+          pass.depth[sample_key] = new_depth;
+          update.depth_write = 1;
+        end
+        if (stencil_pass && depth_pass) begin
+          for (int t = 0; t < MAX_RTS; t++) begin
+            if (!pass.desc.target_enable[t]) continue;
+            pass.color[t][sample_key] = masked_write(
+                pass.desc.target[t].format,
+                rs.blend.target[t].write_mask,
+                pass.color[t][sample_key],
+                color[t]
+            );
+          end
+          update.color_write = 1;
+        end
+        update.depth   = pass.depth[sample_key];
+        update.stencil = pass.stencil[sample_key];
+        for (int t = 0; t < MAX_RTS; t++)
+        update.color[t] = pass.desc.target_enable[t] ? pass.color[t][sample_key] : 64'h0;
+        pass.log.push_back(update);
+      end
+    end
+
+    quad.pass_index = pass.index;
+    quad.draw_id = prim.draw.draw_id;
+    quad.handle = prim.handle;
+    quad.quad_x = qx;
+    quad.quad_y = qy;
+    quad.front_facing = prim.front_facing;
+    quad.raster_coverage = coverage;
+    quad.early_coverage = early;
+    quad.early_allowed = early_allowed;
+    quad.dispatched = 0;
+    for (int p = 0; p < 4; p++) begin
+      logic [31:0] inv_w, bary_w[2], bary[2];
+      longint cx = 256 * (2 * qx + p % 2) + 128, cy = 256 * (2 * qy + p / 2) + 128;
+      planes.interp_at(cx, cy, inv_w, bary_w, bary);
+      quad.bary[p] = bary;
+      quad.inside_triangle[p] = 1;
+      for (int i = 0; i < 3; i++) begin
+        int j = (i + 1) % 3;
+        if (sigma_of(prim) * edge_value(prim.x[i], prim.y[i], prim.x[j], prim.y[j], cx, cy) < 0)
+          quad.inside_triangle[p] = 0;
+      end
+      if (quad.inside_triangle[p]) float64_reference(prim, cx, cy, quad.b64[p], quad.bound[p]);
+    end
+    key = quad_key(prim.draw.draw_id, prim.handle, qx, qy);
+    if (quads.exists(key)) notes.push_back({"two quads share the key ", key});
+    quads[key] = quad;
+  endfunction
+
+  // one sample against the fill rule, without the rectangle tests
+  static function automatic bit sample_covered(longint x[3], longint y[3], longint sx, longint sy);
+    longint area = edge_value(x[0], y[0], x[1], y[1], x[2], y[2]);
+    int sigma = area > 0 ? 1 : -1;
+    if (area == 0) return 0;
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3;
+      longint ex = sigma * (x[j] - x[i]);
+      longint ey = sigma * (y[j] - y[i]);
+      int bias = ((ey == 0 && ex > 0) || ey < 0) ? 1 : 0;
+      if (sigma * edge_value(x[i], y[i], x[j], y[j], sx, sy) + bias <= 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // float64 barycentrics at a point inside the triangle, and the allowed error
+  static function automatic void float64_reference(ref_triangle prim, longint cx, longint cy,
+                                                   output real b64[2], output real bound[2]);
+    real area = real'(edge_value(prim.x[0], prim.y[0], prim.x[1], prim.y[1], prim.x[2], prim.y[2]));
+    real lambda[3], q[3], numerator[2], denominator, q_min, q_max;
+    for (int i = 0; i < 3; i++) begin
+      int j = (i + 1) % 3, k = (i + 2) % 3;
+      lambda[i] = real'(edge_value(prim.x[j], prim.y[j], prim.x[k], prim.y[k], cx, cy)) / area;
+      q[i] = f32_to_real(prim.inv_w[i]);
+    end
+    q_min = q[0];
+    q_max = q[0];
+    denominator = 0.0;
+    numerator = '{0.0, 0.0};
+    for (int i = 0; i < 3; i++) begin
+      if (q[i] < q_min) q_min = q[i];
+      if (q[i] > q_max) q_max = q[i];
+      denominator += lambda[i] * q[i];
+      for (int k = 0; k < 2; k++) numerator[k] += lambda[i] * f32_to_real(prim.bary[i][k]) * q[i];
+    end
+    for (int k = 0; k < 2; k++) begin
+      b64[k]   = numerator[k] / denominator;
+      bound[k] = (2.0 ** -21) * (b64[k] < 0.0 ? -b64[k] : b64[k]) + (2.0 ** -37) * (q_max / q_min);
+    end
+  endfunction
+
+  static function automatic int sigma_of(ref_triangle prim);
+    return edge_value(prim.x[0], prim.y[0], prim.x[1], prim.y[1], prim.x[2], prim.y[2]) > 0 ? 1 :
+        -1;
+  endfunction
+
+  // draw ids are unique within a test, so the key needs no pass
+  static function automatic string quad_key(int draw_id, logic [31:0] handle[3], int qx, int qy);
+    return $sformatf("%0d:%h:%h:%h:%0d:%0d", draw_id, handle[0], handle[1], handle[2], qx, qy);
+  endfunction
+
+  // the converted source, blending off; RGB565 rounds with the dither threshold when enabled
+  local function logic [63:0] source_color(ref_pass pass, ref_triangle prim, int qx, int qy, int p,
+                                           int t, int px, int py);
+    fsn_color_format_e format = pass.desc.target[t].format;
+    logic [15:0] h[4];
+    logic [63:0] packed_value = 0;
+    for (int c = 0; c < 4; c++)
+    h[c] = fsn_ref_shader::color(prim.handle, prim.draw.draw_id, qx, qy, p, t, c);
+    if (prim.draw.state.render.blend.target[t].enable && pass.desc.target_enable[t])
+      notes.push_back("blending is not modelled yet");
+    case (format)
+      FMT_RGBA8: for (int c = 0; c < 4; c++) packed_value[8*c+:8] = 8'(f16_to_unorm(h[c], 255));
+      FMT_RGB565: begin
+        int dither = prim.draw.state.render.blend.dither ? dither_value(px, py) : -1;
+        packed_value[4:0]   = 5'(unorm_dither(h[0], 31, dither));
+        packed_value[10:5]  = 6'(unorm_dither(h[1], 63, dither));
+        packed_value[15:11] = 5'(unorm_dither(h[2], 31, dither));
+      end
+      FMT_RGB10A2: begin
+        for (int c = 0; c < 3; c++) packed_value[10*c+:10] = 10'(f16_to_unorm(h[c], 1023));
+        packed_value[31:30] = 2'(f16_to_unorm(h[3], 3));
+      end
+      default:   for (int c = 0; c < 4; c++) packed_value[16*c+:16] = h[c];
+    endcase
+    return packed_value;
+  endfunction
+
+  static function automatic int dither_value(int px, int py);
+    int matrix[16];
+    matrix = '{0, 8, 2, 10, 12, 4, 14, 6, 3, 11, 1, 9, 15, 7, 13, 5};
+    return matrix[4*(py%4)+px%4];
+  endfunction
+
+  // floor(x * M + (2D + 1) / 32), or the plain rounding when dither is -1
+  static function automatic int unsigned unorm_dither(logic [15:0] h, int unsigned maximum,
+                                                      int dither);
+    fp_val_t x = fp_unpack(32'(h), 10, 5);
+    wide_t numerator, denominator;
+    if (dither < 0) return f16_to_unorm(h, maximum);
+    if (x.cls == FP_NAN || x.cls == FP_ZERO || x.sign) return 0;
+    if (x.cls == FP_INF || h[14:0] >= 15'h3C00) return maximum;
+    denominator = wide_t'(1) <<< (-x.exp);
+    numerator   = 32 * wide_t'(x.sig) * maximum + (2 * dither + 1) * denominator;
+    return int'(floor_div(numerator, 32 * denominator));
+  endfunction
+
+  static function automatic logic [63:0] masked_write(fsn_color_format_e format, logic [3:0] mask,
+                                                      logic [63:0] stored, logic [63:0] value);
+    logic [63:0] keep_bits = 0;
+    case (format)
+      FMT_RGBA8: for (int c = 0; c < 4; c++) if (mask[c]) keep_bits[8*c+:8] = '1;
+      FMT_RGB565: begin
+        if (mask[0]) keep_bits[4:0] = '1;
+        if (mask[1]) keep_bits[10:5] = '1;
+        if (mask[2]) keep_bits[15:11] = '1;
+      end
+      FMT_RGB10A2: begin
+        for (int c = 0; c < 3; c++) if (mask[c]) keep_bits[10*c+:10] = '1;
+        if (mask[3]) keep_bits[31:30] = '1;
+      end
+      default:   for (int c = 0; c < 4; c++) if (mask[c]) keep_bits[16*c+:16] = '1;
+    endcase
+    return (stored & ~keep_bits) | (value & keep_bits);
+  endfunction
+
+  // clear or load every sample of the target
+  local function void init_buffers(ref_pass pass);
+    int width = pass.desc.width, height = pass.desc.height;
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        for (int s = 0; s < 4; s++) begin
+          int sample_key = (y * width + x) * 4 + s;
+          pass.depth[sample_key]   = pass.desc.depth_clear;
+          pass.stencil[sample_key] = pass.desc.stencil_clear;
+          for (int t = 0; t < MAX_RTS; t++) begin
+            fsn_target_desc_t d = pass.desc.target[t];
+            int bpp = bytes_per_pixel(d.format);
+            if (!pass.desc.target_enable[t]) continue;
+            if (!d.load) begin
+              pass.color[t][sample_key] = d.clear_value;
+            end else begin
+              longint address = longint'(d.base) + longint'(y) * d.pitch +
+                  (d.per_sample ? (4 * x + s) : x) * bpp;
+              logic [63:0] value = 0;
+              for (int b = 0; b < bpp; b++) value[8*b+:8] = read_memory(address + b);
+              pass.color[t][sample_key] = value;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  function logic [7:0] read_memory(longint address);
+    return memory.exists(address) ? memory[address] : 8'h00;
+  endfunction
+
+  // expected memory
+
+  // stored pixel of a resolved target
+  function logic [63:0] resolved_pixel(ref_pass pass, int t, int x, int y);
+    fsn_color_format_e format = pass.desc.target[t].format;
+    logic [63:0] s[4];
+    logic [63:0] r = 0;
+    int base_key = (y * int'(pass.desc.width) + x) * 4;
+    for (int i = 0; i < 4; i++) s[i] = pass.color[t][base_key+i];
+    case (format)
+      FMT_RGBA8: for (int c = 0; c < 4; c++) r[8*c+:8] = mean4(s, 8 * c, 8);
+      FMT_RGB565: begin
+        r[4:0]   = mean4(s, 0, 5);
+        r[10:5]  = mean4(s, 5, 6);
+        r[15:11] = mean4(s, 11, 5);
+      end
+      FMT_RGB10A2: begin
+        for (int c = 0; c < 3; c++) r[10*c+:10] = mean4(s, 10 * c, 10);
+        r[31:30] = mean4(s, 30, 2);
+      end
+      default: begin
+        for (int c = 0; c < 4; c++) begin
+          logic [31:0] a = f32_add(f16_to_f32(s[0][16*c+:16]), f16_to_f32(s[1][16*c+:16]));
+          logic [31:0] b = f32_add(f16_to_f32(s[2][16*c+:16]), f16_to_f32(s[3][16*c+:16]));
+          r[16*c+:16] = f32_to_f16(f32_mul(f32_add(a, b), 32'h3E80_0000));
+        end
+      end
+    endcase
+    return r;
+  endfunction
+
+  static function automatic logic [15:0] mean4(logic [63:0] s[4], int lsb, int width);
+    int sum = 2;
+    for (int i = 0; i < 4; i++) sum += int'((s[i] >> lsb) & ((64'd1 << width) - 1));
+    return 16'(sum / 4);
+  endfunction
+
+  // expected bytes of one target, address to byte
+  function void target_bytes(ref_pass pass, int t, ref logic [7:0] bytes[longint]);
+    fsn_target_desc_t d = pass.desc.target[t];
+    int bpp = bytes_per_pixel(d.format);
+    for (int y = 0; y < pass.desc.height; y++) begin
+      for (int x = 0; x < pass.desc.width; x++) begin
+        if (d.per_sample) begin
+          for (int s = 0; s < 4; s++) begin
+            logic [63:0] v = pass.color[t][(y*int'(pass.desc.width)+x)*4+s];
+            longint a = longint'(d.base) + longint'(y) * d.pitch + (4 * x + s) * bpp;
+            for (int b = 0; b < bpp; b++) bytes[a+b] = v[8*b+:8];
+          end
+        end else begin
+          logic [63:0] v = resolved_pixel(pass, t, x, y);
+          longint a = longint'(d.base) + longint'(y) * d.pitch + x * bpp;
+          for (int b = 0; b < bpp; b++) bytes[a+b] = v[8*b+:8];
+        end
+      end
+    end
+  endfunction
+
+  // CRC-32 of the bytes that a tile writes to one target
+  function logic [31:0] tile_signature(ref_pass pass, int t, int tx, int ty, int tile,
+                                       ref logic [7:0] bytes[longint]);
+    fsn_target_desc_t d = pass.desc.target[t];
+    int bpp = bytes_per_pixel(d.format) * (d.per_sample ? 4 : 1);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int y = ty * tile; y < (ty + 1) * tile && y < pass.desc.height; y++) begin
+      for (int x = tx * tile; x < (tx + 1) * tile && x < pass.desc.width; x++) begin
+        longint a = longint'(d.base) + longint'(y) * d.pitch + x * bpp;
+        for (int b = 0; b < bpp; b++) crc = crc32_update(crc, bytes[a+b]);
+      end
+    end
+    return ~crc;
+  endfunction
+
+endclass

@@ -1,0 +1,348 @@
+module tb_ref_selftest;
+
+  import fsn_pkg::*;
+  import fsn_ref_fp_pkg::*;
+  import fsn_ref_pkg::*;
+  import fsn_tb_cmd_pkg::*;
+
+  int errors;
+  int checks;
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $display("MISMATCH %s", what);
+    end
+  endtask
+
+  // softfloatpy vectors
+  task automatic run_vectors(string path);
+    int fd = $fopen(path, "r");
+    string line, op;
+    logic [31:0] a, b, x, w, z, near, far, xw_exp, zw_exp;
+    logic [63:0] expected;
+    int vx, width, lines;
+    if (fd == 0) begin
+      check(0, {"cannot open ", path});
+      return;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", op) != 1) continue;
+      lines++;
+      if (op == "vp") begin
+        int fields = $sscanf(
+            line,
+            "%s %h %h %h %h %h %h %h %h %h %h",
+            op,
+            x,
+            w,
+            vx,
+            width,
+            z,
+            near,
+            far,
+            xw_exp,
+            zw_exp,
+            expected
+        );
+        logic [31:0] rw, hw, cx, xw, zw;
+        longint snap;
+        check(fields == 11, {"unparsed line ", line});
+        rw   = f32_recip(w);
+        hw   = f32_from_scaled(width, -1);
+        cx   = f32_from_scaled(2 * vx + width, -1);
+        xw   = f32_add(f32_mul(f32_mul(x, rw), hw), cx);
+        zw   = f32_add(f32_mul(f32_mul(z, rw), f32_sub(far, near)), near);
+        snap = f32_to_fix_rne(xw, 8, 24);
+        check(xw == xw_exp, $sformatf("viewport x %h w %h: %h, expected %h", x, w, xw, xw_exp));
+        check(zw == zw_exp, $sformatf("viewport z %h w %h: %h, expected %h", z, w, zw, zw_exp));
+        check(24'(snap) == expected[23:0], $sformatf(
+              "snap %h: %h, expected %h", xw, 24'(snap), expected[23:0]));
+        continue;
+      end
+      if ($sscanf(line, "%s %h %h %h", op, a, b, expected) != 4) begin
+        check(0, {"unparsed line ", line});
+        continue;
+      end
+      case (op)
+        "add":
+        check(f32_add(a, b) == expected[31:0], $sformatf(
+              "add %h %h: %h, expected %h", a, b, f32_add(a, b), expected));
+        "mul":
+        check(f32_mul(a, b) == expected[31:0], $sformatf(
+              "mul %h %h: %h, expected %h", a, b, f32_mul(a, b), expected));
+        "rcp":
+        check(f32_recip(a) == expected[31:0], $sformatf(
+              "recip %h: %h, expected %h", a, f32_recip(a), expected));
+        "h2f":
+        check(f16_to_f32(a[15:0]) == expected[31:0], $sformatf(
+              "f16 %h: %h, expected %h", a, f16_to_f32(a[15:0]), expected));
+        "f2h":
+        check(f32_to_f16(a) == expected[15:0], $sformatf(
+              "f32 %h to f16: %h, expected %h", a, f32_to_f16(a), expected));
+        "u8":
+        check(f16_to_unorm(a[15:0], 255) == expected[31:0], $sformatf(
+              "unorm8 %h: %0d, expected %0d", a, f16_to_unorm(a[15:0], 255), expected));
+        "z48":
+        check(f32_to_unorm_scaled(a, 48) == expected, $sformatf(
+              "zfix %h: %h, expected %h", a, f32_to_unorm_scaled(a, 48), expected));
+        default: check(0, {"unknown vector ", line});
+      endcase
+    end
+    $fclose(fd);
+    check(lines > 1000, $sformatf("only %0d vector lines", lines));
+    $display("vectors: %0d lines", lines);
+  endtask
+
+  // shared edges, each sample covered exactly once
+  task automatic run_fill_rule();
+    longint ax[3], ay[3], bx[3], by[3];
+    for (int trial = 0; trial < 200; trial++) begin
+      longint px = $urandom_range(0, 8) * 256 + (trial % 2 ? 128 : 0);
+      longint py = $urandom_range(0, 8) * 256 + (trial % 3 ? 128 : 32);
+      longint qx = px + $urandom_range(1, 6) * 32 * (trial % 5 == 0 ? 0 : 1);
+      longint qy = py + $urandom_range(1, 6) * 32;
+      longint ux = px - $urandom_range(64, 900);
+      longint uy = py + $urandom_range(0, 900);
+      longint vx = qx + $urandom_range(64, 900);
+      longint vy = qy - $urandom_range(0, 900);
+      if (trial % 7 == 0) begin
+        qy = py;
+        qx = px + 512;
+        uy = py - 300;
+        vy = py + 300;
+      end
+      ax = '{px, qx, ux};
+      ay = '{py, qy, uy};
+      bx = '{qx, px, vx};
+      by = '{qy, py, vy};
+      if (fsn_ref_model::edge_value(px, py, qx, qy, ux, uy) == 0) continue;
+      if (fsn_ref_model::edge_value(px, py, qx, qy, vx, vy) == 0) continue;
+      if ((fsn_ref_model::edge_value(
+              px, py, qx, qy, ux, uy
+          ) > 0) == (fsn_ref_model::edge_value(
+              px, py, qx, qy, vx, vy
+          ) > 0))
+        continue;
+      for (longint sy = py - 1024; sy <= py + 1024; sy += 16) begin
+        for (longint sx = px - 1024; sx <= px + 1024; sx += 16) begin
+          bit on_edge = fsn_ref_model::edge_value(px, py, qx, qy, sx, sy) == 0;
+          bit in_a = fsn_ref_model::sample_covered(ax, ay, sx, sy);
+          bit in_b = fsn_ref_model::sample_covered(bx, by, sx, sy);
+          bit strictly_between = on_edge && (sx - px) * (sx - qx) + (sy - py) * (sy - qy) < 0;
+          if (strictly_between)
+            check(in_a != in_b, $sformatf(
+                  "shared edge sample (%0d, %0d) covered %0d times", sx, sy, in_a + in_b));
+          else check(!(in_a && in_b), $sformatf("sample (%0d, %0d) covered twice", sx, sy));
+        end
+      end
+    end
+  endtask
+
+  // planes: the depth plane hits its vertex values, barycentrics stay inside the bound
+  task automatic run_planes();
+    for (int trial = 0; trial < 300; trial++) begin
+      longint x[3], y[3];
+      logic [31:0] z[3], inv_w[3], bary[3][2];
+      real w[3], w_min, w_max;
+      fsn_ref_planes planes;
+      longint area;
+      for (int i = 0; i < 3; i++) begin
+        x[i] = $urandom_range(0, 64 * 256);
+        y[i] = $urandom_range(0, 64 * 256);
+        z[i] = $urandom_range(0, 32'h3F80_0000);
+        w[i] = 0.25 + real'($urandom_range(0, 4000)) / 100.0;
+        inv_w[i] = f32_recip(real_to_f32(w[i]));
+        bary[i] = '{0, 0};
+      end
+      bary[1][0] = 32'h3F80_0000;
+      bary[2][1] = 32'h3F80_0000;
+      area = fsn_ref_model::edge_value(x[0], y[0], x[1], y[1], x[2], y[2]);
+      if (area == 0 || (area < 0 ? -area : area) < 4096) continue;
+      planes = new(x, y);
+      planes.set_depth(z);
+      planes.set_perspective(inv_w, bary);
+      check(planes.depth_at(x[0], y[0]) == f32_to_unorm_scaled(z[0], 48), $sformatf(
+            "depth plane at vertex 0: %h, expected %h",
+            planes.depth_at(
+                x[0], y[0]
+            ),
+            f32_to_unorm_scaled(
+                z[0], 48
+            )
+            ));
+      w_min = w[0];
+      w_max = w[0];
+      foreach (w[i]) begin
+        if (w[i] < w_min) w_min = w[i];
+        if (w[i] > w_max) w_max = w[i];
+      end
+      for (int k = 0; k < 40; k++) begin
+        longint cx = 256 * $urandom_range(0, 63) + 128, cy = 256 * $urandom_range(0, 63) + 128;
+        real lambda[3], num[2], den, b64;
+        logic [31:0] iw, bw[2], b[2];
+        bit in_triangle = 1;
+        for (int i = 0; i < 3; i++) begin
+          int j = (i + 1) % 3, m = (i + 2) % 3;
+          lambda[i] = real'(fsn_ref_model::edge_value(x[j], y[j], x[m], y[m], cx, cy)) /
+              real'(area);
+          if (lambda[i] < 0.0) in_triangle = 0;
+        end
+        if (!in_triangle) continue;
+        den = 0.0;
+        num = '{0.0, 0.0};
+        for (int i = 0; i < 3; i++) begin
+          den += lambda[i] * f32_to_real(inv_w[i]);
+          for (int kk = 0; kk < 2; kk++)
+          num[kk] += lambda[i] * f32_to_real(bary[i][kk]) * f32_to_real(inv_w[i]);
+        end
+        planes.interp_at(cx, cy, iw, bw, b);
+        for (int kk = 0; kk < 2; kk++) begin
+          real got = f32_to_real(b[kk]);
+          real bound;
+          b64   = num[kk] / den;
+          bound = (2.0 ** -21) * (b64 < 0.0 ? -b64 : b64) + (2.0 ** -37) * (w_max / w_min);
+          check((got - b64 < 0.0 ? b64 - got : got - b64) <= bound, $sformatf(
+                "barycentric %0d at (%0d, %0d): %h, float64 %e", kk, cx, cy, b[kk], b64));
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] real_to_f32(real value);
+    longint scaled = longint'(value * 1024.0 * 1024.0);
+    return f32_from_scaled(scaled, -20);
+  endfunction
+
+  // one pass through the command words
+  task automatic run_model_pass();
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_blend_target_t blend = '0;
+    fsn_stencil_state_t stencil = '0;
+    ref_vertex_t v;
+    logic [7:0] bytes[longint];
+    logic [31:0] corners_x[4] = '{32'hBF80_0000, 32'h3F80_0000, 32'hBF80_0000, 32'h3F80_0000};
+    logic [31:0] corners_y[4] = '{32'hBF80_0000, 32'hBF80_0000, 32'h3F80_0000, 32'h3F80_0000};
+    int covered;
+    int updates[int];
+    d.target_enable = 4'b0001;
+    d.width = 6;
+    d.height = 5;
+    d.depth_clear = 32'h00FF_FFFF;
+    d.header_base = 40'h10_0000;
+    d.target[0].base = 40'h20_0000;
+    d.target[0].pitch = 32;
+    d.target[0].clear_value = 64'h1122_3344;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(viewport_packet(0, 0, 6, 5, 32'h0, 32'h3F80_0000));
+    packets.push_back(scissor_packet(0, 0, 0, 8192, 8192));
+    packets.push_back(raster_packet(CULL_NONE, 1, 0));
+    packets.push_back(depth_packet(1, 1, CMP_LESS, 1, 0));
+    packets.push_back(stencil_packet(stencil));
+    blend.write_mask = 4'hF;
+    packets.push_back(blend_target_packet(0, blend));
+    packets.push_back(draw_packet(TOPO_STRIP, 0, 0, 0, 16'd7, 16'd3, 4));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    for (int i = 0; i < 4; i++) begin
+      v.x = corners_x[i];
+      v.y = corners_y[i];
+      v.z = 32'h3F00_0000;
+      v.w = 32'h3F80_0000;
+      v.handle = 32'h100 + i;
+      v.last = i == 3;
+      v.seq = 7;
+      model.push_vertex(v, 0);
+    end
+    model.finish();
+    check(model.expected_errors.size() == 0, "errors from a clean pass");
+    check(model.passes.size() == 1 && !model.passes[0].aborted, "one clean pass");
+    check(model.counts.assembled == 2, $sformatf("%0d triangles", model.counts.assembled));
+    covered = 0;
+    foreach (model.passes[0].log[i]) updates[model.passes[0].log[i].sample_key]++;
+    foreach (updates[key]) begin
+      covered++;
+      check(updates[key] == 1, $sformatf("sample %0d updated %0d times", key, updates[key]));
+    end
+    check(covered == 6 * 5 * 4, $sformatf("%0d samples updated", covered));
+    check(model.passes[0].depth[0] == 32'h0080_0000, $sformatf(
+          "depth %h at z 0.5", model.passes[0].depth[0]));
+    model.target_bytes(model.passes[0], 0, bytes);
+    check(bytes.size() == 6 * 5 * 4, $sformatf("%0d target bytes", bytes.size()));
+  endtask
+
+  // malformed words give the ranked error with the packet position
+  task automatic run_model_errors();
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_packet bad;
+    d.target_enable = 4'b0001;
+    d.width = 16;
+    d.height = 16;
+    d.target[0].pitch = 64;
+    packets.push_back(pass_begin_packet(d));
+    bad = depth_packet(1, 1, CMP_LESS, 1, 0);
+    bad.data[0][40] = 1;
+    packets.push_back(bad);
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 1, 1, 3));
+    packets.push_back(pass_end_packet());
+    bad = viewport_packet(0, 0, 0, 16, 32'h0, 32'h3F80_0000);
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(bad);
+    packets.push_back(pass_end_packet());
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_end_packet());
+    bad = scissor_packet(1, 0, 0, 4, 4);
+    cut_at(bad, 0);
+    packets.push_back(bad);
+    bad = draw_packet(TOPO_LIST, 0, 0, 0, 2, 2, 3);
+    packets.push_back(bad);
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    check(model.expected_errors.size() == 3, $sformatf(
+          "%0d errors, expected 3", model.expected_errors.size()));
+    if (model.expected_errors.size() == 3) begin
+      check(
+          model.expected_errors[0].code == ERR_RESERVED &&
+            model.expected_errors[0].info == {8'd0, 32'd1} && model.expected_errors[0].abort,
+          "reserved bit in DEPTH");
+      check(
+          model.expected_errors[1].code == ERR_RANGE &&
+            model.expected_errors[1].info == {8'd1, 32'd5},
+          "viewport width zero");
+      check(
+          model.expected_errors[2].code == ERR_LENGTH &&
+            model.expected_errors[2].info == {8'd0, 32'd9} && !model.expected_errors[2].abort,
+          "SCISSOR cut to its header between passes");
+    end
+    check(
+        model.passes.size() == 3 && model.passes[0].aborted && model.passes[1].aborted &&
+          !model.passes[2].aborted && model.passes[2].ended,
+        "two passes aborted, one ended");
+  endtask
+
+  initial begin
+    string path;
+    if (!$value$plusargs("VECTORS=%s", path)) path = "ref_vectors.txt";
+    run_vectors(path);
+    run_fill_rule();
+    run_planes();
+    fsn_ref_planes::scaled_rule = 1;
+    run_planes();
+    fsn_ref_planes::scaled_rule = 0;
+    run_model_pass();
+    run_model_errors();
+    $display("%0d checks, %0d mismatches", checks, errors);
+    if (errors == 0 && checks > 0) $display("PASS tb_ref_selftest");
+    else $error("ref_selftest failed");
+    $finish;
+  end
+
+endmodule
