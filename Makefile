@@ -18,7 +18,7 @@ include tools/synth.mk
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 
-.PHONY: all check lint elab test model clean format format-check tools-check mutants
+.PHONY: all check lint elab test regress model clean format format-check tools-check mutants
 .PHONY: $(foreach step,lint verilator slang elab,$(addprefix $(step)-,$(BUILDS)))
 
 all: check
@@ -72,6 +72,10 @@ test:
 	if [ $$known -gt 0 ]; then echo "$$known runs failed as listed in the known issues of the README"; fi; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# longer random regressions, outside CI
+regress:
+	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)"
 
 # The simulator runs in the folder of the test. Its file list is rewritten
 # there with absolute paths, and nested lists are read in place.

@@ -1,0 +1,15 @@
+package fsn_tb_pkg;
+
+  import fsn_pkg::*;
+  import fsn_ref_fp_pkg::*;
+  import fsn_ref_pkg::*;
+  import fsn_tb_cmd_pkg::*;
+
+  `include "fsn_tb_scene.svh"
+  `include "fsn_tb_agents.svh"
+  `include "fsn_tb_shader.svh"
+  `include "fsn_tb_dram.svh"
+  `include "fsn_tb_env.svh"
+  `include "fsn_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,8 @@
++incdir+dv/ref
++incdir+dv/tb
+dv/ref/fsn_ref_fp_pkg.sv
+dv/ref/fsn_ref_pkg.sv
+dv/tb/fsn_tb_cmd_pkg.sv
+dv/tb/fsn_tb_if.sv
+dv/tb/fsn_tb_pkg.sv
+dv/tb/tb_top.sv

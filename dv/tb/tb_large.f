@@ -1,0 +1,2 @@
+-f rtl/fsn_large.f
+-f dv/tb/tb_files.f

@@ -1,0 +1,3 @@
++define+FSN_SMALL
+-f rtl/fsn_small.f
+-f dv/tb/tb_files.f

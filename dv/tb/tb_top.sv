@@ -1,0 +1,309 @@
+module tb_top;
+
+  import fsn_pkg::*;
+  import fsn_ref_pkg::*;
+  import fsn_tb_cmd_pkg::*;
+  import fsn_tb_pkg::*;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  fsn_tb_if vif (.clk(clk));
+
+  fsn_top dut (
+      .clk_i         (clk),
+      .rst_ni        (vif.rst_n),
+      .cmd_valid_i   (vif.cmd_valid),
+      .cmd_i         (vif.cmd),
+      .cmd_ready_o   (vif.cmd_ready),
+      .vertex_valid_i(vif.vertex_valid),
+      .vertex_i      (vif.vertex),
+      .vertex_ready_o(vif.vertex_ready),
+      .disp_valid_o  (vif.disp_valid),
+      .disp_o        (vif.disp),
+      .disp_ready_i  (vif.disp_ready),
+      .ret_valid_i   (vif.ret_valid),
+      .ret_i         (vif.ret),
+      .ret_ready_o   (vif.ret_ready),
+      .apb_req_i     (vif.apb_req),
+      .apb_rsp_o     (vif.apb_rsp),
+      .axi_req_o     (vif.axi_req),
+      .axi_rsp_i     (vif.axi_rsp),
+      .irq_o         (vif.irq),
+      .abort_o       (vif.abort)
+  );
+
+  initial vif.cycle = 0;
+  always @(posedge clk) vif.cycle <= vif.cycle + 1;
+
+  // no transfer in reset and in the first cycle after it
+  logic rst_q = 0;
+  int   reset_faults = 0;
+  always @(posedge clk) begin
+    if (vif.rst_n !== 1'b1 || rst_q !== 1'b1) begin
+      if (vif.cmd_ready !== 1'b0 || vif.vertex_ready !== 1'b0 || vif.ret_ready !== '0 ||
+          vif.apb_rsp.pready !== 1'b0 || vif.disp_valid !== '0 ||
+          vif.axi_req.aw_valid !== 1'b0 || vif.axi_req.w_valid !== 1'b0 ||
+          vif.axi_req.ar_valid !== 1'b0 || vif.irq !== 1'b0 || vif.abort !== 1'b0) begin
+        reset_faults++;
+        if (reset_faults <= 5)
+          $error(
+              "cycle %0d: %s: cmd_ready %b vertex_ready %b ret_ready %b pready %b disp_valid %b aw %b w %b ar %b irq %b abort %b",
+              vif.cycle,
+              vif.rst_n === 1'b1 ? "first cycle after reset" : "in reset",
+              vif.cmd_ready,
+              vif.vertex_ready,
+              vif.ret_ready,
+              vif.apb_rsp.pready,
+              vif.disp_valid,
+              vif.axi_req.aw_valid,
+              vif.axi_req.w_valid,
+              vif.axi_req.ar_valid,
+              vif.irq,
+              vif.abort
+          );
+      end
+    end
+    rst_q <= vif.rst_n === 1'b1;
+  end
+
+  // outputs hold valid and data until ready
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_disp
+    assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
+        vif.disp_valid[lane] && !vif.disp_ready[lane] |=> vif.disp_valid[lane] && $stable(
+        vif.disp[lane]
+    ));
+  end
+  assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
+      vif.axi_req.aw_valid && !vif.axi_rsp.aw_ready |=> vif.axi_req.aw_valid && $stable(
+      vif.axi_req.aw
+  ));
+  assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
+      vif.axi_req.w_valid && !vif.axi_rsp.w_ready |=> vif.axi_req.w_valid && $stable(
+      vif.axi_req.w
+  ));
+  assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
+      vif.axi_req.ar_valid && !vif.axi_rsp.ar_ready |=> vif.axi_req.ar_valid && $stable(
+      vif.axi_req.ar
+  ));
+
+  fsn_tb_env env;
+
+  // reset with an ID read whose access phase falls in the first cycle after it
+  task automatic first_cycle_access(fsn_tb_env e, int cycles = 10);
+    int waits = 0;
+    vif.rst_n <= 0;
+    vif.cmd_valid <= 0;
+    vif.vertex_valid <= 0;
+    vif.ret_valid <= '0;
+    vif.disp_ready <= '0;
+    vif.apb_req <= '0;
+    repeat (cycles) @(posedge clk);
+    vif.apb_req <= '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: 1'b0,
+        paddr: REG_ID,
+        pwdata: 32'h0,
+        pstrb: 4'h0,
+        pprot: 3'b000
+    };
+    @(posedge clk);
+    vif.rst_n <= 1;
+    vif.apb_req.penable <= 1'b1;
+    do begin
+      @(posedge clk);
+      waits++;
+    end while (vif.apb_rsp.pready !== 1'b1 && waits < 100);
+    if (vif.apb_rsp.prdata !== 32'h4653_4E01 || vif.apb_rsp.pslverr !== 1'b0)
+      e.fail($sformatf(
+             "ID read across the reset release gave %h (pslverr %b)",
+             vif.apb_rsp.prdata,
+             vif.apb_rsp.pslverr
+             ));
+    if (waits < 2) e.fail("APB access completed in the first cycle after reset");
+    vif.apb_req <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic check_registers(fsn_tb_env e);
+    logic [31:0] value;
+    bit slverr;
+    logic [31:0] build = {16'(FSN_CFG.tags), 8'(TILE), 4'(RTS), 4'(LANES)};
+    e.apb.read(REG_BUILD, value);
+    if (value !== build) e.fail($sformatf("BUILD %h, expected %h", value, build));
+    // STATUS reads 0 while the units initialize after reset, at most 132 cycles, then 1
+    begin
+      longint unsigned first = vif.cycle;
+      e.apb.read(REG_STATUS, value);
+      while (value === 32'h0 && vif.cycle - first < 132) e.apb.read(REG_STATUS, value);
+      if (value !== 32'h1) begin
+        e.fail($sformatf("STATUS %h %0d cycles after reset, expected 1", value, vif.cycle - first));
+      end
+    end
+    e.apb.read(REG_CONTROL, value);
+    if (value !== 32'h1) e.fail($sformatf("CONTROL %h after reset, expected 1", value));
+    e.apb.read(REG_AGE_LIMIT, value);
+    if (value !== 32'd1024) e.fail($sformatf("AGE_LIMIT %h after reset, expected 1024", value));
+    e.apb.read(REG_LOG_HEAD, value);
+    if (value !== 32'h0001_0000) e.fail($sformatf("LOG_HEAD %h after reset", value));
+    e.apb.read(REG_LAST_EPOCH, value);
+    if (value !== 32'h0) e.fail($sformatf("LAST_EPOCH %h after reset", value));
+    e.apb.read(12'h240, value);
+    if (value !== 32'd15000) e.fail($sformatf("DRAM_T_RP %h after reset", value));
+    e.apb.access(1, REG_AGE_LIMIT, 32'h1234_5678, 4'b0001, value, slverr);
+    e.apb.read(REG_AGE_LIMIT, value);
+    if (value !== 32'h0000_0478 || slverr)
+      e.fail($sformatf("AGE_LIMIT %h after a strobed write (pslverr %0d)", value, slverr));
+    e.apb.write(REG_AGE_LIMIT, 32'd1024);
+    e.apb.access(0, 12'h00C, 0, 0, value, slverr);
+    if (!slverr) e.fail("no PSLVERR on a read of an unmapped offset");
+    e.apb.access(1, REG_ID, 32'hFFFF_FFFF, 4'hF, value, slverr);
+    if (!slverr) e.fail("no PSLVERR on a write to ID");
+    e.apb.read(REG_ID, value);
+    if (value !== 32'h4653_4E01) e.fail($sformatf("ID %h after a write to it", value));
+    e.apb.access(0, 12'h0F0, 0, 0, value, slverr);
+    if (!slverr) e.fail("no PSLVERR on a read of offset 0x0F0");
+  endtask
+
+  task automatic build_scene(string test, fsn_tb_env e);
+    case (test)
+      "smoke": fsn_tb_tests::smoke(e.scene);
+      "list": fsn_tb_tests::lists(e.scene);
+      "strip": fsn_tb_tests::strips(e.scene);
+      "fan": fsn_tb_tests::fans(e.scene);
+      "depth": fsn_tb_tests::depth(e.scene);
+      "wmask": fsn_tb_tests::write_masks(e.scene);
+      "sizes": fsn_tb_tests::sizes(e.scene);
+      "formats": fsn_tb_tests::formats(e.scene);
+      "edges": fsn_tb_tests::edges(e.scene);
+      "stencil": fsn_tb_tests::stencil(e.scene);
+      "malformed": begin
+        fsn_tb_tests::malformed(e.scene);
+        e.expect_error_bound = 1;
+      end
+      "pool": begin
+        fsn_tb_tests::smoke(e.scene);
+        e.scene.pool_chunks = 2;
+      end
+      "random": fsn_tb_tests::random_scene(e.scene, 4);
+      "backpressure": fsn_tb_tests::random_scene(e.scene, 4, 0);
+      "load": fsn_tb_tests::load(e.scene);
+      "stretch": begin
+        fsn_tb_tests::stretch(e.scene);
+        e.expect_error_bound = 1;
+      end
+      "fuzz", "fuzz_long": begin
+        fsn_tb_tests::fuzz(e.scene, 4);
+        e.expect_error_bound = 1;
+      end
+      "axi_read_error", "axi_write_error": begin
+        fsn_tb_tests::lists(e.scene);
+        e.targets_defined_after_abort = 0;
+        e.expect_error_bound = 1;
+        e.tolerate_reclaimed_tags = 1;
+        if (test == "axi_read_error") e.dram.read_error_at = 1;
+        else begin
+          e.dram.write_error_at = 1;
+          e.dram.error_resp = AXI_DECERR;
+        end
+      end
+      "bogus": begin
+        fsn_tb_tests::depth(e.scene);
+        e.bogus_returns = 6;
+      end
+      "lost": begin
+        fsn_tb_tests::lists(e.scene);
+        e.lost_percent = 3;
+        e.tolerate_reclaimed_tags = 1;
+        e.targets_defined_after_abort = 0;
+        e.expect_error_bound = 1;
+      end
+      default: e.fail({"unknown test ", test});
+    endcase
+  endtask
+
+  // reset in the middle of a random scene, then a smoke pass on fresh surfaces
+  task automatic reset_in_traffic(fsn_tb_env e);
+    fsn_tb_scene after;
+    fsn_ref_model model;
+    int wait_cycles = $urandom_range(200, 2000);
+    fsn_tb_tests::random_scene(e.scene, 3, 0);
+    fork
+      e.watchdog();
+    join_none
+    e.start();
+    e.program_registers();
+    fork
+      begin
+        fork
+          e.run_streams();
+          repeat (wait_cycles) @(posedge clk);
+        join_any
+        disable fork;
+      end
+    join
+    $display("reset after %0d cycles, %0d command words sent", wait_cycles, e.cmd.words_sent);
+    e.cmd.stop = 1;
+    first_cycle_access(e, 20);
+
+    after = new();
+    after.next_address = e.scene.next_address + 40'h100_0000;
+    fsn_tb_tests::smoke(after);
+    foreach (after.memory[a]) e.dram.memory[a] = after.memory[a];
+    model = new();
+    e.scene = after;
+    e.model = model;
+    e.monitor.model = model;
+    e.shader.model = model;
+    e.cmd = new(vif, e.knobs);
+    e.vertex = new(vif, e.knobs, e.cmd);
+    e.cmd.packets = after.packets;
+    e.vertex.items = after.vertices;
+    model.memory = after.memory;
+    model.pool_chunks = after.pool_chunks;
+    e.shader.dispatches.delete();
+    e.program_registers();
+    e.run_streams();
+    e.wait_idle();
+    e.finish_checks();
+  endtask
+
+  initial begin
+    string test, name;
+    vif.rst_n = 0;
+    vif.cmd_valid = 0;
+    vif.vertex_valid = 0;
+    vif.ret_valid = '0;
+    vif.disp_ready = '0;
+    vif.apb_req = '0;
+    vif.axi_rsp = '0;
+    if (!$value$plusargs("TEST=%s", test)) test = "smoke";
+    if (!$value$plusargs("NAME=%s", name)) name = {"tb_", test};
+    fsn_ref_planes::scaled_rule = !$test$plusargs("PLANES_ORIGINAL");
+    env = new(vif, name);
+    env.check_signatures_enabled = $test$plusargs("SIGNATURES");
+    void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
+    if (test == "backpressure") begin
+      env.knobs.cmd_gap = 60;
+      env.knobs.vertex_gap = 60;
+      env.knobs.disp_stall = 70;
+      env.knobs.ret_gap = 70;
+      env.knobs.axi_stall = 60;
+    end
+    first_cycle_access(env);
+    if (test == "regs") begin
+      check_registers(env);
+    end else if (test == "reset") begin
+      reset_in_traffic(env);
+    end else begin
+      build_scene(test, env);
+      env.run_test();
+    end
+    if (reset_faults > 0) env.fail($sformatf("%0d cycles broke the reset rules", reset_faults));
+    env.report();
+    if (env.failures > 0) $error("%s failed", name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+REF_VECTORS = python3 $(ROOT)/dv/scripts/gen_tb_ref_vectors.py -o ref_vectors.txt
+
+TESTS += tb_ref_selftest
+tb_ref_selftest_F := dv/ref/ref_selftest.f
+tb_ref_selftest_TOP := tb_ref_selftest
+tb_ref_selftest_PRE := $(REF_VECTORS)
+tb_ref_selftest_ARGS := +VECTORS=ref_vectors.txt
+
+# one test in each build, on the seed of the run
+define tb_test
+$(2) += tb_$(1)_large tb_$(1)_small
+tb_$(1)_large_F := dv/tb/tb_large.f
+tb_$(1)_large_TOP := tb_top
+tb_$(1)_large_ARGS := +TEST=$(1) +NAME=tb_$(1)_large
+tb_$(1)_small_F := dv/tb/tb_small.f
+tb_$(1)_small_TOP := tb_top
+tb_$(1)_small_ARGS := +TEST=$(1) +NAME=tb_$(1)_small
+endef
+
+TB_QUICK := regs smoke list strip fan edges depth stencil wmask sizes formats load malformed stretch pool
+TB_QUICK += reset backpressure axi_read_error axi_write_error lost bogus fuzz
+$(foreach test,$(TB_QUICK),$(eval $(call tb_test,$(test),TESTS)))
+
+# the smoke scene with the tile signatures checked
+$(eval $(call tb_test,signature,TESTS))
+tb_signature_large_ARGS := +TEST=smoke +NAME=tb_signature_large +SIGNATURES
+tb_signature_small_ARGS := +TEST=smoke +NAME=tb_signature_small +SIGNATURES
+
+# the rejected pass has no work, so a hang is caught after 30,000 cycles
+tb_pool_large_ARGS += +WATCHDOG=30000
+tb_pool_small_ARGS += +WATCHDOG=30000
+
+# random scenes on many seeds, run by make regress
+LONG_TESTS :=
+$(eval $(call tb_test,random,LONG_TESTS))
+tb_random_large_SEEDS := 1 2 3 4 5 6 7 8 9 10
+tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
+tb_random_large_TIMEOUT := 900
+tb_random_small_TIMEOUT := 900
+$(eval $(call tb_test,fuzz_long,LONG_TESTS))
+tb_fuzz_long_large_SEEDS := $(shell seq 1 25)
+tb_fuzz_long_small_SEEDS := $(shell seq 1 25)
