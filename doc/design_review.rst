@@ -65,8 +65,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - Facing comes from the exact snapped area, and primitive assembly culls
        early only where the determinant exceeds its rounding bound.
-     - Dense meshes of sub-pixel triangles with back-face culling, every
-       sample covered exactly once: not yet written.
+     - Unit test ``geom_mesh``: dense meshes of sub-pixel triangles with
+       back-face culling, every sample inside a front-facing mesh covered
+       exactly once and the reversed mesh covering none.
    * - 6
      - A draw packet whose length field grows by two swallows the next header,
        so draws and vertex batches no longer pair up, and a swallowed end
@@ -76,8 +77,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        draw's sequence number.
      - Unit tests ``cfe_errors`` and ``cfe_random`` (malformed packets at the
        front end alone, among them wrong length fields and ``last``, also on
-       the packet before the end packet). The same with vertex batches at the top level: not yet
-       written.
+       the packet before the end packet), and the top-level tests
+       ``tb_malformed_large``, ``tb_malformed_small`` and ``tb_fuzz_*`` with
+       vertex batches.
    * - 7
      - A spurious return with a live tag blends garbage, and a real return
        with a corrupted tag never retires, so its position and tile never
@@ -86,9 +88,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - Generation bits in the tag, and an age watchdog that logs a lost quad,
        aborts the pass and reclaims the tags.
      - Unit tests ``qord_bogus_large`` and ``qord_bogus_small`` (returns with
-       wrong generation, wrong lane and repeated tags at the ordering unit).
-       The same at the top level with a check of idle within 10,000 cycles:
-       not yet written.
+       wrong generation, wrong lane and repeated tags at the ordering unit),
+       and the top-level tests ``tb_bogus_*`` and ``tb_lost_*``, which check
+       the log and idle within the specification's bound.
    * - 8
      - A one-tile target with a tiny pool reloads tile 0 before its spill
        writes have landed.
@@ -139,7 +141,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - medium
      - A tail cache of 1,024 tiles, header reads only on its misses, segment
        appends by strobed writes, and a transaction budget per client.
-     - The binner workload at memory latency 100 to 400: not yet written.
+     - ``bin_strip`` and ``bin_strip_small`` run the binner workload at memory
+       latency 100 to 400. They measure 0.091 and 0.104 triangles per clock
+       against 0.5, so the budget is still not met (known issue).
    * - 14
      - A quad whose return never comes keeps its position and tile busy, so
        the block never becomes idle.
@@ -178,7 +182,8 @@ Six further cases are fixed in this specification.
        culled although visible.
      - high
      - The hierarchical Z update rule of :doc:`quad_ordering`.
-     - ``qord_hiz_tighten``: not yet written.
+     - ``qord_hiz_tighten``: not yet written, because hierarchical Z is not
+       built.
    * - 2
      - A pass is aborted during its final render after some tiles and their
        signatures were written. In the next frame a tile whose new signature
@@ -186,7 +191,8 @@ Six further cases are fixed in this specification.
      - high
      - The ``write_all`` bit of the pass descriptor, which the driver sets for
        the first pass on a target and after any abort or reset.
-     - Not yet written.
+     - ``tb_signature_abort`` in :doc:`test_plan`: not yet written, because
+       signatures are not built.
    * - 3
      - After snapping, one fan sub-triangle of a clipped polygon reverses.
        Culling it on its own sign leaves the neighbouring sub-triangles
@@ -196,7 +202,8 @@ Six further cases are fixed in this specification.
      - The polygon's diagonals are chosen after snapping from exact areas, so
        that no sub-triangle reverses (:doc:`geometry`). The clipper is not
        built yet, and such triangles are dropped with ``ERR_CLIP_PENDING``.
-     - Not yet written.
+     - ``geom_clip_reversed`` in :doc:`test_plan`: not yet written, because the
+       clipper is not built.
    * - 4
      - A driver queues the next pass with a first epoch above the last one it
        knows, while the current pass still bins. A partial render of the
@@ -217,13 +224,16 @@ Six further cases are fixed in this specification.
        logged as ``ERR_UNDECLARED``, for early and demoted quads alike.
      - Unit tests ``qord_random_large`` and ``qord_random_small`` (undeclared
        keep masks and depths among random returns, checked against their
-       model and the log). The directed ``qord_undeclared_keep``: not yet
-       written.
+       model and the log), and the directed case in ``qord_races_large`` and
+       ``qord_races_small``.
    * - 6
      - A malformed end packet starts a discard that lasts until the next end
        packet, so the next pass is swallowed, and a command processor that
        stops sending leaves the block busy past the idle limit.
      - high
      - ``abort_o`` tells the command processor and the vertex source to drop
-       the rest of the pass, and a begin packet always ends a discard.
-     - Not yet written.
+       the rest of the pass, the abort ends when the units have drained, and
+       a begin packet always ends a discard.
+     - Unit tests ``cfe_abort_idle`` (idle within 10,000 cycles while the rest
+       of the pass is never sent) and ``cfe_errors`` (a malformed end packet
+       followed by a valid pass), and the top-level ``tb_malformed_*``.

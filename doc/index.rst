@@ -21,4 +21,5 @@ finished tile once.
    library
    formal
    synthesis
+   test_plan
    design_review
