@@ -1,0 +1,114 @@
+# Fussen-TBR
+
+Fussen-TBR is the tile binner and ordered raster back end of a mobile GPU, written in
+SystemVerilog. A render pass is binned into per-tile lists in memory, then rendered tile by
+tile at 4x MSAA into on-chip buffers. Shaded quads come back from the shader in any order and
+retire in submission order per sample position, and each finished tile is written once.
+
+One RTL gives two builds through the configuration struct `fsn_cfg_t`:
+
+| build | file list | tile | quads per clock | render targets | quads in flight |
+|---|---|---|---|---|---|
+| large | `rtl/fsn_large.f` | 32x32 | 4 | 4 | 256 |
+| small | `rtl/fsn_small.f` (defines `FSN_SMALL`) | 16x16 | 1 | 2 | 64 |
+
+Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
+
+## Block diagram
+
+```
+ command 64b ──► fsn_cfe ──draws──► fsn_pa ──► fsn_clip ──► fsn_bin ◄──► fsn_pbm
+ APB4 ◄────────► registers,           ▲                        │            │
+ irq, abort_o ◄─ error log          vertex 160b                │ lists      │ blocks
+                                                               ▼            ▼
+                 ┌──────────────────────────────────── fsn_axi (AXI4 master, 128b) ──► DRAM
+                 ▼                                             ▲            ▲
+             fsn_tsched ──► fsn_setup ──► fsn_rast             │            │
+                                             │                 │            │
+                                             ▼                 │            │
+ quad dispatch ◄── fsn_bary ◄──────── fsn_qord ◄──► fsn_zs     │            │
+ quad return ──────────────────────►  (tags, interlock,        │            │
+                                       reorder, watchdog)      │            │
+                                             │                              │
+                                             ▼                              │
+                                          fsn_cbe ──► fsn_wout ─────────────┘
+```
+
+## Features that work
+
+- Command packets with `last` framing, validation of every field, the 8-slot versioned state
+  table, pass sequencing, abort and drain with `abort_o`, the error log, counters, DRAM
+  access-time accounting and the interrupt (`doc/commands.rst`, `doc/registers.rst`).
+- Triangle lists, strips and fans with restart, provoking vertex, non-finite and frustum
+  rejection, early culling above a stated rounding bound, the correctly rounded reciprocal of w,
+  viewport transform, snapping to 16.8 and facing from the exact snapped area.
+- Binning with exact edge-against-tile tests, 64 write-combining lines, the 1,024-entry tail
+  cache, primitive blocks with vertex de-duplication, state records, segments and headers with
+  epochs, and the read-after-write hold in the AXI master.
+- Tile walk in rectangular Morton order with headers read ahead, masked index and vertex
+  fetch, pointer and chain checks, and the render-side state cache.
+- Setup with exact edge functions and the top-left rule, exact depth planes through one
+  reciprocal per triangle, 8x8 block rasterization with 4x MSAA coverage, scissor and viewport.
+- Quad ordering with tags and generation bits, the per-position interlock, reorder storage,
+  early, late and demoted quads, bogus-tag checks and the age watchdog. Depth and stencil on
+  D24S8 and D32F with two-sided stencil.
+- Perspective-correct barycentrics, RGBA8 color write with write masks, and write-out of
+  resolved and per-sample RGBA8 targets clipped at their edges.
+
+The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
+
+## Running
+
+The test command is `make check` (lint, elaboration check, tests and the planted-fault table),
+which `.ci/run` runs after installing what it needs; it ends with one `N passed, N failed`
+line. `make test TESTS=name` runs one test, and each test leaves its log in
+`build/test/<name>/`. Outside CI, `make regress` runs the long random top-level tests,
+`make formal` the bounded proofs, `make synth` the synthesis of both builds and of each unit,
+and `make model` the protocol models (it needs the Debian package `rumur`). The tools behind
+each step, and their versions, are listed in `tools/README.rst`.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
+| projection, triangles per clock | 0.5 | 0.667 | `make test TESTS=geom_rate` |
+| binner, one-tile triangles per clock, memory latency 100 to 400 | 0.5 | 0.091 large, 0.104 small | `make test TESTS="bin_strip bin_strip_small"` |
+| binner, the same with memory latency 10 to 30 | | 0.549 large, 0.550 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
+| setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
+| rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
+| ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
+| system quad rate on the opaque workload | 3.6 large, 0.9 small | not measured | |
+| clock, 2,222 ps at the slow corner | met | see `doc/synthesis.rst` | `make synth` |
+
+## Known issues
+
+- The system quad rate targets are not yet measured at the top level, because the workload test
+  is not written.
+- The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
+  against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
+  writes at 250 cycles carry only 0.13 bursts per clock.
+- Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
+  multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
+- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
+  `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
+- The clipper is not built. Triangles that cross the near or far plane or leave the guard band
+  are dropped and logged with `ERR_CLIP_PENDING`.
+- Hierarchical Z is not built, so `hiz_enable` has no effect.
+- RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
+  `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
+- Tile signatures, the signature compare and clear elision are not built. `tb_signature_*` fails.
+- `tb_stretch_*` fails: the specification does not yet settle how a `PASS_END` whose own `last`
+  is missing ends the discard that it starts, and the model and the design treat the next
+  pass's packets differently.
+- The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
+- Line and branch coverage are not measured yet, and random-initial-state runs are made only by
+  hand in some unit tests.
+- The 2,000 seeded malformed streams of the robustness target have not been run
+  (`make regress` holds 25 seeds of the fuzz test).
+- The error log can drop an entry when one source reports twice within its capture window; the
+  overflow flag is then set.
+- No test shows that the binner needs the AXI master's read-after-write hold: a binner without
+  the wait for earlier header writes still passed its tests.
+- Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
+  large build, `make synth`), and `fsn_bin_tile.sv` is past the 600-line split guideline.
