@@ -1,9 +1,11 @@
 # units whose share of the mutant table runs in CI
 MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe bin pbm
+# rows of units whose share is partly in CI: M27 and M30 survive and wait for a proof
+MUTANT_ROWS := M25 M26 M28 M29
 MUTANT_TIMEOUT ?= 300
 
 .PHONY: mutants
 
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	python3 dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(or $(JOBS),2) --timeout $(MUTANT_TIMEOUT)
+	python3 dv/mutants/run.py $(MUTANT_ROWS) --units "$(MUTANT_UNITS)" --jobs $(or $(JOBS),2) --timeout $(MUTANT_TIMEOUT)

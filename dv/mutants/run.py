@@ -27,17 +27,52 @@ def read_tsv(path):
     return [dict(zip(header, row)) for row in rows]
 
 
-def locate(lines, number, old):
+def drawn_commit(ident):
+    """The commit that added the row, so its line can be followed through later edits."""
+    done = subprocess.run(["git", "log", "--reverse", "--format=%H", "-G", f"^{ident}\t", "--",
+                           os.path.relpath(TABLE, ROOT)], cwd=ROOT, capture_output=True, text=True)
+    commits = done.stdout.split()
+    return commits[0] if done.returncode == 0 and commits else None
+
+
+def follow(path, number, ident):
+    """The line's number now, from the diff since the row was drawn, or None if it changed."""
+    commit = drawn_commit(ident)
+    if commit is None:
+        return None
+    done = subprocess.run(["git", "diff", "-U0", commit, "--", path], cwd=ROOT, capture_output=True,
+                          text=True)
+    if done.returncode != 0:
+        return None
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", done.stdout, re.M):
+        old_start, old_count = int(match.group(1)), int(match.group(2) or 1)
+        new_count = int(match.group(4) or 1)
+        if old_count == 0:
+            if old_start < number:
+                shift += new_count
+            continue
+        if old_start + old_count <= number:
+            shift += new_count - old_count
+        elif old_start <= number:
+            return None
+    return number + shift
+
+
+def locate(lines, number, old, path=None, ident=None):
     if 0 < number <= len(lines) and lines[number - 1].strip() == old:
         return number - 1, ""
     matches = [k for k, text in enumerate(lines) if text.strip() == old]
-    if len(matches) == 1:
-        return matches[0], f"line moved to {matches[0] + 1}"
     if not matches:
         return None, "line is gone"
-    # edits above the line shift it, so the nearest copy of the text is the moved line
-    nearest = min(matches, key=lambda k: abs(k + 1 - number))
-    return nearest, f"line moved to {nearest + 1}, the nearest of {len(matches)} lines with its text"
+    # edits since the draw move the line, which the diff since then follows
+    if path and ident:
+        moved = follow(path, number, ident)
+        if moved is not None and 0 < moved <= len(lines) and lines[moved - 1].strip() == old:
+            return moved - 1, f"line moved to {moved}"
+    if len(matches) == 1:
+        return matches[0], f"line moved to {matches[0] + 1}"
+    return None, f"old text is on {len(matches)} lines and the edits since the draw do not place it"
 
 
 def slang(files, tree):
@@ -92,7 +127,7 @@ def run_row(row, timeout, test=None):
         return ident, "removed", "file is gone"
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index, note = locate(lines, int(row["line"]), row["old"])
+    index, note = locate(lines, int(row["line"]), row["old"], row["file"], ident)
     if index is None:
         return ident, "removed", note
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]

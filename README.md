@@ -102,6 +102,11 @@ each step, and their versions, are listed in `tools/README.rst`.
   is missing ends the discard that it starts, and the model and the design treat the next
   pass's packets differently.
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
+- Of the 30 planted faults in `dv/mutants/mutants.tsv`, M27 (ordering lane) and M30
+  (rasterizer) survive their tests. Both change a default that is always overwritten or masked,
+  but no equivalence proof finished within 20 minutes on these units, so the two rows stay out
+  of `make mutants` until one does. Two other survivors are waived with their reasons, and M21
+  left the table when a timing fix removed its line.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
