@@ -85,6 +85,8 @@ each step, and their versions, are listed in `tools/README.rst`.
 
 - The system quad rate targets are not yet measured at the top level, because the workload test
   is not written.
+- The list reader streams tile headers ahead, but fetches each segment, primitive block and
+  vertex span one at a time, so it does not yet keep 16 reads in flight.
 - The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
   against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
   writes at 250 cycles carry only 0.13 bursts per clock.
