@@ -197,16 +197,39 @@ class fsn_ref_model extends fsn_ref_stream;
     return 0;
   endfunction
 
-  local function void clip_pending(ref_draw draw);
-    ref_err_t e;
+  // the clipper: sub-triangles keep the original handles and carry their barycentrics
+  local function void clip_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
+    fsn_state_t st = draw.state;
+    ref_clip_out_t clipped;
+    bit front;
     counts.needs_clip++;
-    e.code = ERR_CLIP_PENDING;
-    e.source = CLIP_SOURCE;
-    e.abort = 0;
-    e.info = {8'h00, draw.draw_id, 16'h0000};
-    e.info_mask = 40'h00_FFFF_0000;
-    e.optional = 0;
-    expected_errors.push_back(e);
+    clipped = fsn_ref_clipper::clip(v, st);
+    if (clipped.result == CLIP_DEGENERATE) begin
+      counts.degenerate++;
+      return;
+    end
+    front = (clipped.area_sign > 0) == st.front_ccw;
+    if ((st.cull == CULL_FRONT && front) || (st.cull == CULL_BACK && !front)) begin
+      counts.facing++;
+      return;
+    end
+    if (clipped.ears_failed) counts.degenerate++;
+    foreach (clipped.triangles[k]) begin
+      ref_triangle prim = new();
+      prim.draw = draw;
+      prim.number = number;
+      prim.clipped = 1;
+      prim.front_facing = front;
+      for (int i = 0; i < 3; i++) begin
+        prim.x[i] = clipped.triangles[k].v[i].x;
+        prim.y[i] = clipped.triangles[k].v[i].y;
+        prim.z[i] = clipped.triangles[k].v[i].z;
+        prim.inv_w[i] = clipped.triangles[k].v[i].inv_w;
+        prim.bary[i] = clipped.triangles[k].v[i].bary;
+        prim.handle[i] = v[i].handle;
+      end
+      if (!predict_only) rasterize(pass, prim);
+    end
   endfunction
 
   local function void process_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
@@ -247,7 +270,7 @@ class fsn_ref_model extends fsn_ref_stream;
       end
     end
     if (needs_clip(v[0], st) || needs_clip(v[1], st) || needs_clip(v[2], st)) begin
-      clip_pending(draw);
+      clip_triangle(pass, draw, v, number);
       return;
     end
 
@@ -276,7 +299,7 @@ class fsn_ref_model extends fsn_ref_stream;
     foreach (prim.x[i]) begin
       if (prim.x[i] < -16384 * 256 || prim.x[i] >= 16384 * 256 ||
           prim.y[i] < -16384 * 256 || prim.y[i] >= 16384 * 256) begin
-        clip_pending(draw);
+        clip_triangle(pass, draw, v, number);
         return;
       end
     end
@@ -294,6 +317,27 @@ class fsn_ref_model extends fsn_ref_stream;
     end
     prim.front_facing = front;
     if (!predict_only) rasterize(pass, prim);
+  endfunction
+
+  // Updates of one sample (x, y, sample index) in submission order, for the
+  // scoreboard's per-sample compare. A record is made for every covered sample
+  // that survives discard. With writes_only set, records that wrote nothing
+  // (every test failed with no stencil write) are left out.
+  function ref_update_q sample_updates(int pass_index, int x, int y, int s, bit writes_only = 1);
+    ref_pass pass;
+    ref_update_q result, records;
+    int sample_key;
+    if (pass_index < 0 || pass_index >= passes.size()) return result;
+    pass = passes[pass_index];
+    sample_key = (y * int'(pass.desc.width) + x) * 4 + s;
+    if (!pass.sample_log.exists(sample_key)) return result;
+    records = pass.sample_log[sample_key];
+    foreach (records[i]) begin
+      ref_update_t u = records[i];
+      if (writes_only && !u.color_write && !u.depth_write && !u.stencil_write) continue;
+      result.push_back(u);
+    end
+    return result;
   endfunction
 
   // rasterization and per-sample operations
@@ -465,7 +509,7 @@ class fsn_ref_model extends fsn_ref_stream;
           result = stencil_op(op, stored_stencil, face.ref_value);
           result = (stored_stencil & ~face.write_mask) | (result & face.write_mask);
           pass.stencil[sample_key] = result;
-          update.stencil_write = 1;
+          update.stencil_write = face.write_mask != 0;
         end
         if (stencil_pass && depth_pass && rs.depth.enable && rs.depth.write) begin
           pass.depth[sample_key] = new_depth;
@@ -480,14 +524,15 @@ class fsn_ref_model extends fsn_ref_stream;
                 pass.color[t][sample_key],
                 color[t]
             );
+            if (rs.blend.target[t].write_mask != 0) update.color_write = 1;
           end
-          update.color_write = 1;
         end
         update.depth   = pass.depth[sample_key];
         update.stencil = pass.stencil[sample_key];
         for (int t = 0; t < MAX_RTS; t++)
         update.color[t] = pass.desc.target_enable[t] ? pass.color[t][sample_key] : 64'h0;
         pass.log.push_back(update);
+        pass.sample_log[sample_key].push_back(update);
       end
     end
 
@@ -515,7 +560,9 @@ class fsn_ref_model extends fsn_ref_stream;
       if (quad.inside_triangle[p]) float64_reference(prim, cx, cy, quad.b64[p], quad.bound[p]);
     end
     key = quad_key(prim.draw.draw_id, prim.handle, qx, qy);
-    if (quads.exists(key)) notes.push_back({"two quads share the key ", key});
+    if (quads.exists(key) && !prim.clipped) notes.push_back({"two quads share the key ", key});
+    for (int n = 1; quads.exists(key); n++)
+      key = {quad_key(prim.draw.draw_id, prim.handle, qx, qy), $sformatf("#%0d", n)};
     quads[key] = quad;
   endfunction
 
@@ -563,6 +610,24 @@ class fsn_ref_model extends fsn_ref_stream;
   static function automatic int sigma_of(ref_triangle prim);
     return edge_value(prim.x[0], prim.y[0], prim.x[1], prim.y[1], prim.x[2], prim.y[2]) > 0 ? 1 :
         -1;
+  endfunction
+
+  // Key of the model quad that a dispatch stands for. Sub-triangles of one
+  // clipped triangle share handles, so a quad position can hold several quads,
+  // keyed "base", "base#1" and so on. The first one not yet dispatched whose
+  // raster coverage holds the dispatched coverage is chosen (sub-triangles never
+  // share a sample), else the base key.
+  function string dispatch_key(int draw_id, logic [31:0] handle[3], int qx, int qy,
+                               logic [15:0] coverage);
+    string base = quad_key(draw_id, handle, qx, qy);
+    string key = base;
+    for (int n = 1; quads.exists(key); n++) begin
+      if (quads[key].dispatched == 0 && (coverage & ~quads[key].raster_coverage) == 0 &&
+          coverage != 0)
+        return key;
+      key = {base, $sformatf("#%0d", n)};
+    end
+    return base;
   endfunction
 
   // draw ids are unique within a test, so the key needs no pass

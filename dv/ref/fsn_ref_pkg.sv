@@ -43,6 +43,8 @@ package fsn_ref_pkg;
     logic [63:0] color[MAX_RTS];
   } ref_update_t;
 
+  typedef ref_update_t ref_update_q[$];
+
   // expected dispatch of one quad
   typedef struct {
     int pass_index;
@@ -95,6 +97,8 @@ package fsn_ref_pkg;
     logic [31:0] depth[int];
     logic [7:0] stencil[int];
     ref_update_t log[$];
+    // the same records by sample key, in submission order
+    ref_update_q sample_log[int];
   endclass
 
   class ref_triangle;
@@ -105,6 +109,7 @@ package fsn_ref_pkg;
     logic [31:0] bary[3][2];
     logic [31:0] handle[3];
     bit front_facing;
+    bit clipped;
     ref_draw draw;
     int number;
   endclass
@@ -127,6 +132,7 @@ package fsn_ref_pkg;
     return crc;
   endfunction
 
+  `include "fsn_ref_clip.svh"
   `include "fsn_ref_stream.svh"
   `include "fsn_ref_model.svh"
 

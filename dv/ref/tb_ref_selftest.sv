@@ -63,6 +63,10 @@ module tb_ref_selftest;
               "snap %h: %h, expected %h", xw, 24'(snap), expected[23:0]));
         continue;
       end
+      if (op == "clip" || op == "cut") begin
+        check_clip_vector(line);
+        continue;
+      end
       if ($sscanf(line, "%s %h %h %h", op, a, b, expected) != 4) begin
         check(0, {"unparsed line ", line});
         continue;
@@ -95,6 +99,99 @@ module tb_ref_selftest;
     $fclose(fd);
     check(lines > 1000, $sformatf("only %0d vector lines", lines));
     $display("vectors: %0d lines", lines);
+  endtask
+
+  function automatic longint signed_int(string word);
+    if (word.len() > 1 && word[0] == "-") return -longint'(word.substr(1, word.len() - 1).atoi());
+    return longint'(word.atoi());
+  endfunction
+
+  function automatic void split_words(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line[i];
+      if (c == " " || c == "\n" || c == "\t") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  // clipper and polygon cut against the independent script
+  task automatic check_clip_vector(string line);
+    string words[$];
+    ref_clip_out_t got;
+    int at = 1, sent, sign, ears, count;
+    string what;
+    split_words(line, words);
+    if (words[0] == "clip") begin
+      ref_vertex_t v[3];
+      fsn_state_t st = '0;
+      if (words.size() < 23) begin
+        check(0, {"unparsed line ", line});
+        return;
+      end
+      st.viewport_x = 14'(words[1].atohex());
+      st.viewport_y = 14'(words[2].atohex());
+      st.viewport_width = 14'(words[3].atohex());
+      st.viewport_height = 14'(words[4].atohex());
+      st.depth_near = words[5].atohex();
+      st.depth_far = words[6].atohex();
+      at = 7;
+      for (int i = 0; i < 3; i++) begin
+        v[i].x = words[at++].atohex();
+        v[i].y = words[at++].atohex();
+        v[i].z = words[at++].atohex();
+        v[i].w = words[at++].atohex();
+        v[i].handle = i;
+      end
+      got = fsn_ref_clipper::clip(v, st);
+      what = $sformatf("clip %s %s %s %s", words[7], words[8], words[9], words[10]);
+    end else begin
+      ref_snap_vertex_t points[$];
+      int n = signed_int(words[1]);
+      at = 2;
+      for (int i = 0; i < n; i++) begin
+        ref_snap_vertex_t p;
+        p.x = signed_int(words[at++]);
+        p.y = signed_int(words[at++]);
+        p.z = 0;
+        p.inv_w = 0;
+        p.bary = '{0, 0};
+        points.push_back(p);
+      end
+      fsn_ref_clipper::cut(points, got);
+      what = $sformatf("cut of %0d vertices from %s %s", n, words[2], words[3]);
+    end
+    sent  = signed_int(words[at++]);
+    sign  = signed_int(words[at++]);
+    ears  = signed_int(words[at++]);
+    count = signed_int(words[at++]);
+    check((got.result == CLIP_SENT) == (sent == 1) && got.area_sign == sign &&
+              got.ears_failed == ears && got.triangles.size() == count,
+          $sformatf("%s: sent %0d sign %0d ears failed %0d, %0d triangles, expected %0d %0d %0d %0d",
+                    what, got.result == CLIP_SENT, got.area_sign, got.ears_failed,
+                    got.triangles.size(), sent, sign, ears, count));
+    if (got.triangles.size() != count) return;
+    foreach (got.triangles[k]) begin
+      for (int i = 0; i < 3; i++) begin
+        ref_snap_vertex_t p = got.triangles[k].v[i];
+        bit same = p.x == signed_int(words[at]) && p.y == signed_int(words[at+1]);
+        at += 2;
+        if (words[0] == "clip") begin
+          same = same && p.z == words[at].atohex() && p.inv_w == words[at+1].atohex() &&
+              p.bary[0] == words[at+2].atohex() && p.bary[1] == words[at+3].atohex();
+          at += 4;
+        end
+        check(same, $sformatf("%s: triangle %0d vertex %0d (%0d, %0d) z %h rw %h bary %h %h",
+                              what, k, i, p.x, p.y, p.z, p.inv_w, p.bary[0], p.bary[1]));
+      end
+    end
+    check(at == words.size(), $sformatf("%s: %0d words, %0d read", what, words.size(), at));
   endtask
 
   // shared edges, each sample covered exactly once
@@ -271,6 +368,22 @@ module tb_ref_selftest;
       check(updates[key] == 1, $sformatf("sample %0d updated %0d times", key, updates[key]));
     end
     check(covered == 6 * 5 * 4, $sformatf("%0d samples updated", covered));
+    for (int y = 0; y < 5; y++) begin
+      for (int x = 0; x < 6; x++) begin
+        for (int s = 0; s < 4; s++) begin
+          ref_update_q log = model.sample_updates(0, x, y, s);
+          int key = (y * 6 + x) * 4 + s;
+          check(log.size() == 1, $sformatf("sample (%0d, %0d, %0d) has %0d records", x, y, s,
+                                           log.size()));
+          if (log.size() != 1) continue;
+          check(log[0].draw_id == 3 && log[0].triangle inside {0, 1} && log[0].depth_write &&
+                    log[0].color_write && !log[0].stencil_write &&
+                    log[0].depth == model.passes[0].depth[key] &&
+                    log[0].color[0] == model.passes[0].color[0][key],
+                $sformatf("record of sample (%0d, %0d, %0d)", x, y, s));
+        end
+      end
+    end
     check(model.passes[0].depth[0] == 32'h0080_0000, $sformatf(
           "depth %h at z 0.5", model.passes[0].depth[0]));
     model.target_bytes(model.passes[0], 0, bytes);

@@ -5,6 +5,7 @@ import argparse
 import random
 from fractions import Fraction
 import math
+import struct
 
 import softfloatpy as sf
 
@@ -93,6 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--clip-count", type=int, default=3000)
     parser.add_argument("-o", "--output", default="ref_vectors.txt")
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -117,6 +119,10 @@ def main():
         z = rng.choice([src.f32(), rng.getrandbits(30), 0x3F800000 - rng.randrange(4)])
         lines.append(f"z48 {z:08x} 0 {unorm32(z, 48):016x}")
         lines.append(viewport(rng, src))
+    for _ in range(args.clip_count):
+        lines.append(clip_vector(rng))
+    for _ in range(args.clip_count // 4):
+        lines.append(cut_vector(rng))
     with open(args.output, "w") as out:
         out.write("\n".join(lines) + "\n")
 
@@ -174,6 +180,254 @@ def snap16_8(bits):
     else:
         value = rne(exact32(bits) * 256)
     return min(max(value, -(2 ** 23)), 2 ** 23 - 1)
+
+
+# clipper
+
+ONE = 0x3F800000
+FIX_MIN = -16384 * 256
+FIX_MAX = 16384 * 256 - 1
+
+
+def add(a, b):
+    return canon32(b32(sf.f32_add(f32(a), f32(b))))
+
+
+def sub(a, b):
+    return canon32(b32(sf.f32_sub(f32(a), f32(b))))
+
+
+def mul(a, b):
+    return canon32(b32(sf.f32_mul(f32(a), f32(b))))
+
+
+def recip(a):
+    return canon32(b32(sf.f32_div(f32(ONE), f32(a))))
+
+
+def guard(size):
+    g = 14
+    while g > 0 and size * 2 ** g > 16384:
+        g -= 1
+    return g
+
+
+def plane_distance(v, plane, gx, gy):
+    x, y, z, w = v[0], v[1], v[2], v[3]
+    if plane == 0:
+        return z
+    if plane == 1:
+        return sub(w, z)
+    scale = (127 + (gx if plane < 4 else gy)) << 23
+    bound = mul(scale, w)
+    coordinate = x if plane < 4 else y
+    return add(bound, coordinate) if plane % 2 == 0 else sub(bound, coordinate)
+
+
+def is_inside(d):
+    return (d & 0x7FFFFFFF) == 0 or (d >> 31 == 0 and not is_nan32(d))
+
+
+def crossing(inner, outer, d_in, d_out):
+    t = mul(d_in, recip(sub(d_in, d_out)))
+    return tuple(add(i, mul(t, sub(o, i))) for i, o in zip(inner, outer))
+
+
+def project(v, view):
+    vx, vy, vw, vh, near, far = view
+    hw = b32(sf.f32_div(sf.ui32_to_f32(sf.UInt32.from_int(vw)), f32(0x40000000)))
+    hh = b32(sf.f32_div(sf.ui32_to_f32(sf.UInt32.from_int(vh)), f32(0x40000000)))
+    cx = add(b32(sf.ui32_to_f32(sf.UInt32.from_int(vx))), hw)
+    cy = add(b32(sf.ui32_to_f32(sf.UInt32.from_int(vy))), hh)
+    rw = recip(v[3])
+    xw = add(mul(mul(v[0], rw), hw), cx)
+    yw = add(mul(mul(v[1], rw), hh), cy)
+    zw = add(mul(mul(v[2], rw), sub(far, near)), near)
+    sx = min(max(snap16_8(xw), FIX_MIN), FIX_MAX)
+    sy = min(max(snap16_8(yw), FIX_MIN), FIX_MAX)
+    return (sx, sy, zw, rw, v[4], v[5])
+
+
+def doubled_area(a, b, c):
+    return (b[0] - a[0]) * (c[1] - a[1]) - (c[0] - a[0]) * (b[1] - a[1])
+
+
+def sign_of(value):
+    return (value > 0) - (value < 0)
+
+
+def split_polygon(points):
+    """Facing and sub-triangles of a snapped polygon: (sent, sign, ears failed, triangles)."""
+    n = len(points)
+    if n < 3:
+        return 0, 0, 0, []
+    total = sum(points[i][0] * points[(i + 1) % n][1] - points[(i + 1) % n][0] * points[i][1]
+                for i in range(n))
+    if total == 0:
+        return 0, 0, 0, []
+    s = sign_of(total)
+    for k in range(n):
+        fan = [(points[k], points[(k + j) % n], points[(k + j + 1) % n]) for j in range(1, n - 1)]
+        if all(s * doubled_area(*tri) >= 0 for tri in fan):
+            return 1, s, 0, [tri for tri in fan if doubled_area(*tri) != 0]
+    left = list(points)
+    triangles = []
+    while len(left) > 3:
+        m = len(left)
+        chosen = None
+        for i in range(m):
+            a, b, c = left[i - 1], left[i], left[(i + 1) % m]
+            if s * doubled_area(a, b, c) <= 0:
+                continue
+            others = [left[r] for r in range(m) if r not in (i, (i - 1) % m, (i + 1) % m)]
+            if any(s * doubled_area(a, b, p) >= 0 and s * doubled_area(b, c, p) >= 0 and
+                   s * doubled_area(c, a, p) >= 0 for p in others):
+                continue
+            chosen = i
+            break
+        if chosen is None:
+            return 1, s, 1, triangles
+        triangles.append((left[chosen - 1], left[chosen], left[(chosen + 1) % m]))
+        del left[chosen]
+    if doubled_area(*left) != 0:
+        triangles.append(tuple(left))
+    return 1, s, 0, triangles
+
+
+def clip_triangle(vertices, view):
+    gx, gy = guard(view[2]), guard(view[3])
+    polygon = [tuple(v) + bary for v, bary in zip(vertices, [(0, 0), (ONE, 0), (0, ONE)])]
+    for plane in range(6):
+        if not polygon:
+            break
+        d = [plane_distance(v, plane, gx, gy) for v in polygon]
+        keep = [is_inside(x) for x in d]
+        if all(keep):
+            continue
+        result = []
+        for i in range(len(polygon)):
+            j = (i + 1) % len(polygon)
+            if keep[i]:
+                result.append(polygon[i])
+            if keep[i] and not keep[j]:
+                result.append(crossing(polygon[i], polygon[j], d[i], d[j]))
+            elif keep[j] and not keep[i]:
+                result.append(crossing(polygon[j], polygon[i], d[j], d[i]))
+        polygon = result
+    if not polygon:
+        return 0, 0, 0, []
+    for v in polygon:
+        exponent = (v[3] >> 23) & 0xFF
+        if v[3] >> 31 or exponent in (0, 0xFF):
+            return 0, 0, 0, []
+    snapped = []
+    for v in polygon:
+        p = project(v, view)
+        if snapped and snapped[-1][:2] == p[:2]:
+            continue
+        snapped.append(p)
+    while len(snapped) > 1 and snapped[-1][:2] == snapped[0][:2]:
+        snapped.pop()
+    return split_polygon(snapped)
+
+
+def clip_component(rng, w):
+    """A clip-space coordinate near the interesting planes of a vertex with this w."""
+    wv = float(abs(sf_value(w))) or 1.0
+    choice = rng.randrange(8)
+    if choice in (0, 6, 7):
+        value = rng.uniform(-2, 2) * wv
+    elif choice == 1:
+        value = rng.uniform(-40000, 40000) * wv
+    elif choice == 2:
+        value = rng.choice([-1, 1]) * wv * rng.choice([1, 2, 4, 2 ** 7, 2 ** 14])
+    elif choice == 3:
+        value = rng.uniform(-1e6, 1e6)
+    else:
+        value = rng.uniform(-3, 3)
+    return float_bits(value)
+
+
+def sf_value(bits):
+    if (bits & 0x7F800000) == 0x7F800000:
+        return 0.0
+    return float(exact32(bits))
+
+
+def float_bits(value):
+    return int.from_bytes(struct.pack(">f", value), "big")
+
+
+def clip_w(rng):
+    choice = rng.randrange(12)
+    if choice == 0:
+        return rng.choice([0, 0x80000000, 0x00000001, 0x80000010])
+    if choice < 2:
+        return float_bits(-rng.uniform(0.01, 50))
+    if choice == 3:
+        return float_bits(rng.uniform(1e-6, 1e-3))
+    return float_bits(rng.uniform(0.05, 100))
+
+
+def clip_vector(rng):
+    vw = rng.choice([1, 7, 100, 640, 1920, 4096, 8192, rng.randrange(1, 8193)])
+    vh = rng.choice([1, 9, 100, 480, 1080, 4096, 8192, rng.randrange(1, 8193)])
+    vx = rng.choice([0, 0, rng.randrange(0, 8192)])
+    vy = rng.choice([0, 0, rng.randrange(0, 8192)])
+    near = rng.choice([0, 0, rng.randrange(0, ONE + 1)])
+    far = rng.choice([ONE, ONE, rng.randrange(0, ONE + 1)])
+    view = (vx, vy, vw, vh, near, far)
+    vertices = []
+    for _ in range(3):
+        w = clip_w(rng)
+        z = rng.choice([clip_component(rng, w), float_bits(rng.uniform(-0.3, 1.2) * abs(sf_value(w))),
+                        float_bits(rng.uniform(0, 1) * abs(sf_value(w))), w, 0])
+        vertices.append((clip_component(rng, w), clip_component(rng, w), z, w))
+    if rng.randrange(8) == 0:
+        vertices[0] = (vertices[0][0], vertices[0][1], vertices[0][2], 0)
+    if rng.randrange(4) == 0:
+        # a large triangle around the view, cut by the guard band on every side
+        scale = rng.uniform(1.0, 4.0) * 2 ** max(guard(vw), guard(vh))
+        angle = rng.uniform(0, 2 * math.pi)
+        vertices = []
+        for k in range(3):
+            w = rng.uniform(0.1, 10) if rng.randrange(5) else -rng.uniform(0.1, 2)
+            a = angle + (2 * math.pi * k / 3) * (1 if rng.randrange(2) else -1)
+            vertices.append((float_bits(scale * abs(w) * math.cos(a)),
+                             float_bits(scale * abs(w) * math.sin(a)),
+                             float_bits(rng.uniform(-0.2, 1.1) * abs(w)), float_bits(w)))
+    sent, s, ears, triangles = clip_triangle(vertices, view)
+    fields = ["clip", f"{vx:x}", f"{vy:x}", f"{vw:x}", f"{vh:x}", f"{near:08x}", f"{far:08x}"]
+    for v in vertices:
+        fields += [f"{c:08x}" for c in v]
+    fields += [str(sent), str(s), str(ears), str(len(triangles))]
+    for tri in triangles:
+        for p in tri:
+            fields += [str(p[0]), str(p[1])] + [f"{c:08x}" for c in p[2:]]
+    return " ".join(fields)
+
+
+def cut_vector(rng):
+    """A snapped polygon, often non-convex, through the fan and ear rules alone."""
+    n = rng.randrange(3, 10)
+    spread = rng.choice([4, 16, 300, 100000])
+    points = []
+    for _ in range(n):
+        p = (rng.randrange(-spread, spread), rng.randrange(-spread, spread), 0, 0, 0, 0)
+        if points and points[-1][:2] == p[:2]:
+            continue
+        points.append(p)
+    while len(points) > 1 and points[-1][:2] == points[0][:2]:
+        points.pop()
+    sent, s, ears, triangles = split_polygon(points)
+    fields = ["cut", str(len(points))]
+    for p in points:
+        fields += [str(p[0]), str(p[1])]
+    fields += [str(sent), str(s), str(ears), str(len(triangles))]
+    for tri in triangles:
+        for p in tri:
+            fields += [str(p[0]), str(p[1])]
+    return " ".join(fields)
 
 
 if __name__ == "__main__":
