@@ -585,8 +585,14 @@ at 255.
 While a stretch is discarded, state packets are not applied and draws are
 handed over with ``discard`` set, so that primitive assembly drops any of their
 vertices already sent. No further error is logged until the stretch ends.
-A ``PASS_END`` ends the stretch even if the packet is malformed, and a
-``PASS_BEGIN`` header ends it and is then checked as a new pass. A
+A ``PASS_END`` ends the stretch with the final word of its packet even if the
+packet is malformed, and a ``PASS_BEGIN`` header ends it and is then checked as
+a new pass. A malformed ``PASS_END`` in an open pass (a missing ``last``
+included, which is ``ERR_LENGTH``) ends that pass, which is aborted, and the
+stretch that its error starts ends with the packet's final word. Because
+framing follows ``last`` alone, a header word inside such a packet is payload:
+a ``PASS_BEGIN`` swallowed this way starts nothing, so the first ``DRAW`` after
+it is a ``DRAW`` outside a pass. A
 ``PASS_BEGIN`` inside an open pass is logged as ``ERR_PHASE`` against that pass,
 which is aborted, and the begin packet then starts the new pass once the abort
 has drained. A ``DRAW`` outside a pass is logged as ``ERR_PHASE`` and starts a

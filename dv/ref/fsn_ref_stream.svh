@@ -13,7 +13,8 @@ class fsn_ref_stream;
   protected fsn_state_t current;
   protected bit in_pass;
   protected bit discard;
-  // a PASS_END, even a malformed one, ends a discarded stretch where its packet ends
+  // A PASS_END, even a malformed one, ends a discarded stretch where its packet
+  // ends, as framed by last. A header swallowed into it starts nothing.
   protected bit end_in_discard;
   protected int pending_aborts;
   protected bit at_header = 1;
@@ -96,6 +97,7 @@ class fsn_ref_stream;
           log_error(code, word_index);
           packet_error = 1;
           discard = 1;
+          if (opcode == 8'h02) end_in_discard = 1;
           pending_aborts++;
           if (in_pass) abort_open_pass();
         end

@@ -441,6 +441,48 @@ module tb_ref_selftest;
         "two passes aborted, one ended");
   endtask
 
+  // a PASS_END without its last swallows the next PASS_BEGIN
+  task automatic run_model_stretch();
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_packet cut_end;
+    d.target_enable = 4'b0001;
+    d.width = 16;
+    d.height = 16;
+    d.target[0].pitch = 64;
+    cut_end = pass_end_packet();
+    cut_end.last[0] = 0;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 1, 1, 3));
+    packets.push_back(cut_end);
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 2, 2, 3));
+    packets.push_back(pass_end_packet());
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 3, 3, 3));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    check(model.expected_errors.size() == 2, $sformatf(
+          "%0d errors after a PASS_END without last, expected 2", model.expected_errors.size()));
+    if (model.expected_errors.size() == 2) begin
+      check(
+          model.expected_errors[0].code == ERR_LENGTH &&
+            model.expected_errors[0].info == {8'd0, 32'd2} && model.expected_errors[0].abort,
+          "PASS_END without last");
+      check(
+          model.expected_errors[1].code == ERR_PHASE &&
+            model.expected_errors[1].info == {8'd0, 32'd3} && !model.expected_errors[1].abort,
+          "DRAW of the swallowed pass");
+    end
+    check(
+        model.passes.size() == 2 && model.passes[0].aborted && !model.passes[1].aborted &&
+          model.passes[1].ended && model.passes[1].draws.size() == 1 &&
+          model.passes[1].draws[0].draw_id == 3,
+        "the pass after the swallowed one renders");
+  endtask
+
   initial begin
     string path;
     if (!$value$plusargs("VECTORS=%s", path)) path = "ref_vectors.txt";
@@ -452,6 +494,7 @@ module tb_ref_selftest;
     fsn_ref_planes::scaled_rule = 0;
     run_model_pass();
     run_model_errors();
+    run_model_stretch();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS tb_ref_selftest");
     else $error("ref_selftest failed");
