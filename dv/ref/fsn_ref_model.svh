@@ -3,6 +3,10 @@ class fsn_ref_model extends fsn_ref_stream;
   ref_counts_t counts;
   ref_quad_t quads[string];
 
+  // Tile size for the pool bound. The default of the small build counts at
+  // least as many tiles as the large one, so the bound holds for both.
+  int unsigned tile_size = 16;
+
   // initial memory, read by load operations
   logic [7:0] memory[longint];
 
@@ -28,7 +32,84 @@ class fsn_ref_model extends fsn_ref_stream;
       pass_error_seen = 0;
       if (!predict_only) init_buffers(passes[p]);
       foreach (passes[p].draws[d]) assemble(passes[p], passes[p].draws[d], next, dropped);
+      if (!predict_only) predict_pool(passes[p]);
     end
+  endfunction
+
+  // Pool errors. A partial render keeps the image exact, and how often the pool
+  // runs out depends on the binner's packing, so both pool errors are expected
+  // any number of times (abort clear) where they are possible, and never
+  // otherwise. Every binned triangle is charged a state record, a new block and
+  // three vertex records with barycentrics (304 bytes with padding), every
+  // block-stream chunk loses at most 292 bytes at its end, and every tile entry
+  // is charged a segment of its own. Tiles are counted by the bounding-box and
+  // clamp conditions of the binning rules, which list at least every tile.
+  local function void predict_pool(ref_pass pass);
+    longint block_bytes = 304 * longint'(pass.binned_triangles);
+    longint block_chunks = block_bytes / (4096 - 292) + 1;
+    longint segment_chunks = (pass.tile_entries + 2) / 64 + 1;
+    pass.buffer_chunks = block_chunks + segment_chunks;
+    pass.pool_may_overflow = longint'(pool_chunks) < pass.buffer_chunks;
+    // After a release the interrupted triangle has a block chunk to itself and
+    // every one of its remaining entries starts a segment.
+    pass.pool_may_fail_primitive = pass.largest_entries + 2 >= 64 * (longint'(pool_chunks) - 1);
+    if (pass.pool_may_overflow) expect_repeated(ERR_POOL_OVERFLOW);
+    if (pass.pool_may_fail_primitive) expect_repeated(ERR_POOL_PRIMITIVE);
+  endfunction
+
+  local function void expect_repeated(fsn_err_code_e code);
+    ref_err_t e;
+    e.code = code;
+    e.source = ANY_SOURCE;
+    e.abort = 0;
+    e.info = '0;
+    e.info_mask = '0;
+    e.optional = 1;
+    e.repeats = 1;
+    expected_errors.push_back(e);
+  endfunction
+
+  // LAST_EPOCH equals epochs only when no pass can make a partial render;
+  // otherwise each partial render takes one more epoch
+  function bit epochs_exact();
+    foreach (passes[p]) if (passes[p].pool_may_overflow || passes[p].pool_may_fail_primitive) return 0;
+    return 1;
+  endfunction
+
+  // tiles that the binner's bounding-box and clamp tests let through
+  local function longint candidate_tiles(ref_pass pass, ref_triangle prim);
+    fsn_render_state_t rs = prim.draw.state.render;
+    longint span = 256 * longint'(tile_size);
+    longint min_x = prim.x[0], max_x = prim.x[0], min_y = prim.y[0], max_y = prim.y[0];
+    longint x0 = 0, y0 = 0, x1 = pass.desc.width, y1 = pass.desc.height;
+    longint tx0, tx1, ty0, ty1;
+    for (int i = 1; i < 3; i++) begin
+      if (prim.x[i] < min_x) min_x = prim.x[i];
+      if (prim.x[i] > max_x) max_x = prim.x[i];
+      if (prim.y[i] < min_y) min_y = prim.y[i];
+      if (prim.y[i] > max_y) max_y = prim.y[i];
+    end
+    if (rs.viewport_rect.x0 > x0) x0 = rs.viewport_rect.x0;
+    if (rs.viewport_rect.y0 > y0) y0 = rs.viewport_rect.y0;
+    if (rs.viewport_rect.x1 < x1) x1 = rs.viewport_rect.x1;
+    if (rs.viewport_rect.y1 < y1) y1 = rs.viewport_rect.y1;
+    if (rs.scissor_enable) begin
+      if (rs.scissor.x0 > x0) x0 = rs.scissor.x0;
+      if (rs.scissor.y0 > y0) y0 = rs.scissor.y0;
+      if (rs.scissor.x1 < x1) x1 = rs.scissor.x1;
+      if (rs.scissor.y1 < y1) y1 = rs.scissor.y1;
+    end
+    if (x1 <= x0 || y1 <= y0) return 0;
+    tx0 = longint'(floor_div(min_x + 31, span));
+    tx1 = longint'(floor_div(max_x - 32, span));
+    ty0 = longint'(floor_div(min_y + 31, span));
+    ty1 = longint'(floor_div(max_y - 32, span));
+    if (x0 / tile_size > tx0) tx0 = x0 / tile_size;
+    if ((x1 - 1) / tile_size < tx1) tx1 = (x1 - 1) / tile_size;
+    if (y0 / tile_size > ty0) ty0 = y0 / tile_size;
+    if ((y1 - 1) / tile_size < ty1) ty1 = (y1 - 1) / tile_size;
+    if (tx1 < tx0 || ty1 < ty0) return 0;
+    return (tx1 - tx0 + 1) * (ty1 - ty0 + 1);
   endfunction
 
   local function bit seq_dropped(logic [15:0] seq, ref logic [15:0] dropped[$]);
@@ -355,7 +436,11 @@ class fsn_ref_model extends fsn_ref_stream;
     fsn_state_t st = prim.draw.state;
     longint min_x, max_x, min_y, max_y;
     int qx0, qx1, qy0, qy1;
+    longint entries = candidate_tiles(pass, prim);
     fsn_ref_planes planes = new(prim.x, prim.y);
+    if (entries > 0) pass.binned_triangles++;
+    pass.tile_entries += entries;
+    if (entries > pass.largest_entries) pass.largest_entries = entries;
     planes.set_depth(prim.z);
     planes.set_perspective(prim.inv_w, prim.bary);
     min_x = prim.x[0];

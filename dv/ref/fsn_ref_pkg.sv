@@ -18,6 +18,8 @@ package fsn_ref_pkg;
     logic [39:0] info;
     logic [39:0] info_mask;
     bit optional;
+    // matches any number of log entries, none included
+    bit repeats;
   } ref_err_t;
 
   typedef struct {
@@ -97,6 +99,13 @@ package fsn_ref_pkg;
     logic [31:0] depth[int];
     logic [7:0] stencil[int];
     ref_update_t log[$];
+    // binning totals for the pool predictions
+    int binned_triangles;
+    longint tile_entries;
+    longint largest_entries;
+    longint buffer_chunks;
+    bit pool_may_overflow;
+    bit pool_may_fail_primitive;
     // the same records by sample key, in submission order
     ref_update_q sample_log[int];
   endclass

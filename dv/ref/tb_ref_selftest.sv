@@ -441,6 +441,56 @@ module tb_ref_selftest;
         "two passes aborted, one ended");
   endtask
 
+  // pool errors are allowed any number of times on small pools only
+  task automatic run_model_pool(int unsigned chunks, bit overflow, bit one_primitive);
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_blend_target_t blend = '0;
+    ref_vertex_t v;
+    bit seen_overflow = 0, seen_primitive = 0;
+    logic [31:0] corners_x[3] = '{32'hBF80_0000, 32'h3F80_0000, 32'hBF80_0000};
+    logic [31:0] corners_y[3] = '{32'hBF80_0000, 32'hBF80_0000, 32'h3F80_0000};
+    model.pool_chunks = chunks;
+    d.target_enable = 4'b0001;
+    d.width = 200;
+    d.height = 200;
+    d.target[0].pitch = 800;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(viewport_packet(0, 0, 200, 200, 32'h0, 32'h3F80_0000));
+    packets.push_back(raster_packet(CULL_NONE, 1, 0));
+    blend.write_mask = 4'hF;
+    packets.push_back(blend_target_packet(0, blend));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 16'd5, 16'd5, 3));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    for (int i = 0; i < 3; i++) begin
+      v.x = corners_x[i];
+      v.y = corners_y[i];
+      v.z = 32'h3F00_0000;
+      v.w = 32'h3F80_0000;
+      v.handle = i;
+      v.last = i == 2;
+      v.seq = 5;
+      model.push_vertex(v, 0);
+    end
+    model.finish();
+    foreach (model.expected_errors[i]) begin
+      ref_err_t e = model.expected_errors[i];
+      check(e.repeats && e.optional && !e.abort, $sformatf("pool entry %s", e.code.name()));
+      if (e.code == ERR_POOL_OVERFLOW) seen_overflow = 1;
+      if (e.code == ERR_POOL_PRIMITIVE) seen_primitive = 1;
+    end
+    check(seen_overflow == overflow && seen_primitive == one_primitive, $sformatf(
+          "pool of %0d chunks: overflow %0d primitive %0d, expected %0d %0d (bound %0d chunks)",
+          chunks, seen_overflow, seen_primitive, overflow, one_primitive,
+          model.passes[0].buffer_chunks));
+    check(model.passes[0].tile_entries == 13 * 13, $sformatf(
+          "%0d tile entries", model.passes[0].tile_entries));
+    check(model.epochs_exact() == !(overflow || one_primitive), "epochs exact");
+  endtask
+
   // a PASS_END without its last swallows the next PASS_BEGIN
   task automatic run_model_stretch();
     fsn_ref_model model = new();
@@ -495,6 +545,9 @@ module tb_ref_selftest;
     run_model_pass();
     run_model_errors();
     run_model_stretch();
+    run_model_pool(256, 0, 0);
+    run_model_pool(3, 1, 1);
+    run_model_pool(4, 0, 0);
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS tb_ref_selftest");
     else $error("ref_selftest failed");
