@@ -16,6 +16,9 @@ class fsn_ref_stream;
   // A PASS_END, even a malformed one, ends a discarded stretch where its packet
   // ends, as framed by last. A header swallowed into it starts nothing.
   protected bit end_in_discard;
+  // set once a malformed PASS_END's packet has ended during an abort, so the
+  // words after it are checked although abort_o is still asserted
+  protected bit checked_in_abort;
   protected int pending_aborts;
   protected bit at_header = 1;
   protected int unsigned packet_number;
@@ -79,7 +82,8 @@ class fsn_ref_stream;
       packet_index = packet_number;
       packet_number++;
       if (opcode == 8'h01) discard = 0;
-      packet_skip = discard || (in_abort && opcode != 8'h01);
+      if (!in_abort) checked_in_abort = 0;
+      packet_skip = discard || (in_abort && !checked_in_abort && opcode != 8'h01);
       end_in_discard = packet_skip && (opcode == 8'h02);
     end else begin
       word_index++;
@@ -105,6 +109,7 @@ class fsn_ref_stream;
     end
     if (last) begin
       if (end_in_discard) discard = 0;
+      if (opcode == 8'h02 && packet_error) checked_in_abort = 1;
       if (!packet_skip && !packet_error) apply_packet();
       else if (opcode == 8'h20 && words.size() >= 1) discarded_seqs.push_back(words[0][47:32]);
       at_header = 1;
