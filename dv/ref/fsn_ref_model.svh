@@ -551,8 +551,13 @@ class fsn_ref_model extends fsn_ref_stream;
 
     for (int p = 0; p < 4; p++) begin
       int px = 2 * qx + p % 2, py = 2 * qy + p / 2;
-      logic [63:0] color[MAX_RTS];
-      for (int t = 0; t < MAX_RTS; t++) color[t] = source_color(pass, prim, qx, qy, p, t, px, py);
+      logic [15:0] source[MAX_RTS][4];
+      logic [31:0] constant[4];
+      int dither = rs.blend.dither ? dither_value(px, py) : -1;
+      for (int c = 0; c < 4; c++) constant[c] = rs.blend.constant[c];
+      for (int t = 0; t < MAX_RTS; t++)
+      for (int c = 0; c < 4; c++)
+      source[t][c] = fsn_ref_shader::color(prim.handle, prim.draw.draw_id, qx, qy, p, t, c);
       for (int s = 0; s < 4; s++) begin
         int bit_index = 4 * p + s;
         int sample_key = (py * int'(pass.desc.width) + px) * 4 + s;
@@ -607,7 +612,14 @@ class fsn_ref_model extends fsn_ref_stream;
                 pass.desc.target[t].format,
                 rs.blend.target[t].write_mask,
                 pass.color[t][sample_key],
-                color[t]
+                fsn_ref_blend::blend(
+                    pass.desc.target[t].format,
+                    rs.blend.target[t],
+                    constant,
+                    source[t],
+                    pass.color[t][sample_key],
+                    dither
+                )
             );
             if (rs.blend.target[t].write_mask != 0) update.color_write = 1;
           end
@@ -720,50 +732,10 @@ class fsn_ref_model extends fsn_ref_stream;
     return $sformatf("%0d:%h:%h:%h:%0d:%0d", draw_id, handle[0], handle[1], handle[2], qx, qy);
   endfunction
 
-  // the converted source, blending off; RGB565 rounds with the dither threshold when enabled
-  local function logic [63:0] source_color(ref_pass pass, ref_triangle prim, int qx, int qy, int p,
-                                           int t, int px, int py);
-    fsn_color_format_e format = pass.desc.target[t].format;
-    logic [15:0] h[4];
-    logic [63:0] packed_value = 0;
-    for (int c = 0; c < 4; c++)
-    h[c] = fsn_ref_shader::color(prim.handle, prim.draw.draw_id, qx, qy, p, t, c);
-    if (prim.draw.state.render.blend.target[t].enable && pass.desc.target_enable[t])
-      notes.push_back("blending is not modelled yet");
-    case (format)
-      FMT_RGBA8: for (int c = 0; c < 4; c++) packed_value[8*c+:8] = 8'(f16_to_unorm(h[c], 255));
-      FMT_RGB565: begin
-        int dither = prim.draw.state.render.blend.dither ? dither_value(px, py) : -1;
-        packed_value[4:0]   = 5'(unorm_dither(h[0], 31, dither));
-        packed_value[10:5]  = 6'(unorm_dither(h[1], 63, dither));
-        packed_value[15:11] = 5'(unorm_dither(h[2], 31, dither));
-      end
-      FMT_RGB10A2: begin
-        for (int c = 0; c < 3; c++) packed_value[10*c+:10] = 10'(f16_to_unorm(h[c], 1023));
-        packed_value[31:30] = 2'(f16_to_unorm(h[3], 3));
-      end
-      default:   for (int c = 0; c < 4; c++) packed_value[16*c+:16] = h[c];
-    endcase
-    return packed_value;
-  endfunction
-
   static function automatic int dither_value(int px, int py);
     int matrix[16];
     matrix = '{0, 8, 2, 10, 12, 4, 14, 6, 3, 11, 1, 9, 15, 7, 13, 5};
     return matrix[4*(py%4)+px%4];
-  endfunction
-
-  // floor(x * M + (2D + 1) / 32), or the plain rounding when dither is -1
-  static function automatic int unsigned unorm_dither(logic [15:0] h, int unsigned maximum,
-                                                      int dither);
-    fp_val_t x = fp_unpack(32'(h), 10, 5);
-    wide_t numerator, denominator;
-    if (dither < 0) return f16_to_unorm(h, maximum);
-    if (x.cls == FP_NAN || x.cls == FP_ZERO || x.sign) return 0;
-    if (x.cls == FP_INF || h[14:0] >= 15'h3C00) return maximum;
-    denominator = wide_t'(1) <<< (-x.exp);
-    numerator   = 32 * wide_t'(x.sig) * maximum + (2 * dither + 1) * denominator;
-    return int'(floor_div(numerator, 32 * denominator));
   endfunction
 
   static function automatic logic [63:0] masked_write(fsn_color_format_e format, logic [3:0] mask,

@@ -142,6 +142,7 @@ package fsn_ref_pkg;
   endfunction
 
   `include "fsn_ref_clip.svh"
+  `include "fsn_ref_blend.svh"
   `include "fsn_ref_stream.svh"
   `include "fsn_ref_model.svh"
 

@@ -63,6 +63,10 @@ module tb_ref_selftest;
               "snap %h: %h, expected %h", xw, 24'(snap), expected[23:0]));
         continue;
       end
+      if (op == "blend") begin
+        check_blend_vector(line);
+        continue;
+      end
       if (op == "clip" || op == "cut") begin
         check_clip_vector(line);
         continue;
@@ -192,6 +196,41 @@ module tb_ref_selftest;
       end
     end
     check(at == words.size(), $sformatf("%s: %0d words, %0d read", what, words.size(), at));
+  endtask
+
+  // one blended sample against the independent script
+  task automatic check_blend_vector(string line);
+    string words[$];
+    fsn_blend_target_t b = '0;
+    logic [31:0] constant[4];
+    logic [15:0] h[4];
+    logic [63:0] stored, expected, got;
+    fsn_color_format_e format;
+    int dither;
+    split_words(line, words);
+    if (words.size() != 19) begin
+      check(0, {"unparsed line ", line});
+      return;
+    end
+    format = fsn_color_format_e'(words[1].atoi());
+    b.enable = 1;
+    b.eq_rgb = fsn_blend_eq_e'(words[2].atoi());
+    b.eq_alpha = fsn_blend_eq_e'(words[3].atoi());
+    b.src_rgb = fsn_blend_factor_e'(words[4].atoi());
+    b.dst_rgb = fsn_blend_factor_e'(words[5].atoi());
+    b.src_alpha = fsn_blend_factor_e'(words[6].atoi());
+    b.dst_alpha = fsn_blend_factor_e'(words[7].atoi());
+    b.write_mask = 4'hF;
+    for (int c = 0; c < 4; c++) constant[c] = words[8+c].atohex();
+    for (int c = 0; c < 4; c++) h[c] = 16'(words[12+c].atohex());
+    stored = 64'(words[16].atohex());
+    if (words[16].len() > 8) stored = {32'(words[16].substr(0, 7).atohex()),
+                                       32'(words[16].substr(8, 15).atohex())};
+    dither = int'(signed_int(words[17]));
+    expected = {32'(words[18].substr(0, 7).atohex()), 32'(words[18].substr(8, 15).atohex())};
+    got = fsn_ref_blend::blend(format, b, constant, h, stored, dither);
+    check(got == expected, $sformatf("blend %s %s: %h, expected %h", format.name(),
+                                     b.eq_rgb.name(), got, expected));
   endtask
 
   // shared edges, each sample covered exactly once

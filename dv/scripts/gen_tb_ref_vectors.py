@@ -95,6 +95,7 @@ def main():
     parser.add_argument("--count", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--clip-count", type=int, default=3000)
+    parser.add_argument("--blend-count", type=int, default=4000)
     parser.add_argument("-o", "--output", default="ref_vectors.txt")
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -123,6 +124,8 @@ def main():
         lines.append(clip_vector(rng))
     for _ in range(args.clip_count // 4):
         lines.append(cut_vector(rng))
+    for _ in range(args.blend_count):
+        lines.append(blend_vector(rng, src))
     with open(args.output, "w") as out:
         out.write("\n".join(lines) + "\n")
 
@@ -427,6 +430,303 @@ def cut_vector(rng):
     for tri in triangles:
         for p in tri:
             fields += [str(p[0]), str(p[1])]
+    return " ".join(fields)
+
+
+# blending
+
+WIDTHS = {0: (8, 8, 8, 8), 1: (5, 6, 5, 0), 2: (10, 10, 10, 2), 3: (16, 16, 16, 16)}
+LSBS = {0: (0, 8, 16, 24), 1: (0, 5, 11, 0), 2: (0, 10, 20, 30), 3: (0, 16, 32, 48)}
+DITHER = [0, 8, 2, 10, 12, 4, 14, 6, 3, 11, 1, 9, 15, 7, 13, 5]
+
+
+def exact_value32(bits):
+    """Exact value of a binary32 pattern, infinities as +-2 (beyond every clamp)."""
+    if (bits & 0x7F800000) == 0x7F800000:
+        return Fraction(-2) if bits >> 31 else Fraction(2)
+    return exact32(bits)
+
+
+def to_channel(value, maximum, dither):
+    """round(clamp(x, 0, 1) * M), or the dithered floor; value None is NaN."""
+    if value is None:
+        return 0
+    value = min(max(value, 0), 1)
+    if dither < 0:
+        return floor_half(value * maximum)
+    return math.floor(value * maximum + Fraction(2 * dither + 1, 32))
+
+
+def value32(bits):
+    return None if is_nan32(bits) else exact_value32(bits)
+
+
+def h2f(h):
+    return canon32(b32(sf.f16_to_f32(f16(h))))
+
+
+def f2h(bits):
+    return canon16(b16(sf.f32_to_f16(f32(bits))))
+
+
+def f32_of_fraction(value):
+    """A positive normal rational rounded once to binary32, for u / M."""
+    if value == 0:
+        return 0
+    exponent = 0
+    while Fraction(2) ** exponent > value:
+        exponent -= 1
+    while Fraction(2) ** (exponent + 1) <= value:
+        exponent += 1
+    sig = rne(value / Fraction(2) ** (exponent - 23))
+    if sig == 1 << 24:
+        sig, exponent = 1 << 23, exponent + 1
+    return ((exponent + 127) << 23) | (sig - (1 << 23))
+
+
+def less(a, b):
+    if is_nan32(a) or is_nan32(b):
+        return False
+    return sf.f32_lt(f32(a), f32(b))
+
+
+def fmin(a, b):
+    return b if less(b, a) else a
+
+
+def fmax(a, b):
+    return b if less(a, b) else a
+
+
+def min16(a, b, maximum):
+    if is_nan32(a) or is_nan32(b):
+        return QNAN32
+    if a == b:
+        return a
+    if (a & 0x7FFFFFFF) == 0 and (b & 0x7FFFFFFF) == 0:
+        a_less = bool(a >> 31)
+    else:
+        a_less = less(a, b)
+    return a if a_less != maximum else b
+
+
+def factor_fixed(code, alpha, maximum, s, d, k, sa, da, ka):
+    table = [0, maximum, s, maximum - s, d, maximum - d, sa, maximum - sa, da, maximum - da,
+             k, maximum - k, ka, maximum - ka, maximum if alpha else min(sa, maximum - da)]
+    return table[code]
+
+
+def factor_float(code, alpha, s, d, k, sa, da, ka):
+    if code == 14:
+        return ONE if alpha else min16(sa, sub(ONE, da), False)
+    table = [0, ONE, s, sub(ONE, s), d, sub(ONE, d), sa, sub(ONE, sa), da, sub(ONE, da),
+             k, sub(ONE, k), ka, sub(ONE, ka)]
+    return table[code]
+
+
+def blend_basic(fmt, eqs, factors, constant, h, stored, dither):
+    widths = WIDTHS[fmt]
+    out = 0
+    for c in range(4):
+        width = widths[c]
+        if width == 0:
+            continue
+        alpha = c == 3
+        eq = eqs[1] if alpha else eqs[0]
+        src_f, dst_f = (factors[2], factors[3]) if alpha else (factors[0], factors[1])
+        if fmt == 3:
+            s, d = h2f(h[c]), h2f((stored >> (16 * c)) & 0xFFFF)
+            sa, da = h2f(h[3]), h2f(stored >> 48)
+            fs = factor_float(src_f, alpha, s, d, constant[c], sa, da, constant[3])
+            fd = factor_float(dst_f, alpha, s, d, constant[c], sa, da, constant[3])
+            if eq == 0:
+                r = add(mul(s, fs), mul(d, fd))
+            elif eq == 1:
+                r = sub(mul(s, fs), mul(d, fd))
+            elif eq == 2:
+                r = sub(mul(d, fd), mul(s, fs))
+            else:
+                r = min16(s, d, eq == 4)
+            out |= f2h(r) << (16 * c)
+            continue
+        maximum = (1 << width) - 1
+        s = unorm16(h[c], maximum)
+        sa = unorm16(h[3], maximum)
+        d = (stored >> LSBS[fmt][c]) & maximum
+        k = to_channel(value32(constant[c]), maximum, -1)
+        ka = to_channel(value32(constant[3]), maximum, -1)
+        if widths[3] == 0:
+            da = maximum
+        else:
+            alpha_max = (1 << widths[3]) - 1
+            da = floor_half(Fraction(((stored >> LSBS[fmt][3]) & alpha_max) * maximum, alpha_max))
+        fs = factor_fixed(src_f, alpha, maximum, s, d, k, sa, da, ka)
+        fd = factor_fixed(dst_f, alpha, maximum, s, d, k, sa, da, ka)
+        threshold = Fraction(1, 2) if dither < 0 else Fraction(2 * dither + 1, 32)
+        if eq < 3:
+            total = [s * fs + d * fd, s * fs - d * fd, d * fd - s * fs][eq]
+            r = min(max(math.floor(Fraction(total, maximum) + threshold), 0), maximum)
+        else:
+            r = max(s, d) if eq == 4 else min(s, d)
+        out |= r << LSBS[fmt][c]
+    return out
+
+
+def clamp_unit(bits):
+    if is_nan32(bits) or bits >> 31:
+        return 0
+    return ONE if less(ONE, bits) else bits
+
+
+def le(a, b):
+    return not is_nan32(a) and not is_nan32(b) and not less(b, a)
+
+
+def sqrt32(a):
+    return canon32(b32(sf.f32_sqrt(f32(a))))
+
+
+def per_channel(eq, cs, cd):
+    two, half, quarter = 0x40000000, 0x3F000000, 0x3E800000
+    if eq == 5:
+        return mul(cs, cd)
+    if eq == 6:
+        return sub(add(cs, cd), mul(cs, cd))
+    if eq in (7, 12):
+        pivot = cd if eq == 7 else cs
+        if le(pivot, half):
+            return mul(mul(two, cs), cd)
+        return sub(ONE, mul(mul(two, sub(ONE, cs)), sub(ONE, cd)))
+    if eq == 8:
+        return fmin(cs, cd)
+    if eq == 9:
+        return fmax(cs, cd)
+    if eq == 10:
+        if le(cd, 0):
+            return 0
+        if not less(cs, ONE):
+            return ONE
+        return fmin(ONE, mul(cd, recip(sub(ONE, cs))))
+    if eq == 11:
+        if not less(cd, ONE):
+            return ONE
+        if le(cs, 0):
+            return 0
+        return sub(ONE, fmin(ONE, mul(sub(ONE, cd), recip(cs))))
+    if eq == 13:
+        if le(cs, half):
+            return sub(cd, mul(mul(sub(ONE, mul(two, cs)), cd), sub(ONE, cd)))
+        if le(cd, quarter):
+            poly = add(mul(sub(mul(0x41800000, cd), 0x41400000), cd), 0x40400000)
+            return add(cd, mul(mul(sub(mul(two, cs), ONE), cd), poly))
+        return add(cd, mul(sub(mul(two, cs), ONE), sub(sqrt32(cd), cd)))
+    if eq == 14:
+        return sub(cd, cs) & 0x7FFFFFFF
+    return sub(add(cs, cd), mul(mul(two, cs), cd))
+
+
+def lum(c):
+    return add(add(mul(0x3E99999A, c[0]), mul(0x3F170A3D, c[1])), mul(0x3DE147AE, c[2]))
+
+
+def clip_color(c):
+    l, lo, hi = lum(c), fmin(fmin(c[0], c[1]), c[2]), fmax(fmax(c[0], c[1]), c[2])
+    c = list(c)
+    if less(lo, 0):
+        c = [add(l, mul(mul(sub(x, l), l), recip(sub(l, lo)))) for x in c]
+    if less(ONE, hi):
+        c = [add(l, mul(mul(sub(x, l), sub(ONE, l)), recip(sub(hi, l)))) for x in c]
+    return c
+
+
+def set_lum(c, cl):
+    delta = sub(lum(cl), lum(c))
+    return clip_color([add(x, delta) for x in c])
+
+
+def set_lum_sat(c, cs, cl):
+    lo = fmin(fmin(c[0], c[1]), c[2])
+    spread = sub(fmax(fmax(c[0], c[1]), c[2]), lo)
+    target = sub(fmax(fmax(cs[0], cs[1]), cs[2]), fmin(fmin(cs[0], cs[1]), cs[2]))
+    if less(0, spread):
+        c = [mul(mul(sub(x, lo), target), recip(spread)) for x in c]
+    else:
+        c = [0, 0, 0]
+    return set_lum(c, cl)
+
+
+def blend_advanced(fmt, eq, h, stored, dither):
+    widths = WIDTHS[fmt]
+    src = [clamp_unit(h2f(x)) for x in h]
+    dst = []
+    for c in range(4):
+        if fmt == 3:
+            dst.append(clamp_unit(h2f((stored >> (16 * c)) & 0xFFFF)))
+        elif widths[c] == 0:
+            dst.append(ONE)
+        else:
+            maximum = (1 << widths[c]) - 1
+            dst.append(f32_of_fraction(Fraction((stored >> LSBS[fmt][c]) & maximum, maximum)))
+    cs = [mul(src[c], recip(src[3])) if less(0, src[3]) else 0 for c in range(3)]
+    cd = [mul(dst[c], recip(dst[3])) if less(0, dst[3]) else 0 for c in range(3)]
+    p0 = mul(src[3], dst[3])
+    p1 = mul(src[3], sub(ONE, dst[3]))
+    p2 = mul(dst[3], sub(ONE, src[3]))
+    if eq == 16:
+        f = set_lum_sat(cs, cd, cd)
+    elif eq == 17:
+        f = set_lum_sat(cd, cs, cd)
+    elif eq == 18:
+        f = set_lum(cs, cd)
+    elif eq == 19:
+        f = set_lum(cd, cs)
+    else:
+        f = [per_channel(eq, cs[c], cd[c]) for c in range(3)]
+    result = [add(add(mul(f[c], p0), mul(cs[c], p1)), mul(cd[c], p2)) for c in range(3)]
+    result.append(add(add(p0, p1), p2))
+    out = 0
+    for c in range(4):
+        if widths[c] == 0:
+            continue
+        if fmt == 3:
+            out |= f2h(result[c]) << (16 * c)
+        else:
+            maximum = (1 << widths[c]) - 1
+            out |= to_channel(value32(result[c]), maximum, dither) << LSBS[fmt][c]
+    return out
+
+
+def blend_vector(rng, src):
+    fmt = rng.randrange(4)
+    advanced = rng.randrange(3) == 0
+    eqs = (rng.randrange(5, 20), 0) if advanced else (rng.randrange(5), rng.randrange(5))
+    factors = tuple(rng.randrange(15) for _ in range(4))
+    constant = [rng.choice([0, ONE, rng.randrange(0, ONE + 1), src.f32() & 0x7F7FFFFF,
+                            rng.getrandbits(31) | 0x80000000 if rng.randrange(2) else 0x3F000000])
+                for _ in range(4)]
+    constant = [c if (c & 0x7F800000) != 0x7F800000 else 0x3F400000 for c in constant]
+
+    def half():
+        kind = rng.randrange(6)
+        if kind == 0:
+            return rng.getrandbits(16)
+        if kind == 1:
+            return rng.choice([0, 0x8000, 0x3C00, 0x3800, 0x7C00, 0xFC00, 0x7E00, 0x3BFF, 0x0001])
+        return rng.randrange(0, 0x3C01)
+
+    h = [half() for _ in range(4)]
+    if fmt == 3:
+        stored = sum(half() << (16 * c) for c in range(4))
+    else:
+        stored = rng.getrandbits(32) & (0xFFFF if fmt == 1 else 0xFFFFFFFF)
+    dither = DITHER[rng.randrange(16)] if fmt == 1 and rng.randrange(2) else -1
+    if advanced:
+        expected = blend_advanced(fmt, eqs[0], h, stored, dither)
+    else:
+        expected = blend_basic(fmt, eqs, factors, constant, h, stored, dither)
+    fields = ["blend", str(fmt), str(eqs[0]), str(eqs[1])] + [str(f) for f in factors]
+    fields += [f"{c:08x}" for c in constant] + [f"{x:04x}" for x in h]
+    fields += [f"{stored:016x}", str(dither), f"{expected:016x}"]
     return " ".join(fields)
 
 
