@@ -30,13 +30,15 @@ class fsn_ref_blend;
   // floor(num / M + 1/2), or floor(num / M + (2D + 1) / 32) with a dither value
   static function automatic longint divide(longint num, longint maximum, int dither);
     if (dither < 0) return longint'(floor_div(2 * wide_t'(num) + maximum, 2 * wide_t'(maximum)));
-    return longint'(floor_div(32 * wide_t'(num) + (2 * dither + 1) * maximum, 32 * wide_t'(maximum)));
+    return longint'(floor_div(
+        32 * wide_t'(num) + (2 * dither + 1) * maximum, 32 * wide_t'(maximum)
+    ));
   endfunction
 
   // u / M rounded once to binary32
   static function automatic logic [31:0] unorm_to_f32(int unsigned u, int unsigned maximum);
     big_t scaled = (big_t'(u) << 80) / big_t'(maximum);
-    bit sticky = ((big_t'(u) << 80) % big_t'(maximum)) != 0;
+    bit   sticky = ((big_t'(u) << 80) % big_t'(maximum)) != 0;
     if (u == 0) return 32'h0;
     return f32_round(0, scaled, -80, sticky);
   endfunction
@@ -49,8 +51,10 @@ class fsn_ref_blend;
     if (v.cls == FP_NAN || v.cls == FP_ZERO || v.sign) return 0;
     if (v.cls == FP_INF || !f32_lt(x, ONE)) return maximum;
     if (-v.exp > 150) return 0;
-    return int'(floor_div(32 * wide_t'(v.sig) * maximum + (2 * dither + 1) * (wide_t'(1) <<< (-v.exp)),
-                          32 * (wide_t'(1) <<< (-v.exp))));
+    return int'(floor_div(
+        32 * wide_t'(v.sig) * maximum + (2 * dither + 1) * (wide_t'(1) <<< (-v.exp)),
+        32 * (wide_t'(1) <<< (-v.exp))
+    ));
   endfunction
 
   // basic min and max of RGBA16F: canonical NaN, -0.0 below +0.0
@@ -72,8 +76,11 @@ class fsn_ref_blend;
       if (width == 0) continue;
       if (format == FMT_RGBA16F) value[16*c+:16] = h[c];
       else
-        value |= 64'(f32_to_channel(f16_to_f32(h[c]), (1 << width) - 1,
-                                    format == FMT_RGB565 ? dither : -1)) << channel_lsb(format, c);
+        value |= 64'(f32_to_channel(
+            f16_to_f32(h[c]), (1 << width) - 1, format == FMT_RGB565 ? dither : -1
+        )) << channel_lsb(
+            format, c
+        );
     end
     return value;
   endfunction
@@ -94,29 +101,28 @@ class fsn_ref_blend;
                                                  longint s, longint d, longint k, longint sa,
                                                  longint da, longint ka);
     case (f)
-      FACTOR_ZERO:                     return 0;
-      FACTOR_ONE:                      return maximum;
-      FACTOR_SRC_COLOR:                return s;
-      FACTOR_ONE_MINUS_SRC_COLOR:      return maximum - s;
-      FACTOR_DST_COLOR:                return d;
-      FACTOR_ONE_MINUS_DST_COLOR:      return maximum - d;
-      FACTOR_SRC_ALPHA:                return sa;
-      FACTOR_ONE_MINUS_SRC_ALPHA:      return maximum - sa;
-      FACTOR_DST_ALPHA:                return da;
-      FACTOR_ONE_MINUS_DST_ALPHA:      return maximum - da;
-      FACTOR_CONSTANT_COLOR:           return k;
+      FACTOR_ZERO: return 0;
+      FACTOR_ONE: return maximum;
+      FACTOR_SRC_COLOR: return s;
+      FACTOR_ONE_MINUS_SRC_COLOR: return maximum - s;
+      FACTOR_DST_COLOR: return d;
+      FACTOR_ONE_MINUS_DST_COLOR: return maximum - d;
+      FACTOR_SRC_ALPHA: return sa;
+      FACTOR_ONE_MINUS_SRC_ALPHA: return maximum - sa;
+      FACTOR_DST_ALPHA: return da;
+      FACTOR_ONE_MINUS_DST_ALPHA: return maximum - da;
+      FACTOR_CONSTANT_COLOR: return k;
       FACTOR_ONE_MINUS_CONSTANT_COLOR: return maximum - k;
-      FACTOR_CONSTANT_ALPHA:           return ka;
+      FACTOR_CONSTANT_ALPHA: return ka;
       FACTOR_ONE_MINUS_CONSTANT_ALPHA: return maximum - ka;
-      FACTOR_SRC_ALPHA_SATURATE:       return alpha ? maximum : (sa < maximum - da ? sa : maximum - da);
-      default:                         return 0;
+      FACTOR_SRC_ALPHA_SATURATE: return alpha ? maximum : (sa < maximum - da ? sa : maximum - da);
+      default: return 0;
     endcase
   endfunction
 
-  static function automatic logic [63:0] basic_fixed(fsn_color_format_e format,
-                                                     fsn_blend_target_t b,
-                                                     logic [31:0] constant[4], logic [15:0] h[4],
-                                                     logic [63:0] stored, int dither);
+  static function automatic logic [63:0] basic_fixed(
+      fsn_color_format_e format, fsn_blend_target_t b, logic [31:0] constant[4], logic [15:0] h[4],
+      logic [63:0] stored, int dither);
     logic [63:0] value = 0;
     int alpha_width = channel_width(format, 3);
     for (int c = 0; c < 4; c++) begin
@@ -133,8 +139,9 @@ class fsn_ref_blend;
       ka = f32_to_unorm(constant[3], maximum);
       if (alpha_width == 0) da = maximum;
       else
-        da = longint'(round_half_up(wide_t'(field(stored, format, 3)) * maximum,
-                                    (wide_t'(1) <<< alpha_width) - 1));
+        da = longint'(round_half_up(
+            wide_t'(field(stored, format, 3)) * maximum, (wide_t'(1) <<< alpha_width) - 1
+        ));
       fs = fixed_factor(alpha ? b.src_alpha : b.src_rgb, alpha, maximum, s, d, k, sa, da, ka);
       fd = fixed_factor(alpha ? b.dst_alpha : b.dst_rgb, alpha, maximum, s, d, k, sa, da, ka);
       case (eq)
@@ -151,10 +158,9 @@ class fsn_ref_blend;
     return value;
   endfunction
 
-  static function automatic logic [31:0] float_factor(fsn_blend_factor_e f, bit alpha,
-                                                      logic [31:0] s, logic [31:0] d,
-                                                      logic [31:0] k, logic [31:0] sa,
-                                                      logic [31:0] da, logic [31:0] ka);
+  static function automatic logic [31:0] float_factor(
+      fsn_blend_factor_e f, bit alpha, logic [31:0] s, logic [31:0] d, logic [31:0] k,
+      logic [31:0] sa, logic [31:0] da, logic [31:0] ka);
     case (f)
       FACTOR_ZERO:                     return 32'h0;
       FACTOR_ONE:                      return ONE;
@@ -249,38 +255,74 @@ class fsn_ref_blend;
     logic [31:0] two = 32'h4000_0000, half = 32'h3F00_0000, quarter = 32'h3E80_0000;
     case (eq)
       BLEND_MULTIPLY: return f32_mul(cs, cd);
-      BLEND_SCREEN:   return f32_sub(f32_add(cs, cd), f32_mul(cs, cd));
+      BLEND_SCREEN: return f32_sub(f32_add(cs, cd), f32_mul(cs, cd));
       BLEND_OVERLAY:
-      return le(cd, half) ? f32_mul(f32_mul(two, cs), cd) :
-          f32_sub(ONE, f32_mul(f32_mul(two, f32_sub(ONE, cs)), f32_sub(ONE, cd)));
-      BLEND_DARKEN:   return fmin(cs, cd);
-      BLEND_LIGHTEN:  return fmax(cs, cd);
+      return le(
+          cd, half
+      ) ? f32_mul(
+          f32_mul(two, cs), cd
+      ) : f32_sub(
+          ONE, f32_mul(f32_mul(two, f32_sub(ONE, cs)), f32_sub(ONE, cd))
+      );
+      BLEND_DARKEN: return fmin(cs, cd);
+      BLEND_LIGHTEN: return fmax(cs, cd);
       BLEND_COLORDODGE:
-      return le(cd, 32'h0) ? 32'h0 : !f32_lt(cs, ONE) ? ONE :
-          fmin(ONE, f32_mul(cd, f32_recip(f32_sub(ONE, cs))));
+      return le(
+          cd, 32'h0
+      ) ? 32'h0 : !f32_lt(
+          cs, ONE
+      ) ? ONE : fmin(
+          ONE, f32_mul(cd, f32_recip(f32_sub(ONE, cs)))
+      );
       BLEND_COLORBURN:
-      return !f32_lt(cd, ONE) ? ONE : le(cs, 32'h0) ? 32'h0 :
-          f32_sub(ONE, fmin(ONE, f32_mul(f32_sub(ONE, cd), f32_recip(cs))));
+      return !f32_lt(
+          cd, ONE
+      ) ? ONE : le(
+          cs, 32'h0
+      ) ? 32'h0 : f32_sub(
+          ONE, fmin(ONE, f32_mul(f32_sub(ONE, cd), f32_recip(cs)))
+      );
       BLEND_HARDLIGHT:
-      return le(cs, half) ? f32_mul(f32_mul(two, cs), cd) :
-          f32_sub(ONE, f32_mul(f32_mul(two, f32_sub(ONE, cs)), f32_sub(ONE, cd)));
+      return le(
+          cs, half
+      ) ? f32_mul(
+          f32_mul(two, cs), cd
+      ) : f32_sub(
+          ONE, f32_mul(f32_mul(two, f32_sub(ONE, cs)), f32_sub(ONE, cd))
+      );
       BLEND_SOFTLIGHT: begin
         if (le(cs, half))
-          return f32_sub(cd, f32_mul(f32_mul(f32_sub(ONE, f32_mul(two, cs)), cd), f32_sub(ONE, cd)));
+          return f32_sub(
+              cd, f32_mul(f32_mul(f32_sub(ONE, f32_mul(two, cs)), cd), f32_sub(ONE, cd))
+          );
         if (le(cd, quarter))
-          return f32_add(cd, f32_mul(f32_mul(f32_sub(f32_mul(two, cs), ONE), cd),
-                                     f32_add(f32_mul(f32_sub(f32_mul(32'h4180_0000, cd),
-                                                             32'h4140_0000), cd), 32'h4040_0000)));
+          return f32_add(
+              cd,
+              f32_mul(
+                  f32_mul(
+                      f32_sub(f32_mul(two, cs), ONE), cd
+                  ),
+                  f32_add(
+                      f32_mul(
+                          f32_sub(f32_mul(32'h4180_0000, cd), 32'h4140_0000), cd
+                      ),
+                      32'h4040_0000))
+          );
         return f32_add(cd, f32_mul(f32_sub(f32_mul(two, cs), ONE), f32_sub(f32_sqrt(cd), cd)));
       end
       BLEND_DIFFERENCE: return f32_abs(f32_sub(cd, cs));
-      default:          return f32_sub(f32_add(cs, cd), f32_mul(f32_mul(two, cs), cd));
+      default: return f32_sub(f32_add(cs, cd), f32_mul(f32_mul(two, cs), cd));
     endcase
   endfunction
 
   static function automatic logic [31:0] lum(logic [31:0] c[3]);
-    return f32_add(f32_add(f32_mul(32'h3E99_999A, c[0]), f32_mul(32'h3F17_0A3D, c[1])),
-                   f32_mul(32'h3DE1_47AE, c[2]));
+    return f32_add(
+        f32_add(
+            f32_mul(32'h3E99_999A, c[0]), f32_mul(32'h3F17_0A3D, c[1])
+        ),
+        f32_mul(
+            32'h3DE1_47AE, c[2])
+    );
   endfunction
 
   static function automatic logic [31:0] lowest(logic [31:0] c[3]);
@@ -298,8 +340,8 @@ class fsn_ref_blend;
       c[i] = f32_add(l, f32_mul(f32_mul(f32_sub(c[i], l), l), f32_recip(f32_sub(l, lo))));
     if (f32_lt(ONE, hi))
       for (int i = 0; i < 3; i++)
-      c[i] = f32_add(l, f32_mul(f32_mul(f32_sub(c[i], l), f32_sub(ONE, l)),
-                                f32_recip(f32_sub(hi, l))));
+      c[i] = f32_add(
+          l, f32_mul(f32_mul(f32_sub(c[i], l), f32_sub(ONE, l)), f32_recip(f32_sub(hi, l))));
   endfunction
 
   static function automatic void setlum(ref logic [31:0] c[3], input logic [31:0] cl[3]);
@@ -364,7 +406,8 @@ class fsn_ref_blend;
       int width = channel_width(format, c);
       if (width == 0) continue;
       if (format == FMT_RGBA16F) value[16*c+:16] = f32_to_f16(result[c]);
-      else value |= 64'(f32_to_channel(result[c], (1 << width) - 1, dither)) << channel_lsb(format, c);
+      else
+        value |= 64'(f32_to_channel(result[c], (1 << width) - 1, dither)) << channel_lsb(format, c);
     end
     return value;
   endfunction

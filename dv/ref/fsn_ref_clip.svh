@@ -63,7 +63,7 @@ class fsn_ref_clipper;
 
   // always from the inside endpoint, so neighbours produce the same vertex
   static function automatic ref_clip_vertex_t crossing(ref_clip_vertex_t i, ref_clip_vertex_t o,
-                                                        logic [31:0] d_i, logic [31:0] d_o);
+                                                       logic [31:0] d_i, logic [31:0] d_o);
     ref_clip_vertex_t r;
     logic [31:0] t = f32_mul(d_i, f32_recip(f32_sub(d_i, d_o)));
     r.x = towards(t, i.x, o.x);
@@ -104,9 +104,8 @@ class fsn_ref_clipper;
     return s;
   endfunction
 
-  static function automatic ref_sub_triangle_t make_triangle(ref_snap_vertex_t a,
-                                                             ref_snap_vertex_t b,
-                                                             ref_snap_vertex_t c);
+  static function automatic ref_sub_triangle_t make_triangle(
+      ref_snap_vertex_t a, ref_snap_vertex_t b, ref_snap_vertex_t c);
     ref_sub_triangle_t t;
     t.v = '{a, b, c};
     return t;
@@ -179,7 +178,7 @@ class fsn_ref_clipper;
       snapped.push_back(s);
     end
     while (snapped.size() > 1 && snapped[$].x == snapped[0].x && snapped[$].y == snapped[0].y)
-      void'(snapped.pop_back());
+    void'(snapped.pop_back());
     cut(snapped, out);
     return out;
   endfunction
@@ -210,7 +209,7 @@ class fsn_ref_clipper;
     for (int k = 0; k < n && fan_vertex < 0; k++) begin
       bit good = 1;
       for (int j = 1; j <= n - 2; j++)
-        if (sign * area3(snapped[k], snapped[(k+j)%n], snapped[(k+j+1)%n]) < 0) good = 0;
+      if (sign * area3(snapped[k], snapped[(k+j)%n], snapped[(k+j+1)%n]) < 0) good = 0;
       if (good) fan_vertex = k;
     end
     if (fan_vertex >= 0) begin

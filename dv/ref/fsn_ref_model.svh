@@ -72,7 +72,8 @@ class fsn_ref_model extends fsn_ref_stream;
   // LAST_EPOCH equals epochs only when no pass can make a partial render;
   // otherwise each partial render takes one more epoch
   function bit epochs_exact();
-    foreach (passes[p]) if (passes[p].pool_may_overflow || passes[p].pool_may_fail_primitive) return 0;
+    foreach (passes[p])
+    if (passes[p].pool_may_overflow || passes[p].pool_may_fail_primitive) return 0;
     return 1;
   endfunction
 
@@ -618,8 +619,7 @@ class fsn_ref_model extends fsn_ref_stream;
                     constant,
                     source[t],
                     pass.color[t][sample_key],
-                    dither
-                )
+                    dither)
             );
             if (rs.blend.target[t].write_mask != 0) update.color_write = 1;
           end
@@ -659,7 +659,7 @@ class fsn_ref_model extends fsn_ref_stream;
     key = quad_key(prim.draw.draw_id, prim.handle, qx, qy);
     if (quads.exists(key) && !prim.clipped) notes.push_back({"two quads share the key ", key});
     for (int n = 1; quads.exists(key); n++)
-      key = {quad_key(prim.draw.draw_id, prim.handle, qx, qy), $sformatf("#%0d", n)};
+    key = {quad_key(prim.draw.draw_id, prim.handle, qx, qy), $sformatf("#%0d", n)};
     quads[key] = quad;
   endfunction
 

@@ -153,7 +153,7 @@ module tb_ref_selftest;
         v[i].w = words[at++].atohex();
         v[i].handle = i;
       end
-      got = fsn_ref_clipper::clip(v, st);
+      got  = fsn_ref_clipper::clip(v, st);
       what = $sformatf("clip %s %s %s %s", words[7], words[8], words[9], words[10]);
     end else begin
       ref_snap_vertex_t points[$];
@@ -175,11 +175,21 @@ module tb_ref_selftest;
     sign  = signed_int(words[at++]);
     ears  = signed_int(words[at++]);
     count = signed_int(words[at++]);
-    check((got.result == CLIP_SENT) == (sent == 1) && got.area_sign == sign &&
+    check(
+        (got.result == CLIP_SENT) == (sent == 1) && got.area_sign == sign &&
               got.ears_failed == ears && got.triangles.size() == count,
-          $sformatf("%s: sent %0d sign %0d ears failed %0d, %0d triangles, expected %0d %0d %0d %0d",
-                    what, got.result == CLIP_SENT, got.area_sign, got.ears_failed,
-                    got.triangles.size(), sent, sign, ears, count));
+        $sformatf(
+        "%s: sent %0d sign %0d ears failed %0d, %0d triangles, expected %0d %0d %0d %0d",
+        what,
+        got.result == CLIP_SENT,
+        got.area_sign,
+        got.ears_failed,
+        got.triangles.size(),
+        sent,
+        sign,
+        ears,
+        count
+        ));
     if (got.triangles.size() != count) return;
     foreach (got.triangles[k]) begin
       for (int i = 0; i < 3; i++) begin
@@ -191,8 +201,18 @@ module tb_ref_selftest;
               p.bary[0] == words[at+2].atohex() && p.bary[1] == words[at+3].atohex();
           at += 4;
         end
-        check(same, $sformatf("%s: triangle %0d vertex %0d (%0d, %0d) z %h rw %h bary %h %h",
-                              what, k, i, p.x, p.y, p.z, p.inv_w, p.bary[0], p.bary[1]));
+        check(same, $sformatf(
+              "%s: triangle %0d vertex %0d (%0d, %0d) z %h rw %h bary %h %h",
+              what,
+              k,
+              i,
+              p.x,
+              p.y,
+              p.z,
+              p.inv_w,
+              p.bary[0],
+              p.bary[1]
+              ));
       end
     end
     check(at == words.size(), $sformatf("%s: %0d words, %0d read", what, words.size(), at));
@@ -224,13 +244,13 @@ module tb_ref_selftest;
     for (int c = 0; c < 4; c++) constant[c] = words[8+c].atohex();
     for (int c = 0; c < 4; c++) h[c] = 16'(words[12+c].atohex());
     stored = 64'(words[16].atohex());
-    if (words[16].len() > 8) stored = {32'(words[16].substr(0, 7).atohex()),
-                                       32'(words[16].substr(8, 15).atohex())};
+    if (words[16].len() > 8)
+      stored = {32'(words[16].substr(0, 7).atohex()), 32'(words[16].substr(8, 15).atohex())};
     dither = int'(signed_int(words[17]));
     expected = {32'(words[18].substr(0, 7).atohex()), 32'(words[18].substr(8, 15).atohex())};
     got = fsn_ref_blend::blend(format, b, constant, h, stored, dither);
-    check(got == expected, $sformatf("blend %s %s: %h, expected %h", format.name(),
-                                     b.eq_rgb.name(), got, expected));
+    check(got == expected, $sformatf(
+          "blend %s %s: %h, expected %h", format.name(), b.eq_rgb.name(), got, expected));
   endtask
 
   // shared edges, each sample covered exactly once
@@ -412,14 +432,15 @@ module tb_ref_selftest;
         for (int s = 0; s < 4; s++) begin
           ref_update_q log = model.sample_updates(0, x, y, s);
           int key = (y * 6 + x) * 4 + s;
-          check(log.size() == 1, $sformatf("sample (%0d, %0d, %0d) has %0d records", x, y, s,
-                                           log.size()));
+          check(log.size() == 1, $sformatf(
+                "sample (%0d, %0d, %0d) has %0d records", x, y, s, log.size()));
           if (log.size() != 1) continue;
-          check(log[0].draw_id == 3 && log[0].triangle inside {0, 1} && log[0].depth_write &&
+          check(
+              log[0].draw_id == 3 && log[0].triangle inside {0, 1} && log[0].depth_write &&
                     log[0].color_write && !log[0].stencil_write &&
                     log[0].depth == model.passes[0].depth[key] &&
                     log[0].color[0] == model.passes[0].color[0][key],
-                $sformatf("record of sample (%0d, %0d, %0d)", x, y, s));
+              $sformatf("record of sample (%0d, %0d, %0d)", x, y, s));
         end
       end
     end
@@ -523,8 +544,13 @@ module tb_ref_selftest;
     end
     check(seen_overflow == overflow && seen_primitive == one_primitive, $sformatf(
           "pool of %0d chunks: overflow %0d primitive %0d, expected %0d %0d (bound %0d chunks)",
-          chunks, seen_overflow, seen_primitive, overflow, one_primitive,
-          model.passes[0].buffer_chunks));
+          chunks,
+          seen_overflow,
+          seen_primitive,
+          overflow,
+          one_primitive,
+          model.passes[0].buffer_chunks
+          ));
     check(model.passes[0].tile_entries == 13 * 13, $sformatf(
           "%0d tile entries", model.passes[0].tile_entries));
     check(model.epochs_exact() == !(overflow || one_primitive), "epochs exact");
