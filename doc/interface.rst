@@ -402,8 +402,10 @@ packets and its vertices, including any already queued, because the idle bound
 below depends on it. The block accepts and discards whatever they still
 present. After ``abort_o`` falls it goes on discarding command words up to the
 pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
-A ``PASS_BEGIN`` always ends a discard, also when the malformed packet was the
-``PASS_END`` itself. The block is idle while it waits. A discard that starts
+A ``PASS_BEGIN`` header always ends a discard. Framing follows ``last`` alone,
+so the words of a packet whose ``last`` is missing are never headers, and a
+malformed ``PASS_END`` ends its discard with its own final word. Words after
+that are checked as usual, also while ``abort_o`` is still asserted. The block is idle while it waits. A discard that starts
 outside a running pass (a malformed ``PASS_BEGIN``, or a stray ``DRAW``) raises
 ``abort_o`` for one cycle. State packets before it are discarded too, so after an abort
 the driver sends the state of the next pass after its ``PASS_BEGIN``. Vertices
