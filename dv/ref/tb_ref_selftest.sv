@@ -556,6 +556,100 @@ module tb_ref_selftest;
     check(model.epochs_exact() == !(overflow || one_primitive), "epochs exact");
   endtask
 
+  // a triangle behind the eye at one vertex: sub-triangles cover each sample
+  // once and their barycentrics match the original triangle's
+  task automatic run_model_clip();
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_blend_target_t blend = '0;
+    ref_vertex_t v;
+    real cx[3] = '{-0.6, 0.8, 0.1}, cy[3] = '{-0.7, -0.3, 0.6}, cz[3] = '{0.3, 0.5, 0.2};
+    real cw[3] = '{1.0, 2.0, -0.5};
+    int records[int];
+    int checked = 0;
+    d.target_enable = 4'b0001;
+    d.width = 64;
+    d.height = 64;
+    d.target[0].pitch = 256;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(viewport_packet(0, 0, 64, 64, 32'h0, 32'h3F80_0000));
+    packets.push_back(raster_packet(CULL_NONE, 1, 0));
+    blend.write_mask = 4'hF;
+    packets.push_back(blend_target_packet(0, blend));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 16'd9, 16'd9, 3));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    for (int i = 0; i < 3; i++) begin
+      v.x = real_to_f32_signed(cx[i]);
+      v.y = real_to_f32_signed(cy[i]);
+      v.z = real_to_f32_signed(cz[i]);
+      v.w = real_to_f32_signed(cw[i]);
+      v.handle = 32'h40 + i;
+      v.last = i == 2;
+      v.seq = 9;
+      model.push_vertex(v, 0);
+    end
+    model.finish();
+    check(model.counts.needs_clip == 1 && model.expected_errors.size() == 0, $sformatf(
+          "clipped triangle: %0d to the clipper, %0d errors",
+          model.counts.needs_clip,
+          model.expected_errors.size()
+          ));
+    check(model.quads.size() > 20, $sformatf("%0d quads of the clipped triangle", model.quads.size()
+          ));
+    foreach (model.passes[0].log[i]) records[model.passes[0].log[i].sample_key]++;
+    foreach (records[key])
+      check(records[key] == 1, $sformatf("sample %0d covered %0d times", key, records[key]));
+    foreach (model.quads[key]) begin
+      ref_quad_t q = model.quads[key];
+      check(q.handle == '{32'h40, 32'h41, 32'h42}, {"handles of quad ", key});
+      for (int p = 0; p < 4; p++) begin
+        real nx = (real'(2 * (2 * q.quad_x + p % 2) + 1) - 64.0) / 64.0;
+        real ny = (real'(2 * (2 * q.quad_y + p / 2) + 1) - 64.0) / 64.0;
+        real b[3];
+        if (!q.inside_triangle[p]) continue;
+        original_bary(cx, cy, cw, nx, ny, b);
+        for (int k = 0; k < 2; k++) begin
+          real got = f32_to_real(q.bary[p][k]);
+          check(
+              (got - b[k+1] < 0.0 ? b[k+1] - got : got - b[k+1]) < 2.0e-3, $sformatf(
+              "quad %s pixel %0d barycentric %0d: %f, original triangle %f", key, p, k, got, b[k+1]
+              ));
+        end
+        checked++;
+      end
+    end
+    check(checked > 50, $sformatf("%0d clipped pixels checked", checked));
+  endtask
+
+  // barycentrics in a clip-space triangle of the point seen at (nx, ny)
+  function automatic void original_bary(real x[3], real y[3], real w[3], real nx, real ny,
+                                        output real b[3]);
+    real m[3][3], r[3], det, sum;
+    for (int i = 0; i < 3; i++) m[i] = '{x[i], y[i], w[i]};
+    det = m[0][0] * (m[1][1] * m[2][2] - m[1][2] * m[2][1]) -
+        m[0][1] * (m[1][0] * m[2][2] - m[1][2] * m[2][0]) +
+        m[0][2] * (m[1][0] * m[2][1] - m[1][1] * m[2][0]);
+    // solve b * M = (nx, ny, 1) up to scale by Cramer's rule on the transpose
+    r = '{nx, ny, 1.0};
+    for (int k = 0; k < 3; k++) begin
+      real t[3][3];
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) t[i][j] = (i == k) ? r[j] : m[i][j];
+      b[k] = (t[0][0] * (t[1][1] * t[2][2] - t[1][2] * t[2][1]) -
+              t[0][1] * (t[1][0] * t[2][2] - t[1][2] * t[2][0]) +
+              t[0][2] * (t[1][0] * t[2][1] - t[1][1] * t[2][0])) / det;
+    end
+    sum = b[0] + b[1] + b[2];
+    for (int k = 0; k < 3; k++) b[k] = b[k] / sum;
+  endfunction
+
+  function automatic logic [31:0] real_to_f32_signed(real value);
+    longint scaled = longint'(value * 1024.0 * 1024.0);
+    return f32_from_scaled(scaled, -20);
+  endfunction
+
   // a PASS_END without its last swallows the next PASS_BEGIN
   task automatic run_model_stretch();
     fsn_ref_model model = new();
@@ -610,6 +704,7 @@ module tb_ref_selftest;
     run_model_pass();
     run_model_errors();
     run_model_stretch();
+    run_model_clip();
     run_model_pool(256, 0, 0);
     run_model_pool(3, 1, 1);
     run_model_pool(4, 0, 0);
