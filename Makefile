@@ -32,18 +32,18 @@ $(addprefix lint-,$(BUILDS)): lint-%: verilator-% slang-%
 
 $(addprefix verilator-,$(BUILDS)): verilator-%:
 	@mkdir -p $(BUILD)/lint/$*
-	verilator --lint-only -Wall --Mdir $(BUILD)/lint/$* --top-module $(TOP) \
+	verilator --lint-only -Wall --Mdir $(BUILD)/lint/$* --top-module $(TOP)_$* \
 	  -y $(MACRO_DIR) rtl/lint/verilator.vlt -f rtl/fsn_$*.f
 
 $(addprefix slang-,$(BUILDS)): slang-%:
-	slang --quiet --top $(TOP) --error-limit 0 -Wextra -Werror \
+	slang --quiet --top $(TOP)_$* --error-limit 0 -Wextra -Werror \
 	  -y $(MACRO_DIR) --libext .sv -f rtl/lint/slang.f -f rtl/fsn_$*.f
 
 # elaboration check
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
-	$(call elab_cmd,rtl/fsn_$*.f)
+	$(call elab_cmd,rtl/fsn_$*.f,$(TOP)_$*)
 
 # tests
 # Tests that fail today still run. Each is listed with its reason in the

@@ -1,1 +1,2 @@
 -f rtl/fsn_rtl.f
+rtl/fsn_top_large.sv

@@ -10,7 +10,6 @@ package fsn_pkg;
     int unsigned tail_entries;
     int unsigned list_reads;
     int unsigned tiles_ahead;
-    int unsigned state_sets;
     int unsigned axi_reads;
     int unsigned axi_writes;
   } fsn_cfg_t;
@@ -24,7 +23,6 @@ package fsn_pkg;
       tail_entries: 1024,
       list_reads: 16,
       tiles_ahead: 4,
-      state_sets: 8,
       axi_reads: 32,
       axi_writes: 32
   };
@@ -38,27 +36,16 @@ package fsn_pkg;
       tail_entries: 1024,
       list_reads: 16,
       tiles_ahead: 4,
-      state_sets: 8,
       axi_reads: 32,
       axi_writes: 32
   };
 
-`ifdef FSN_SMALL
-  localparam fsn_cfg_t FSN_CFG = FSN_CFG_SMALL;
-`else
-  localparam fsn_cfg_t FSN_CFG = FSN_CFG_LARGE;
-`endif
+  // state versions in flight, the same in both builds
+  localparam int unsigned STATE_SETS = 8;
+  localparam int unsigned SLOT_W = $clog2(STATE_SETS);
 
-  // derived sizes of the selected build
-  localparam int unsigned LANES = FSN_CFG.lanes;
-  localparam int unsigned RTS = FSN_CFG.render_targets;
   localparam int unsigned MAX_RTS = 4;
-  localparam int unsigned TILE = FSN_CFG.tile_size;
-  localparam int unsigned TILE_W = $clog2(TILE);
-  localparam int unsigned TILE_QUADS = TILE * TILE / 4;
-  localparam int unsigned TAG_IDX_W = $clog2(FSN_CFG.tags);
   localparam int unsigned TAG_GEN_W = 2;
-  localparam int unsigned SLOT_W = $clog2(FSN_CFG.state_sets);
 
   // geometry ranges
   localparam int unsigned SUBPIXEL_BITS = 8;
@@ -94,12 +81,6 @@ package fsn_pkg;
   typedef logic [DRAW_ID_W-1:0] draw_id_t;
   typedef logic [QUAD_SAMPLES-1:0] coverage_t;
 
-  // shader tags
-  typedef struct packed {
-    logic [TAG_GEN_W-1:0] gen;
-    logic [TAG_IDX_W-1:0] idx;
-  } fsn_tag_t;
-
   // command port
   typedef struct packed {
     logic [63:0] data;
@@ -116,27 +97,6 @@ package fsn_pkg;
     logic last;
     logic [DRAW_SEQ_W-1:0] seq;
   } fsn_vertex_t;
-
-  // quad dispatch, coverage bit 4*pixel+sample, pixel = 2*dy+dx
-  typedef struct packed {
-    fsn_tag_t tag;
-    logic [QUAD_POS_W-1:0] quad_x;
-    logic [QUAD_POS_W-1:0] quad_y;
-    coverage_t coverage;
-    logic [2:0][31:0] handle;
-    logic front_facing;
-    draw_id_t draw_id;
-    f32_t [3:0][1:0] bary;
-  } fsn_dispatch_t;
-
-  // quad return, color per target, pixel, channel (r lowest)
-  typedef struct packed {
-    fsn_tag_t tag;
-    f16_t [RTS-1:0][3:0][3:0] color;
-    coverage_t keep;
-    f32_t [3:0] depth;
-    logic depth_valid;
-  } fsn_return_t;
 
   // APB4
   typedef struct packed {
@@ -535,50 +495,6 @@ package fsn_pkg;
     f32_t [1:0] bary_w;
   } fsn_pixel_interp_t;
 
-  // rasterized quad, one per lane
-  typedef struct packed {
-    logic [TILE_W-2:0] quad_x;
-    logic [TILE_W-2:0] quad_y;
-    coverage_t coverage;
-    zfix_t [QUAD_SAMPLES-1:0] depth;
-    fsn_pixel_interp_t [3:0] interp;
-  } fsn_quad_t;
-
-  // rasterizer beat: a tile marker, or quads of one triangle
-  typedef struct packed {
-    fsn_ritem_e kind;
-    fsn_tile_t tile;
-    logic [LANES-1:0] lane_valid;
-    fsn_quad_t [LANES-1:0] quad;
-    logic [2:0][31:0] handle;
-    logic front_facing;
-    slot_t slot;
-    draw_id_t draw_id;
-    logic hiz_loosen;
-  } fsn_raster_beat_t;
-
-  // quad leaving the ordering unit towards the perspective divide
-  typedef struct packed {
-    fsn_tag_t tag;
-    logic [QUAD_POS_W-1:0] quad_x;
-    logic [QUAD_POS_W-1:0] quad_y;
-    coverage_t coverage;
-    fsn_pixel_interp_t [3:0] interp;
-    logic [2:0][31:0] handle;
-    logic front_facing;
-    draw_id_t draw_id;
-  } fsn_early_quad_t;
-
-  // retired quad towards the color back end
-  typedef struct packed {
-    logic buffer;
-    logic [TILE_W-2:0] quad_x;
-    logic [TILE_W-2:0] quad_y;
-    coverage_t mask;
-    slot_t slot;
-    f16_t [RTS-1:0][3:0][3:0] color;
-  } fsn_retire_t;
-
   // error events towards the log
   typedef enum logic [7:0] {
     ERR_NONE            = 8'h00,
@@ -735,31 +651,6 @@ package fsn_pkg;
   localparam int unsigned INTERP_PLANE_W = 100;
   localparam int unsigned INTERP_COEF_W = 76;
 
-  // edges and depth at the tile corner, interpolants at the center of its first pixel
-  // a sample passes an edge where the edge value is zero or more
-  typedef struct packed {
-    fsn_ritem_e kind;
-    fsn_tile_t tile;
-    logic empty;
-    logic [2:0][FIX_W:0] edge_a;
-    logic [2:0][FIX_W:0] edge_b;
-    logic [2:0][EDGE_W-1:0] edge_c;
-    logic [TILE_W-1:0] box_x0;
-    logic [TILE_W-1:0] box_y0;
-    logic [TILE_W-1:0] box_x1;
-    logic [TILE_W-1:0] box_y1;
-    logic [DEPTH_PLANE_W-1:0] depth_c;
-    logic [DEPTH_COEF_W-1:0] depth_x;
-    logic [DEPTH_COEF_W-1:0] depth_y;
-    logic [2:0][INTERP_PLANE_W-1:0] interp_c;
-    logic [2:0][INTERP_COEF_W-1:0] interp_x;
-    logic [2:0][INTERP_COEF_W-1:0] interp_y;
-    logic [2:0][31:0] handle;
-    logic front_facing;
-    slot_t slot;
-    draw_id_t draw_id;
-  } fsn_setup_t;
-
   // ordering unit and depth unit, in order per lane and bank
   typedef enum logic [1:0] {
     ZS_EARLY  = 2'd0,
@@ -767,26 +658,6 @@ package fsn_pkg;
     ZS_RETIRE = 2'd2,
     ZS_CLEAR  = 2'd3
   } fsn_zs_op_e;
-
-  typedef struct packed {
-    fsn_zs_op_e op;
-    fsn_tag_t tag;
-    logic buffer;
-    logic [TILE_W-2:0] quad_x;
-    logic [TILE_W-2:0] quad_y;
-    coverage_t coverage;
-    zfix_t [QUAD_SAMPLES-1:0] depth;
-    f32_t [3:0] shader_depth;
-    logic shader_depth_valid;
-    logic front_facing;
-    slot_t slot;
-  } fsn_zs_req_t;
-
-  typedef struct packed {
-    logic retire;
-    fsn_tag_t tag;
-    coverage_t pass;
-  } fsn_zs_rsp_t;
 
   // tile buffers towards write-out, 512-bit color words and 640-bit depth words
   typedef struct packed {
@@ -812,5 +683,131 @@ package fsn_pkg;
   typedef struct packed {
     fsn_tile_t tile;
   } fsn_tile_done_t;
+
+  // structs whose widths follow the build
+  virtual class fsn_types #(
+      parameter fsn_cfg_t CFG = FSN_CFG_LARGE
+  );
+    localparam int unsigned LANES = CFG.lanes;
+    localparam int unsigned RTS = CFG.render_targets;
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size);
+    localparam int unsigned TAG_IDX_W = $clog2(CFG.tags);
+
+    // shader tags
+    typedef struct packed {
+      logic [TAG_GEN_W-1:0] gen;
+      logic [TAG_IDX_W-1:0] idx;
+    } tag_t;
+
+    // quad dispatch, coverage bit 4*pixel+sample, pixel = 2*dy+dx
+    typedef struct packed {
+      tag_t tag;
+      logic [QUAD_POS_W-1:0] quad_x;
+      logic [QUAD_POS_W-1:0] quad_y;
+      coverage_t coverage;
+      logic [2:0][31:0] handle;
+      logic front_facing;
+      draw_id_t draw_id;
+      f32_t [3:0][1:0] bary;
+    } dispatch_t;
+
+    // quad return, color per target, pixel, channel (r lowest)
+    typedef struct packed {
+      tag_t tag;
+      f16_t [RTS-1:0][3:0][3:0] color;
+      coverage_t keep;
+      f32_t [3:0] depth;
+      logic depth_valid;
+    } return_t;
+
+    // rasterized quad, one per lane
+    typedef struct packed {
+      logic [TILE_W-2:0] quad_x;
+      logic [TILE_W-2:0] quad_y;
+      coverage_t coverage;
+      zfix_t [QUAD_SAMPLES-1:0] depth;
+      fsn_pixel_interp_t [3:0] interp;
+    } quad_t;
+
+    // rasterizer beat: a tile marker, or quads of one triangle
+    typedef struct packed {
+      fsn_ritem_e kind;
+      fsn_tile_t tile;
+      logic [LANES-1:0] lane_valid;
+      quad_t [LANES-1:0] quad;
+      logic [2:0][31:0] handle;
+      logic front_facing;
+      slot_t slot;
+      draw_id_t draw_id;
+      logic hiz_loosen;
+    } raster_beat_t;
+
+    // quad leaving the ordering unit towards the perspective divide
+    typedef struct packed {
+      tag_t tag;
+      logic [QUAD_POS_W-1:0] quad_x;
+      logic [QUAD_POS_W-1:0] quad_y;
+      coverage_t coverage;
+      fsn_pixel_interp_t [3:0] interp;
+      logic [2:0][31:0] handle;
+      logic front_facing;
+      draw_id_t draw_id;
+    } early_quad_t;
+
+    // retired quad towards the color back end
+    typedef struct packed {
+      logic buffer;
+      logic [TILE_W-2:0] quad_x;
+      logic [TILE_W-2:0] quad_y;
+      coverage_t mask;
+      slot_t slot;
+      f16_t [RTS-1:0][3:0][3:0] color;
+    } retire_t;
+
+    // edges and depth at the tile corner, interpolants at the center of its first pixel
+    // a sample passes an edge where the edge value is zero or more
+    typedef struct packed {
+      fsn_ritem_e kind;
+      fsn_tile_t tile;
+      logic empty;
+      logic [2:0][FIX_W:0] edge_a;
+      logic [2:0][FIX_W:0] edge_b;
+      logic [2:0][EDGE_W-1:0] edge_c;
+      logic [TILE_W-1:0] box_x0;
+      logic [TILE_W-1:0] box_y0;
+      logic [TILE_W-1:0] box_x1;
+      logic [TILE_W-1:0] box_y1;
+      logic [DEPTH_PLANE_W-1:0] depth_c;
+      logic [DEPTH_COEF_W-1:0] depth_x;
+      logic [DEPTH_COEF_W-1:0] depth_y;
+      logic [2:0][INTERP_PLANE_W-1:0] interp_c;
+      logic [2:0][INTERP_COEF_W-1:0] interp_x;
+      logic [2:0][INTERP_COEF_W-1:0] interp_y;
+      logic [2:0][31:0] handle;
+      logic front_facing;
+      slot_t slot;
+      draw_id_t draw_id;
+    } setup_t;
+
+    typedef struct packed {
+      fsn_zs_op_e op;
+      tag_t tag;
+      logic buffer;
+      logic [TILE_W-2:0] quad_x;
+      logic [TILE_W-2:0] quad_y;
+      coverage_t coverage;
+      zfix_t [QUAD_SAMPLES-1:0] depth;
+      f32_t [3:0] shader_depth;
+      logic shader_depth_valid;
+      logic front_facing;
+      slot_t slot;
+    } zs_req_t;
+
+    typedef struct packed {
+      logic retire;
+      tag_t tag;
+      coverage_t pass;
+    } zs_rsp_t;
+  endclass
 
 endpackage

@@ -1,2 +1,2 @@
-+define+FSN_SMALL
 -f rtl/fsn_rtl.f
+rtl/fsn_top_small.sv

@@ -1,11 +1,9 @@
 module fsn_top
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type cmd_t = fsn_cmd_t,
     parameter type vertex_t = fsn_vertex_t,
-    parameter type dispatch_t = fsn_dispatch_t,
-    parameter type return_t = fsn_return_t,
     parameter type apb_req_t = fsn_apb_req_t,
     parameter type apb_rsp_t = fsn_apb_rsp_t,
     parameter type axi_req_t = fsn_axi_req_t,
@@ -20,10 +18,10 @@ module fsn_top
     input vertex_t vertex_i,
     output logic vertex_ready_o,
     output logic [CFG.lanes-1:0] disp_valid_o,
-    output dispatch_t [CFG.lanes-1:0] disp_o,
+    output fsn_types#(CFG)::dispatch_t [CFG.lanes-1:0] disp_o,
     input logic [CFG.lanes-1:0] disp_ready_i,
     input logic [CFG.lanes-1:0] ret_valid_i,
-    input return_t [CFG.lanes-1:0] ret_i,
+    input fsn_types#(CFG)::return_t [CFG.lanes-1:0] ret_i,
     output logic [CFG.lanes-1:0] ret_ready_o,
     input apb_req_t apb_req_i,
     output apb_rsp_t apb_rsp_o,
@@ -44,13 +42,24 @@ module fsn_top
     SRC_AXI
   } error_source_e;
 
+  typedef fsn_types#(CFG)::tag_t tag_t;
+  typedef fsn_types#(CFG)::dispatch_t dispatch_t;
+  typedef fsn_types#(CFG)::return_t return_t;
+  typedef fsn_types#(CFG)::quad_t quad_t;
+  typedef fsn_types#(CFG)::raster_beat_t raster_beat_t;
+  typedef fsn_types#(CFG)::early_quad_t early_quad_t;
+  typedef fsn_types#(CFG)::retire_t retire_t;
+  typedef fsn_types#(CFG)::setup_t setup_t;
+  typedef fsn_types#(CFG)::zs_req_t zs_req_t;
+  typedef fsn_types#(CFG)::zs_rsp_t zs_rsp_t;
+
   logic rst_n;
   logic render_drained;
 
   logic draw_valid;
   fsn_draw_t draw;
   logic draw_ready;
-  fsn_state_t [CFG.state_sets-1:0] state;
+  fsn_state_t [STATE_SETS-1:0] state;
   logic slot_release_valid;
   slot_t slot_release;
   fsn_ctrl_t ctrl;
@@ -96,26 +105,26 @@ module fsn_top
   logic item_valid;
   fsn_render_item_t item;
   logic item_ready;
-  fsn_render_state_t [CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_events_t events_tsched;
   logic setup_valid;
-  fsn_setup_t setup;
+  setup_t setup;
   logic setup_ready;
   logic beat_valid;
-  fsn_raster_beat_t beat;
+  raster_beat_t beat;
   logic beat_ready;
   fsn_events_t events_rast;
   logic [CFG.lanes-1:0] zs_req_valid;
-  fsn_zs_req_t [CFG.lanes-1:0] zs_req;
+  zs_req_t [CFG.lanes-1:0] zs_req;
   logic [CFG.lanes-1:0] zs_req_ready;
   logic [CFG.lanes-1:0] zs_rsp_valid;
-  fsn_zs_rsp_t [CFG.lanes-1:0] zs_rsp;
+  zs_rsp_t [CFG.lanes-1:0] zs_rsp;
   logic [CFG.lanes-1:0] zs_rsp_ready;
   logic [CFG.lanes-1:0] early_valid;
-  fsn_early_quad_t [CFG.lanes-1:0] early;
+  early_quad_t [CFG.lanes-1:0] early;
   logic [CFG.lanes-1:0] early_ready;
   logic [CFG.lanes-1:0] retire_valid;
-  fsn_retire_t [CFG.lanes-1:0] retire;
+  retire_t [CFG.lanes-1:0] retire;
   logic [CFG.lanes-1:0] retire_ready;
   logic tile_done_valid;
   fsn_tile_done_t tile_done;
@@ -320,7 +329,8 @@ module fsn_top
 
   // setup
   fsn_setup #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .setup_t(setup_t)
   ) u_setup (
       .clk_i,
       .rst_ni(rst_n),
@@ -337,7 +347,10 @@ module fsn_top
 
   // rast
   fsn_rast #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .quad_t(quad_t),
+      .raster_beat_t(raster_beat_t),
+      .setup_t(setup_t)
   ) u_rast (
       .clk_i,
       .rst_ni(rst_n),
@@ -357,7 +370,13 @@ module fsn_top
   // qord
   fsn_qord #(
       .CFG(CFG),
-      .return_t(return_t)
+      .return_t(return_t),
+      .raster_beat_t(raster_beat_t),
+      .early_quad_t(early_quad_t),
+      .retire_t(retire_t),
+      .zs_req_t(zs_req_t),
+      .zs_rsp_t(zs_rsp_t),
+      .quad_t(quad_t)
   ) u_qord (
       .clk_i,
       .rst_ni(rst_n),
@@ -392,7 +411,10 @@ module fsn_top
 
   // zs
   fsn_zs #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .zs_req_t(zs_req_t),
+      .zs_rsp_t(zs_rsp_t),
+      .tag_t(tag_t)
   ) u_zs (
       .clk_i,
       .rst_ni(rst_n),
@@ -416,7 +438,9 @@ module fsn_top
   // bary
   fsn_bary #(
       .CFG(CFG),
-      .dispatch_t(dispatch_t)
+      .dispatch_t(dispatch_t),
+      .early_quad_t(early_quad_t),
+      .tag_t(tag_t)
   ) u_bary (
       .clk_i,
       .rst_ni(rst_n),
@@ -431,7 +455,8 @@ module fsn_top
 
   // cbe
   fsn_cbe #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .retire_t(retire_t)
   ) u_cbe (
       .clk_i,
       .rst_ni(rst_n),

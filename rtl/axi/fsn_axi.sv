@@ -1,7 +1,7 @@
 module fsn_axi
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type axi_req_t = fsn_axi_req_t,
     parameter type axi_rsp_t = fsn_axi_rsp_t
 ) (

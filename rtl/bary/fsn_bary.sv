@@ -1,13 +1,15 @@
 module fsn_bary
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
-    parameter type dispatch_t = fsn_dispatch_t
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type dispatch_t = logic,
+    parameter type early_quad_t = logic,
+    parameter type tag_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [CFG.lanes-1:0] early_valid_i,
-    input fsn_early_quad_t [CFG.lanes-1:0] early_i,
+    input early_quad_t [CFG.lanes-1:0] early_i,
     output logic [CFG.lanes-1:0] early_ready_o,
     output logic [CFG.lanes-1:0] disp_valid_o,
     output dispatch_t [CFG.lanes-1:0] disp_o,
@@ -20,7 +22,9 @@ module fsn_bary
   // lanes
   for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane
     fsn_bary_lane #(
-        .dispatch_t(dispatch_t)
+        .dispatch_t(dispatch_t),
+        .early_quad_t(early_quad_t),
+        .tag_t(tag_t)
     ) u_lane (
         .clk_i,
         .rst_ni,

@@ -1,14 +1,16 @@
 module fsn_bary_lane
   import fsn_pkg::*;
 #(
-    parameter type dispatch_t = fsn_dispatch_t,
+    parameter type dispatch_t = logic,
+    parameter type early_quad_t = logic,
+    parameter type tag_t = logic,
     parameter int unsigned DEPTH = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input  logic            early_valid_i,
-    input  fsn_early_quad_t early_i,
+    input  early_quad_t early_i,
     output logic            early_ready_o,
 
     output logic      disp_valid_o,
@@ -21,7 +23,7 @@ module fsn_bary_lane
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
 
   typedef struct packed {
-    fsn_tag_t tag;
+    tag_t tag;
     logic [QUAD_POS_W-1:0] quad_x;
     logic [QUAD_POS_W-1:0] quad_y;
     coverage_t coverage;

@@ -1,7 +1,7 @@
 module fsn_bin_setup
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type walk_t = logic,
     localparam int unsigned EdgeWidth = 56,
     localparam int unsigned TileIndexWidth = 18
@@ -15,7 +15,7 @@ module fsn_bin_setup
     input logic triangle_valid_i,
     input fsn_tri_t triangle_i,
     output logic triangle_ready_o,
-    input fsn_state_t [CFG.state_sets-1:0] state_i,
+    input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_pass_t pass_i,
 
     output logic  slot_release_valid_o,

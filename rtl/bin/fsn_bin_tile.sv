@@ -1,7 +1,7 @@
 module fsn_bin_tile
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type visit_t = logic,
     parameter type item_t = logic,
     localparam int unsigned TileIndexWidth = 18,

@@ -1,7 +1,7 @@
 module fsn_bin_walk
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type walk_t = logic,
     parameter type visit_t = logic,
     localparam int unsigned EdgeWidth = 56,

@@ -1,17 +1,21 @@
 module fsn_cbe
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type retire_t = logic,
+    localparam int unsigned RTS = CFG.render_targets,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size),
+    localparam int unsigned TILE_QUADS = CFG.tile_size * CFG.tile_size / 4
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [CFG.lanes-1:0] retire_valid_i,
-    input fsn_retire_t [CFG.lanes-1:0] retire_i,
+    input retire_t [CFG.lanes-1:0] retire_i,
     output logic [CFG.lanes-1:0] retire_ready_o,
     input logic tile_done_valid_i,
     input fsn_tile_done_t tile_done_i,
     output logic tile_done_ready_o,
-    input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_pass_t pass_i,
     input logic buffer_free_valid_i,
     input logic buffer_free_i,

@@ -1,7 +1,9 @@
 module fsn_cbe_bank
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    localparam int unsigned RTS = CFG.render_targets,
+    localparam int unsigned TILE_QUADS = CFG.tile_size * CFG.tile_size / 4,
     localparam int unsigned BankQuads = TILE_QUADS / CFG.lanes,
     localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads),
     localparam int unsigned WordWidth = 512

@@ -1,7 +1,7 @@
 module fsn_cfe
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type cmd_t = fsn_cmd_t,
     parameter type apb_req_t = fsn_apb_req_t,
     parameter type apb_rsp_t = fsn_apb_rsp_t
@@ -18,7 +18,7 @@ module fsn_cfe
     output logic draw_valid_o,
     output fsn_draw_t draw_o,
     input logic draw_ready_i,
-    output fsn_state_t [CFG.state_sets-1:0] state_o,
+    output fsn_state_t [STATE_SETS-1:0] state_o,
     input logic slot_release_valid_i,
     input slot_t slot_release_i,
     output fsn_ctrl_t ctrl_o,
@@ -30,7 +30,7 @@ module fsn_cfe
     input fsn_mem_stats_t mem_stats_i
 );
 
-  localparam int unsigned Slots = CFG.state_sets;
+  localparam int unsigned Slots = STATE_SETS;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned LogSources = ERR_SOURCES + 2;
   localparam int unsigned LogDepth = 16;

@@ -1,9 +1,9 @@
 module fsn_cfe_parse
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type cmd_t = fsn_cmd_t,
-    localparam int unsigned Slots = CFG.state_sets,
+    localparam int unsigned Slots = STATE_SETS,
     localparam int unsigned SlotWidth = $clog2(Slots)
 ) (
     input logic clk_i,

@@ -1,10 +1,10 @@
 module fsn_cfe_regs
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type apb_req_t = fsn_apb_req_t,
     parameter type apb_rsp_t = fsn_apb_rsp_t,
-    localparam int unsigned Slots = CFG.state_sets,
+    localparam int unsigned Slots = STATE_SETS,
     localparam int unsigned Events = 16,
     localparam int unsigned WideWidth = 48,
     localparam int unsigned LogCountWidth = 5

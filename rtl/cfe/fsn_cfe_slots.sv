@@ -1,8 +1,8 @@
 module fsn_cfe_slots
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
-    localparam int unsigned Slots = CFG.state_sets,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    localparam int unsigned Slots = STATE_SETS,
     localparam int unsigned SlotWidth = $clog2(Slots)
 ) (
     input logic clk_i,

@@ -1,14 +1,14 @@
 module fsn_clip
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic prim_valid_i,
     input fsn_prim_t prim_i,
     output logic prim_ready_o,
-    input fsn_state_t [CFG.state_sets-1:0] state_i,
+    input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_ctrl_t ctrl_i,
     output logic triangle_valid_o,
     output fsn_tri_t triangle_o,

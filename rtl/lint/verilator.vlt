@@ -11,10 +11,16 @@ lint_off -rule SYMRSVDWORD
 lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_LARGE'"
 lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_SMALL'"
 
+// every unit takes the configuration, also one that uses no field of it yet
+lint_off -rule UNUSEDPARAM -file "*rtl/*" -match "Parameter is not used: 'CFG'"
+
+// the package holds the class of build-dependent structs beside its own types
+lint_off -rule DECLFILENAME -file "*rtl/fsn_pkg.sv" -match "*CLASS name: 'fsn_types'"
+
 // the reset and the synchronizer stages are sampled at the clock only by
 // assertions, which build no synchronous logic
 lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
-lint_off -rule SYNCASYNCNET -file "*" -match "*: 'fsn_top.u_rst_sync.sync_q'"
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'fsn_top_*.u_top.u_rst_sync.sync_q'"
 
 // the pass descriptor and the control registers go to every unit as whole
 // structs, and each unit reads only its own fields

@@ -1,7 +1,7 @@
 module fsn_pa
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type vertex_t = fsn_vertex_t
 ) (
     input logic clk_i,
@@ -12,7 +12,7 @@ module fsn_pa
     input logic draw_valid_i,
     input fsn_draw_t draw_i,
     output logic draw_ready_o,
-    input fsn_state_t [CFG.state_sets-1:0] state_i,
+    input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_ctrl_t ctrl_i,
     input logic source_abort_i,
     output logic prim_valid_o,

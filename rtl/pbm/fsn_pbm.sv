@@ -1,7 +1,7 @@
 module fsn_pbm
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -11,7 +11,7 @@ module fsn_pbm
     output logic pbm_rsp_valid_o,
     output fsn_pbm_rsp_t pbm_rsp_o,
     input logic pbm_rsp_ready_i,
-    input fsn_state_t [CFG.state_sets-1:0] state_i,
+    input fsn_state_t [STATE_SETS-1:0] state_i,
     // the pass descriptor is not needed here and stays for the common port list
     // verilator lint_off UNUSEDSIGNAL
     input fsn_pass_t pass_i,

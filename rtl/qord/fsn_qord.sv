@@ -1,30 +1,36 @@
 module fsn_qord
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
-    parameter type return_t = fsn_return_t
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type return_t = logic,
+    parameter type raster_beat_t = logic,
+    parameter type early_quad_t = logic,
+    parameter type retire_t = logic,
+    parameter type zs_req_t = logic,
+    parameter type zs_rsp_t = logic,
+    parameter type quad_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic beat_valid_i,
-    input fsn_raster_beat_t beat_i,
+    input raster_beat_t beat_i,
     output logic beat_ready_o,
-    input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_ctrl_t ctrl_i,
     output logic [CFG.lanes-1:0] zs_req_valid_o,
-    output fsn_zs_req_t [CFG.lanes-1:0] zs_req_o,
+    output zs_req_t [CFG.lanes-1:0] zs_req_o,
     input logic [CFG.lanes-1:0] zs_req_ready_i,
     input logic [CFG.lanes-1:0] zs_rsp_valid_i,
-    input fsn_zs_rsp_t [CFG.lanes-1:0] zs_rsp_i,
+    input zs_rsp_t [CFG.lanes-1:0] zs_rsp_i,
     output logic [CFG.lanes-1:0] zs_rsp_ready_o,
     output logic [CFG.lanes-1:0] early_valid_o,
-    output fsn_early_quad_t [CFG.lanes-1:0] early_o,
+    output early_quad_t [CFG.lanes-1:0] early_o,
     input logic [CFG.lanes-1:0] early_ready_i,
     input logic [CFG.lanes-1:0] ret_valid_i,
     input return_t [CFG.lanes-1:0] ret_i,
     output logic [CFG.lanes-1:0] ret_ready_o,
     output logic [CFG.lanes-1:0] retire_valid_o,
-    output fsn_retire_t [CFG.lanes-1:0] retire_o,
+    output retire_t [CFG.lanes-1:0] retire_o,
     input logic [CFG.lanes-1:0] retire_ready_i,
     output logic tile_done_valid_o,
     output fsn_tile_done_t tile_done_o,
@@ -44,7 +50,7 @@ module fsn_qord
   logic idle;
   logic beat_in_ready;
   logic beat_valid;
-  fsn_raster_beat_t beat;
+  raster_beat_t beat;
   logic beat_ready;
   logic live_q;
   logic unused_ctrl;
@@ -89,7 +95,7 @@ module fsn_qord
 
   // the beat is registered on entry, so the rasterizer sees a ready from a flop
   fsn_skid #(
-      .data_t(fsn_raster_beat_t)
+      .data_t(raster_beat_t)
   ) u_beat (
       .clk_i,
       .rst_ni,
@@ -146,6 +152,12 @@ module fsn_qord
     fsn_qord_lane #(
         .CFG(CFG),
         .return_t(return_t),
+        .quad_t(quad_t),
+        .raster_beat_t(raster_beat_t),
+        .early_quad_t(early_quad_t),
+        .retire_t(retire_t),
+        .zs_req_t(zs_req_t),
+        .zs_rsp_t(zs_rsp_t),
         .LANE(l)
     ) u_lane (
         .clk_i,

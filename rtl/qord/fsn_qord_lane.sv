@@ -1,9 +1,18 @@
 module fsn_qord_lane
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
-    parameter type return_t = fsn_return_t,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type return_t = logic,
+    parameter type quad_t = logic,
+    parameter type raster_beat_t = logic,
+    parameter type early_quad_t = logic,
+    parameter type retire_t = logic,
+    parameter type zs_req_t = logic,
+    parameter type zs_rsp_t = logic,
     parameter int unsigned LANE = 0,
+    localparam int unsigned RTS = CFG.render_targets,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size),
+    localparam int unsigned TAG_IDX_W = $clog2(CFG.tags),
     localparam int unsigned BankBits = $clog2(CFG.lanes),
     localparam int unsigned PosWidth = 2 * (TILE_W - 1) - BankBits
 ) (
@@ -14,8 +23,8 @@ module fsn_qord_lane
 
     // early stage
     input logic alloc_valid_i,
-    input fsn_quad_t alloc_quad_i,
-    input fsn_raster_beat_t alloc_beat_i,
+    input quad_t alloc_quad_i,
+    input raster_beat_t alloc_beat_i,
     input logic alloc_early_ok_i,
     input fsn_draw_flags_t alloc_flags_i,
     output logic alloc_ready_o,
@@ -24,21 +33,21 @@ module fsn_qord_lane
 
     // depth unit
     output logic zs_req_valid_o,
-    output fsn_zs_req_t zs_req_o,
+    output zs_req_t zs_req_o,
     input logic zs_req_ready_i,
     input logic zs_rsp_valid_i,
-    input fsn_zs_rsp_t zs_rsp_i,
+    input zs_rsp_t zs_rsp_i,
     output logic zs_rsp_ready_o,
 
     // dispatch, return, retirement
     output logic early_valid_o,
-    output fsn_early_quad_t early_o,
+    output early_quad_t early_o,
     input logic early_ready_i,
     input logic ret_valid_i,
     input return_t ret_i,
     output logic ret_ready_o,
     output logic retire_valid_o,
-    output fsn_retire_t retire_o,
+    output retire_t retire_o,
     input logic retire_ready_i,
 
     // bookkeeping
@@ -126,7 +135,7 @@ module fsn_qord_lane
 
   typedef struct packed {
     logic late;
-    fsn_retire_t quad;
+    retire_t quad;
   } retiring_t;
 
   function automatic logic [TAG_IDX_W-1:0] tag_index(local_t index);
@@ -176,22 +185,22 @@ module fsn_qord_lane
   // op register towards the depth unit
   logic op_load;
   logic op_free;
-  fsn_zs_req_t op_next;
+  zs_req_t op_next;
   logic op_valid_q;
-  fsn_zs_req_t op_q;
+  zs_req_t op_q;
   logic [OutstandingWidth-1:0] outstanding_q;
   logic zs_rsp_fire;
 
   // early answer and dispatch
   logic early_rsp;
   logic answer_valid;
-  fsn_zs_rsp_t answer;
+  zs_rsp_t answer;
   logic answer_in_ready;
   logic early_take;
   logic early_kill;
   logic early_free;
   logic early_valid_q;
-  fsn_early_quad_t early_q;
+  early_quad_t early_q;
   context_t ctx_in;
 
   // return
@@ -233,7 +242,7 @@ module fsn_qord_lane
   logic retire_rsp;
   logic retire_load;
   logic retire_valid_q;
-  fsn_retire_t retire_q;
+  retire_t retire_q;
   logic reclaim;
   logic pending_inc;
   logic pending_dec;
@@ -393,7 +402,7 @@ module fsn_qord_lane
   assign early_rsp = zs_rsp_valid_i && live_q && !zs_rsp_i.retire;
 
   fsn_fifo #(
-      .data_t(fsn_zs_rsp_t),
+      .data_t(zs_rsp_t),
       .DEPTH (PendDepth)
   ) u_answer (
       .clk_i,

@@ -1,18 +1,21 @@
 module fsn_rast
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type quad_t = logic,
+    parameter type raster_beat_t = logic,
+    parameter type setup_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic setup_valid_i,
-    input fsn_setup_t setup_i,
+    input setup_t setup_i,
     output logic setup_ready_o,
-    input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_pass_t pass_i,
     input fsn_ctrl_t ctrl_i,
     output logic beat_valid_o,
-    output fsn_raster_beat_t beat_o,
+    output raster_beat_t beat_o,
     input logic beat_ready_i,
     output fsn_events_t events_o,
     output fsn_status_t status_o
@@ -78,7 +81,7 @@ module fsn_rast
 
   // load stage
   logic load_valid_q;
-  fsn_setup_t load_q;
+  setup_t load_q;
   tri_t load_tri;
   logic load_skip;
   logic load_marker;
@@ -267,8 +270,8 @@ module fsn_rast
   logic [TileW-1:0] stage2_lo_y_q;
   logic [TileW-1:0] stage2_hi_x_q;
   logic [TileW-1:0] stage2_hi_y_q;
-  fsn_raster_beat_t [Stages:2] stage_beat_q;
-  fsn_quad_t [Lanes-1:0] lane_quad;
+  raster_beat_t [Stages:2] stage_beat_q;
+  quad_t [Lanes-1:0] lane_quad;
   logic [Lanes-1:0] lane_covered;
 
   assign beat_valid_o = stage_valid_q[Stages-1] && (stage_marker_q[Stages-1] || (lane_covered != '0));
@@ -382,7 +385,7 @@ module fsn_rast
   end
 
   // beat fields ride along with the lanes
-  fsn_raster_beat_t stage1_beat;
+  raster_beat_t stage1_beat;
 
   always_comb begin
     stage1_beat = '0;
@@ -416,7 +419,8 @@ module fsn_rast
     end
 
     fsn_rast_lane #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .quad_t(quad_t)
     ) u_lane (
         .clk_i      (clk_i),
         .en_i       (adv),

@@ -1,7 +1,8 @@
 module fsn_rast_lane
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type quad_t = logic,
     localparam int unsigned TileW = $clog2(CFG.tile_size),
     localparam int unsigned QuadW = TileW - 1,
     localparam int unsigned CoordW = FIX_W + 1,
@@ -37,7 +38,7 @@ module fsn_rast_lane
     input logic [TileW-1:0] hi_x_i,
     input logic [TileW-1:0] hi_y_i,
 
-    output fsn_quad_t quad_o,
+    output quad_t quad_o,
     output logic covered_o
 );
 
@@ -223,7 +224,7 @@ module fsn_rast_lane
   end
 
   // stage 6: round to binary32
-  fsn_quad_t quad_q;
+  quad_t quad_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin

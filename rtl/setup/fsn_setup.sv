@@ -1,22 +1,52 @@
 module fsn_setup
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type setup_t = logic,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic item_valid_i,
     input fsn_render_item_t item_i,
     output logic item_ready_o,
-    input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_ctrl_t ctrl_i,
     output logic setup_valid_o,
-    output fsn_setup_t setup_o,
+    output setup_t setup_o,
     input logic setup_ready_i,
     output fsn_status_t status_o
 );
 
   import fsn_setup_pkg::*;
+
+  // triangle context held beside the reciprocal
+  typedef struct packed {
+    fsn_ritem_e kind;
+    fsn_tile_t tile;
+    logic empty;
+    logic [2:0][CoordW-1:0] edge_a;
+    logic [2:0][CoordW-1:0] edge_b;
+    logic [2:0][EDGE_W-1:0] edge_c;
+    logic [2:0][CenterW-1:0] center;
+    logic [TILE_W-1:0] box_x0;
+    logic [TILE_W-1:0] box_y0;
+    logic [TILE_W-1:0] box_x1;
+    logic [TILE_W-1:0] box_y1;
+    logic [OffsetW-1:0] corner_dx;
+    logic [OffsetW-1:0] corner_dy;
+    value_t depth0;
+    logic [GradW-1:0] depth_nx;
+    logic [GradW-1:0] depth_ny;
+    logic flat;
+    logic [5:0] area_bits;
+    f32_t [2:0] inv_w;
+    f32_t [2:0][1:0] bary;
+    logic [2:0][31:0] handle;
+    logic front_facing;
+    slot_t slot;
+    draw_id_t draw_id;
+  } context_t;
 
   localparam int unsigned FrontStages = 6;
   localparam int unsigned BackStages = 9;
@@ -72,7 +102,8 @@ module fsn_setup
   logic [NormW-1:0] area_norm;
 
   fsn_setup_edge #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .context_t(context_t)
   ) u_edge (
       .clk_i    (clk_i),
       .en_i     (adv),
@@ -126,10 +157,13 @@ module fsn_setup
   );
 
   // reciprocal-based depth and perspective planes
-  fsn_setup_t back6_out;
-  fsn_setup_t out_q;
+  setup_t back6_out;
+  setup_t out_q;
 
-  fsn_setup_plane u_plane (
+  fsn_setup_plane #(
+      .context_t(context_t),
+      .setup_t(setup_t)
+  ) u_plane (
       .clk_i    (clk_i),
       .en_i     (adv),
       .context_i(ring_rdata),

@@ -2,7 +2,8 @@ module fsn_setup_edge
   import fsn_pkg::*;
   import fsn_setup_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type context_t = logic
 ) (
     input logic clk_i,
     input logic en_i,

@@ -16,34 +16,6 @@ package fsn_setup_pkg;
   typedef logic signed [OffsetW-1:0] offset_t;
   typedef logic [Z_W-1:0] value_t;
 
-  // triangle context held beside the reciprocal
-  typedef struct packed {
-    fsn_ritem_e kind;
-    fsn_tile_t tile;
-    logic empty;
-    logic [2:0][CoordW-1:0] edge_a;
-    logic [2:0][CoordW-1:0] edge_b;
-    logic [2:0][EDGE_W-1:0] edge_c;
-    logic [2:0][CenterW-1:0] center;
-    logic [TILE_W-1:0] box_x0;
-    logic [TILE_W-1:0] box_y0;
-    logic [TILE_W-1:0] box_x1;
-    logic [TILE_W-1:0] box_y1;
-    logic [OffsetW-1:0] corner_dx;
-    logic [OffsetW-1:0] corner_dy;
-    value_t depth0;
-    logic [GradW-1:0] depth_nx;
-    logic [GradW-1:0] depth_ny;
-    logic flat;
-    logic [5:0] area_bits;
-    f32_t [2:0] inv_w;
-    f32_t [2:0][1:0] bary;
-    logic [2:0][31:0] handle;
-    logic front_facing;
-    slot_t slot;
-    draw_id_t draw_id;
-  } context_t;
-
   // float inputs to 1.48 fixed point
   function automatic value_t round_shift(input logic [Z_W-1:0] value, input logic [8:0] shift);
     logic [Z_W:0] sum;

@@ -1,12 +1,15 @@
 module fsn_setup_plane
   import fsn_pkg::*;
   import fsn_setup_pkg::*;
-(
+#(
+    parameter type context_t = logic,
+    parameter type setup_t = logic
+) (
     input logic clk_i,
     input logic en_i,
     input context_t context_i,
     input logic [RecipW-1:0] recip_i,
-    output fsn_setup_t setup_o
+    output setup_t setup_o
 );
 
   localparam int unsigned RawW = GradW + RecipW + 1;
@@ -275,7 +278,7 @@ module fsn_setup_plane
   logic [2:0][INTERP_COEF_W-1:0] back6_plane_x_q;
   logic [2:0][INTERP_COEF_W-1:0] back6_plane_y_q;
   logic [2:0][INTERP_PLANE_W-1:0] back6_plane_c_q;
-  fsn_setup_t back6_out;
+  setup_t back6_out;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin

@@ -1,7 +1,9 @@
 module fsn_tsched
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    localparam int unsigned TILE = CFG.tile_size,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,14 +21,14 @@ module fsn_tsched
     output logic item_valid_o,
     output fsn_render_item_t item_o,
     input logic item_ready_i,
-    output fsn_render_state_t [CFG.state_sets-1:0] rstate_o,
+    output fsn_render_state_t [STATE_SETS-1:0] rstate_o,
     output logic err_valid_o,
     output fsn_err_t err_o,
     output fsn_events_t events_o,
     output fsn_status_t status_o
 );
 
-  localparam int unsigned Slots = CFG.state_sets;
+  localparam int unsigned Slots = STATE_SETS;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned TagDepth = 8;
   localparam int unsigned VertexMax = 96;

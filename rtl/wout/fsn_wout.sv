@@ -1,7 +1,10 @@
 module fsn_wout
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    localparam int unsigned RTS = CFG.render_targets,
+    localparam int unsigned TILE = CFG.tile_size,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size)
 ) (
     input logic clk_i,
     input logic rst_ni,

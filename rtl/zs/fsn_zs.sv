@@ -1,17 +1,21 @@
 module fsn_zs
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type zs_req_t = logic,
+    parameter type zs_rsp_t = logic,
+    parameter type tag_t = logic,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [CFG.lanes-1:0] zs_req_valid_i,
-    input fsn_zs_req_t [CFG.lanes-1:0] zs_req_i,
+    input zs_req_t [CFG.lanes-1:0] zs_req_i,
     output logic [CFG.lanes-1:0] zs_req_ready_o,
     output logic [CFG.lanes-1:0] zs_rsp_valid_o,
-    output fsn_zs_rsp_t [CFG.lanes-1:0] zs_rsp_o,
+    output zs_rsp_t [CFG.lanes-1:0] zs_rsp_o,
     input logic [CFG.lanes-1:0] zs_rsp_ready_i,
-    input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_pass_t pass_i,
     input fsn_ctrl_t ctrl_i,
     input logic zbuf_req_valid_i,
@@ -90,7 +94,10 @@ module fsn_zs
     assign hold = slot_valid_q && (slot_bank == BankWidth'(lane));
 
     fsn_zs_lane #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .zs_req_t(zs_req_t),
+        .zs_rsp_t(zs_rsp_t),
+        .tag_t(tag_t)
     ) u_lane (
         .clk_i,
         .rst_ni,

@@ -1,7 +1,12 @@
 module fsn_zs_lane
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type tag_t = logic,
+    parameter type zs_req_t = logic,
+    parameter type zs_rsp_t = logic,
+    localparam int unsigned TILE_W = $clog2(CFG.tile_size),
+    localparam int unsigned TAG_IDX_W = $clog2(CFG.tags),
     localparam int unsigned LaneTags = CFG.tags / CFG.lanes,
     localparam int unsigned LaneTagWidth = $clog2(LaneTags),
     localparam int unsigned BankBits = $clog2(CFG.lanes),
@@ -12,12 +17,12 @@ module fsn_zs_lane
     input logic clk_i,
     input logic rst_ni,
     input logic req_valid_i,
-    input fsn_zs_req_t req_i,
+    input zs_req_t req_i,
     output logic req_ready_o,
     output logic rsp_valid_o,
-    output fsn_zs_rsp_t rsp_o,
+    output zs_rsp_t rsp_o,
     input logic rsp_ready_i,
-    input fsn_render_state_t [CFG.state_sets-1:0] rstate_i,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_pass_t pass_i,
     input logic hold_i,
     input logic port_read_i,
@@ -39,7 +44,7 @@ module fsn_zs_lane
 
   typedef struct packed {
     fsn_zs_op_e op;
-    fsn_tag_t tag;
+    tag_t tag;
     logic [WordAddrWidth-1:0] addr;
     coverage_t coverage;
     depth_t [QUAD_SAMPLES-1:0] depth;
@@ -51,7 +56,7 @@ module fsn_zs_lane
 
   typedef struct packed {
     logic write;
-    fsn_tag_t tag;
+    tag_t tag;
     logic retire;
     logic [WordAddrWidth-1:0] addr;
     logic [WordWidth-1:0] word;
@@ -394,7 +399,7 @@ module fsn_zs_lane
   assign rsp_push = s2_valid_q;
 
   fsn_fifo #(
-      .data_t(fsn_zs_rsp_t),
+      .data_t(zs_rsp_t),
       .DEPTH (RspDepth)
   ) u_rsp (
       .clk_i,
