@@ -9,4 +9,4 @@ sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) -y $(ROOT)/$(MACRO_DIR) +libe
 # macros are in synthesis.
 MACRO_MODELS = $(sort $(wildcard $(MACRO_DIR)/*.sv))
 ELAB_MACROS = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
-elab_cmd = gatesyn lint --top $(TOP) --rules chip --no-latches $(ELAB_MACROS) -f $(1)
+elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches $(ELAB_MACROS) -f $(1)
