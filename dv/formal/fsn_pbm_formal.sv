@@ -6,7 +6,7 @@ module fsn_pbm_formal
     input fsn_ctrl_t ctrl_i,
     input logic pbm_req_valid_i,
     input fsn_bin_req_t pbm_req_i,
-    input fsn_state_t [FSN_CFG.state_sets-1:0] state_i,
+    input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_pass_t pass_i,
     input logic wr_req_ready_i,
     input logic wr_data_ready_i,

@@ -1,5 +1,6 @@
 module fsn_qord_order_check
   import fsn_pkg::*;
+  import fsn_formal_pkg::*;
 #(
     parameter int unsigned TAGS = 4,
     parameter int unsigned PLACE_W = 8,
@@ -177,7 +178,7 @@ module fsn_qord_order_check
   end
 
   assign abort_held = !(abort_q && !idle_i) || abort_i;
-  assign honest = !ret_valid_i || ((ret_tag_i.idx < TAG_IDX_W'(TAGS)) &&
+  assign honest = !ret_valid_i || ((32'(ret_tag_i.idx) < TAGS) &&
       live_q[TagWidth'(ret_tag_i.idx)] && sent_q[TagWidth'(ret_tag_i.idx)] &&
       !back_q[TagWidth'(ret_tag_i.idx)] && (ret_tag_i.gen == gen_q[TagWidth'(ret_tag_i.idx)]));
 

@@ -1,5 +1,6 @@
 module fsn_qord_order_formal
   import fsn_pkg::*;
+  import fsn_formal_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -21,19 +22,8 @@ module fsn_qord_order_formal
     input coverage_t pass_i
 );
 
-  localparam fsn_cfg_t Cfg = '{
-      tile_size: 16,
-      lanes: 1,
-      render_targets: 2,
-      tags: 4,
-      open_lists: 64,
-      tail_entries: 1024,
-      list_reads: 16,
-      tiles_ahead: 4,
-      state_sets: 8,
-      axi_reads: 32,
-      axi_writes: 32
-  };
+  localparam fsn_cfg_t Cfg = FORMAL_CFG;
+  localparam int unsigned TILE_W = $clog2(Cfg.tile_size);
   localparam int unsigned Tags = 4;
 
   logic abort;
@@ -97,7 +87,14 @@ module fsn_qord_order_formal
   end
 
   fsn_qord_lane #(
-      .CFG (Cfg),
+      .CFG(Cfg),
+      .return_t(fsn_return_t),
+      .quad_t(fsn_quad_t),
+      .raster_beat_t(fsn_raster_beat_t),
+      .early_quad_t(fsn_early_quad_t),
+      .retire_t(fsn_retire_t),
+      .zs_req_t(fsn_zs_req_t),
+      .zs_rsp_t(fsn_zs_rsp_t),
       .LANE(0)
   ) dut (
       .clk_i,

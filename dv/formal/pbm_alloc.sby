@@ -17,10 +17,10 @@ bmc: abc bmc3
 write: abc bmc3
 
 [script]
-alloc: read_slang -DFSN_SMALL -DFORMAL -DFSN_PBM_NO_WRITE_CHECK fsn_pkg.sv fsn_pbm_alloc_check.sv --top fsn_pbm_alloc_check
-write: read_slang -DFSN_SMALL -DFORMAL fsn_pkg.sv fsn_pbm_alloc_check.sv --top fsn_pbm_alloc_check
-alloc: read_slang --ignore-assertions -DFSN_SMALL -DFSN_PBM_FEW_VERTICES fsn_pkg.sv cut/fsn_pbm_pack.sv cut/fsn_pbm_burst.sv fsn_fifo.sv fsn_pbm.sv fsn_pbm_formal.sv --top fsn_pbm_formal
-write: read_slang --ignore-assertions -DFSN_SMALL -DFSN_PBM_FEW_VERTICES fsn_pkg.sv fsn_fifo.sv fsn_pbm_pack.sv fsn_pbm_burst.sv fsn_pbm.sv fsn_pbm_formal.sv --top fsn_pbm_formal
+alloc: read_slang -DFORMAL -DFSN_PBM_NO_WRITE_CHECK fsn_pkg.sv fsn_pbm_alloc_check.sv --top fsn_pbm_alloc_check
+write: read_slang -DFORMAL fsn_pkg.sv fsn_pbm_alloc_check.sv --top fsn_pbm_alloc_check
+alloc: read_slang --ignore-assertions -DFSN_PBM_FEW_VERTICES fsn_pkg.sv cut/fsn_pbm_pack.sv cut/fsn_pbm_burst.sv fsn_fifo.sv fsn_pbm.sv fsn_pbm_formal.sv --top fsn_pbm_formal
+write: read_slang --ignore-assertions -DFSN_PBM_FEW_VERTICES fsn_pkg.sv fsn_fifo.sv fsn_pbm_pack.sv fsn_pbm_burst.sv fsn_pbm.sv fsn_pbm_formal.sv --top fsn_pbm_formal
 prep -top fsn_pbm_formal
 alloc: setundef -undriven -anyseq
 

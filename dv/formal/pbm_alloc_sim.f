@@ -1,4 +1,3 @@
-+define+FSN_SMALL
 rtl/fsn_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/pbm/fsn_pbm_pack.sv

@@ -11,7 +11,7 @@ module tb_pbm_alloc;
   fsn_ctrl_t ctrl;
   logic req_valid;
   fsn_bin_req_t req;
-  fsn_state_t [FSN_CFG.state_sets-1:0] state;
+  fsn_state_t [STATE_SETS-1:0] state;
   fsn_pass_t pass;
   logic wr_req_ready;
   logic wr_data_ready;

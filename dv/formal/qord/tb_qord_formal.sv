@@ -1,5 +1,6 @@
 module tb_qord_formal;
   import fsn_pkg::*;
+  import fsn_formal_pkg::*;
 
   localparam int Cycles = 200000;
 

@@ -1,4 +1,4 @@
-+define+FSN_SMALL
++define+TB_SMALL
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/bary/fsn_bary_lane.sv

@@ -1,6 +1,17 @@
 module tb_bary;
   import fsn_pkg::*;
 
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned TAG_IDX_W = $clog2(CFG.tags);
+  typedef fsn_types#(CFG)::tag_t fsn_tag_t;
+  typedef fsn_types#(CFG)::dispatch_t fsn_dispatch_t;
+  typedef fsn_types#(CFG)::early_quad_t fsn_early_quad_t;
+
   localparam int unsigned Vectors = 4000;
 
   logic clk = 1'b0;
@@ -15,7 +26,12 @@ module tb_bary;
   logic [LANES-1:0] disp_ready;
   fsn_status_t status;
 
-  fsn_bary dut (
+  fsn_bary #(
+      .CFG(CFG),
+      .dispatch_t(fsn_dispatch_t),
+      .early_quad_t(fsn_early_quad_t),
+      .tag_t(fsn_tag_t)
+  ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .early_valid_i(early_valid),

@@ -1,7 +1,11 @@
 module bin_tb;
   import fsn_pkg::*;
 
-  localparam fsn_cfg_t CFG = FSN_CFG;
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
   localparam int T = CFG.tile_size;
   localparam longint unsigned PoolBase = 64'h10_0000_0000;
   localparam longint unsigned HeaderBase = 64'h20_0000_0000;
@@ -26,7 +30,7 @@ module bin_tb;
   logic triangle_valid;
   fsn_tri_t triangle;
   logic triangle_ready;
-  fsn_state_t [CFG.state_sets-1:0] state;
+  fsn_state_t [STATE_SETS-1:0] state;
   fsn_pass_t pass;
   fsn_ctrl_t ctrl;
   logic slot_release_valid;
@@ -61,7 +65,9 @@ module bin_tb;
   fsn_status_t bin_status;
   fsn_status_t pbm_status;
 
-  fsn_bin u_bin (
+  fsn_bin #(
+      .CFG(CFG)
+  ) u_bin (
       .clk_i(clk),
       .rst_ni(rst_n),
       .triangle_valid_i(triangle_valid),
@@ -99,7 +105,9 @@ module bin_tb;
       .status_o(bin_status)
   );
 
-  fsn_pbm u_pbm (
+  fsn_pbm #(
+      .CFG(CFG)
+  ) u_pbm (
       .clk_i(clk),
       .rst_ni(rst_n),
       .pbm_req_valid_i(pbm_req_valid),
@@ -167,8 +175,8 @@ module bin_tb;
   longint first_accept = -1;
   longint last_accept = -1;
   int accepted_triangles = 0;
-  int releases[CFG.state_sets];
-  int draw_ends[CFG.state_sets];
+  int releases[STATE_SETS];
+  int draw_ends[STATE_SETS];
   fsn_err_t errs[$];
   bit preload_spilled[int];
   int preload_epoch[int];
@@ -361,7 +369,7 @@ module bin_tb;
   endfunction
 
   function automatic void random_states(bit clamps);
-    for (int s = 0; s < CFG.state_sets; s++) begin
+    for (int s = 0; s < STATE_SETS; s++) begin
       fsn_state_t st;
       st = '0;
       st.render.blend.constant[0] = $urandom();
@@ -396,7 +404,7 @@ module bin_tb;
     int per_draw = (count + draws - 1) / draws;
     int done = 0;
     for (int d = 0; d < draws && done < count; d++) begin
-      int slot = $urandom_range(CFG.state_sets - 1);
+      int slot = $urandom_range(STATE_SETS - 1);
       int draw = $urandom_range(65535);
       for (int k = 0; k < per_draw && done < count; k++) begin
         longint size = 256 * (1 + $urandom_range(max_size));
@@ -436,7 +444,7 @@ module bin_tb;
   // strips of tile-sized triangles with vertices on tile corners, one new vertex a triangle
   function automatic void strip_row(int row, int draw);
     longint grid = 256 * T;
-    int slot = draw % CFG.state_sets;
+    int slot = draw % STATE_SETS;
     vertex_t top = new_vertex(0, row * grid, 0);
     vertex_t bottom = new_vertex(0, (row + 1) * grid, 0);
     for (int c = 0; c < tiles_x; c++) begin
@@ -750,7 +758,7 @@ module bin_tb;
       $error("memory transactions still outstanding");
       errors++;
     end
-    for (int s = 0; s < CFG.state_sets; s++) begin
+    for (int s = 0; s < STATE_SETS; s++) begin
       if (releases[s] != draw_ends[s]) begin
         $error("slot %0d released %0d times for %0d draw ends", s, releases[s], draw_ends[s]);
         errors++;
@@ -910,7 +918,7 @@ module bin_tb;
     ctrl.abort = 1'b0;
     ctrl.phase = PHASE_IDLE;
     repeat (200) @(posedge clk);
-    for (int s = 0; s < CFG.state_sets; s++) begin
+    for (int s = 0; s < STATE_SETS; s++) begin
       releases[s]  = 0;
       draw_ends[s] = 0;
     end

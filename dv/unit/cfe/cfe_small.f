@@ -1,2 +1,2 @@
-+define+FSN_SMALL
++define+TB_SMALL
 -f dv/unit/cfe/cfe.f

@@ -2,9 +2,13 @@ module tb_cfe;
   import fsn_pkg::*;
   import tb_cfe_pkg::*;
 
-  localparam fsn_cfg_t CFG = FSN_CFG;
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
   localparam int Targets = CFG.render_targets;
-  localparam int Slots = CFG.state_sets;
+  localparam int Slots = STATE_SETS;
 
   // register offsets
   localparam bit [11:0] RegId = 12'h000;

@@ -1,6 +1,16 @@
 module tb_color;
   import fsn_pkg::*;
 
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned TILE = CFG.tile_size;
+  localparam int unsigned TILE_W = $clog2(CFG.tile_size);
+  typedef fsn_types#(CFG)::retire_t fsn_retire_t;
+
   localparam int unsigned MemBytes = 1 << 20;
 
   logic clk = 1'b0;
@@ -13,7 +23,7 @@ module tb_color;
   logic tile_done_valid;
   fsn_tile_done_t tile_done;
   logic tile_done_ready;
-  fsn_render_state_t [FSN_CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_pass_t pass;
   logic buffer_free_valid;
   logic buffer_free;
@@ -45,7 +55,10 @@ module tb_color;
   logic err_valid;
   fsn_err_t err;
 
-  fsn_cbe u_cbe (
+  fsn_cbe #(
+      .CFG(CFG),
+      .retire_t(fsn_retire_t)
+  ) u_cbe (
       .clk_i(clk),
       .rst_ni(rst_n),
       .retire_valid_i(retire_valid),
@@ -70,7 +83,9 @@ module tb_color;
       .status_o(cbe_status)
   );
 
-  fsn_wout u_wout (
+  fsn_wout #(
+      .CFG(CFG)
+  ) u_wout (
       .clk_i(clk),
       .rst_ni(rst_n),
       .tile_ready_valid_i(tile_ready_valid),
@@ -209,7 +224,7 @@ module tb_color;
     pass.target[0].format = FMT_RGBA8;
     pass.target[0].per_sample = layout;
     pass.target[0].clear_value = 64'(clear);
-    for (int s = 0; s < FSN_CFG.state_sets; s++) begin
+    for (int s = 0; s < STATE_SETS; s++) begin
       rstate[s] = '0;
       rstate[s].blend.target[0].write_mask = (s == 0) ? 4'hf : 4'($urandom_range(0, 15));
     end

@@ -1,7 +1,7 @@
 module tb_geom;
   import fsn_pkg::*;
 
-  localparam int unsigned Slots = FSN_CFG.state_sets;
+  localparam int unsigned Slots = STATE_SETS;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned Events = 6;
   localparam int unsigned Errors = 2;

@@ -1,4 +1,4 @@
-+define+FSN_SMALL
++define+TB_SMALL
 +define+QORD_MODE=0
 +define+QORD_D32F
 -f dv/unit/qord/qord_rtl.f

@@ -1,5 +1,5 @@
-+define+FSN_SMALL
 rtl/fsn_pkg.sv
+dv/formal/fsn_formal_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_rr_arb.sv
 rtl/common/fsn_ram_1r1w.sv

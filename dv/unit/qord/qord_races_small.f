@@ -1,4 +1,4 @@
-+define+FSN_SMALL
++define+TB_SMALL
 +define+QORD_MODE=5
 -f dv/unit/qord/qord_rtl.f
 dv/unit/qord/tb_qord.sv

@@ -1,6 +1,24 @@
 module tb_qord;
   import fsn_pkg::*;
 
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
+  localparam int unsigned RTS = CFG.render_targets;
+  localparam int unsigned TILE = CFG.tile_size;
+  localparam int unsigned TILE_W = $clog2(CFG.tile_size);
+  localparam int unsigned TAG_IDX_W = $clog2(CFG.tags);
+  typedef fsn_types#(CFG)::tag_t fsn_tag_t;
+  typedef fsn_types#(CFG)::return_t fsn_return_t;
+  typedef fsn_types#(CFG)::quad_t fsn_quad_t;
+  typedef fsn_types#(CFG)::raster_beat_t fsn_raster_beat_t;
+  typedef fsn_types#(CFG)::early_quad_t fsn_early_quad_t;
+  typedef fsn_types#(CFG)::retire_t fsn_retire_t;
+  typedef fsn_types#(CFG)::zs_req_t fsn_zs_req_t;
+  typedef fsn_types#(CFG)::zs_rsp_t fsn_zs_rsp_t;
+
 `ifndef QORD_MODE
   `define QORD_MODE 0
 `endif
@@ -8,8 +26,8 @@ module tb_qord;
   // modes: 0 random mix, 1 bogus returns, 2 lost quad, 3 one pixel in reverse order,
   // 4 reset in mid-traffic, 5 same-cycle races of the interlock and forwarding, 6 quad rate
   localparam int Mode = `QORD_MODE;
-  localparam int Lanes = FSN_CFG.lanes;
-  localparam int Tags = FSN_CFG.tags;
+  localparam int Lanes = CFG.lanes;
+  localparam int Tags = CFG.tags;
   localparam int LaneTags = Tags / Lanes;
   localparam int QuadSide = TILE / 2;
   localparam int TileQuads = QuadSide * QuadSide;
@@ -33,7 +51,7 @@ module tb_qord;
   logic beat_valid;
   fsn_raster_beat_t beat;
   logic beat_ready;
-  fsn_render_state_t [FSN_CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_ctrl_t ctrl;
   fsn_pass_t pass;
   logic [Lanes-1:0] zq_valid, zq_ready, zq_valid_t, zq_ready_t;
@@ -56,7 +74,16 @@ module tb_qord;
   fsn_zbuf_req_t zbuf_req;
   fsn_zbuf_rsp_t zbuf_rsp;
 
-  fsn_qord dut_qord (
+  fsn_qord #(
+      .CFG(CFG),
+      .return_t(fsn_return_t),
+      .raster_beat_t(fsn_raster_beat_t),
+      .early_quad_t(fsn_early_quad_t),
+      .retire_t(fsn_retire_t),
+      .zs_req_t(fsn_zs_req_t),
+      .zs_rsp_t(fsn_zs_rsp_t),
+      .quad_t(fsn_quad_t)
+  ) dut_qord (
       .clk_i(clk),
       .rst_ni(rst_n),
       .beat_valid_i(beat_valid),
@@ -88,7 +115,12 @@ module tb_qord;
       .status_o(qord_status)
   );
 
-  fsn_zs dut_zs (
+  fsn_zs #(
+      .CFG(CFG),
+      .zs_req_t(fsn_zs_req_t),
+      .zs_rsp_t(fsn_zs_rsp_t),
+      .tag_t(fsn_tag_t)
+  ) dut_zs (
       .clk_i(clk),
       .rst_ni(rst_n),
       .zs_req_valid_i(zq_valid_t),
@@ -409,7 +441,7 @@ module tb_qord;
     for (int t = 0; t < triangles && !abort_beats; t++) begin
       int slot;
       int beats;
-      slot = $urandom_range(FSN_CFG.state_sets - 1);
+      slot = $urandom_range(STATE_SETS - 1);
       b.kind = RITEM_TRIANGLE;
       b.slot = slot_t'(slot);
       b.front_facing = $urandom_range(1);
@@ -1151,7 +1183,7 @@ module tb_qord;
     pass.stencil_clear = 8'($urandom_range(3));
     for (int i = 0; i < 8; i++) depth_levels[i] = $urandom_range(16'hffff) << 8;
     depth_levels[0] = 32'h00c00000;
-    for (int s = 0; s < FSN_CFG.state_sets; s++) rstate[s] = random_state(s % 4);
+    for (int s = 0; s < STATE_SETS; s++) rstate[s] = random_state(s % 4);
     if (Mode == 3) begin
       rstate[0].depth.func = CMP_ALWAYS;
       rstate[0].depth.early_enable = 1;

@@ -1,6 +1,16 @@
 module tb_raster;
   import fsn_pkg::*;
 
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
+  localparam int unsigned LANES = CFG.lanes;
+  typedef fsn_types#(CFG)::quad_t fsn_quad_t;
+  typedef fsn_types#(CFG)::raster_beat_t fsn_raster_beat_t;
+  typedef fsn_types#(CFG)::setup_t fsn_setup_t;
+
   localparam int unsigned Watchdog = 20000;
 
   logic clk = 1'b0;
@@ -10,7 +20,7 @@ module tb_raster;
   logic item_valid;
   fsn_render_item_t item;
   logic item_ready;
-  fsn_render_state_t [FSN_CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_pass_t pass;
   fsn_ctrl_t ctrl;
   logic setup_valid;
@@ -23,7 +33,10 @@ module tb_raster;
   fsn_status_t setup_status;
   fsn_status_t rast_status;
 
-  fsn_setup u_setup (
+  fsn_setup #(
+      .CFG(CFG),
+      .setup_t(fsn_setup_t)
+  ) u_setup (
       .clk_i(clk),
       .rst_ni(rst_n),
       .item_valid_i(item_valid),
@@ -37,7 +50,12 @@ module tb_raster;
       .status_o(setup_status)
   );
 
-  fsn_rast u_rast (
+  fsn_rast #(
+      .CFG(CFG),
+      .quad_t(fsn_quad_t),
+      .raster_beat_t(fsn_raster_beat_t),
+      .setup_t(fsn_setup_t)
+  ) u_rast (
       .clk_i(clk),
       .rst_ni(rst_n),
       .setup_valid_i(setup_valid),
@@ -82,7 +100,7 @@ module tb_raster;
     int width;
     int height;
     string mode;
-    fsn_render_state_t [FSN_CFG.state_sets-1:0] states;
+    fsn_render_state_t [STATE_SETS-1:0] states;
   } pass_cfg_t;
 
   pass_cfg_t passes[$];

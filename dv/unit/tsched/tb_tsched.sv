@@ -1,6 +1,14 @@
 module tb_tsched;
   import fsn_pkg::*;
 
+`ifdef TB_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned TILE = CFG.tile_size;
+
   localparam int unsigned MemBytes = 1 << 21;
   localparam int unsigned PoolBase = 'h10_0000;
   localparam int unsigned PoolChunks = 256;
@@ -24,13 +32,15 @@ module tb_tsched;
   logic item_valid;
   fsn_render_item_t item;
   logic item_ready;
-  fsn_render_state_t [FSN_CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [STATE_SETS-1:0] rstate;
   logic err_valid;
   fsn_err_t err;
   fsn_events_t events;
   fsn_status_t status;
 
-  fsn_tsched dut (
+  fsn_tsched #(
+      .CFG(CFG)
+  ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .pass_i(pass),

@@ -1,4 +1,4 @@
-+define+FSN_SMALL
++define+TB_SMALL
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/tsched/fsn_tsched_walk.sv
