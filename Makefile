@@ -18,7 +18,7 @@ include tools/synth.mk
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 
-.PHONY: all check lint elab test regress model clean format format-check tools-check mutants
+.PHONY: all check lint lint-builds elab test regress model clean format format-check tools-check mutants
 .PHONY: $(foreach step,lint verilator slang elab,$(addprefix $(step)-,$(BUILDS)))
 
 all: check
@@ -26,7 +26,7 @@ all: check
 check: lint elab test mutants
 
 # lint
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-builds
 
 $(addprefix lint-,$(BUILDS)): lint-%: verilator-% slang-%
 
@@ -38,6 +38,14 @@ $(addprefix verilator-,$(BUILDS)): verilator-%:
 $(addprefix slang-,$(BUILDS)): slang-%:
 	slang --quiet --top $(TOP)_$* --error-limit 0 -Wextra -Werror \
 	  -y $(MACRO_DIR) --libext .sv -f rtl/lint/slang.f -f rtl/fsn_$*.f
+
+# fsn_top with each configuration, both in one compilation
+lint-builds:
+	@mkdir -p $(BUILD)/lint/builds
+	verilator --lint-only -Wall --Mdir $(BUILD)/lint/builds --top-module fsn_builds \
+	  -y $(MACRO_DIR) rtl/lint/verilator.vlt -f rtl/lint/fsn_builds.f
+	slang --quiet --top fsn_builds --error-limit 0 -Wextra -Werror \
+	  -y $(MACRO_DIR) --libext .sv -f rtl/lint/slang.f -f rtl/lint/fsn_builds.f
 
 # elaboration check
 elab: $(addprefix elab-,$(BUILDS))

@@ -20,7 +20,7 @@ lint_off -rule DECLFILENAME -file "*rtl/fsn_pkg.sv" -match "*CLASS name: 'fsn_ty
 // the reset and the synchronizer stages are sampled at the clock only by
 // assertions, which build no synchronous logic
 lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
-lint_off -rule SYNCASYNCNET -file "*" -match "*: 'fsn_top_*.u_top.u_rst_sync.sync_q'"
+lint_off -rule SYNCASYNCNET -file "*" -match "*: '*.u_rst_sync.sync_q'"
 
 // the pass descriptor and the control registers go to every unit as whole
 // structs, and each unit reads only its own fields

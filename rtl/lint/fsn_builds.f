@@ -1,0 +1,2 @@
+-f rtl/fsn_rtl.f
+rtl/lint/fsn_builds.sv
