@@ -7,9 +7,11 @@ constraints are in ``syn/fsn.sdc``: the clock on ``clk_i``, 660 ps of input and 
 every other port, a BUFx2 driver on the inputs and a load of 2 fF on the outputs. The tool, its
 script and its options are described in ``tools/README.rst``.
 
-``make synth`` synthesizes the large and the small build of ``fsn_top`` (``rtl/fsn_large.f``,
-``rtl/fsn_small.f``) and then every unit alone, each unit from the large build under the same
-constraints. ``make synth-unit UNIT=fsn_tsched`` runs a single unit. Netlists and reports are
+``make synth`` synthesizes the large and the small build (the tops ``fsn_top_large`` and
+``fsn_top_small`` of ``rtl/fsn_large.f`` and ``rtl/fsn_small.f``) and then every unit alone, each
+unit from the large build under the same constraints. A unit takes the build's struct types as
+type parameters, so it is synthesized under a top that ``syn/unit_top.py`` writes into the build
+folder, with the unit's ports and the build's configuration and no logic of its own. ``make synth-unit UNIT=fsn_tsched`` runs a single unit. Netlists and reports are
 written to ``build/synth/NAME``, and the target ends with one table of all runs. These runs are
 not part of CI.
 
