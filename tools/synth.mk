@@ -58,15 +58,23 @@ synth-units:
 
 # whole builds, with the unit borders kept for the figures of each unit
 $(addprefix synth-,$(BUILDS)): synth-%:
-	$(call synth_run,$*,$(TOP),rtl/fsn_$*.f,$(SYNTH_KEEP))
+	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP))
 
 # one unit under the same constraints, e.g. make synth-unit UNIT=fsn_tsched
 synth-unit:
 	@[ -n "$(UNIT)" ] || { echo "give UNIT=fsn_NAME" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth-$(UNIT)
 
+# A unit takes the build's struct types as type parameters, so it is built
+# under a top of its own that syn/unit_top.py writes from its ports.
+SYNTH_CFG_large := FSN_CFG_LARGE
+SYNTH_CFG_small := FSN_CFG_SMALL
+
 $(addprefix synth-fsn_,$(SYNTH_UNITS)): synth-fsn_%:
-	$(call synth_run,fsn_$*,fsn_$*,rtl/fsn_$(SYNTH_UNIT_BUILD).f,-)
+	@mkdir -p $(SYNTH_DIR)/tops
+	python3 syn/unit_top.py rtl/$*/fsn_$*.sv $(SYNTH_CFG_$(SYNTH_UNIT_BUILD)) $(SYNTH_DIR)/tops/fsn_$*_unit.sv
+	@printf -- '-f rtl/fsn_$(SYNTH_UNIT_BUILD).f\n$(SYNTH_DIR)/tops/fsn_$*_unit.sv\n' > $(SYNTH_DIR)/tops/fsn_$*.f
+	$(call synth_run,fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*.f,fsn_$*)
 
 # One line a run, and below a whole build one line a unit. A run that left no
 # summary or exit status counts as failed.
