@@ -1,6 +1,7 @@
 package fsn_ref_pkg;
 
   import fsn_pkg::*;
+  import fsn_tb_cfg_pkg::*;
   import fsn_ref_fp_pkg::*;
 
   `include "fsn_ref_planes.svh"

@@ -1,4 +1,5 @@
 rtl/fsn_pkg.sv
+dv/tb/fsn_tb_cfg_pkg.sv
 +incdir+dv/ref
 dv/ref/fsn_ref_fp_pkg.sv
 dv/ref/fsn_ref_pkg.sv

@@ -3,6 +3,7 @@ interface fsn_tb_if (
 );
 
   import fsn_pkg::*;
+  import fsn_tb_cfg_pkg::*;
 
   logic rst_n;
   longint unsigned cycle;

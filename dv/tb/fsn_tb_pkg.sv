@@ -1,6 +1,7 @@
 package fsn_tb_pkg;
 
   import fsn_pkg::*;
+  import fsn_tb_cfg_pkg::*;
   import fsn_ref_fp_pkg::*;
   import fsn_ref_pkg::*;
   import fsn_tb_cmd_pkg::*;

@@ -1,5 +1,6 @@
 +incdir+dv/ref
 +incdir+dv/tb
+dv/tb/fsn_tb_cfg_pkg.sv
 dv/ref/fsn_ref_fp_pkg.sv
 dv/ref/fsn_ref_pkg.sv
 dv/tb/fsn_tb_cmd_pkg.sv

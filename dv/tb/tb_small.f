@@ -1,3 +1,3 @@
-+define+FSN_SMALL
++define+TB_SMALL
 -f rtl/fsn_small.f
 -f dv/tb/tb_files.f

@@ -1,6 +1,7 @@
 module tb_top;
 
   import fsn_pkg::*;
+  import fsn_tb_cfg_pkg::*;
   import fsn_ref_pkg::*;
   import fsn_tb_cmd_pkg::*;
   import fsn_tb_pkg::*;
@@ -10,7 +11,9 @@ module tb_top;
 
   fsn_tb_if vif (.clk(clk));
 
-  fsn_top dut (
+  fsn_top #(
+      .CFG(TB_CFG)
+  ) dut (
       .clk_i         (clk),
       .rst_ni        (vif.rst_n),
       .cmd_valid_i   (vif.cmd_valid),
@@ -129,7 +132,7 @@ module tb_top;
   task automatic check_registers(fsn_tb_env e);
     logic [31:0] value;
     bit slverr;
-    logic [31:0] build = {16'(FSN_CFG.tags), 8'(TILE), 4'(RTS), 4'(LANES)};
+    logic [31:0] build = {16'(TB_CFG.tags), 8'(TILE), 4'(RTS), 4'(LANES)};
     e.apb.read(REG_BUILD, value);
     if (value !== build) e.fail($sformatf("BUILD %h, expected %h", value, build));
     // STATUS reads 0 while the units initialize after reset, at most 132 cycles, then 1
