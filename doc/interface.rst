@@ -16,9 +16,10 @@ tile buffers at 4x MSAA, reloading spilled tiles first, and writes each tile
 once, resolved or per sample, with a CRC-32 signature. The next pass starts
 binning when the final render of the previous one has ended.
 
-One RTL gives two builds through the configuration struct ``fsn_cfg_t``
-(``FSN_CFG_LARGE``, or ``FSN_CFG_SMALL`` with the define ``FSN_SMALL``). The two
-builds produce bit-identical images from the same input.
+One RTL gives two builds through the parameter ``CFG`` of ``fsn_top``, a
+value of the configuration struct ``fsn_cfg_t``: ``FSN_CFG_LARGE`` or
+``FSN_CFG_SMALL``. The two builds produce bit-identical images from the same
+input.
 
 .. list-table:: Builds
    :header-rows: 1
@@ -38,7 +39,7 @@ builds produce bit-identical images from the same input.
    * - ``tags`` (quads in flight)
      - 256
      - 64
-   * - tag index bits (``TAG_IDX_W``) and generation bits (``TAG_GEN_W``)
+   * - tag index bits (clog2 of ``tags``) and generation bits (``TAG_GEN_W``)
      - 8 and 2
      - 6 and 2
    * - ``open_lists`` (binner write combining)
@@ -53,16 +54,67 @@ builds produce bit-identical images from the same input.
    * - ``tiles_ahead`` (list reader lookahead)
      - 4
      - 4
-   * - ``state_sets`` (state versions in flight)
-     - 8
-     - 8
    * - ``axi_reads`` and ``axi_writes`` (outstanding)
      - 32 and 32
      - 32 and 32
+   * - state versions in flight (package constant ``STATE_SETS``)
+     - 8
+     - 8
 
 Both builds run 4x MSAA only, with render targets of 1 to 8,192 pixels on each
 side. The numerics are in :doc:`numerics`, the memory layouts in :doc:`memory`,
 the command packets in :doc:`commands` and the registers in :doc:`registers`.
+
+Build selection
+~~~~~~~~~~~~~~~
+
+Every size in the RTL follows ``CFG``. Each unit takes ``parameter fsn_cfg_t
+CFG`` (default ``FSN_CFG_LARGE``) and derives its widths from it in local
+parameters, and the package holds no constant that depends on the build. The
+number of state versions is fixed at 8 in both builds, so it is the package
+constant ``STATE_SETS`` rather than a field of ``fsn_cfg_t``, and ``slot_t``
+is sized from it.
+
+The structs whose widths depend on the build are declared once, as typedefs
+of the parameterized class ``fsn_pkg::fsn_types #(CFG)``. ``fsn_top`` takes
+them as ``typedef fsn_types#(CFG)::tag_t tag_t`` and hands them to the units
+as type parameters, and no unit names the class itself.
+
+.. list-table:: Typedefs of ``fsn_types``
+   :header-rows: 1
+
+   * - typedef
+     - carries
+     - follows
+   * - ``tag_t``
+     - shader tag
+     - ``tags``
+   * - ``dispatch_t``, ``return_t``
+     - quad dispatch and return ports
+     - ``tags``, ``render_targets``
+   * - ``quad_t``, ``raster_beat_t``
+     - rasterizer output
+     - ``tile_size``, ``lanes``
+   * - ``early_quad_t``, ``retire_t``
+     - ordering unit towards the perspective divide and the color back end
+     - ``tags``, ``tile_size``, ``render_targets``
+   * - ``zs_req_t``, ``zs_rsp_t``
+     - ordering unit to and from the depth unit
+     - ``tags``, ``tile_size``
+   * - ``setup_t``
+     - setup output with its tile-sized box
+     - ``tile_size``
+
+A build is selected by its top. ``fsn_top_large`` and ``fsn_top_small``
+instantiate ``fsn_top`` with ``FSN_CFG_LARGE`` and ``FSN_CFG_SMALL`` and have
+the same ports. The file lists ``rtl/fsn_large.f`` and ``rtl/fsn_small.f``
+differ only in which of the two they add to ``rtl/fsn_rtl.f``, and lint, the
+elaboration check and synthesis take the build's top. No define selects a
+build, so both can be elaborated in one compilation. ``make lint-builds``
+does that with ``rtl/lint/fsn_builds.sv``, which instantiates ``fsn_top``
+with each value and connects ports of the widths in the port table below, so
+that a size that does not follow ``CFG`` fails lint. A port added to
+``fsn_top`` must be added to both build tops.
 
 Clock and reset
 ---------------
@@ -127,13 +179,13 @@ Ports
      - valid/ready stream
    * - ``disp_valid_o``, ``disp_o``, ``disp_ready_i``
      - out
-     - ``fsn_dispatch_t`` per lane
+     - ``dispatch_t`` per lane
      - 4 x 419
      - 1 x 417
      - valid/ready stream per lane
    * - ``ret_valid_i``, ``ret_i``, ``ret_ready_o``
      - in
-     - ``fsn_return_t`` per lane
+     - ``return_t`` per lane
      - 4 x 1179
      - 1 x 665
      - valid/ready stream per lane
@@ -164,8 +216,9 @@ Ports
 
 Every struct is a SystemVerilog packed struct of ``fsn_pkg``, so its first
 field occupies the most significant bits. Packed arrays have element 0 in the
-least significant bits. The struct types are type parameters of ``fsn_top``
-with these defaults.
+least significant bits. The command, vertex, APB and AXI structs are type
+parameters of ``fsn_top`` with these defaults. ``dispatch_t`` and
+``return_t`` are the typedefs of ``fsn_types #(CFG)``.
 
 Handshakes
 ~~~~~~~~~~
@@ -225,7 +278,7 @@ what a mismatch does, is specified in :doc:`geometry`.
 Quad dispatch
 ~~~~~~~~~~~~~
 
-.. list-table:: ``fsn_dispatch_t``
+.. list-table:: ``dispatch_t``
    :header-rows: 1
 
    * - field
@@ -270,7 +323,7 @@ order between lanes.
 Quad return
 ~~~~~~~~~~~
 
-.. list-table:: ``fsn_return_t``
+.. list-table:: ``return_t``
    :header-rows: 1
 
    * - field

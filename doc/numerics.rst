@@ -167,7 +167,7 @@ The window z of each vertex (binary32, :doc:`geometry`) is clamped to
 ``zfix = clamp(round(Pz(X, Y) / 2^16), 0, 2^48)``
 
 at the sample's position, where ``Pz`` is the depth plane of these values.
-This is the value carried per sample in ``fsn_quad_t.depth``, and a sample
+This is the value carried per sample in ``quad_t.depth``, and a sample
 outside the coverage carries 0. It is converted once to the depth buffer's
 format:
 
@@ -184,7 +184,7 @@ which moves it by at most ``2^-39``. The two coefficient roundings add at
 most ``2^-17 * (|X - X0| + |Y - Y0|) * 2^-48``, below ``2^-40``, and the final
 rounding ``2^-49``.
 
-A shader-written depth (``fsn_return_t.depth[p]`` with ``depth_valid``)
+A shader-written depth (``return_t.depth[p]`` with ``depth_valid``)
 replaces the interpolated depth of all four samples of pixel ``p``. It is
 clamped to ``[0, 1]`` (NaN and -0.0 become +0.0) and converted once. D24 is
 ``round(d * (2^24 - 1))`` of the exact binary32 value ``d``, and D32F is
@@ -318,7 +318,7 @@ Color conversion
 ----------------
 
 The shader returns binary16 RGBA per pixel and render target. Channel ``c`` of
-``fsn_return_t.color[t][p]`` is r, g, b, a for ``c`` = 0 to 3. For the
+``return_t.color[t][p]`` is r, g, b, a for ``c`` = 0 to 3. For the
 fixed-point formats a channel of ``n`` bits holds an integer ``u`` in
 ``[0, M]`` with ``M = 2^n - 1``, standing for ``u / M``.
 

@@ -5,12 +5,13 @@ SystemVerilog. A render pass is binned into per-tile lists in memory, then rende
 tile at 4x MSAA into on-chip buffers. Shaded quads come back from the shader in any order and
 retire in submission order per sample position, and each finished tile is written once.
 
-One RTL gives two builds through the configuration struct `fsn_cfg_t`:
+One RTL gives two builds through the parameter `CFG` of `fsn_top`, a value of the configuration
+struct `fsn_cfg_t`:
 
 | build | file list | tile | quads per clock | render targets | quads in flight |
 |---|---|---|---|---|---|
-| large | `rtl/fsn_large.f` | 32x32 | 4 | 4 | 256 |
-| small | `rtl/fsn_small.f` (defines `FSN_SMALL`) | 16x16 | 1 | 2 | 64 |
+| large | `rtl/fsn_large.f` (top `fsn_top_large`) | 32x32 | 4 | 4 | 256 |
+| small | `rtl/fsn_small.f` (top `fsn_top_small`) | 16x16 | 1 | 2 | 64 |
 
 Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
 
