@@ -5,8 +5,8 @@ module fsn_builds
     localparam int unsigned LargeDispatchBits = 10 + 24 + 16 + 96 + 1 + 16 + 256,
     localparam int unsigned SmallDispatchBits = 8 + 24 + 16 + 96 + 1 + 16 + 256,
     // tag, 16 half-precision channels a target, keep mask, depths and their flag
-    localparam int unsigned LargeReturnBits = 10 + 4 * 256 + 16 + 128 + 1,
-    localparam int unsigned SmallReturnBits = 8 + 2 * 256 + 16 + 128 + 1
+    localparam int unsigned LargeReturnBits   = 10 + 4 * 256 + 16 + 128 + 1,
+    localparam int unsigned SmallReturnBits   = 8 + 2 * 256 + 16 + 128 + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
