@@ -3,9 +3,8 @@ class fsn_ref_model extends fsn_ref_stream;
   ref_counts_t counts;
   ref_quad_t quads[string];
 
-  // Tile size for the pool bound. The default of the small build counts at
-  // least as many tiles as the large one, so the bound holds for both.
-  int unsigned tile_size = 16;
+  // tile size for the pool bound
+  int unsigned tile_size = TB_CFG.tile_size;
 
   // initial memory, read by load operations
   logic [7:0] memory[longint];

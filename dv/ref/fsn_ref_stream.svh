@@ -1,6 +1,6 @@
 class fsn_ref_stream;
 
-  int unsigned targets_in_build = RTS;
+  int unsigned targets_in_build = TB_CFG.render_targets;
   int unsigned pool_chunks = 64;
 
   ref_err_t expected_errors[$];

@@ -512,6 +512,7 @@ module tb_ref_selftest;
     logic [31:0] corners_x[3] = '{32'hBF80_0000, 32'h3F80_0000, 32'hBF80_0000};
     logic [31:0] corners_y[3] = '{32'hBF80_0000, 32'hBF80_0000, 32'h3F80_0000};
     model.pool_chunks = chunks;
+    model.tile_size = 16;
     d.target_enable = 4'b0001;
     d.width = 200;
     d.height = 200;
