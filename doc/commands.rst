@@ -32,7 +32,8 @@ The length is checked in two ways. The length field must equal the opcode's
 length, and ``last`` must be asserted on word ``length - 1`` and on no earlier
 word. A packet whose ``last`` comes early ends there. A packet whose ``last``
 is missing on its final word continues, and its further words are dropped
-until ``last`` arrives.
+until ``last`` arrives. A word inside a packet is never parsed as a header,
+whatever it holds.
 
 Reserved bits must be zero. Bit ranges that no table below names are reserved.
 
@@ -595,6 +596,17 @@ stretch that it starts. A malformed ``DRAW`` is handed over with ``discard``
 set as well. Since the current state is not changed
 while a stretch is discarded, a driver should send the state again after an
 error.
+
+A malformed ``PASS_END`` (any error, including a missing ``last``, which is
+``ERR_LENGTH``) still ends its pass, and that pass is aborted. The stretch
+that its error starts ends with the final word of the packet, which is the
+first word with ``last``, the header included. When ``last`` is missing on the
+``PASS_END`` header, every word up to that one belongs to the packet, so a
+``PASS_BEGIN`` swallowed this way starts no pass. The first ``DRAW`` of the
+swallowed pass is then a ``DRAW`` outside a pass. It is logged as
+``ERR_PHASE`` with ``abort`` clear and starts a stretch, which the swallowed
+pass's own ``PASS_END`` ends without a log entry. The pass after it is
+checked and rendered as usual.
 
 An error in an open pass, including a ``PASS_BEGIN`` that finds the previous
 pass still open, aborts that pass. ``ctrl_o.abort`` is then asserted, with the

@@ -402,10 +402,13 @@ packets and its vertices, including any already queued, because the idle bound
 below depends on it. The block accepts and discards whatever they still
 present. After ``abort_o`` falls it goes on discarding command words up to the
 pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
-A ``PASS_BEGIN`` always ends a discard, also when the malformed packet was the
-``PASS_END`` itself. The block is idle while it waits. A discard that starts
+A ``PASS_BEGIN`` header always ends a discard. Words that a ``PASS_END``
+without ``last`` swallows are not headers, so a ``PASS_BEGIN`` among them
+starts nothing (:doc:`commands`). The block is idle while it waits. A discard that starts
 outside a running pass (a malformed ``PASS_BEGIN``, or a stray ``DRAW``) raises
-``abort_o`` for one cycle. State packets before it are discarded too, so after an abort
+``abort_o`` for one cycle. When such a discard starts while ``abort_o`` is
+asserted for an abort, that cycle comes after the abort has drained and
+``abort_o`` has been low for one cycle, so that the sources see a new rise. State packets before it are discarded too, so after an abort
 the driver sends the state of the next pass after its ``PASS_BEGIN``. Vertices
 presented while ``abort_o`` is asserted are dropped, and after it falls the
 vertex source must present only vertices of later passes.

@@ -137,6 +137,7 @@ module fsn_cfe_parse
   logic packet_error_q;
   logic in_pass_q;
   logic discard_q;
+  logic end_tail_q;
   logic dropping;
   logic [31:0] packet_count_q;
   logic [31:0] packet_number_q;
@@ -408,16 +409,22 @@ module fsn_cfe_parse
   end
 
   // pass and discard
+  // a PASS_END without last ends its pass at the header, and the stretch with its final word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_pass_q <= 1'b0;
       discard_q <= 1'b0;
+      end_tail_q <= 1'b0;
     end else begin
       if (begin_in_pass) begin
         discard_q <= 1'b1;
       end else if (emit_end) begin
         in_pass_q <= 1'b0;
-        discard_q <= 1'b0;
+        discard_q <= fire && end_header && !last;
+        end_tail_q <= fire && end_header && !last;
+      end else if (fire && end_tail_q) begin
+        discard_q  <= !last;
+        end_tail_q <= !last;
       end else if ((fire && checking && error_now) || (abort_i && in_pass_q)) begin
         discard_q <= 1'b1;
       end else if (start_o) begin
@@ -614,5 +621,6 @@ module fsn_cfe_parse
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit_end && emit_draw));
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> !in_pass_q && seq_idle_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_issue_o |-> slot_ok_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_tail_q |-> discard_q && !in_pass_q && !is_header);
 
 endmodule

@@ -235,7 +235,9 @@ module tb_cfe;
   bit rendering = 0;
   int render_delay;
   int abort_rises = 0;
+  int abort_out_rises = 0;
   logic abort_q = 1'b0;
+  logic abort_out_q = 1'b0;
   int passes_done = 0;
   fsn_phase_e phase_q = PHASE_IDLE;
   addr_t pool_base_expected = '0;
@@ -255,6 +257,8 @@ module tb_cfe;
     abort_q <= ctrl.abort;
     phase_q <= ctrl.phase;
     if (ctrl.abort && !abort_q) abort_rises++;
+    abort_out_q <= abort;
+    if (rst_n && abort && !abort_out_q) abort_out_rises++;
 
     // releases in order of their due time
     if (ctrl.abort) begin
@@ -507,6 +511,7 @@ module tb_cfe;
       "cfe_epoch": test_epoch();
       "cfe_reset": test_reset();
       "cfe_abort_idle": test_abort_idle();
+      "cfe_stretch": test_stretch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) $display("PASS %s", pass_name);

@@ -785,3 +785,48 @@ task automatic test_abort_idle();
   end
   finish_test(3);
 endtask
+
+// a PASS_END without last swallows the next begin packet, whose draw is then a stray
+task automatic test_stretch();
+  packet_t swallowed;
+  packet_t inner;
+  int rises_before;
+  for (int round = 0; round < 4; round++) begin
+    cmd_idle_percent = (round < 2) ? 0 : 20;
+    draw_stall_percent = (round < 2) ? 0 : 30;
+    send(begin_packet(random_pass(Targets)));
+    send(draw_packet(0, 0, 0, 0, seq++, 16'd5, 32'd3));
+    wait_stream();
+    rises_before = abort_out_rises;
+    swallowed.delete();
+    swallowed.push_back(word(header(OpEnd)));
+    inner = begin_packet(random_pass(Targets));
+    foreach (inner[i]) swallowed.push_back(inner[i]);
+    finish(swallowed);
+    // the stray draw comes while the abort drains in even rounds and after it in odd ones
+    if (round % 2 == 0) status[UNIT_RAST].idle <= 1'b0;
+    send(swallowed);
+    if (round % 2 == 1) begin
+      wait_stream();
+      while (ctrl.abort || !dut.seq_idle) @(posedge clk);
+      repeat (10) @(posedge clk);
+    end
+    send(draw_packet(0, 0, 0, 0, seq++, 16'd7, 32'd3));
+    send(single(OpEnd));
+    if (round % 2 == 0) begin
+      wait_stream();
+      repeat (10) @(posedge clk);
+      if (!ctrl.abort) fail("the abort drained while a unit was held busy");
+      status[UNIT_RAST].idle <= 1'b1;
+    end
+    send_pass(2, 0);
+    wait_stream();
+    while (!dut.seq_idle || model.draws.size() > 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (abort_out_rises - rises_before != 2) begin
+      fail($sformatf("round %0d: abort_o rose %0d times, expected once for the aborted pass and once for the stray draw",
+                     round, abort_out_rises - rises_before));
+    end
+  end
+  finish_test();
+endtask

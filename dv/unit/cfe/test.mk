@@ -55,3 +55,9 @@ cfe_abort_idle_F := dv/unit/cfe/cfe.f
 cfe_abort_idle_TOP := tb_cfe
 cfe_abort_idle_ARGS := +test=cfe_abort_idle
 cfe_abort_idle_SEEDS := 1 2
+
+TESTS += cfe_stretch
+cfe_stretch_F := dv/unit/cfe/cfe.f
+cfe_stretch_TOP := tb_cfe
+cfe_stretch_ARGS := +test=cfe_stretch
+cfe_stretch_SEEDS := 1 2

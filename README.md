@@ -100,9 +100,9 @@ each step, and their versions, are listed in `tools/README.rst`.
 - RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
   `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
 - Tile signatures, the signature compare and clear elision are not built. `tb_signature_*` fails.
-- `tb_stretch_*` fails: the specification does not yet settle how a `PASS_END` whose own `last`
-  is missing ends the discard that it starts, and the model and the design treat the next
-  pass's packets differently.
+- `tb_stretch_*` fails: the front end follows the rule of the command stream's error section for a
+  `PASS_END` without `last` (the swallowed pass's `DRAW` is logged as `ERR_PHASE`), and the
+  reference model does not follow it yet.
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
 - Of the 30 planted faults in `dv/mutants/mutants.tsv`, M27 (ordering lane) and M30
   (rasterizer) survive their tests. Both change a default that is always overwritten or masked,
