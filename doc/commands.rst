@@ -507,6 +507,8 @@ Pass sequence
 -------------
 
 The front end runs one pass at a time through the phases of ``fsn_ctrl_t``.
+A pass bins, renders in part whenever the parameter-buffer pool fills, and
+ends with its final render.
 
 .. list-table::
    :header-rows: 1
@@ -517,35 +519,67 @@ The front end runs one pass at a time through the phases of ``fsn_ctrl_t``.
    * - ``PHASE_IDLE``
      - a valid ``PASS_BEGIN`` has been accepted and the pool and epoch checks pass
    * - ``PHASE_BIN``
-     - the pass-end header has been handed over and then any unit reports ``binning_done``
+     - the pass-end header has been handed over and then any unit reports
+       ``binning_done`` (to ``PHASE_FINAL``), or a flush has ended with
+       ``flush_done`` (to ``PHASE_PARTIAL``)
+   * - ``PHASE_PARTIAL``
+     - any unit reports ``render_done`` (back to ``PHASE_BIN``)
    * - ``PHASE_FINAL``
-     - any unit reports ``render_done`` (``render_start`` is asserted in the first cycle of the phase)
+     - any unit reports ``render_done`` (to ``PHASE_IDLE``)
    * - ``PHASE_DRAIN``
      - every unit reports ``idle`` and the command stream has reached the end of the pass
 
-``pool_release`` is asserted for one cycle when a pass returns to
-``PHASE_IDLE``. A ``PASS_BEGIN`` header waits on the command port until the
-phase is ``PHASE_IDLE``, so the next pass starts binning only after the final
-render of the previous one has ended. State packets after a ``PASS_END`` are
-taken while the previous pass still renders.
+``render_start`` is asserted in the first cycle of ``PHASE_PARTIAL`` and of
+``PHASE_FINAL``. ``render_partial`` is asserted for the whole of
+``PHASE_PARTIAL``. ``pool_release`` is asserted for one cycle in the first
+cycle of ``PHASE_BIN`` after a partial render, and when a pass returns to
+``PHASE_IDLE`` from ``PHASE_FINAL`` or ``PHASE_DRAIN``. A ``PASS_BEGIN`` header
+waits on the command port until the phase is ``PHASE_IDLE``, so the next pass
+starts binning only after the final render of the previous one has ended,
+however many partial renders that takes. State packets after a ``PASS_END``
+are taken while the previous pass still renders.
 
 The pool base, the pool size and the age limit are sampled from their
 registers when a pass starts and held in ``fsn_ctrl_t`` until it ends.
 
-Each pass takes the epoch after the last one used. Epoch 0 is never used,
-because a zeroed tile header carries it, so the first pass after reset takes
-epoch 1. ``first_epoch`` equals ``epoch`` for the whole pass while partial
-renders are not built. A pass that would need epoch 65536 is rejected with
-``ERR_RANGE``. The epoch can be restarted at zero through the control register
-while the block is idle, once the driver has zeroed every tile header array.
+Partial renders
+~~~~~~~~~~~~~~~
+
+A unit that cannot reserve parameter-buffer space asserts ``overflow`` in
+``PHASE_BIN``. The binner logs ``ERR_POOL_OVERFLOW``, or
+``ERR_POOL_PRIMITIVE`` when one primitive alone fills the pool, with
+``abort`` clear, so the pass goes on. The front end then asserts ``flush``
+until a unit reports ``flush_done``, which the binner and the
+parameter-buffer manager do once every binning write has been answered. The
+phase then becomes ``PHASE_PARTIAL`` and a partial render runs in the
+current epoch. It visits the tiles with work in that epoch, and write-out
+spills each of them instead of writing the render targets. When the partial
+render reports ``render_done``, ``pool_release`` is pulsed, ``epoch``
+advances by one, and binning resumes where it stopped. Each partial render
+counts one ``partial_render`` event (:doc:`registers`).
+
+An overflow during a flush or a partial render has no effect. An abort in
+any phase, during a flush included, drains as described under Errors and
+releases the pool. The tile walk, the spill and the reload are specified in
+:doc:`interface`.
+
+Epochs
+~~~~~~
+
+Each pass takes the epoch after the last one used, and each partial render
+moves the pass to the next one. ``first_epoch`` holds the pass's first epoch
+and ``epoch`` the current one. Epoch 0 is never used, because a zeroed tile
+header carries it, so the first pass after reset takes epoch 1. A pass that
+would need epoch 65,536 is rejected at its ``PASS_BEGIN`` with
+``ERR_RANGE``. A pass that overflows in epoch 65,535, so that its partial
+render would need epoch 65,536 to resume, is aborted instead, and the
+sequencer logs ``ERR_RANGE`` with ``abort`` set and the epoch in ``info``.
+The epoch can be restarted at zero through the control register while the
+block is idle, once the driver has zeroed every tile header array.
 
 A pass is rejected at its start with ``ERR_POOL_TOO_SMALL`` when the pool has
 fewer than 3 chunks, which is the space for one primitive block, one state
 record and one list segment, each in a chunk of its own.
-
-Partial renders are not built yet. A reservation failure, which any unit
-reports as ``overflow``, aborts the pass with ``ERR_POOL_OVERFLOW`` instead of
-starting a partial render.
 
 Errors
 ------
@@ -572,11 +606,9 @@ the errors rank as follows, first reported first.
    * - ``ERR_RANGE``
      - a field outside its legal values, or epochs used up
    * - ``ERR_COMBINATION``
-     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw; and, until they are built, an enabled target whose format is not RGBA8 or whose load operation is a load, and a draw with blending enabled on an enabled target
+     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw; and, until they are built, an enabled target whose format is not RGBA8, and a draw with blending enabled on an enabled target
    * - ``ERR_POOL_TOO_SMALL``
      - pool below 3 chunks at pass start
-   * - ``ERR_POOL_OVERFLOW``
-     - a unit reports ``overflow``
 
 The log entry's info field gives the packet's position. Bits 31:0 hold the
 number of the packet in the stream, counted from 0 at reset over every header
@@ -612,8 +644,7 @@ An error in an open pass, including a ``PASS_BEGIN`` that finds the previous
 pass still open, aborts that pass. ``ctrl_o.abort`` is then asserted, with the
 phase ``PHASE_DRAIN``, and held until every unit reports ``idle`` and no draw
 header waits at the front end's output. Errors that other units log with
-``abort`` set, a unit's ``overflow`` and a soft abort from the control register
-abort a pass in the same way while it bins or renders, and the rest of the pass
+``abort`` set and a soft abort from the control register abort a pass in the same way while it bins or renders, and the rest of the pass
 is discarded if it is still open. They have no effect while the phase is idle.
 An error between passes, or in a ``PASS_BEGIN`` that is rejected, starts a
 discarded stretch but aborts no pass, so the final render of the previous pass

@@ -78,6 +78,8 @@ module fsn_cfe
   fsn_err_t seq_err;
   logic pass_done;
   logic abort_done;
+  logic partial;
+  fsn_events_t events;
   logic discard_q;
   logic notice_pending_q;
   logic notice_late_q;
@@ -219,6 +221,7 @@ module fsn_cfe
       .err_o(seq_err),
       .pass_done_o(pass_done),
       .abort_done_o(abort_done),
+      .partial_o(partial),
       .clear_o(clear)
   );
 
@@ -269,11 +272,16 @@ module fsn_cfe
   );
 
   // counters
+  always_comb begin
+    events = events_i;
+    events.partial_render = events_i.partial_render || partial;
+  end
+
   fsn_cfe_counters u_counters (
       .clk_i,
       .rst_ni,
       .clear_i(counter_clear),
-      .events_i,
+      .events_i(events),
       .mem_stats_i,
       .t_rp_i(t_rp),
       .t_rcd_i(t_rcd),

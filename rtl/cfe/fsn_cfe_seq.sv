@@ -22,6 +22,7 @@ module fsn_cfe_seq
     output fsn_err_t err_o,
     output logic pass_done_o,
     output logic abort_done_o,
+    output logic partial_o,
     output logic clear_o
 );
 
@@ -29,6 +30,8 @@ module fsn_cfe_seq
   logic end_handed_q;
   logic [EPOCH_W-1:0] last_epoch_q;
   logic [EPOCH_W-1:0] epoch_q;
+  logic [EPOCH_W-1:0] first_epoch_q;
+  logic flushing_q;
   addr_t pool_base_q;
   logic [CHUNK_W-1:0] pool_chunks_q;
   logic [15:0] age_limit_q;
@@ -39,7 +42,9 @@ module fsn_cfe_seq
   logic binning_done;
   logic render_done;
   logic overflow;
+  logic flush_done;
   logic abort_request;
+  logic resume;
   logic leave;
 
   always_comb begin
@@ -47,11 +52,13 @@ module fsn_cfe_seq
     binning_done = 1'b0;
     render_done = 1'b0;
     overflow = 1'b0;
+    flush_done = 1'b0;
     for (int u = 0; u < UNITS; u++) begin
       units_idle &= status_i[u].idle;
       binning_done |= status_i[u].binning_done;
       render_done |= status_i[u].render_done;
       overflow |= status_i[u].overflow;
+      flush_done |= status_i[u].flush_done;
     end
   end
 
@@ -59,6 +66,7 @@ module fsn_cfe_seq
   assign abort_request = command_abort_i || unit_abort_i || soft_abort_i;
   assign leave = (phase_q == PHASE_FINAL && render_done && !abort_request) ||
       (phase_q == PHASE_DRAIN && units_idle && draws_quiet_i);
+  assign resume = (phase_q == PHASE_PARTIAL) && render_done && !abort_request;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,6 +74,8 @@ module fsn_cfe_seq
       end_handed_q <= 1'b0;
       last_epoch_q <= '0;
       epoch_q <= '0;
+      first_epoch_q <= '0;
+      flushing_q <= 1'b0;
       pool_base_q <= '0;
       pool_chunks_q <= '0;
       age_limit_q <= '0;
@@ -75,14 +85,16 @@ module fsn_cfe_seq
       err_o <= '0;
       pass_done_o <= 1'b0;
       abort_done_o <= 1'b0;
+      partial_o <= 1'b0;
     end else begin
       render_start_q <= 1'b0;
-      pool_release_q <= leave;
+      pool_release_q <= leave || resume;
+      partial_o <= 1'b0;
       err_valid_o <= 1'b0;
       pass_done_o <= (phase_q == PHASE_FINAL) && leave;
       abort_done_o <= (phase_q == PHASE_DRAIN) && leave;
 
-      if (phase_q == PHASE_BIN && end_handed_i) begin
+      if ((phase_q == PHASE_BIN || phase_q == PHASE_PARTIAL) && end_handed_i) begin
         end_handed_q <= 1'b1;
       end
 
@@ -91,7 +103,9 @@ module fsn_cfe_seq
           if (start_i) begin
             phase_q <= PHASE_BIN;
             end_handed_q <= 1'b0;
+            flushing_q <= 1'b0;
             epoch_q <= last_epoch_q + 1'b1;
+            first_epoch_q <= last_epoch_q + 1'b1;
             last_epoch_q <= last_epoch_q + 1'b1;
             pool_base_q <= pool_base_i;
             pool_chunks_q <= pool_chunks_i;
@@ -100,20 +114,43 @@ module fsn_cfe_seq
             last_epoch_q <= '0;
           end
         end
+
+        // overflow, flush, then a partial render in the same epoch
         PHASE_BIN: begin
-          if (abort_request || overflow) begin
+          if (abort_request) begin
             phase_q <= PHASE_DRAIN;
+            flushing_q <= 1'b0;
+          end else if (flushing_q) begin
+            if (flush_done) begin
+              flushing_q <= 1'b0;
+              phase_q <= PHASE_PARTIAL;
+              render_start_q <= 1'b1;
+              partial_o <= 1'b1;
+            end
+          end else if (overflow && epoch_q == '1) begin
+            phase_q <= PHASE_DRAIN;
+            err_valid_o <= 1'b1;
+            err_o.code <= ERR_RANGE;
+            err_o.abort <= 1'b1;
+            err_o.info <= ADDR_W'(epoch_q);
+          end else if (overflow) begin
+            flushing_q <= 1'b1;
           end else if (end_handed_q && binning_done) begin
             phase_q <= PHASE_FINAL;
             render_start_q <= 1'b1;
           end
-          if (overflow && !abort_request) begin
-            err_valid_o <= 1'b1;
-            err_o.code  <= ERR_POOL_OVERFLOW;
-            err_o.abort <= 1'b1;
-            err_o.info  <= ADDR_W'(epoch_q);
+        end
+
+        PHASE_PARTIAL: begin
+          if (abort_request) begin
+            phase_q <= PHASE_DRAIN;
+          end else if (render_done) begin
+            phase_q <= PHASE_BIN;
+            epoch_q <= epoch_q + 1'b1;
+            last_epoch_q <= epoch_q + 1'b1;
           end
         end
+
         PHASE_FINAL: begin
           if (abort_request) begin
             phase_q <= PHASE_DRAIN;
@@ -136,13 +173,13 @@ module fsn_cfe_seq
     ctrl_o.phase = phase_q;
     ctrl_o.abort = (phase_q == PHASE_DRAIN);
     ctrl_o.epoch = epoch_q;
-    ctrl_o.first_epoch = epoch_q;
+    ctrl_o.first_epoch = first_epoch_q;
     ctrl_o.pool_base = pool_base_q;
     ctrl_o.pool_chunks = pool_chunks_q;
-    ctrl_o.flush = 1'b0;
+    ctrl_o.flush = flushing_q;
     ctrl_o.pool_release = pool_release_q;
     ctrl_o.render_start = render_start_q;
-    ctrl_o.render_partial = 1'b0;
+    ctrl_o.render_partial = (phase_q == PHASE_PARTIAL);
     ctrl_o.age_limit = age_limit_q;
   end
 
@@ -153,10 +190,13 @@ module fsn_cfe_seq
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   phase_q inside {PHASE_IDLE, PHASE_BIN, PHASE_FINAL, PHASE_DRAIN});
+                   phase_q inside {PHASE_IDLE, PHASE_BIN, PHASE_PARTIAL, PHASE_FINAL, PHASE_DRAIN});
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> phase_q == PHASE_IDLE);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   render_start_q |-> phase_q == PHASE_FINAL);
+                   render_start_q |-> phase_q inside {PHASE_PARTIAL, PHASE_FINAL});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flushing_q |-> phase_q == PHASE_BIN);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_q != PHASE_IDLE |-> epoch_q >= first_epoch_q && first_epoch_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !epoch_exhausted_o);
 
 endmodule

@@ -163,7 +163,8 @@ module tb_cfe;
 
   always @(posedge clk) begin
     if (abort) abort_seen = 1;
-    if (rst_n && ctrl.pool_release) begin
+    // a pool release after a partial render keeps the pass's state slots
+    if (rst_n && ctrl.pool_release && ctrl.phase == PHASE_IDLE) begin
       foreach (slot_count[s]) slot_count[s] = 0;
       last_slot = -1;
     end
@@ -240,6 +241,20 @@ module tb_cfe;
   logic abort_out_q = 1'b0;
   int passes_done = 0;
   fsn_phase_e phase_q = PHASE_IDLE;
+
+  // overflows: a number at the end of binning per pass, or one now on request
+  int pass_overflows[$];
+  int overflows_left = 0;
+  bit overflow_now = 0;
+  bit overflowing = 0;
+  bit flushing = 0;
+  int flush_delay;
+  bit rebin = 0;
+  bit render_partial = 0;
+  int partials_done = 0;
+  int partial_epoch_errors = 0;
+  logic [15:0] pass_first_epoch;
+  logic [15:0] partial_epoch;
   addr_t pool_base_expected = '0;
   int pool_chunks_expected = 0;
 
@@ -253,6 +268,7 @@ module tb_cfe;
   always @(posedge clk) begin
     release_valid <= 1'b0;
     status[UNIT_BIN].binning_done <= 1'b0;
+    status[UNIT_BIN].flush_done <= 1'b0;
     status[UNIT_TSCHED].render_done <= 1'b0;
     abort_q <= ctrl.abort;
     phase_q <= ctrl.phase;
@@ -266,6 +282,10 @@ module tb_cfe;
       end_handed = 0;
       binning_busy = 0;
       rendering = 0;
+      overflowing = 0;
+      overflow_now = 0;
+      flushing = 0;
+      rebin = 0;
     end else if (!hold_releases && releases.size() > 0 && releases[0].due <= cycle) begin
       automatic release_t r = releases.pop_front();
       release_valid <= 1'b1;
@@ -279,28 +299,71 @@ module tb_cfe;
       end_handed = 0;
     end
     if (binning_busy) begin
-      if (binning_delay == 0) begin
+      if (binning_delay == 0 && overflows_left > 0) begin
+        overflows_left--;
+        overflow_now = 1;
+        binning_busy = 0;
+        rebin = 1;
+      end else if (binning_delay == 0) begin
         status[UNIT_BIN].binning_done <= 1'b1;
         binning_busy = 0;
       end else begin
         binning_delay--;
       end
     end
-    if (ctrl.render_start) begin
+
+    // overflow until the flush starts, then the flush
+    if (ctrl.phase == PHASE_BIN && !ctrl.abort && overflow_now && !overflowing && !flushing) begin
+      overflowing  = 1;
+      overflow_now = 0;
+    end
+    if (overflowing && ctrl.flush) begin
+      overflowing = 0;
+      flushing = 1;
+      flush_delay = $urandom_range(0, 20);
+    end else if (flushing) begin
+      if (!ctrl.flush) fail("flush dropped before flush_done");
+      if (flush_delay == 0) begin
+        status[UNIT_BIN].flush_done <= 1'b1;
+        flushing = 0;
+      end else begin
+        flush_delay--;
+      end
+    end
+    status[UNIT_BIN].overflow <= overflowing && !ctrl.flush;
+
+    // resumed binning after a partial render
+    if (rst_n && ctrl.pool_release && ctrl.phase == PHASE_BIN) begin
+      if (ctrl.epoch != partial_epoch + 16'd1 || ctrl.first_epoch != pass_first_epoch) begin
+        fail($sformatf("resumed in epoch %0d (first %0d), expected %0d (first %0d)", ctrl.epoch,
+                       ctrl.first_epoch, partial_epoch + 16'd1, pass_first_epoch));
+      end
+      if (rebin) begin
+        binning_busy = 1;
+        binning_delay = $urandom_range(1, 20);
+        rebin = 0;
+      end
+    end
+    if (rst_n && ctrl.render_start) begin
       rendering = 1;
+      render_partial = ctrl.render_partial;
       render_delay = $urandom_range(1, 30);
+      if (ctrl.render_partial != (ctrl.phase == PHASE_PARTIAL)) fail("render_partial differs from the phase");
+      if (ctrl.render_partial) partial_epoch = ctrl.epoch;
     end
     if (rendering) begin
       if (render_delay == 0) begin
         status[UNIT_TSCHED].render_done <= 1'b1;
         rendering = 0;
-        passes_done++;
+        if (render_partial) partials_done++;
+        else passes_done++;
       end else begin
         render_delay--;
       end
     end
     status[UNIT_BIN].idle <= releases.size() == 0 && !binning_busy && !end_handed;
     status[UNIT_TSCHED].idle <= !rendering;
+    status[UNIT_PBM].idle <= !flushing && !overflowing;
 
     // pass start
     if (rst_n && ctrl.phase == PHASE_BIN && phase_q == PHASE_IDLE) begin
@@ -312,6 +375,8 @@ module tb_cfe;
           fail($sformatf("pass epoch %0d, expected %0d", ctrl.epoch, e));
         end
       end
+      pass_first_epoch = ctrl.first_epoch;
+      overflows_left = (pass_overflows.size() > 0) ? pass_overflows.pop_front() : 0;
       if (ctrl.pool_base != pool_base_expected || ctrl.pool_chunks != CHUNK_W'(pool_chunks_expected)) begin
         fail("pool in ctrl differs from the registers");
       end
@@ -512,6 +577,9 @@ module tb_cfe;
       "cfe_reset": test_reset();
       "cfe_abort_idle": test_abort_idle();
       "cfe_stretch": test_stretch();
+      "cfe_partial": test_partial();
+      "cfe_partial_abort": test_partial_abort();
+      "cfe_partial_epoch": test_partial_epoch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) $display("PASS %s", pass_name);

@@ -180,7 +180,7 @@ package tb_cfe_pkg;
       int minimum;
       p.format[t] = unbuilt() ? 2'($urandom) : 2'd0;
       p.per_sample[t] = 1'($urandom);
-      p.load[t] = unbuilt() ? 1'($urandom) : 1'b0;
+      p.load[t] = 1'($urandom);
       p.base[t] = {36'($urandom), 4'h0};
       minimum = int'(p.width) << (bytes_log2(p.format[t]) + (p.per_sample[t] ? 2 : 0));
       p.pitch[t] = 20'(((minimum + 15) / 16 + $urandom_range(0, 4)) * 16);
@@ -515,7 +515,7 @@ package tb_cfe_pkg;
                   desc.load[t] = d[63];
                   row = int'(desc.width) << (bytes_log2(d[61:60]) + (d[62] ? 2 : 0));
                   if (d[3:0] != 0 || d[43:40] != 0 || int'(d[59:40]) < row) range_error = 1;
-                  if (d[61:60] != 0 || d[63]) combination_error = 1;
+                  if (d[61:60] != 0) combination_error = 1;
                 end else if (part == 1) begin
                   if (!desc.load[t]) begin
                     case (desc.format[t])

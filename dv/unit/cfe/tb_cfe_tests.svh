@@ -535,15 +535,21 @@ task automatic test_sources();
   send(single(OpEnd));
   send_pass(1);
 
-  // overflow from the parameter buffer
+  // overflow from the parameter buffer starts a partial render, and the pass goes on
   send(begin_packet(random_pass(Targets)));
+  model.last_epoch++;
   send(draw_packet(0, 0, 0, 0, seq++, 16'd4, 32'd3));
   wait_stream();
   repeat (5) @(posedge clk);
   status[UNIT_PBM].overflow <= 1'b1;
-  model.external_abort();
-  @(posedge clk);
+  while (!ctrl.flush) @(posedge clk);
   status[UNIT_PBM].overflow <= 1'b0;
+  repeat (3) @(posedge clk);
+  if (ctrl.phase != PHASE_BIN || !ctrl.flush) fail("the flush ended before flush_done");
+  status[UNIT_PBM].flush_done <= 1'b1;
+  @(posedge clk);
+  status[UNIT_PBM].flush_done <= 1'b0;
+  while (ctrl.phase != PHASE_BIN) @(posedge clk);
   send(single(OpEnd));
   send_pass(1);
 
@@ -555,13 +561,12 @@ task automatic test_sources();
   if (stream.size() < 2) fail("a disabled port took more than its input buffer");
   reg_check(RegStatus, 32'h0, 32'h0000_0300);
   reg_write(RegControl, 32'h1);
-  finish_test(3);
-  if (sequence_errors_seen != 1)
-    fail($sformatf("%0d sequence errors, expected 1", sequence_errors_seen));
-  if (other_errors.size() != 2) fail($sformatf("%0d unit errors, expected 2", other_errors.size()));
+  finish_test(2);
+  if (sequence_errors_seen != 0)
+    fail($sformatf("%0d sequence errors, expected none", sequence_errors_seen));
+  if (partials_done != 1) fail($sformatf("%0d partial renders, expected 1", partials_done));
+  if (other_errors.size() != 1) fail($sformatf("%0d unit errors, expected 1", other_errors.size()));
   foreach (other_errors[i]) begin
-    if (other_errors[i].source == SourceSequence && other_errors[i].code != ERR_POOL_OVERFLOW)
-      fail("overflow code");
     if (other_errors[i].source == 5 && (other_errors[i].info != 40'hAB_CDEF_0123 || !other_errors[i].abort)) begin
       fail("aborting error entry");
     end
@@ -829,4 +834,126 @@ task automatic test_stretch();
     end
   end
   finish_test();
+endtask
+
+// binning, partial renders and the final render, with passes queued behind them
+task automatic test_partial();
+  int expected_partials = 0;
+  int rounds = 12;
+  for (int round = 0; round < rounds; round++) begin
+    int overflows = $urandom_range(0, 3);
+    pass_overflows.push_back(overflows);
+    if (round % 4 == 3) begin
+      // an overflow in mid-pass, before the end is handed over
+      send(begin_packet(random_pass(Targets)));
+      model.last_epoch += overflows + 1;
+      send(draw_packet(0, 0, 0, 0, seq++, 16'd1, 32'd3));
+      wait_stream();
+      while (ctrl.phase != PHASE_BIN) @(posedge clk);
+      overflow_now = 1;
+      while (ctrl.phase != PHASE_PARTIAL) @(posedge clk);
+      while (ctrl.phase != PHASE_BIN) @(posedge clk);
+      send(draw_packet(1, 0, 0, 0, seq++, 16'd2, 32'd4));
+      send(single(OpEnd));
+      expected_partials += overflows + 1;
+    end else begin
+      send_pass($urandom_range(1, 4));
+      model.last_epoch += overflows;
+      expected_partials += overflows;
+    end
+    // the next pass is queued right behind, or sent after this one ends
+    if (round % 2 == 1) begin
+      wait_stream();
+      while (ctrl.phase != PHASE_IDLE) @(posedge clk);
+    end
+  end
+  finish_test();
+  if (partials_done != expected_partials) begin
+    fail($sformatf("%0d partial renders, expected %0d", partials_done, expected_partials));
+  end
+  reg_check(RegEventBase + 12'h3C, 32'(expected_partials));
+  if (sequence_errors_seen != 0) fail("the sequencer logged an error");
+  $display("%s: %0d partial renders", test_name, partials_done);
+endtask
+
+// an abort in binning, in the flush, in a partial render, after a resume and in the final render
+task automatic test_partial_abort();
+  bit [31:0] data;
+  for (int round = 0; round < 5; round++) begin
+    send(begin_packet(random_pass(Targets)));
+    send(draw_packet(0, 0, 0, 0, seq++, 16'd1, 32'd3));
+    wait_stream();
+    while (ctrl.phase != PHASE_BIN) @(posedge clk);
+    if (round >= 1) overflow_now = 1;
+    if (round == 1) begin
+      while (!ctrl.flush) @(posedge clk);
+    end
+    if (round >= 2) begin
+      while (ctrl.phase != PHASE_PARTIAL) @(posedge clk);
+    end
+    if (round >= 3) begin
+      while (ctrl.phase != PHASE_BIN) @(posedge clk);
+      model.last_epoch++;
+    end
+    if (round == 4) begin
+      send(single(OpEnd));
+      while (ctrl.phase != PHASE_FINAL) @(posedge clk);
+    end
+    err_valid[2] <= 1'b1;
+    err[2] <= '{code: ERR_AXI_DECERR, abort: 1'b1, info: 40'(round)};
+    model.external_abort();
+    @(posedge clk);
+    err_valid[2] <= 1'b0;
+    do reg_read(RegStatus, data); while (!data[0]);
+    if (ctrl.flush || ctrl.phase != PHASE_IDLE) fail($sformatf("round %0d: not back to idle", round));
+    if (round != 4) send(single(OpEnd));
+    send_pass(1);
+  end
+  finish_test(5);
+endtask
+
+// a pass that would need epoch 65536 for a partial render is aborted
+task automatic test_partial_epoch();
+  bit found = 0;
+  int passes_before;
+  watchdog = 4_000_000;
+  cmd_idle_percent = 0;
+  draw_stall_percent = 0;
+  poll_log = 0;
+  while (model.last_epoch < 65533) begin
+    send(begin_packet(random_pass(Targets)));
+    send(single(OpEnd));
+    while (stream.size() > 100) @(posedge clk);
+  end
+  wait_stream();
+  while (!dut.seq_idle || model.draws.size() > 0) @(posedge clk);
+  poll_log = 1;
+
+  // epoch 65534 bins, renders in part and resumes in 65535, whose overflow cannot go on
+  passes_before = passes_done;
+  pass_overflows.push_back(2);
+  send_pass(1);
+  model.last_epoch++;
+  wait_stream();
+  while (!dut.seq_idle || model.draws.size() > 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  reg_check(RegLastEpoch, 32'd65535);
+  drain_log();
+  foreach (other_errors[i]) begin
+    if (other_errors[i].source == SourceSequence && other_errors[i].code == ERR_RANGE &&
+        other_errors[i].abort && other_errors[i].info == 40'd65535)
+      found = 1;
+  end
+  if (!found) fail("no ERR_RANGE from the sequencer for the partial render past epoch 65535");
+  if (partials_done != 1) fail($sformatf("%0d partial renders, expected 1", partials_done));
+  if (passes_done != passes_before) fail("the aborted pass rendered its final render");
+
+  // the next pass is refused until the epoch restarts
+  send_pass(1);
+  wait_stream();
+  repeat (50) @(posedge clk);
+  reg_write(RegControl, 32'h9);
+  model.last_epoch = 0;
+  send_pass(1);
+  finish_test(1);
 endtask

@@ -61,3 +61,22 @@ cfe_stretch_F := dv/unit/cfe/cfe.f
 cfe_stretch_TOP := tb_cfe
 cfe_stretch_ARGS := +test=cfe_stretch
 cfe_stretch_SEEDS := 1 2
+
+TESTS += cfe_partial cfe_partial_abort cfe_partial_epoch cfe_small_partial
+cfe_partial_F := dv/unit/cfe/cfe.f
+cfe_partial_TOP := tb_cfe
+cfe_partial_ARGS := +test=cfe_partial
+cfe_partial_SEEDS := 1 2 3
+
+cfe_partial_abort_F := dv/unit/cfe/cfe.f
+cfe_partial_abort_TOP := tb_cfe
+cfe_partial_abort_ARGS := +test=cfe_partial_abort
+cfe_partial_abort_SEEDS := 1 2
+
+cfe_partial_epoch_F := dv/unit/cfe/cfe.f
+cfe_partial_epoch_TOP := tb_cfe
+cfe_partial_epoch_ARGS := +test=cfe_partial_epoch
+
+cfe_small_partial_F := dv/unit/cfe/cfe_small.f
+cfe_small_partial_TOP := tb_cfe
+cfe_small_partial_ARGS := +test=cfe_partial +name=cfe_small_partial
