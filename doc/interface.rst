@@ -432,9 +432,113 @@ a reset takes epoch 1.
 
 The driver must zero a tile header array when it allocates it, after any reset
 of the block, and before the epoch would wrap. A pass that would need epoch
-65,536 is rejected with ``ERR_RANGE``. The epoch counter can be restarted at 0
+65,536 is rejected with ``ERR_RANGE``, and one whose partial render would need
+it is aborted with ``ERR_RANGE``. The epoch counter can be restarted at 0
 through the control register while the block is idle, after every header array
 has been zeroed (:doc:`commands`, :doc:`registers`).
+
+Tile order
+~~~~~~~~~~
+
+A render visits the tiles in Morton order over the tile grid. Where the grid
+is not square, the bits of both coordinates are interleaved as far as the
+shorter side has bits, and the remaining bits of the longer side follow. The
+order therefore depends on the tile size of the build (32 or 16 pixels). A
+partial render visits only the tiles with work in its epoch, so the tiles
+visited, and the order in which a tile's draws are rendered across partial
+renders, also vary with the pool size and the number of partial renders. The
+image does not depend on the tile order, because each sample is updated only
+by the draws that cover it, in submission order, and a spilled tile is
+reloaded at full precision before it is rendered again.
+
+Partial renders
+~~~~~~~~~~~~~~~
+
+When the parameter-buffer pool fills during binning, the pass renders in part
+and then resumes binning in the next epoch (:doc:`commands`). The units take
+part as follows.
+
+#. Binning. The binner reserves space tile by tile during its walk. When a
+   reservation fails, it records the walk position, takes no new primitive,
+   logs ``ERR_POOL_OVERFLOW`` (or ``ERR_POOL_PRIMITIVE`` when the failing
+   primitive alone fills the pool) with ``abort`` clear and asserts
+   ``overflow`` until the flush starts.
+#. Flush. The front end asserts ``flush`` until ``flush_done``. The binner and
+   the parameter-buffer manager close open blocks, write every line and dirty
+   header, and report ``flush_done`` when every binning write has been
+   answered.
+#. Partial render. The front end pulses ``render_start`` with
+   ``render_partial`` set. The tile scheduler visits every tile whose header
+   has work in the current epoch, in tile order, and skips the others. A tile
+   whose spilled flag counts (:doc:`parameter_buffer`) is reloaded from the
+   spill surface before its ``RITEM_TILE_START``, and its load operation and
+   clears are ignored. Every tile end carries ``partial``, and write-out spills
+   the tile (:doc:`memory`) instead of writing the targets, then sets the
+   header's spilled flag with a byte-strobed write that leaves the other
+   fields alone. ``render_done`` follows the last tile's last spill write
+   response. A partial render in which no tile has work ends at once with
+   ``render_done`` from the tile scheduler.
+#. Resume. The front end pulses ``pool_release``, advances ``epoch`` by one,
+   keeps ``first_epoch`` and returns to ``PHASE_BIN``. Every pool release and
+   abort invalidates the binner's tail cache, lines and merge stage, and every
+   pool release invalidates the tile scheduler's cache of render state
+   records. The binner writes the state record and the interrupted
+   primitive's block again and resumes its walk at the recorded tile, so every
+   tile receives every primitive exactly once and in order.
+#. Final render. The tile scheduler visits every tile, as without partial
+   renders, and reloads each tile whose spilled flag counts before its start,
+   also when the tile has no work in the final epoch.
+#. Abort. An abort in any phase drains, releases the pool and writes nothing
+   more to the render targets.
+
+In a partial render only a tile end carries a valid ``last``, because the
+scheduler learns that a tile is the last one with work only when it has seen
+the headers of the tiles after it. It holds each tile end of a partial render
+until it has seen the next tile with work or the end of the walk.
+
+Reload channel
+~~~~~~~~~~~~~~
+
+The tile scheduler asks write-out to fill a tile buffer before the tile
+starts, over a valid/ready channel with a separate done pulse.
+
+.. list-table:: Reload channel
+   :header-rows: 1
+
+   * - signal
+     - from
+     - type
+     - meaning
+   * - ``reload_valid_o``, ``reload_o``, ``reload_ready_i``
+     - tile scheduler
+     - ``fsn_tile_t``
+     - request: tile position, target ``buffer``, and ``reload`` set for a
+       spill reload or clear for the render target load operation
+   * - ``reload_done_i``
+     - write-out
+     - logic
+     - one-cycle pulse per accepted request, after every reloaded word has
+       been written into the color and depth buffers
+
+A spill reload reads every enabled color target and depth with stencil from
+the spill surfaces into the buffer, through the tile buffers' ordinary write
+ports. A load request reads the targets whose descriptor has ``load`` set from
+the render target (a resolved pixel's value into all four samples, a
+per-sample target sample by sample). A spilled tile gets a spill reload only,
+even when its targets have ``load`` set. A tile that needs neither gets no
+request. The request's ``partial`` is the render's and its ``last`` is clear.
+
+One request is outstanding at a time, and the scheduler sends the tile's
+``RITEM_TILE_START`` only after the done pulse, so no quad meets a half-loaded
+buffer. The start carries ``reload`` set after a spill reload, so that the
+buffer is not cleared, and clear after a load or no request. A request stays
+offered until it is taken, also during an abort, and write-out must answer
+every request it takes with one done pulse, also during an abort. The tile
+scheduler is not idle while a request is unanswered.
+
+Write-out's side of the channel is not built yet. Until it is, ``fsn_top``
+takes every request at once and answers it one cycle later without loading
+anything, so a loaded or spilled tile is rendered from a cleared buffer.
 
 Signatures
 ~~~~~~~~~~
@@ -562,8 +666,9 @@ information.
 
 The information field of each code is specified by the unit that logs it
 (:doc:`commands`, :doc:`geometry`, :doc:`parameter_buffer`,
-:doc:`quad_ordering`). Partial renders are not built yet. Until they are,
-``ERR_POOL_PRIMITIVE`` and ``ERR_POOL_OVERFLOW`` abort the pass instead.
+:doc:`quad_ordering`). The front end answers both pool errors with a partial
+render (see Partial renders). The binner's side of it is not built yet, so the
+binner still logs them with ``abort`` set, and the pass is aborted.
 
 An aborted pass leaves its render targets unwritten when the abort comes
 before the final render, and undefined when it comes during it. Spill
@@ -608,6 +713,8 @@ resource, and its outcome.
      - the stored signature is read before the new one is written
    * - render target load and write of one tile
      - the load completes before the tile is rendered and written
+   * - spill reload and load operation of one tile
+     - the spill reload alone is made, and the load operation is ignored
    * - reads of one internal client
      - data returns in request order
    * - requests of different internal clients

@@ -82,7 +82,9 @@ bottom row are clipped.
 At the start of a tile each enabled target is either cleared or loaded, as its
 ``load`` bit says. A clear sets every sample to the clear value. A load reads
 the tile's pixels from the target, and a resolved pixel is copied to all four
-of its samples.
+of its samples. A tile that a partial render has spilled is
+reloaded from its spill surfaces instead, and its ``load`` bits and clears are
+ignored.
 
 Spill surfaces
 --------------

@@ -95,6 +95,11 @@ module fsn_top
   logic buffer_free;
   logic item_valid;
   fsn_render_item_t item;
+  logic reload_valid;
+  fsn_tile_t reload;
+  logic reload_ready;
+  logic reload_done;
+  logic unused_reload;
   logic item_ready;
   fsn_render_state_t [CFG.state_sets-1:0] rstate;
   fsn_events_t events_tsched;
@@ -311,12 +316,30 @@ module fsn_top
       .item_valid_o(item_valid),
       .item_o(item),
       .item_ready_i(item_ready),
+      .reload_valid_o(reload_valid),
+      .reload_o(reload),
+      .reload_ready_i(reload_ready),
+      .reload_done_i(reload_done),
       .rstate_o(rstate),
       .err_valid_o(err_valid[SRC_TSCHED]),
       .err_o(err[SRC_TSCHED]),
       .events_o(events_tsched),
       .status_o(status[UNIT_TSCHED])
   );
+
+  // reload channel
+  // write-out has no reload port yet, so every request is answered at once and the buffer
+  // keeps its clear
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_done <= 1'b0;
+    end else begin
+      reload_done <= reload_valid && reload_ready;
+    end
+  end
+
+  assign reload_ready = 1'b1;
+  assign unused_reload = ^reload;
 
   // setup
   fsn_setup #(

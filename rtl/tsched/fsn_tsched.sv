@@ -19,6 +19,10 @@ module fsn_tsched
     output logic item_valid_o,
     output fsn_render_item_t item_o,
     input logic item_ready_i,
+    output logic reload_valid_o,
+    output fsn_tile_t reload_o,
+    input logic reload_ready_i,
+    input logic reload_done_i,
     output fsn_render_state_t [CFG.state_sets-1:0] rstate_o,
     output logic err_valid_o,
     output fsn_err_t err_o,
@@ -36,6 +40,8 @@ module fsn_tsched
   typedef enum logic [4:0] {
     LIST_IDLE,
     LIST_TILE,
+    LIST_RELOAD,
+    LIST_RELOAD_WAIT,
     LIST_START,
     LIST_SEGMENT,
     LIST_SEGMENT_DATA,
@@ -72,6 +78,14 @@ module fsn_tsched
   logic walk_busy;
   logic [TILE_POS_W:0] tiles_x;
   logic [TILE_POS_W:0] tiles_y;
+  logic [EPOCH_W-1:0] head_epoch;
+  logic head_work;
+  logic head_spilled;
+  logic head_skip;
+  logic load_any;
+  logic partial_q;
+  logic reload_pending_q;
+  logic render_done_q;
 
   // read routing, responses come back in request order
   logic list_req_valid;
@@ -155,6 +169,16 @@ module fsn_tsched
 
   assign tiles_x = (TILE_POS_W + 1)'((pass_i.width + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
   assign tiles_y = (TILE_POS_W + 1)'((pass_i.height + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
+  // a spilled flag counts from the pass's first epoch up to the current one
+  assign head_epoch = tile_header[79:64];
+  assign head_work = (head_epoch == ctrl_i.epoch);
+  assign head_spilled = tile_header[88] && (head_epoch >= ctrl_i.first_epoch) &&
+      (head_epoch <= ctrl_i.epoch);
+  assign head_skip = partial_q && tile_valid && !tile_error && !head_work;
+  assign load_any = |(pass_i.target_enable & {
+    pass_i.target[3].load, pass_i.target[2].load, pass_i.target[1].load, pass_i.target[0].load
+  });
+
   assign pool_limit = 32'(ctrl_i.pool_chunks) << 8;
   assign chain_limit = 32'(ctrl_i.pool_chunks) << 6;
 
@@ -314,7 +338,10 @@ module fsn_tsched
   assign vertex_read_index = vertex_read ? VertexWidth'(index_q[emit_index][8*emit_vertex_q+:7]) : '0;
 
   // list reader
-  assign tile_take = (state_q == LIST_TILE) && tile_valid && (!buffer_busy_q[next_buffer_q] || ctrl_i.abort)
+  // a partial render skips the tiles without work, also while it waits to close the tile before
+  assign tile_take = (state_q == LIST_TILE) && tile_valid &&
+      (head_skip || !buffer_busy_q[next_buffer_q] || ctrl_i.abort)
+      || (state_q == LIST_END) && head_skip && !tile_q.last
       || (state_q == LIST_DRAIN) && tile_valid;
 
   always_comb begin
@@ -390,31 +417,56 @@ module fsn_tsched
       emit_record_q <= '0;
       fault_q <= 1'b0;
       fault_code_q <= ERR_NONE;
+      partial_q <= 1'b0;
+      render_done_q <= 1'b0;
     end else begin
       fault_q <= 1'b0;
+      render_done_q <= 1'b0;
 
       unique case (state_q)
         LIST_IDLE: begin
           if (ctrl_i.render_start) begin
             state_q <= LIST_TILE;
             next_buffer_q <= 1'b0;
-            slot_valid_q <= '0;
+            tiles_started_q <= '0;
+            partial_q <= ctrl_i.render_partial;
           end
         end
 
+        // a partial render with no tile to visit ends here
         LIST_TILE: begin
-          if (tile_take) begin
+          if (tile_take && head_skip) begin
+            if (tile_last) begin
+              render_done_q <= 1'b1;
+              state_q <= LIST_IDLE;
+            end
+          end else if (tile_take) begin
             tile_q <= '{
                 tile_x: tile_x,
                 tile_y: tile_y,
                 buffer: next_buffer_q,
-                reload: 1'b0,
+                reload: head_spilled,
                 last: tile_last,
-                partial: ctrl_i.render_partial
+                partial: partial_q
             };
             header_q <= tile_header;
-            state_q <= tile_error ? LIST_DRAIN : LIST_START;
+            if (tile_error) begin
+              state_q <= LIST_DRAIN;
+            end else if (head_spilled || load_any) begin
+              state_q <= LIST_RELOAD;
+            end else begin
+              state_q <= LIST_START;
+            end
           end
+        end
+
+        // the tile start waits until the buffer holds the reloaded tile
+        LIST_RELOAD: begin
+          if (reload_ready_i) state_q <= LIST_RELOAD_WAIT;
+        end
+
+        LIST_RELOAD_WAIT: begin
+          if (reload_done_i) state_q <= LIST_START;
         end
 
         LIST_START: begin
@@ -594,7 +646,8 @@ module fsn_tsched
         end
 
         LIST_END: begin
-          if (item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
+          if (tile_take && tile_last) tile_q.last <= 1'b1;
+          if (item_valid_o && item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
         end
 
         LIST_FAULT: begin
@@ -603,13 +656,40 @@ module fsn_tsched
 
         // an abort or a fault drops the rest of the render
         LIST_DRAIN: begin
-          if (!walk_busy && !tag_valid && !ctrl_i.render_start) state_q <= LIST_IDLE;
+          if (!walk_busy && !tag_valid && !reload_pending_q && !ctrl_i.render_start) begin
+            state_q <= LIST_IDLE;
+          end
         end
 
         default: state_q <= LIST_IDLE;
       endcase
 
-      if (ctrl_i.abort && state_q != LIST_IDLE && state_q != LIST_DRAIN) state_q <= LIST_DRAIN;
+      // a reload request on offer is kept until it is taken
+      if (ctrl_i.abort && !(state_q inside {LIST_IDLE, LIST_DRAIN, LIST_RELOAD})) begin
+        state_q <= LIST_DRAIN;
+      end
+      if (ctrl_i.abort && state_q == LIST_RELOAD && reload_ready_i) state_q <= LIST_DRAIN;
+
+      // the state records of a released pool are gone
+      if (ctrl_i.pool_release) slot_valid_q <= '0;
+    end
+  end
+
+  // reload requests, one at a time, each answered by one done pulse
+  assign reload_valid_o = (state_q == LIST_RELOAD);
+
+  always_comb begin
+    reload_o = tile_q;
+    reload_o.last = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reload_pending_q <= 1'b0;
+    end else if (reload_valid_o && reload_ready_i) begin
+      reload_pending_q <= 1'b1;
+    end else if (reload_done_i) begin
+      reload_pending_q <= 1'b0;
     end
   end
 
@@ -668,7 +748,7 @@ module fsn_tsched
         item_o.kind  = RITEM_TILE_START;
       end
       LIST_END: begin
-        item_valid_o = 1'b1;
+        item_valid_o = !partial_q || tile_q.last || (tile_valid && (tile_error || head_work));
         item_o.kind  = RITEM_TILE_END;
       end
       LIST_EMIT_WAIT: begin
@@ -725,10 +805,14 @@ module fsn_tsched
 
   always_comb begin
     events_o = '0;
-    events_o.tile_rendered = (state_q == LIST_END) && item_ready_i;
+    events_o.tile_rendered = (state_q == LIST_END) && item_valid_o && item_ready_i;
   end
 
-  assign status_o = '{idle: (state_q == LIST_IDLE) && !walk_busy && !tag_valid, default: '0};
+  assign status_o = '{
+          idle: (state_q == LIST_IDLE) && !walk_busy && !tag_valid && !reload_pending_q,
+          render_done: render_done_q,
+          default: '0
+      };
 
   // helpers
   function automatic logic [4:0] highest(logic [31:0] mask);
@@ -748,5 +832,15 @@ module fsn_tsched
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == LIST_START) |-> !buffer_busy_q[tile_q.buffer]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reload_valid_o && !reload_ready_i |=> reload_valid_o && $stable(
+      reload_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reload_done_i |-> reload_pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == LIST_START) && item_valid_o |-> !reload_pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      item_valid_o && item_o.kind == RITEM_TILE_END |-> item_o.tile.partial == partial_q);
 
 endmodule

@@ -29,6 +29,10 @@ module tb_tsched;
   fsn_err_t err;
   fsn_events_t events;
   fsn_status_t status;
+  logic reload_valid;
+  fsn_tile_t reload_tile;
+  logic reload_ready;
+  logic reload_done;
 
   fsn_tsched dut (
       .clk_i(clk),
@@ -47,6 +51,10 @@ module tb_tsched;
       .item_valid_o(item_valid),
       .item_o(item),
       .item_ready_i(item_ready),
+      .reload_valid_o(reload_valid),
+      .reload_o(reload_tile),
+      .reload_ready_i(reload_ready),
+      .reload_done_i(reload_done),
       .rstate_o(rstate),
       .err_valid_o(err_valid),
       .err_o(err),
@@ -214,6 +222,14 @@ module tb_tsched;
 
   ref_t expected[int][$];
   int unsigned tiles_x, tiles_y;
+  logic [15:0] first_epoch;
+  logic has_work[int];
+  logic spilled[int];
+  int unsigned spill_percent = 0;
+  int unsigned stale_percent = 17;
+  logic load_pass = 1'b0;
+  logic partial = 1'b0;
+  int unsigned visits_expected;
 
   function automatic void make_list(int unsigned tile, int unsigned entries, logic corrupt);
     int unsigned segs[$];
@@ -252,13 +268,15 @@ module tb_tsched;
     tail_count = slot;
     if (tail_count == 0) begin
       expected[tile] = {};
+      spilled[tile]  = 1'b0;
       return;
     end
     put32(header, (segs[0] - PoolBase) / 16);
     put32(header + 4, (segs[$] - PoolBase) / 16);
     put16(header + 8, epoch);
     mem[header+10] = 8'(tail_count);
-    mem[header+11] = 8'h0;
+    mem[header+11] = {7'h0, spilled[tile]};
+    has_work[tile] = 1'b1;
     if (corrupt) put32(segs[0] + 56, 32'hffff_fff0);
     if (corrupt && segs.size() == 1) put32(header, 32'h0fff_fff0);
   endfunction
@@ -293,6 +311,39 @@ module tb_tsched;
     item_ready <= $urandom_range(0, 99) >= stall;
   end
 
+  // write-out's side of the reload channel
+  int unsigned reload_stall = 0;
+  int unsigned reload_delay;
+  logic reload_busy = 1'b0;
+  fsn_tile_t reload_current;
+  int reload_kind[int];
+  int unsigned reloads_seen;
+  int unsigned reload_waits;
+
+  always @(posedge clk) begin
+    reload_ready <= $urandom_range(0, 99) >= reload_stall;
+    reload_done  <= 1'b0;
+    if (rst_n && reload_valid && !reload_ready) reload_waits++;
+    if (rst_n && reload_valid && reload_ready) begin
+      if (reload_busy) $error("a reload request while one is under way");
+      reload_busy = 1'b1;
+      reload_current = reload_tile;
+      reload_delay = $urandom_range(0, 40);
+    end else if (reload_busy) begin
+      if (reload_delay == 0) begin
+        automatic int tile = int'(reload_current.tile_y) * tiles_x + int'(reload_current.tile_x);
+        reload_done <= 1'b1;
+        reload_busy = 1'b0;
+        reload_kind[tile] = reload_current.reload ? 2 : 1;
+        if (buffer_open[reload_current.buffer])
+          $error("tile %0d reloads into a busy buffer", tile);
+        reloads_seen++;
+      end else begin
+        reload_delay--;
+      end
+    end
+  end
+
   // checker
   int unsigned tiles_seen;
   int unsigned triangles_seen;
@@ -313,9 +364,18 @@ module tb_tsched;
           last_code = morton(item.tile.tile_x, item.tile.tile_y);
           current_tile = tile;
           position = 0;
-          if (item.tile.last != (tiles_seen + 1 == tiles_x * tiles_y))
+          if (!partial && item.tile.last != (tiles_seen + 1 == tiles_x * tiles_y))
             $error("last flag wrong on tile %0d", tile);
-          saw_last = item.tile.last;
+          if (partial && !has_work[tile]) $error("partial render visits tile %0d without work", tile);
+          // a spill reload goes first, then the load operation, and the start waits for either
+          begin
+            automatic int kind = spilled[tile] ? 2 : (load_pass ? 1 : 0);
+            automatic int got = reload_kind.exists(tile) ? reload_kind[tile] : 0;
+            if (got != kind) $error("tile %0d: reload kind %0d, expected %0d", tile, got, kind);
+            if (kind != 0 && reload_busy) $error("tile %0d starts before its reload is done", tile);
+            if (item.tile.reload != (kind == 2)) $error("tile %0d: reload flag on its start", tile);
+            reload_kind.delete(tile);
+          end
         end
         RITEM_TRIANGLE: begin
           automatic ref_t r;
@@ -352,6 +412,10 @@ module tb_tsched;
           if (position != expected[tile].size())
             $error("tile %0d: %0d of %0d triangles", tile, position, expected[tile].size());
           tiles_seen++;
+          if (item.tile.partial != partial) $error("tile %0d: partial flag on its end", tile);
+          if (item.tile.last != (tiles_seen == visits_expected))
+            $error("last flag wrong on the end of tile %0d", tile);
+          saw_last = item.tile.last;
           buffer_open[item.tile.buffer] = 1'b0;
           tiles_in_flight.push_back(item.tile.buffer);
         end
@@ -370,7 +434,11 @@ module tb_tsched;
     for (int i = 0; i < MemBytes; i++) mem[i] = 8'h0;
     tiles_x = (w + TILE - 1) / TILE;
     tiles_y = (h + TILE - 1) / TILE;
-    epoch = 16'($urandom_range(2, 60000));
+    epoch = 16'($urandom_range(6, 60000));
+    first_epoch = epoch - 16'($urandom_range(0, 4));
+    has_work.delete();
+    spilled.delete();
+    reload_kind.delete();
     block_cursor = PoolBase;
     for (int s = 0; s < 4; s++) begin
       state_addr[s] = block_cursor;
@@ -397,40 +465,79 @@ module tb_tsched;
     segment_cursor = (block_cursor + 4095) / 4096 * 4096;
     for (int t = 0; t < int'(tiles_x * tiles_y); t++) expected[t] = {};
     for (int t = 0; t < int'(tiles_x * tiles_y); t++) begin
-      // stale headers, from an older epoch
-      if ($urandom_range(0, 5) == 0) begin
+      has_work[t] = 1'b0;
+      spilled[t]  = $urandom_range(0, 99) < spill_percent;
+      // stale headers, from an earlier epoch of this pass or from an earlier pass
+      if ($urandom_range(0, 99) < stale_percent) begin
+        automatic logic [15:0] old = spilled[t] ? 16'($urandom_range(first_epoch, epoch - 1)) :
+            16'($urandom_range(1, first_epoch - 1));
+        if (old == epoch) old = epoch - 1;
+        spilled[t] = spilled[t] && old >= first_epoch;
         put32(HeaderBase + 16 * t, 32'h1234);
-        put16(HeaderBase + 16 * t + 8, epoch - 1);
+        put16(HeaderBase + 16 * t + 8, old);
+        // a flag of an earlier pass does not count
+        mem[HeaderBase+16*t+11] = {7'h0, spilled[t] || old < first_epoch};
       end else begin
         make_list(t, $urandom_range(1, 20), corrupt && t == int'(tiles_x * tiles_y) / 2);
       end
     end
     pass = '0;
+    for (int k = 0; k < 4; k++) pass.target[k].load = load_pass && k < 2;
+    pass.target_enable = load_pass ? 4'b0011 : 4'b0001;
     pass.width = 14'(w);
     pass.height = 14'(h);
     pass.header_base = addr_t'(HeaderBase);
     ctrl = '0;
-    ctrl.phase = PHASE_FINAL;
+    ctrl.phase = partial ? PHASE_PARTIAL : PHASE_FINAL;
+    ctrl.render_partial = partial;
     ctrl.epoch = epoch;
+    ctrl.first_epoch = first_epoch;
     ctrl.pool_base = addr_t'(PoolBase);
     ctrl.pool_chunks = CHUNK_W'(PoolChunks);
   endtask
 
+  // new state records at the old addresses, as the next epoch of a released pool writes them
+  task automatic refresh_states();
+    for (int s = 0; s < 4; s++) begin
+      for (int k = 0; k < $bits(fsn_render_state_t) / 32 + 1; k++) states[s][32*k+:32] = $urandom;
+      for (int k = 0; k < 56; k++) mem[state_addr[s]+k] = states[s][8*k+:8];
+    end
+  endtask
+
   task automatic render(string name);
+    logic done_seen = 1'b0;
     tiles_seen = 0;
     triangles_seen = 0;
+    reloads_seen = 0;
     saw_last = 1'b0;
+    visits_expected = 0;
+    for (int t = 0; t < int'(tiles_x * tiles_y); t++) begin
+      if (!partial || has_work[t]) visits_expected++;
+    end
     @(posedge clk);
     ctrl.render_start <= 1'b1;
     @(posedge clk);
     ctrl.render_start <= 1'b0;
-    for (int i = 0; i < 400000 && !(saw_last && tiles_seen == tiles_x * tiles_y); i++)
+    for (int i = 0; i < 400000 && !(saw_last && tiles_seen == visits_expected) && !done_seen; i++) begin
       @(posedge clk);
-    if (tiles_seen != tiles_x * tiles_y)
-      $fatal(1, "%s: %0d of %0d tiles", name, tiles_seen, tiles_x * tiles_y);
+      done_seen = status.render_done;
+    end
+    if (tiles_seen != visits_expected)
+      $fatal(1, "%s: %0d of %0d tiles", name, tiles_seen, visits_expected);
+    if (done_seen != (visits_expected == 0))
+      $fatal(1, "%s: render_done from the scheduler with %0d tiles", name, visits_expected);
     for (int i = 0; i < 2000 && !status.idle; i++) @(posedge clk);
     if (!status.idle) $fatal(1, "%s: not idle", name);
-    $display("%s: %0d tiles, %0d triangles", name, tiles_seen, triangles_seen);
+    $display("%s: %0d tiles, %0d triangles, %0d reloads", name, tiles_seen, triangles_seen,
+             reloads_seen);
+  endtask
+
+  task automatic release_pool();
+    @(posedge clk);
+    ctrl.pool_release <= 1'b1;
+    @(posedge clk);
+    ctrl.pool_release <= 1'b0;
+    @(posedge clk);
   endtask
 
   initial begin
@@ -443,14 +550,67 @@ module tb_tsched;
 
     build_pass(3 * TILE, 2 * TILE, 40, 1'b0);
     render("3x2 tiles");
+    release_pool();
     stall = 30;
     build_pass(7 * TILE - 3, 3 * TILE + 1, 60, 1'b0);
     render("7x4 tiles with stalls");
+    release_pool();
     stall = 0;
     build_pass(1, 1, 5, 1'b0);
     render("1x1 pixel");
+    release_pool();
     build_pass(20 * TILE, 2 * TILE, 30, 1'b0);
     render("20x2 tiles");
+    release_pool();
+
+    // partial renders walk the tiles with work, reloading the spilled ones
+    partial = 1'b1;
+    stale_percent = 40;
+    build_pass(6 * TILE, 5 * TILE, 40, 1'b0);
+    render("partial walk");
+    release_pool();
+    spill_percent = 40;
+    reload_stall = 60;
+    build_pass(8 * TILE, 4 * TILE - 5, 40, 1'b0);
+    render("partial with spilled tiles");
+    release_pool();
+    stall = 30;
+    build_pass(5 * TILE, 7 * TILE, 40, 1'b0);
+    render("partial with spilled tiles and stalls");
+    release_pool();
+    stall = 0;
+    load_pass = 1'b1;
+    build_pass(4 * TILE, 4 * TILE, 30, 1'b0);
+    render("partial with the load operation");
+    release_pool();
+    load_pass = 1'b0;
+    stale_percent = 100;
+    build_pass(3 * TILE, 3 * TILE, 10, 1'b0);
+    render("partial without work");
+    release_pool();
+
+    // the final render visits every tile, and a spilled one even without work
+    partial = 1'b0;
+    stale_percent = 50;
+    build_pass(6 * TILE, 6 * TILE, 40, 1'b0);
+    render("final with spilled tiles");
+    release_pool();
+    load_pass = 1'b1;
+    reload_stall = 0;
+    build_pass(5 * TILE, 3 * TILE, 40, 1'b0);
+    render("final with spilled tiles and the load operation");
+    release_pool();
+    load_pass = 1'b0;
+    spill_percent = 0;
+    stale_percent = 17;
+
+    // a pool release drops the cached state records, so new ones at the same place are read
+    build_pass(4 * TILE, 4 * TILE, 40, 1'b0);
+    render("state records");
+    refresh_states();
+    release_pool();
+    render("state records after a pool release");
+    release_pool();
 
     // a pointer outside the pool ends the render with a logged error
     build_pass(4 * TILE, 4 * TILE, 30, 1'b1);

@@ -92,13 +92,18 @@ each step, and their versions, are listed in `tools/README.rst`.
   writes at 250 cycles carry only 0.13 bursts per clock.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
-- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
-  `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
+- Partial renders are built in the front end and the tile scheduler only (unit tests `cfe_partial*`,
+  `tsched_*`). The binner still logs `ERR_POOL_OVERFLOW` and `ERR_POOL_PRIMITIVE` with `abort` set,
+  so an overflow aborts the pass, and write-out has no spill and no reload port. The top level
+  answers each reload request at once without loading anything. No top-level test runs a partial
+  render yet.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
-- RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
-  `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
+- RGB565, RGB10A2, RGBA16F and blending are not built and are refused with `ERR_COMBINATION`, and
+  `tb_formats_*` fails for this reason. The load operation is accepted and the tile scheduler asks
+  for each load, but write-out does not load yet, so the tiles start cleared and `tb_load_*` fails
+  on the image.
 - Tile signatures, the signature compare and clear elision are not built. `tb_signature_*` fails.
 - `tb_stretch_*` fails: the front end follows the rule of the command stream's error section for a
   `PASS_END` without `last` (the swallowed pass's `DRAW` is logged as `ERR_PHASE`), and the
