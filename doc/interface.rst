@@ -451,6 +451,21 @@ image does not depend on the tile order, because each sample is updated only
 by the draws that cover it, in submission order, and a spilled tile is
 reloaded at full precision before it is rendered again.
 
+List reads
+~~~~~~~~~~
+
+The tile scheduler reads tile headers up to ``tiles_ahead`` tiles ahead of the
+tile being rendered, and fetches the list segments, primitive blocks (header
+and the index records of the masked triangles) and vertex spans of up to
+``tiles_ahead`` tiles ahead as well. Up to ``list_reads`` reads are in flight
+on its AXI ID, and their data returns in request order. Room for the data of
+each block and vertex read is reserved in on-chip buffers (128 beats for
+blocks, 256 beats for vertex spans) before the read is sent, so the read data
+channel is never held up by the scheduler. The segments of one tile are read
+one after another, because each holds the pointer to the next. A render state
+record that the scheduler has not cached is read when its block is reached,
+and the reader waits for it.
+
 Partial renders
 ~~~~~~~~~~~~~~~
 

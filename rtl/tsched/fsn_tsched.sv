@@ -32,7 +32,10 @@ module fsn_tsched
 
   localparam int unsigned Slots = CFG.state_sets;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  localparam int unsigned TagDepth = 8;
+  localparam int unsigned Reads = CFG.list_reads;
+  localparam int unsigned TagDepth = Reads;
+  localparam int unsigned BlockBeats = 128;
+  localparam int unsigned VertexBeats = 256;
   localparam int unsigned VertexMax = 96;
   localparam int unsigned VertexWidth = 7;
   localparam int unsigned RecordWidth = 224;
@@ -43,10 +46,7 @@ module fsn_tsched
     LIST_RELOAD,
     LIST_RELOAD_WAIT,
     LIST_START,
-    LIST_SEGMENT,
-    LIST_SEGMENT_DATA,
     LIST_ENTRY,
-    LIST_BLOCK,
     LIST_BLOCK_DATA,
     LIST_STATE,
     LIST_STATE_DRAIN,
@@ -76,37 +76,70 @@ module fsn_tsched
   logic tile_error;
   logic tile_take;
   logic walk_busy;
+  logic fetch_busy;
+
+  // reads in flight and where their data goes
+  typedef enum logic [2:0] {
+    TAG_HEADER,
+    TAG_SEGMENT,
+    TAG_BLOCK,
+    TAG_VERTEX,
+    TAG_STATE
+  } tag_e;
+
+  localparam logic [1:0] RecTile = 2'd0;
+  localparam logic [1:0] RecEntry = 2'd1;
+  localparam logic [1:0] RecEnd = 2'd2;
+
+  logic fetch_req_valid;
+  fsn_mem_req_t fetch_req;
+  logic [1:0] fetch_req_kind;
+  logic fetch_req_ready;
+  logic rec_valid;
+  logic [1:0] rec_kind;
+  // the reader sets a tile's buffer, reload and partial flags itself
+  // verilator lint_off UNUSEDSIGNAL
+  fsn_tile_t rec_tile;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [127:0] rec_header;
+  logic rec_error;
+  fsn_err_code_e rec_code;
+  logic rec_pop;
+  logic tile_done;
+  logic block_beat_valid;
+  fsn_mem_rdata_t block_beat;
+  logic block_pop;
+  logic vertex_beat_valid;
+  // vertex data is cut by its span, and a read error aborts the pass through the AXI unit
+  // verilator lint_off UNUSEDSIGNAL
+  fsn_mem_rdata_t vertex_beat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic vertex_pop;
+  logic state_req_valid;
+  logic state_req_accept;
+  tag_e tag_kind;
+  logic rsp_segment;
+  logic rsp_block;
+  logic rsp_vertex;
+  logic rsp_state;
   logic [TILE_POS_W:0] tiles_x;
   logic [TILE_POS_W:0] tiles_y;
   logic [EPOCH_W-1:0] head_epoch;
-  logic head_work;
   logic head_spilled;
-  logic head_skip;
   logic load_any;
   logic partial_q;
   logic reload_pending_q;
   logic render_done_q;
 
-  // read routing, responses come back in request order
-  logic list_req_valid;
-  fsn_mem_req_t list_req;
   logic tag_valid;
-  logic tag_is_list;
   logic [$clog2(TagDepth+1)-1:0] tag_count;
-  logic rsp_to_list;
-  logic list_rsp_ready;
 
   // list state
   fsn_tile_t tile_q;
   // headers and block headers are kept whole, though not every field is read yet
   // verilator lint_off UNUSEDSIGNAL
   logic [127:0] header_q;
-  logic [31:0] segment_q;
-  logic [31:0] chain_q;
-  logic [511:0] segment_data_q;
   logic [1:0] beat_q;
-  logic [2:0] entry_q;
-  logic [2:0] entry_limit_q;
   logic [31:0] block_q;
   logic [31:0] mask_q;
   logic [31:0] emit_mask_q;
@@ -170,11 +203,9 @@ module fsn_tsched
   assign tiles_x = (TILE_POS_W + 1)'((pass_i.width + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
   assign tiles_y = (TILE_POS_W + 1)'((pass_i.height + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
   // a spilled flag counts from the pass's first epoch up to the current one
-  assign head_epoch = tile_header[79:64];
-  assign head_work = (head_epoch == ctrl_i.epoch);
-  assign head_spilled = tile_header[88] && (head_epoch >= ctrl_i.first_epoch) &&
+  assign head_epoch = rec_header[79:64];
+  assign head_spilled = rec_header[88] && (head_epoch >= ctrl_i.first_epoch) &&
       (head_epoch <= ctrl_i.epoch);
-  assign head_skip = partial_q && tile_valid && !tile_error && !head_work;
   assign load_any = |(pass_i.target_enable & {
     pass_i.target[3].load, pass_i.target[2].load, pass_i.target[1].load, pass_i.target[0].load
   });
@@ -208,47 +239,159 @@ module fsn_tsched
       .busy_o(walk_busy)
   );
 
-  // one read port, the list reader first unless a header read is already on offer
-  logic walk_first;
-  logic list_req_accept;
-  logic walk_waiting_q;
+  // segments, blocks and vertex spans are fetched ahead of the reader
+  fsn_tsched_fetch #(
+      .READS(Reads),
+      .TILES(CFG.tiles_ahead),
+      .BLOCK_BEATS(BlockBeats),
+      .VERTEX_BEATS(VertexBeats)
+  ) u_fetch (
+      .clk_i,
+      .rst_ni,
+      .start_i(ctrl_i.render_start),
+      .stop_i(ctrl_i.abort || state_q == LIST_DRAIN),
+      .partial_i(partial_q),
+      .epoch_i(ctrl_i.epoch),
+      .pool_base_i(ctrl_i.pool_base),
+      .pool_limit_i(pool_limit),
+      .chain_limit_i(chain_limit),
+      .tile_valid_i(tile_valid),
+      .tile_x_i(tile_x),
+      .tile_y_i(tile_y),
+      .tile_last_i(tile_last),
+      .tile_header_i(tile_header),
+      .tile_error_i(tile_error),
+      .tile_ready_o(tile_take),
+      .req_valid_o(fetch_req_valid),
+      .req_o(fetch_req),
+      .req_kind_o(fetch_req_kind),
+      .req_ready_i(fetch_req_ready),
+      .segment_valid_i(rsp_segment),
+      .block_valid_i(rsp_block),
+      .rsp_i(rd_data_i),
+      .block_pop_i(block_pop),
+      .vertex_pop_i(vertex_pop),
+      .rec_valid_o(rec_valid),
+      .rec_kind_o(rec_kind),
+      .rec_tile_o(rec_tile),
+      .rec_header_o(rec_header),
+      .rec_error_o(rec_error),
+      .rec_code_o(rec_code),
+      .rec_ready_i(rec_pop),
+      .tile_done_i(tile_done),
+      .busy_o(fetch_busy)
+  );
+
+  // one read port: state reads first, then header reads, then the fetch, and an offer is kept
+  typedef enum logic [1:0] {
+    OWNER_STATE,
+    OWNER_WALK,
+    OWNER_FETCH
+  } owner_e;
+
+  owner_e owner;
+  owner_e owner_q;
+  logic owner_lock_q;
   logic tags_free;
+  tag_e request_tag;
 
   assign tags_free = tag_count < ($bits(tag_count))'(TagDepth);
-  assign walk_first = walk_req_valid && (walk_waiting_q || !list_req_valid);
-  assign rd_req_valid_o = (list_req_valid || walk_req_valid) && tags_free;
-  assign rd_req_o = walk_first ? walk_req : list_req;
-  assign walk_req_ready = walk_first && rd_req_ready_i && tags_free;
-  assign list_req_accept = list_req_valid && !walk_first && rd_req_ready_i && tags_free;
+  assign state_req_valid = (state_q == LIST_STATE_READ);
+
+  always_comb begin
+    if (owner_lock_q) owner = owner_q;
+    else if (state_req_valid) owner = OWNER_STATE;
+    else if (walk_req_valid) owner = OWNER_WALK;
+    else owner = OWNER_FETCH;
+    unique case (owner)
+      OWNER_STATE: begin
+        rd_req_valid_o = state_req_valid && tags_free;
+        rd_req_o = '{addr: ctrl_i.pool_base + (addr_t'(block_header_q[31:0]) << 4), len: 8'd3};
+        request_tag = TAG_STATE;
+      end
+      OWNER_WALK: begin
+        rd_req_valid_o = walk_req_valid && tags_free;
+        rd_req_o = walk_req;
+        request_tag = TAG_HEADER;
+      end
+      default: begin
+        rd_req_valid_o = fetch_req_valid && tags_free;
+        rd_req_o = fetch_req;
+        request_tag = (fetch_req_kind == 2'd2) ? TAG_VERTEX :
+            (fetch_req_kind == 2'd1) ? TAG_BLOCK : TAG_SEGMENT;
+      end
+    endcase
+  end
+
+  assign state_req_accept = (owner == OWNER_STATE) && rd_req_valid_o && rd_req_ready_i;
+  assign walk_req_ready = (owner == OWNER_WALK) && rd_req_ready_i && tags_free;
+  assign fetch_req_ready = (owner == OWNER_FETCH) && rd_req_ready_i && tags_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_waiting_q <= 1'b0;
+      owner_lock_q <= 1'b0;
+      owner_q <= OWNER_STATE;
     end else begin
-      walk_waiting_q <= walk_first && rd_req_valid_o && !rd_req_ready_i;
+      owner_lock_q <= rd_req_valid_o && !rd_req_ready_i;
+      owner_q <= owner;
     end
   end
 
+  // responses come back in request order
   fsn_fifo #(
-      .data_t(logic),
+      .data_t(tag_e),
       .DEPTH (TagDepth)
   ) u_tag_fifo (
       .clk_i,
       .rst_ni,
       .in_valid_i (rd_req_valid_o && rd_req_ready_i),
       .in_ready_o (),
-      .in_data_i  (!walk_first),
+      .in_data_i  (request_tag),
       .out_valid_o(tag_valid),
       .out_ready_i(rd_data_valid_i && rd_data_ready_o && rd_data_i.last),
-      .out_data_o (tag_is_list),
+      .out_data_o (tag_kind),
       .count_o    (tag_count),
       .full_o     (),
       .empty_o    ()
   );
 
-  assign rsp_to_list = tag_valid && tag_is_list;
-  assign walk_rsp_valid = rd_data_valid_i && tag_valid && !tag_is_list;
-  assign rd_data_ready_o = rsp_to_list ? list_rsp_ready : 1'b1;
+  assign walk_rsp_valid = rd_data_valid_i && tag_valid && tag_kind == TAG_HEADER;
+  assign rsp_segment = rd_data_valid_i && tag_valid && tag_kind == TAG_SEGMENT;
+  assign rsp_block = rd_data_valid_i && tag_valid && tag_kind == TAG_BLOCK;
+  assign rsp_vertex = rd_data_valid_i && tag_valid && tag_kind == TAG_VERTEX;
+  assign rsp_state = rd_data_valid_i && tag_valid && tag_kind == TAG_STATE;
+  assign rd_data_ready_o = 1'b1;
+
+  // block and vertex data wait in their own buffers, whose room the fetch reserves
+  fsn_tsched_beats #(
+      .DEPTH(BlockBeats)
+  ) u_block_beats (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(rsp_block),
+      .in_data_i(rd_data_i),
+      .out_valid_o(block_beat_valid),
+      .out_data_o(block_beat),
+      .out_ready_i(block_pop),
+      .count_o()
+  );
+
+  fsn_tsched_beats #(
+      .DEPTH(VertexBeats)
+  ) u_vertex_beats (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(rsp_vertex),
+      .in_data_i(rd_data_i),
+      .out_valid_o(vertex_beat_valid),
+      .out_data_o(vertex_beat),
+      .out_ready_i(vertex_pop),
+      .count_o()
+  );
+
+  assign block_pop = block_beat_valid && (state_q == LIST_BLOCK_DATA || state_q == LIST_DRAIN);
+  assign vertex_pop = vertex_beat_valid &&
+      ((state_q == LIST_VERTEX_DATA && span_beat_q != span_beats_q) || state_q == LIST_DRAIN);
 
   // state cache: a slot is reused once every tile that used it has left, or the pipeline is empty
   always_comb begin
@@ -278,7 +421,7 @@ module fsn_tsched
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         slot_state_q <= '0;
-      end else if (state_q == LIST_STATE_DATA && rd_data_valid_i && rsp_to_list && rd_data_i.last
+      end else if (state_q == LIST_STATE_DATA && rsp_state && rd_data_i.last
                    && slot_q == SlotWidth'(s)) begin
         slot_state_q <= record_bits[$bits(fsn_render_state_t)-1:0];
       end
@@ -310,8 +453,8 @@ module fsn_tsched
     for (int k = 0; k < 4; k++) begin
       if (block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32]) begin
         for (int v = 0; v < 3; v++) begin
-          if (rd_data_i.data[32*k+8*v+:7] < beat_vmin) beat_vmin = rd_data_i.data[32*k+8*v+:7];
-          if (rd_data_i.data[32*k+8*v+:7] > beat_vmax) beat_vmax = rd_data_i.data[32*k+8*v+:7];
+          if (block_beat.data[32*k+8*v+:7] < beat_vmin) beat_vmin = block_beat.data[32*k+8*v+:7];
+          if (block_beat.data[32*k+8*v+:7] > beat_vmax) beat_vmax = block_beat.data[32*k+8*v+:7];
         end
       end
     end
@@ -337,64 +480,26 @@ module fsn_tsched
   assign vertex_read = (state_q == LIST_EMIT) && (emit_vertex_q != 2'd3);
   assign vertex_read_index = vertex_read ? VertexWidth'(index_q[emit_index][8*emit_vertex_q+:7]) : '0;
 
-  // list reader
-  // a partial render skips the tiles without work, also while it waits to close the tile before
-  assign tile_take = (state_q == LIST_TILE) && tile_valid &&
-      (head_skip || !buffer_busy_q[next_buffer_q] || ctrl_i.abort)
-      || (state_q == LIST_END) && head_skip && !tile_q.last
-      || (state_q == LIST_DRAIN) && tile_valid;
-
+  // list reader, taking the fetch's records in order
   always_comb begin
-    list_req_valid = 1'b0;
-    list_req = '0;
+    rec_pop = 1'b0;
+    tile_done = 1'b0;
     unique case (state_q)
-      LIST_SEGMENT: begin
-        list_req_valid = 1'b1;
-        list_req = '{addr: ctrl_i.pool_base + (addr_t'(segment_q) << 4), len: 8'd3};
-      end
-      LIST_BLOCK: begin
-        list_req_valid = 1'b1;
-        list_req = '{
-            addr: ctrl_i.pool_base + (addr_t'(block_q) << 4),
-            len: 8'd1 + 8'(highest(mask_q) >> 2)
-        };
-      end
-      LIST_STATE_READ: begin
-        list_req_valid = 1'b1;
-        list_req = '{addr: ctrl_i.pool_base + (addr_t'(block_header_q[31:0]) << 4), len: 8'd3};
-      end
-      LIST_VERTEX: begin
-        list_req_valid = 1'b1;
-        list_req = '{
-            addr:
-            ctrl_i.pool_base
-            + (
-            addr_t'(block_q) << 4
-            ) +
-            addr_t
-            '(
-            {span_first_byte[11:4], 4'h0}
-            ),
-            len: 8'(span_last_beat - span_first_beat)
-        };
+      LIST_TILE: rec_pop = rec_valid && (rec_kind != RecTile || rec_error || !buffer_busy_q[next_buffer_q]);
+      LIST_ENTRY: begin
+        rec_pop = rec_valid;
+        tile_done = rec_valid && rec_kind == RecEnd;
       end
       default: ;
     endcase
   end
-
-  assign list_rsp_ready = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= LIST_IDLE;
       tile_q <= '0;
       header_q <= '0;
-      segment_q <= '0;
-      chain_q <= '0;
-      segment_data_q <= '0;
       beat_q <= '0;
-      entry_q <= '0;
-      entry_limit_q <= '0;
       block_q <= '0;
       mask_q <= '0;
       emit_mask_q <= '0;
@@ -433,29 +538,29 @@ module fsn_tsched
           end
         end
 
-        // a partial render with no tile to visit ends here
+        // an end with no tile open closes a partial render without work
         LIST_TILE: begin
-          if (tile_take && head_skip) begin
-            if (tile_last) begin
+          if (rec_pop) begin
+            if (rec_kind == RecTile && rec_error) begin
+              state_q <= LIST_DRAIN;
+            end else if (rec_kind == RecTile) begin
+              tile_q <= '{
+                  tile_x: rec_tile.tile_x,
+                  tile_y: rec_tile.tile_y,
+                  buffer: next_buffer_q,
+                  reload: head_spilled,
+                  last: rec_tile.last,
+                  partial: partial_q
+              };
+              header_q <= rec_header;
+              state_q  <= (head_spilled || load_any) ? LIST_RELOAD : LIST_START;
+            end else if (rec_kind == RecEnd) begin
               render_done_q <= 1'b1;
               state_q <= LIST_IDLE;
-            end
-          end else if (tile_take) begin
-            tile_q <= '{
-                tile_x: tile_x,
-                tile_y: tile_y,
-                buffer: next_buffer_q,
-                reload: head_spilled,
-                last: tile_last,
-                partial: partial_q
-            };
-            header_q <= tile_header;
-            if (tile_error) begin
-              state_q <= LIST_DRAIN;
-            end else if (head_spilled || load_any) begin
-              state_q <= LIST_RELOAD;
             end else begin
-              state_q <= LIST_START;
+              fault_q <= (rec_code != ERR_NONE);
+              fault_code_q <= rec_code;
+              state_q <= LIST_DRAIN;
             end
           end
         end
@@ -472,91 +577,48 @@ module fsn_tsched
         LIST_START: begin
           if (item_ready_i) begin
             tiles_started_q <= tiles_started_q + 1'b1;
-            next_buffer_q   <= !next_buffer_q;
-            if (header_q[79:64] == ctrl_i.epoch) begin
-              segment_q <= header_q[31:0];
-              chain_q   <= '0;
-              state_q   <= LIST_SEGMENT;
-            end else begin
-              state_q <= LIST_END;
-            end
-          end
-        end
-
-        LIST_SEGMENT: begin
-          if (segment_q >= pool_limit || segment_q[1:0] != 2'b00) begin
-            fault_q <= 1'b1;
-            fault_code_q <= ERR_POINTER;
-            state_q <= LIST_FAULT;
-          end else if (chain_q >= chain_limit) begin
-            fault_q <= 1'b1;
-            fault_code_q <= ERR_CHAIN;
-            state_q <= LIST_FAULT;
-          end else if (list_req_accept) begin
-            chain_q <= chain_q + 1'b1;
-            beat_q  <= '0;
-            state_q <= LIST_SEGMENT_DATA;
-          end
-        end
-
-        LIST_SEGMENT_DATA: begin
-          if (rd_data_valid_i && rsp_to_list) begin
-            segment_data_q[128*beat_q+:128] <= rd_data_i.data;
-            beat_q <= beat_q + 1'b1;
-            if (rd_data_i.last) begin
-              entry_q <= '0;
-              entry_limit_q <= (segment_q == header_q[63:32]) ? header_q[82:80] : 3'd7;
-              state_q <= rd_data_i.error ? LIST_DRAIN : LIST_ENTRY;
-            end
+            next_buffer_q <= !next_buffer_q;
+            state_q <= LIST_ENTRY;
           end
         end
 
         LIST_ENTRY: begin
-          if (entry_q == entry_limit_q) begin
-            if (segment_q == header_q[63:32]) begin
-              state_q <= LIST_END;
-            end else begin
-              segment_q <= segment_data_q[479:448];
-              state_q   <= LIST_SEGMENT;
-            end
-          end else begin
-            entry_q <= entry_q + 1'b1;
-            if (segment_data_q[64*entry_q+32+:32] != '0) begin
-              block_q <= segment_data_q[64*entry_q+:32];
-              mask_q  <= segment_data_q[64*entry_q+32+:32];
-              if (segment_data_q[64*entry_q+:32] >= pool_limit) begin
-                fault_q <= 1'b1;
-                fault_code_q <= ERR_POINTER;
-                state_q <= LIST_FAULT;
-              end else begin
-                state_q <= LIST_BLOCK;
+          if (rec_pop) begin
+            unique case (rec_kind)
+              RecEntry: begin
+                block_q <= rec_header[31:0];
+                mask_q <= rec_header[63:32];
+                vmin_q <= 7'h7f;
+                vmax_q <= '0;
+                block_beat_q <= '0;
+                state_q <= LIST_BLOCK_DATA;
               end
-            end
-          end
-        end
-
-        LIST_BLOCK: begin
-          if (list_req_accept) begin
-            vmin_q <= 7'h7f;
-            vmax_q <= '0;
-            block_beat_q <= '0;
-            state_q <= LIST_BLOCK_DATA;
+              RecEnd: begin
+                tile_q.last <= rec_tile.last;
+                state_q <= LIST_END;
+              end
+              default: begin
+                fault_q <= (rec_code != ERR_NONE);
+                fault_code_q <= rec_code;
+                state_q <= LIST_DRAIN;
+              end
+            endcase
           end
         end
 
         LIST_BLOCK_DATA: begin
-          if (rd_data_valid_i && rsp_to_list) begin
+          if (block_beat_valid) begin
             block_beat_q <= block_beat_q + 1'b1;
             if (block_beat_q == '0) begin
-              block_header_q <= rd_data_i.data;
+              block_header_q <= block_beat.data;
             end else begin
               for (int k = 0; k < 4; k++) begin
-                index_q[4*(int'(block_beat_q)-1)+k] <= rd_data_i.data[32*k+:26];
+                index_q[4*(int'(block_beat_q)-1)+k] <= block_beat.data[32*k+:26];
               end
               vmin_q <= beat_vmin;
               vmax_q <= beat_vmax;
             end
-            if (rd_data_i.last) state_q <= rd_data_i.error ? LIST_DRAIN : LIST_STATE;
+            if (block_beat.last) state_q <= block_beat.error ? LIST_DRAIN : LIST_STATE;
           end
         end
 
@@ -592,14 +654,14 @@ module fsn_tsched
         end
 
         LIST_STATE_READ: begin
-          if (list_req_accept) begin
+          if (state_req_accept) begin
             beat_q  <= '0;
             state_q <= LIST_STATE_DATA;
           end
         end
 
         LIST_STATE_DATA: begin
-          if (rd_data_valid_i && rsp_to_list) begin
+          if (rsp_state) begin
             if (beat_q != 2'd3) record_q[128*beat_q+:128] <= rd_data_i.data;
             beat_q <= beat_q + 1'b1;
             if (rd_data_i.last) begin
@@ -612,9 +674,7 @@ module fsn_tsched
           end
         end
 
-        LIST_VERTEX: begin
-          if (list_req_accept) state_q <= LIST_VERTEX_DATA;
-        end
+        LIST_VERTEX: state_q <= LIST_VERTEX_DATA;
 
         LIST_VERTEX_DATA: begin
           if (vertex_left_q == '0 && span_beat_q == span_beats_q && span_beats_q != '0) begin
@@ -646,8 +706,7 @@ module fsn_tsched
         end
 
         LIST_END: begin
-          if (tile_take && tile_last) tile_q.last <= 1'b1;
-          if (item_valid_o && item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
+          if (item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
         end
 
         LIST_FAULT: begin
@@ -656,7 +715,8 @@ module fsn_tsched
 
         // an abort or a fault drops the rest of the render
         LIST_DRAIN: begin
-          if (!walk_busy && !tag_valid && !reload_pending_q && !ctrl_i.render_start) begin
+          if (!walk_busy && !fetch_busy && !tag_valid && !reload_pending_q && !block_beat_valid &&
+              !vertex_beat_valid && !ctrl_i.render_start) begin
             state_q <= LIST_IDLE;
           end
         end
@@ -719,11 +779,11 @@ module fsn_tsched
         vertex_next_q <= vertex_next_q + 1'b1;
         vertex_left_q <= vertex_left_q - 1'b1;
       end
-      if (rd_data_valid_i && rsp_to_list) begin
+      if (vertex_pop) begin
         span_beat_q <= span_beat_q + 1'b1;
         for (int k = 0; k < 16; k++) begin
           if (k >= int'(skip_q) || span_beat_q != '0) begin
-            bytes[count] = rd_data_i.data[8*k+:8];
+            bytes[count] = vertex_beat.data[8*k+:8];
             count++;
           end
         end
@@ -748,7 +808,7 @@ module fsn_tsched
         item_o.kind  = RITEM_TILE_START;
       end
       LIST_END: begin
-        item_valid_o = !partial_q || tile_q.last || (tile_valid && (tile_error || head_work));
+        item_valid_o = 1'b1;
         item_o.kind  = RITEM_TILE_END;
       end
       LIST_EMIT_WAIT: begin
@@ -809,7 +869,7 @@ module fsn_tsched
   end
 
   assign status_o = '{
-          idle: (state_q == LIST_IDLE) && !walk_busy && !tag_valid && !reload_pending_q,
+          idle: (state_q == LIST_IDLE) && !walk_busy && !fetch_busy && !tag_valid && !reload_pending_q,
           render_done: render_done_q,
           default: '0
       };
@@ -827,9 +887,10 @@ module fsn_tsched
       item_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_valid_o && !rd_req_ready_i && !ctrl_i.abort && state_q != LIST_DRAIN |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> tag_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == LIST_START) |-> !buffer_busy_q[tile_q.buffer]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -72,6 +72,12 @@ module tb_tsched;
   int unsigned now;
   int unsigned beat;
   int unsigned stall;
+  int unsigned latency_min = 4;
+  int unsigned latency_max = 30;
+  int unsigned outstanding;
+  int unsigned outstanding_max;
+  longint unsigned outstanding_sum;
+  longint unsigned busy_cycles;
 
   always @(posedge clk) begin
     now <= now + 1;
@@ -80,7 +86,14 @@ module tb_tsched;
       if (rd_req.addr[3:0] != 0) $error("unaligned read %h", rd_req.addr);
       if (13'(rd_req.addr[11:0]) + ((13'(rd_req.len) + 1) << 4) > 13'd4096)
         $error("read crosses 4 KB");
-      reads.push_back('{rd_req, now + $urandom_range(4, 30)});
+      reads.push_back('{rd_req, now + $urandom_range(latency_min, latency_max)});
+    end
+    // reads between the request and the last beat of data, counted over the cycles with any
+    outstanding = reads.size();
+    if (outstanding > outstanding_max) outstanding_max = outstanding;
+    if (outstanding > 0) begin
+      outstanding_sum += outstanding;
+      busy_cycles++;
     end
     if (rst_n && rd_data_valid && rd_data_ready) begin
       if (rd_data.last) begin
@@ -506,6 +519,10 @@ module tb_tsched;
 
   task automatic render(string name);
     logic done_seen = 1'b0;
+    int unsigned start = now;
+    outstanding_max = 0;
+    outstanding_sum = 0;
+    busy_cycles = 0;
     tiles_seen = 0;
     triangles_seen = 0;
     reloads_seen = 0;
@@ -528,8 +545,11 @@ module tb_tsched;
       $fatal(1, "%s: render_done from the scheduler with %0d tiles", name, visits_expected);
     for (int i = 0; i < 2000 && !status.idle; i++) @(posedge clk);
     if (!status.idle) $fatal(1, "%s: not idle", name);
-    $display("%s: %0d tiles, %0d triangles, %0d reloads", name, tiles_seen, triangles_seen,
-             reloads_seen);
+    // write-out frees every buffer of a render before it reports render_done
+    while (tiles_in_flight.size() > 0 || buffer_free_valid) @(posedge clk);
+    $display("%s: %0d tiles, %0d triangles, %0d reloads, %0d cycles, reads in flight %0d at most and %0.1f on average",
+             name, tiles_seen, triangles_seen, reloads_seen, now - start, outstanding_max,
+             busy_cycles == 0 ? 0.0 : real'(outstanding_sum) / real'(busy_cycles));
   endtask
 
   task automatic release_pool();
@@ -603,6 +623,29 @@ module tb_tsched;
     load_pass = 1'b0;
     spill_percent = 0;
     stale_percent = 17;
+
+    // at memory latency 100 to 400 the fetch keeps many reads in flight
+    latency_min = 100;
+    latency_max = 400;
+    build_pass(8 * TILE, 8 * TILE, 60, 1'b0);
+    render("latency 100 to 400");
+    if (outstanding_max < 12 || real'(outstanding_sum) / real'(busy_cycles) < 6.0)
+      $fatal(1, "reads in flight: %0d at most, %0.1f on average", outstanding_max,
+             real'(outstanding_sum) / real'(busy_cycles));
+    release_pool();
+    stall = 30;
+    partial = 1'b1;
+    spill_percent = 30;
+    reload_stall = 30;
+    build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
+    render("partial at latency 100 to 400 with stalls");
+    release_pool();
+    stall = 0;
+    partial = 1'b0;
+    spill_percent = 0;
+    reload_stall = 0;
+    latency_min = 4;
+    latency_max = 30;
 
     // a pool release drops the cached state records, so new ones at the same place are read
     build_pass(4 * TILE, 4 * TILE, 40, 1'b0);

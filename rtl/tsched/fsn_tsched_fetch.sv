@@ -1,0 +1,605 @@
+module fsn_tsched_fetch
+  import fsn_pkg::*;
+#(
+    parameter int unsigned READS = 16,
+    parameter int unsigned TILES = 4,
+    parameter int unsigned BLOCK_BEATS = 32,
+    parameter int unsigned VERTEX_BEATS = 256,
+    localparam int unsigned BlockCountWidth = $clog2(BLOCK_BEATS + 1),
+    localparam int unsigned VertexCountWidth = $clog2(VERTEX_BEATS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic start_i,
+    input logic stop_i,
+    input logic partial_i,
+    input logic [EPOCH_W-1:0] epoch_i,
+    input addr_t pool_base_i,
+    input logic [31:0] pool_limit_i,
+    input logic [31:0] chain_limit_i,
+
+    input  logic                  tile_valid_i,
+    input  logic [TILE_POS_W-1:0] tile_x_i,
+    input  logic [TILE_POS_W-1:0] tile_y_i,
+    input  logic                  tile_last_i,
+    input  logic [         127:0] tile_header_i,
+    input  logic                  tile_error_i,
+    output logic                  tile_ready_o,
+
+    output logic         req_valid_o,
+    output fsn_mem_req_t req_o,
+    output logic [1:0]   req_kind_o,
+    input  logic         req_ready_i,
+
+    input logic           segment_valid_i,
+    input logic           block_valid_i,
+    input fsn_mem_rdata_t rsp_i,
+    input logic           block_pop_i,
+    input logic           vertex_pop_i,
+
+    output logic                 rec_valid_o,
+    output logic           [1:0] rec_kind_o,
+    output fsn_tile_t            rec_tile_o,
+    output logic         [127:0] rec_header_o,
+    output logic                 rec_error_o,
+    output fsn_err_code_e        rec_code_o,
+    input  logic                 rec_ready_i,
+    input  logic                 tile_done_i,
+
+    output logic busy_o
+);
+
+  localparam logic [1:0] KindSegment = 2'd0;
+  localparam logic [1:0] KindBlock = 2'd1;
+  localparam logic [1:0] KindVertex = 2'd2;
+
+  localparam logic [1:0] RecTile = 2'd0;
+  localparam logic [1:0] RecEntry = 2'd1;
+  localparam logic [1:0] RecEnd = 2'd2;
+  localparam logic [1:0] RecFault = 2'd3;
+
+  localparam int unsigned RecDepth = 16;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned AheadWidth = $clog2(TILES + 2);
+  localparam int unsigned ReadCountWidth = $clog2(READS + 1);
+  localparam int unsigned VertexMax = 96;
+
+  typedef enum logic [3:0] {
+    FETCH_IDLE,
+    FETCH_TILE,
+    FETCH_END,
+    FETCH_SEGMENT,
+    FETCH_SEGMENT_DATA,
+    FETCH_ENTRY,
+    FETCH_FAULT,
+    FETCH_HALT,
+    FETCH_STOP
+  } fetch_state_e;
+
+  typedef struct packed {
+    logic [1:0] kind;
+    fsn_tile_t tile;
+    logic [127:0] header;
+    logic error;
+    fsn_err_code_e code;
+  } record_t;
+
+  typedef struct packed {
+    addr_t addr;
+    logic [BURST_LEN_W-1:0] len;
+    logic [31:0] mask;
+  } block_t;
+
+  typedef struct packed {
+    addr_t addr;
+    logic [BURST_LEN_W-1:0] len;
+  } span_t;
+
+  fetch_state_e state_q;
+  logic [31:0] segment_q;
+  logic [31:0] chain_q;
+  logic [511:0] segment_data_q;
+  logic [1:0] beat_q;
+  logic [2:0] entry_q;
+  logic [2:0] entry_limit_q;
+  logic [31:0] tail_q;
+  logic [2:0] tail_count_q;
+  fsn_tile_t tile_q;
+  logic pending_q;
+  logic [AheadWidth-1:0] ahead_q;
+  fsn_err_code_e code_q;
+
+  logic rec_push;
+  record_t rec_in;
+  record_t rec_head;
+  logic rec_ready;
+
+  logic block_push;
+  block_t block_in;
+  logic block_head_valid;
+  block_t block_head;
+  logic block_queue_ready;
+  logic block_issue;
+  logic block_drop;
+
+  logic span_head_valid;
+  // a block waits here as it was issued, and its length is not needed again
+  // verilator lint_off UNUSEDSIGNAL
+  block_t span_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic span_pop;
+  logic [ReadCountWidth-1:0] span_count;
+
+  logic vertex_push;
+  span_t vertex_in;
+  logic vertex_head_valid;
+  span_t vertex_head;
+  logic vertex_issue;
+  logic vertex_drop;
+  logic [ReadCountWidth-1:0] vertex_count;
+
+  logic [BlockCountWidth-1:0] block_reserved_q;
+  logic [VertexCountWidth-1:0] vertex_reserved_q;
+  logic segment_issue;
+  logic segment_request;
+
+  logic head_work;
+  logic [2:0] entry_index;
+  logic [31:0] entry_block;
+  logic [31:0] entry_mask;
+  logic entry_bad;
+  logic entry_push;
+
+  // block snoop and span
+  logic [3:0] snoop_beat_q;
+  logic [48:0] snoop_header_q;
+  logic [6:0] vmin_q;
+  logic [6:0] vmax_q;
+  logic [6:0] beat_vmin;
+  logic [6:0] beat_vmax;
+  logic span_stage_q;
+  addr_t span_addr_q;
+  logic [31:0] span_mask_q;
+  logic span_bad_q;
+  logic [5:0] stride;
+  // only the beats of the span are read, so the low byte bits go unused
+  // verilator lint_off UNUSEDSIGNAL
+  logic [11:0] first_byte;
+  logic [11:0] last_byte;
+  // verilator lint_on UNUSEDSIGNAL
+  logic halted_q;
+
+  assign head_work = (tile_header_i[79:64] == epoch_i);
+  assign entry_index = entry_q;
+  assign entry_block = segment_data_q[64*entry_index+:32];
+  assign entry_mask = segment_data_q[64*entry_index+32+:32];
+  assign entry_bad = (entry_block >= pool_limit_i);
+
+  // tiles from the walker
+  always_comb begin
+    tile_ready_o = 1'b0;
+    rec_push = 1'b0;
+    rec_in = '0;
+    rec_in.tile = '{
+        tile_x: tile_x_i,
+        tile_y: tile_y_i,
+        buffer: 1'b0,
+        reload: 1'b0,
+        last: tile_last_i,
+        partial: partial_i
+    };
+    rec_in.header = tile_header_i;
+    rec_in.code = ERR_NONE;
+    entry_push = 1'b0;
+    unique case (state_q)
+      FETCH_TILE: begin
+        if (tile_valid_i && rec_ready) begin
+          if (tile_error_i) begin
+            tile_ready_o = 1'b1;
+            rec_push = 1'b1;
+            rec_in.kind = RecTile;
+            rec_in.error = 1'b1;
+          end else if (partial_i && !head_work) begin
+            // a partial render skips the tile, and the walk's last tile closes the one before
+            tile_ready_o = 1'b1;
+            if (tile_last_i) begin
+              rec_push = 1'b1;
+              rec_in.kind = RecEnd;
+              rec_in.tile = tile_q;
+              rec_in.tile.last = 1'b1;
+            end
+          end else if (partial_i && pending_q) begin
+            rec_push = 1'b1;
+            rec_in.kind = RecEnd;
+            rec_in.tile = tile_q;
+            rec_in.tile.last = 1'b0;
+          end else if (ahead_q < AheadWidth'(TILES)) begin
+            tile_ready_o = 1'b1;
+            rec_push = 1'b1;
+            rec_in.kind = RecTile;
+          end
+        end
+      end
+      FETCH_END: begin
+        rec_push = rec_ready;
+        rec_in.kind = RecEnd;
+        rec_in.tile = tile_q;
+      end
+      FETCH_ENTRY: begin
+        if (entry_q != entry_limit_q && entry_mask != '0 && !entry_bad) begin
+          entry_push = rec_ready && block_queue_ready;
+          rec_push = entry_push;
+          rec_in.kind = RecEntry;
+          rec_in.tile = tile_q;
+          rec_in.header = {64'h0, entry_mask, entry_block};
+        end
+      end
+      FETCH_FAULT: begin
+        rec_push = rec_ready;
+        rec_in.kind = RecFault;
+        rec_in.tile = tile_q;
+        rec_in.code = code_q;
+        rec_in.error = 1'b1;
+      end
+      // the rest of the walk is dropped
+      FETCH_HALT, FETCH_STOP: tile_ready_o = tile_valid_i;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FETCH_IDLE;
+      segment_q <= '0;
+      chain_q <= '0;
+      segment_data_q <= '0;
+      beat_q <= '0;
+      entry_q <= '0;
+      entry_limit_q <= '0;
+      tail_q <= '0;
+      tail_count_q <= '0;
+      tile_q <= '0;
+      pending_q <= 1'b0;
+      ahead_q <= '0;
+      code_q <= ERR_NONE;
+    end else begin
+      ahead_q <= ahead_q + AheadWidth'(rec_push && rec_in.kind == RecTile && !rec_in.error) -
+          AheadWidth'(tile_done_i);
+
+      unique case (state_q)
+        FETCH_IDLE: begin
+          if (start_i) begin
+            state_q <= FETCH_TILE;
+            pending_q <= 1'b0;
+            ahead_q <= '0;
+          end
+        end
+
+        FETCH_TILE: begin
+          if (tile_ready_o && tile_error_i) begin
+            state_q <= FETCH_HALT;
+          end else if (tile_ready_o && partial_i && !head_work) begin
+            if (tile_last_i) state_q <= FETCH_IDLE;
+          end else if (rec_push && rec_in.kind == RecEnd) begin
+            pending_q <= 1'b0;
+          end else if (tile_ready_o) begin
+            tile_q <= rec_in.tile;
+            tail_q <= tile_header_i[63:32];
+            tail_count_q <= tile_header_i[82:80];
+            if (head_work) begin
+              segment_q <= tile_header_i[31:0];
+              chain_q <= '0;
+              state_q <= FETCH_SEGMENT;
+            end else begin
+              state_q <= FETCH_END;
+            end
+          end
+        end
+
+        FETCH_END: begin
+          if (rec_push) state_q <= tile_q.last ? FETCH_IDLE : FETCH_TILE;
+        end
+
+        FETCH_SEGMENT: begin
+          if (segment_q >= pool_limit_i || segment_q[1:0] != 2'b00) begin
+            code_q  <= ERR_POINTER;
+            state_q <= FETCH_FAULT;
+          end else if (chain_q >= chain_limit_i) begin
+            code_q  <= ERR_CHAIN;
+            state_q <= FETCH_FAULT;
+          end else if (segment_issue) begin
+            chain_q <= chain_q + 1'b1;
+            beat_q  <= '0;
+            state_q <= FETCH_SEGMENT_DATA;
+          end
+        end
+
+        FETCH_SEGMENT_DATA: begin
+          if (segment_valid_i) begin
+            segment_data_q[128*beat_q+:128] <= rsp_i.data;
+            beat_q <= beat_q + 1'b1;
+            if (rsp_i.last) begin
+              entry_q <= '0;
+              entry_limit_q <= (segment_q == tail_q) ? tail_count_q : 3'd7;
+              code_q <= ERR_NONE;
+              state_q <= rsp_i.error ? FETCH_FAULT : FETCH_ENTRY;
+            end
+          end
+        end
+
+        FETCH_ENTRY: begin
+          if (entry_q == entry_limit_q) begin
+            if (segment_q != tail_q) begin
+              segment_q <= segment_data_q[479:448];
+              state_q   <= FETCH_SEGMENT;
+            end else if (partial_i && !tile_q.last) begin
+              pending_q <= 1'b1;
+              state_q   <= FETCH_TILE;
+            end else begin
+              state_q <= FETCH_END;
+            end
+          end else if (entry_mask == '0) begin
+            entry_q <= entry_q + 1'b1;
+          end else if (entry_bad) begin
+            code_q  <= ERR_POINTER;
+            state_q <= FETCH_FAULT;
+          end else if (entry_push) begin
+            entry_q <= entry_q + 1'b1;
+          end
+        end
+
+        FETCH_FAULT: begin
+          if (rec_push) state_q <= FETCH_HALT;
+        end
+
+        FETCH_HALT: ;
+
+        FETCH_STOP: begin
+          if (!stop_i) state_q <= FETCH_IDLE;
+        end
+
+        default: state_q <= FETCH_IDLE;
+      endcase
+
+      if (stop_i && state_q != FETCH_IDLE) state_q <= FETCH_STOP;
+    end
+  end
+
+  // records towards the list reader
+  fsn_fifo #(
+      .data_t(record_t),
+      .DEPTH (RecDepth)
+  ) u_records (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (rec_push),
+      .in_ready_o (rec_ready),
+      .in_data_i  (rec_in),
+      .out_valid_o(rec_valid_o),
+      .out_ready_i(rec_ready_i || (state_q == FETCH_STOP)),
+      .out_data_o (rec_head),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  assign rec_kind_o = rec_head.kind;
+  assign rec_tile_o = rec_head.tile;
+  assign rec_header_o = rec_head.header;
+  assign rec_error_o = rec_head.error;
+  assign rec_code_o = rec_head.code;
+
+  // block reads, with room kept for their beats and their spans
+  always_comb begin
+    block_in.addr = pool_base_i + (addr_t'(entry_block) << 4);
+    block_in.len = BURST_LEN_W'(1) + BURST_LEN_W'(highest(entry_mask) >> 2);
+    block_in.mask = entry_mask;
+  end
+
+  assign block_push = entry_push;
+
+  fsn_fifo #(
+      .data_t(block_t),
+      .DEPTH (QueueDepth)
+  ) u_blocks (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (block_push),
+      .in_ready_o (block_queue_ready),
+      .in_data_i  (block_in),
+      .out_valid_o(block_head_valid),
+      .out_ready_i(block_issue || block_drop),
+      .out_data_o (block_head),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  fsn_fifo #(
+      .data_t(block_t),
+      .DEPTH (READS)
+  ) u_spans (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (block_issue),
+      .in_ready_o (),
+      .in_data_i  (block_head),
+      .out_valid_o(span_head_valid),
+      .out_ready_i(span_pop),
+      .out_data_o (span_head),
+      .count_o    (span_count),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  fsn_fifo #(
+      .data_t(span_t),
+      .DEPTH (READS)
+  ) u_vertices (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (vertex_push),
+      .in_ready_o (),
+      .in_data_i  (vertex_in),
+      .out_valid_o(vertex_head_valid),
+      .out_ready_i(vertex_issue || vertex_drop),
+      .out_data_o (vertex_head),
+      .count_o    (vertex_count),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  // one request a cycle, the oldest work first, and an offer is kept until it is taken
+  logic vertex_room;
+  logic block_room;
+  logic vertex_ok;
+  logic block_ok;
+  logic segment_ok;
+  logic lock_q;
+  logic [1:0] lock_kind_q;
+
+  assign vertex_room = (32'(vertex_reserved_q) + 32'(vertex_head.len) + 1) <= VERTEX_BEATS;
+  assign block_room = (32'(block_reserved_q) + 32'(block_head.len) + 1) <= BLOCK_BEATS &&
+      (32'(span_count) + 32'(vertex_count) + 1) < READS;
+  assign segment_request = (state_q == FETCH_SEGMENT) && segment_q < pool_limit_i &&
+      segment_q[1:0] == 2'b00 && chain_q < chain_limit_i;
+
+  assign vertex_ok = vertex_head_valid && vertex_room && !stop_i;
+  assign block_ok = block_head_valid && block_room && (!halted_q || lock_q) && !stop_i;
+  assign segment_ok = segment_request && !stop_i;
+
+  always_comb begin
+    if (lock_q) req_kind_o = lock_kind_q;
+    else if (vertex_ok) req_kind_o = KindVertex;
+    else if (block_ok) req_kind_o = KindBlock;
+    else req_kind_o = KindSegment;
+    unique case (req_kind_o)
+      KindVertex: begin
+        req_valid_o = vertex_ok;
+        req_o = '{addr: vertex_head.addr, len: vertex_head.len};
+      end
+      KindBlock: begin
+        req_valid_o = block_ok;
+        req_o = '{addr: block_head.addr, len: block_head.len};
+      end
+      default: begin
+        req_valid_o = segment_ok;
+        req_o = '{addr: pool_base_i + (addr_t'(segment_q) << 4), len: 8'd3};
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      lock_kind_q <= KindSegment;
+    end else begin
+      lock_q <= req_valid_o && !req_ready_i && !stop_i;
+      lock_kind_q <= req_kind_o;
+    end
+  end
+
+  assign vertex_issue = req_valid_o && req_ready_i && req_kind_o == KindVertex;
+  assign block_issue = req_valid_o && req_ready_i && req_kind_o == KindBlock;
+  assign segment_issue = req_valid_o && req_ready_i && req_kind_o == KindSegment;
+  assign vertex_drop = vertex_head_valid && (state_q == FETCH_STOP);
+  assign block_drop = block_head_valid && (state_q == FETCH_STOP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_reserved_q  <= '0;
+      vertex_reserved_q <= '0;
+    end else begin
+      block_reserved_q <= block_reserved_q +
+          (block_issue ? BlockCountWidth'(block_head.len) + 1'b1 : '0) - BlockCountWidth'(block_pop_i);
+      vertex_reserved_q <= vertex_reserved_q +
+          (vertex_issue ? VertexCountWidth'(vertex_head.len) + 1'b1 : '0) - VertexCountWidth'(vertex_pop_i);
+    end
+  end
+
+  // block beats pass to the reader, and the span of the masked triangles is taken on the way
+  always_comb begin
+    beat_vmin = vmin_q;
+    beat_vmax = vmax_q;
+    for (int k = 0; k < 4; k++) begin
+      if (snoop_beat_q != '0 && span_head.mask[(4*(int'(snoop_beat_q)-1)+k)%32]) begin
+        for (int v = 0; v < 3; v++) begin
+          if (rsp_i.data[32*k+8*v+:7] < beat_vmin) beat_vmin = rsp_i.data[32*k+8*v+:7];
+          if (rsp_i.data[32*k+8*v+:7] > beat_vmax) beat_vmax = rsp_i.data[32*k+8*v+:7];
+        end
+      end
+    end
+  end
+
+  assign span_pop = block_valid_i && rsp_i.last;
+  assign stride = snoop_header_q[48] ? 6'd28 : 6'd20;
+  assign first_byte = 12'd144 + 12'(stride) * 12'(vmin_q);
+  assign last_byte = 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
+  assign vertex_push = span_stage_q && !span_bad_q && !halted_q && (state_q != FETCH_STOP);
+  assign vertex_in = '{
+          addr: span_addr_q + addr_t'({first_byte[11:4], 4'h0}),
+          len: BURST_LEN_W'(last_byte[11:4] - first_byte[11:4])
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_beat_q <= '0;
+      snoop_header_q <= '0;
+      vmin_q <= 7'h7f;
+      vmax_q <= '0;
+      span_stage_q <= 1'b0;
+      span_addr_q <= '0;
+      span_mask_q <= '0;
+      span_bad_q <= 1'b0;
+      halted_q <= 1'b0;
+    end else begin
+      span_stage_q <= 1'b0;
+      if (block_valid_i) begin
+        snoop_beat_q <= rsp_i.last ? '0 : snoop_beat_q + 1'b1;
+        if (snoop_beat_q == '0) snoop_header_q <= rsp_i.data[48:0];
+        else begin
+          vmin_q <= beat_vmin;
+          vmax_q <= beat_vmax;
+        end
+        if (rsp_i.last) begin
+          span_stage_q <= 1'b1;
+          span_addr_q <= span_head.addr;
+          span_mask_q <= span_head.mask;
+          span_bad_q <= rsp_i.error;
+        end
+      end
+      if (span_stage_q) begin
+        vmin_q <= 7'h7f;
+        vmax_q <= '0;
+      end
+
+      // a bad block stops the fetch, and the reader reports it when it gets there
+      if (span_stage_q && (span_bad_q || snoop_header_q[31:0] >= pool_limit_i ||
+          snoop_header_q[39:32] > 8'd32 || 8'(highest(span_mask_q)) >= snoop_header_q[39:32] ||
+          snoop_header_q[47:40] > 8'(VertexMax) || 8'(vmax_q) >= snoop_header_q[47:40])) begin
+        halted_q <= 1'b1;
+      end
+      if (start_i) halted_q <= 1'b0;
+    end
+  end
+
+  assign busy_o = (state_q != FETCH_IDLE && state_q != FETCH_STOP) || rec_valid_o ||
+      block_head_valid || span_head_valid || vertex_head_valid || span_stage_q;
+
+  function automatic logic [4:0] highest(logic [31:0] mask);
+    logic [4:0] result = '0;
+    for (int i = 0; i < 32; i++) if (mask[i]) result = 5'(i);
+    return result;
+  endfunction
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_i |-> span_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_issue |-> !halted_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(block_reserved_q) <= BLOCK_BEATS && 32'(vertex_reserved_q) <= VERTEX_BEATS);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vertex_push |-> 32'(vertex_count) < READS);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_o && !req_ready_i && !stop_i |=> req_valid_o);
+
+endmodule

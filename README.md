@@ -78,6 +78,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
+| list reads in flight at memory latency 100 to 400, at most and on average | 16 list reads | 14 and 7.0 (both builds) | `make test TESTS="tsched_large tsched_small"` |
 | system quad rate on the opaque workload | 3.6 large, 0.9 small | not measured | |
 | clock, 2,222 ps at the slow corner | met | see `doc/synthesis.rst` | `make synth` |
 
@@ -85,8 +86,9 @@ each step, and their versions, are listed in `tools/README.rst`.
 
 - The system quad rate targets are not yet measured at the top level, because the workload test
   is not written.
-- The list reader streams tile headers ahead, but fetches each segment, primitive block and
-  vertex span one at a time, so it does not yet keep 16 reads in flight.
+- The list reader reads the segments of one tile one after another, and a miss in its render
+  state cache stalls it for a whole memory round trip, so it averages about 7 of its 16 reads in
+  flight at memory latency 100 to 400 (`tsched_*`).
 - The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
   against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
   writes at 250 cycles carry only 0.13 bursts per clock.
