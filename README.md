@@ -5,12 +5,13 @@ SystemVerilog. A render pass is binned into per-tile lists in memory, then rende
 tile at 4x MSAA into on-chip buffers. Shaded quads come back from the shader in any order and
 retire in submission order per sample position, and each finished tile is written once.
 
-One RTL gives two builds through the configuration struct `fsn_cfg_t`:
+One RTL gives two builds through the parameter `CFG` of `fsn_top`, a value of the configuration
+struct `fsn_cfg_t`:
 
 | build | file list | tile | quads per clock | render targets | quads in flight |
 |---|---|---|---|---|---|
-| large | `rtl/fsn_large.f` | 32x32 | 4 | 4 | 256 |
-| small | `rtl/fsn_small.f` (defines `FSN_SMALL`) | 16x16 | 1 | 2 | 64 |
+| large | `rtl/fsn_large.f` (top `fsn_top_large`) | 32x32 | 4 | 4 | 256 |
+| small | `rtl/fsn_small.f` (top `fsn_top_small`) | 16x16 | 1 | 2 | 64 |
 
 Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
 
@@ -115,7 +116,8 @@ each step, and their versions, are listed in `tools/README.rst`.
   (rasterizer) survive their tests. Both change a default that is always overwritten or masked,
   but no equivalence proof finished within 20 minutes on these units, so the two rows stay out
   of `make mutants` until one does. Two other survivors are waived with their reasons, and M21
-  left the table when a timing fix removed its line.
+  left the table when a timing fix removed its line. M06's line went with the list reader's
+  one-at-a-time fetch, so `make mutants` reports it as removed.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
@@ -125,4 +127,4 @@ each step, and their versions, are listed in `tools/README.rst`.
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
   the wait for earlier header writes still passed its tests.
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
-  large build, `make synth`), and `fsn_bin_tile.sv` is past the 600-line split guideline.
+  large build, `make synth`), and `fsn_bin_tile.sv` and `fsn_tsched.sv` are past the 600-line split guideline.
