@@ -347,7 +347,7 @@ module fsn_top
     end
   end
 
-  assign reload_ready = 1'b1;
+  assign reload_ready  = 1'b1;
   assign unused_reload = ^reload;
 
   // setup

@@ -244,7 +244,7 @@ module fsn_cfe
     end
   end
 
-  assign abort_o = ctrl_o.abort || (discard && !discard_q) || notice_late_q;
+  assign abort_o   = ctrl_o.abort || (discard && !discard_q) || notice_late_q;
 
   // error log
   assign log_valid = {seq_err_valid, parse_err_valid, err_valid_i};

@@ -412,15 +412,15 @@ module fsn_cfe_parse
   // a PASS_END without last ends its pass at the header, and the stretch with its final word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_pass_q <= 1'b0;
-      discard_q <= 1'b0;
+      in_pass_q  <= 1'b0;
+      discard_q  <= 1'b0;
       end_tail_q <= 1'b0;
     end else begin
       if (begin_in_pass) begin
         discard_q <= 1'b1;
       end else if (emit_end) begin
-        in_pass_q <= 1'b0;
-        discard_q <= fire && end_header && !last;
+        in_pass_q  <= 1'b0;
+        discard_q  <= fire && end_header && !last;
         end_tail_q <= fire && end_header && !last;
       end else if (fire && end_tail_q) begin
         discard_q  <= !last;

@@ -293,9 +293,9 @@ module fsn_tsched
 
   owner_e owner;
   owner_e owner_q;
-  logic owner_lock_q;
-  logic tags_free;
-  tag_e request_tag;
+  logic   owner_lock_q;
+  logic   tags_free;
+  tag_e   request_tag;
 
   assign tags_free = tag_count < ($bits(tag_count))'(TagDepth);
   assign state_req_valid = (state_q == LIST_STATE_READ);
@@ -326,8 +326,8 @@ module fsn_tsched
   end
 
   assign state_req_accept = (owner == OWNER_STATE) && rd_req_valid_o && rd_req_ready_i;
-  assign walk_req_ready = (owner == OWNER_WALK) && rd_req_ready_i && tags_free;
-  assign fetch_req_ready = (owner == OWNER_FETCH) && rd_req_ready_i && tags_free;
+  assign walk_req_ready   = (owner == OWNER_WALK) && rd_req_ready_i && tags_free;
+  assign fetch_req_ready  = (owner == OWNER_FETCH) && rd_req_ready_i && tags_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,12 +484,13 @@ module fsn_tsched
 
   // list reader, taking the fetch's records in order
   always_comb begin
-    rec_pop = 1'b0;
+    rec_pop   = 1'b0;
     tile_done = 1'b0;
     unique case (state_q)
-      LIST_TILE: rec_pop = rec_valid && (rec_kind != RecTile || rec_error || !buffer_busy_q[next_buffer_q]);
+      LIST_TILE:
+      rec_pop = rec_valid && (rec_kind != RecTile || rec_error || !buffer_busy_q[next_buffer_q]);
       LIST_ENTRY: begin
-        rec_pop = rec_valid;
+        rec_pop   = rec_valid;
         tile_done = rec_valid && rec_kind == RecEnd;
       end
       default: ;
@@ -555,7 +556,7 @@ module fsn_tsched
                   partial: partial_q
               };
               header_q <= rec_header;
-              state_q  <= (head_spilled || load_any) ? LIST_RELOAD : LIST_START;
+              state_q <= (head_spilled || load_any) ? LIST_RELOAD : LIST_START;
             end else if (rec_kind == RecEnd) begin
               render_done_q <= 1'b1;
               state_q <= LIST_IDLE;
@@ -871,7 +872,17 @@ module fsn_tsched
   end
 
   assign status_o = '{
-          idle: (state_q == LIST_IDLE) && !walk_busy && !fetch_busy && !tag_valid && !reload_pending_q,
+          idle:
+          (
+          state_q == LIST_IDLE
+          ) && !
+          walk_busy
+          && !
+          fetch_busy
+          && !
+          tag_valid
+          && !
+          reload_pending_q,
           render_done: render_done_q,
           default: '0
       };
@@ -899,8 +910,7 @@ module fsn_tsched
       reload_valid_o && !reload_ready_i |=> reload_valid_o && $stable(
       reload_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reload_done_i |-> reload_pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reload_done_i |-> reload_pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == LIST_START) && item_valid_o |-> !reload_pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,12 +8,12 @@ module fsn_tsched_beats
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  in_valid_i,
-    input fsn_mem_rdata_t        in_data_i,
-    output logic                 out_valid_o,
-    output fsn_mem_rdata_t       out_data_o,
-    input logic                  out_ready_i,
-    output logic [CountWidth-1:0] count_o
+    input  logic                            in_valid_i,
+    input  fsn_mem_rdata_t                  in_data_i,
+    output logic                            out_valid_o,
+    output fsn_mem_rdata_t                  out_data_o,
+    input  logic                            out_ready_i,
+    output logic           [CountWidth-1:0] count_o
 );
 
   localparam int unsigned Width = $bits(fsn_mem_rdata_t);
@@ -60,8 +60,8 @@ module fsn_tsched_beats
     end else begin
       if (in_valid_i) write_q <= write_q + 1'b1;
       if (read) read_q <= read_q + 1'b1;
-      stored_q <= stored_q + CountWidth'(in_valid_i) - CountWidth'(read);
-      count_q <= count_q + CountWidth'(in_valid_i) - CountWidth'(pop);
+      stored_q  <= stored_q + CountWidth'(in_valid_i) - CountWidth'(read);
+      count_q   <= count_q + CountWidth'(in_valid_i) - CountWidth'(pop);
       reading_q <= read;
 
       // output registers, oldest in slot 0

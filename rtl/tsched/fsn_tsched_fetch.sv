@@ -27,10 +27,10 @@ module fsn_tsched_fetch
     input  logic                  tile_error_i,
     output logic                  tile_ready_o,
 
-    output logic         req_valid_o,
-    output fsn_mem_req_t req_o,
-    output logic [1:0]   req_kind_o,
-    input  logic         req_ready_i,
+    output logic               req_valid_o,
+    output fsn_mem_req_t       req_o,
+    output logic         [1:0] req_kind_o,
+    input  logic               req_ready_i,
 
     input logic           segment_valid_i,
     input logic           block_valid_i,
@@ -38,14 +38,14 @@ module fsn_tsched_fetch
     input logic           block_pop_i,
     input logic           vertex_pop_i,
 
-    output logic                 rec_valid_o,
-    output logic           [1:0] rec_kind_o,
-    output fsn_tile_t            rec_tile_o,
-    output logic         [127:0] rec_header_o,
-    output logic                 rec_error_o,
-    output fsn_err_code_e        rec_code_o,
-    input  logic                 rec_ready_i,
-    input  logic                 tile_done_i,
+    output logic                  rec_valid_o,
+    output logic          [  1:0] rec_kind_o,
+    output fsn_tile_t             rec_tile_o,
+    output logic          [127:0] rec_header_o,
+    output logic                  rec_error_o,
+    output fsn_err_code_e         rec_code_o,
+    input  logic                  rec_ready_i,
+    input  logic                  tile_done_i,
 
     output logic busy_o
 );
@@ -170,11 +170,11 @@ module fsn_tsched_fetch
   // verilator lint_on UNUSEDSIGNAL
   logic halted_q;
 
-  assign head_work = (tile_header_i[79:64] == epoch_i);
+  assign head_work   = (tile_header_i[79:64] == epoch_i);
   assign entry_index = entry_q;
   assign entry_block = segment_data_q[64*entry_index+:32];
-  assign entry_mask = segment_data_q[64*entry_index+32+:32];
-  assign entry_bad = (entry_block >= pool_limit_i);
+  assign entry_mask  = segment_data_q[64*entry_index+32+:32];
+  assign entry_bad   = (entry_block >= pool_limit_i);
 
   // tiles from the walker
   always_comb begin
@@ -270,9 +270,9 @@ module fsn_tsched_fetch
       unique case (state_q)
         FETCH_IDLE: begin
           if (start_i) begin
-            state_q <= FETCH_TILE;
+            state_q   <= FETCH_TILE;
             pending_q <= 1'b0;
-            ahead_q <= '0;
+            ahead_q   <= '0;
           end
         end
 
@@ -289,8 +289,8 @@ module fsn_tsched_fetch
             tail_count_q <= tile_header_i[82:80];
             if (head_work) begin
               segment_q <= tile_header_i[31:0];
-              chain_q <= '0;
-              state_q <= FETCH_SEGMENT;
+              chain_q   <= '0;
+              state_q   <= FETCH_SEGMENT;
             end else begin
               state_q <= FETCH_END;
             end
@@ -384,16 +384,16 @@ module fsn_tsched_fetch
       .empty_o    ()
   );
 
-  assign rec_kind_o = rec_head.kind;
-  assign rec_tile_o = rec_head.tile;
+  assign rec_kind_o   = rec_head.kind;
+  assign rec_tile_o   = rec_head.tile;
   assign rec_header_o = rec_head.header;
-  assign rec_error_o = rec_head.error;
-  assign rec_code_o = rec_head.code;
+  assign rec_error_o  = rec_head.error;
+  assign rec_code_o   = rec_head.code;
 
   // block reads, with room kept for their beats and their spans
   always_comb begin
     block_in.addr = pool_base_i + (addr_t'(entry_block) << 4);
-    block_in.len = BURST_LEN_W'(1) + BURST_LEN_W'(highest(entry_mask) >> 2);
+    block_in.len  = BURST_LEN_W'(1) + BURST_LEN_W'(highest(entry_mask) >> 2);
     block_in.mask = entry_mask;
   end
 
@@ -564,9 +564,9 @@ module fsn_tsched_fetch
         end
         if (rsp_i.last) begin
           span_stage_q <= 1'b1;
-          span_addr_q <= span_head.addr;
-          span_mask_q <= span_head.mask;
-          span_bad_q <= rsp_i.error;
+          span_addr_q  <= span_head.addr;
+          span_mask_q  <= span_head.mask;
+          span_bad_q   <= rsp_i.error;
         end
       end
       if (span_stage_q) begin
@@ -576,8 +576,10 @@ module fsn_tsched_fetch
 
       // a bad block stops the fetch, and the reader reports it when it gets there
       if (span_stage_q && (span_bad_q || snoop_header_q[31:0] >= pool_limit_i ||
-          snoop_header_q[39:32] > 8'd32 || 8'(highest(span_mask_q)) >= snoop_header_q[39:32] ||
-          snoop_header_q[47:40] > 8'(VertexMax) || 8'(vmax_q) >= snoop_header_q[47:40])) begin
+          snoop_header_q[39:32] > 8'd32 || 8'(highest(
+              span_mask_q
+          )) >= snoop_header_q[39:32] || snoop_header_q[47:40] > 8'(VertexMax) ||
+              8'(vmax_q) >= snoop_header_q[47:40])) begin
         halted_q <= 1'b1;
       end
       if (start_i) halted_q <= 1'b0;

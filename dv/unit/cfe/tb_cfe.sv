@@ -339,8 +339,13 @@ module tb_cfe;
     // resumed binning after a partial render
     if (rst_n && ctrl.pool_release && ctrl.phase == PHASE_BIN) begin
       if (ctrl.epoch != partial_epoch + 16'd1 || ctrl.first_epoch != pass_first_epoch) begin
-        fail($sformatf("resumed in epoch %0d (first %0d), expected %0d (first %0d)", ctrl.epoch,
-                       ctrl.first_epoch, partial_epoch + 16'd1, pass_first_epoch));
+        fail($sformatf(
+             "resumed in epoch %0d (first %0d), expected %0d (first %0d)",
+             ctrl.epoch,
+             ctrl.first_epoch,
+             partial_epoch + 16'd1,
+             pass_first_epoch
+             ));
       end
       if (rebin) begin
         binning_busy = 1;
@@ -352,7 +357,8 @@ module tb_cfe;
       rendering = 1;
       render_partial = ctrl.render_partial;
       render_delay = $urandom_range(1, 30);
-      if (ctrl.render_partial != (ctrl.phase == PHASE_PARTIAL)) fail("render_partial differs from the phase");
+      if (ctrl.render_partial != (ctrl.phase == PHASE_PARTIAL))
+        fail("render_partial differs from the phase");
       if (ctrl.render_partial) partial_epoch = ctrl.epoch;
     end
     if (rendering) begin
@@ -380,7 +386,7 @@ module tb_cfe;
         end
       end
       pass_first_epoch = ctrl.first_epoch;
-      overflows_left = (pass_overflows.size() > 0) ? pass_overflows.pop_front() : 0;
+      overflows_left   = (pass_overflows.size() > 0) ? pass_overflows.pop_front() : 0;
       if (ctrl.pool_base != pool_base_expected || ctrl.pool_chunks != CHUNK_W'(pool_chunks_expected)) begin
         fail("pool in ctrl differs from the registers");
       end

@@ -797,7 +797,7 @@ task automatic test_stretch();
   packet_t inner;
   int rises_before;
   for (int round = 0; round < 4; round++) begin
-    cmd_idle_percent = (round < 2) ? 0 : 20;
+    cmd_idle_percent   = (round < 2) ? 0 : 20;
     draw_stall_percent = (round < 2) ? 0 : 30;
     send(begin_packet(random_pass(Targets)));
     send(draw_packet(0, 0, 0, 0, seq++, 16'd5, 32'd3));
@@ -829,8 +829,11 @@ task automatic test_stretch();
     while (!dut.seq_idle || model.draws.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
     if (abort_out_rises - rises_before != 2) begin
-      fail($sformatf("round %0d: abort_o rose %0d times, expected once for the aborted pass and once for the stray draw",
-                     round, abort_out_rises - rises_before));
+      fail($sformatf(
+           "round %0d: abort_o rose %0d times, expected once for the aborted pass and once for the stray draw",
+           round,
+           abort_out_rises - rises_before
+           ));
     end
   end
   finish_test();
@@ -905,7 +908,8 @@ task automatic test_partial_abort();
     @(posedge clk);
     err_valid[2] <= 1'b0;
     do reg_read(RegStatus, data); while (!data[0]);
-    if (ctrl.flush || ctrl.phase != PHASE_IDLE) fail($sformatf("round %0d: not back to idle", round));
+    if (ctrl.flush || ctrl.phase != PHASE_IDLE)
+      fail($sformatf("round %0d: not back to idle", round));
     if (round != 4) send(single(OpEnd));
     send_pass(1);
   end

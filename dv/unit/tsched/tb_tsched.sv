@@ -358,8 +358,7 @@ module tb_tsched;
         reload_done <= 1'b1;
         reload_busy = 1'b0;
         reload_kind[tile] = reload_current.reload ? 2 : 1;
-        if (buffer_open[reload_current.buffer])
-          $error("tile %0d reloads into a busy buffer", tile);
+        if (buffer_open[reload_current.buffer]) $error("tile %0d reloads into a busy buffer", tile);
         reloads_seen++;
       end else begin
         reload_delay--;
@@ -389,7 +388,8 @@ module tb_tsched;
           position = 0;
           if (!partial && item.tile.last != (tiles_seen + 1 == tiles_x * tiles_y))
             $error("last flag wrong on tile %0d", tile);
-          if (partial && !has_work[tile]) $error("partial render visits tile %0d without work", tile);
+          if (partial && !has_work[tile])
+            $error("partial render visits tile %0d without work", tile);
           // a spill reload goes first, then the load operation, and the start waits for either
           begin
             automatic int kind = spilled[tile] ? 2 : (load_pass ? 1 : 0);
@@ -492,8 +492,13 @@ module tb_tsched;
       spilled[t]  = $urandom_range(0, 99) < spill_percent;
       // stale headers, from an earlier epoch of this pass or from an earlier pass
       if ($urandom_range(0, 99) < stale_percent) begin
-        automatic logic [15:0] old = spilled[t] ? 16'($urandom_range(first_epoch, epoch - 1)) :
-            16'($urandom_range(1, first_epoch - 1));
+        automatic
+        logic [15:0]
+        old = spilled[t] ? 16'($urandom_range(
+            first_epoch, epoch - 1
+        )) : 16'($urandom_range(
+            1, first_epoch - 1
+        ));
         if (old == epoch) old = epoch - 1;
         spilled[t] = spilled[t] && old >= first_epoch;
         put32(HeaderBase + 16 * t, 32'h1234);
@@ -545,7 +550,9 @@ module tb_tsched;
     ctrl.render_start <= 1'b1;
     @(posedge clk);
     ctrl.render_start <= 1'b0;
-    for (int i = 0; i < 400000 && !(saw_last && tiles_seen == visits_expected) && !done_seen; i++) begin
+    for (
+        int i = 0; i < 400000 && !(saw_last && tiles_seen == visits_expected) && !done_seen; i++
+    ) begin
       @(posedge clk);
       done_seen = status.render_done;
     end
@@ -557,9 +564,10 @@ module tb_tsched;
     if (!status.idle) $fatal(1, "%s: not idle", name);
     // write-out frees every buffer of a render before it reports render_done
     while (tiles_in_flight.size() > 0 || buffer_free_valid) @(posedge clk);
-    $display("%s: %0d tiles, %0d triangles, %0d reloads, %0d cycles, reads in flight %0d at most and %0.1f on average",
-             name, tiles_seen, triangles_seen, reloads_seen, now - start, outstanding_max,
-             busy_cycles == 0 ? 0.0 : real'(outstanding_sum) / real'(busy_cycles));
+    $display(
+        "%s: %0d tiles, %0d triangles, %0d reloads, %0d cycles, reads in flight %0d at most and %0.1f on average",
+        name, tiles_seen, triangles_seen, reloads_seen, now - start, outstanding_max,
+        busy_cycles == 0 ? 0.0 : real'(outstanding_sum) / real'(busy_cycles));
   endtask
 
   task automatic release_pool();
@@ -600,7 +608,7 @@ module tb_tsched;
     render("partial walk");
     release_pool();
     spill_percent = 40;
-    reload_stall = 60;
+    reload_stall  = 60;
     build_pass(8 * TILE, 4 * TILE - 5, 40, 1'b0);
     render("partial with spilled tiles");
     release_pool();
@@ -640,8 +648,12 @@ module tb_tsched;
     build_pass(8 * TILE, 8 * TILE, 60, 1'b0);
     render("latency 100 to 400");
     if (outstanding_max < 12 || real'(outstanding_sum) / real'(busy_cycles) < 6.0)
-      $fatal(1, "reads in flight: %0d at most, %0.1f on average", outstanding_max,
-             real'(outstanding_sum) / real'(busy_cycles));
+      $fatal(
+          1,
+          "reads in flight: %0d at most, %0.1f on average",
+          outstanding_max,
+          real'(outstanding_sum) / real'(busy_cycles)
+      );
     release_pool();
     stall = 30;
     partial = 1'b1;
