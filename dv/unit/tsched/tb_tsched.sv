@@ -342,6 +342,7 @@ module tb_tsched;
   int reload_kind[int];
   int unsigned reloads_seen;
   int unsigned reload_waits;
+  int unsigned spilled_idle_starts;
 
   always @(posedge clk) begin
     reload_ready <= $urandom_range(0, 99) >= reload_stall;
@@ -393,6 +394,7 @@ module tb_tsched;
           // a spill reload goes first, then the load operation, and the start waits for either
           begin
             automatic int kind = spilled[tile] ? 2 : (load_pass ? 1 : 0);
+            if (spilled[tile] && !has_work[tile]) spilled_idle_starts++;
             automatic int got = reload_kind.exists(tile) ? reload_kind[tile] : 0;
             if (got != kind) $error("tile %0d: reload kind %0d, expected %0d", tile, got, kind);
             if (kind != 0 && reload_busy) $error("tile %0d starts before its reload is done", tile);
@@ -610,7 +612,9 @@ module tb_tsched;
     spill_percent = 40;
     reload_stall  = 60;
     build_pass(8 * TILE, 4 * TILE - 5, 40, 1'b0);
+    reload_waits = 0;
     render("partial with spilled tiles");
+    if (reload_waits == 0) $fatal(1, "no reload request met backpressure");
     release_pool();
     stall = 30;
     build_pass(5 * TILE, 7 * TILE, 40, 1'b0);
@@ -631,7 +635,9 @@ module tb_tsched;
     partial = 1'b0;
     stale_percent = 50;
     build_pass(6 * TILE, 6 * TILE, 40, 1'b0);
+    spilled_idle_starts = 0;
     render("final with spilled tiles");
+    if (spilled_idle_starts == 0) $fatal(1, "no spilled tile without work was rendered");
     release_pool();
     load_pass = 1'b1;
     reload_stall = 0;
