@@ -88,6 +88,7 @@ module tb_tsched;
   int unsigned outstanding_max;
   longint unsigned outstanding_sum;
   longint unsigned busy_cycles;
+  longint unsigned data_beats;
 
   always @(posedge clk) begin
     now <= now + 1;
@@ -106,6 +107,7 @@ module tb_tsched;
       busy_cycles++;
     end
     if (rst_n && rd_data_valid && rd_data_ready) begin
+      data_beats++;
       if (rd_data.last) begin
         void'(reads.pop_front());
         beat = 0;
@@ -540,6 +542,7 @@ module tb_tsched;
     outstanding_max = 0;
     outstanding_sum = 0;
     busy_cycles = 0;
+    data_beats = 0;
     tiles_seen = 0;
     triangles_seen = 0;
     reloads_seen = 0;
@@ -567,9 +570,10 @@ module tb_tsched;
     // write-out frees every buffer of a render before it reports render_done
     while (tiles_in_flight.size() > 0 || buffer_free_valid) @(posedge clk);
     $display(
-        "%s: %0d tiles, %0d triangles, %0d reloads, %0d cycles, reads in flight %0d at most and %0.1f on average",
+        "%s: %0d tiles, %0d triangles, %0d reloads, %0d cycles, reads in flight %0d at most and %0.1f on average, read data on %0.1f%% of cycles",
         name, tiles_seen, triangles_seen, reloads_seen, now - start, outstanding_max,
-        busy_cycles == 0 ? 0.0 : real'(outstanding_sum) / real'(busy_cycles));
+        busy_cycles == 0 ? 0.0 : real'(outstanding_sum) / real'(busy_cycles),
+        100.0 * real'(data_beats) / real'(now - start));
   endtask
 
   task automatic release_pool();

@@ -87,9 +87,11 @@ each step, and their versions, are listed in `tools/README.rst`.
 
 - The system quad rate targets are not yet measured at the top level, because the workload test
   is not written.
-- The list reader reads the segments of one tile one after another, and a miss in its render
-  state cache stalls it for a whole memory round trip, so it averages about 7 of its 16 reads in
-  flight at memory latency 100 to 400 (`tsched_*`).
+- The list reader's own work, not memory, now bounds its rate. It takes a vertex span at one beat a
+  clock and then emits the entry's triangles at four clocks each, one entry after another, so on
+  the latency render of `tsched_*` it gives 5,435 triangles in 72,581 cycles with read data on 52%
+  of the cycles. A run instrumented by hand counted about 4,300 of those cycles in which it waited
+  for memory.
 - The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
   against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
   writes at 250 cycles carry only 0.13 bursts per clock.
