@@ -452,6 +452,7 @@ module tb_tsched;
   end
 
   int unsigned errors_logged;
+  string test_name;
   always @(posedge clk) if (rst_n && err_valid) errors_logged++;
 
   task automatic build_pass(int unsigned w, int unsigned h, int unsigned block_count,
@@ -708,7 +709,9 @@ module tb_tsched;
     // and the next render runs normally
     build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
     render("after the error");
-    $display("PASS %s", LANES == 1 ? "tsched_small" : "tsched_large");
+    if (!$value$plusargs("name=%s", test_name))
+      test_name = LANES == 1 ? "tsched_small" : "tsched_large";
+    $display("PASS %s", test_name);
     $finish;
   end
 
