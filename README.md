@@ -46,8 +46,9 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
 - Binning with exact edge-against-tile tests, 64 write-combining lines, the 1,024-entry tail
   cache, primitive blocks with vertex de-duplication, state records, segments and headers with
   epochs, and the read-after-write hold in the AXI master.
-- Tile walk in rectangular Morton order with headers read ahead, masked index and vertex
-  fetch, pointer and chain checks, and the render-side state cache.
+- Tile walk in rectangular Morton order with headers read ahead, segments, masked index
+  records and vertex spans fetched up to four tiles ahead with up to 16 reads in flight,
+  pointer and chain checks, and the render-side state cache.
 - Setup with exact edge functions and the top-left rule, exact depth planes through one
   reciprocal per triangle, 8x8 block rasterization with 4x MSAA coverage, scissor and viewport.
 - Quad ordering with tags and generation bits, the per-position interlock, reorder storage,
