@@ -78,7 +78,11 @@ module fsn_cfe
   fsn_err_t seq_err;
   logic pass_done;
   logic abort_done;
+  logic partial;
+  fsn_events_t events;
   logic discard_q;
+  logic notice_pending_q;
+  logic notice_late_q;
   logic clear;
   logic unit_abort;
   logic end_handed;
@@ -217,19 +221,30 @@ module fsn_cfe
       .err_o(seq_err),
       .pass_done_o(pass_done),
       .abort_done_o(abort_done),
+      .partial_o(partial),
       .clear_o(clear)
   );
 
   // a discard that starts outside a running pass still tells the sources once
+  // one that starts while an abort drains is told after it, with a low cycle between, so that
+  // the sources see a new rise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       discard_q <= 1'b0;
+      notice_pending_q <= 1'b0;
+      notice_late_q <= 1'b0;
     end else begin
       discard_q <= discard;
+      notice_late_q <= notice_pending_q && !ctrl_o.abort;
+      if (discard && !discard_q && !in_pass && ctrl_o.abort) begin
+        notice_pending_q <= 1'b1;
+      end else if (!ctrl_o.abort) begin
+        notice_pending_q <= 1'b0;
+      end
     end
   end
 
-  assign abort_o   = ctrl_o.abort || (discard && !discard_q);
+  assign abort_o   = ctrl_o.abort || (discard && !discard_q) || notice_late_q;
 
   // error log
   assign log_valid = {seq_err_valid, parse_err_valid, err_valid_i};
@@ -257,11 +272,16 @@ module fsn_cfe
   );
 
   // counters
+  always_comb begin
+    events = events_i;
+    events.partial_render = events_i.partial_render || partial;
+  end
+
   fsn_cfe_counters u_counters (
       .clk_i,
       .rst_ni,
       .clear_i(counter_clear),
-      .events_i,
+      .events_i(events),
       .mem_stats_i,
       .t_rp_i(t_rp),
       .t_rcd_i(t_rcd),

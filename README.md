@@ -46,8 +46,9 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
 - Binning with exact edge-against-tile tests, 64 write-combining lines, the 1,024-entry tail
   cache, primitive blocks with vertex de-duplication, state records, segments and headers with
   epochs, and the read-after-write hold in the AXI master.
-- Tile walk in rectangular Morton order with headers read ahead, masked index and vertex
-  fetch, pointer and chain checks, and the render-side state cache.
+- Tile walk in rectangular Morton order with headers read ahead, segments, masked index
+  records and vertex spans fetched up to four tiles ahead with up to 16 reads in flight,
+  pointer and chain checks, and the render-side state cache.
 - Setup with exact edge functions and the top-left rule, exact depth planes through one
   reciprocal per triangle, 8x8 block rasterization with 4x MSAA coverage, scissor and viewport.
 - Quad ordering with tags and generation bits, the per-position interlock, reorder storage,
@@ -79,6 +80,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
+| list reads in flight at memory latency 100 to 400, at most and on average | 16 list reads | 14 and 7.0 (both builds) | `make test TESTS="tsched_large tsched_small"` |
 | system quad rate on the opaque workload | 3.6 large, 0.9 small | not measured | |
 | clock, 2,222 ps at the slow corner | met | see `doc/synthesis.rst` | `make synth` |
 
@@ -86,27 +88,36 @@ each step, and their versions, are listed in `tools/README.rst`.
 
 - The system quad rate targets are not yet measured at the top level, because the workload test
   is not written.
-- The list reader streams tile headers ahead, but fetches each segment, primitive block and
-  vertex span one at a time, so it does not yet keep 16 reads in flight.
+- The list reader's own work, not memory, now bounds its rate. It takes a vertex span at one beat a
+  clock and then emits the entry's triangles at four clocks each, one entry after another, so on
+  the latency render of `tsched_*` it gives 5,435 triangles in 72,581 cycles with read data on 52%
+  of the cycles. A run instrumented by hand counted about 4,300 of those cycles in which it waited
+  for memory.
 - The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
   against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
   writes at 250 cycles carry only 0.13 bursts per clock.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
-- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
-  `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
+- Partial renders are built in the front end and the tile scheduler only (unit tests `cfe_partial*`,
+  `tsched_*`). The binner still logs `ERR_POOL_OVERFLOW` and `ERR_POOL_PRIMITIVE` with `abort` set,
+  so an overflow aborts the pass, and write-out has no spill and no reload port. The top level
+  answers each reload request at once without loading anything. No top-level test runs a partial
+  render yet.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
-- RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
-  `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
+- RGB565, RGB10A2, RGBA16F and blending are not built and are refused with `ERR_COMBINATION`, and
+  `tb_formats_*` fails for this reason. The load operation is accepted and the tile scheduler asks
+  for each load, but write-out does not load yet, so the tiles start cleared and `tb_load_*` fails
+  on the image.
 - Tile signatures, the signature compare and clear elision are not built. `tb_signature_*` fails.
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
 - Of the 30 planted faults in `dv/mutants/mutants.tsv`, M27 (ordering lane) and M30
   (rasterizer) survive their tests. Both change a default that is always overwritten or masked,
   but no equivalence proof finished within 20 minutes on these units, so the two rows stay out
   of `make mutants` until one does. Two other survivors are waived with their reasons, and M21
-  left the table when a timing fix removed its line.
+  left the table when a timing fix removed its line. M06's line went with the list reader's
+  one-at-a-time fetch, so `make mutants` reports it as removed.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
@@ -116,4 +127,4 @@ each step, and their versions, are listed in `tools/README.rst`.
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
   the wait for earlier header writes still passed its tests.
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
-  large build, `make synth`), and `fsn_bin_tile.sv` is past the 600-line split guideline.
+  large build, `make synth`), and `fsn_bin_tile.sv` and `fsn_tsched.sv` are past the 600-line split guideline.
