@@ -70,8 +70,9 @@ holds at least one row.
 
 A resolved target holds the resolve of :doc:`numerics`, and a per-sample
 target holds the four samples of each pixel next to each other in sample
-order. Bytes between the end of a row and the next row are never read or
-written.
+order. Bytes between the end of a row and the next row are never written. A
+load reads whole 16-byte beats, so it can read the bytes that follow the end of
+a row up to the next 16-byte boundary, and it ignores them.
 
 The target is cut into tiles of ``T`` x ``T`` pixels (32 in the large build, 16
 in the small one), with ``tiles_x = ceil(width / T)`` columns and
@@ -81,8 +82,12 @@ bottom row are clipped.
 
 At the start of a tile each enabled target is either cleared or loaded, as its
 ``load`` bit says. A clear sets every sample to the clear value. A load reads
-the tile's pixels from the target, and a resolved pixel is copied to all four
-of its samples.
+the tile's pixels from the target. A resolved pixel is copied to all four of
+its samples, and a per-sample target gives each sample its own value. Samples
+of pixels outside the target keep the clear value. Depth and stencil have no
+load operation and are always cleared, unless the tile is reloaded from its
+spill, which takes precedence over both the load and the clear of every
+target.
 
 Spill surfaces
 --------------
@@ -111,6 +116,86 @@ A color spill surface needs ``tiles_x * tiles_y * 4 * T * T * bpp`` bytes and
 the depth surface ``tiles_x * tiles_y * 16 * T * T`` bytes. A surface sized with
 ``T = 32`` is large enough for both builds. Spill surfaces are written only
 by partial renders, so a pass without one never touches them.
+
+After the color and depth of a tile, the spill sets the tile's ``spilled``
+flag with a one-beat write to its header (:doc:`parameter_buffer`) whose only
+strobe is byte 11, written as 0x01, so the other header fields are left as
+they are. The tile buffer is released, and the partial render can report
+``render_done``, only when every write of the spill, the header write
+included, has been answered. A reload of the tile in a later render is
+therefore never issued before its spill has landed.
+
+Write-out
+---------
+
+Write-out drains a finished tile buffer into memory and fills a free one before
+a tile is rendered into it. It contains two engines that run at the same time
+on different buffers, and they share the color and depth buffer ports of the
+tile (the color back end and the depth unit) with turns taken per request.
+
+The write engine takes a tile from the color back end once every update of its
+buffer has landed. It reads the tile one quad row at a time, 512 bits per
+color quad and 640 bits per depth quad, and sends each pixel row of each
+enabled target as one burst, or as two where the row crosses a 4 KB boundary.
+A tile end without ``partial`` writes the enabled targets, resolved or per
+sample and clipped at the target's edges. A tile end with ``partial`` spills
+instead, as described under Spill surfaces, in the order of the targets and
+then depth. Each spill row is ``T`` beats of one pixel each. The buffer is
+released when the last burst has left, or for a spill when the last response
+has come back.
+
+The load engine takes one request at a time on the reload channel. A request
+with ``reload`` set reads the spill of every enabled target and of depth. A
+request without it reads every enabled target whose ``load`` bit is set and
+leaves the rest of the buffer to its clear. The engine issues the read bursts
+of all surfaces of the tile in order, with up to the AXI master's budget for
+the unit in flight, and builds each quad from two pixel rows as the data
+returns. Rows and columns outside the target are not read and get the clear
+value. Each quad word is written into its buffer with ``write`` set, and
+``reload_done`` is pulsed for one cycle in the cycle after the last word has
+been accepted. A request that names no surface is answered the same way in
+the cycle after it is taken.
+
+A color word written by the load engine replaces the clear of its quad and
+target in the color back end, and a depth word replaces the depth unit's clear
+flag for its quad. Because a reload writes every word of every enabled surface,
+a tile whose ``RITEM_TILE_START`` carries ``reload`` needs no clear flag, and the
+ordering unit sends no depth clear for it.
+
+.. list-table:: Reload channel of ``fsn_wout``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``reload_valid_i``
+     - in
+     - a tile is to be loaded into a free buffer
+   * - ``reload_i``
+     - in
+     - ``fsn_tile_t`` with ``tile_x``, ``tile_y``, ``buffer`` and ``reload``
+   * - ``reload_ready_o``
+     - out
+     - the load engine is idle, never in reset or the first cycle after it
+   * - ``reload_done_o``
+     - out
+     - one-cycle pulse once every word of the request has been written
+
+Depth words are converted between the buffer's 40-bit samples (a 32-bit depth
+field and an 8-bit stencil) and the 4-byte spill samples. A D24S8 sample keeps
+depth bits 23:0 and stencil, and a D32F sample keeps its 32 bits and reloads
+with a stencil of zero.
+
+Read and write errors (``SLVERR``, ``DECERR``) are logged by the AXI master.
+Write-out counts the response of an errored write as any other, and writes the
+data of an errored read beat into the buffer as it came, so the tile completes
+and the pass is aborted through the error log. The ``tile_written`` event counts
+tiles written to their targets and not spills.
+
+Only ``FMT_RGBA8`` is built in the tile buffers, so spills and loads use 4
+bytes a sample. The scheduler's side of the reload channel is not connected at
+the top level yet, so partial renders and the load operation do not reach these
+engines in a full pass.
 
 Signature array
 ---------------

@@ -53,6 +53,35 @@ Each name below runs as ``tb_<name>_large`` and ``tb_<name>_small``.
 
 ``make regress`` adds ``tb_random_*`` on 10 seeds and ``tb_fuzz_long_*`` on 25 seeds.
 
+Color and write-out unit test
+-----------------------------
+
+``color_large`` and ``color_small`` connect the color back end, the depth unit and write-out
+to a memory model with random stalls, late write responses and in-order read data, and check
+every byte of memory after each render against a per-sample model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Stimulus and check
+   * - write
+     - Retired quads with random coverage and write masks, written resolved and per sample,
+       clipped at the target's edges, with and without backpressure
+   * - spill
+     - Every enabled target and depth of every tile spilled, the header's spilled flag set with
+       the other header bytes unchanged, and each buffer released before ``render_done``
+   * - reload
+     - Tiles reloaded from a spill that carries new depth, rendered again and spilled again,
+       then reloaded and written to the targets, for D24S8 and D32F
+   * - load
+     - Resolved and per-sample targets loaded, clipped at the edges, with targets that clear
+       beside targets that load
+   * - errors
+     - A write response error during a spill and a read error during a reload, with two reads
+       in flight and stalls on every port, and the render still complete
+
 Planned tests
 -------------
 

@@ -38,6 +38,7 @@ rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
+rtl/wout/fsn_wout_load.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv

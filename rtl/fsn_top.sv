@@ -126,6 +126,11 @@ module fsn_top
   logic zbuf_req_ready;
   logic zbuf_rsp_valid;
   fsn_zbuf_rsp_t zbuf_rsp;
+  logic reload_valid;
+  fsn_tile_t reload;
+  logic reload_ready;
+  logic reload_done;
+  logic unused_reload;
   logic cbuf_req_valid;
   fsn_cbuf_req_t cbuf_req;
   logic cbuf_req_ready;
@@ -318,6 +323,12 @@ module fsn_top
       .status_o(status[UNIT_TSCHED])
   );
 
+  // The scheduler's side of the reload channel is not in this tree yet, so
+  // no reload is asked for and its answers are unread.
+  assign reload_valid = 1'b0;
+  assign reload = '0;
+  assign unused_reload = ^{reload_ready, reload_done};
+
   // setup
   fsn_setup #(
       .CFG(CFG)
@@ -467,6 +478,10 @@ module fsn_top
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .reload_valid_i(reload_valid),
+      .reload_i(reload),
+      .reload_ready_o(reload_ready),
+      .reload_done_o(reload_done),
       .cbuf_req_valid_o(cbuf_req_valid),
       .cbuf_req_o(cbuf_req),
       .cbuf_req_ready_i(cbuf_req_ready),

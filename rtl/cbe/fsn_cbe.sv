@@ -16,10 +16,7 @@ module fsn_cbe
     input logic buffer_free_valid_i,
     input logic buffer_free_i,
     input logic cbuf_req_valid_i,
-    // reload writes are not built, so the write data is unread
-    // verilator lint_off UNUSEDSIGNAL
     input fsn_cbuf_req_t cbuf_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic cbuf_req_ready_o,
     output logic cbuf_rsp_valid_o,
     output fsn_cbuf_rsp_t cbuf_rsp_o,
@@ -167,8 +164,10 @@ module fsn_cbe
         .done_o(bank_done[b]),
         .done_buffer_o(bank_done_buffer[b]),
         .read_valid_i(bank_read_valid[b]),
+        .read_write_i(cbuf_req_i.write),
         .read_buffer_i(cbuf_req_i.buffer),
         .read_addr_i(BankAddrWidth'({cbuf_req_i.target[TargetWidth-1:0], read_quad})),
+        .read_wdata_i(cbuf_req_i.data),
         .read_ready_o(bank_read_ready[b]),
         .read_data_o(bank_read_data[b]),
         .idle_o(bank_idle[b])
@@ -214,6 +213,11 @@ module fsn_cbe
       end
 
       if (buffer_free_valid_i) cleared_q[buffer_free_i] <= '1;
+
+      // a reload write replaces the clear of its word
+      if (read_accept && cbuf_req_i.write) begin
+        cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]] <= 1'b0;
+      end
     end
   end
 
@@ -241,7 +245,7 @@ module fsn_cbe
                                  : BankQuadWidth'(cbuf_req_i.word);
 
   for (genvar b = 0; b < Banks; b++) begin : g_read
-    assign bank_read_valid[b] = cbuf_req_valid_i && !cbuf_req_i.write && (read_bank == BankSelWidth'(b));
+    assign bank_read_valid[b] = cbuf_req_valid_i && (read_bank == BankSelWidth'(b));
   end
 
   assign cbuf_req_ready_o = bank_read_ready[read_bank];
@@ -254,8 +258,8 @@ module fsn_cbe
       read_clear_q <= '0;
       read_bank_q <= '0;
     end else begin
-      cbuf_rsp_valid_o <= read_accept;
-      if (read_accept) begin
+      cbuf_rsp_valid_o <= read_accept && !cbuf_req_i.write;
+      if (read_accept && !cbuf_req_i.write) begin
         read_cleared_q <= cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]];
         read_clear_q <= clear_value[cbuf_req_i.target[TargetWidth-1:0]];
         read_bank_q <= read_bank;
@@ -300,7 +304,12 @@ module fsn_cbe
       tile_ready_valid_o && !tile_ready_ready_i |=> tile_ready_valid_o && $stable(
       tile_ready_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cbuf_req_valid_i |-> !cbuf_req_i.write);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cbuf_req_valid_i && !cbuf_req_ready_o |=> cbuf_req_valid_i && $stable(
+      cbuf_req_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cbuf_req_valid_i && cbuf_req_i.write |-> !(tile_pending_q && (cbuf_req_i.buffer == tile_q.tile.buffer)));
   for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_valid_i[l] && !retire_ready_o[l] |=> retire_valid_i[l] && $stable(

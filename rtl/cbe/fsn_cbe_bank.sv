@@ -23,8 +23,10 @@ module fsn_cbe_bank
     output logic                                             done_buffer_o,
 
     input  logic                     read_valid_i,
+    input  logic                     read_write_i,
     input  logic                     read_buffer_i,
     input  logic [BankAddrWidth-1:0] read_addr_i,
+    input  logic [    WordWidth-1:0] read_wdata_i,
     output logic                     read_ready_o,
     output logic [    WordWidth-1:0] read_data_o,
 
@@ -138,7 +140,7 @@ module fsn_cbe_bank
       || ((state_q == BANK_IDLE) && in_valid_i && (in_targets_i == '0));
   assign done_buffer_o = (state_q == BANK_IDLE) ? in_buffer_i : buffer_q;
 
-  // ram port, shared with the write-out reads of the other buffer
+  // ram port, shared with the write-out reads and reload writes of the other buffer
   assign engine_req = (state_q == BANK_READ) || (state_q == BANK_MERGE);
   assign engine_we = (state_q == BANK_MERGE) || ((state_q == BANK_READ) && (full_write || cleared_q[target]));
   assign read_ready_o = !(engine_req && (read_buffer_i == buffer_q));
@@ -154,6 +156,9 @@ module fsn_cbe_bank
   assign ram_wdata = merged;
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
+    logic engine_owns;
+    assign engine_owns = engine_req && (buffer_q == 1'(b));
+
     fsn_ram_1rw #(
         .WIDTH(WordWidth),
         .DEPTH(RTS * BankQuads)
@@ -161,9 +166,9 @@ module fsn_cbe_bank
         .clk_i,
         .rst_ni,
         .req_i  (ram_req[b]),
-        .we_i   (engine_req && (buffer_q == 1'(b)) && ram_we),
-        .addr_i ((engine_req && (buffer_q == 1'(b))) ? ram_addr : read_addr_i),
-        .wdata_i(ram_wdata),
+        .we_i   (engine_owns ? ram_we : read_write_i),
+        .addr_i (engine_owns ? ram_addr : read_addr_i),
+        .wdata_i(engine_owns ? ram_wdata : read_wdata_i),
         .wmask_i(1'b1),
         .rdata_o(ram_rdata[b])
     );
@@ -172,7 +177,7 @@ module fsn_cbe_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_sel_q <= 1'b0;
-    end else if (read_valid_i && read_ready_o) begin
+    end else if (read_valid_i && read_ready_o && !read_write_i) begin
       read_sel_q <= read_buffer_i;
     end
   end

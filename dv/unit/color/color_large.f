@@ -2,5 +2,8 @@ rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
+rtl/zs/fsn_zs_lane.sv
+rtl/zs/fsn_zs.sv
+rtl/wout/fsn_wout_load.sv
 rtl/wout/fsn_wout.sv
 dv/unit/color/tb_color.sv

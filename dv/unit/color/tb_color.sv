@@ -1,19 +1,33 @@
 module tb_color;
   import fsn_pkg::*;
 
-  localparam int unsigned MemBytes = 1 << 20;
+`ifdef FSN_SMALL
+  localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
+`else
+  localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
+`endif
+  localparam int unsigned Lanes = CFG.lanes;
+  localparam int unsigned Targets = CFG.render_targets;
+  localparam int unsigned Tile = CFG.tile_size;
+  localparam int unsigned TileWidth = $clog2(Tile);
+  localparam int unsigned MemBytes = 1 << 21;
+  localparam int unsigned TargetRegion = 1 << 17;
+  localparam int unsigned SpillRegion = 1 << 18;
+  localparam int unsigned SpillArea = 1 << 19;
+  localparam int unsigned DepthSpillArea = SpillArea + Targets * SpillRegion;
+  localparam int unsigned HeaderArea = MemBytes - (1 << 16);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  logic [LANES-1:0] retire_valid;
-  fsn_retire_t [LANES-1:0] retire;
-  logic [LANES-1:0] retire_ready;
+  logic [Lanes-1:0] retire_valid;
+  fsn_retire_t [Lanes-1:0] retire;
+  logic [Lanes-1:0] retire_ready;
   logic tile_done_valid;
   fsn_tile_done_t tile_done;
   logic tile_done_ready;
-  fsn_render_state_t [FSN_CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [CFG.state_sets-1:0] rstate;
   fsn_pass_t pass;
   logic buffer_free_valid;
   logic buffer_free;
@@ -29,6 +43,7 @@ module tb_color;
   fsn_events_t wout_events;
   fsn_status_t cbe_status;
   fsn_status_t wout_status;
+  fsn_status_t zs_status;
   logic wr_req_valid;
   fsn_mem_req_t wr_req;
   logic wr_req_ready;
@@ -39,13 +54,30 @@ module tb_color;
   fsn_mem_wrsp_t wr_rsp;
   logic rd_req_valid;
   fsn_mem_req_t rd_req;
+  logic rd_req_ready;
+  logic rd_data_valid;
+  fsn_mem_rdata_t rd_data;
   logic rd_data_ready;
   logic zbuf_req_valid;
   fsn_zbuf_req_t zbuf_req;
+  logic zbuf_req_ready;
+  logic zbuf_rsp_valid;
+  fsn_zbuf_rsp_t zbuf_rsp;
   logic err_valid;
   fsn_err_t err;
+  logic reload_valid;
+  fsn_tile_t reload;
+  logic reload_ready;
+  logic reload_done;
+  logic [Lanes-1:0] zs_req_valid;
+  fsn_zs_req_t [Lanes-1:0] zs_req;
+  logic [Lanes-1:0] zs_req_ready;
+  logic [Lanes-1:0] zs_rsp_valid;
+  fsn_zs_rsp_t [Lanes-1:0] zs_rsp;
 
-  fsn_cbe u_cbe (
+  fsn_cbe #(
+      .CFG(CFG)
+  ) u_cbe (
       .clk_i(clk),
       .rst_ni(rst_n),
       .retire_valid_i(retire_valid),
@@ -70,13 +102,41 @@ module tb_color;
       .status_o(cbe_status)
   );
 
-  fsn_wout u_wout (
+  fsn_zs #(
+      .CFG(CFG)
+  ) u_zs (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .zs_req_valid_i(zs_req_valid),
+      .zs_req_i(zs_req),
+      .zs_req_ready_o(zs_req_ready),
+      .zs_rsp_valid_o(zs_rsp_valid),
+      .zs_rsp_o(zs_rsp),
+      .zs_rsp_ready_i('1),
+      .rstate_i(rstate),
+      .pass_i(pass),
+      .ctrl_i('0),
+      .zbuf_req_valid_i(zbuf_req_valid),
+      .zbuf_req_i(zbuf_req),
+      .zbuf_req_ready_o(zbuf_req_ready),
+      .zbuf_rsp_valid_o(zbuf_rsp_valid),
+      .zbuf_rsp_o(zbuf_rsp),
+      .status_o(zs_status)
+  );
+
+  fsn_wout #(
+      .CFG(CFG)
+  ) u_wout (
       .clk_i(clk),
       .rst_ni(rst_n),
       .tile_ready_valid_i(tile_ready_valid),
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .reload_valid_i(reload_valid),
+      .reload_i(reload),
+      .reload_ready_o(reload_ready),
+      .reload_done_o(reload_done),
       .cbuf_req_valid_o(cbuf_req_valid),
       .cbuf_req_o(cbuf_req),
       .cbuf_req_ready_i(cbuf_req_ready),
@@ -84,16 +144,16 @@ module tb_color;
       .cbuf_rsp_i(cbuf_rsp),
       .zbuf_req_valid_o(zbuf_req_valid),
       .zbuf_req_o(zbuf_req),
-      .zbuf_req_ready_i(1'b1),
-      .zbuf_rsp_valid_i(1'b0),
-      .zbuf_rsp_i('0),
+      .zbuf_req_ready_i(zbuf_req_ready),
+      .zbuf_rsp_valid_i(zbuf_rsp_valid),
+      .zbuf_rsp_i(zbuf_rsp),
       .buffer_free_valid_o(buffer_free_valid),
       .buffer_free_o(buffer_free),
       .rd_req_valid_o(rd_req_valid),
       .rd_req_o(rd_req),
-      .rd_req_ready_i(1'b1),
-      .rd_data_valid_i(1'b0),
-      .rd_data_i('0),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i(rd_data),
       .rd_data_ready_o(rd_data_ready),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_o(wr_req),
@@ -110,23 +170,35 @@ module tb_color;
       .status_o(wout_status)
   );
 
-  // memory sink with random stalls and late responses
+  // memory with random stalls, late responses and injected errors
   logic [7:0] mem[MemBytes];
   logic [7:0] expect_mem[MemBytes];
   fsn_mem_req_t bursts[$];
+  fsn_mem_req_t read_bursts[$];
   int unsigned beat_in_burst;
+  int unsigned read_beat;
   int unsigned responses_due[$];
   int unsigned now;
   int unsigned stall;
   int unsigned render_done_count;
+  int unsigned write_bursts_seen;
+  int unsigned read_beats_seen;
+  int unsigned write_error_at;
+  int unsigned read_error_at;
+  int unsigned write_errors_sent;
+  int unsigned read_errors_sent;
+  int unsigned reload_done_count;
+  int unsigned max_reads_out;
 
   always @(posedge clk) begin
     now <= now + 1;
     wr_req_ready <= $urandom_range(0, 99) >= stall;
     wr_data_ready <= $urandom_range(0, 99) >= stall;
+    rd_req_ready <= $urandom_range(0, 99) >= stall && read_bursts.size() < max_reads_out;
     if (rst_n && wr_req_valid && wr_req_ready) begin
       if (13'(wr_req.addr[11:0]) + ((13'(wr_req.len) + 1) << 4) > 13'd4096)
         $error("burst crosses 4 KB");
+      if (wr_req.addr >= MemBytes) $error("write outside memory at %h", wr_req.addr);
       bursts.push_back(wr_req);
     end
     if (rst_n && wr_data_valid && wr_data_ready) begin
@@ -145,14 +217,49 @@ module tb_color;
       end
     end
     wr_rsp_valid <= 1'b0;
+    wr_rsp <= '{error: 1'b0};
     if (responses_due.size() > 0 && responses_due[0] <= now) begin
       void'(responses_due.pop_front());
       wr_rsp_valid <= 1'b1;
+      write_bursts_seen++;
+      if (write_error_at != 0 && write_bursts_seen == write_error_at) begin
+        wr_rsp <= '{error: 1'b1};
+        write_errors_sent++;
+      end
+    end
+
+    // reads, in order, with gaps
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      if (13'(rd_req.addr[11:0]) + ((13'(rd_req.len) + 1) << 4) > 13'd4096)
+        $error("read burst crosses 4 KB");
+      if (rd_req.addr >= MemBytes) $error("read outside memory at %h", rd_req.addr);
+      if (rd_req.addr[3:0] != 0) $error("unaligned read at %h", rd_req.addr);
+      read_bursts.push_back(rd_req);
+    end
+    if (rst_n && rd_data_valid && rd_data_ready) begin
+      read_beats_seen++;
+      if (rd_data.last) begin
+        void'(read_bursts.pop_front());
+        read_beat = 0;
+      end else begin
+        read_beat++;
+      end
+    end
+    if (!rd_data_valid || rd_data_ready) begin
+      rd_data_valid <= 1'b0;
+      if (read_bursts.size() > 0 && $urandom_range(0, 99) >= stall) begin
+        automatic fsn_mem_req_t head = read_bursts[0];
+        automatic logic error = (read_error_at != 0) && (read_beats_seen + 1 == read_error_at);
+        rd_data_valid <= 1'b1;
+        for (int k = 0; k < 16; k++) rd_data.data[8*k+:8] <= mem[head.addr+16*read_beat+k];
+        rd_data.last  <= (read_beat == int'(head.len));
+        rd_data.error <= error;
+        if (error) read_errors_sent++;
+      end
     end
     if (wout_status.render_done) render_done_count++;
+    if (reload_done) reload_done_count++;
   end
-
-  assign wr_rsp = '{error: 1'b0};
 
   logic [1:0] buffer_busy;
   always @(posedge clk) if (rst_n && buffer_free_valid) buffer_busy[buffer_free] = 1'b0;
@@ -184,103 +291,186 @@ module tb_color;
     endcase
   endfunction
 
-  // per-sample model of the target, 4 bytes a sample
-  logic [31:0] model[8192][4];
-  int unsigned width, height, pitch, tiles_x, tiles_y;
-  logic per_sample;
+  // per-sample model of every target and of depth, over whole tiles
+  localparam int unsigned ModelPixels = 8 * Tile * 4 * Tile;
+  logic [31:0] model[Targets][ModelPixels][4];
+  logic [31:0] depth_model[ModelPixels][4];
+  int unsigned width, height, tiles_x, tiles_y, model_width;
+  logic [Targets-1:0] enabled;
+  int unsigned passes_set_up = 0;
 
-  task automatic run_pass(int unsigned w, int unsigned h, logic layout,
-                          int unsigned quads_per_tile);
-    logic [31:0] clear;
-    addr_t base = addr_t'($urandom_range(0, 15)) << 4;
+  function automatic int unsigned model_index(int unsigned x, int unsigned y);
+    return y * model_width + x;
+  endfunction
+
+  function automatic addr_t spill_addr(int unsigned surface, int unsigned tx, int unsigned ty,
+                                       int unsigned i, int unsigned j, int unsigned s);
+    addr_t base = (surface >= Targets) ? pass.depth_spill_base : pass.target[surface].spill_base;
+    return base + addr_t'(tiles_x * ty + tx) * 16 * Tile * Tile + addr_t'((Tile * j + i) * 4 + s) * 4;
+  endfunction
+
+  function automatic logic [31:0] depth_clear_stored();
+    if (pass.depth_format == DEPTH_D32F) return pass.depth_clear;
+    return {pass.stencil_clear, pass.depth_clear[23:0]};
+  endfunction
+
+  // pass set-up: targets, spill surfaces and headers at random aligned offsets
+  task automatic setup_pass(int unsigned w, int unsigned h, logic [Targets-1:0] targets,
+                            logic [Targets-1:0] layout, logic [Targets-1:0] load);
     width = w;
     height = h;
-    per_sample = layout;
-    pitch = ((layout ? 16 : 4) * w + 15) / 16 * 16 + 16 * $urandom_range(0, 3);
-    tiles_x = (w + TILE - 1) / TILE;
-    tiles_y = (h + TILE - 1) / TILE;
-    clear = $urandom;
+    enabled = targets;
+    tiles_x = (w + Tile - 1) / Tile;
+    tiles_y = (h + Tile - 1) / Tile;
+    model_width = tiles_x * Tile;
+    if (tiles_x * tiles_y * Tile * Tile > ModelPixels) $fatal(1, "pass too large for the model");
     pass = '0;
     pass.width = 14'(w);
     pass.height = 14'(h);
-    pass.target_enable = 4'b0001;
-    pass.target[0].base = base;
-    pass.target[0].pitch = 20'(pitch);
-    pass.target[0].format = FMT_RGBA8;
-    pass.target[0].per_sample = layout;
-    pass.target[0].clear_value = 64'(clear);
-    for (int s = 0; s < FSN_CFG.state_sets; s++) begin
+    pass.target_enable = 4'(targets);
+    pass.depth_format = fsn_depth_format_e'(passes_set_up % 2);
+    passes_set_up++;
+    pass.depth_clear = $urandom;
+    pass.stencil_clear = 8'($urandom);
+    pass.depth_spill_base = addr_t'(DepthSpillArea + 16 * $urandom_range(0, 255));
+    pass.header_base = addr_t'(HeaderArea + 16 * $urandom_range(0, 63));
+    for (int t = 0; t < Targets; t++) begin
+      automatic
+      int unsigned
+      pitch = ((layout[t] ? 16 : 4) * w + 15) / 16 * 16 + 16 * $urandom_range(
+          0, 3
+      );
+      if (pitch * h > TargetRegion - 256) $fatal(1, "target too large for its region");
+      pass.target[t].base = addr_t'(t * TargetRegion + 16 * $urandom_range(0, 15));
+      pass.target[t].pitch = 20'(pitch);
+      pass.target[t].format = FMT_RGBA8;
+      pass.target[t].per_sample = layout[t];
+      pass.target[t].load = load[t];
+      pass.target[t].clear_value = {32'($urandom), 32'($urandom)};
+      pass.target[t].spill_base =
+          addr_t'(SpillArea + t * SpillRegion + 16 * $urandom_range(0, 255));
+    end
+    for (int s = 0; s < CFG.state_sets; s++) begin
       rstate[s] = '0;
-      rstate[s].blend.target[0].write_mask = (s == 0) ? 4'hf : 4'($urandom_range(0, 15));
+      for (int t = 0; t < Targets; t++)
+      rstate[s].blend.target[t].write_mask = (s == 0) ? 4'hf : 4'($urandom_range(0, 15));
     end
-    for (int i = 0; i < w * h; i++) for (int s = 0; s < 4; s++) model[i][s] = clear;
     for (int i = 0; i < MemBytes; i++) begin
-      mem[i] = 8'h5a;
-      expect_mem[i] = 8'h5a;
+      mem[i] = 8'($urandom);
+      expect_mem[i] = mem[i];
     end
+    for (int t = 0; t < Targets; t++)
+      for (int i = 0; i < tiles_x * tiles_y * Tile * Tile; i++)
+        for (int s = 0; s < 4; s++) model[t][i][s] = pass.target[t].clear_value[31:0];
+  endtask
 
-    for (int ty = 0; ty < tiles_y; ty++) begin
-      for (int tx = 0; tx < tiles_x; tx++) begin
-        automatic logic buffer = 1'((ty * tiles_x + tx) % 2);
-        automatic int unsigned sent = 0;
-        while (buffer_busy[buffer]) @(posedge clk);
-        // quads of the tile, a position is never on two lanes at once
-        while (sent < quads_per_tile) begin
-          automatic logic [LANES-1:0] busy;
-          automatic int taken[$];
-          @(posedge clk);
-          for (int l = 0; l < LANES; l++) begin
-            busy[l] = retire_valid[l] && !retire_ready[l];
-            if (busy[l]) taken.push_back(int'({retire[l].quad_y, retire[l].quad_x}));
+  task automatic send_quads(int unsigned tx, int unsigned ty, logic buffer, int unsigned quads);
+    int unsigned sent = 0;
+    while (sent < quads) begin
+      automatic logic [Lanes-1:0] busy;
+      automatic int taken[$];
+      @(posedge clk);
+      for (int l = 0; l < Lanes; l++) begin
+        busy[l] = retire_valid[l] && !retire_ready[l];
+        if (busy[l]) taken.push_back(int'({retire[l].quad_y, retire[l].quad_x}));
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        if (!busy[l]) begin
+          automatic fsn_retire_t r = '0;
+          automatic int unsigned qx = $urandom_range(0, Tile / 2 - 1);
+          automatic int unsigned qy = $urandom_range(0, Tile / 2 - 1);
+          automatic logic clash = 1'b0;
+          foreach (taken[i])
+          if (taken[i] == int'({(TileWidth - 1)'(qy), (TileWidth - 1)'(qx)})) clash = 1'b1;
+          if (clash || sent >= quads || $urandom_range(0, 99) < stall) begin
+            retire_valid[l] <= 1'b0;
+            continue;
           end
-          for (int l = 0; l < LANES; l++) begin
-            if (!busy[l]) begin
-              automatic fsn_retire_t r = '0;
-              automatic int unsigned qx = $urandom_range(0, TILE / 2 - 1);
-              automatic int unsigned qy = $urandom_range(0, TILE / 2 - 1);
-              automatic logic clash = 1'b0;
-              foreach (taken[i])
-              if (taken[i] == int'({(TILE_W - 1)'(qy), (TILE_W - 1)'(qx)})) clash = 1'b1;
-              if (clash || sent >= quads_per_tile || $urandom_range(0, 99) < stall) begin
-                retire_valid[l] <= 1'b0;
-                continue;
-              end
-              taken.push_back(int'({(TILE_W - 1)'(qy), (TILE_W - 1)'(qx)}));
-              r.buffer = buffer;
-              r.quad_x = (TILE_W - 1)'(qx);
-              r.quad_y = (TILE_W - 1)'(qy);
-              r.mask   = ($urandom_range(0, 3) == 0) ? '1 : coverage_t'($urandom);
-              r.slot   = slot_t'($urandom_range(0, 2));
-              for (int p = 0; p < 4; p++)
-              for (int c = 0; c < 4; c++) r.color[0][p][c] = random_half();
-              retire[l] <= r;
-              retire_valid[l] <= 1'b1;
-              sent++;
-              for (int p = 0; p < 4; p++) begin
-                automatic int unsigned px = tx * TILE + 2 * qx + p % 2;
-                automatic int unsigned py = ty * TILE + 2 * qy + p / 2;
-                for (int s = 0; s < 4; s++) begin
-                  if (r.mask[4*p+s] && px < w && py < h) begin
-                    for (int c = 0; c < 4; c++) begin
-                      if (rstate[r.slot].blend.target[0].write_mask[c])
-                        model[py*w+px][s][8*c+:8] = to_unorm8(r.color[0][p][c]);
-                    end
+          taken.push_back(int'({(TileWidth - 1)'(qy), (TileWidth - 1)'(qx)}));
+          r.buffer = buffer;
+          r.quad_x = (TileWidth - 1)'(qx);
+          r.quad_y = (TileWidth - 1)'(qy);
+          r.mask   = ($urandom_range(0, 3) == 0) ? '1 : coverage_t'($urandom);
+          r.slot   = slot_t'($urandom_range(0, 2));
+          for (int t = 0; t < Targets; t++)
+          for (int p = 0; p < 4; p++) for (int c = 0; c < 4; c++) r.color[t][p][c] = random_half();
+          retire[l] <= r;
+          retire_valid[l] <= 1'b1;
+          sent++;
+          for (int p = 0; p < 4; p++) begin
+            automatic int unsigned px = tx * Tile + 2 * qx + p % 2;
+            automatic int unsigned py = ty * Tile + 2 * qy + p / 2;
+            for (int t = 0; t < Targets; t++) begin
+              if (!enabled[t]) continue;
+              for (int s = 0; s < 4; s++) begin
+                if (r.mask[4*p+s]) begin
+                  for (int c = 0; c < 4; c++) begin
+                    if (rstate[r.slot].blend.target[t].write_mask[c])
+                      model[t][model_index(px, py)][s][8*c+:8] = to_unorm8(r.color[t][p][c]);
                   end
                 end
               end
             end
           end
         end
-        // wait until every lane has handed over its last quad
-        begin
-          automatic logic [LANES-1:0] waiting;
-          do begin
-            @(posedge clk);
-            waiting = retire_valid & ~retire_ready;
-            retire_valid <= waiting;
-          end while (waiting != '0);
-        end
-        // the previous tile in this buffer must have left before the next one lands
+      end
+    end
+    // wait until every lane has handed over its last quad
+    begin
+      automatic logic [Lanes-1:0] waiting;
+      do begin
+        @(posedge clk);
+        waiting = retire_valid & ~retire_ready;
+        retire_valid <= waiting;
+      end while (waiting != '0);
+    end
+  endtask
+
+  // every lane clears its own bank
+  task automatic clear_depth(logic buffer);
+    logic [Lanes-1:0] pending = '1;
+    for (int l = 0; l < Lanes; l++) zs_req[l] <= '{op: ZS_CLEAR, buffer: buffer, default: '0};
+    zs_req_valid <= '1;
+    while (pending != '0) begin
+      @(posedge clk);
+      pending = pending & ~zs_req_ready;
+      zs_req_valid <= pending;
+    end
+  endtask
+
+  task automatic reload_tile(int unsigned tx, int unsigned ty, logic buffer, logic from_spill);
+    int unsigned done_before = reload_done_count;
+    reload <= '{
+        tile_x: TILE_POS_W'(tx),
+        tile_y: TILE_POS_W'(ty),
+        buffer: buffer,
+        reload: from_spill,
+        last: 1'b0,
+        partial: 1'b0
+    };
+    reload_valid <= 1'b1;
+    do @(posedge clk); while (!reload_ready);
+    reload_valid <= 1'b0;
+    for (int i = 0; i < 100000 && reload_done_count == done_before; i++) @(posedge clk);
+    if (reload_done_count != done_before + 1) begin
+      $display(
+          "load gen %0d row %0d surface %0d, con %0d surface %0d row %0d beat %0d, out %0d, reads %0d",
+          u_wout.u_load.gen_state_q, u_wout.u_load.gen_row_q, u_wout.u_load.gen_surface_q,
+          u_wout.u_load.con_active_q, u_wout.u_load.con_surface_q, u_wout.u_load.con_row_q,
+          u_wout.u_load.con_beat_q, u_wout.u_load.out_valid_q, read_bursts.size());
+      $fatal(1, "reload of tile %0d,%0d not done", tx, ty);
+    end
+  endtask
+
+  // render every tile once, reloading or clearing first, and end it as a write or a spill
+  task automatic render(logic from_spill, logic load, logic partial, int unsigned quads);
+    for (int ty = 0; ty < tiles_y; ty++) begin
+      for (int tx = 0; tx < tiles_x; tx++) begin
+        automatic logic buffer = 1'((ty * tiles_x + tx) % 2);
+        while (buffer_busy[buffer]) @(posedge clk);
+        if (from_spill || load) reload_tile(tx, ty, buffer, from_spill);
+        if (!from_spill) clear_depth(buffer);
+        send_quads(tx, ty, buffer, quads);
         @(posedge clk);
         tile_done_valid <= 1'b1;
         buffer_busy[buffer] = 1'b1;
@@ -288,45 +478,148 @@ module tb_color;
             tile_x: TILE_POS_W'(tx),
             tile_y: TILE_POS_W'(ty),
             buffer: buffer,
-            reload: 1'b0,
+            reload: from_spill,
             last: (tx == tiles_x - 1 && ty == tiles_y - 1),
-            partial: 1'b0
+            partial: partial
         };
         do @(posedge clk); while (!tile_done_ready);
         tile_done_valid <= 1'b0;
       end
     end
-
-    // wait for the render to end
-    for (int i = 0; i < 200000 && render_done_count == 0; i++) @(posedge clk);
+    for (int i = 0; i < 400000 && render_done_count == 0; i++) @(posedge clk);
     if (render_done_count != 1) $fatal(1, "render_done seen %0d times", render_done_count);
     render_done_count = 0;
+    if (partial && (buffer_busy != '0)) $fatal(1, "a spilled buffer was not freed");
+  endtask
 
-    // expected bytes
-    for (int y = 0; y < h; y++) begin
-      for (int x = 0; x < w; x++) begin
-        if (layout) begin
-          for (int s = 0; s < 4; s++)
-          for (int k = 0; k < 4; k++)
-          expect_mem[base+y*pitch+(4*x+s)*4+k] = model[y*w+x][s][8*k+:8];
-        end else begin
-          for (int k = 0; k < 4; k++) begin
-            automatic int unsigned sum = 2;
-            for (int s = 0; s < 4; s++) sum += model[y*w+x][s][8*k+:8];
-            expect_mem[base+y*pitch+4*x+k] = 8'(sum / 4);
+  // expected target bytes from the model
+  task automatic expect_targets();
+    for (int t = 0; t < Targets; t++) begin
+      if (!enabled[t]) continue;
+      for (int y = 0; y < height; y++) begin
+        for (int x = 0; x < width; x++) begin
+          automatic addr_t row = pass.target[t].base + addr_t'(y) * pass.target[t].pitch;
+          if (pass.target[t].per_sample) begin
+            for (int s = 0; s < 4; s++)
+            for (int k = 0; k < 4; k++)
+            expect_mem[row+(4*x+s)*4+k] = model[t][model_index(x, y)][s][8*k+:8];
+          end else begin
+            for (int k = 0; k < 4; k++) begin
+              automatic int unsigned sum = 2;
+              for (int s = 0; s < 4; s++) sum += model[t][model_index(x, y)][s][8*k+:8];
+              expect_mem[row+4*x+k] = 8'(sum / 4);
+            end
           end
         end
       end
     end
-    for (int i = 0; i < MemBytes; i++) begin
-      if (mem[i] !== expect_mem[i]) begin
-        $error("%0dx%0d %s: byte %0d is %h, expected %h", w, h, layout ? "per sample" : "resolved",
-               i - int'(base), mem[i], expect_mem[i]);
-        break;
+  endtask
+
+  // expected spill bytes, headers with the spilled flag, and depth as the model holds it
+  task automatic expect_spill();
+    for (int ty = 0; ty < tiles_y; ty++) begin
+      for (int tx = 0; tx < tiles_x; tx++) begin
+        expect_mem[pass.header_base+16*(tiles_x*ty+tx)+11] = 8'h01;
+        for (int j = 0; j < Tile; j++) begin
+          for (int i = 0; i < Tile; i++) begin
+            automatic int unsigned index = model_index(tx * Tile + i, ty * Tile + j);
+            for (int s = 0; s < 4; s++) begin
+              for (int t = 0; t < Targets; t++) begin
+                if (!enabled[t]) continue;
+                for (int k = 0; k < 4; k++)
+                expect_mem[spill_addr(t, tx, ty, i, j, s)+k] = model[t][index][s][8*k+:8];
+              end
+              for (int k = 0; k < 4; k++)
+              expect_mem[spill_addr(Targets, tx, ty, i, j, s)+k] = depth_model[index][s][8*k+:8];
+            end
+          end
+        end
       end
     end
-    $display("%0dx%0d %s, %0d tiles checked", w, h, layout ? "per sample" : "resolved",
+  endtask
+
+  task automatic compare(string what);
+    int unsigned errors = 0;
+    for (int i = 0; i < MemBytes; i++) begin
+      if (mem[i] !== expect_mem[i]) begin
+        if (errors < 4) $error("%s: byte at %h is %h, expected %h", what, i, mem[i], expect_mem[i]);
+        errors++;
+      end
+    end
+    if (errors != 0) $fatal(1, "%s: %0d bytes differ", what, errors);
+  endtask
+
+  // the tile buffers written by a plain render, as in a pass without partial renders
+  task automatic run_pass(int unsigned w, int unsigned h, logic [Targets-1:0] layout,
+                          int unsigned quads);
+    setup_pass(w, h, Targets'(1), layout, '0);
+    render(1'b0, 1'b0, 1'b0, quads);
+    expect_targets();
+    compare("write");
+    $display("%0dx%0d %s, %0d tiles written", w, h, layout[0] ? "per sample" : "resolved",
              tiles_x * tiles_y);
+  endtask
+
+  // spill, reload and render again, spill again, then write the targets from the spill
+  task automatic run_spill(int unsigned w, int unsigned h, logic [Targets-1:0] targets,
+                           logic [Targets-1:0] layout, int unsigned quads);
+    setup_pass(w, h, targets, layout, '0);
+    for (int i = 0; i < tiles_x * tiles_y * Tile * Tile; i++)
+      for (int s = 0; s < 4; s++) depth_model[i][s] = depth_clear_stored();
+
+    render(1'b0, 1'b0, 1'b1, quads);
+    expect_spill();
+    compare("first spill");
+
+    // new depth in the spill surface, as a depth test would have left it
+    for (int ty = 0; ty < tiles_y; ty++)
+      for (int tx = 0; tx < tiles_x; tx++)
+        for (int j = 0; j < Tile; j++)
+          for (int i = 0; i < Tile; i++)
+            for (int s = 0; s < 4; s++) begin
+              automatic logic [31:0] value = $urandom;
+              depth_model[model_index(tx*Tile+i, ty*Tile+j)][s] = value;
+              for (int k = 0; k < 4; k++) begin
+                mem[spill_addr(Targets, tx, ty, i, j, s)+k] = value[8*k+:8];
+                expect_mem[spill_addr(Targets, tx, ty, i, j, s)+k] = value[8*k+:8];
+              end
+            end
+
+    render(1'b1, 1'b0, 1'b1, quads);
+    expect_spill();
+    compare("second spill");
+
+    render(1'b1, 1'b0, 1'b0, quads / 2);
+    expect_targets();
+    compare("final write");
+    $display("%0dx%0d targets %b layout %b depth %s, %0d tiles spilled twice and written", w, h,
+             targets, layout, pass.depth_format == DEPTH_D32F ? "D32F" : "D24S8",
+             tiles_x * tiles_y);
+  endtask
+
+  // the load operation, clipped at the target's edges
+  task automatic run_load(int unsigned w, int unsigned h, logic [Targets-1:0] targets,
+                          logic [Targets-1:0] layout, logic [Targets-1:0] load, int unsigned quads);
+    setup_pass(w, h, targets, layout, load);
+    for (int t = 0; t < Targets; t++) begin
+      if (!(targets[t] && load[t])) continue;
+      for (int y = 0; y < h; y++) begin
+        for (int x = 0; x < w; x++) begin
+          automatic addr_t row = pass.target[t].base + addr_t'(y) * pass.target[t].pitch;
+          for (int s = 0; s < 4; s++) begin
+            for (int k = 0; k < 4; k++) begin
+              model[t][model_index(x, y)][s][8*k+:8] = layout[t] ? mem[row+(4*x+s)*4+k] :
+                  mem[row+4*x+k];
+            end
+          end
+        end
+      end
+    end
+    render(1'b0, 1'b1, 1'b0, quads);
+    expect_targets();
+    compare("load and write");
+    $display("%0dx%0d targets %b layout %b load %b, %0d tiles loaded and written", w, h, targets,
+             layout, load, tiles_x * tiles_y);
   endtask
 
   initial begin
@@ -335,31 +628,66 @@ module tb_color;
     buffer_busy = '0;
     tile_done_valid = 1'b0;
     tile_done = '0;
+    reload_valid = 1'b0;
+    rd_data_valid = 1'b0;
+    rd_data = '0;
+    read_beat = 0;
+    beat_in_burst = 0;
+    reload = '0;
+    zs_req_valid = '0;
+    zs_req = '0;
     stall = 0;
+    write_error_at = 0;
+    read_error_at = 0;
+    max_reads_out = 64;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    run_pass(TILE, TILE, 1'b0, 200);
-    run_pass(1, 1, 1'b0, 20);
+    run_pass(Tile, Tile, '0, 200);
+    run_pass(1, 1, '0, 20);
     stall = 30;
-    run_pass(3 * TILE + 5, 2 * TILE + 3, 1'b0, 60);
-    run_pass(2 * TILE - 1, TILE + 1, 1'b1, 60);
+    run_pass(3 * Tile + 5, 2 * Tile + 3, '0, 60);
+    run_pass(2 * Tile - 1, Tile + 1, '1, 60);
     stall = 0;
-    run_pass(40, 37, 1'b1, 120);
-    if (!cbe_status.idle || !wout_status.idle) $fatal(1, "not idle at the end");
-    $display("PASS %s", LANES == 1 ? "color_small" : "color_large");
+    run_pass(40, 37, '1, 120);
+
+    // spill and reload, every target, then backpressure with an error in each
+    run_spill(2 * Tile, Tile, '1, Targets'(1), 150);
+    stall = 40;
+    max_reads_out = 2;
+    write_bursts_seen = 0;
+    read_beats_seen = 0;
+    write_error_at = 5;
+    read_error_at = 40;
+    run_spill(2 * Tile - 3, Tile + 5, Targets'(1), Targets'(0), 80);
+    if (write_errors_sent == 0 || read_errors_sent == 0) $fatal(1, "no error was injected");
+    write_error_at = 0;
+    read_error_at = 0;
+    max_reads_out = 64;
+    stall = 0;
+    if (Targets > 1) run_spill(Tile + 1, 2 * Tile, Targets'(2), '1, 100);
+
+    // load, resolved and per sample, clipped, with and without backpressure
+    run_load(2 * Tile + 7, Tile + 2, '1, Targets'(1), '1, 50);
+    stall = 30;
+    run_load(Tile + 3, 2 * Tile - 5, Targets'(1), '1, Targets'(1), 40);
+    if (Targets > 1) run_load(Tile - 5, Tile - 1, '1, Targets'(2), Targets'(1), 30);
+    stall = 0;
+    run_load(5, 3, Targets'(1), '0, Targets'(1), 4);
+
+    repeat (20) @(posedge clk);
+    if (!cbe_status.idle || !wout_status.idle || !zs_status.idle) $fatal(1, "not idle at the end");
+    if (err_valid) $fatal(1, "write-out reported an error");
+    $display("PASS %s", Lanes == 1 ? "color_small" : "color_large");
     $finish;
   end
 
   initial begin
-    #20000000;
-    $display(
-        "cbe pending %0d busy %0d %0d, wout state %0d, tile_ready_valid %0d, retire_valid %b ready %b, render_done %0d",
-        u_cbe.tile_pending_q, u_cbe.busy_q[0], u_cbe.busy_q[1], u_wout.state_q, tile_ready_valid,
-        retire_valid, retire_ready, render_done_count);
-    $display("bank 0 state %0d pending %b, in_valid %b, grant %h", u_cbe.g_bank[0].u_bank.state_q,
-             u_cbe.g_bank[0].u_bank.pending_q, u_cbe.bank_in_valid, u_cbe.bank_grant);
+    #80000000;
+    $display("cbe pending %0d busy %0d %0d, wout state %0d, load gen %0d con %0d, render_done %0d",
+             u_cbe.tile_pending_q, u_cbe.busy_q[0], u_cbe.busy_q[1], u_wout.state_q,
+             u_wout.u_load.gen_state_q, u_wout.u_load.con_active_q, render_done_count);
     $fatal(1, "watchdog: the test did not finish");
   end
 

@@ -54,6 +54,10 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   D24S8 and D32F with two-sided stencil.
 - Perspective-correct barycentrics, RGBA8 color write with write masks, and write-out of
   resolved and per-sample RGBA8 targets clipped at their edges.
+- In write-out, the spill of a tile's color, depth and stencil with the header's spilled flag,
+  and the reload channel, which fills a free tile buffer from the spill or by the render
+  target's load operation (`doc/memory.rst`). Only the unit tests `color_large` and
+  `color_small` exercise them so far (see the known issues).
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
 
@@ -93,7 +97,12 @@ each step, and their versions, are listed in `tools/README.rst`.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
 - Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
-  `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
+  `ERR_POOL_PRIMITIVE`. Write-out can spill and reload a tile, but the scheduler's side of the
+  reload channel is tied off in `fsn_top` and the front end still refuses the load operation,
+  so no top-level test reaches spill, reload or load yet.
+- A reload or spill of depth waits, word by word, until the depth bank's pipeline is empty,
+  because the depth unit's buffer port shares the bank with the quads of the other buffer. Its
+  effect on the quad rate has not been measured.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
