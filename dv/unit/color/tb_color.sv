@@ -261,8 +261,16 @@ module tb_color;
     if (reload_done) reload_done_count++;
   end
 
+  // a spilled buffer is released only once its writes are answered
   logic [1:0] buffer_busy;
-  always @(posedge clk) if (rst_n && buffer_free_valid) buffer_busy[buffer_free] = 1'b0;
+  logic spilling;
+  always @(posedge clk) begin
+    if (rst_n && buffer_free_valid) begin
+      buffer_busy[buffer_free] = 1'b0;
+      if (spilling && (responses_due.size() != 0 || bursts.size() != 0))
+        $error("buffer %0d released with spill writes unanswered", buffer_free);
+    end
+  end
 
   // reference: binary16 to unorm8 through real arithmetic
   function automatic logic [7:0] to_unorm8(f16_t h);
@@ -464,6 +472,7 @@ module tb_color;
 
   // render every tile once, reloading or clearing first, and end it as a write or a spill
   task automatic render(logic from_spill, logic load, logic partial, int unsigned quads);
+    spilling = partial;
     for (int ty = 0; ty < tiles_y; ty++) begin
       for (int tx = 0; tx < tiles_x; tx++) begin
         automatic logic buffer = 1'((ty * tiles_x + tx) % 2);
@@ -629,6 +638,7 @@ module tb_color;
     tile_done_valid = 1'b0;
     tile_done = '0;
     reload_valid = 1'b0;
+    spilling = 1'b0;
     rd_data_valid = 1'b0;
     rd_data = '0;
     read_beat = 0;
