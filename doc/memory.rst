@@ -192,8 +192,9 @@ data of an errored read beat into the buffer as it came, so the tile completes
 and the pass is aborted through the error log. The ``tile_written`` event counts
 tiles written to their targets and not spills.
 
-Only ``FMT_RGBA8`` is built in the tile buffers, so spills and loads use 4
-bytes a sample. The scheduler's side of the reload channel is not connected at
+The tile buffers hold ``FMT_RGBA8`` and ``FMT_RGB10A2``, one 32-bit slot a
+sample, so spills and loads use 4 bytes a sample. ``FMT_RGB565`` and
+``FMT_RGBA16F`` are not built, and the front end refuses them. The scheduler's side of the reload channel is not connected at
 the top level yet, so partial renders and the load operation do not reach these
 engines in a full pass.
 

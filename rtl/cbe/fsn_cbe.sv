@@ -46,7 +46,7 @@ module fsn_cbe
   logic [Banks-1:0] bank_in_buffer;
   logic [Banks-1:0][BankQuadWidth-1:0] bank_in_quad;
   coverage_t [Banks-1:0] bank_in_mask;
-  logic [Banks-1:0][RTS-1:0][3:0] bank_in_write_mask;
+  logic [Banks-1:0][RTS-1:0][31:0] bank_in_write_bits;
   colors_t [Banks-1:0] bank_in_color;
   logic [Banks-1:0][RTS-1:0] bank_in_cleared;
   logic [Banks-1:0] bank_done;
@@ -94,9 +94,7 @@ module fsn_cbe
       for (genvar p = 0; p < 4; p++) begin : g_pixel
         logic [31:0] packed_pixel;
 
-        for (genvar c = 0; c < 4; c++) begin : g_channel
-          assign packed_pixel[8*c+:8] = unorm8(retire_i[l].color[t][p][c]);
-        end
+        assign packed_pixel = pack_color(pass_i.target[t].format, retire_i[l].color[t][p]);
 
         for (genvar s = 0; s < SAMPLES; s++) begin : g_sample
           assign lane_color[l][t][32*(4*p+s)+:32] = packed_pixel;
@@ -127,7 +125,7 @@ module fsn_cbe
       bank_in_buffer[b] = 1'b0;
       bank_in_quad[b] = '0;
       bank_in_mask[b] = '0;
-      bank_in_write_mask[b] = '0;
+      bank_in_write_bits[b] = '0;
       bank_in_color[b] = '0;
       bank_in_cleared[b] = '0;
       for (int l = 0; l < CFG.lanes; l++) begin
@@ -138,7 +136,8 @@ module fsn_cbe
           bank_in_mask[b]   = retire_i[l].mask;
           bank_in_color[b]  = lane_color[l];
           for (int t = 0; t < RTS; t++) begin
-            bank_in_write_mask[b][t] = rstate_i[retire_i[l].slot].blend.target[t].write_mask;
+            bank_in_write_bits[b][t] = write_bits(
+                pass_i.target[t].format, rstate_i[retire_i[l].slot].blend.target[t].write_mask);
             bank_in_cleared[b][t] = cleared_q[retire_i[l].buffer][t][
                 quad_index(retire_i[l].quad_x, retire_i[l].quad_y)];
           end
@@ -156,7 +155,7 @@ module fsn_cbe
         .in_quad_i(bank_in_quad[b]),
         .in_mask_i(bank_in_mask[b]),
         .in_targets_i(targets),
-        .in_write_mask_i(bank_in_write_mask[b]),
+        .in_write_bits_i(bank_in_write_bits[b]),
         .in_color_i(bank_in_color[b]),
         .in_cleared_i(bank_in_cleared[b]),
         .in_clear_value_i(clear_value),
@@ -281,22 +280,43 @@ module fsn_cbe
     return {y, x};
   endfunction
 
-  // binary16 to an 8-bit unorm, round(clamp(x, 0, 1) * 255) with ties up
-  function automatic logic [7:0] unorm8(f16_t value);
+  // binary16 to an n-bit unorm, round(clamp(x, 0, 1) * M) with ties up
+  function automatic logic [9:0] unorm(f16_t value, int unsigned bits);
     logic [4:0] exponent;
     logic [10:0] significand;
-    logic [19:0] scaled;
-    logic [45:0] shifted;
+    logic [20:0] scaled;
+    logic [46:0] shifted;
+    logic [9:0] top;
     int unsigned shift;
+    top = 10'((1 << bits) - 1);
     exponent = value[14:10];
     significand = (exponent == 0) ? {1'b0, value[9:0]} : {1'b1, value[9:0]};
-    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return 8'd0;
-    if (exponent >= 5'd15) return 8'd255;
+    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return 10'd0;
+    if (exponent >= 5'd15) return top;
     // value = significand * 2^(e - 25) with e = max(exponent, 1)
-    scaled  = 20'(significand) * 20'd255;
+    scaled  = 21'(significand) * 21'(top);
     shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
-    shifted = (46'(scaled) << 1) + (46'(1) << shift);
-    return 8'(shifted >> (shift + 1));
+    shifted = (47'(scaled) << 1) + (47'(1) << shift);
+    return 10'(shifted >> (shift + 1));
+  endfunction
+
+  // channels packed as the target stores them, red lowest
+  function automatic logic [31:0] pack_color(fsn_color_format_e format, f16_t [3:0] color);
+    logic [31:0] rgba8;
+    logic [31:0] rgb10a2;
+    rgba8 = {
+      8'(unorm(color[3], 8)), 8'(unorm(color[2], 8)), 8'(unorm(color[1], 8)), 8'(unorm(color[0], 8))
+    };
+    rgb10a2 = {
+      2'(unorm(color[3], 2)), unorm(color[2], 10), unorm(color[1], 10), unorm(color[0], 10)
+    };
+    return (format == FMT_RGB10A2) ? rgb10a2 : rgba8;
+  endfunction
+
+  // bits of a stored sample that the write mask lets through
+  function automatic logic [31:0] write_bits(fsn_color_format_e format, logic [3:0] mask);
+    if (format == FMT_RGB10A2) return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
+    return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
   endfunction
 
   // assertions

@@ -14,7 +14,7 @@ module fsn_cbe_bank
     input  logic      [$clog2(BankQuads)-1:0]                in_quad_i,
     input  coverage_t                                        in_mask_i,
     input  logic      [              RTS-1:0]                in_targets_i,
-    input  logic      [              RTS-1:0][          3:0] in_write_mask_i,
+    input  logic      [              RTS-1:0][         31:0] in_write_bits_i,
     input  logic      [              RTS-1:0][WordWidth-1:0] in_color_i,
     input  logic      [              RTS-1:0]                in_cleared_i,
     input  logic      [              RTS-1:0][         31:0] in_clear_value_i,
@@ -44,7 +44,7 @@ module fsn_cbe_bank
   logic [$clog2(BankQuads)-1:0] quad_q;
   coverage_t mask_q;
   logic [RTS-1:0] pending_q;
-  logic [RTS-1:0][3:0] write_mask_q;
+  logic [RTS-1:0][31:0] write_bits_q;
   logic [RTS-1:0][WordWidth-1:0] color_q;
   logic [RTS-1:0] cleared_q;
   logic [RTS-1:0][31:0] clear_value_q;
@@ -78,12 +78,10 @@ module fsn_cbe_bank
   end
 
   // a full opaque update skips the read
-  assign full_write = (mask_q == '1) && (write_mask_q[target] == 4'hf);
+  assign full_write = (mask_q == '1) && (write_bits_q[target] == '1);
 
   for (genvar s = 0; s < QUAD_SAMPLES; s++) begin : g_sample
-    for (genvar c = 0; c < 4; c++) begin : g_channel
-      assign keep_bits[32*s+8*c+:8] = {8{mask_q[s] && write_mask_q[target][c]}};
-    end
+    assign keep_bits[32*s+:32] = {32{mask_q[s]}} & write_bits_q[target];
   end
 
   assign old_word = cleared_q[target] ? {QUAD_SAMPLES{clear_value_q[target]}} : ram_rdata[buffer_q];
@@ -97,7 +95,7 @@ module fsn_cbe_bank
       quad_q <= '0;
       mask_q <= '0;
       pending_q <= '0;
-      write_mask_q <= '0;
+      write_bits_q <= '0;
       color_q <= '0;
       cleared_q <= '0;
       clear_value_q <= '0;
@@ -109,7 +107,7 @@ module fsn_cbe_bank
             quad_q <= in_quad_i;
             mask_q <= in_mask_i;
             pending_q <= in_targets_i;
-            write_mask_q <= in_write_mask_i;
+            write_bits_q <= in_write_bits_i;
             color_q <= in_color_i;
             cleared_q <= in_cleared_i;
             clear_value_q <= in_clear_value_i;

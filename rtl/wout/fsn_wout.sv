@@ -334,8 +334,10 @@ module fsn_wout
       if ((state_q == WOUT_READ) && rsp_valid) begin
         for (int dy = 0; dy < 2; dy++) begin
           for (int dx = 0; dx < 2; dx++) begin
-            samples_q[dy][2*rsp_count_q[QuadWidth-1:0]+dx]  <= rsp_pixels[2*dy+dx];
-            resolved_q[dy][2*rsp_count_q[QuadWidth-1:0]+dx] <= resolve8(rsp_pixels[2*dy+dx]);
+            samples_q[dy][2*rsp_count_q[QuadWidth-1:0]+dx] <= rsp_pixels[2*dy+dx];
+            resolved_q[dy][2*rsp_count_q[QuadWidth-1:0]+dx] <= resolve(
+                pass_i.target[target_q].format, rsp_pixels[2*dy+dx]
+            );
           end
         end
       end
@@ -499,17 +501,28 @@ module fsn_wout
           default: '0
       };
 
-  // rounded mean of four RGBA8 samples
-  function automatic logic [31:0] resolve8(logic [127:0] pixel);
-    logic [31:0] result;
-    for (int c = 0; c < 4; c++) begin
-      automatic
-      logic [9:0]
-      sum = 10'(pixel[8*c+:8]) + 10'(pixel[32+8*c+:8]) + 10'(pixel[64+8*c+:8])
-          + 10'(pixel[96+8*c+:8]) + 10'd2;
-      result[8*c+:8] = 8'(sum >> 2);
-    end
-    return result;
+  // rounded mean of one channel over four samples
+  function automatic logic [9:0] channel_mean(logic [127:0] pixel, int unsigned lsb,
+                                              int unsigned bits);
+    logic [11:0] sum;
+    logic [ 9:0] field_mask;
+    field_mask = 10'((1 << bits) - 1);
+    sum = 12'd2;
+    for (int s = 0; s < SAMPLES; s++) sum += 12'(10'(pixel[32*s+:32] >> lsb) & field_mask);
+    return 10'(sum >> 2);
+  endfunction
+
+  function automatic logic [31:0] resolve(fsn_color_format_e format, logic [127:0] pixel);
+    logic [31:0] rgba8;
+    logic [31:0] rgb10a2;
+    for (int c = 0; c < 4; c++) rgba8[8*c+:8] = 8'(channel_mean(pixel, 8 * c, 8));
+    rgb10a2 = {
+      2'(channel_mean(pixel, 30, 2)),
+      channel_mean(pixel, 20, 10),
+      channel_mean(pixel, 10, 10),
+      channel_mean(pixel, 0, 10)
+    };
+    return (format == FMT_RGB10A2) ? rgb10a2 : rgba8;
   endfunction
 
   // assertions

@@ -272,17 +272,30 @@ module tb_color;
     end
   end
 
-  // reference: binary16 to unorm8 through real arithmetic
-  function automatic logic [7:0] to_unorm8(f16_t h);
+  // reference: binary16 to an n-bit unorm through real arithmetic
+  function automatic int unsigned to_unorm(f16_t h, int unsigned bits);
     real value;
-    int  exponent = int'(h[14:10]);
-    int  mantissa = int'(h[9:0]);
-    if (exponent == 31) return (mantissa != 0 || h[15]) ? 8'd0 : 8'd255;
+    int unsigned top = (1 << bits) - 1;
+    int exponent = int'(h[14:10]);
+    int mantissa = int'(h[9:0]);
+    if (exponent == 31) return (mantissa != 0 || h[15]) ? 0 : top;
     value = (exponent == 0) ? mantissa * 2.0 ** (-24) : (1024 + mantissa) * 2.0 ** (exponent - 25);
     if (h[15]) value = -value;
-    if (value <= 0.0) return 8'd0;
-    if (value >= 1.0) return 8'd255;
-    return 8'($floor(value * 255.0 + 0.5));
+    if (value <= 0.0) return 0;
+    if (value >= 1.0) return top;
+    return int'($floor(value * top + 0.5));
+  endfunction
+
+  // channel fields of the stored formats, red lowest
+  fsn_color_format_e target_format[Targets];
+
+  function automatic int unsigned field_lsb(fsn_color_format_e format, int unsigned c);
+    return (format == FMT_RGB10A2) ? 10 * c : 8 * c;
+  endfunction
+
+  function automatic int unsigned field_bits(fsn_color_format_e format, int unsigned c);
+    if (format == FMT_RGB10A2) return (c == 3) ? 2 : 10;
+    return 8;
   endfunction
 
   function automatic f16_t random_half();
@@ -351,7 +364,7 @@ module tb_color;
       if (pitch * h > TargetRegion - 256) $fatal(1, "target too large for its region");
       pass.target[t].base = addr_t'(t * TargetRegion + 16 * $urandom_range(0, 15));
       pass.target[t].pitch = 20'(pitch);
-      pass.target[t].format = FMT_RGBA8;
+      pass.target[t].format = target_format[t];
       pass.target[t].per_sample = layout[t];
       pass.target[t].load = load[t];
       pass.target[t].clear_value = {32'($urandom), 32'($urandom)};
@@ -413,8 +426,16 @@ module tb_color;
               for (int s = 0; s < 4; s++) begin
                 if (r.mask[4*p+s]) begin
                   for (int c = 0; c < 4; c++) begin
+                    automatic int unsigned lsb = field_lsb(target_format[t], c);
+                    automatic int unsigned bits = field_bits(target_format[t], c);
+                    automatic logic [31:0] field = ((1 << bits) - 1) << lsb;
+                    automatic logic [31:0] value = to_unorm(r.color[t][p][c], bits) << lsb;
                     if (rstate[r.slot].blend.target[t].write_mask[c])
-                      model[t][model_index(px, py)][s][8*c+:8] = to_unorm8(r.color[t][p][c]);
+                      model[t][model_index(
+                          px, py
+                      )][s] = (model[t][model_index(
+                          px, py
+                      )][s] & ~field) | (value & field);
                   end
                 end
               end
@@ -513,11 +534,15 @@ module tb_color;
             for (int k = 0; k < 4; k++)
             expect_mem[row+(4*x+s)*4+k] = model[t][model_index(x, y)][s][8*k+:8];
           end else begin
-            for (int k = 0; k < 4; k++) begin
+            automatic logic [31:0] pixel = 0;
+            for (int c = 0; c < 4; c++) begin
+              automatic int unsigned lsb = field_lsb(target_format[t], c);
+              automatic int unsigned top = (1 << field_bits(target_format[t], c)) - 1;
               automatic int unsigned sum = 2;
-              for (int s = 0; s < 4; s++) sum += model[t][model_index(x, y)][s][8*k+:8];
-              expect_mem[row+4*x+k] = 8'(sum / 4);
+              for (int s = 0; s < 4; s++) sum += (model[t][model_index(x, y)][s] >> lsb) & top;
+              pixel |= (sum / 4) << lsb;
             end
+            for (int k = 0; k < 4; k++) expect_mem[row+4*x+k] = pixel[8*k+:8];
           end
         end
       end
@@ -650,6 +675,7 @@ module tb_color;
     write_error_at = 0;
     read_error_at = 0;
     max_reads_out = 64;
+    foreach (target_format[t]) target_format[t] = FMT_RGBA8;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -685,6 +711,14 @@ module tb_color;
     if (Targets > 1) run_load(Tile - 5, Tile - 1, '1, Targets'(2), Targets'(1), 30);
     stall = 0;
     run_load(5, 3, Targets'(1), '0, Targets'(1), 4);
+
+    // RGB10A2 beside RGBA8, written, spilled and reloaded, and loaded
+    target_format[0] = FMT_RGB10A2;
+    run_pass(2 * Tile + 3, Tile + 7, '0, 150);
+    run_pass(Tile - 3, Tile + 1, '1, 100);
+    run_spill(Tile + 9, 2 * Tile, '1, Targets'(1), 80);
+    run_load(Tile + 5, Tile + 1, '1, Targets'(1), '1, 40);
+    target_format[0] = FMT_RGBA8;
 
     repeat (20) @(posedge clk);
     if (!cbe_status.idle || !wout_status.idle || !zs_status.idle) $fatal(1, "not idle at the end");
