@@ -140,7 +140,8 @@ enabled target as one burst, or as two where the row crosses a 4 KB boundary.
 A tile end without ``partial`` writes the enabled targets, resolved or per
 sample and clipped at the target's edges. A tile end with ``partial`` spills
 instead, as described under Spill surfaces, in the order of the targets and
-then depth. Each spill row is ``T`` beats of one pixel each. The buffer is
+then depth. Each spill row of a 4-byte format is ``T`` beats of one pixel
+each. The buffer is
 released when the last burst has left, or for a spill when the last response
 has come back.
 
@@ -192,9 +193,13 @@ data of an errored read beat into the buffer as it came, so the tile completes
 and the pass is aborted through the error log. The ``tile_written`` event counts
 tiles written to their targets and not spills.
 
-The tile buffers hold ``FMT_RGBA8`` and ``FMT_RGB10A2``, one 32-bit slot a
-sample, so spills and loads use 4 bytes a sample. ``FMT_RGB565`` and
-``FMT_RGBA16F`` are not built, and the front end refuses them. The scheduler's side of the reload channel is not connected at
+The tile buffers hold ``FMT_RGBA8``, ``FMT_RGB10A2`` and ``FMT_RGB565`` in one
+32-bit slot a sample, with RGB565 in the low 16 bits. A resolved RGB565 beat
+carries 8 pixels and a per-sample one 2 pixels, and an RGB565 spill row is
+``T / 2`` beats. ``FMT_RGBA16F`` is not built, and the front end refuses it
+together with the other formats and the load operation.
+
+The scheduler's side of the reload channel is not connected at
 the top level yet, so partial renders and the load operation do not reach these
 engines in a full pass.
 

@@ -93,8 +93,15 @@ module fsn_cbe
     for (genvar t = 0; t < RTS; t++) begin : g_lane_target
       for (genvar p = 0; p < 4; p++) begin : g_pixel
         logic [31:0] packed_pixel;
+        logic [ 4:0] threshold;
 
-        assign packed_pixel = pack_color(pass_i.target[t].format, retire_i[l].color[t][p]);
+        // the tile size is a multiple of 4, so the dither position is known inside the tile
+        assign threshold = rstate_i[retire_i[l].slot].blend.dither ? dither_threshold(
+            {retire_i[l].quad_x[0], 1'(p % 2)}, {retire_i[l].quad_y[0], 1'(p / 2)}
+        ) : 5'd16;
+        assign packed_pixel = pack_color(
+            pass_i.target[t].format, retire_i[l].color[t][p], threshold
+        );
 
         for (genvar s = 0; s < SAMPLES; s++) begin : g_sample
           assign lane_color[l][t][32*(4*p+s)+:32] = packed_pixel;
@@ -280,12 +287,12 @@ module fsn_cbe
     return {y, x};
   endfunction
 
-  // binary16 to an n-bit unorm, round(clamp(x, 0, 1) * M) with ties up
-  function automatic logic [9:0] unorm(f16_t value, int unsigned bits);
+  // binary16 to an n-bit unorm, floor(clamp(x, 0, 1) * M + threshold / 32)
+  function automatic logic [9:0] unorm(f16_t value, int unsigned bits, logic [4:0] threshold);
     logic [4:0] exponent;
     logic [10:0] significand;
     logic [20:0] scaled;
-    logic [46:0] shifted;
+    logic [51:0] shifted;
     logic [9:0] top;
     int unsigned shift;
     top = 10'((1 << bits) - 1);
@@ -296,27 +303,69 @@ module fsn_cbe
     // value = significand * 2^(e - 25) with e = max(exponent, 1)
     scaled  = 21'(significand) * 21'(top);
     shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
-    shifted = (47'(scaled) << 1) + (47'(1) << shift);
-    return 10'(shifted >> (shift + 1));
+    shifted = (52'(scaled) << 5) + (52'(threshold) << shift);
+    return 10'(shifted >> (shift + 5));
   endfunction
 
-  // channels packed as the target stores them, red lowest
-  function automatic logic [31:0] pack_color(fsn_color_format_e format, f16_t [3:0] color);
+  // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
+  function automatic logic [4:0] dither_threshold(logic [1:0] x, logic [1:0] y);
+    logic [3:0] level;
+    unique case ({
+      y, x
+    })
+      4'h0: level = 4'd0;
+      4'h1: level = 4'd8;
+      4'h2: level = 4'd2;
+      4'h3: level = 4'd10;
+      4'h4: level = 4'd12;
+      4'h5: level = 4'd4;
+      4'h6: level = 4'd14;
+      4'h7: level = 4'd6;
+      4'h8: level = 4'd3;
+      4'h9: level = 4'd11;
+      4'ha: level = 4'd1;
+      4'hb: level = 4'd9;
+      4'hc: level = 4'd15;
+      4'hd: level = 4'd7;
+      4'he: level = 4'd13;
+      default: level = 4'd5;
+    endcase
+    return {level, 1'b1};
+  endfunction
+
+  // channels packed as the target stores them, red lowest, and only RGB565 dithers
+  function automatic logic [31:0] pack_color(fsn_color_format_e format, f16_t [3:0] color,
+                                             logic [4:0] threshold);
     logic [31:0] rgba8;
     logic [31:0] rgb10a2;
-    rgba8 = {
-      8'(unorm(color[3], 8)), 8'(unorm(color[2], 8)), 8'(unorm(color[1], 8)), 8'(unorm(color[0], 8))
-    };
+    logic [31:0] rgb565;
+    for (int c = 0; c < 4; c++) rgba8[8*c+:8] = 8'(unorm(color[c], 8, 5'd16));
     rgb10a2 = {
-      2'(unorm(color[3], 2)), unorm(color[2], 10), unorm(color[1], 10), unorm(color[0], 10)
+      2'(unorm(color[3], 2, 5'd16)),
+      unorm(color[2], 10, 5'd16),
+      unorm(color[1], 10, 5'd16),
+      unorm(color[0], 10, 5'd16)
     };
-    return (format == FMT_RGB10A2) ? rgb10a2 : rgba8;
+    rgb565 = {
+      16'h0000,
+      5'(unorm(color[2], 5, threshold)),
+      6'(unorm(color[1], 6, threshold)),
+      5'(unorm(color[0], 5, threshold))
+    };
+    unique case (format)
+      FMT_RGB10A2: return rgb10a2;
+      FMT_RGB565: return rgb565;
+      default: return rgba8;
+    endcase
   endfunction
 
-  // bits of a stored sample that the write mask lets through
+  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
   function automatic logic [31:0] write_bits(fsn_color_format_e format, logic [3:0] mask);
-    if (format == FMT_RGB10A2) return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
-    return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
+    unique case (format)
+      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
+      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
+      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
+    endcase
   endfunction
 
   // assertions

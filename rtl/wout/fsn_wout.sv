@@ -107,6 +107,8 @@ module fsn_wout
   logic [PIXEL_W:0] columns;
   logic row_inside;
   logic per_sample;
+  logic narrow;
+  logic narrow_q;
   logic [BeatWidth-1:0] beats;
   addr_t row_addr;
   addr_t beat_addr;
@@ -155,7 +157,7 @@ module fsn_wout
   always_ff @(posedge clk_i) begin
     tile_index_q <= IndexWidth'(tiles_x) * IndexWidth'(tile_q.tile_y) + IndexWidth'(tile_q.tile_x);
     spill_tile_base_q <= (depth_q ? pass_i.depth_spill_base : pass_i.target[target_q].spill_base)
-        + (addr_t'(tile_index_q) << SpillShift);
+        + (narrow ? (addr_t'(tile_index_q) << (SpillShift - 1)) : (addr_t'(tile_index_q) << SpillShift));
     header_addr_q <= pass_i.header_base + (addr_t'(tile_index_q) << 4);
   end
 
@@ -166,10 +168,24 @@ module fsn_wout
       (pass_i.width - pixel_x0) : (PIXEL_W + 1)'(Tile);
   assign row_inside = spill || (pixel_y < pass_i.height);
   assign per_sample = spill || pass_i.target[target_q].per_sample;
-  assign beats = per_sample ? BeatWidth'(columns) : BeatWidth'((columns + (PIXEL_W + 1)'(3)) >> 2);
-  assign row_addr = spill ? spill_tile_base_q + (addr_t'({quad_row_q, row_q}) << (TileWidth + 4))
+  assign narrow = !depth_q && (pass_i.target[target_q].format == FMT_RGB565);
+
+  // RGB565 takes 2 bytes a sample, so a beat holds 8 resolved pixels or 2 per-sample pixels
+  always_comb begin
+    unique case ({
+      per_sample, narrow
+    })
+      2'b00:   beats = BeatWidth'((columns + (PIXEL_W + 1)'(3)) >> 2);
+      2'b01:   beats = BeatWidth'((columns + (PIXEL_W + 1)'(7)) >> 3);
+      2'b10:   beats = BeatWidth'(columns);
+      default: beats = BeatWidth'((columns + (PIXEL_W + 1)'(1)) >> 1);
+    endcase
+  end
+
+  assign row_addr = spill ?
+      spill_tile_base_q + (addr_t'({quad_row_q, row_q}) << (narrow ? TileWidth + 3 : TileWidth + 4))
       : pass_i.target[target_q].base + addr_t'(pixel_y) * addr_t'(pass_i.target[target_q].pitch)
-      + (per_sample ? (addr_t'(pixel_x0) << 4) : (addr_t'(pixel_x0) << 2));
+      + (addr_t'(pixel_x0) << ({1'b0, per_sample, !narrow} + 3'd1));
 
   // a row that crosses 4 KB goes out as two bursts
   assign first_part_bytes = 13'd4096 - 13'(row_addr[11:0]);
@@ -194,6 +210,7 @@ module fsn_wout
   always_ff @(posedge clk_i) begin
     row_inside_q <= row_inside;
     per_sample_q <= per_sample;
+    narrow_q <= narrow;
     split_q <= split;
     columns_q <= columns;
     part_first_beat_q <= part_first_beat;
@@ -362,9 +379,23 @@ module fsn_wout
       wr_data_o.data[8*SpilledByte+:8] = 8'h01;
       wr_data_o.strb[SpilledByte] = 1'b1;
       wr_data_o.last = 1'b1;
+    end else if (per_sample_q && narrow_q) begin
+      for (int k = 0; k < 2; k++) begin
+        automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(2 * int'(beat_index) + k);
+        for (int s = 0; s < SAMPLES; s++) begin
+          wr_data_o.data[64*k+16*s+:16] = samples_q[row_q][column[TileWidth-1:0]][32*s+:16];
+        end
+        wr_data_o.strb[8*k+:8] = (column < columns_q) ? 8'hff : 8'h00;
+      end
     end else if (per_sample_q) begin
       wr_data_o.data = samples_q[row_q][beat_index[TileWidth-1:0]];
       wr_data_o.strb = '1;
+    end else if (narrow_q) begin
+      for (int k = 0; k < 8; k++) begin
+        automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(8 * int'(beat_index) + k);
+        wr_data_o.data[16*k+:16] = resolved_q[row_q][column[TileWidth-1:0]][15:0];
+        wr_data_o.strb[2*k+:2]   = (column < columns_q) ? 2'b11 : 2'b00;
+      end
     end else begin
       for (int k = 0; k < 4; k++) begin
         automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(4 * int'(beat_index) + k);
@@ -515,6 +546,7 @@ module fsn_wout
   function automatic logic [31:0] resolve(fsn_color_format_e format, logic [127:0] pixel);
     logic [31:0] rgba8;
     logic [31:0] rgb10a2;
+    logic [31:0] rgb565;
     for (int c = 0; c < 4; c++) rgba8[8*c+:8] = 8'(channel_mean(pixel, 8 * c, 8));
     rgb10a2 = {
       2'(channel_mean(pixel, 30, 2)),
@@ -522,7 +554,17 @@ module fsn_wout
       channel_mean(pixel, 10, 10),
       channel_mean(pixel, 0, 10)
     };
-    return (format == FMT_RGB10A2) ? rgb10a2 : rgba8;
+    rgb565 = {
+      16'h0000,
+      5'(channel_mean(pixel, 11, 5)),
+      6'(channel_mean(pixel, 5, 6)),
+      5'(channel_mean(pixel, 0, 5))
+    };
+    unique case (format)
+      FMT_RGB10A2: return rgb10a2;
+      FMT_RGB565: return rgb565;
+      default: return rgba8;
+    endcase
   endfunction
 
   // assertions

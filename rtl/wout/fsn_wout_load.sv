@@ -114,14 +114,20 @@ module fsn_wout_load
     end
   end
 
-  // surfaces read as resolved pixels, four to a beat
+  // Pixels a beat holds, as a power of two. A resolved beat holds 4 pixels,
+  // or 8 of RGB565, and a per-sample beat 1 pixel, or 2 of RGB565.
   logic [(1 << SurfaceWidth)-1:0] resolved;
+  logic [(1 << SurfaceWidth)-1:0] narrow;
+  logic [(1 << SurfaceWidth)-1:0][1:0] pixel_shift;
 
   always_comb begin
     resolved = '0;
+    narrow   = '0;
     for (int t = 0; t < Targets; t++) begin
       resolved[t] = !tile_q.reload && !pass_i.target[t].per_sample;
+      narrow[t]   = (pass_i.target[t].format == FMT_RGB565);
     end
+    for (int t = 0; t < (1 << SurfaceWidth); t++) pixel_shift[t] = {resolved[t], narrow[t]};
   end
 
   function automatic logic [SurfaceWidth-1:0] next_surface(
@@ -163,7 +169,8 @@ module fsn_wout_load
   logic [TILE_POS_W-1:0] tiles_x;
 
   assign tiles_x = TILE_POS_W'((pass_i.width + (PIXEL_W + 1)'(Tile - 1)) >> TileWidth);
-  assign gen_row_beats = resolved[gen_surface_q] ? (columns_q + BeatWidth'(3)) >> 2 : columns_q;
+  assign gen_row_beats = (columns_q + BeatWidth'((1 << pixel_shift[gen_surface_q]) - 1))
+      >> pixel_shift[gen_surface_q];
   assign gen_room = 13'd4096 - 13'(gen_row_addr_q[11:0]);
   assign gen_more = more_surfaces(todo_q, gen_surface_q);
   assign gen_next = next_surface(todo_q, gen_surface_q, 1'b0);
@@ -226,12 +233,13 @@ module fsn_wout_load
       if (tile_q.reload) begin
         gen_surface_base_q <= (int'(gen_surface_q) >= Targets) ? pass_i.depth_spill_base
             : pass_i.target[TargetWidth'(gen_surface_q)].spill_base;
-        gen_offset_q <= addr_t'(tile_index_q) << SpillShift;
-        gen_step_q <= addr_t'(Tile * 16);
+        gen_offset_q <= narrow[gen_surface_q] ? addr_t'(tile_index_q) << (SpillShift - 1)
+            : addr_t'(tile_index_q) << SpillShift;
+        gen_step_q <= narrow[gen_surface_q] ? addr_t'(Tile * 8) : addr_t'(Tile * 16);
       end else begin
         gen_surface_base_q <= pass_i.target[TargetWidth'(gen_surface_q)].base
-            + (resolved[gen_surface_q] ? (addr_t'(tile_q.tile_x) << (TileWidth + 2))
-                                               : (addr_t'(tile_q.tile_x) << (TileWidth + 4)));
+            + (addr_t'(tile_q.tile_x) << (TileWidth + (resolved[gen_surface_q] ? 2 : 4)
+                                           - (narrow[gen_surface_q] ? 1 : 0)));
         gen_offset_q <= addr_t'(ProductWidth'((PIXEL_W + 1)'(tile_q.tile_y) << TileWidth)
             * ProductWidth'(pass_i.target[TargetWidth'(gen_surface_q)].pitch));
         gen_step_q <= addr_t'(pass_i.target[TargetWidth'(gen_surface_q)].pitch);
@@ -270,11 +278,12 @@ module fsn_wout_load
   logic [SurfaceWidth-1:0] con_surface_q;
   logic [RowWidth-1:0] con_row_q;
   logic [BeatWidth-1:0] con_beat_q;
-  logic con_half_q;
+  logic [1:0] con_part_q;
   logic [Tile-1:0][SAMPLES-1:0][31:0] first_row_q;
   logic [SAMPLES-1:0][31:0] held_q;
 
-  logic con_resolved;
+  logic [1:0] con_shift;
+  logic con_last_part;
   logic con_from_memory;
   logic con_available;
   logic con_odd_row;
@@ -284,7 +293,7 @@ module fsn_wout_load
   logic con_row_done;
   logic [BeatWidth-1:0] con_row_beats;
   logic [31:0] con_clear;
-  logic [3:0][SAMPLES-1:0][31:0] beat_pixels;
+  logic [7:0][SAMPLES-1:0][31:0] beat_pixels;
   logic [BeatWidth-1:0] pixel_first;
   quad_samples_t word_samples;
   logic [QuadWidth-1:0] word_x;
@@ -297,25 +306,31 @@ module fsn_wout_load
   quad_samples_t out_samples_q;
   logic out_last_q;
 
-  assign con_resolved = resolved[con_surface_q];
-  assign con_row_beats = con_resolved ? BeatWidth'(Tile / 4) : BeatWidth'(Tile);
+  assign con_shift = pixel_shift[con_surface_q];
+  assign con_row_beats = BeatWidth'(Tile) >> con_shift;
   assign con_from_memory = (con_row_q < rows_q)
-      && (con_beat_q < (con_resolved ? (columns_q + BeatWidth'(3)) >> 2 : columns_q));
+      && (con_beat_q < ((columns_q + BeatWidth'((1 << con_shift) - 1)) >> con_shift));
   assign con_available = !con_from_memory || rd_data_valid_i;
   assign con_odd_row = con_row_q[0];
   assign con_clear = (int'(con_surface_q) >= Targets) ? 32'h0 :
       pass_i.target[TargetWidth'(con_surface_q)].clear_value[31:0];
-  assign pixel_first = con_resolved ? (con_beat_q << 2) : con_beat_q;
+  assign pixel_first = con_beat_q << con_shift;
 
   // pixels of the beat, clear where they fall outside the target
   always_comb begin
     beat_pixels = '0;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 8; k++) begin
       automatic logic [BeatWidth-1:0] column = pixel_first + BeatWidth'(k);
       automatic logic in_target = con_from_memory && (column < columns_q);
       for (int s = 0; s < SAMPLES; s++) begin
-        if (con_resolved) beat_pixels[k][s] = in_target ? rd_data_i.data[32*k+:32] : con_clear;
-        else if (k == 0) beat_pixels[k][s] = in_target ? rd_data_i.data[32*s+:32] : con_clear;
+        automatic logic [31:0] value;
+        unique case (con_shift)
+          2'd0: value = rd_data_i.data[32*s+:32];
+          2'd1: value = 32'(rd_data_i.data[64*(k%2)+16*s+:16]);
+          2'd2: value = rd_data_i.data[32*(k%4)+:32];
+          default: value = 32'(rd_data_i.data[16*k+:16]);
+        endcase
+        beat_pixels[k][s] = in_target ? value : con_clear;
       end
     end
   end
@@ -324,12 +339,12 @@ module fsn_wout_load
   always_comb begin
     word_samples = '0;
     word_x = '0;
-    if (con_resolved) begin
-      word_x = QuadWidth'({con_beat_q, con_half_q});
+    if (con_shift != 2'd0) begin
+      word_x = QuadWidth'((con_beat_q << (con_shift - 2'd1)) + BeatWidth'(con_part_q));
       word_samples[0] = first_row_q[{word_x, 1'b0}];
       word_samples[1] = first_row_q[{word_x, 1'b1}];
-      word_samples[2] = beat_pixels[{con_half_q, 1'b0}];
-      word_samples[3] = beat_pixels[{con_half_q, 1'b1}];
+      word_samples[2] = beat_pixels[{con_part_q, 1'b0}];
+      word_samples[3] = beat_pixels[{con_part_q, 1'b1}];
     end else begin
       word_x = QuadWidth'(con_beat_q >> 1);
       word_samples[0] = first_row_q[{word_x, 1'b0}];
@@ -339,10 +354,11 @@ module fsn_wout_load
     end
   end
 
-  assign con_emit = con_odd_row && (con_resolved || con_beat_q[0]);
+  assign con_emit = con_odd_row && ((con_shift != 2'd0) || con_beat_q[0]);
+  assign con_last_part = (con_shift < 2'd2) || (con_part_q == 2'((1 << (con_shift - 2'd1)) - 1));
   assign out_ready = !out_valid_q || (out_depth_q ? zbuf_ready_i : cbuf_ready_i);
   assign con_step = con_active_q && con_available && (!con_emit || out_ready);
-  assign con_beat_done = con_step && (!(con_resolved && con_odd_row) || con_half_q);
+  assign con_beat_done = con_step && (!con_odd_row || con_last_part);
   assign con_row_done = con_beat_done && (con_beat_q == con_row_beats - 1'b1);
   assign rd_data_ready_o = con_beat_done && con_from_memory;
 
@@ -356,16 +372,16 @@ module fsn_wout_load
       con_surface_q <= '0;
       con_row_q <= '0;
       con_beat_q <= '0;
-      con_half_q <= 1'b0;
+      con_part_q <= '0;
     end else begin
       if (accept && (todo != '0)) begin
         con_active_q <= 1'b1;
         con_surface_q <= next_surface(todo, '0, 1'b1);
         con_row_q <= '0;
         con_beat_q <= '0;
-        con_half_q <= 1'b0;
+        con_part_q <= '0;
       end else if (con_step) begin
-        con_half_q <= con_resolved && con_odd_row && !con_half_q;
+        con_part_q <= (con_odd_row && !con_last_part) ? con_part_q + 1'b1 : '0;
         if (con_row_done) begin
           con_beat_q <= '0;
           if (con_row_q != RowWidth'(Tile - 1)) begin
@@ -385,14 +401,12 @@ module fsn_wout_load
 
   always_ff @(posedge clk_i) begin
     if (con_step && !con_odd_row) begin
-      if (con_resolved) begin
-        for (int k = 0; k < 4; k++)
-        first_row_q[pixel_first[TileWidth-1:0]+TileWidth'(k)] <= beat_pixels[k];
-      end else begin
-        first_row_q[con_beat_q[TileWidth-1:0]] <= beat_pixels[0];
+      for (int k = 0; k < 8; k++) begin
+        if (k < (1 << con_shift))
+          first_row_q[pixel_first[TileWidth-1:0]+TileWidth'(k)] <= beat_pixels[k];
       end
     end
-    if (con_step && con_odd_row && !con_resolved && !con_beat_q[0]) held_q <= beat_pixels[0];
+    if (con_step && con_odd_row && (con_shift == 2'd0) && !con_beat_q[0]) held_q <= beat_pixels[0];
   end
 
   // buffer writes

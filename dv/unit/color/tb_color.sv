@@ -273,7 +273,7 @@ module tb_color;
   end
 
   // reference: binary16 to an n-bit unorm through real arithmetic
-  function automatic int unsigned to_unorm(f16_t h, int unsigned bits);
+  function automatic int unsigned to_unorm(f16_t h, int unsigned bits, int unsigned threshold);
     real value;
     int unsigned top = (1 << bits) - 1;
     int exponent = int'(h[14:10]);
@@ -283,19 +283,31 @@ module tb_color;
     if (h[15]) value = -value;
     if (value <= 0.0) return 0;
     if (value >= 1.0) return top;
-    return int'($floor(value * top + 0.5));
+    return int'($floor(value * top + threshold / 32.0));
   endfunction
 
   // channel fields of the stored formats, red lowest
   fsn_color_format_e target_format[Targets];
 
   function automatic int unsigned field_lsb(fsn_color_format_e format, int unsigned c);
+    if (format == FMT_RGB565) return (c == 0) ? 0 : (c == 1) ? 5 : 11;
     return (format == FMT_RGB10A2) ? 10 * c : 8 * c;
   endfunction
 
   function automatic int unsigned field_bits(fsn_color_format_e format, int unsigned c);
+    if (format == FMT_RGB565) return (c == 3) ? 0 : (c == 1) ? 6 : 5;
     if (format == FMT_RGB10A2) return (c == 3) ? 2 : 10;
     return 8;
+  endfunction
+
+  function automatic int unsigned bpp(int unsigned t);
+    return (target_format[t] == FMT_RGB565) ? 2 : 4;
+  endfunction
+
+  // ordered dither threshold 2 * D + 1 at the pixel
+  function automatic int unsigned dither_threshold(int unsigned x, int unsigned y);
+    int unsigned level[4][4] = '{'{0, 8, 2, 10}, '{12, 4, 14, 6}, '{3, 11, 1, 9}, '{15, 7, 13, 5}};
+    return 2 * level[y%4][x%4] + 1;
   endfunction
 
   function automatic f16_t random_half();
@@ -327,7 +339,9 @@ module tb_color;
   function automatic addr_t spill_addr(int unsigned surface, int unsigned tx, int unsigned ty,
                                        int unsigned i, int unsigned j, int unsigned s);
     addr_t base = (surface >= Targets) ? pass.depth_spill_base : pass.target[surface].spill_base;
-    return base + addr_t'(tiles_x * ty + tx) * 16 * Tile * Tile + addr_t'((Tile * j + i) * 4 + s) * 4;
+    int unsigned size = (surface >= Targets) ? 4 : bpp(surface);
+    return base + addr_t'(tiles_x * ty + tx) * 4 * Tile * Tile * size
+        + addr_t'((Tile * j + i) * 4 + s) * size;
   endfunction
 
   function automatic logic [31:0] depth_clear_stored();
@@ -358,7 +372,9 @@ module tb_color;
     for (int t = 0; t < Targets; t++) begin
       automatic
       int unsigned
-      pitch = ((layout[t] ? 16 : 4) * w + 15) / 16 * 16 + 16 * $urandom_range(
+      pitch = ((layout[t] ? 4 : 1) * bpp(
+          t
+      ) * w + 15) / 16 * 16 + 16 * $urandom_range(
           0, 3
       );
       if (pitch * h > TargetRegion - 256) $fatal(1, "target too large for its region");
@@ -367,12 +383,13 @@ module tb_color;
       pass.target[t].format = target_format[t];
       pass.target[t].per_sample = layout[t];
       pass.target[t].load = load[t];
-      pass.target[t].clear_value = {32'($urandom), 32'($urandom)};
+      pass.target[t].clear_value = {32'($urandom), 32'($urandom)} & ((64'(1) << (8 * bpp(t))) - 1);
       pass.target[t].spill_base =
           addr_t'(SpillArea + t * SpillRegion + 16 * $urandom_range(0, 255));
     end
     for (int s = 0; s < CFG.state_sets; s++) begin
       rstate[s] = '0;
+      rstate[s].blend.dither = 1'($urandom_range(0, 1));
       for (int t = 0; t < Targets; t++)
       rstate[s].blend.target[t].write_mask = (s == 0) ? 4'hf : 4'($urandom_range(0, 15));
     end
@@ -429,8 +446,19 @@ module tb_color;
                     automatic int unsigned lsb = field_lsb(target_format[t], c);
                     automatic int unsigned bits = field_bits(target_format[t], c);
                     automatic logic [31:0] field = ((1 << bits) - 1) << lsb;
-                    automatic logic [31:0] value = to_unorm(r.color[t][p][c], bits) << lsb;
-                    if (rstate[r.slot].blend.target[t].write_mask[c])
+                    automatic
+                    int unsigned
+                    threshold =
+                        (rstate[r.slot].blend.dither && target_format[t] == FMT_RGB565) ?
+                        dither_threshold(
+                        px, py
+                    ) : 16;
+                    automatic
+                    logic [31:0]
+                    value = to_unorm(
+                        r.color[t][p][c], bits, threshold
+                    ) << lsb;
+                    if (bits != 0 && rstate[r.slot].blend.target[t].write_mask[c])
                       model[t][model_index(
                           px, py
                       )][s] = (model[t][model_index(
@@ -531,8 +559,8 @@ module tb_color;
           automatic addr_t row = pass.target[t].base + addr_t'(y) * pass.target[t].pitch;
           if (pass.target[t].per_sample) begin
             for (int s = 0; s < 4; s++)
-            for (int k = 0; k < 4; k++)
-            expect_mem[row+(4*x+s)*4+k] = model[t][model_index(x, y)][s][8*k+:8];
+            for (int k = 0; k < bpp(t); k++)
+            expect_mem[row+(4*x+s)*bpp(t)+k] = model[t][model_index(x, y)][s][8*k+:8];
           end else begin
             automatic logic [31:0] pixel = 0;
             for (int c = 0; c < 4; c++) begin
@@ -542,7 +570,7 @@ module tb_color;
               for (int s = 0; s < 4; s++) sum += (model[t][model_index(x, y)][s] >> lsb) & top;
               pixel |= (sum / 4) << lsb;
             end
-            for (int k = 0; k < 4; k++) expect_mem[row+4*x+k] = pixel[8*k+:8];
+            for (int k = 0; k < bpp(t); k++) expect_mem[row+bpp(t)*x+k] = pixel[8*k+:8];
           end
         end
       end
@@ -560,7 +588,7 @@ module tb_color;
             for (int s = 0; s < 4; s++) begin
               for (int t = 0; t < Targets; t++) begin
                 if (!enabled[t]) continue;
-                for (int k = 0; k < 4; k++)
+                for (int k = 0; k < bpp(t); k++)
                 expect_mem[spill_addr(t, tx, ty, i, j, s)+k] = model[t][index][s][8*k+:8];
               end
               for (int k = 0; k < 4; k++)
@@ -641,9 +669,10 @@ module tb_color;
         for (int x = 0; x < w; x++) begin
           automatic addr_t row = pass.target[t].base + addr_t'(y) * pass.target[t].pitch;
           for (int s = 0; s < 4; s++) begin
-            for (int k = 0; k < 4; k++) begin
-              model[t][model_index(x, y)][s][8*k+:8] = layout[t] ? mem[row+(4*x+s)*4+k] :
-                  mem[row+4*x+k];
+            model[t][model_index(x, y)][s] = 0;
+            for (int k = 0; k < bpp(t); k++) begin
+              model[t][model_index(x, y)][s][8*k+:8] = layout[t] ? mem[row+(4*x+s)*bpp(t)+k] :
+                  mem[row+bpp(t)*x+k];
             end
           end
         end
@@ -718,7 +747,20 @@ module tb_color;
     run_pass(Tile - 3, Tile + 1, '1, 100);
     run_spill(Tile + 9, 2 * Tile, '1, Targets'(1), 80);
     run_load(Tile + 5, Tile + 1, '1, Targets'(1), '1, 40);
-    target_format[0] = FMT_RGBA8;
+
+    // RGB565 with dither, beside RGB10A2 and RGBA8
+    target_format[0] = FMT_RGB565;
+    if (Targets > 1) target_format[1] = FMT_RGB10A2;
+    run_pass(2 * Tile + 3, Tile + 7, '0, 150);
+    run_pass(Tile - 3, Tile + 1, '1, 100);
+    run_pass(Tile + 6, 5, '0, 60);
+    run_spill(Tile + 9, 2 * Tile, '1, Targets'(2), 80);
+    stall = 30;
+    run_spill(2 * Tile - 7, Tile + 2, Targets'(1), Targets'(1), 60);
+    run_load(Tile + 5, Tile + 1, '1, '1, '1, 40);
+    stall = 0;
+    run_load(2 * Tile + 3, Tile - 2, '1, '0, '1, 40);
+    foreach (target_format[t]) target_format[t] = FMT_RGBA8;
 
     repeat (20) @(posedge clk);
     if (!cbe_status.idle || !wout_status.idle || !zs_status.idle) $fatal(1, "not idle at the end");

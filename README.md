@@ -106,10 +106,10 @@ each step, and their versions, are listed in `tools/README.rst`.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
-- RGB565, RGBA16F and blending are not built. They, RGB10A2 and the load operation are refused
-  with `ERR_COMBINATION`, although RGB10A2 and the load operation are built in the color back
-  end and write-out and pass the unit tests `color_large` and `color_small`. The top-level tests
-  `tb_formats_*` and `tb_load_*` fail for this reason.
+- RGBA16F and blending are not built. They, RGB565, RGB10A2 and the load operation are refused
+  with `ERR_COMBINATION`, although RGB565 with its dither, RGB10A2 and the load operation are
+  built in the color back end and write-out and pass the unit tests `color_large` and
+  `color_small`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
 - Tile signatures, the signature compare and clear elision are not built. `tb_signature_*` fails.
 - `tb_stretch_*` fails: the specification does not yet settle how a `PASS_END` whose own `last`
   is missing ends the discard that it starts, and the model and the design treat the next
