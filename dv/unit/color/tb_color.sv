@@ -686,6 +686,7 @@ module tb_color;
   endtask
 
   initial begin
+    pass = '0;
     retire_valid = '0;
     retire = '0;
     buffer_busy = '0;
@@ -706,7 +707,27 @@ module tb_color;
     max_reads_out = 64;
     foreach (target_format[t]) target_format[t] = FMT_RGBA8;
     repeat (3) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
+
+    // nothing is taken in the first cycle after reset, so a reload offered then waits
+    reload <= '{
+        tile_x: '0,
+        tile_y: '0,
+        buffer: 1'b0,
+        reload: 1'b0,
+        last: 1'b0,
+        partial: 1'b0
+    };
+    reload_valid <= 1'b1;
+    @(posedge clk);
+    if (reload_ready) $fatal(1, "a reload was taken in the first cycle after reset");
+    @(posedge clk);
+    if (!reload_ready) $fatal(1, "the load engine is not ready after reset");
+    reload_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (reload_done_count != 1) $fatal(1, "a reload without surfaces was not answered");
+    reload_done_count = 0;
     repeat (2) @(posedge clk);
 
     run_pass(Tile, Tile, '0, 200);
