@@ -1,7 +1,7 @@
 module fsn_wout_load
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE
 ) (
     input logic clk_i,
     input logic rst_ni,

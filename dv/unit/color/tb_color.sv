@@ -1,11 +1,15 @@
 module tb_color;
   import fsn_pkg::*;
 
-`ifdef FSN_SMALL
+`ifdef TB_SMALL
   localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
 `else
   localparam fsn_cfg_t CFG = FSN_CFG_LARGE;
 `endif
+  typedef fsn_types#(CFG)::tag_t fsn_tag_t;
+  typedef fsn_types#(CFG)::retire_t fsn_retire_t;
+  typedef fsn_types#(CFG)::zs_req_t fsn_zs_req_t;
+  typedef fsn_types#(CFG)::zs_rsp_t fsn_zs_rsp_t;
   localparam int unsigned Lanes = CFG.lanes;
   localparam int unsigned Targets = CFG.render_targets;
   localparam int unsigned Tile = CFG.tile_size;
@@ -27,7 +31,7 @@ module tb_color;
   logic tile_done_valid;
   fsn_tile_done_t tile_done;
   logic tile_done_ready;
-  fsn_render_state_t [CFG.state_sets-1:0] rstate;
+  fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_pass_t pass;
   logic buffer_free_valid;
   logic buffer_free;
@@ -76,7 +80,8 @@ module tb_color;
   fsn_zs_rsp_t [Lanes-1:0] zs_rsp;
 
   fsn_cbe #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .retire_t(fsn_retire_t)
   ) u_cbe (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -103,7 +108,10 @@ module tb_color;
   );
 
   fsn_zs #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .zs_req_t(fsn_zs_req_t),
+      .zs_rsp_t(fsn_zs_rsp_t),
+      .tag_t(fsn_tag_t)
   ) u_zs (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -387,7 +395,7 @@ module tb_color;
       pass.target[t].spill_base =
           addr_t'(SpillArea + t * SpillRegion + 16 * $urandom_range(0, 255));
     end
-    for (int s = 0; s < CFG.state_sets; s++) begin
+    for (int s = 0; s < STATE_SETS; s++) begin
       rstate[s] = '0;
       rstate[s].blend.dither = 1'($urandom_range(0, 1));
       for (int t = 0; t < Targets; t++)
