@@ -141,9 +141,8 @@ A tile end without ``partial`` writes the enabled targets, resolved or per
 sample and clipped at the target's edges. A tile end with ``partial`` spills
 instead, as described under Spill surfaces, in the order of the targets and
 then depth. Each spill row of a 4-byte format is ``T`` beats of one pixel
-each. The buffer is
-released when the last burst has left, or for a spill when the last response
-has come back.
+each. The buffer is released when the last burst has left, or for a spill when
+the last response has come back.
 
 The load engine takes one request at a time on the reload channel. A request
 with ``reload`` set reads the spill of every enabled target and of depth. A

@@ -286,19 +286,19 @@ lists only four paths, so paths of other units that are late by less than 15 ps 
      - -317
      - partial products of a binary32 multiply
    * - ``fsn_cbe``
-     - 90,212
-     - 4,901
-     - 55,197
-     - 11
-     - -332
-     - ``retire_i`` to the color bank registers
+     - 161,157
+     - 4,981
+     - 62,677
+     - 41
+     - -310
+     - ``retire_i`` through the format conversion to the color bank registers
    * - ``fsn_wout``
-     - 38,994
-     - 10,365
-     - 6,599
-     - 1
-     - -293
-     - ``pass_i`` through the pitch product to the burst address
+     - 64,763
+     - 15,448
+     - 10,418
+     - 67
+     - -231
+     - ``pass_i`` through the load engine's beat shape to ``rd_data_ready_o``
    * - ``fsn_axi``
      - 22,004
      - 4,615

@@ -57,8 +57,9 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   resolved and per-sample RGBA8 targets clipped at their edges.
 - In write-out, the spill of a tile's color, depth and stencil with the header's spilled flag,
   and the reload channel, which fills a free tile buffer from the spill or by the render
-  target's load operation (`doc/memory.rst`). Only the unit tests `color_large` and
-  `color_small` exercise them so far (see the known issues).
+  target's load operation (`doc/memory.rst`), and RGB10A2 and RGB565 (with its ordered dither)
+  tile buffers beside RGBA8. Only the unit tests `color_large` and `color_small` exercise these
+  so far (see the known issues).
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
 
@@ -119,8 +120,12 @@ each step, and their versions, are listed in `tools/README.rst`.
 - Of the 30 planted faults in `dv/mutants/mutants.tsv`, M27 (ordering lane) and M30
   (rasterizer) survive their tests. Both change a default that is always overwritten or masked,
   but no equivalence proof finished within 20 minutes on these units, so the two rows stay out
-  of `make mutants` until one does. Two other survivors are waived with their reasons, and M21
-  left the table when a timing fix removed its line.
+  of `make mutants` until one does. Two other survivors are waived with their reasons, M21
+  left the table when a timing fix removed its line, and M05 (write-out) left it when the
+  depth read of the spill rewrote its line.
+- After the change to configuration type parameters, the planted-fault runner reports M04
+  (color back end) as an error, because it elaborates `fsn_cbe` with the default `retire_t`,
+  which has no fields.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
