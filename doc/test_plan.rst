@@ -81,6 +81,12 @@ every byte of memory after each render against a per-sample model.
    * - errors
      - A write response error during a spill and a read error during a reload, with two reads
        in flight and stalls on every port, and the render still complete
+   * - formats
+     - RGB10A2 and RGB565 beside RGBA8, with random dither, through write, spill, reload and
+       load
+   * - reset
+     - A reload offered in the first cycle after reset, and a reset in the middle of a load and
+       of a spill, followed by exact passes
 
 Planned tests
 -------------

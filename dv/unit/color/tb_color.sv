@@ -267,6 +267,17 @@ module tb_color;
     end
     if (wout_status.render_done) render_done_count++;
     if (reload_done) reload_done_count++;
+
+    // the memory forgets every transfer when the block is reset
+    if (!rst_n) begin
+      bursts.delete();
+      read_bursts.delete();
+      responses_due.delete();
+      beat_in_burst = 0;
+      read_beat = 0;
+      rd_data_valid <= 1'b0;
+      wr_rsp_valid  <= 1'b0;
+    end
   end
 
   // a spilled buffer is released only once its writes are answered
@@ -693,6 +704,51 @@ module tb_color;
              layout, load, tiles_x * tiles_y);
   endtask
 
+  // Reset the block while the load engine or a spill is busy. Every port must
+  // be quiet in the first cycle after reset, and the next passes must be exact.
+  task automatic reset_during(logic spill);
+    setup_pass(2 * Tile, Tile, '1, '0, '1);
+    fork
+      begin
+        if (spill) render(1'b0, 1'b0, 1'b1, 100);
+        else render(1'b0, 1'b1, 1'b0, 100);
+      end
+      begin
+        if (spill) while (!wr_data_valid) @(posedge clk);
+        else while (!cbuf_req_valid || !cbuf_req.write) @(posedge clk);
+        repeat ($urandom_range(1, 20)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    rst_n = 1'b0;
+    retire_valid <= '0;
+    tile_done_valid <= 1'b0;
+    reload_valid <= 1'b0;
+    zs_req_valid <= '0;
+    repeat (3) @(posedge clk);
+    buffer_busy = '0;
+    reload_done_count = 0;
+    render_done_count = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    reload <= '{
+        tile_x: '0,
+        tile_y: '0,
+        buffer: 1'b0,
+        reload: 1'b1,
+        last: 1'b0,
+        partial: 1'b0
+    };
+    reload_valid <= 1'b1;
+    @(posedge clk);
+    if (reload_ready || wr_req_valid || rd_req_valid || cbuf_req_valid || zbuf_req_valid)
+      $fatal(1, "a port was active in the first cycle after reset");
+    reload_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (!cbe_status.idle || !wout_status.idle || !zs_status.idle) $fatal(1, "not idle after reset");
+    $display("reset during a %s, idle after it", spill ? "spill" : "load");
+  endtask
+
   initial begin
     pass = '0;
     retire_valid = '0;
@@ -769,6 +825,11 @@ module tb_color;
     if (Targets > 1) run_load(Tile - 5, Tile - 1, '1, Targets'(2), Targets'(1), 30);
     stall = 0;
     run_load(5, 3, Targets'(1), '0, Targets'(1), 4);
+
+    // reset in the middle of a reload and of a spill, then a reload offered at once
+    reset_during(1'b0);
+    reset_during(1'b1);
+    run_spill(Tile + 2, Tile + 3, '1, '0, 40);
 
     // RGB10A2 beside RGBA8, written, spilled and reloaded, and loaded
     target_format[0] = FMT_RGB10A2;
