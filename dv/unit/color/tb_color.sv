@@ -197,6 +197,8 @@ module tb_color;
   int unsigned read_errors_sent;
   int unsigned reload_done_count;
   int unsigned max_reads_out;
+  int unsigned busy_cycles;
+  int unsigned beats_written;
 
   always @(posedge clk) begin
     now <= now + 1;
@@ -267,6 +269,8 @@ module tb_color;
     end
     if (wout_status.render_done) render_done_count++;
     if (reload_done) reload_done_count++;
+    if (rst_n && !tile_ready_ready) busy_cycles++;
+    if (rst_n && wr_data_valid && wr_data_ready) beats_written++;
 
     // the memory forgets every transfer when the block is reset
     if (!rst_n) begin
@@ -634,11 +638,13 @@ module tb_color;
   task automatic run_pass(int unsigned w, int unsigned h, logic [Targets-1:0] layout,
                           int unsigned quads);
     setup_pass(w, h, Targets'(1), layout, '0);
+    busy_cycles   = 0;
+    beats_written = 0;
     render(1'b0, 1'b0, 1'b0, quads);
     expect_targets();
     compare("write");
-    $display("%0dx%0d %s, %0d tiles written", w, h, layout[0] ? "per sample" : "resolved",
-             tiles_x * tiles_y);
+    $display("%0dx%0d %s, %0d tiles written, %0d beats in %0d write-out cycles", w, h,
+             layout[0] ? "per sample" : "resolved", tiles_x * tiles_y, beats_written, busy_cycles);
   endtask
 
   // spill, reload and render again, spill again, then write the targets from the spill
@@ -648,9 +654,12 @@ module tb_color;
     for (int i = 0; i < tiles_x * tiles_y * Tile * Tile; i++)
       for (int s = 0; s < 4; s++) depth_model[i][s] = depth_clear_stored();
 
+    busy_cycles   = 0;
+    beats_written = 0;
     render(1'b0, 1'b0, 1'b1, quads);
     expect_spill();
     compare("first spill");
+    $display("first spill, %0d beats in %0d write-out cycles", beats_written, busy_cycles);
 
     // new depth in the spill surface, as a depth test would have left it
     for (int ty = 0; ty < tiles_y; ty++)
@@ -769,6 +778,8 @@ module tb_color;
     write_error_at = 0;
     read_error_at = 0;
     max_reads_out = 64;
+    busy_cycles = 0;
+    beats_written = 0;
     foreach (target_format[t]) target_format[t] = FMT_RGBA8;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -815,6 +826,8 @@ module tb_color;
     write_error_at = 0;
     read_error_at = 0;
     max_reads_out = 64;
+    busy_cycles = 0;
+    beats_written = 0;
     stall = 0;
     if (Targets > 1) run_spill(Tile + 1, 2 * Tile, Targets'(2), '1, 100);
 

@@ -102,6 +102,11 @@ each step, and their versions, are listed in `tools/README.rst`.
   `ERR_POOL_PRIMITIVE`. Write-out can spill and reload a tile, but the scheduler's side of the
   reload channel is tied off in `fsn_top` and the front end still refuses the load operation,
   so no top-level test reaches spill, reload or load yet.
+- Write-out reads a quad row of the tile buffer and only then writes its two pixel rows, so it
+  does not reach one beat per clock. A resolved 32x32 RGBA8 tile (256 beats) takes 596 cycles,
+  above the 512 rasterizer cycles of a tile in the quad-rate workload, and a spill moves about
+  0.74 beats per clock (`make test TESTS=color_large`, first pass and first spill, with no
+  memory stalls).
 - A reload or spill of depth waits, word by word, until the depth bank's pipeline is empty,
   because the depth unit's buffer port shares the bank with the quads of the other buffer. Its
   effect on the quad rate has not been measured.
