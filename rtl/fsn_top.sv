@@ -108,7 +108,6 @@ module fsn_top
   fsn_tile_t reload;
   logic reload_ready;
   logic reload_done;
-  logic unused_reload;
   logic item_ready;
   fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_events_t events_tsched;
@@ -336,19 +335,6 @@ module fsn_top
       .status_o(status[UNIT_TSCHED])
   );
 
-  // reload channel
-  // write-out has no reload port yet, so every request is answered at once and the buffer
-  // keeps its clear
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      reload_done <= 1'b0;
-    end else begin
-      reload_done <= reload_valid && reload_ready;
-    end
-  end
-
-  assign reload_ready  = 1'b1;
-  assign unused_reload = ^reload;
 
   // setup
   fsn_setup #(
@@ -515,6 +501,10 @@ module fsn_top
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .reload_valid_i(reload_valid),
+      .reload_i(reload),
+      .reload_ready_o(reload_ready),
+      .reload_done_o(reload_done),
       .cbuf_req_valid_o(cbuf_req_valid),
       .cbuf_req_o(cbuf_req),
       .cbuf_req_ready_i(cbuf_req_ready),

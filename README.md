@@ -56,6 +56,11 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   D24S8 and D32F with two-sided stencil.
 - Perspective-correct barycentrics, RGBA8 color write with write masks, and write-out of
   resolved and per-sample RGBA8 targets clipped at their edges.
+- In write-out, the spill of a tile's color, depth and stencil with the header's spilled flag,
+  and the reload channel, which fills a free tile buffer from the spill or by the render
+  target's load operation (`doc/memory.rst`), and RGB10A2 and RGB565 (with its ordered dither)
+  tile buffers beside RGBA8. Only the unit tests `color_large` and `color_small` exercise these
+  so far (see the known issues).
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
 
@@ -110,6 +115,25 @@ each step, and their versions, are listed in `tools/README.rst`.
   `tb_formats_*` fails for this reason. The load operation is accepted and the tile scheduler asks
   for each load, but write-out does not load yet, so the tiles start cleared and `tb_load_*` fails
   on the image.
+- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
+  `ERR_POOL_PRIMITIVE`. Write-out can spill and reload a tile, but the scheduler's side of the
+  reload channel is tied off in `fsn_top` and the front end still refuses the load operation,
+  so no top-level test reaches spill, reload or load yet.
+- Write-out reads a quad row of the tile buffer and only then writes its two pixel rows, so it
+  does not reach one beat per clock. A resolved 32x32 RGBA8 tile (256 beats) takes 596 cycles,
+  above the 512 rasterizer cycles of a tile in the quad-rate workload, and a spill moves about
+  0.74 beats per clock (`make test TESTS=color_large`, first pass and first spill, with no
+  memory stalls).
+- A reload or spill of depth waits, word by word, until the depth bank's pipeline is empty,
+  because the depth unit's buffer port shares the bank with the quads of the other buffer. Its
+  effect on the quad rate has not been measured.
+- The clipper is not built. Triangles that cross the near or far plane or leave the guard band
+  are dropped and logged with `ERR_CLIP_PENDING`.
+- Hierarchical Z is not built, so `hiz_enable` has no effect.
+- RGBA16F and blending are not built. They, RGB565, RGB10A2 and the load operation are refused
+  with `ERR_COMBINATION`, although RGB565 with its dither, RGB10A2 and the load operation are
+  built in the color back end and write-out and pass the unit tests `color_large` and
+  `color_small`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
 - Tile signatures, the signature compare and clear elision are not built. `tb_signature_*` fails.
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
 - Of the 30 planted faults in `dv/mutants/mutants.tsv`, M27 (ordering lane) and M30
@@ -118,6 +142,12 @@ each step, and their versions, are listed in `tools/README.rst`.
   of `make mutants` until one does. Two other survivors are waived with their reasons, and M21
   left the table when a timing fix removed its line. M06's line went with the list reader's
   one-at-a-time fetch, so `make mutants` reports it as removed.
+  of `make mutants` until one does. Two other survivors are waived with their reasons, M21
+  left the table when a timing fix removed its line, and M05 (write-out) left it when the
+  depth read of the spill rewrote its line.
+- After the change to configuration type parameters, the planted-fault runner reports M04
+  (color back end) as an error, because it elaborates `fsn_cbe` with the default `retire_t`,
+  which has no fields.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
