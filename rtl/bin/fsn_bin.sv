@@ -45,8 +45,12 @@ module fsn_bin
   localparam int unsigned Buffers = 2 * CFG.open_lists;
   localparam int unsigned BufferWidth = $clog2(Buffers);
   localparam int unsigned LineWidth = 7 * 64;
-  localparam int unsigned Credits = 4;
   localparam int unsigned BeatAddrWidth = ADDR_W - 4;
+  localparam int unsigned Tags = 16;
+  localparam int unsigned TagWidth = $clog2(Tags);
+  localparam logic [1:0] VisitPassEnd = 2'd1;
+  localparam logic [1:0] VisitFail = 2'd2;
+  localparam logic [1:0] VisitSkip = 2'd3;
 
   typedef logic signed [EdgeWidth-1:0] edge_t;
 
@@ -58,6 +62,7 @@ module fsn_bin
     logic [TILE_POS_W-1:0] tx1;
     logic [TILE_POS_W-1:0] ty1;
     logic [TileIndexWidth-1:0] index;
+    logic [TagWidth-1:0] tag;
     draw_id_t draw_id;
     edge_t [2:0] edge_value;
     edge_t [2:0] step_x;
@@ -70,8 +75,19 @@ module fsn_bin
     logic [31:0] block;
     logic [4:0] index;
     logic first;
+    logic fail;
+    logic [TagWidth-1:0] tag;
     draw_id_t draw_id;
   } visit_t;
+
+  // manager answer to the triangle with a tag
+  typedef struct packed {
+    logic valid;
+    logic fail;
+    logic first;
+    logic [4:0] index;
+    logic [31:0] pointer;
+  } answer_t;
 
   typedef struct packed {
     logic [1:0] kind;
@@ -88,8 +104,36 @@ module fsn_bin
 
   logic abort;
   logic start;
-  logic phase_bin_q;
+  logic pass_start;
+  fsn_phase_e phase_q;
   logic halt;
+
+  // replay of the triangles behind a failed reservation
+  answer_t [Tags-1:0] answer_q;
+  logic [TagWidth-1:0] request_tag_q;
+  logic [TagWidth-1:0] response_tag_q;
+  logic [TagWidth-1:0] fail_tag_q;
+  logic [TagWidth-1:0] replay_tag_q;
+  logic [TagWidth-1:0] replay_end_q;
+  logic replay_q;
+  logic replay_fresh_q;
+  logic resume_wait_q;
+  logic armed_q;
+  logic released_q;
+  logic overflow_q;
+  logic resume;
+  logic triangle_request;
+  logic replay_request_valid;
+  logic replay_request_ready;
+  fsn_tri_t replay_triangle;
+  logic head_answered;
+  logic head_failed;
+  answer_t visit_answer;
+  logic tile_visit_valid;
+  visit_t tile_visit;
+  logic tile_visit_ready;
+  logic tile_fail;
+  logic flush_ended;
 
   logic setup_request_valid;
   fsn_tri_t setup_request;
@@ -100,11 +144,7 @@ module fsn_bin
   logic walk_valid;
   walk_t walk;
   logic walk_ready;
-  logic [$clog2(Credits+1)-1:0] credits_used_q;
-  logic response_valid;
-  fsn_pbm_rsp_t response;
-  logic response_ready;
-  logic [$clog2(Credits+1)-1:0] response_count;
+  walk_t setup_walk_tagged;
   logic walk_visit_valid;
   visit_t walk_visit;
   logic walk_visit_ready;
@@ -137,7 +177,6 @@ module fsn_bin
   fsn_err_t tile_err;
   logic entry_event;
   logic done;
-  logic overflow;
   logic tile_idle;
 
   logic line_read;
@@ -154,15 +193,18 @@ module fsn_bin
 
   assign abort = ctrl_i.abort;
 
-  // a pass starts when binning begins or the pool is released
+  // binning after a partial render continues the pass, and a release restarts the pool
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_bin_q <= 1'b0;
+      phase_q <= PHASE_IDLE;
     end else begin
-      phase_bin_q <= (ctrl_i.phase == PHASE_BIN);
+      phase_q <= ctrl_i.phase;
     end
   end
-  assign start = ctrl_i.pool_release || ((ctrl_i.phase == PHASE_BIN) && !phase_bin_q);
+  assign pass_start = (ctrl_i.phase == PHASE_BIN) && (phase_q != PHASE_BIN) &&
+      (phase_q != PHASE_PARTIAL);
+  assign start = ctrl_i.pool_release || pass_start;
+  assign resume = ctrl_i.pool_release && armed_q && !abort;
 
   fsn_bin_setup #(
       .CFG(CFG),
@@ -171,8 +213,8 @@ module fsn_bin
       .clk_i,
       .rst_ni,
       .flush_i(abort),
-      .hold_i(halt),
-      .start_i(start),
+      .hold_i(halt || resume_wait_q),
+      .start_i(pass_start),
       .triangle_valid_i,
       .triangle_i,
       .triangle_ready_o,
@@ -189,53 +231,134 @@ module fsn_bin
       .busy_o(setup_busy)
   );
 
-  // requests to the manager, segment and flush requests first
-  assign pbm_req_valid_o = tile_request_valid || (setup_request_valid && credits_used_q != $bits(
-      credits_used_q
-  )'(Credits));
+  // requests to the manager: segments and flushes, then replays, then new triangles
+  assign pbm_req_valid_o = tile_request_valid || replay_request_valid ||
+      (setup_request_valid && !resume_wait_q);
   always_comb begin
     pbm_req_o = '0;
     if (tile_request_valid) begin
       pbm_req_o.kind = tile_request_kind;
+    end else if (replay_request_valid) begin
+      pbm_req_o.kind = PBM_TRIANGLE;
+      pbm_req_o.triangle = replay_triangle;
     end else begin
       pbm_req_o.kind = PBM_TRIANGLE;
       pbm_req_o.triangle = setup_request;
     end
   end
   assign tile_request_ready = pbm_req_ready_i;
-  assign setup_request_ready = pbm_req_ready_i && !tile_request_valid && (credits_used_q != $bits(
-      credits_used_q
-  )'(Credits));
+  assign replay_request_ready = pbm_req_ready_i && !tile_request_valid;
+  assign setup_request_ready = pbm_req_ready_i && !tile_request_valid && !replay_request_valid &&
+      !resume_wait_q && setup_walk_ready;
+  assign triangle_request = (replay_request_valid && replay_request_ready) ||
+      (setup_request_valid && setup_request_ready);
+  assign replay_request_valid = replay_q && replay_fresh_q;
+
+  // triangles are kept by tag until a replay can no longer need them
+  fsn_ram_1r1w #(
+      .WIDTH($bits(fsn_tri_t)),
+      .DEPTH(Tags)
+  ) u_triangles (
+      .clk_i,
+      .rst_ni,
+      .we_i(setup_request_valid && setup_request_ready),
+      .waddr_i(request_tag_q),
+      .wdata_i(setup_request),
+      .wmask_i(1'b1),
+      .re_i(replay_q),
+      .raddr_i(replay_tag_q),
+      .rdata_o(replay_triangle)
+  );
+
+  // answers by tag, in request order
+  assign pbm_rsp_ready_o = 1'b1;
+  assign head_answered = answer_q[walk.tag].valid;
+  assign head_failed = answer_q[walk.tag].fail;
+  assign visit_answer = answer_q[visit.tag];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_used_q <= '0;
+      answer_q <= '0;
+      request_tag_q <= '0;
+      response_tag_q <= '0;
+      fail_tag_q <= '0;
+      replay_tag_q <= '0;
+      replay_end_q <= '0;
+      replay_q <= 1'b0;
+      replay_fresh_q <= 1'b0;
+      resume_wait_q <= 1'b0;
+      armed_q <= 1'b0;
+      released_q <= 1'b0;
+      overflow_q <= 1'b0;
     end else begin
-      credits_used_q <=
-          credits_used_q + $bits(credits_used_q)'(setup_request_valid && setup_request_ready) -
-          $bits(credits_used_q)'(response_valid && response_ready);
+      replay_fresh_q <= replay_q && !(replay_request_valid && replay_request_ready);
+      if (triangle_request) begin
+        answer_q[request_tag_q].valid <= 1'b0;
+        request_tag_q <= request_tag_q + 1'b1;
+      end
+      if (replay_request_valid && replay_request_ready) begin
+        replay_tag_q <= replay_tag_q + 1'b1;
+        if (replay_tag_q + 1'b1 == replay_end_q) begin
+          replay_q <= 1'b0;
+        end
+      end
+      if (pbm_rsp_valid_i && pbm_rsp_i.kind == PBM_TRIANGLE) begin
+        answer_q[response_tag_q].valid <= 1'b1;
+        answer_q[response_tag_q].fail <= pbm_rsp_i.fail;
+        answer_q[response_tag_q].first <= pbm_rsp_i.first;
+        answer_q[response_tag_q].index <= pbm_rsp_i.index;
+        answer_q[response_tag_q].pointer <= pbm_rsp_i.pointer;
+        response_tag_q <= response_tag_q + 1'b1;
+      end
+      if (resume_wait_q && !replay_q && (response_tag_q == request_tag_q)) begin
+        resume_wait_q <= 1'b0;
+      end
+
+      // the failing visit is the oldest triangle still needed
+      if (tile_fail) begin
+        armed_q <= 1'b1;
+        overflow_q <= 1'b1;
+        fail_tag_q <= visit.tag;
+      end
+      if (ctrl_i.flush) begin
+        overflow_q <= 1'b0;
+      end
+
+      if (pass_start) begin
+        released_q <= 1'b0;
+      end
+      if (resume) begin
+        for (int k = 0; k < Tags; k++) begin
+          answer_q[k].valid <= 1'b0;
+        end
+        armed_q <= 1'b0;
+        released_q <= 1'b1;
+        overflow_q <= 1'b0;
+        replay_q <= 1'b1;
+        replay_fresh_q <= 1'b0;
+        resume_wait_q <= 1'b1;
+        replay_tag_q <= fail_tag_q;
+        replay_end_q <= request_tag_q;
+        request_tag_q <= fail_tag_q;
+        response_tag_q <= fail_tag_q;
+      end
+      if (abort) begin
+        for (int k = 0; k < Tags; k++) begin
+          answer_q[k].valid <= 1'b0;
+        end
+        armed_q <= 1'b0;
+        released_q <= 1'b0;
+        overflow_q <= 1'b0;
+        replay_q <= 1'b0;
+        resume_wait_q <= 1'b0;
+      end
     end
   end
 
-  // responses to triangles go to the walker, the rest to the tile stage
-  assign pbm_rsp_ready_o = 1'b1;
-
-  fsn_fifo #(
-      .data_t(fsn_pbm_rsp_t),
-      .DEPTH (Credits)
-  ) u_responses (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(pbm_rsp_valid_i && pbm_rsp_i.kind == PBM_TRIANGLE),
-      .in_ready_o(),
-      .in_data_i(pbm_rsp_i),
-      .out_valid_o(response_valid),
-      .out_ready_i(response_ready),
-      .out_data_o(response),
-      .count_o(response_count),
-      .full_o(),
-      .empty_o()
-  );
+  always_comb begin
+    setup_walk_tagged = setup_walk;
+    setup_walk_tagged.tag = request_tag_q;
+  end
 
   fsn_fifo #(
       .data_t(walk_t),
@@ -245,7 +368,7 @@ module fsn_bin
       .rst_ni,
       .in_valid_i(setup_walk_valid),
       .in_ready_o(setup_walk_ready),
-      .in_data_i(setup_walk),
+      .in_data_i(setup_walk_tagged),
       .out_valid_o(walk_valid),
       .out_ready_i(walk_ready),
       .out_data_o(walk),
@@ -263,13 +386,13 @@ module fsn_bin
       .rst_ni,
       .flush_i(abort),
       .halt_i(halt),
+      .resume_i(resume),
       .pass_i,
       .walk_valid_i(walk_valid),
       .walk_i(walk),
       .walk_ready_o(walk_ready),
-      .response_valid_i(response_valid),
-      .response_i(response),
-      .response_ready_o(response_ready),
+      .answer_valid_i(head_answered),
+      .answer_fail_i(head_failed),
       .visit_valid_o(walk_visit_valid),
       .visit_o(walk_visit),
       .visit_ready_i(walk_visit_ready),
@@ -293,6 +416,20 @@ module fsn_bin
       .empty_o()
   );
 
+  // visits take their block from the latest answer, so a replay renames them in place
+  always_comb begin
+    tile_visit = visit;
+    tile_visit.block = visit_answer.pointer;
+    tile_visit.index = visit_answer.index;
+    tile_visit.first = visit_answer.first && released_q;
+    tile_visit.fail = visit_answer.fail;
+    if (visit.kind == VisitFail && !visit_answer.fail) begin
+      tile_visit.kind = VisitSkip;
+    end
+  end
+  assign tile_visit_valid = visit_valid && !resume_wait_q;
+  assign visit_ready = tile_visit_ready && !resume_wait_q;
+
   fsn_bin_tile #(
       .CFG(CFG),
       .visit_t(visit_t),
@@ -304,9 +441,9 @@ module fsn_bin
       .start_i(start),
       .epoch_i(ctrl_i.epoch),
       .first_epoch_i(ctrl_i.first_epoch),
-      .visit_valid_i(visit_valid),
-      .visit_i(visit),
-      .visit_ready_o(visit_ready),
+      .visit_valid_i(tile_visit_valid),
+      .visit_i(tile_visit),
+      .visit_ready_o(tile_visit_ready),
       .request_valid_o(tile_request_valid),
       .request_kind_o(tile_request_kind),
       .request_ready_i(tile_request_ready),
@@ -336,7 +473,7 @@ module fsn_bin
       .err_o(tile_err),
       .entry_event_o(entry_event),
       .done_o(done),
-      .overflow_o(overflow),
+      .flush_ended_o(flush_ended),
       .idle_o(tile_idle)
   );
 
@@ -417,27 +554,27 @@ module fsn_bin
       .busy_o(burst_busy)
   );
 
+  assign tile_fail = tile_err_valid;
   assign err_valid_o = tile_err_valid;
   assign err_o = tile_err;
 
   always_comb begin
     events_o = '0;
     events_o.bin_entry = entry_event;
-    events_o.tri_binned = response_valid && response_ready && !response.fail && !abort;
+    events_o.tri_binned = walk_valid && walk_ready && !walk.pass_end && !abort;
   end
 
   always_comb begin
     status_o = '0;
     status_o.idle = tile_idle && !walker_busy && (walk_count == '0) && (visit_count == '0) &&
-        (response_count == '0) && (credits_used_q == '0) && !burst_busy && !setup_busy;
-    status_o.overflow = overflow;
+        (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !burst_busy &&
+        !setup_busy;
+    status_o.overflow = overflow_q;
+    status_o.flush_done = flush_ended && ctrl_i.flush;
     status_o.binning_done = done;
   end
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_used_q <= $bits(
-      credits_used_q
-  )'(Credits));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pbm_req_valid_o && !pbm_req_ready_i && !abort |=> pbm_req_valid_o || abort);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -445,5 +582,14 @@ module fsn_bin
       rd_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) pbm_rsp_valid_i |-> pbm_rsp_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   TagWidth'(request_tag_q - response_tag_q) <= TagWidth'(8));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   setup_walk_valid && setup_walk_ready && !setup_walk.pass_end |-> triangle_request);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   resume |-> !replay_q && (response_tag_q == request_tag_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_q |-> resume_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tile_visit_valid && !abort && visit.kind != VisitPassEnd |-> visit_answer.valid);
 
 endmodule

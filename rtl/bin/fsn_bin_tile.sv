@@ -19,8 +19,11 @@ module fsn_bin_tile
     input logic [EPOCH_W-1:0] epoch_i,
     input logic [EPOCH_W-1:0] first_epoch_i,
 
-    input  logic   visit_valid_i,
-    input  visit_t visit_i,
+    input logic visit_valid_i,
+    // the tag of a visit is used by the binner alone
+    // verilator lint_off UNUSEDSIGNAL
+    input visit_t visit_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic   visit_ready_o,
 
     output logic request_valid_o,
@@ -56,7 +59,7 @@ module fsn_bin_tile
     output fsn_err_t err_o,
     output logic entry_event_o,
     output logic done_o,
-    output logic overflow_o,
+    output logic flush_ended_o,
     output logic idle_o
 );
 
@@ -66,6 +69,8 @@ module fsn_bin_tile
   localparam int unsigned ReadDepth = 8;
   localparam logic [1:0] VisitTile = 2'd0;
   localparam logic [1:0] VisitPassEnd = 2'd1;
+  localparam logic [1:0] VisitFail = 2'd2;
+  localparam logic [1:0] VisitSkip = 2'd3;
   localparam logic [1:0] ItemSegment = 2'd0;
   localparam logic [1:0] ItemLink = 2'd1;
   localparam logic [1:0] ItemHeader = 2'd2;
@@ -217,6 +222,7 @@ module fsn_bin_tile
 
   logic fail_now;
   logic [TileIndexWidth-1:0] fail_tile;
+  logic visit_failed;
 
   assign line = visit_i.tile[LineWidth-1:0];
   assign tail_index = visit_i.tile[TailWidth-1:0];
@@ -227,6 +233,7 @@ module fsn_bin_tile
   assign merge_last = (count != base) && (line_block_q[line] == visit_i.block);
   assign line_full = (count == 3'd7);
   assign bit_mask = 32'd1 << visit_i.index;
+  assign visit_failed = (visit_i.kind == VisitTile) && visit_i.fail;
 
   assign free_available = (free_count_q != '0);
   assign merge_here = ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_FLUSH_MERGES)) &&
@@ -279,7 +286,7 @@ module fsn_bin_tile
       !(visit_ready_o && (visit_i.kind == VisitTile) && (merge_line == line));
 
   assign visit_ready_o = (state_q == S_ABORT) ||
-      ((state_q == S_IDLE) && !abort_i && !merge_blocks_visit && visit_valid_i &&
+      ((state_q == S_IDLE) && !abort_i && !merge_blocks_visit && visit_valid_i && !visit_failed &&
        ((visit_i.kind != VisitTile) ||
         (line_hit && (merge_last || !line_full || (have_segment_q && queue_room && free_available))))) ||
       ((state_q == S_DECIDE) && !abort_i && !decide_stall && (!decide_need_segment || have_segment_q));
@@ -480,8 +487,9 @@ module fsn_bin_tile
 
   // failure of a reservation
   assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !(read_data_valid_i && merge_valid) &&
-      ((visit_i.kind == 2'd2) || ((visit_i.kind == VisitTile) && line_hit && !merge_last && line_full &&
-                                  !have_segment_q && segment_failed_q));
+      ((visit_i.kind == VisitFail) || visit_failed ||
+       ((visit_i.kind == VisitTile) && line_hit && !merge_last && line_full && !have_segment_q &&
+        segment_failed_q));
   assign need_fail_decide = (state_q == S_DECIDE) && !abort_i && !decide_stall && decide_need_segment &&
       !have_segment_q && segment_failed_q;
   assign fail_now = !overflow_mode_q && (need_fail_idle || need_fail_decide);
@@ -491,7 +499,7 @@ module fsn_bin_tile
     err_valid_o = fail_now && !overflow_mode_q;
     err_o = '0;
     err_o.code = visit_i.first ? ERR_POOL_PRIMITIVE : ERR_POOL_OVERFLOW;
-    err_o.abort = 1'b1;
+    err_o.abort = 1'b0;
     err_o.info = ADDR_W'({visit_i.draw_id, fail_tile});
   end
 
@@ -599,7 +607,10 @@ module fsn_bin_tile
           end else if (visit_valid_i && !merge_blocks_visit) begin
             case (visit_i.kind)
               VisitTile: begin
-                if (line_hit) begin
+                if (visit_failed) begin
+                  overflow_mode_q <= 1'b1;
+                  state_q <= S_FLUSH_MERGES;
+                end else if (line_hit) begin
                   if (merge_last) begin
                     line_mask_q[line] <= line_mask_q[line] | bit_mask;
                   end else if (!line_full) begin
@@ -628,6 +639,7 @@ module fsn_bin_tile
                 overflow_mode_q <= 1'b0;
                 state_q <= S_FLUSH_MERGES;
               end
+              VisitSkip: ;
               default: begin
                 overflow_mode_q <= 1'b1;
                 state_q <= S_FLUSH_MERGES;
@@ -770,6 +782,7 @@ module fsn_bin_tile
           end else if (start_i || (visit_valid_i && !overflow_q)) begin
             done_q <= 1'b0;
             overflow_q <= 1'b0;
+            overflow_mode_q <= 1'b0;
             state_q <= S_IDLE;
           end
         end
@@ -934,7 +947,7 @@ module fsn_bin_tile
 
   assign halt_o = overflow_mode_q || fail_now;
   assign done_o = done_q;
-  assign overflow_o = overflow_q;
+  assign flush_ended_o = overflow_q;
   assign drained = !response_owed_q && !request_sent_q && !merge_valid && !read_queue_valid &&
       !writer_busy_i && (queue_count_q == '0);
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&

@@ -11,15 +11,15 @@ module fsn_bin_walk
     input logic rst_ni,
     input logic flush_i,
     input logic halt_i,
+    input logic resume_i,
     input fsn_pass_t pass_i,
 
     input  logic  walk_valid_i,
     input  walk_t walk_i,
     output logic  walk_ready_o,
 
-    input logic response_valid_i,
-    input fsn_pbm_rsp_t response_i,
-    output logic response_ready_o,
+    input logic answer_valid_i,
+    input logic answer_fail_i,
 
     output logic   visit_valid_o,
     output visit_t visit_o,
@@ -48,9 +48,7 @@ module fsn_bin_walk
   edge_t [2:0] row_edge_q;
   edge_t [2:0] step_x_q;
   edge_t [2:0] step_y_q;
-  logic [31:0] block_q;
-  logic [4:0] slot_q;
-  logic first_q;
+  logic [$bits(walk_i.tag)-1:0] tag_q;
   draw_id_t draw_q;
 
   logic [TileIndexWidth-1:0] tiles_x;
@@ -72,12 +70,13 @@ module fsn_bin_walk
   assign last_tile = (tx_q == tx1_q) && (ty_q == ty1_q);
 
   // one candidate tile a cycle, and an offered visit stays offered until taken
+  // a halt pauses the walk where it is, so that it can resume after a partial render
   assign tile_offer = active_q && in_triangle && (tile_offered_q || (!halt_i && !flush_i));
   assign step = active_q && (tile_offer ? visit_ready_i : (!halt_i && !flush_i));
 
   assign head_pass_end = walk_valid_i && walk_i.pass_end;
-  assign head_ready = walk_valid_i && (walk_i.pass_end || response_valid_i);
-  assign head_marker = head_pass_end || (walk_valid_i && response_valid_i && response_i.fail);
+  assign head_ready = walk_valid_i && (walk_i.pass_end || answer_valid_i);
+  assign head_marker = head_pass_end || (walk_valid_i && answer_valid_i && answer_fail_i);
   assign take = !halted_q && !halt_i && !flush_i && head_ready && (!active_q || (step && last_tile));
   assign load = take && !head_marker;
   assign marker = marker_offered_q || (take && head_marker && !tile_offer);
@@ -85,9 +84,7 @@ module fsn_bin_walk
   always_comb begin
     visit_valid_o = 1'b0;
     visit_o = '0;
-    visit_o.block = block_q;
-    visit_o.index = slot_q;
-    visit_o.first = first_q;
+    visit_o.tag = tag_q;
     visit_o.draw_id = draw_q;
     visit_o.tile = index_q;
     visit_o.kind = VisitTile;
@@ -96,16 +93,14 @@ module fsn_bin_walk
     end else if (marker) begin
       visit_valid_o = 1'b1;
       visit_o.kind = head_pass_end ? VisitPassEnd : VisitFail;
-      visit_o.block = '0;
-      visit_o.index = '0;
+      visit_o.tag = walk_i.tag;
       visit_o.tile = walk_i.index;
-      visit_o.first = !head_pass_end && response_i.first;
       visit_o.draw_id = walk_i.draw_id;
     end
   end
 
-  assign walk_ready_o = (flush_i && !marker) || load || (marker && visit_ready_i);
-  assign response_ready_o = (flush_i && !marker) || load || (marker && !head_pass_end && visit_ready_i);
+  // a failed triangle stays at the head, to be walked once its reservation is made again
+  assign walk_ready_o = (flush_i && !marker) || load || (marker && head_pass_end && visit_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,16 +119,16 @@ module fsn_bin_walk
     end else begin
       if (flush_i && !tile_offer) begin
         active_q <= 1'b0;
-      end else if ((halt_i || flush_i) && !in_triangle) begin
+      end else if (flush_i && !in_triangle) begin
         active_q <= 1'b0;
       end else if (load) begin
         active_q <= !walk_i.empty;
-      end else if (step && (last_tile || halt_i || flush_i)) begin
+      end else if (step && (last_tile || flush_i)) begin
         active_q <= 1'b0;
       end
-      if (flush_i) begin
+      if (flush_i || resume_i) begin
         halted_q <= 1'b0;
-      end else if (halt_i || (marker && visit_ready_i && !head_pass_end)) begin
+      end else if (marker && visit_ready_i && !head_pass_end) begin
         halted_q <= 1'b1;
       end
     end
@@ -152,9 +147,7 @@ module fsn_bin_walk
       row_edge_q <= walk_i.edge_value;
       step_x_q <= walk_i.step_x;
       step_y_q <= walk_i.step_y;
-      block_q <= response_i.pointer;
-      slot_q <= response_i.index;
-      first_q <= response_i.first;
+      tag_q <= walk_i.tag;
       draw_q <= walk_i.draw_id;
     end else if (step && !last_tile) begin
       if (tx_q == tx1_q) begin
@@ -194,8 +187,7 @@ module fsn_bin_walk
   endfunction
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   response_valid_i |-> response_i.kind == PBM_TRIANGLE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !answer_fail_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> tx_q <= tx1_q && ty_q <= ty1_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    visit_valid_o && !visit_ready_i |=> visit_valid_o && $stable(

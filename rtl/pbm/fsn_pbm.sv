@@ -77,7 +77,7 @@ module fsn_pbm
 
   // allocator
   logic start;
-  logic phase_bin_q;
+  fsn_phase_e phase_q;
   logic [CHUNK_W:0] next_chunk_q;
   logic [CHUNK_W:0] free_chunks;
   logic block_has_q;
@@ -163,15 +163,16 @@ module fsn_pbm
   logic beat_close;
   logic burst_busy;
 
-  // pool restart at the start of binning and on release
+  // pool restart at the start of a pass and on release, not on the return from a partial render
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_bin_q <= 1'b0;
+      phase_q <= PHASE_IDLE;
     end else begin
-      phase_bin_q <= (ctrl_i.phase == PHASE_BIN);
+      phase_q <= ctrl_i.phase;
     end
   end
-  assign start = ctrl_i.pool_release || ((ctrl_i.phase == PHASE_BIN) && !phase_bin_q);
+  assign start = ctrl_i.pool_release || ((ctrl_i.phase == PHASE_BIN) && (phase_q != PHASE_BIN) &&
+                                         (phase_q != PHASE_PARTIAL));
 
   // vertex records
   function automatic vertex_t vertex_record(fsn_snap_vertex_t vertex, logic [31:0] handle,

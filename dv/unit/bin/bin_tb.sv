@@ -173,6 +173,9 @@ module bin_tb;
   bit preload_spilled[int];
   int preload_epoch[int];
   int chunk_kind[int];
+  int progress[int];
+  bit spilled_tiles[int];
+  bit in_partial = 0;
 
   logic triangle_ready_sampled = 1'b0;
 
@@ -197,6 +200,10 @@ module bin_tb;
     if (rst_n && triangle_valid && triangle_ready) begin
       triangle_ready_sampled <= 1'b1;
       void'(items.pop_front());
+      if (in_partial && !ctrl.abort) begin
+        $error("an item was taken between an overflow and the pool release");
+        errors++;
+      end
       if (triangle.kind == ITEM_TRIANGLE) begin
         if (first_accept < 0) first_accept = cycle;
         last_accept = cycle;
@@ -453,6 +460,7 @@ module bin_tb;
   // expected lists and the order of entries
   function automatic void build_expected();
     expected.delete();
+    progress.delete();
     events.delete();
     walk_start.delete();
     foreach (sent[k]) begin
@@ -574,10 +582,13 @@ module bin_tb;
       int spilled = int'(read_bytes(header + 11, 1));
       longint unsigned segment = head;
       int chain = 0;
+      int base = 0;
+      if (progress.exists(tile)) base = progress[tile];
       if (header_epoch != epoch) continue;
       lists++;
-      if (preload_epoch.exists(tile)) begin
-        bit want = preload_spilled[tile] && preload_epoch[tile] >= first_epoch;
+      if (preload_epoch.exists(tile) || spilled_tiles.exists(tile)) begin
+        bit want = spilled_tiles.exists(tile) ||
+            (preload_spilled[tile] && preload_epoch[tile] >= first_epoch);
         if (spilled != int'(want)) begin
           $error("tile %0d spilled flag %0d, expected %0d", tile, spilled, want);
           errors++;
@@ -627,7 +638,7 @@ module bin_tb;
           if (!pointer_ok(block, "block")) continue;
           for (int i = 0; i < 32; i++) begin
             if (mask[i]) begin
-              int position = decoded[tile].size();
+              int position = decoded[tile].size() + base;
               if (position >= expected[tile].size()) begin
                 $error("tile %0d has more than the %0d expected triangles", tile,
                        expected[tile].size());
@@ -644,42 +655,38 @@ module bin_tb;
         if (segment == tail) break;
         segment = read_bytes(address + 56, 4);
       end
-      if (!truncated && decoded[tile].size() != expected[tile].size()) begin
-        $error("tile %0d has %0d triangles, expected %0d", tile, decoded[tile].size(),
-               expected[tile].size());
-        errors++;
-      end
       matched_events += decoded[tile].size();
     end
-    foreach (expected[tile]) begin
-      if (!truncated && expected[tile].size() != 0 && !decoded.exists(tile)) begin
-        $error("tile %0d has no list, expected %0d triangles", tile, expected[tile].size());
-        errors++;
-      end
+    foreach (decoded[tile]) begin
+      progress[tile] = (progress.exists(tile) ? progress[tile] : 0) + decoded[tile].size();
     end
-    if (truncated) begin
-      // what was written is exactly the events before the failure
-      int seen[int];
-      foreach (decoded[tile]) seen[tile] = decoded[tile].size();
-      for (int k = 0; k < events.size(); k++) begin
-        int have = seen.exists(events[k].tile) ? seen[events[k].tile] : 0;
-        bit in_buffer = 0;
-        int count = 0;
-        for (int j = 0; j < k; j++) if (events[j].tile == events[k].tile) count++;
-        in_buffer = (count < have);
-        if (k < matched_events && !in_buffer) begin
-          $error("entry %0d (triangle %0d, tile %0d) missing before the failure", k, events[k].id,
-                 events[k].tile);
+    if (!truncated) begin
+      foreach (expected[tile]) begin
+        int have = progress.exists(tile) ? progress[tile] : 0;
+        if (have != expected[tile].size()) begin
+          $error("tile %0d has %0d triangles over the pass, expected %0d", tile, have,
+                 expected[tile].size());
           errors++;
-          break;
         end
-        if (k >= matched_events && in_buffer) begin
-          $error("entry %0d (triangle %0d, tile %0d) written after the failure", k, events[k].id,
-                 events[k].tile);
+      end
+    end else begin
+      // what the buffers hold so far is exactly the entries before the failure
+      int count[int];
+      int failing = -1;
+      for (int k = 0; k < events.size(); k++) begin
+        int tile = events[k].tile;
+        int occurrence = count.exists(tile) ? count[tile] : 0;
+        bit in_buffer = progress.exists(tile) && occurrence < progress[tile];
+        count[tile] = occurrence + 1;
+        if (!in_buffer && failing < 0) failing = k;
+        if (in_buffer && failing >= 0) begin
+          $error("entry %0d (triangle %0d, tile %0d) written after the failure at entry %0d", k,
+                 events[k].id, tile, failing);
           errors++;
           break;
         end
       end
+      matched_events = (failing < 0) ? events.size() : failing;
     end
     $display(
         "decode: %0d lists, %0d segments, %0d entries, %0d triangle references, %0d chunks used",
@@ -846,52 +853,262 @@ module bin_tb;
     end
   endtask
 
-  task automatic test_overflow(int chunks, int new_epoch, bit big);
-    bit overflow;
+  // the front end's part of a partial render, with the render itself reduced to the spill flags
+  int overflows;
+  int tail_resident;
+  int last_failing_id;
+  int primitive_logs = 0;
+
+  task automatic check_failure();
     int matched;
-    int failing;
-    start_pass(640, 480, chunks, new_epoch, new_epoch);
-    random_states(0);
-    // a first triangle over the whole target fills a small pool by itself
+    int failing_id;
+    event_t e;
+    bit first_of_triangle;
+    fsn_err_code_e code;
+    decode_and_check(1, matched);
+    if (errs.size() != 1) begin
+      $error("%0d error log entries on overflow %0d, expected 1", errs.size(), overflows);
+      errors++;
+      return;
+    end
+    if (matched >= events.size()) begin
+      $error("overflow %0d with every entry already written", overflows);
+      errors++;
+      return;
+    end
+    e = events[matched];
+    failing_id = e.id;
+    first_of_triangle = (matched == 0) || (events[matched-1].id != e.id);
+    code = (failing_id == last_failing_id) ? ERR_POOL_PRIMITIVE : ERR_POOL_OVERFLOW;
+    if (errs[0].code != code || errs[0].abort) begin
+      $error("overflow %0d logged as %s abort %0d, expected %s", overflows, errs[0].code.name(),
+             errs[0].abort, code.name());
+      errors++;
+    end
+    if (!((int'(errs[0].info[17:0]) == e.tile) ||
+          (first_of_triangle && int'(errs[0].info[17:0]) == walk_start[e.id])) ||
+        int'(errs[0].info[33:18]) != int'(sent[e.id].shape.draw_id)) begin
+      $error("overflow %0d reported at tile %0d draw %0d, expected tile %0d draw %0d", overflows,
+             errs[0].info[17:0], errs[0].info[33:18], e.tile, sent[e.id].shape.draw_id);
+      errors++;
+    end
+    if (errs[0].code == ERR_POOL_PRIMITIVE) primitive_logs++;
+    last_failing_id = failing_id;
+    errs.delete();
+  endtask
+
+  // overflow: flush, decode the epoch, spill, release and resume
+  task automatic partial_render(output bit aborted, input int abort_at = 0);
+    aborted = 0;
+    in_partial = 1;
+    overflows++;
+    if (u_bin.u_tile.tail_valid_q != '0) tail_resident++;
+    if (abort_at == 1) begin
+      aborted = 1;
+      return;
+    end
+    @(negedge clk);
+    ctrl.flush = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    if (bin_status.overflow) begin
+      $error("overflow still asserted while the flush runs");
+      errors++;
+    end
+    begin
+      longint start = cycle;
+      while (!bin_status.flush_done) begin
+        @(posedge clk);
+        if (cycle - start > 400000) begin
+          $error("watchdog: no flush_done within 400000 cycles");
+          $fatal(1, "FAIL %s", test_name);
+        end
+      end
+    end
+    if (!u_mem.idle()) begin
+      $error("flush_done with binning writes outstanding");
+      errors++;
+    end
+    if (abort_at == 2) begin
+      aborted = 1;
+      return;
+    end
+    @(negedge clk);
+    ctrl.flush  = 1'b0;
+    ctrl.phase  = PHASE_PARTIAL;
+    check_failure();
+    for (int tile = 0; tile < tiles_x * tiles_y; tile++) begin
+      longint unsigned header = HeaderBase + 16 * tile;
+      if (int'(read_bytes(header + 8, 2)) == epoch) begin
+        u_mem.mem[header+11] = 8'd1;
+        spilled_tiles[tile]  = 1;
+      end
+    end
+    // released chunks hold garbage, so a stale pointer cannot decode as valid
+    foreach (u_mem.mem[address]) begin
+      if (address >= PoolBase && address < PoolBase + 4096 * pool_chunks)
+        u_mem.mem[address] = 8'($urandom());
+    end
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    ctrl.pool_release = 1'b1;
+    epoch = epoch + 1;
+    ctrl.epoch = 16'(epoch);
+    @(negedge clk);
+    ctrl.pool_release = 1'b0;
+    if (abort_at == 3) begin
+      aborted = 1;
+      return;
+    end
+    ctrl.phase = PHASE_BIN;
+    in_partial = 0;
+  endtask
+
+  // binning through as many partial renders as the pool needs
+  task automatic run_partial(string label, longint limit, input int abort_after = -1,
+                             input int abort_at = 0, output bit aborted);
+    longint start = cycle;
+    int matched;
+    aborted = 0;
+    overflows = 0;
+    last_failing_id = -1;
+    spilled_tiles.delete();
+    build_expected();
+    forever begin
+      while (!bin_status.binning_done && !bin_status.overflow) begin
+        @(posedge clk);
+        if (cycle - start > limit) begin
+          $error("watchdog: %s did not end within %0d cycles", label, limit);
+          $fatal(1, "FAIL %s", test_name);
+        end
+      end
+      if (bin_status.binning_done) break;
+      partial_render(aborted, (overflows == abort_after) ? abort_at : 0);
+      if (aborted) return;
+    end
+    @(negedge clk);
+    ctrl.phase = PHASE_IDLE;
+    repeat (20) @(posedge clk);
+    if (errs.size() != 0) begin
+      $error("%s: error log entry %s after the last overflow", label, errs[0].code.name());
+      errors++;
+    end
+    decode_and_check(0, matched);
+    check_clean();
+    $display("%s: %0d triangles, %0d entries, %0d partial renders, pool %0d chunks", label,
+             sent.size(), events.size(), epoch - first_epoch, pool_chunks);
+  endtask
+
+  task automatic partial_workload(int count, int max_size, bit big);
+    random_states(1);
     if (big) begin
       add_triangle(new_vertex(-256 * 16, -256 * 16, 0), new_vertex(256 * 1400, 0, 0), new_vertex(
                    0, 256 * 1000, 0), 1, 77, 0);
       add_marker(ITEM_DRAW_END, 1, 77);
     end
-    random_triangles(700, 8, 160, 0);
-    build_expected();
+    random_triangles(count, 8, max_size, 1);
+    if (big) begin
+      add_triangle(new_vertex(256 * 600, -256 * 16, 0), new_vertex(256 * 700, 256 * 500, 1),
+                   new_vertex(-256 * 40, 256 * 300, 1), 3, 78, 1);
+      add_marker(ITEM_DRAW_END, 3, 78);
+    end
+    random_triangles(count / 4, 4, max_size, 1);
     add_marker(ITEM_PASS_END, 0, 0);
-    wait_done(2000000, overflow);
-    repeat (20) @(posedge clk);
-    if (!overflow) begin
-      $error("pool of %0d chunks did not overflow", chunks);
+  endtask
+
+  // pools from the minimum upwards, with no, one and many partial renders
+  task automatic test_partial();
+    bit aborted;
+    int used;
+    int counts[$];
+    int pools[$];
+    fsn_tri_t saved_items[$];
+    sent_t saved_sent[$];
+    fsn_state_t [CFG.state_sets-1:0] saved_state;
+    pools = '{256, 0, 12, 6, 4, 3};
+    for (int k = 0; k < pools.size(); k++) begin
+      int chunks = pools[k];
+      // the second pass repeats the first in one chunk less than it used
+      if (chunks == 0) chunks = used - 1;
+      start_pass(640, 480, chunks, 100 + 40 * k, 100 + 40 * k);
+      if (k == 1) begin
+        items = saved_items;
+        sent = saved_sent;
+        next_id = sent.size();
+        state = saved_state;
+      end else begin
+        partial_workload(600, 160, k >= 2);
+      end
+      saved_items = items;
+      saved_sent = sent;
+      saved_state = state;
+      run_partial($sformatf("pool of %0d chunks", chunks), 4000000, -1, 0, aborted);
+      if (k == 0) used = chunk_kind.size();
+      counts.push_back(overflows);
+    end
+    if (primitive_logs == 0) begin
+      $error("no primitive filled the pool by itself");
       errors++;
     end
-    if (errs.size() != 1) begin
-      $error("%0d error log entries on overflow, expected 1", errs.size());
+    if (counts[0] != 0 || counts[1] != 1 || counts[pools.size()-1] < 2) begin
+      $error("partial renders per pool %p, expected 0, 1 and then several", counts);
       errors++;
     end
-    decode_and_check(1, matched);
-    failing = matched;
-    if (errs.size() != 0 && failing < events.size()) begin
-      int tile = int'(errs[0].info[17:0]);
-      int draw = int'(errs[0].info[33:18]);
-      event_t e = events[failing];
-      bit first_of_triangle = (failing == 0) || (events[failing-1].id != e.id);
-      bit ok_tile = (tile == e.tile) || (first_of_triangle && tile == walk_start[e.id]);
-      if (!ok_tile || draw != int'(sent[e.id].shape.draw_id)) begin
-        $error("overflow reported at tile %0d draw %0d, expected tile %0d draw %0d", tile, draw,
-               e.tile, sent[e.id].shape.draw_id);
-        errors++;
-      end
-      if (errs[0].code != ((events[0].id == e.id) ? ERR_POOL_PRIMITIVE : ERR_POOL_OVERFLOW)) begin
-        $error("overflow logged as %s", errs[0].code.name());
-        errors++;
-      end
+    $display("partial renders per pool: %p for pools %p", counts, pools);
+  endtask
+
+  // revisited tiles stay in the tail cache across the overflow
+  task automatic test_partial_strip();
+    bit aborted;
+    int tiles;
+    start_pass(1920, 1080, 12, 300, 300);
+    random_states(0);
+    tiles = tiles_x * tiles_y;
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int row = 0; row < 6 && row < tiles_y; row++) strip_row(row, row + 100 * layer);
     end
-    $display("overflow: failed at entry %0d of %0d with %0d chunks", failing, events.size(),
-             chunks);
-    abort_pass();
+    for (int k = 0; k < 400; k++) begin
+      longint grid = 256 * T;
+      int tile = (7 * k) % 40 + ((k % 2) ? CFG.tail_entries % tiles : 0);
+      longint x = longint'(tile % tiles_x) * grid + grid / 4;
+      longint y = longint'(tile / tiles_x) * grid + grid / 4;
+      add_triangle(new_vertex(x, y, 0), new_vertex(x + grid / 2, y, 0), new_vertex(x, y + grid / 2,
+                   0), k % 3, 9, 0);
+    end
+    for (int s = 0; s < 3; s++) add_marker(ITEM_DRAW_END, s, 9);
+    for (int row = 0; row < tiles_y; row++) strip_row(row, 500 + row);
+    add_marker(ITEM_PASS_END, 0, 0);
+    tail_resident = 0;
+    run_partial("strips", 8000000, -1, 0, aborted);
+    if (overflows < 2 || tail_resident == 0) begin
+      $error("%0d partial renders, %0d with tiles in the tail cache", overflows, tail_resident);
+      errors++;
+    end
+  endtask
+
+  // an abort in each step of a partial render, then a new pass on the same headers
+  task automatic test_partial_abort();
+    bit aborted;
+    int next = 600;
+    for (int round = 0; round < 4; round++) begin
+      start_pass(640, 480, 4, next, next);
+      partial_workload(400, 160, 1);
+      run_partial($sformatf("abort round %0d", round), 4000000, 1 + round % 2, 1 + round % 3,
+                  aborted);
+      if (!aborted) begin
+        $error("round %0d ended before its abort", round);
+        errors++;
+      end
+      abort_pass();
+      in_partial = 0;
+      $display("partial abort: round %0d aborted at step %0d of partial render %0d", round,
+               1 + round % 3, overflows);
+      next = epoch + 1;
+    end
+    start_pass(640, 480, 5, next, next);
+    spilled_tiles.delete();
+    partial_workload(400, 160, 0);
+    run_partial("after the aborts", 4000000, -1, 0, aborted);
   endtask
 
   task automatic abort_pass();
@@ -908,6 +1125,8 @@ module bin_tb;
     end while (!(bin_status.idle && pbm_status.idle && u_mem.idle()));
     @(negedge clk);
     ctrl.abort = 1'b0;
+    ctrl.flush = 1'b0;
+    ctrl.pool_release = 1'b0;
     ctrl.phase = PHASE_IDLE;
     repeat (200) @(posedge clk);
     for (int s = 0; s < CFG.state_sets; s++) begin
@@ -959,12 +1178,10 @@ module bin_tb;
   initial begin
     int bands = 4;
     int layers = 1;
-    int chunks = 12;
     string kind;
     if (!$value$plusargs("test=%s", test_name)) test_name = "bin_list";
     void'($value$plusargs("bands=%d", bands));
     void'($value$plusargs("layers=%d", layers));
-    void'($value$plusargs("chunks=%d", chunks));
     triangle_valid = 1'b0;
     state = '0;
     reset_all();
@@ -976,13 +1193,9 @@ module bin_tb;
       "bin_list": test_list();
       "bin_random": test_random();
       "bin_strip", "bin_strip_fast": test_strip(bands, layers);
-      "bin_overflow": begin
-        test_overflow(chunks, 9, 0);
-        test_overflow(chunks + 2, 10, 0);
-        test_overflow(3, 11, 0);
-        test_overflow(2, 12, 0);
-        test_overflow(2, 13, 1);
-      end
+      "bin_partial": test_partial();
+      "bin_partial_strip": test_partial_strip();
+      "bin_partial_abort": test_partial_abort();
       "bin_abort": test_abort();
       "bin_pingpong": test_pingpong();
       default: $fatal(1, "unknown test %s", test_name);
