@@ -68,6 +68,7 @@ module bin_mem
   int peak_writes[WRITERS];
   longint total_bursts[WRITERS];
   longint total_beats[WRITERS];
+  longint total_reads = 0;
   longint last_due[WRITERS];
 
   initial begin
@@ -192,6 +193,7 @@ module bin_mem
         item.addr  = longint'(rd_req_i.addr);
         item.beats = int'(rd_req_i.len) + 1;
         item.due   = now + pick(read_min, read_max);
+        total_reads++;
         for (int w = 0; w < WRITERS; w++) begin
           for (int k = 0; k < accepted[w].size(); k++) begin
             if (accepted[w][k].addr < item.addr + 16 * item.beats &&

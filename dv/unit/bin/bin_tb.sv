@@ -440,15 +440,17 @@ module bin_tb;
     end
   endfunction
 
-  // strips of tile-sized triangles with vertices on tile corners, one new vertex a triangle
-  function automatic void strip_row(int row, int draw);
+  // a strip along one tile row, one new vertex a triangle, every triangle inside one tile
+  // steps vertex columns a tile give 2 * steps triangles a tile visit
+  function automatic void strip_row(int row, int draw, int steps = 1);
     longint grid = 256 * T;
+    longint step = grid / steps;
     int slot = draw % CFG.state_sets;
     vertex_t top = new_vertex(0, row * grid, 0);
     vertex_t bottom = new_vertex(0, (row + 1) * grid, 0);
-    for (int c = 0; c < tiles_x; c++) begin
-      vertex_t next_top = new_vertex((c + 1) * grid, row * grid, 0);
-      vertex_t next_bottom = new_vertex((c + 1) * grid, (row + 1) * grid, 0);
+    for (int c = 0; c < tiles_x * steps; c++) begin
+      vertex_t next_top = new_vertex((c + 1) * step, row * grid, 0);
+      vertex_t next_bottom = new_vertex((c + 1) * step, (row + 1) * grid, 0);
       add_triangle(top, bottom, next_top, slot, draw, 0);
       add_triangle(bottom, next_top, next_bottom, slot, draw, 0);
       top = next_top;
@@ -826,31 +828,39 @@ module bin_tb;
     run_and_check("random", 4000000);
   endtask
 
-  task automatic test_strip(int bands, int layers);
+  task automatic test_strip(int bands, int layers, int steps);
     longint cycles;
     real rate;
+    longint bursts = 0;
+    longint beats = 0;
     start_pass(1920, 1080, 4096, 3, 3);
     random_states(0);
     for (int band = 0; band < bands; band++) begin
       for (int layer = 0; layer < 2; layer++) begin
         for (int row = 2 * band; row < 2 * band + 2 && row < tiles_y; row++)
-        strip_row(row, row + 100 * layer);
+        strip_row(row, row + 100 * layer, steps);
       end
     end
     for (int layer = 0; layer < layers; layer++) begin
-      for (int row = 0; row < tiles_y; row++) strip_row(row, 1000 + row + 100 * layer);
+      for (int row = 0; row < tiles_y; row++) strip_row(row, 1000 + row + 100 * layer, steps);
     end
     add_marker(ITEM_PASS_END, 0, 0);
     run_and_check("strips", 8000000);
     cycles = last_accept - first_accept + 1;
     rate   = real'(accepted_triangles) / real'(cycles);
-    $display("RATE %s: %0d one-tile triangles in %0d cycles, %0.3f per clock (target 0.5)",
-             test_name, accepted_triangles, cycles, rate);
+    $display("RATE %s: %0d one-tile triangles, %0d a tile visit, in %0d cycles, %0.3f per clock",
+             test_name, accepted_triangles, 2 * steps, cycles, rate);
     for (int w = 0; w < 2; w++) begin
       $display("  %s writes: %0d bursts, %0.1f beats a burst, peak %0d outstanding",
                w == 0 ? "binner" : "manager", u_mem.total_bursts[w],
                real'(u_mem.total_beats[w]) / real'(u_mem.total_bursts[w]), u_mem.peak_writes[w]);
+      bursts += u_mem.total_bursts[w];
+      beats += u_mem.total_beats[w];
     end
+    $display("  per triangle: %0.1f bytes written, %0.3f write transactions, %0.3f header reads",
+             16.0 * real'(beats) / real'(accepted_triangles),
+             real'(bursts) / real'(accepted_triangles),
+             real'(u_mem.total_reads) / real'(accepted_triangles));
   endtask
 
   // the front end's part of a partial render, with the render itself reduced to the spill flags
@@ -1192,7 +1202,8 @@ module bin_tb;
     case (kind)
       "bin_list": test_list();
       "bin_random": test_random();
-      "bin_strip", "bin_strip_fast": test_strip(bands, layers);
+      "bin_strip", "bin_strip_fast": test_strip(bands, layers, 4);
+      "bin_pair": test_strip(bands, layers, 1);
       "bin_partial": test_partial();
       "bin_partial_strip": test_partial_strip();
       "bin_partial_abort": test_partial_abort();

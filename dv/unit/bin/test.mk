@@ -1,6 +1,6 @@
 # binner and parameter-buffer manager
 BIN_TESTS := bin_list bin_random bin_partial bin_partial_strip bin_partial_abort bin_abort bin_pingpong \
-  bin_strip bin_strip_fast
+  bin_strip bin_strip_fast bin_pair
 BIN_TESTS += $(addsuffix _small,$(BIN_TESTS))
 TESTS += $(BIN_TESTS)
 
@@ -17,5 +17,7 @@ BIN_FAST_MEMORY := +write_min=10 +write_max=30 +read_min=5 +read_max=20 +write_c
   +read_cap=16 +ready_percent=100
 bin_strip_ARGS := +test=bin_strip +bands=4 +layers=2 $(BIN_SLOW_MEMORY)
 bin_strip_small_ARGS := +test=bin_strip_small +bands=3 +layers=1 $(BIN_SLOW_MEMORY)
+bin_pair_ARGS := +test=bin_pair +bands=4 +layers=2 $(BIN_SLOW_MEMORY)
+bin_pair_small_ARGS := +test=bin_pair_small +bands=3 +layers=1 $(BIN_SLOW_MEMORY)
 bin_strip_fast_ARGS := +test=bin_strip_fast +bands=4 +layers=2 $(BIN_FAST_MEMORY)
 bin_strip_fast_small_ARGS := +test=bin_strip_fast_small +bands=3 +layers=1 $(BIN_FAST_MEMORY)
