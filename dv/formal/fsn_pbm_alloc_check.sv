@@ -6,7 +6,7 @@ module fsn_pbm_alloc_check
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic bin_i,
+    input fsn_phase_e phase_i,
     input logic release_i,
     input logic abort_i,
     input logic idle_i,
@@ -20,6 +20,7 @@ module fsn_pbm_alloc_check
     input fsn_mem_req_t wr_req_i,
     input logic wr_rsp_valid_i,
     input logic decide_fail_i,
+    input logic decide_first_i,
     input logic [4:0] pushes_i,
     input logic [255:0] alloc_state_i
 );
@@ -31,17 +32,19 @@ module fsn_pbm_alloc_check
   localparam int unsigned MinBlockUnits = 13;
 
   // pool restart, seen from the control inputs alone
-  logic bin_q;
+  // binning that resumes after a partial render keeps the pool of the release
+  fsn_phase_e phase_q;
   logic start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bin_q <= 1'b0;
+      phase_q <= PHASE_IDLE;
     end else begin
-      bin_q <= bin_i;
+      phase_q <= phase_i;
     end
   end
-  assign start = release_i || (bin_i && !bin_q);
+  assign start = release_i ||
+      ((phase_i == PHASE_BIN) && (phase_q != PHASE_BIN) && (phase_q != PHASE_PARTIAL));
 
   // response decode
   logic is_triangle;
@@ -62,6 +65,7 @@ module fsn_pbm_alloc_check
   assign segment_index = rsp_i.pointer[7:2];
 
   // ownership model
+  logic [5:0] writes_owed_q;
   logic [CHUNKS-1:0][1:0] owner_q;
   logic [IndexWidth:0] handed_q;
   logic block_has_q;
@@ -73,6 +77,7 @@ module fsn_pbm_alloc_check
   logic [6:0] segment_next_q;
   logic failed_q;
   logic abort_q;
+  logic admitted_q;
   logic [1:0] stream;
   logic fresh;
   logic [IndexWidth:0] handed_after;
@@ -96,6 +101,7 @@ module fsn_pbm_alloc_check
       segment_next_q <= '0;
       failed_q <= 1'b0;
       abort_q <= 1'b0;
+      admitted_q <= 1'b0;
     end else begin
       abort_q <= abort_i;
       if (start) begin
@@ -104,7 +110,9 @@ module fsn_pbm_alloc_check
         block_has_q <= 1'b0;
         segment_has_q <= 1'b0;
         failed_q <= 1'b0;
+        admitted_q <= 1'b0;
       end else if (grant && chunk_in_model) begin
+        admitted_q <= admitted_q || is_triangle;
         owner_q[slot] <= stream;
         handed_q <= handed_after;
         if (is_triangle) begin
@@ -165,6 +173,10 @@ module fsn_pbm_alloc_check
   logic unchanged_ok;
   logic quiet_ok;
   logic write_ok;
+  logic first_ok;
+  logic restart_ok;
+  logic record_ok;
+  logic flush_ok;
 
   assign inside_ok = !grant || (chunk_in_model && (28'(chunk) < pool_chunks_i));
   assign exclusive_ok = !grant || !chunk_in_model ||
@@ -193,6 +205,12 @@ module fsn_pbm_alloc_check
       (write_chunk < 28'(CHUNKS)) && (owner_q[write_slot] == OwnerBlock) &&
       (write_end <= 13'(CHUNK_BYTES)));
 
+  assign first_ok = !is_triangle || abort_q || (rsp_i.first == !admitted_q);
+  assign restart_ok = !(grant && is_triangle && !admitted_q) || (fresh && (rsp_i.index == '0));
+  assign record_ok = !(decide_first_i && !abort_i) || pushes_i[1];
+  assign flush_ok = !(rsp_valid_i && (rsp_i.kind == PBM_FLUSH) && !abort_i) ||
+      (writes_owed_q == '0);
+
   // proof form
   assert property (@(posedge clk_i) disable iff (!rst_ni) inside_ok);
   assert property (@(posedge clk_i) disable iff (!rst_ni) exclusive_ok);
@@ -207,14 +225,18 @@ module fsn_pbm_alloc_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_ok);
   assert property (@(posedge clk_i) disable iff (!rst_ni) unchanged_ok);
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_ok);
 `ifndef FSN_PBM_NO_WRITE_CHECK
+  // the allocator task cuts the write path, so writes are checked only in the write task
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_ok);
 `endif
 
   // legal environment
   addr_t pool_base_q;
   logic [CHUNK_W-1:0] pool_chunks_q;
-  logic [5:0] writes_owed_q;
   logic start_ok;
   logic abort_held;
   logic pool_held;
@@ -321,6 +343,22 @@ module fsn_pbm_alloc_check
   property p_fail_writes_nothing;
     @(posedge clk_i) disable iff (!rst_ni) decide_fail_i && !abort_i |-> pushes_i == '0;
   endproperty
+  property p_first_flag;
+    @(posedge clk_i) disable iff (!rst_ni) is_triangle && !$past(
+        abort_i
+    ) |-> rsp_i.first == !admitted_q;
+  endproperty
+  property p_restart_new_block;
+    @(posedge clk_i) disable iff (!rst_ni)
+    grant && is_triangle && !admitted_q |-> fresh && rsp_i.index == '0;
+  endproperty
+  property p_restart_record;
+    @(posedge clk_i) disable iff (!rst_ni) decide_first_i && !abort_i |-> pushes_i[1];
+  endproperty
+  property p_flush_drained;
+    @(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_i && rsp_i.kind == PBM_FLUSH && !abort_i |-> writes_owed_q == '0;
+  endproperty
   property p_write_owned;
     @(posedge clk_i) disable iff (!rst_ni)
     wr_fire_i |-> write_chunk < pool_chunks_i && write_chunk < 28'(CHUNKS) &&
@@ -355,6 +393,14 @@ module fsn_pbm_alloc_check
   assert property (p_fail_writes_nothing);
   a_write_owned :
   assert property (p_write_owned);
+  a_first_flag :
+  assert property (p_first_flag);
+  a_restart_new_block :
+  assert property (p_restart_new_block);
+  a_restart_record :
+  assert property (p_restart_record);
+  a_flush_drained :
+  assert property (p_flush_drained);
 `endif
 
 endmodule

@@ -81,6 +81,7 @@ module fsn_pbm_formal
   // allocator registers that a failed reservation must leave alone
   logic [255:0] alloc_state;
   logic decide_fail;
+  logic decide_first;
 
   assign alloc_state = 256'({
     dut.next_chunk_q,
@@ -101,11 +102,13 @@ module fsn_pbm_formal
     dut.previous_valid_q
   });
   assign decide_fail = dut.rsp_push && dut.rsp.fail && (dut.rsp.kind != PBM_FLUSH);
+  assign decide_first = dut.push_now && (dut.req_q.kind == PBM_TRIANGLE) && !dut.rsp.fail &&
+      dut.rsp.first;
 
   fsn_pbm_alloc_check u_check (
       .clk_i,
       .rst_ni,
-      .bin_i(ctrl_i.phase == PHASE_BIN),
+      .phase_i(ctrl_i.phase),
       .release_i(ctrl_i.pool_release),
       .abort_i(ctrl_i.abort),
       .idle_i(status.idle),
@@ -119,6 +122,7 @@ module fsn_pbm_formal
       .wr_req_i(wr_req),
       .wr_rsp_valid_i,
       .decide_fail_i(decide_fail),
+      .decide_first_i(decide_first),
       .pushes_i(dut.push_valid),
       .alloc_state_i(alloc_state)
   );

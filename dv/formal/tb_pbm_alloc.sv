@@ -42,6 +42,7 @@ module tb_pbm_alloc;
   int writes = 0;
   int aborts = 0;
   int releases = 0;
+  int first_grants = 0;
   int exhausted = 0;
   int owed[$];
 
@@ -57,6 +58,7 @@ module tb_pbm_alloc;
         if (dut.pbm_rsp.fail) refusals++;
         else grants[dut.pbm_rsp.kind==PBM_SEGMENT]++;
         if (!dut.pbm_rsp.fail && dut.u_check.fresh) fresh_chunks++;
+        if (!dut.pbm_rsp.fail && dut.pbm_rsp.first) first_grants++;
       end
       if (dut.wr_req_valid && wr_req_ready) writes++;
     end
@@ -131,12 +133,16 @@ module tb_pbm_alloc;
       send(req);
       if ($urandom_range(3) == 0) repeat ($urandom_range(3)) @(negedge clk);
       if (abort_now && n == requests / 2) break;
-      // a release in the middle of the pass, as after a partial render
-      if ($urandom_range(300) == 0) begin
+      // a partial render: flush, render, release and resume binning in the same pass
+      if ($urandom_range(300) == 0 || (dut.u_check.failed_q && $urandom_range(3) == 0)) begin
         flush_and_wait();
+        ctrl.phase = PHASE_PARTIAL;
+        repeat ($urandom_range(3)) @(negedge clk);
         ctrl.pool_release = 1'b1;
         @(negedge clk);
         ctrl.pool_release = 1'b0;
+        repeat ($urandom_range(2)) @(negedge clk);
+        ctrl.phase = PHASE_BIN;
         releases++;
       end
     end
@@ -169,9 +175,10 @@ module tb_pbm_alloc;
     end
     $display("%0d cycles, %0d block and %0d segment grants, %0d refusals, %0d chunks, %0d writes",
              cycles, grants[0], grants[1], refusals, fresh_chunks, writes);
-    $display("%0d passes ran dry, %0d aborts, %0d releases", exhausted, aborts, releases);
+    $display("%0d passes ran dry, %0d aborts, %0d releases, %0d first triangles", exhausted, aborts,
+             releases, first_grants);
     if (grants[0] < 1000 || grants[1] < 1000 || fresh_chunks < 100 || exhausted < 10 ||
-        aborts < 3 || writes < 100) begin
+        aborts < 3 || writes < 100 || releases < 20 || first_grants < 40) begin
       $error("stimulus too thin to exercise the allocator checks");
     end else begin
       $display("PASS pbm_alloc_sim");
