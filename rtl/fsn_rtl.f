@@ -15,8 +15,11 @@ rtl/clip/fsn_clip.sv
 rtl/pbm/fsn_pbm_burst.sv
 rtl/bin/fsn_bin_setup.sv
 rtl/bin/fsn_bin_walk.sv
+rtl/bin/fsn_bin_fetch.sv
+rtl/bin/fsn_bin_spares.sv
 rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
+rtl/bin/fsn_bin_merge.sv
 rtl/bin/fsn_bin.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv

@@ -99,7 +99,6 @@ module fsn_bin
     logic [31:0] link;
     logic [31:0] head;
     logic spilled;
-    logic urgent;
   } item_t;
 
   logic abort;
@@ -171,6 +170,13 @@ module fsn_bin
   logic writer_busy;
   logic [4:0] header_issued;
   logic header_issued_valid;
+  logic header_accepted;
+  logic header_drained;
+  logic header_hit;
+  logic header_hold;
+  logic [7:0] header_drained_q;
+  logic [7:0] header_issued_q;
+  logic drain;
   logic read_valid;
   logic [TileIndexWidth-1:0] read_tile;
   logic tile_err_valid;
@@ -189,6 +195,14 @@ module fsn_bin
   logic [AXI_STRB_W-1:0] beat_strb;
   logic beat_mark;
   logic beat_close;
+  logic merged_valid;
+  logic merged_ready;
+  logic [BeatAddrWidth-1:0] merged_addr;
+  logic [AXI_DATA_W-1:0] merged_data;
+  logic [AXI_STRB_W-1:0] merged_strb;
+  logic merged_mark;
+  logic merged_close;
+  logic merge_busy;
   logic burst_busy;
 
   assign abort = ctrl_i.abort;
@@ -357,7 +371,7 @@ module fsn_bin
 
   always_comb begin
     setup_walk_tagged = setup_walk;
-    setup_walk_tagged.tag = request_tag_q;
+    setup_walk_tagged.tag = setup_walk.pass_end ? '0 : request_tag_q;
   end
 
   fsn_fifo #(
@@ -460,8 +474,10 @@ module fsn_bin
       .item_ready_i(item_ready),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
-      .writer_busy_i(writer_busy || burst_busy),
-      .header_issued_i(header_issued_valid ? header_issued : 5'd0),
+      .writer_busy_i(writer_busy || merge_busy || burst_busy),
+      .header_accepted_i(header_accepted),
+      .header_hold_i(header_hold),
+      .drain_o(drain),
       .read_valid_o(read_valid),
       .read_tile_o(read_tile),
       .read_ready_i(rd_req_ready_i),
@@ -529,16 +545,58 @@ module fsn_bin
       .busy_o(writer_busy)
   );
 
-  fsn_pbm_burst u_burst (
+  // neighbouring header writes wait here to leave as one burst
+  fsn_bin_merge u_merge (
       .clk_i,
       .rst_ni,
+      .abort_i(abort),
+      .drain_i(drain),
       .beat_valid_i(beat_valid),
       .beat_ready_o(beat_ready),
       .beat_addr_i(beat_addr),
       .beat_data_i(beat_data),
       .beat_strb_i(beat_strb),
       .beat_mark_i(beat_mark),
-      .close_i(abort || beat_close),
+      .beat_close_i(beat_close),
+      .beat_valid_o(merged_valid),
+      .beat_ready_i(merged_ready),
+      .beat_addr_o(merged_addr),
+      .beat_data_o(merged_data),
+      .beat_strb_o(merged_strb),
+      .beat_mark_o(merged_mark),
+      .beat_close_o(merged_close),
+      .check_addr_i(BeatAddrWidth'(pass_i.header_base >> 4) + BeatAddrWidth'(read_tile)),
+      .check_hit_o(header_hit),
+      .accepted_o(header_accepted),
+      .drained_o(header_drained),
+      .busy_o(merge_busy)
+  );
+
+  // a header read waits for a write of its tile in the merge stage or on its way to the master
+  assign header_hold = header_hit || (header_drained_q != header_issued_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_drained_q <= '0;
+      header_issued_q  <= '0;
+    end else begin
+      header_drained_q <= header_drained_q + 8'(header_drained);
+      if (header_issued_valid) begin
+        header_issued_q <= header_issued_q + 8'(header_issued);
+      end
+    end
+  end
+
+  fsn_pbm_burst u_burst (
+      .clk_i,
+      .rst_ni,
+      .beat_valid_i(merged_valid),
+      .beat_ready_o(merged_ready),
+      .beat_addr_i(merged_addr),
+      .beat_data_i(merged_data),
+      .beat_strb_i(merged_strb),
+      .beat_mark_i(merged_mark),
+      .close_i(abort || merged_close),
       .wr_req_valid_o,
       .wr_req_o,
       .wr_req_ready_i,
@@ -567,8 +625,8 @@ module fsn_bin
   always_comb begin
     status_o = '0;
     status_o.idle = tile_idle && !walker_busy && (walk_count == '0) && (visit_count == '0) &&
-        (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !burst_busy &&
-        !setup_busy;
+        (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !merge_busy &&
+        !burst_busy && !setup_busy;
     status_o.overflow = overflow_q;
     status_o.flush_done = flush_ended && ctrl_i.flush;
     status_o.binning_done = done;

@@ -45,7 +45,9 @@ module fsn_bin_tile
     input logic buffer_free_valid_i,
     input logic [BufferWidth-1:0] buffer_free_i,
     input logic writer_busy_i,
-    input logic [4:0] header_issued_i,
+    input logic header_accepted_i,
+    input logic header_hold_i,
+    output logic drain_o,
 
     output logic read_valid_o,
     output logic [TileIndexWidth-1:0] read_tile_o,
@@ -136,19 +138,13 @@ module fsn_bin_tile
   // segment from the manager
   logic have_segment_q;
   logic [31:0] segment_q;
-  logic [1:0][31:0] spare_q;
-  logic [1:0] spare_count_q;
   logic consume;
-  logic request_sent_q;
   logic segment_failed_q;
-  logic request_hold_q;
-  fsn_pbm_op_e request_held_q;
+  logic request_owed;
   logic fresh_q;
   entry_t entry_now;
-  logic prefetch;
   logic need_fail_idle;
   logic need_fail_decide;
-  logic response_owed_q;
 
   // item queue, up to three pushes a cycle
   item_t [QueueDepth-1:0] queue_q;
@@ -175,16 +171,9 @@ module fsn_bin_tile
   logic merge_valid;
   logic [TileIndexWidth-1:0] merge_tile;
   logic merge_pop;
-  logic [$clog2(MergeDepth+1)-1:0] merge_count;
   logic read_queue_valid;
-  logic [7:0] header_pushed_q;
-  logic [7:0] header_issued_q;
-  logic [7:0] read_stamp;
-  logic [7:0] read_behind;
-  logic read_allowed;
   logic header_push;
   logic drained;
-  logic read_offered_q;
 
   // visit decode
   logic [LineWidth-1:0] line;
@@ -393,7 +382,6 @@ module fsn_bin_tile
             push_item[push_count].link = effective.tail;
             push_item[push_count].count = effective.count;
             push_item[push_count].spilled = effective.spilled;
-            push_item[push_count].urgent = 1'b1;
             push_count = push_count + 2'd1;
             header_push = 1'b1;
           end else if (entry_hit && effective.count == 3'd7) begin
@@ -503,46 +491,32 @@ module fsn_bin_tile
     err_o.info = ADDR_W'({visit_i.draw_id, fail_tile});
   end
 
-  // requests to the manager
-  // up to two spare segments are kept ahead of need
-  assign prefetch = (spare_count_q != 2'd2) && !segment_failed_q && !overflow_mode_q &&
-      ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_MERGE_LOOK) ||
-       (state_q == S_MERGE_WRITE));
-  assign request_valid_o = !abort_i && (request_hold_q ||
-      (!request_sent_q && (prefetch || (state_q == S_FLUSH_PBM))));
-  assign request_kind_o = request_hold_q ? request_held_q :
-      ((state_q == S_FLUSH_PBM) ? PBM_FLUSH : PBM_SEGMENT);
-
-  // spare segments, used oldest first
-  assign have_segment_q = (spare_count_q != '0);
-  assign segment_q = spare_q[0];
+  // segments and flushes from the manager
   assign consume = !abort_i && visit_ready_o && visit_i.kind == VisitTile &&
       (((state_q == S_IDLE) && line_hit && !merge_last && line_full) ||
        ((state_q == S_DECIDE) && decide_need_segment));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    logic [1:0] spares;
-    logic [1:0][31:0] spare;
-    if (!rst_ni) begin
-      spare_count_q <= '0;
-      spare_q <= '0;
-    end else if (state_q == S_ABORT || (start_i && state_q != S_ABORT)) begin
-      spare_count_q <= '0;
-    end else begin
-      spares = spare_count_q;
-      spare  = spare_q;
-      if (consume) begin
-        spare[0] = spare[1];
-        spares   = spares - 2'd1;
-      end
-      if (response_valid_i && response_kind_i == PBM_SEGMENT && !response_fail_i) begin
-        spare[spares[0]] = response_pointer_i;
-        spares = spares + 2'd1;
-      end
-      spare_q <= spare;
-      spare_count_q <= spares;
-    end
-  end
+  fsn_bin_spares u_spares (
+      .clk_i,
+      .rst_ni,
+      .abort_i,
+      .clear_i((state_q == S_ABORT) || start_i),
+      .refill_i(!overflow_mode_q && ((state_q == S_IDLE) || (state_q == S_DECIDE) ||
+                                     (state_q == S_MERGE_LOOK) || (state_q == S_MERGE_WRITE))),
+      .flush_i(state_q == S_FLUSH_PBM),
+      .consume_i(consume),
+      .request_valid_o,
+      .request_kind_o,
+      .request_ready_i,
+      .response_valid_i,
+      .response_kind_i,
+      .response_pointer_i,
+      .response_fail_i,
+      .have_o(have_segment_q),
+      .segment_o(segment_q),
+      .failed_o(segment_failed_q),
+      .owed_o(request_owed)
+  );
 
   // main sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,28 +541,10 @@ module fsn_bin_tile
       entry_q <= '0;
       scan_q <= '0;
       line_scan_q <= '0;
-      request_sent_q <= 1'b0;
-      response_owed_q <= 1'b0;
-      segment_failed_q <= 1'b0;
-      request_hold_q <= 1'b0;
-      request_held_q <= PBM_SEGMENT;
       fresh_q <= 1'b0;
       init_q <= '0;
     end else begin
-      request_hold_q <= request_valid_o && !request_ready_i;
-      request_held_q <= request_kind_o;
       fresh_q <= 1'b0;
-      if (request_valid_o && request_ready_i) begin
-        request_sent_q  <= 1'b1;
-        response_owed_q <= 1'b1;
-      end
-      if (response_valid_i) begin
-        response_owed_q <= 1'b0;
-        request_sent_q  <= 1'b0;
-        if (response_kind_i == PBM_SEGMENT) begin
-          segment_failed_q <= response_fail_i;
-        end
-      end
 
       case (state_q)
         S_INIT: begin
@@ -791,11 +747,9 @@ module fsn_bin_tile
           done_q <= 1'b0;
           overflow_q <= 1'b0;
           overflow_mode_q <= 1'b0;
-          segment_failed_q <= 1'b0;
           line_valid_q <= '0;
           tail_valid_q <= '0;
           if (!abort_i && drained) begin
-            request_sent_q <= 1'b0;
             init_q <= '0;
             state_q <= S_INIT;
           end
@@ -811,7 +765,6 @@ module fsn_bin_tile
       end
 
       if (start_i && state_q != S_ABORT) begin
-        segment_failed_q <= 1'b0;
         tail_valid_q <= '0;
       end
     end
@@ -875,80 +828,38 @@ module fsn_bin_tile
     end
   end
 
-  // header reads, issued behind every earlier header write
+  // header reads, once every earlier header write has reached the merge stage
   assign read_push = (state_q == S_DECIDE) && visit_ready_o && read_needed;
 
-  // each read waits for the header writes queued before it
-  fsn_fifo #(
-      .data_t(logic [TileIndexWidth+7:0]),
-      .DEPTH (ReadDepth)
-  ) u_read_queue (
+  fsn_bin_fetch #(
+      .TileIndexWidth(TileIndexWidth),
+      .QUEUE_DEPTH(ReadDepth),
+      .PENDING_DEPTH(MergeDepth)
+  ) u_fetch (
       .clk_i,
       .rst_ni,
-      .in_valid_i(read_push),
-      .in_ready_o(read_queue_ready),
-      .in_data_i({header_pushed_q + 8'(header_push), visit_i.tile}),
-      .out_valid_o(read_queue_valid),
-      .out_ready_i((read_valid_o && read_ready_i) || ((state_q == S_ABORT) && !read_valid_o)),
-      .out_data_o({read_stamp, read_tile_o}),
-      .count_o(),
-      .full_o(),
-      .empty_o()
+      .abort_i(state_q == S_ABORT),
+      .resync_i((state_q == S_ABORT) && !abort_i && drained),
+      .push_i(read_push),
+      .push_tile_i(visit_i.tile),
+      .push_ready_o(read_queue_ready),
+      .queued_o(read_queue_valid),
+      .header_push_i(header_push),
+      .header_accepted_i,
+      .header_hold_i,
+      .read_valid_o,
+      .read_tile_o,
+      .read_ready_i,
+      .pending_valid_o(merge_valid),
+      .pending_tile_o(merge_tile),
+      .pending_pop_i(merge_pop)
   );
-
-  assign read_behind = header_issued_q - read_stamp;
-  // a read once offered stays offered, also through an abort
-  assign read_allowed = ($signed(
-      read_behind
-  ) >= 0) && (merge_count < ($clog2(
-      MergeDepth + 1
-  ))'(MergeDepth));
-  assign read_valid_o = read_queue_valid &&
-      (read_offered_q || ((state_q != S_ABORT) && read_allowed));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_offered_q <= 1'b0;
-    end else begin
-      read_offered_q <= read_valid_o && !read_ready_i;
-    end
-  end
-
-  fsn_fifo #(
-      .data_t(logic [TileIndexWidth-1:0]),
-      .DEPTH (MergeDepth)
-  ) u_merge (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(read_valid_o && read_ready_i),
-      .in_ready_o(),
-      .in_data_i(read_tile_o),
-      .out_valid_o(merge_valid),
-      .out_ready_i(merge_pop),
-      .out_data_o(merge_tile),
-      .count_o(merge_count),
-      .full_o(),
-      .empty_o()
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      header_pushed_q <= '0;
-      header_issued_q <= '0;
-    end else begin
-      if (state_q == S_ABORT && !abort_i && drained) begin
-        header_pushed_q <= header_issued_q;
-      end else begin
-        header_pushed_q <= header_pushed_q + 8'(header_push);
-      end
-      header_issued_q <= header_issued_q + 8'(header_issued_i);
-    end
-  end
 
   assign halt_o = overflow_mode_q || fail_now;
+  assign drain_o = (state_q == S_FLUSH_PBM) || (state_q == S_FLUSH_WAIT);
   assign done_o = done_q;
   assign flush_ended_o = overflow_q;
-  assign drained = !response_owed_q && !request_sent_q && !merge_valid && !read_queue_valid &&
+  assign drained = !request_owed && !merge_valid && !read_queue_valid &&
       !writer_busy_i && (queue_count_q == '0);
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&
       !visit_valid_i && !read_queue_valid;
@@ -961,7 +872,6 @@ module fsn_bin_tile
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q <= (BufferWidth + 1)'(Buffers));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == S_MERGE_WRITE |-> entry_q.tag == merge_tile[TileIndexWidth-1:TailWidth]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) request_valid_o && !request_ready_i |=> request_valid_o || abort_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == S_IDLE && line_hit |-> line_count_q[line] >= line_base_q[line]);
 

@@ -153,7 +153,6 @@ module fsn_bin_write
         beat_data_o[88] = emit_item_q.spilled;
         beat_strb_o = '1;
         beat_mark_o = 1'b1;
-        beat_close_o = emit_item_q.urgent;
       end
     endcase
   end
