@@ -69,6 +69,7 @@ module bin_mem
   longint total_bursts[WRITERS];
   longint total_beats[WRITERS];
   longint total_reads = 0;
+  longint region_bursts[WRITERS][2];
   longint last_due[WRITERS];
 
   initial begin
@@ -115,6 +116,13 @@ module bin_mem
     return accepted[w].size() + landing[w].size();
   endfunction
 
+  function automatic bit mid_burst();
+    for (int w = 0; w < WRITERS; w++) begin
+      if (beat_count[w] != 0) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit idle();
     for (int w = 0; w < WRITERS; w++) begin
       if (outstanding_writes(w) != 0) return 0;
@@ -153,6 +161,7 @@ module bin_mem
           end
           accepted[w].push_back(item);
           total_bursts[w]++;
+          region_bursts[w][item.addr >= allow_base[1] && item.addr < allow_base[1] + allow_size[1]]++;
           total_beats[w] += item.beats;
           if (outstanding_writes(w) > peak_writes[w]) peak_writes[w] = outstanding_writes(w);
         end

@@ -126,7 +126,11 @@ module bin_tb;
       .status_o(pbm_status)
   );
 
+`ifdef BIN_THROUGH_AXI
+  bin_axi_mem u_mem (
+`else
   bin_mem u_mem (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .rd_req_valid_i(rd_req_valid),
@@ -178,8 +182,16 @@ module bin_tb;
   bit in_partial = 0;
 
   logic triangle_ready_sampled = 1'b0;
+  longint capped_cycles[2];
+  longint stalled_cycles = 0;
 
-  always @(posedge clk) cycle++;
+  always @(posedge clk) begin
+    cycle++;
+    for (int w = 0; w < 2; w++) begin
+      if (u_mem.outstanding_writes(w) >= u_mem.write_cap) capped_cycles[w]++;
+    end
+    if (triangle_valid && !triangle_ready) stalled_cycles++;
+  end
 
   // triangle driver
   always @(negedge clk) begin
@@ -851,12 +863,14 @@ module bin_tb;
     $display("RATE %s: %0d one-tile triangles, %0d a tile visit, in %0d cycles, %0.3f per clock",
              test_name, accepted_triangles, 2 * steps, cycles, rate);
     for (int w = 0; w < 2; w++) begin
-      $display("  %s writes: %0d bursts, %0.1f beats a burst, peak %0d outstanding",
-               w == 0 ? "binner" : "manager", u_mem.total_bursts[w],
+      $display("  %s writes: %0d bursts (%0d to headers), %0.1f beats a burst, peak %0d outstanding",
+               w == 0 ? "binner" : "manager", u_mem.total_bursts[w], u_mem.region_bursts[w][1],
                real'(u_mem.total_beats[w]) / real'(u_mem.total_bursts[w]), u_mem.peak_writes[w]);
       bursts += u_mem.total_bursts[w];
       beats += u_mem.total_beats[w];
     end
+    $display("  input stalled %0d cycles, writes at their limit %0d (binner) and %0d (manager) cycles",
+             stalled_cycles, capped_cycles[0], capped_cycles[1]);
     $display("  per triangle: %0.1f bytes written, %0.3f write transactions, %0.3f header reads",
              16.0 * real'(beats) / real'(accepted_triangles),
              real'(bursts) / real'(accepted_triangles),
@@ -1165,6 +1179,84 @@ module bin_tb;
     run_and_check("ping-pong", 2000000);
   endtask
 
+  // Tiles that share a line and a tail-cache entry, over more than 64 tiles. Half of the
+  // returns come right after the other tile took the entry, while the header write waits in
+  // the merge stage, and the rest after a round of the other pairs.
+  task automatic test_hold();
+    longint grid = 256 * T;
+    int pairs = 48;
+    start_pass(1920, 1080, 2048, 60, 60);
+    random_states(0);
+    for (int round = 0; round < 6; round++) begin
+      for (int p = 0; p < pairs; p++) begin
+        int first = 3 * p + 1;
+        int order[$];
+        order = '{first, first + CFG.tail_entries};
+        if (p % 2 == 0) order.push_back(first);
+        foreach (order[k]) begin
+          int tile = order[k];
+          longint x = longint'(tile % tiles_x) * grid + grid / 4;
+          longint y = longint'(tile / tiles_x) * grid + grid / 4;
+          add_triangle(new_vertex(x, y, 0), new_vertex(x + grid / 2, y, 0), new_vertex(
+                       x, y + grid / 2, 0), p % 3, 11, 0);
+        end
+      end
+    end
+    for (int s = 0; s < 3; s++) add_marker(ITEM_DRAW_END, s, 11);
+    add_marker(ITEM_PASS_END, 0, 0);
+    run_and_check("read after write", 4000000);
+`ifdef BIN_THROUGH_AXI
+    $display("hold: %0d header reads met a write still in flight", u_mem.held_reads);
+    if (u_mem.held_reads == 0) begin
+      $error("no read met a write in flight, so the hold was not exercised");
+      errors++;
+    end
+`endif
+  endtask
+
+  // an abort and a reset each while a write burst is half sent
+  task automatic wait_mid_burst(string what);
+    longint start = cycle;
+    while (!u_mem.mid_burst()) begin
+      @(negedge clk);
+      if (cycle - start > 200000) begin
+        $error("watchdog: no write burst half sent for the %s", what);
+        $fatal(1, "FAIL %s", test_name);
+      end
+    end
+  endtask
+
+  task automatic test_cut();
+    for (int round = 0; round < 6; round++) begin
+      bit by_reset = round % 2;
+      u_mem.ready_percent = 25;
+      start_pass(800, 600, 512, 70 + 2 * round, 70 + 2 * round);
+      random_states(1);
+      random_triangles(2000, 20, 120, 1);
+      add_marker(ITEM_PASS_END, 0, 0);
+      repeat ($urandom_range(3000, 300)) @(posedge clk);
+      wait_mid_burst(by_reset ? "reset" : "abort");
+      if (by_reset) begin
+        items.delete();
+        reset_all();
+        for (int s = 0; s < CFG.state_sets; s++) begin
+          releases[s]  = 0;
+          draw_ends[s] = 0;
+        end
+      end else begin
+        abort_pass();
+      end
+      $display("cut: round %0d, %s in the middle of a write burst, idle again", round,
+               by_reset ? "reset" : "abort");
+    end
+    u_mem.ready_percent = 80;
+    start_pass(800, 600, 512, 90, 90);
+    random_states(1);
+    random_triangles(800, 10, 100, 1);
+    add_marker(ITEM_PASS_END, 0, 0);
+    run_and_check("after the cuts", 2000000);
+  endtask
+
   task automatic test_abort();
     for (int round = 0; round < 3; round++) begin
       int when = 200 + $urandom_range(4000);
@@ -1209,6 +1301,8 @@ module bin_tb;
       "bin_partial_abort": test_partial_abort();
       "bin_abort": test_abort();
       "bin_pingpong": test_pingpong();
+      "bin_axi_hold": test_hold();
+      "bin_axi_cut": test_cut();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     errors += u_mem.errors;

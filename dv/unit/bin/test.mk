@@ -21,3 +21,23 @@ bin_pair_ARGS := +test=bin_pair +bands=4 +layers=2 $(BIN_SLOW_MEMORY)
 bin_pair_small_ARGS := +test=bin_pair_small +bands=3 +layers=1 $(BIN_SLOW_MEMORY)
 bin_strip_fast_ARGS := +test=bin_strip_fast +bands=4 +layers=2 $(BIN_FAST_MEMORY)
 bin_strip_fast_small_ARGS := +test=bin_strip_fast_small +bands=3 +layers=1 $(BIN_FAST_MEMORY)
+
+# the binner through the AXI master, with late writes and early reads at the AXI port
+TESTS += bin_axi_hold bin_axi_hold_small bin_axi_cut bin_axi_cut_small
+bin_axi_cut_F := dv/unit/bin/bin_axi.f
+bin_axi_cut_small_F := dv/unit/bin/bin_axi_small.f
+bin_axi_cut_TOP := bin_tb
+bin_axi_cut_small_TOP := bin_tb
+bin_axi_cut_ARGS := +test=bin_axi_cut +write_min=20 +write_max=80
+bin_axi_cut_small_ARGS := +test=bin_axi_cut_small +write_min=20 +write_max=80
+bin_axi_hold_F := dv/unit/bin/bin_axi.f
+bin_axi_hold_small_F := dv/unit/bin/bin_axi_small.f
+bin_axi_hold_TOP := bin_tb
+bin_axi_hold_small_TOP := bin_tb
+bin_axi_hold_ARGS := +test=bin_axi_hold
+bin_axi_hold_small_ARGS := +test=bin_axi_hold_small
+
+# the same tests on copies without the read holds, which must fail
+.PHONY: bin-without
+bin-without:
+	python3 dv/unit/bin/without.py

@@ -1,0 +1,2 @@
++define+FSN_SMALL
+-f dv/unit/bin/bin_axi.f
