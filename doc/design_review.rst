@@ -44,9 +44,11 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - The AXI unit holds a read that overlaps an outstanding write until the
        write's response.
-     - Unit test ``axi_random`` (read hold of the AXI unit). Top-level case
-       with late writes, early reads and more than 64 tiles in rotation: not
-       yet written.
+     - Unit tests ``axi_random`` (read hold of the AXI unit), and
+       ``bin_axi_hold`` with ``bin_axi_hold_small``: the binner through the
+       AXI unit with late writes, early reads and 96 tiles in rotation. Both
+       fail on a copy without the hold (``make bin-without``). Top-level
+       case: not yet written.
    * - 4
      - A partial render spills a tile, and the binner then rewrites its header
        in the next epoch with the spilled flag clear. The final render clears
@@ -54,10 +56,12 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - The spilled flag counts from the pass's first epoch, and every header
        rewrite carries it.
-     - Unit test ``bin_random`` (header rewrites keep preloaded spilled
-       flags). Partial render, then draws on some spilled tiles and none on
-       others, compared with a run on a large pool: not yet written (partial
-       renders are not built).
+     - Unit tests ``bin_random`` (header rewrites keep preloaded spilled
+       flags), ``bin_partial`` and ``bin_partial_strip`` (flags set in each
+       epoch are carried by the header rewrites of later epochs, on tiles with
+       and without later draws). Images compared with a run on a large pool at
+       the top level: not yet written, because the front end's sequencing, the
+       spill and the reload are other units' and not built.
    * - 5
      - A 0.2 square-pixel triangle in a dense perspective mesh has a true
        determinant below the binary32 rounding error. It is culled as
@@ -106,8 +110,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - Resumable binning with reservation tile by tile. A primitive larger
        than the pool is drawn across partial renders and logged.
-     - The same stream on both builds with pools from the minimum upwards,
-       images bit-identical: not yet written.
+     - Unit tests ``bin_partial`` and ``bin_partial_small``: one stream with
+       pools from 3 chunks upwards (none, one and up to 31 partial renders),
+       each tile's triangles over the epochs equal to the exact overlap in
+       both builds. Bit-identical images at the top level: not yet written.
    * - 10
      - After a reset in mid-traffic the epoch restarts, and an old header
        whose epoch matches is followed into overwritten chunks.
@@ -115,9 +121,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - Header arrays are zeroed at allocation and after any reset, and every
        pointer and chain length read back is checked against the pool
        (epochs as in case 4 of the second table).
-     - Unit test ``cfe_reset`` (epoch back to 0 after a reset in traffic).
-       Reset in mid-pass, then a new pass on the same header array, and
-       corrupted segment pointers in memory: not yet written.
+     - Unit tests ``cfe_reset`` (epoch back to 0 after a reset in traffic)
+       and ``bin_axi_cut`` (resets in mid-pass, then a new pass on the same
+       header array). Corrupted segment pointers in memory: not yet written.
    * - 11
      - Header, segment and block reads in series take 300 to 1,200 cycles
        against 512 cycles per tile, which caps the rate at 2.7 (large) and
@@ -142,7 +148,7 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - A tail cache of 1,024 tiles, header reads only on its misses, segment
        appends by strobed writes, and a transaction budget per client.
      - ``bin_strip`` and ``bin_strip_small`` run the binner workload at memory
-       latency 100 to 400. They measure 0.091 and 0.104 triangles per clock
+       latency 100 to 400. They measure 0.398 and 0.409 triangles per clock
        against 0.5, so the budget is still not met (known issue).
    * - 14
      - A quad whose return never comes keeps its position and tile busy, so
@@ -163,6 +169,57 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        read-modify-write rate.
      - The quad-rate workload, and a blending workload showing that
        retirement keeps up with returns: not yet written.
+   * - 16
+     - Strips of tile-sized triangle pairs need about 80 bytes, a header read
+       and two small writes per tile visit, above the write channel and the
+       read budget at one triangle per two clocks whatever the merging.
+     - medium
+     - The rate target is measured on one-tile triangles with eight or more
+       to a tile visit, and the pair workload is reported beside the bound
+       that the memory interface sets on it. Headers are to be read 16 tiles
+       at a time, which is not built.
+     - ``bin_strip``, ``bin_pair`` and their small builds, with bytes, write
+       bursts and header reads per triangle (:doc:`parameter_buffer`).
+   * - 17
+     - A header write waiting in the merge stage for a neighbour is overtaken
+       by a header read of the same tile after a tail-cache miss, which
+       returns the old header.
+     - high
+     - Reads are checked against the merge stage, a hit sends the waiting
+       burst, and a render starts only when every binning write is answered.
+     - ``bin_axi_hold``: a tile evicted and missed again while its header
+       write waits in the merge stage, with late write responses. It also
+       passes on a copy without the merge-stage check (known issue). Block
+       buffers are not built, so no read is checked against them.
+   * - 18
+     - A block opened 600 bytes before its chunk end and filled by a list of
+       clipped triangles runs past the chunk into a chunk of the other
+       stream.
+     - high
+     - A triangle joins the open block only when its vertex records fit in
+       the block's chunk. The two block buffers of the plan are not built.
+     - The decoders of the ``bin_*`` tests check that no block crosses its
+       chunk and that no chunk holds both streams. ``pbm_alloc-write`` proves
+       every block write inside a block chunk of the pool.
+   * - 19
+     - After a partial render the tail cache still points into a released
+       chunk, and a later eviction overwrites the header that the spill wrote.
+     - high
+     - The flush writes back every header of the tail cache, and every
+       release and abort invalidates the tail cache, the lines and the merge
+       stage.
+     - ``bin_partial_strip`` (tiles in the tail cache at every overflow) and
+       ``bin_partial_abort`` (aborts in each step, then a new pass on the same
+       header array).
+   * - 20
+     - A reset after 6 of 16 beats leaves the peer waiting for 10 beats, and an
+       abort that empties the source leaves an issued burst without data.
+     - high
+     - A burst's address is requested only when all its beats are queued,
+       an abort completes every requested burst, and ``rst_ni`` resets the
+       peer too.
+     - ``bin_axi_cut`` and ``bin_axi_cut_small``: aborts and resets while a
+       write burst is half sent at the AXI port.
 
 Six further cases are fixed in this specification.
 

@@ -292,10 +292,16 @@ binner keeps up to two segments allocated ahead of need and refills them as they
 an entry that opens a segment does not wait for the manager. The failure point is the first entry
 that needs a segment when no spare is left and the last refill failed, or the first triangle whose
 reservation failed, whichever comes first in binning order. Spares that are left at the end of the
-pass are never linked and stay unused.
+pass or of an epoch are never linked and stay unused.
+
+The pool starts again when binning of a pass begins (``phase`` enters ``PHASE_BIN`` from any phase
+but ``PHASE_PARTIAL``) and on every ``pool_release``. Binning that returns to ``PHASE_BIN`` from a
+partial render keeps the pool of the release.
 
 A pool too small for one block chunk and one segment chunk cannot hold a triangle. The front end
-rejects such a pool at the start of the pass.
+rejects such a pool at the start of the pass. From 3 chunks upwards every pool renders the same
+image, because the first triangle after a release always finds its block, its state record and one
+segment.
 
 Binning rules
 -------------
@@ -370,44 +376,72 @@ point to the new segment, with ``count`` set to the header's ``tail_count``, and
 old head. The old tail segment may then
 contain unused slots. The spilled flag of the read header is kept when it counts.
 
-A header read is issued only after every header write that the binner queued before it has been
-accepted by the AXI unit, which then holds the read until the write's response. A header write made
-on a tail-cache replacement is sent as a burst of its own at once, so that the reads behind it do
-not wait. While a tile waits for its header read, its tail-cache entry is not replaced, and a tile
-that needs the entry waits for the read.
+Header writes pass through a merge stage that holds the headers of one 256-byte window of the
+header array (16 tiles). A header of the same window joins it, and a later header of the same tile
+replaces the earlier one. The stage sends its headers as one burst, from the lowest to the highest
+header it holds, with no strobe on the beats between them that hold none. It does so when a header
+of another window arrives, when all 16 are held, when a waiting header read names one of them, when
+the flush reaches its end, and after 64 clocks without a new header.
 
-Pass end, overflow and abort
-----------------------------
+A header read is issued only when every header write that the binner queued before it has reached
+the merge stage, no header of the same tile waits there, and every burst that has left the stage
+has been accepted by the AXI unit. The AXI unit then holds the read until the response of any
+earlier write that overlaps it. While a tile waits for its header read, its tail-cache entry is not
+replaced, and a tile that needs the entry waits for the read.
+
+Pass end
+--------
 
 On ``ITEM_PASS_END`` the open block is closed, every open line is written, a header is written for
 every tile in a line or the tail cache, and ``binning_done`` is asserted when every write of both
 units has received its response. It stays asserted until the next pass starts (``phase`` enters
 ``PHASE_BIN``, or ``pool_release``) or the pass is aborted. Items behind ``ITEM_PASS_END`` wait at
-the input until then. The geometry state slot of a draw is released (``slot_release_valid_o``) when its
-``ITEM_DRAW_END`` leaves the binner, after the parameter-buffer manager has taken the state of
+the input until then. The geometry state slot of a draw is released (``slot_release_valid_o``) when
+its ``ITEM_DRAW_END`` leaves the binner, after the parameter-buffer manager has taken the state of
 every triangle of the draw.
 
-When a reservation fails, the binner keeps the failing triangle and the tile at which its walk
-stopped, writes everything binned so far as at a pass end, logs the error and asserts ``overflow``.
-The error is ``ERR_POOL_PRIMITIVE`` when the failing triangle was the first triangle admitted since
-the pool was last started, and ``ERR_POOL_OVERFLOW`` otherwise. ``info`` holds the triangle's
-``draw_id`` in bits 33:18 and the tile index of the stopped walk in bits 17:0. Every
-entry written before the failure is in the buffer, and no entry after it.
+Overflow and partial renders
+----------------------------
 
-Partial renders and resumption are not yet supported, and the front end aborts the pass on
-overflow. After a failed segment reservation the failing entry stays at the head of the binner's
-entry queue and the tile walk stops behind it with its position kept. The parameter-buffer manager
-restarts its allocator and forgets its state record on ``pool_release``. Still missing are: keeping
-the failing triangle's vertices and state so that its block can be reserved again after the
-release (the manager does not keep them), keeping the walk descriptor of a triangle whose own
-reservation failed (it is consumed), reserving again the triangles queued behind the failing one,
-and the sequence that resumes the walk after ``pool_release``.
+When a reservation fails, the binner stops at the failure point and takes no new item. The entry
+that failed and every entry behind it stay queued, and the tile walk pauses at its position. The
+binner logs the error with ``abort`` clear and asserts ``overflow`` until ``flush`` is seen. The
+error is ``ERR_POOL_PRIMITIVE`` when the failing triangle is the first triangle reserved after the
+last ``pool_release`` of the pass, which is the triangle that was being binned at that release, so
+it fills the pool by itself. Otherwise it is ``ERR_POOL_OVERFLOW``. ``info`` holds the triangle's
+``draw_id`` in bits 33:18 and, in bits 17:0, the tile of the failing entry, or the first candidate
+tile of the walk when the triangle's own reservation failed.
 
-On ``abort`` both units drop their triangles, lines and open block without writing them, finish
-every burst already started, wait for every outstanding read and write response, and then assert
-``idle``. Writes already queued for the burst former are completed. ``abort`` must stay asserted
-until both units are idle. A request between the two units can be withdrawn in the first cycle of
-an abort, because the manager takes no request while ``abort`` is asserted.
+The flush starts at once. It closes the open block, writes every open line, and writes the header
+of every tile in a line or the tail cache, with the spilled flag that the tile carries. Writing may
+begin before ``flush`` is asserted. ``flush_done`` is asserted while ``flush`` is asserted and every
+write of both units has received its response. Every entry written before the failure point is then
+in the buffer, and no entry after it.
+
+After the partial render the front end pulses ``pool_release`` and advances ``epoch``. Both units
+then start the pool again, and the binner clears its tail cache and its lines (which the flush has
+already emptied). The binner keeps a copy of every triangle whose reservation was requested and whose
+walk has not yet passed the failure point. On ``pool_release`` it reserves these triangles again in
+their order, starting with the failing one, so their blocks and a state record are written again in
+the new epoch. Entries that were already queued for the walk take the new block and index, and the
+walk resumes at the failure point. Every tile therefore receives every triangle exactly once and in
+submission order, summed over the epochs of the pass. The lists of an epoch begin in new segments,
+and a tile's header from an earlier epoch is read only for its spilled flag.
+
+The spilled flag of a tile is set by write-out during a partial render, with a byte-strobed write of
+byte 11 of the header. A header that the binner writes in a later epoch of the pass carries the flag
+of the header it read, as described in the tail-cache section.
+
+Abort
+-----
+
+On ``abort`` both units drop their triangles, lines, open block and queued reservations without
+writing them, clear the tail cache and the copies kept for a replay, finish every burst already
+started, wait for every outstanding read and write response, and then assert ``idle``. Writes
+already queued for the burst former are completed. An abort has the same effect in binning, in the
+flush and during a replay after ``pool_release``. ``abort`` must stay asserted until both units are
+idle. A request between the two units can be withdrawn in the first cycle of an abort, because the
+manager takes no request while ``abort`` is asserted.
 
 Neither unit logs a write or read error response. The AXI unit logs it and aborts the pass.
 
@@ -417,7 +451,11 @@ Interface between the units
 The binner sends requests (``fsn_bin_req_t``) in order, and the parameter-buffer manager answers
 each one with one response (``fsn_pbm_rsp_t``) in order, which repeats the request's ``kind``. The
 manager takes one request a clock. Triangle reservations may run up to four ahead of the tile walk,
-and the binner takes every response at once.
+and the binner takes every response at once. The binner numbers its triangle requests with a 4-bit
+tag and files each response under its tag, and an entry on its way to the lines reads its block
+pointer, index and failure from there. A replay after ``pool_release`` reuses the tags of the
+triangles that it reserves again, so at most 9 triangles are ever between their request and their
+last entry.
 
 .. list-table:: Requests
    :header-rows: 1
@@ -455,9 +493,13 @@ Memory traffic
 
 Both units combine writes to consecutive addresses into INCR bursts of up to 16 beats (256 bytes),
 never crossing a 256-byte boundary and so never a 4 KB one. A burst is requested once all its beats
-are queued, so its data is never held back. An open burst is closed by a beat at another address,
-by the end of its 256 bytes, or after 64 idle clocks. Blocks are written as their vertex records
-arrive, and the header and index records of a block follow when the block is closed.
+are queued, so the AXI unit is given an address only for a burst whose data is complete, and an
+abort or a reset never leaves a burst half sent on the port (an abort lets every requested burst
+finish). An open burst is closed by a beat at another address, by the end of its 256 bytes, by the
+end of a run of the header merge stage, or after 64 idle clocks. Blocks are written as their vertex
+records arrive, and the header and index records of a block follow when the block is closed.
+Segment and link writes are one or a few beats each, and header writes leave the merge stage in
+runs of up to 16 beats.
 
 Verification
 ------------
@@ -470,6 +512,15 @@ model, following every header, segment and block as this section describes, and 
 tile's triangles, with their vertices, state record, facing and draw id, against an overlap model
 written from the binning rules above. It also checks pointers, chain lengths, chunk ownership, burst
 limits and the address range of every write.
+
+The partial-render tests play the front end. On ``overflow`` the testbench asserts ``flush``, waits
+for ``flush_done``, checks that no write is outstanding, decodes the epoch (chunk ownership included)
+and checks that the entries in the buffer so far are exactly those before the failure point and
+that the error entry names it. It then sets the spilled flag of every tile with a list in the epoch,
+fills the released pool with random bytes, pulses ``pool_release`` with the next epoch and returns to
+``PHASE_BIN``. At the pass end the triangles of each tile, summed over the epochs, must equal the
+overlap model, and every listed tile must carry the spilled flag exactly when an earlier epoch of
+the pass spilled it.
 
 .. list-table:: Tests (each also in the small build, with the suffix ``_small``)
    :header-rows: 1
@@ -485,58 +536,123 @@ limits and the address range of every write.
        stale and spilled headers in memory, input and memory backpressure
    * - ``bin_pingpong``
      - triangles alternating between tiles that share a line and a tail-cache entry
-   * - ``bin_overflow``
-     - pools of 2, 3, 12 and 14 chunks, and a first triangle larger than a pool of 2 chunks: the
-       failure point, the error entry and its ``info``, then an abort
+   * - ``bin_partial``
+     - 750 random triangles on 640 x 480 with pools of 256 chunks (no partial render), one chunk less
+       than that pass used (one partial render), 12, 6, 4 and 3 chunks (several), and triangles over
+       the whole target that fill the smaller pools by themselves
+   * - ``bin_partial_strip``
+     - strips and tiles that share a line and a tail-cache entry on 1920 x 1080 in a pool of 12
+       chunks, with tiles in the tail cache at every overflow
+   * - ``bin_partial_abort``
+     - aborts on overflow, after ``flush_done`` and right after ``pool_release``, each followed by a
+       new pass on the same header array with partial renders of its own
    * - ``bin_abort``
      - three aborts at random points in a pass, each to idle, then a full pass
    * - ``bin_strip``
      - binner workload below, memory at 100 to 400 clocks each way, 32 writes outstanding per unit
    * - ``bin_strip_fast``
      - binner workload, memory at 10 to 30 clocks
+   * - ``bin_pair``
+     - strips of tile-sized triangle pairs, memory as for ``bin_strip``
+   * - ``bin_axi_hold``
+     - both units through the AXI unit into an AXI memory with writes answered after 300 to 600
+       clocks, reads after 5 to 20 and no read hold of its own. Pairs of tiles that share a line and
+       a tail-cache entry, 96 tiles in rotation, and half the returns right after the other tile of
+       the pair took the entry, while its header write waits in the merge stage
+   * - ``bin_axi_cut``
+     - as ``bin_axi_hold`` with slow write data, three aborts and three resets each while a write
+       burst is half sent at the AXI port, then a full pass
 
-The binner workload covers the 1920 x 1080 target row by row with strips of tile-sized triangles
-whose vertices lie on tile corners, so that every triangle touches one tile and adds one vertex.
-Pairs of rows are drawn twice, then the whole target once or twice more, so that lines are evicted
-and the tail cache both hits and misses. The rate counts triangles from the first to the last one
-taken at the input.
+``make bin-without`` runs ``bin_axi_hold`` on a copy of the sources whose AXI unit never holds a
+read, a deliberate test bug, and passes only when the test fails there. It fails on both builds,
+with a tile whose triangles differ from those sent.
 
-.. list-table:: Binner rate on the workload (target 0.5 triangles a clock)
+The binner workload covers the 1920 x 1080 target row by row with strips of one-tile triangles.
+Each strip runs along a tile row with four vertex columns a tile, so a tile visit holds eight
+triangles, every triangle adds one vertex, and the eight entries of a visit combine into one list
+entry. Pairs of rows are drawn twice, then the whole target once or twice more, so that lines are
+evicted and the tail cache both hits and misses. The pair workload is the same with one vertex
+column a tile, so a visit holds two tile-sized triangles. The rate counts triangles from the first
+to the last one taken at the input.
+
+.. list-table:: Binner rate (target 0.5 triangles a clock on the binner workload)
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 14 14 14 14 14
 
    * - Make target
-     - Triangles
-     - Clocks
      - Triangles a clock
+     - Bytes written a triangle
+     - Write bursts a triangle
+     - Header reads a triangle
+     - Clocks a write client was at its limit
    * - ``run-bin_strip``
-     - 10,080
-     - 110,919
-     - 0.091
+     - 0.398
+     - 30.8
+     - 0.352
+     - 0.076
+     - 42 % binner, 12 % manager
    * - ``run-bin_strip_small``
-     - 19,200
-     - 184,142
-     - 0.104
+     - 0.409
+     - 30.0
+     - 0.299
+     - 0.093
+     - 0.3 % binner, 8 % manager
    * - ``run-bin_strip_fast``
-     - 10,080
-     - 18,350
-     - 0.549
+     - 0.596
+     - 30.8
+     - 0.341
+     - 0.076
+     - none
    * - ``run-bin_strip_fast_small``
-     - 19,200
-     - 34,932
-     - 0.550
+     - 0.598
+     - 30.0
+     - 0.289
+     - 0.093
+     - none
+   * - ``run-bin_pair``
+     - 0.110
+     - 44.3
+     - 0.972
+     - 0.302
+     - 69 % binner
+   * - ``run-bin_pair_small``
+     - 0.109
+     - 41.2
+     - 0.772
+     - 0.372
+     - 14 % binner
 
-The units reach the target when memory answers within 30 clocks, and miss it at 100 to 400 clocks.
-There the binner is held by its outstanding writes: every tile visit makes a segment write, and
-every tail-cache replacement a header write, so about one write burst leaves per triangle, while 32
-outstanding writes at a mean latency of 250 clocks carry about 0.13 bursts a clock. Each test prints
-its burst counts and the peak number of outstanding writes.
+The units reach the target when memory answers within 30 clocks and miss it at 100 to 400 clocks.
+A client's writes are answered in order, so with 32 outstanding a write is held close to the
+longest latency rather than the mean, and one client carries between 0.08 (400 clocks) and 0.13
+(250 clocks) write bursts a clock. On the binner workload each tile visit makes one segment write,
+because the next row evicts the line, and a tile that returns after its tail-cache entry was taken
+adds a link write, so the binner sends 0.19 (large) and 0.14 (small) bursts a triangle. In the
+large build it is at its limit for 42 % of the clocks. In the small build 8,160 tiles share the 1,024
+tail-cache entries, nearly every visit reads its header, and the binner waits for header reads
+(16 outstanding at the memory) far more often than for writes. The manager sends 0.16 bursts a
+triangle, because a block's index records are written after its vertex records and break the run.
+
+The pair workload is bounded by the memory interface. A visit of two triangles makes at least one
+segment write, so the binner sends at least 0.5 bursts a triangle, and 32 outstanding writes carry
+at most 0.13 bursts a clock, which bounds the rate at 0.26 triangles a clock at a mean latency of
+250 clocks and at 0.16 at the in-order latency near 400. Its first visits of a tile in an epoch
+above ``first_epoch``, and its returns after the tail cache lost the tile, read the header, 0.30
+reads a triangle as measured, and 16 reads outstanding at 250 clocks carry 0.064 a clock, which
+bounds the rate at 0.21. With 32 writes for the whole AXI unit, as at the top level, the manager's
+0.2 bursts a triangle come on top, and the bound falls to about 0.18.
 
 Known limits
 ------------
 
-* At the memory latency of the budgets the binner rate is below its target, as measured above.
-* The rule that a header read waits for the header writes queued before it is not shown to be
-  needed by any test: ``bin_random``, ``bin_strip`` and ``bin_pingpong`` still passed on a copy of
-  the binner without the rule.
-* Partial renders and resumption after ``pool_release`` are not built (see above).
+* At the memory latency of the budgets the binner rate is below its target (0.398 and 0.409
+  triangles a clock against 0.5), as measured above.
+* Blocks are not assembled in on-chip block buffers and written whole, and headers are read one
+  tile at a time, not 16. These are the two remaining steps of the write path that the rate needs.
+* The AXI unit budgets the binner 16 and the manager 8 outstanding writes at the top level, so the
+  rate there is lower than in the unit tests, which give each 32.
+* Reads are checked against the merge stage, but no test shows that check, or the wait for runs on
+  their way to the AXI unit, to be needed: ``bin_axi_hold`` passed on copies without either. A
+  tile's own return writes the header of another window, which closes the window first.
+* Partial renders are tested at the binner alone. No top-level test runs one yet, because the front
+  end's pass sequencing, the spill and the reload belong to other units.

@@ -43,8 +43,9 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   rejection, early culling above a stated rounding bound, the correctly rounded reciprocal of w,
   viewport transform, snapping to 16.8 and facing from the exact snapped area.
 - Binning with exact edge-against-tile tests, 64 write-combining lines, the 1,024-entry tail
-  cache, primitive blocks with vertex de-duplication, state records, segments and headers with
-  epochs, and the read-after-write hold in the AXI master.
+  cache, a merge stage for header writes, primitive blocks with vertex de-duplication, state
+  records, segments and headers with epochs, and the read-after-write hold in the AXI master.
+  Binning resumes after a partial render from the failing tile, with the pool released whole.
 - Tile walk in rectangular Morton order with headers read ahead, masked index and vertex
   fetch, pointer and chain checks, and the render-side state cache.
 - Setup with exact edge functions and the top-left rule, exact depth planes through one
@@ -73,8 +74,9 @@ each step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
 | projection, triangles per clock | 0.5 | 0.667 | `make test TESTS=geom_rate` |
-| binner, one-tile triangles per clock, memory latency 100 to 400 | 0.5 | 0.091 large, 0.104 small | `make test TESTS="bin_strip bin_strip_small"` |
-| binner, the same with memory latency 10 to 30 | | 0.549 large, 0.550 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
+| binner, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400 | 0.5 | 0.398 large, 0.409 small | `make test TESTS="bin_strip bin_strip_small"` |
+| binner, the same with memory latency 10 to 30 | | 0.596 large, 0.598 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
+| binner, tile-sized pairs, memory latency 100 to 400 (bound 0.21, `doc/parameter_buffer.rst`) | | 0.110 large, 0.109 small | `make test TESTS="bin_pair bin_pair_small"` |
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
@@ -87,13 +89,14 @@ each step, and their versions, are listed in `tools/README.rst`.
   is not written.
 - The list reader streams tile headers ahead, but fetches each segment, primitive block and
   vertex span one at a time, so it does not yet keep 16 reads in flight.
-- The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
-  against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
-  writes at 250 cycles carry only 0.13 bursts per clock.
+- The binner misses its rate at realistic memory latency (0.398 and 0.409 triangles per clock
+  against 0.5, `bin_strip`). The large build is held by the binner's segment and link writes,
+  the small one by header reads. Block buffers and 16-tile header reads are not built.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
-- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
-  `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
+- Partial renders are built in the binner and the parameter-buffer manager and tested there
+  (`bin_partial*`), but not at the top level: the front end still aborts the pass on
+  `ERR_POOL_OVERFLOW` or `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
@@ -115,7 +118,8 @@ each step, and their versions, are listed in `tools/README.rst`.
   (`make regress` holds 25 seeds of the fuzz test).
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
-- No test shows that the binner needs the AXI master's read-after-write hold: a binner without
-  the wait for earlier header writes still passed its tests.
+- No test shows that the binner's check of header reads against its merge stage is needed:
+  `bin_axi_hold` passes on copies without it. The AXI master's own hold is shown needed
+  (`make bin-without`).
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
-  large build, `make synth`), and `fsn_bin_tile.sv` is past the 600-line split guideline.
+  large build, `make synth`).
