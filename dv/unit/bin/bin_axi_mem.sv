@@ -3,6 +3,7 @@
 module bin_axi_mem
   import fsn_pkg::*;
 #(
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter int unsigned WRITERS = 2
 ) (
     input logic clk_i,
@@ -111,7 +112,9 @@ module bin_axi_mem
     rd_data_o = rd_data[RD_BIN];
   end
 
-  fsn_axi u_axi (
+  fsn_axi #(
+      .CFG(CFG)
+  ) u_axi (
       .clk_i,
       .rst_ni,
       .rd_req_valid_i(rd_req_valid),
