@@ -64,6 +64,7 @@ module fsn_bin_walk
   logic tile_offer;
   logic tile_offered_q;
   logic marker_offered_q;
+  logic marker_stale_q;
 
   assign tiles_x = (TileIndexWidth'(pass_i.width) + TileIndexWidth'(CFG.tile_size - 1)) >> TileShift;
   assign in_triangle = !edge_q[0][EdgeWidth-1] && !edge_q[1][EdgeWidth-1] && !edge_q[2][EdgeWidth-1];
@@ -77,7 +78,8 @@ module fsn_bin_walk
   assign head_pass_end = walk_valid_i && walk_i.pass_end;
   assign head_ready = walk_valid_i && (walk_i.pass_end || answer_valid_i);
   assign head_marker = head_pass_end || (walk_valid_i && answer_valid_i && answer_fail_i);
-  assign take = !halted_q && !halt_i && !flush_i && head_ready && (!active_q || (step && last_tile));
+  assign take = !halted_q && !halt_i && !flush_i && !marker_offered_q && head_ready &&
+      (!active_q || (step && last_tile));
   assign load = take && !head_marker;
   assign marker = marker_offered_q || (take && head_marker && !tile_offer);
 
@@ -106,9 +108,11 @@ module fsn_bin_walk
     if (!rst_ni) begin
       tile_offered_q   <= 1'b0;
       marker_offered_q <= 1'b0;
+      marker_stale_q   <= 1'b0;
     end else begin
       tile_offered_q   <= tile_offer && !visit_ready_i;
       marker_offered_q <= marker && !visit_ready_i;
+      marker_stale_q   <= marker && !visit_ready_i && (marker_stale_q || resume_i);
     end
   end
 
@@ -126,9 +130,11 @@ module fsn_bin_walk
       end else if (step && (last_tile || flush_i)) begin
         active_q <= 1'b0;
       end
+      // a failure marker still offered at a resume belongs to the released pool, and the
+      // walk goes on once it is taken, with the answer of the replay
       if (flush_i || resume_i) begin
         halted_q <= 1'b0;
-      end else if (marker && visit_ready_i && !head_pass_end) begin
+      end else if (marker && visit_ready_i && !head_pass_end && !marker_stale_q) begin
         halted_q <= 1'b1;
       end
     end
