@@ -46,6 +46,8 @@ module fsn_bin
   localparam int unsigned BufferWidth = $clog2(Buffers);
   localparam int unsigned LineWidth = 7 * 64;
   localparam int unsigned BeatAddrWidth = ADDR_W - 4;
+  localparam int unsigned TileShift = $clog2(CFG.tile_size);
+  localparam int unsigned TilePosWidth = TILE_POS_W + 1;
   localparam int unsigned Tags = 16;
   localparam int unsigned TagWidth = $clog2(Tags);
   localparam logic [1:0] VisitPassEnd = 2'd1;
@@ -178,7 +180,11 @@ module fsn_bin
   logic [7:0] header_issued_q;
   logic drain;
   logic read_valid;
-  logic [TileIndexWidth-1:0] read_tile;
+  logic [BeatAddrWidth-1:0] read_beat;
+  logic [BURST_LEN_W-1:0] read_len;
+  logic [TileIndexWidth-1:0] header_last_q;
+  logic [TilePosWidth-1:0] tiles_across;
+  logic [TilePosWidth-1:0] tiles_down;
   logic tile_err_valid;
   fsn_err_t tile_err;
   logic entry_event;
@@ -479,7 +485,10 @@ module fsn_bin
       .header_hold_i(header_hold),
       .drain_o(drain),
       .read_valid_o(read_valid),
-      .read_tile_o(read_tile),
+      .read_beat_o(read_beat),
+      .read_len_o(read_len),
+      .header_beat_i(BeatAddrWidth'(pass_i.header_base >> 4)),
+      .header_last_i(header_last_q),
       .read_ready_i(rd_req_ready_i),
       .read_data_valid_i(rd_data_valid_i),
       .read_data_i(rd_data_i),
@@ -493,13 +502,23 @@ module fsn_bin
       .idle_o(tile_idle)
   );
 
-  // header reads
+  // header reads, up to the 256-byte window of the tile inside the header array
   assign rd_req_valid_o = read_valid;
   always_comb begin
     rd_req_o = '0;
-    rd_req_o.addr = pass_i.header_base + (ADDR_W'(read_tile) << 4);
-    rd_req_o.len = '0;
+    rd_req_o.addr = {read_beat, 4'd0};
+    rd_req_o.len = read_len;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_last_q <= '0;
+    end else begin
+      header_last_q <= TileIndexWidth'(({10'd0, tiles_across} * {10'd0, tiles_down}) - 1'b1);
+    end
+  end
+  assign tiles_across = TilePosWidth'(({1'b0, pass_i.width} + 15'(CFG.tile_size - 1)) >> TileShift);
+  assign tiles_down = TilePosWidth'(({1'b0, pass_i.height} + 15'(CFG.tile_size - 1)) >> TileShift);
 
   // open lines
   fsn_ram_1r1w #(
@@ -565,7 +584,7 @@ module fsn_bin
       .beat_strb_o(merged_strb),
       .beat_mark_o(merged_mark),
       .beat_close_o(merged_close),
-      .check_addr_i(BeatAddrWidth'(pass_i.header_base >> 4) + BeatAddrWidth'(read_tile)),
+      .check_window_i(read_beat[BeatAddrWidth-1:4]),
       .check_hit_o(header_hit),
       .accepted_o(header_accepted),
       .drained_o(header_drained),

@@ -27,7 +27,7 @@ module fsn_bin_merge
     output logic beat_mark_o,
     output logic beat_close_o,
 
-    input logic [BeatAddrWidth-1:0] check_addr_i,
+    input logic [WindowWidth-1:0] check_window_i,
     output logic check_hit_o,
     output logic accepted_o,
     output logic drained_o,
@@ -54,8 +54,7 @@ module fsn_bin_merge
 
   assign empty = (valid_q == '0);
   assign in_window = (beat_addr_i[BeatAddrWidth-1:4] == window_q);
-  assign check_hit_o = !empty && (check_addr_i[BeatAddrWidth-1:4] == window_q) &&
-      valid_q[check_addr_i[3:0]];
+  assign check_hit_o = !empty && (check_window_i == window_q);
 
   // header beats are parked, every other beat passes while no run drains
   // an abort drops header beats and lets the others through, so the writer empties

@@ -50,7 +50,10 @@ module fsn_bin_tile
     output logic drain_o,
 
     output logic read_valid_o,
-    output logic [TileIndexWidth-1:0] read_tile_o,
+    output logic [ADDR_W-5:0] read_beat_o,
+    output logic [BURST_LEN_W-1:0] read_len_o,
+    input logic [ADDR_W-5:0] header_beat_i,
+    input logic [TileIndexWidth-1:0] header_last_i,
     input logic read_ready_i,
     input logic read_data_valid_i,
     input fsn_mem_rdata_t read_data_i,
@@ -169,10 +172,14 @@ module fsn_bin_tile
   logic read_push;
   logic read_queue_ready;
   logic merge_valid;
+  logic reads_pending;
   logic [TileIndexWidth-1:0] merge_tile;
   logic merge_pop;
   logic read_queue_valid;
   logic header_push;
+  logic [TileIndexWidth-1:0] header_tile;
+  logic [83:0] fetched_data;
+  logic fetched_error;
   logic drained;
 
   // visit decode
@@ -226,18 +233,18 @@ module fsn_bin_tile
 
   assign free_available = (free_count_q != '0);
   assign merge_here = ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_FLUSH_MERGES)) &&
-      !abort_i && read_data_valid_i && merge_valid;
+      !abort_i && merge_valid;
   assign queue_room = (queue_count_q <= ($clog2(QueueDepth) + 1)'(QueueDepth - 2));
   assign queue_room_merge = (queue_count_q <= ($clog2(QueueDepth) + 1)'(QueueDepth - 3));
 
   // header fields of a returned read
-  assign header_head = read_data_i.data[31:0];
-  assign header_tail = read_data_i.data[63:32];
-  assign header_epoch = read_data_i.data[79:64];
-  assign header_spilled = read_data_i.data[88];
-  assign header_count = read_data_i.data[82:80];
-  assign header_list = !read_data_i.error && (header_epoch == epoch_i);
-  assign header_spill = !read_data_i.error && (header_epoch >= first_epoch_i) && header_spilled;
+  assign header_head = fetched_data[31:0];
+  assign header_tail = fetched_data[63:32];
+  assign header_epoch = fetched_data[79:64];
+  assign header_spilled = fetched_data[83];
+  assign header_count = fetched_data[82:80];
+  assign header_list = !fetched_error && (header_epoch == epoch_i);
+  assign header_spill = !fetched_error && (header_epoch >= first_epoch_i) && header_spilled;
   assign merge_line = merge_tile[LineWidth-1:0];
   assign merge_in_line = line_valid_q[merge_line] && (line_tile_q[merge_line] == merge_tile);
 
@@ -269,7 +276,7 @@ module fsn_bin_tile
   end
 
   // a returned header of a tile in a line is merged alongside the work on another line
-  assign merge_blocks_visit = read_data_valid_i && merge_valid &&
+  assign merge_blocks_visit = merge_valid &&
       (!merge_in_line || (merge_line == line) || !queue_room_merge);
   assign merge_apply = merge_here && merge_in_line && queue_room_merge &&
       !(visit_ready_o && (visit_i.kind == VisitTile) && (merge_line == line));
@@ -348,6 +355,7 @@ module fsn_bin_tile
     push_count  = '0;
     push_item   = '0;
     header_push = 1'b0;
+    header_tile = '0;
     for (int k = 0; k < 3; k++) begin
       push_item[k].pointer = '0;
     end
@@ -378,6 +386,7 @@ module fsn_bin_tile
           if (effective_valid && !entry_hit) begin
             push_item[push_count].kind = ItemHeader;
             push_item[push_count].pointer = 32'({effective.tag, tail_index});
+            header_tile = {effective.tag, tail_index};
             push_item[push_count].head = effective.head;
             push_item[push_count].link = effective.tail;
             push_item[push_count].count = effective.count;
@@ -417,6 +426,7 @@ module fsn_bin_tile
           push_count = 2'd1;
           push_item[0].kind = ItemHeader;
           push_item[0].pointer = 32'({entry_q.tag, scan_q});
+          header_tile = {entry_q.tag, scan_q};
           push_item[0].head = entry_q.head;
           push_item[0].link = entry_q.tail;
           push_item[0].count = entry_q.count;
@@ -469,12 +479,11 @@ module fsn_bin_tile
   assign entry_event_o = visit_ready_o && visit_i.kind == VisitTile && state_q != S_ABORT;
 
   // merges wait for the matching read data
-  assign merge_pop = read_data_valid_i && merge_valid && (merge_apply ||
+  assign merge_pop = merge_valid && (merge_apply ||
       ((state_q == S_MERGE_WRITE) && queue_room) || (state_q == S_ABORT));
-  assign read_data_ready_o = merge_pop;
 
   // failure of a reservation
-  assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !(read_data_valid_i && merge_valid) &&
+  assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !merge_valid &&
       ((visit_i.kind == VisitFail) || visit_failed ||
        ((visit_i.kind == VisitTile) && line_hit && !merge_last && line_full && !have_segment_q &&
         segment_failed_q));
@@ -557,7 +566,7 @@ module fsn_bin_tile
         S_IDLE: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (read_data_valid_i && merge_valid && !merge_in_line) begin
+          end else if (merge_valid && !merge_in_line) begin
             state_q  <= S_MERGE_LOOK;
             return_q <= S_IDLE;
           end else if (visit_valid_i && !merge_blocks_visit) begin
@@ -661,10 +670,10 @@ module fsn_bin_tile
         S_FLUSH_MERGES: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (read_data_valid_i && merge_valid && !merge_in_line) begin
+          end else if (merge_valid && !merge_in_line) begin
             state_q  <= S_MERGE_LOOK;
             return_q <= S_FLUSH_MERGES;
-          end else if (!read_queue_valid && !merge_valid) begin
+          end else if (!read_queue_valid && !reads_pending) begin
             state_q <= S_FLUSH_LINES;
             line_scan_q <= '0;
           end
@@ -840,18 +849,29 @@ module fsn_bin_tile
       .rst_ni,
       .abort_i(state_q == S_ABORT),
       .resync_i((state_q == S_ABORT) && !abort_i && drained),
+      .forget_i(start_i),
+      .header_beat_i,
+      .header_last_i,
       .push_i(read_push),
       .push_tile_i(visit_i.tile),
       .push_ready_o(read_queue_ready),
       .queued_o(read_queue_valid),
       .header_push_i(header_push),
+      .header_tile_i(header_tile),
       .header_accepted_i,
       .header_hold_i,
       .read_valid_o,
-      .read_tile_o,
+      .read_beat_o,
+      .read_len_o,
       .read_ready_i,
+      .read_data_valid_i,
+      .read_data_i,
+      .read_data_ready_o,
+      .pending_any_o(reads_pending),
       .pending_valid_o(merge_valid),
       .pending_tile_o(merge_tile),
+      .pending_data_o(fetched_data),
+      .pending_error_o(fetched_error),
       .pending_pop_i(merge_pop)
   );
 
@@ -859,13 +879,12 @@ module fsn_bin_tile
   assign drain_o = (state_q == S_FLUSH_PBM) || (state_q == S_FLUSH_WAIT);
   assign done_o = done_q;
   assign flush_ended_o = overflow_q;
-  assign drained = !request_owed && !merge_valid && !read_queue_valid &&
+  assign drained = !request_owed && !reads_pending && !read_queue_valid &&
       !writer_busy_i && (queue_count_q == '0);
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&
       !visit_valid_i && !read_queue_valid;
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_data_valid_i |-> read_data_i.last);
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q <= ($clog2(
       QueueDepth
   ) + 1)'(QueueDepth));
