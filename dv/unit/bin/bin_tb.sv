@@ -1127,7 +1127,7 @@ module bin_tb;
     for (int round = 0; round < 4; round++) begin
       start_pass(640, 480, 4, next, next);
       partial_workload(400, 160, 1);
-      run_partial($sformatf("abort round %0d", round), 4000000, 1 + round % 2, 1 + round % 3,
+      run_partial($sformatf("abort round %0d", round), 4000000, round % 2, 1 + round % 3,
                   aborted);
       if (!aborted) begin
         $error("round %0d ended before its abort", round);
