@@ -148,7 +148,7 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - A tail cache of 1,024 tiles, header reads only on its misses, segment
        appends by strobed writes, and a transaction budget per client.
      - ``bin_strip`` and ``bin_strip_small`` run the binner workload at memory
-       latency 100 to 400. They measure 0.398 and 0.409 triangles per clock
+       latency 100 to 400. They measure 0.413 and 0.485 triangles per clock
        against 0.5, so the budget is still not met (known issue).
    * - 14
      - A quad whose return never comes keeps its position and tile busy, so
@@ -176,8 +176,8 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - medium
      - The rate target is measured on one-tile triangles with eight or more
        to a tile visit, and the pair workload is reported beside the bound
-       that the memory interface sets on it. Headers are to be read 16 tiles
-       at a time, which is not built.
+       that the memory interface sets on it. Headers are read 16 tiles at a
+       time, and later misses in the window are answered from it.
      - ``bin_strip``, ``bin_pair`` and their small builds, with bytes, write
        bursts and header reads per triangle (:doc:`parameter_buffer`).
    * - 17
@@ -189,8 +189,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        burst, and a render starts only when every binning write is answered.
      - ``bin_axi_hold``: a tile evicted and missed again while its header
        write waits in the merge stage, with late write responses. It also
-       passes on a copy without the merge-stage check (known issue). Block
-       buffers are not built, so no read is checked against them.
+       has not been shown to fail on a copy without the merge-stage check
+       (known issue). Block buffers are not built, so no read is checked
+       against them.
    * - 18
      - A block opened 600 bytes before its chunk end and filled by a list of
        clipped triangles runs past the chunk into a chunk of the other

@@ -383,11 +383,19 @@ header it holds, with no strobe on the beats between them that hold none. It doe
 of another window arrives, when all 16 are held, when a waiting header read names one of them, when
 the flush reaches its end, and after 64 clocks without a new header.
 
-A header read is issued only when every header write that the binner queued before it has reached
-the merge stage, no header of the same tile waits there, and every burst that has left the stage
-has been accepted by the AXI unit. The AXI unit then holds the read until the response of any
+A header read fetches the 256-byte window of the header array that holds the tile's header, as one
+burst of up to 16 beats, clamped to the first and the last tile of the array. The binner keeps the
+headers of the last window it read. A later read of a tile in that window takes its header from
+there, in its turn among the reads, unless the binner has written that header since the window was
+read, or had queued a write of it that had not yet reached the merge stage when the window was read.
+Any other read fetches its window.
+
+A window is read only when every header write that the binner queued before the request has
+reached the merge stage, no header of the window waits there, and every burst that has left the
+stage has been accepted by the AXI unit. The AXI unit then holds the read until the response of any
 earlier write that overlaps it. While a tile waits for its header read, its tail-cache entry is not
-replaced, and a tile that needs the entry waits for the read.
+replaced, and a tile that needs the entry waits for the read. The kept window is forgotten on every
+``pool_release``, at the start of a pass and on ``abort``.
 
 Pass end
 --------
@@ -483,7 +491,7 @@ Memory traffic
      - Traffic
    * - ``fsn_bin``
      - ``RD_BIN``
-     - Header reads on tail-cache misses, one beat each
+     - Header reads on tail-cache misses, up to 16 beats each
    * - ``fsn_bin``
      - ``WR_BIN``
      - Segment writes, link writes and header writes
@@ -586,73 +594,72 @@ to the last one taken at the input.
      - Header reads a triangle
      - Clocks a write client was at its limit
    * - ``run-bin_strip``
-     - 0.398
+     - 0.413
      - 30.8
-     - 0.352
-     - 0.076
-     - 42 % binner, 12 % manager
+     - 0.351
+     - 0.005
+     - 42 % binner, 17 % manager
    * - ``run-bin_strip_small``
-     - 0.409
+     - 0.485
      - 30.0
-     - 0.299
-     - 0.093
-     - 0.3 % binner, 8 % manager
+     - 0.293
+     - 0.006
+     - 0.5 % binner, 25 % manager
    * - ``run-bin_strip_fast``
      - 0.596
      - 30.8
      - 0.341
-     - 0.076
+     - 0.005
      - none
    * - ``run-bin_strip_fast_small``
      - 0.598
      - 30.0
      - 0.289
-     - 0.093
+     - 0.006
      - none
    * - ``run-bin_pair``
-     - 0.110
+     - 0.115
      - 44.3
-     - 0.972
-     - 0.302
-     - 69 % binner
+     - 0.962
+     - 0.019
+     - 76 % binner
    * - ``run-bin_pair_small``
-     - 0.109
+     - 0.128
      - 41.2
-     - 0.772
-     - 0.372
-     - 14 % binner
+     - 0.741
+     - 0.023
+     - 34 % binner
 
 The units reach the target when memory answers within 30 clocks and miss it at 100 to 400 clocks.
 A client's writes are answered in order, so with 32 outstanding a write is held close to the
 longest latency rather than the mean, and one client carries between 0.08 (400 clocks) and 0.13
 (250 clocks) write bursts a clock. On the binner workload each tile visit makes one segment write,
 because the next row evicts the line, and a tile that returns after its tail-cache entry was taken
-adds a link write, so the binner sends 0.19 (large) and 0.14 (small) bursts a triangle. In the
-large build it is at its limit for 42 % of the clocks. In the small build 8,160 tiles share the 1,024
-tail-cache entries, nearly every visit reads its header, and the binner waits for header reads
-(16 outstanding at the memory) far more often than for writes. The manager sends 0.16 bursts a
-triangle, because a block's index records are written after its vertex records and break the run.
+adds a link write, so the binner sends 0.19 (large) and 0.13 (small) bursts a triangle. In the large
+build it is at its limit for 42 % of the clocks. The manager sends 0.16 bursts a triangle, because a
+block's index records are written after its vertex records and break the run, and in the small
+build it is the manager that is at its limit. Header reads hardly count once a window serves the
+next 15 tiles of a row.
 
 The pair workload is bounded by the memory interface. A visit of two triangles makes at least one
 segment write, so the binner sends at least 0.5 bursts a triangle, and 32 outstanding writes carry
 at most 0.13 bursts a clock, which bounds the rate at 0.26 triangles a clock at a mean latency of
-250 clocks and at 0.16 at the in-order latency near 400. Its first visits of a tile in an epoch
-above ``first_epoch``, and its returns after the tail cache lost the tile, read the header, 0.30
-reads a triangle as measured, and 16 reads outstanding at 250 clocks carry 0.064 a clock, which
-bounds the rate at 0.21. With 32 writes for the whole AXI unit, as at the top level, the manager's
-0.2 bursts a triangle come on top, and the bound falls to about 0.18.
+250 clocks and at 0.16 at the in-order latency near 400. With 32 writes for the whole AXI unit, as at
+the top level, the manager's 0.2 bursts a triangle come on top, and the bound falls to about 0.18.
+Header reads (0.02 a triangle) do not bound it.
 
 Known limits
 ------------
 
-* At the memory latency of the budgets the binner rate is below its target (0.398 and 0.409
+* At the memory latency of the budgets the binner rate is below its target (0.413 and 0.485
   triangles a clock against 0.5), as measured above.
-* Blocks are not assembled in on-chip block buffers and written whole, and headers are read one
-  tile at a time, not 16. These are the two remaining steps of the write path that the rate needs.
+* Blocks are not assembled in on-chip block buffers and written whole, so the manager's bursts
+  average 10 beats. The binner's segment and link writes, one or two a tile visit, hold the large
+  build below the target whatever the manager does.
 * The AXI unit budgets the binner 16 and the manager 8 outstanding writes at the top level, so the
   rate there is lower than in the unit tests, which give each 32.
-* Reads are checked against the merge stage, but no test shows that check, or the wait for runs on
-  their way to the AXI unit, to be needed: ``bin_axi_hold`` passed on copies without either. A
-  tile's own return writes the header of another window, which closes the window first.
+* No test shows that the check of a window read against the merge stage, the wait for runs on their
+  way to the AXI unit, or the exclusion of headers whose writes had not reached the merge stage are
+  needed. Only the AXI unit's own hold is shown needed (``make bin-without``).
 * Partial renders are tested at the binner alone. No top-level test runs one yet, because the front
   end's pass sequencing, the spill and the reload belong to other units.

@@ -75,9 +75,9 @@ each step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
 | projection, triangles per clock | 0.5 | 0.667 | `make test TESTS=geom_rate` |
-| binner, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400 | 0.5 | 0.398 large, 0.409 small | `make test TESTS="bin_strip bin_strip_small"` |
+| binner, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400 | 0.5 | 0.413 large, 0.485 small | `make test TESTS="bin_strip bin_strip_small"` |
 | binner, the same with memory latency 10 to 30 | | 0.596 large, 0.598 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
-| binner, tile-sized pairs, memory latency 100 to 400 (bound 0.21, `doc/parameter_buffer.rst`) | | 0.110 large, 0.109 small | `make test TESTS="bin_pair bin_pair_small"` |
+| binner, tile-sized pairs, memory latency 100 to 400 (bound 0.16 to 0.26, `doc/parameter_buffer.rst`) | | 0.115 large, 0.128 small | `make test TESTS="bin_pair bin_pair_small"` |
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
@@ -90,9 +90,9 @@ each step, and their versions, are listed in `tools/README.rst`.
   is not written.
 - The list reader streams tile headers ahead, but fetches each segment, primitive block and
   vertex span one at a time, so it does not yet keep 16 reads in flight.
-- The binner misses its rate at realistic memory latency (0.398 and 0.409 triangles per clock
+- The binner misses its rate at realistic memory latency (0.413 and 0.485 triangles per clock
   against 0.5, `bin_strip`). The large build is held by the binner's segment and link writes,
-  the small one by header reads. Block buffers and 16-tile header reads are not built.
+  the small one by the manager's block writes. Block buffers are not built.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
 - Partial renders are built in the binner and the parameter-buffer manager and tested there
@@ -119,8 +119,7 @@ each step, and their versions, are listed in `tools/README.rst`.
   (`make regress` holds 25 seeds of the fuzz test).
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
-- No test shows that the binner's check of header reads against its merge stage is needed:
-  `bin_axi_hold` passes on copies without it. The AXI master's own hold is shown needed
-  (`make bin-without`).
+- No test shows that the binner's checks of header reads against its merge stage and its queued
+  header writes are needed. The AXI master's own hold is shown needed (`make bin-without`).
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
   large build, `make synth`).
