@@ -53,8 +53,10 @@ Chunk allocator
 The checker follows the responses of the manager with a model of the pool: the owner of each
 chunk (none, block stream or segment stream), the number of chunks handed out, the current chunk
 of each stream, the next segment of the segment chunk, the last block pointer and index, and
-whether a reservation has failed since the pool started. The model restarts on ``pool_release``
-and when ``phase`` enters ``PHASE_BIN``, taken from the control inputs.
+whether a reservation has failed or a triangle has been granted since the pool started. The model
+restarts on ``pool_release`` and when ``phase`` enters ``PHASE_BIN`` from any phase but
+``PHASE_PARTIAL``, taken from the control inputs, so binning that resumes after a partial render
+keeps the pool of the release, as the manager does.
 
 .. list-table:: Allocator properties
    :header-rows: 1
@@ -95,6 +97,16 @@ and when ``phase`` enters ``PHASE_BIN``, taken from the control inputs.
    * - ``write_ok``
      - Every write burst of the manager lies inside one chunk of the pool that the block stream
        owns.
+   * - ``first_ok``
+     - A triangle response carries ``first`` exactly when no triangle has been granted since the
+       pool started.
+   * - ``restart_ok``
+     - The first triangle granted after a start opens a block at index 0 in a chunk handed out
+       for the first time, so a resumed primitive's block is written again in the new pool.
+   * - ``record_ok``
+     - The first triangle granted after a start queues a state record.
+   * - ``flush_ok``
+     - A flush is answered, outside an abort, only when no write of the manager is outstanding.
 
 The first eight properties together state that no chunk has two owners, that each chunk is handed
 out once between pool starts, and that a release returns every chunk, since the next pool hands out
@@ -111,8 +123,8 @@ The pool has at most 8 chunks and a 4 KB aligned base. The vertices of a request
 values (``FSN_PBM_FEW_VERTICES``), which gives every pattern of sharing between two triangles,
 and the barycentrics are either the plain pattern or not. The task ``bmc`` cuts the packer and the
 burst former: their outputs (ready, done and busy flags, write requests) are free inputs, which
-is a superset of their behaviour, and ``write_ok`` is left out. The task ``write`` keeps the
-whole manager and proves ``write_ok`` with the others.
+is a superset of their behaviour, and ``write_ok`` and ``flush_ok`` are left out. The task
+``write`` keeps the whole manager and proves these two with the others.
 
 Quad interlock
 --------------
@@ -175,15 +187,15 @@ Results
      - Depth
      - Time, result
    * - ``pbm_alloc-bmc``
-     - allocator, without ``write_ok``
+     - allocator, without ``write_ok`` and ``flush_ok``
      - abc bmc3
      - 12
-     - 219 s, pass
+     - 405 s, pass
    * - ``pbm_alloc-write``
-     - allocator with ``write_ok``
+     - allocator with ``write_ok`` and ``flush_ok``
      - abc bmc3
      - 12
-     - 180 s, pass
+     - 277 s, pass
    * - ``qord_order-bmc``
      - interlock
      - abc bmc3
@@ -195,8 +207,10 @@ Results
      - 15
      - 278 s, pass
 
-``make formal`` runs the four proofs in parallel and took 278 s on an 8-core host that other jobs
-kept at a load of about 27. The time of one step roughly doubles beyond these depths.
+``make formal`` runs the four proofs in parallel. The allocator tasks took the times above when
+run as a pair (``make formal FORMAL_PROOFS="pbm_alloc-bmc pbm_alloc-write"``) on a shared 8-core
+host, and the interlock tasks took theirs in an earlier run of all four, which took 278 s. The time
+of one step roughly doubles beyond these depths.
 
 The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
 error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
@@ -275,6 +289,14 @@ took 70 s together, and the table gives the first assertion that failed.
      - the lane reports idle while tags are in flight
      - ``qord_order-bmc``
      - ``drained_ok`` at frame 6
+   * - ``pbm_first_forgotten``
+     - a triangle response never carries ``first``
+     - ``pbm_alloc-bmc``
+     - ``first_ok`` at frame 4
+   * - ``pbm_restart_on_return``
+     - the manager restarts its pool when binning returns from a partial render
+     - ``pbm_alloc-bmc``
+     - ``sticky_ok`` at frame 5
 
 Simulation
 ----------

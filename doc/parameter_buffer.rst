@@ -659,7 +659,10 @@ Known limits
 * The AXI unit budgets the binner 16 and the manager 8 outstanding writes at the top level, so the
   rate there is lower than in the unit tests, which give each 32.
 * No test shows that the check of a window read against the merge stage, the wait for runs on their
-  way to the AXI unit, or the exclusion of headers whose writes had not reached the merge stage are
-  needed. Only the AXI unit's own hold is shown needed (``make bin-without``).
+  way to the AXI unit, the exclusion of headers whose writes had not reached the merge stage, or the
+  dropping of a kept header when it is written are needed: the tests that could see them passed on
+  copies without each. A tile leaves the tail cache only when another tile takes its entry, and
+  that tile's own read moves the kept window elsewhere first, which hides most of these cases.
+  Only the AXI unit's own hold is shown needed (``make bin-without``).
 * Partial renders are tested at the binner alone. No top-level test runs one yet, because the front
   end's pass sequencing, the spill and the reload belong to other units.

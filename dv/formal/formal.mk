@@ -38,7 +38,8 @@ formal-run-%:
 # proof catches its fault.
 FORMAL_MUTANTS := pbm_segment_chunk_kept pbm_no_spare_segment pbm_fail_forgotten \
   pbm_write_outside_pool qord_every_quad_head qord_generation_kept qord_tag_left_free \
-  qord_retire_waits_for_tick pbm_abort_granted pbm_block_index_skipped qord_idle_with_tags
+  qord_retire_waits_for_tick pbm_abort_granted pbm_block_index_skipped qord_idle_with_tags \
+  pbm_first_forgotten pbm_restart_on_return
 
 mutant_pbm_segment_chunk_kept := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
   "s/next_chunk_q <= next_chunk_q + 1'b1;/next_chunk_q <= next_chunk_q;/"
@@ -60,6 +61,10 @@ mutant_pbm_abort_granted := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
   "s/rsp.fail = !segment_ok || ctrl_i.abort;/rsp.fail = !segment_ok;/"
 mutant_pbm_block_index_skipped := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
   "s/rsp.index   = 5'(open_triangles_q);/rsp.index   = 5'(open_triangles_q) + 5'd1;/"
+mutant_pbm_first_forgotten := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
+  "s/rsp.first = !admitted_q;/rsp.first = 1'b0;/"
+mutant_pbm_restart_on_return := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
+  "s/(phase_q != PHASE_PARTIAL));/1'b1);/"
 mutant_qord_idle_with_tags := qord_order.sby bmc ../../rtl/qord/fsn_qord_lane.sv \
   "s/assign idle_o = pipe_empty && (free_vec == '1) &&/assign idle_o = pipe_empty \&\&/"
 
