@@ -24,6 +24,8 @@ rtl/bin/fsn_bin.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv
+rtl/tsched/fsn_tsched_beats.sv
+rtl/tsched/fsn_tsched_fetch.sv
 rtl/tsched/fsn_tsched.sv
 rtl/setup/fsn_setup_pkg.sv
 rtl/setup/fsn_setup_mul.sv
@@ -41,6 +43,7 @@ rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
+rtl/wout/fsn_wout_load.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv

@@ -104,6 +104,10 @@ module fsn_top
   logic buffer_free;
   logic item_valid;
   fsn_render_item_t item;
+  logic reload_valid;
+  fsn_tile_t reload;
+  logic reload_ready;
+  logic reload_done;
   logic item_ready;
   fsn_render_state_t [STATE_SETS-1:0] rstate;
   fsn_events_t events_tsched;
@@ -320,12 +324,17 @@ module fsn_top
       .item_valid_o(item_valid),
       .item_o(item),
       .item_ready_i(item_ready),
+      .reload_valid_o(reload_valid),
+      .reload_o(reload),
+      .reload_ready_i(reload_ready),
+      .reload_done_i(reload_done),
       .rstate_o(rstate),
       .err_valid_o(err_valid[SRC_TSCHED]),
       .err_o(err[SRC_TSCHED]),
       .events_o(events_tsched),
       .status_o(status[UNIT_TSCHED])
   );
+
 
   // setup
   fsn_setup #(
@@ -492,6 +501,10 @@ module fsn_top
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .reload_valid_i(reload_valid),
+      .reload_i(reload),
+      .reload_ready_o(reload_ready),
+      .reload_done_o(reload_done),
       .cbuf_req_valid_o(cbuf_req_valid),
       .cbuf_req_o(cbuf_req),
       .cbuf_req_ready_i(cbuf_req_ready),

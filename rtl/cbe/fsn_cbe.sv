@@ -20,10 +20,7 @@ module fsn_cbe
     input logic buffer_free_valid_i,
     input logic buffer_free_i,
     input logic cbuf_req_valid_i,
-    // reload writes are not built, so the write data is unread
-    // verilator lint_off UNUSEDSIGNAL
     input fsn_cbuf_req_t cbuf_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic cbuf_req_ready_o,
     output logic cbuf_rsp_valid_o,
     output fsn_cbuf_rsp_t cbuf_rsp_o,
@@ -53,7 +50,7 @@ module fsn_cbe
   logic [Banks-1:0] bank_in_buffer;
   logic [Banks-1:0][BankQuadWidth-1:0] bank_in_quad;
   coverage_t [Banks-1:0] bank_in_mask;
-  logic [Banks-1:0][RTS-1:0][3:0] bank_in_write_mask;
+  logic [Banks-1:0][RTS-1:0][31:0] bank_in_write_bits;
   colors_t [Banks-1:0] bank_in_color;
   logic [Banks-1:0][RTS-1:0] bank_in_cleared;
   logic [Banks-1:0] bank_done;
@@ -100,10 +97,15 @@ module fsn_cbe
     for (genvar t = 0; t < RTS; t++) begin : g_lane_target
       for (genvar p = 0; p < 4; p++) begin : g_pixel
         logic [31:0] packed_pixel;
+        logic [ 4:0] threshold;
 
-        for (genvar c = 0; c < 4; c++) begin : g_channel
-          assign packed_pixel[8*c+:8] = unorm8(retire_i[l].color[t][p][c]);
-        end
+        // the tile size is a multiple of 4, so the dither position is known inside the tile
+        assign threshold = rstate_i[retire_i[l].slot].blend.dither ? dither_threshold(
+            {retire_i[l].quad_x[0], 1'(p % 2)}, {retire_i[l].quad_y[0], 1'(p / 2)}
+        ) : 5'd16;
+        assign packed_pixel = pack_color(
+            pass_i.target[t].format, retire_i[l].color[t][p], threshold
+        );
 
         for (genvar s = 0; s < SAMPLES; s++) begin : g_sample
           assign lane_color[l][t][32*(4*p+s)+:32] = packed_pixel;
@@ -134,7 +136,7 @@ module fsn_cbe
       bank_in_buffer[b] = 1'b0;
       bank_in_quad[b] = '0;
       bank_in_mask[b] = '0;
-      bank_in_write_mask[b] = '0;
+      bank_in_write_bits[b] = '0;
       bank_in_color[b] = '0;
       bank_in_cleared[b] = '0;
       for (int l = 0; l < CFG.lanes; l++) begin
@@ -145,7 +147,8 @@ module fsn_cbe
           bank_in_mask[b]   = retire_i[l].mask;
           bank_in_color[b]  = lane_color[l];
           for (int t = 0; t < RTS; t++) begin
-            bank_in_write_mask[b][t] = rstate_i[retire_i[l].slot].blend.target[t].write_mask;
+            bank_in_write_bits[b][t] = write_bits(
+                pass_i.target[t].format, rstate_i[retire_i[l].slot].blend.target[t].write_mask);
             bank_in_cleared[b][t] = cleared_q[retire_i[l].buffer][t][
                 quad_index(retire_i[l].quad_x, retire_i[l].quad_y)];
           end
@@ -163,7 +166,7 @@ module fsn_cbe
         .in_quad_i(bank_in_quad[b]),
         .in_mask_i(bank_in_mask[b]),
         .in_targets_i(targets),
-        .in_write_mask_i(bank_in_write_mask[b]),
+        .in_write_bits_i(bank_in_write_bits[b]),
         .in_color_i(bank_in_color[b]),
         .in_cleared_i(bank_in_cleared[b]),
         .in_clear_value_i(clear_value),
@@ -171,8 +174,10 @@ module fsn_cbe
         .done_o(bank_done[b]),
         .done_buffer_o(bank_done_buffer[b]),
         .read_valid_i(bank_read_valid[b]),
+        .read_write_i(cbuf_req_i.write),
         .read_buffer_i(cbuf_req_i.buffer),
         .read_addr_i(BankAddrWidth'({cbuf_req_i.target[TargetWidth-1:0], read_quad})),
+        .read_wdata_i(cbuf_req_i.data),
         .read_ready_o(bank_read_ready[b]),
         .read_data_o(bank_read_data[b]),
         .idle_o(bank_idle[b])
@@ -218,6 +223,11 @@ module fsn_cbe
       end
 
       if (buffer_free_valid_i) cleared_q[buffer_free_i] <= '1;
+
+      // a reload write replaces the clear of its word
+      if (read_accept && cbuf_req_i.write) begin
+        cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]] <= 1'b0;
+      end
     end
   end
 
@@ -245,7 +255,7 @@ module fsn_cbe
                                  : BankQuadWidth'(cbuf_req_i.word);
 
   for (genvar b = 0; b < Banks; b++) begin : g_read
-    assign bank_read_valid[b] = cbuf_req_valid_i && !cbuf_req_i.write && (read_bank == BankSelWidth'(b));
+    assign bank_read_valid[b] = cbuf_req_valid_i && (read_bank == BankSelWidth'(b));
   end
 
   assign cbuf_req_ready_o = bank_read_ready[read_bank];
@@ -258,8 +268,8 @@ module fsn_cbe
       read_clear_q <= '0;
       read_bank_q <= '0;
     end else begin
-      cbuf_rsp_valid_o <= read_accept;
-      if (read_accept) begin
+      cbuf_rsp_valid_o <= read_accept && !cbuf_req_i.write;
+      if (read_accept && !cbuf_req_i.write) begin
         read_cleared_q <= cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]];
         read_clear_q <= clear_value[cbuf_req_i.target[TargetWidth-1:0]];
         read_bank_q <= read_bank;
@@ -281,22 +291,85 @@ module fsn_cbe
     return {y, x};
   endfunction
 
-  // binary16 to an 8-bit unorm, round(clamp(x, 0, 1) * 255) with ties up
-  function automatic logic [7:0] unorm8(f16_t value);
+  // binary16 to an n-bit unorm, floor(clamp(x, 0, 1) * M + threshold / 32)
+  function automatic logic [9:0] unorm(f16_t value, int unsigned bits, logic [4:0] threshold);
     logic [4:0] exponent;
     logic [10:0] significand;
-    logic [19:0] scaled;
-    logic [45:0] shifted;
+    logic [20:0] scaled;
+    logic [51:0] shifted;
+    logic [9:0] top;
     int unsigned shift;
+    top = 10'((1 << bits) - 1);
     exponent = value[14:10];
     significand = (exponent == 0) ? {1'b0, value[9:0]} : {1'b1, value[9:0]};
-    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return 8'd0;
-    if (exponent >= 5'd15) return 8'd255;
+    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return 10'd0;
+    if (exponent >= 5'd15) return top;
     // value = significand * 2^(e - 25) with e = max(exponent, 1)
-    scaled  = 20'(significand) * 20'd255;
+    scaled  = 21'(significand) * 21'(top);
     shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
-    shifted = (46'(scaled) << 1) + (46'(1) << shift);
-    return 8'(shifted >> (shift + 1));
+    shifted = (52'(scaled) << 5) + (52'(threshold) << shift);
+    return 10'(shifted >> (shift + 5));
+  endfunction
+
+  // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
+  function automatic logic [4:0] dither_threshold(logic [1:0] x, logic [1:0] y);
+    logic [3:0] level;
+    unique case ({
+      y, x
+    })
+      4'h0: level = 4'd0;
+      4'h1: level = 4'd8;
+      4'h2: level = 4'd2;
+      4'h3: level = 4'd10;
+      4'h4: level = 4'd12;
+      4'h5: level = 4'd4;
+      4'h6: level = 4'd14;
+      4'h7: level = 4'd6;
+      4'h8: level = 4'd3;
+      4'h9: level = 4'd11;
+      4'ha: level = 4'd1;
+      4'hb: level = 4'd9;
+      4'hc: level = 4'd15;
+      4'hd: level = 4'd7;
+      4'he: level = 4'd13;
+      default: level = 4'd5;
+    endcase
+    return {level, 1'b1};
+  endfunction
+
+  // channels packed as the target stores them, red lowest, and only RGB565 dithers
+  function automatic logic [31:0] pack_color(fsn_color_format_e format, f16_t [3:0] color,
+                                             logic [4:0] threshold);
+    logic [31:0] rgba8;
+    logic [31:0] rgb10a2;
+    logic [31:0] rgb565;
+    for (int c = 0; c < 4; c++) rgba8[8*c+:8] = 8'(unorm(color[c], 8, 5'd16));
+    rgb10a2 = {
+      2'(unorm(color[3], 2, 5'd16)),
+      unorm(color[2], 10, 5'd16),
+      unorm(color[1], 10, 5'd16),
+      unorm(color[0], 10, 5'd16)
+    };
+    rgb565 = {
+      16'h0000,
+      5'(unorm(color[2], 5, threshold)),
+      6'(unorm(color[1], 6, threshold)),
+      5'(unorm(color[0], 5, threshold))
+    };
+    unique case (format)
+      FMT_RGB10A2: return rgb10a2;
+      FMT_RGB565: return rgb565;
+      default: return rgba8;
+    endcase
+  endfunction
+
+  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
+  function automatic logic [31:0] write_bits(fsn_color_format_e format, logic [3:0] mask);
+    unique case (format)
+      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
+      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
+      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
+    endcase
   endfunction
 
   // assertions
@@ -304,7 +377,12 @@ module fsn_cbe
       tile_ready_valid_o && !tile_ready_ready_i |=> tile_ready_valid_o && $stable(
       tile_ready_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cbuf_req_valid_i |-> !cbuf_req_i.write);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cbuf_req_valid_i && !cbuf_req_ready_o |=> cbuf_req_valid_i && $stable(
+      cbuf_req_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cbuf_req_valid_i && cbuf_req_i.write |-> !(tile_pending_q && (cbuf_req_i.buffer == tile_q.tile.buffer)));
   for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_valid_i[l] && !retire_ready_o[l] |=> retire_valid_i[l] && $stable(
