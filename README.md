@@ -155,3 +155,5 @@ each step, and their versions, are listed in `tools/README.rst`.
   header writes are needed. The AXI master's own hold is shown needed (`make bin-without`).
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
   large build, `make synth`), and `fsn_tsched.sv` is past the 600-line split guideline.
+  `fsn_bin_tile.sv` still holds about 620 lines of logic after its header reads and spare
+  segments moved into modules of their own.
