@@ -1,0 +1,2 @@
++define+TB_SMALL
+-f dv/unit/bin/bin_axi.f

@@ -44,8 +44,9 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   rejection, early culling above a stated rounding bound, the correctly rounded reciprocal of w,
   viewport transform, snapping to 16.8 and facing from the exact snapped area.
 - Binning with exact edge-against-tile tests, 64 write-combining lines, the 1,024-entry tail
-  cache, primitive blocks with vertex de-duplication, state records, segments and headers with
-  epochs, and the read-after-write hold in the AXI master.
+  cache, a merge stage for header writes, primitive blocks with vertex de-duplication, state
+  records, segments and headers with epochs, and the read-after-write hold in the AXI master.
+  Binning resumes after a partial render from the failing tile, with the pool released whole.
 - Tile walk in rectangular Morton order with headers read ahead, segments, masked index
   records and vertex spans fetched up to four tiles ahead with up to 16 reads in flight,
   pointer and chain checks, and the render-side state cache.
@@ -80,8 +81,9 @@ each step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
 | projection, triangles per clock | 0.5 | 0.667 | `make test TESTS=geom_rate` |
-| binner, one-tile triangles per clock, memory latency 100 to 400 | 0.5 | 0.091 large, 0.104 small | `make test TESTS="bin_strip bin_strip_small"` |
-| binner, the same with memory latency 10 to 30 | | 0.549 large, 0.550 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
+| binner, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400 | 0.5 | 0.413 large, 0.485 small | `make test TESTS="bin_strip bin_strip_small"` |
+| binner, the same with memory latency 10 to 30 | | 0.596 large, 0.598 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
+| binner, tile-sized pairs, memory latency 100 to 400 (bound 0.16 to 0.26, `doc/parameter_buffer.rst`) | | 0.115 large, 0.128 small | `make test TESTS="bin_pair bin_pair_small"` |
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
@@ -98,16 +100,15 @@ each step, and their versions, are listed in `tools/README.rst`.
   the latency render of `tsched_*` it gives 5,435 triangles in 72,581 cycles with read data on 52%
   of the cycles. A run instrumented by hand counted about 4,300 of those cycles in which it waited
   for memory.
-- The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
-  against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
-  writes at 250 cycles carry only 0.13 bursts per clock.
+- The binner misses its rate at realistic memory latency (0.413 and 0.485 triangles per clock
+  against 0.5, `bin_strip`). The large build is held by the binner's segment and link writes,
+  the small one by the manager's block writes. Block buffers are not built.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
-- Partial renders are built in the front end and the tile scheduler only (unit tests `cfe_partial*`,
-  `tsched_*`). The binner still logs `ERR_POOL_OVERFLOW` and `ERR_POOL_PRIMITIVE` with `abort` set,
-  so an overflow aborts the pass, and write-out has no spill and no reload port. The top level
-  answers each reload request at once without loading anything. No top-level test runs a partial
-  render yet.
+- Partial renders are built in the front end, the tile scheduler, the binner and the
+  parameter-buffer manager, and write-out can spill and reload a tile, each tested in its unit
+  tests (`cfe_partial*`, `tsched_*`, `bin_partial*`, `color_*`). The scheduler's side of the
+  reload channel is tied off in `fsn_top`, so no top-level test runs a partial render yet.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
@@ -115,10 +116,6 @@ each step, and their versions, are listed in `tools/README.rst`.
   `tb_formats_*` fails for this reason. The load operation is accepted and the tile scheduler asks
   for each load, but write-out does not load yet, so the tiles start cleared and `tb_load_*` fails
   on the image.
-- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
-  `ERR_POOL_PRIMITIVE`. Write-out can spill and reload a tile, but the scheduler's side of the
-  reload channel is tied off in `fsn_top` and the front end still refuses the load operation,
-  so no top-level test reaches spill, reload or load yet.
 - Write-out reads a quad row of the tile buffer and only then writes its two pixel rows, so it
   does not reach one beat per clock. A resolved 32x32 RGBA8 tile (256 beats) takes 596 cycles,
   above the 512 rasterizer cycles of a tile in the quad-rate workload, and a spill moves about
@@ -154,7 +151,9 @@ each step, and their versions, are listed in `tools/README.rst`.
   (`make regress` holds 25 seeds of the fuzz test).
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
-- No test shows that the binner needs the AXI master's read-after-write hold: a binner without
-  the wait for earlier header writes still passed its tests.
+- No test shows that the binner's checks of header reads against its merge stage and its queued
+  header writes are needed. The AXI master's own hold is shown needed (`make bin-without`).
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
-  large build, `make synth`), and `fsn_bin_tile.sv` and `fsn_tsched.sv` are past the 600-line split guideline.
+  large build, `make synth`), and `fsn_tsched.sv` is past the 600-line split guideline.
+  `fsn_bin_tile.sv` still holds about 620 lines of logic after its header reads and spare
+  segments moved into modules of their own.
