@@ -31,6 +31,16 @@ class fsn_tb_dram;
   logic [39:0] error_address;
   bit error_sent;
 
+  // address window, such as the spill surfaces: its bursts are counted, and the
+  // n-th read or write burst (from 1) inside it can get the error response
+  longint unsigned window_low;
+  longint unsigned window_high;
+  int window_reads;
+  int window_writes;
+  longint unsigned window_first_read;
+  int window_read_error_at;
+  int window_write_error_at;
+
   string violations[$];
   bit stop;
 
@@ -62,6 +72,11 @@ class fsn_tb_dram;
     longint unsigned a0 = a.addr, a1 = a.addr + 16 * (longint'(a.len) + 1);
     longint unsigned b0 = b.addr, b1 = b.addr + 16 * (longint'(b.len) + 1);
     return a0 < b1 && b0 < a1;
+  endfunction
+
+  function bit in_window(fsn_axi_ax_t ax);
+    return window_high > window_low && longint'(ax.addr) < window_high &&
+        longint'(ax.addr) + 16 * (longint'(ax.len) + 1) > window_low;
   endfunction
 
   function void reset();
@@ -147,6 +162,14 @@ class fsn_tb_dram;
           r.resp = error_resp;
           error_address = r.ax.addr;
         end
+        if (in_window(r.ax)) begin
+          window_reads++;
+          if (window_reads == 1) window_first_read = vif.cycle;
+          if (window_reads == window_read_error_at) begin
+            r.resp = error_resp;
+            error_address = r.ax.addr;
+          end
+        end
         r.due = vif.cycle + $urandom_range(knobs.read_latency_min, knobs.read_latency_max);
         reads.push_back(r);
         reads_out++;
@@ -171,6 +194,13 @@ class fsn_tb_dram;
         if (ordinal == write_error_at) begin
           w.resp = error_resp;
           error_address = w.ax.addr;
+        end
+        if (in_window(w.ax)) begin
+          window_writes++;
+          if (window_writes == window_write_error_at) begin
+            w.resp = error_resp;
+            error_address = w.ax.addr;
+          end
         end
         w.due = vif.cycle + $urandom_range(knobs.write_latency_min, knobs.write_latency_max);
         writes.push_back(w);

@@ -47,6 +47,11 @@ class fsn_tb_env;
   ref_err_t injected[$];
   bit tolerate_reclaimed_tags;
   tb_log_entry_t log_entries[$];
+  // epochs that partial renders took, on top of one a pass
+  int epoch_offset;
+  // failures are printed and kept, for tests that judge many streams by their share
+  bit report_only;
+  string failure_notes[$];
 
   function new(virtual fsn_tb_if vif, string name);
     this.vif = vif;
@@ -60,7 +65,9 @@ class fsn_tb_env;
 
   function void fail(string what);
     failures++;
-    $error("%s: %s", name, what);
+    failure_notes.push_back(what);
+    if (report_only) $display("%s: %s", name, what);
+    else $error("%s: %s", name, what);
   endfunction
 
   // ports idle, then reset for some cycles
@@ -433,8 +440,8 @@ class fsn_tb_env;
     logic [31:0] value;
     bit any_abort = 0;
     apb.read(REG_LAST_EPOCH, value);
-    if (value[15:0] != 16'(model.epochs))
-      fail($sformatf("LAST_EPOCH %0d, expected %0d", value[15:0], model.epochs));
+    if (value[15:0] != 16'(model.epochs + epoch_offset))
+      fail($sformatf("LAST_EPOCH %0d, expected %0d", value[15:0], model.epochs + epoch_offset));
     foreach (model.passes[p]) if (model.passes[p].aborted) any_abort = 1;
     if (any_abort) return;
     check_counter(12'h138, model.counts.assembled, "tri_assembled");

@@ -14,6 +14,15 @@ class fsn_tb_scene;
   longint unsigned pool_base = 40'h00_4000_0000;
   int unsigned pool_chunks = 256;
 
+  // build sizes that the stimulus depends on
+  int tile = TILE;
+  int targets = RTS;
+  int lanes = LANES;
+
+  // spill surfaces of each pass, one address range a pass
+  longint unsigned spill_low[$];
+  longint unsigned spill_high[$];
+
   int pass_count;
   int segment;
   logic [15:0] next_seq = 16'd1;
@@ -55,7 +64,6 @@ class fsn_tb_scene;
     desc.stencil_clear = 8'h00;
     desc.write_all = 1;
     desc.header_base = allocate(16 * tiles_x * tiles_y * 4);
-    desc.depth_spill_base = allocate(tiles_x * tiles_y * 16 * 32 * 32);
     for (int t = 0; t < MAX_RTS; t++) begin
       int bpp = bytes_per_pixel(format);
       int row = width * bpp * (per_sample ? 4 : 1);
@@ -67,10 +75,16 @@ class fsn_tb_scene;
       td.base = allocate(longint'(td.pitch) * height);
       td.clear_value = clear_for(format, t);
       td.signature_base = allocate(4 * tiles_x * tiles_y * 4);
-      td.spill_base = allocate(tiles_x * tiles_y * 4 * 32 * 32 * bpp);
       desc.target[t] = td;
       if (enable[t]) fill(td.base, longint'(td.pitch) * height, 32'(td.base));
     end
+
+    // spill surfaces back to back, so that one address window holds them
+    desc.depth_spill_base = allocate(tiles_x * tiles_y * 16 * 32 * 32);
+    spill_low.push_back(desc.depth_spill_base);
+    for (int t = 0; t < MAX_RTS; t++)
+    desc.target[t].spill_base = allocate(tiles_x * tiles_y * 4 * 32 * 32 * bytes_per_pixel(format));
+    spill_high.push_back(next_address);
     segment = pass_count;
     pass_count++;
     add(pass_begin_packet(desc));
@@ -95,7 +109,7 @@ class fsn_tb_scene;
     add(stencil_packet(stencil));
     add(dither_packet(0));
     blend.write_mask = 4'hF;
-    for (int t = 0; t < RTS; t++) add(blend_target_packet(t, blend));
+    for (int t = 0; t < targets; t++) add(blend_target_packet(t, blend));
   endfunction
 
   function void end_pass();
@@ -116,6 +130,23 @@ class fsn_tb_scene;
     v.handle = next_handle;
     next_handle++;
     return v;
+  endfunction
+
+  // clip-space vertex, for w at or below zero
+  function ref_vertex_t clip_vertex(real x, real y, real z, real w);
+    ref_vertex_t v;
+    v.x = f32_of(x);
+    v.y = f32_of(y);
+    v.z = f32_of(z);
+    v.w = f32_of(w);
+    v.handle = next_handle;
+    next_handle++;
+    return v;
+  endfunction
+
+  // vertex at a pixel position of a viewport at the origin, exact for multiples of 1/256
+  function ref_vertex_t pixel_vertex(real px, real py, real z, int width, int height, real w = 1.0);
+    return make_vertex(2.0 * px / width - 1.0, 2.0 * py / height - 1.0, z, w);
   endfunction
 
   function ref_vertex_t restart_marker();

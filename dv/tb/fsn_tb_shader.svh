@@ -26,6 +26,33 @@ class fsn_tb_shader;
   int in_flight;
   bit stop;
 
+  // latency from a generator of its own when seeded, so that the rest of the run keeps its draws
+  int unsigned latency_seed;
+  local int unsigned latency_state;
+
+  // Quads at one quad position are held until a group is complete, then
+  // returned one at a time from the youngest to the oldest. The group is let
+  // go after reverse_hold cycles to stay clear of the age watchdog.
+  bit reverse_enable;
+  int reverse_x;
+  int reverse_y;
+  int reverse_group = 4;
+  int reverse_hold = 400;
+  tb_return_t held[$];
+  int held_lane[$];
+  longint unsigned held_since;
+  tb_return_t release_queue[$];
+  int release_lane[$];
+  bit releasing;
+  int reversed_groups;
+  int reversed_quads;
+  int reverse_order_faults;
+  int group_sizes[$];
+  local int release_group[$];
+  local int previous_group = -1;
+  local int group_serial;
+  local longint unsigned previous_dispatch;
+
   function new(virtual fsn_tb_if vif, fsn_tb_knobs knobs);
     this.vif   = vif;
     this.knobs = knobs;
@@ -61,7 +88,37 @@ class fsn_tb_shader;
 
   function void reset();
     for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
+    held.delete();
+    held_lane.delete();
+    release_queue.delete();
+    release_lane.delete();
+    release_group.delete();
+    releasing = 0;
+    latency_state = 0;
     in_flight = 0;
+  endfunction
+
+  function int unsigned latency();
+    if (latency_seed == 0)
+      return $urandom_range(knobs.shader_latency_min, knobs.shader_latency_max);
+    if (latency_state == 0) latency_state = latency_seed;
+    latency_state ^= latency_state << 13;
+    latency_state ^= latency_state >> 17;
+    latency_state ^= latency_state << 5;
+    return knobs.shader_latency_min +
+        latency_state % (knobs.shader_latency_max - knobs.shader_latency_min + 1);
+  endfunction
+
+  // youngest first, and the order of acceptance is checked when each is taken
+  function void release_held();
+    if (held.size() >= 2) reversed_groups++;
+    group_serial++;
+    group_sizes.push_back(held.size());
+    while (held.size() > 0) begin
+      release_queue.push_back(held.pop_back());
+      release_lane.push_back(held_lane.pop_back());
+      release_group.push_back(group_serial);
+    end
   endfunction
 
   // A spurious return names a retired tag of this lane with its old
@@ -104,9 +161,17 @@ class fsn_tb_shader;
           last_tag[d.quad.tag.idx] = d.quad.tag;
           if ($urandom_range(0, 99) < lost_percent) begin
             lost_count++;
+          end else if (reverse_enable && d.quad.quad_x == reverse_x && d.quad.quad_y == reverse_y)
+          begin
+            r.payload = payload_of(d.quad);
+            r.due = vif.cycle;
+            if (held.size() == 0) held_since = vif.cycle;
+            held.push_back(r);
+            held_lane.push_back(lane);
+            in_flight++;
           end else begin
             r.payload = payload_of(d.quad);
-            r.due = vif.cycle + $urandom_range(knobs.shader_latency_min, knobs.shader_latency_max);
+            r.due = vif.cycle + latency();
             pending[lane].push_back(r);
             in_flight++;
           end
@@ -114,8 +179,30 @@ class fsn_tb_shader;
         if (presenting[lane] && vif.ret_ready[lane] === 1'b1) begin
           presenting[lane] = 0;
           vif.ret_valid[lane] <= 1'b0;
+          if (releasing && release_lane.size() > 0 && release_lane[0] == lane) begin
+            tb_return_t taken = release_queue.pop_front();
+            int group = release_group.pop_front();
+            longint unsigned dispatched = dispatched_at[taken.payload.tag.idx];
+            if (group == previous_group && dispatched >= previous_dispatch) reverse_order_faults++;
+            previous_group = group;
+            previous_dispatch = dispatched;
+            void'(release_lane.pop_front());
+            reversed_quads++;
+            releasing = 0;
+          end
         end
-        if (!presenting[lane] && $urandom_range(0, 99) >= knobs.ret_gap) begin
+        if (held.size() >= reverse_group || (held.size() > 0 &&
+                                              vif.cycle - held_since > reverse_hold))
+          release_held();
+        if (!presenting[lane] && !releasing && release_lane.size() > 0 && release_lane[0] == lane)
+        begin
+          vif.ret[lane] <= release_queue[0].payload;
+          vif.ret_valid[lane] <= 1'b1;
+          returned_at[release_queue[0].payload.tag.idx] = vif.cycle;
+          presenting[lane] = 1;
+          releasing = 1;
+          in_flight--;
+        end else if (!presenting[lane] && $urandom_range(0, 99) >= knobs.ret_gap) begin
           int due[$];
           for (int i = 0; i < pending[lane].size(); i++)
           if (pending[lane][i].due <= vif.cycle) due.push_back(i);

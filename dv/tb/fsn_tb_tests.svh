@@ -84,7 +84,7 @@ class fsn_tb_tests;
   static function void formats(fsn_tb_scene s);
     for (int format = 0; format < 4; format++) begin
       for (int layout = 0; layout < 2; layout++) begin
-        s.begin_pass(18, 14, (1 << RTS) - 1, fsn_color_format_e'(format), layout);
+        s.begin_pass(18, 14, (1 << s.targets) - 1, fsn_color_format_e'(format), layout);
         if (format == FMT_RGB565 && layout == 0) s.add(dither_packet(1));
         random_draw(s, TOPO_STRIP, 6);
         s.end_pass();
@@ -160,7 +160,7 @@ class fsn_tb_tests;
   // load operation in both layouts
   static function void load(fsn_tb_scene s);
     for (int layout = 0; layout < 2; layout++) begin
-      s.begin_pass(21, 13, (1 << RTS) - 1, FMT_RGBA8, layout, 1);
+      s.begin_pass(21, 13, (1 << s.targets) - 1, FMT_RGBA8, layout, 1);
       random_draw(s, TOPO_STRIP, 6);
       s.end_pass();
     end
@@ -288,7 +288,7 @@ class fsn_tb_tests;
       int width = $urandom_range(1, 80);
       int height = $urandom_range(1, 80);
       int draws = $urandom_range(1, 5);
-      logic [3:0] enable = $urandom_range(1, (1 << RTS) - 1);
+      logic [3:0] enable = $urandom_range(1, (1 << s.targets) - 1);
       fsn_color_format_e format = all_features ? fsn_color_format_e'($urandom_range(
           0, 3
       )) : FMT_RGBA8;
@@ -311,5 +311,880 @@ class fsn_tb_tests;
       s.end_pass();
     end
   endfunction
+
+  // streams, each on a freshly reset block
+
+  static bit models_started;
+
+  // a new scene with its own model, after a reset unless it is the first
+  static task begin_stream(fsn_tb_env e, fsn_tb_scene s);
+    fsn_ref_model model = new();
+    e.scene = s;
+    if (!models_started) begin
+      fork
+        e.watchdog();
+      join_none
+      e.start();
+      models_started = 1;
+    end else begin
+      e.cmd.stop = 1;
+      e.reset_block(10);
+      e.model = model;
+      e.monitor.model = model;
+      e.shader.model = model;
+      e.cmd = new(e.vif, e.knobs);
+      e.vertex = new(e.vif, e.knobs, e.cmd);
+      e.cmd.packets = s.packets;
+      e.vertex.items = s.vertices;
+      model.memory = s.memory;
+      model.pool_chunks = s.pool_chunks;
+      e.dram.memory = s.memory;
+    end
+    e.shader.dispatches.delete();
+    e.shader.bogus_sent = 0;
+    e.shader.lost_count = 0;
+    e.dram.read_bursts = 0;
+    e.dram.write_bursts = 0;
+    e.dram.window_reads = 0;
+    e.dram.window_writes = 0;
+    e.dram.window_first_read = 0;
+    e.dram.error_sent = 0;
+    e.injected.delete();
+    e.log_entries.delete();
+    e.epoch_offset = 0;
+    e.program_registers();
+  endtask
+
+  // The stream runs until the given count of window bursts, where its threads
+  // are stopped for a reset in traffic, or until the block is idle.
+  static task run_until_window(fsn_tb_env e, int writes, int reads, output bit reached_window);
+    reached_window = 0;
+    fork
+      begin
+        fork
+          begin
+            e.run_streams();
+            e.wait_idle();
+          end
+          begin
+            while (!(writes > 0 && e.dram.window_writes >= writes) &&
+                   !(reads > 0 && e.dram.window_reads >= reads))
+            @(posedge e.vif.clk);
+            reached_window = 1;
+          end
+        join_any
+        disable fork;
+      end
+    join
+    e.cmd.stop = 1;
+  endtask
+
+  static task read_counter(fsn_tb_env e, logic [11:0] address, output int value);
+    logic [31:0] data;
+    e.apb.read(address, data);
+    value = data;
+  endtask
+
+  // Each partial render logs ERR_POOL_OVERFLOW, or ERR_POOL_PRIMITIVE while the
+  // primitive that overflowed the last epoch is still being binned, and takes an epoch.
+  static task expect_partials(fsn_tb_env e, output int partials, output int primitive_entries);
+    int overflow_entries = 0;
+    primitive_entries = 0;
+    read_counter(e, 12'h13C, partials);
+    e.read_log();
+    foreach (e.log_entries[i]) begin
+      if (e.log_entries[i].code == ERR_POOL_OVERFLOW && !e.log_entries[i].abort) overflow_entries++;
+      if (e.log_entries[i].code == ERR_POOL_PRIMITIVE && !e.log_entries[i].abort)
+        primitive_entries++;
+    end
+    if (overflow_entries + primitive_entries != partials)
+      e.fail($sformatf(
+             "%0d partial renders counted, but %0d ERR_POOL_OVERFLOW and %0d ERR_POOL_PRIMITIVE logged",
+             partials,
+             overflow_entries,
+             primitive_entries
+             ));
+    for (int i = 0; i < overflow_entries + primitive_entries; i++) begin
+      ref_err_t x;
+      x.code = i < overflow_entries ? ERR_POOL_OVERFLOW : ERR_POOL_PRIMITIVE;
+      x.source = ANY_SOURCE;
+      x.abort = 0;
+      x.info = '0;
+      x.info_mask = '0;
+      x.optional = 0;
+      e.injected.push_back(x);
+    end
+    e.epoch_offset = partials;
+  endtask
+
+  // the stream to its end, its partial renders accounted and every check run
+  static task finish_stream(fsn_tb_env e, output int partials, output int primitive_entries);
+    e.run_streams();
+    e.wait_idle();
+    expect_partials(e, partials, primitive_entries);
+    e.finish_checks();
+  endtask
+
+  static function logic [31:0] image_crc(fsn_tb_env e, ref_pass pass, int t);
+    fsn_target_desc_t d = pass.desc.target[t];
+    int row = int'(pass.desc.width) * bytes_per_pixel(d.format) * (d.per_sample ? 4 : 1);
+    logic [31:0] crc = '1;
+    for (int y = 0; y < pass.desc.height; y++) begin
+      for (int b = 0; b < row; b++) begin
+        longint a = longint'(d.base) + longint'(y) * d.pitch + b;
+        crc = crc32_update(crc, e.dram.memory.exists(a) ? e.dram.memory[a] : 8'h00);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  static function void print_crcs(fsn_tb_env e, string label);
+    foreach (e.model.passes[p]) begin
+      if (!e.model.passes[p].ended || e.model.passes[p].aborted) continue;
+      for (int t = 0; t < MAX_RTS; t++)
+      if (e.model.passes[p].desc.target_enable[t])
+        $display("IMAGE_CRC %s pass %0d target %0d %08h", label, p, t, image_crc(
+                 e, e.model.passes[p], t));
+    end
+  endfunction
+
+  // partial renders
+
+  // Every vertex record takes at least 20 bytes of the block stream, which has at
+  // most pool_chunks - 1 chunks in one epoch, the rest going to list segments.
+  static function int least_partials(int triangles, int pool_chunks);
+    longint bytes = 60 * longint'(triangles);
+    longint room = 4096 * longint'(pool_chunks - 1);
+    return int'((bytes + room - 1) / room) - 1;
+  endfunction
+
+  // independent triangles with vertices of their own, at least two pixels on a side
+  static function void small_triangles(fsn_tb_scene s, int count, int x0, int y0, int x1, int y1,
+                                       int width, int height);
+    ref_vertex_t list[$];
+    for (int i = 0; i < count; i++) begin
+      real x = $urandom_range(x0, x1 - 3) + $urandom_range(0, 7) / 8.0;
+      real y = $urandom_range(y0, y1 - 3) + $urandom_range(0, 7) / 8.0;
+      real dx = 2.0 + $urandom_range(0, 8 * (x1 - int'(x) - 2)) / 8.0;
+      real dy = 2.0 + $urandom_range(0, 8 * (y1 - int'(y) - 2)) / 8.0;
+      real z = $urandom_range(1, 999) / 1000.0;
+      if (x + dx > x1) dx = x1 - x;
+      if (y + dy > y1) dy = y1 - y;
+      list.push_back(s.pixel_vertex(x, y, z, width, height));
+      list.push_back(s.pixel_vertex(x + dx, y, z, width, height));
+      list.push_back(s.pixel_vertex(x, y + dy, z, width, height));
+    end
+    void'(s.draw(TOPO_LIST, list));
+  endfunction
+
+  // draws of eight triangles with a new depth state each, then draws on the first tile alone,
+  // then a pass that waits behind the partial renders; returns the triangles binned
+  static function int partial_scene(fsn_tb_scene s, int width, int height, int draws);
+    int triangles = 0;
+    s.begin_pass(width, height);
+    for (int d = 0; d < draws; d++) begin
+      s.add(depth_packet(1, 1, d % 3 == 0 ? CMP_LEQUAL : CMP_LESS, d % 2, 0));
+      small_triangles(s, 8, 0, 0, width, height, width, height);
+      triangles += 8;
+    end
+    for (int d = 0; d < 4; d++) begin
+      small_triangles(s, 8, 0, 0, 16, 16, width, height);
+      triangles += 8;
+    end
+    s.end_pass();
+    s.begin_pass(40, 24);
+    random_draw(s, TOPO_STRIP, 8);
+    s.end_pass();
+    return triangles;
+  endfunction
+
+  static task partial(fsn_tb_env e);
+    int pools[$] = '{3, 4, 5, 6, 7, 8, 10, 12, 16, 4096};
+    int counts[$];
+    int triangles;
+    int partials, primitive_entries;
+    int exactly_one = 0;
+    fsn_tb_scene s;
+
+    // the same stream on every pool
+    foreach (pools[i]) begin
+      process::self().srandom(7);
+      s = new();
+      s.pool_chunks = pools[i];
+      triangles = partial_scene(s, 64, 48, 36);
+      begin_stream(e, s);
+      finish_stream(e, partials, primitive_entries);
+      print_crcs(e, $sformatf("pool %0d", pools[i]));
+      $display("pool of %0d chunks: %0d partial renders", pools[i], partials);
+      counts.push_back(partials);
+      if (partials < least_partials(triangles, pools[i]))
+        e.fail($sformatf(
+               "%0d partial renders on a pool of %0d chunks, at least %0d expected",
+               partials,
+               pools[i],
+               least_partials(
+                   triangles, pools[i]
+               )
+               ));
+      if (pools[i] >= 1024 && partials != 0)
+        e.fail($sformatf("%0d partial renders on a pool of %0d chunks", partials, pools[i]));
+      if (primitive_entries != 0)
+        e.fail($sformatf("ERR_POOL_PRIMITIVE logged %0d times for small triangles",
+                         primitive_entries));
+      if (partials == 1) exactly_one++;
+    end
+    if (exactly_one == 0) e.fail($sformatf("no pool gave exactly one partial render: %p", counts));
+
+    // one tile, minimal pool, write responses later than read data
+    s = new();
+    s.pool_chunks = 3;
+    s.begin_pass(16, 16);
+    for (int d = 0; d < 40; d++) small_triangles(s, 8, 0, 0, 16, 16, 16, 16);
+    s.end_pass();
+    e.knobs.write_latency_min = 300;
+    e.knobs.write_latency_max = 400;
+    e.knobs.read_latency_min = 20;
+    e.knobs.read_latency_max = 60;
+    begin_stream(e, s);
+    finish_stream(e, partials, primitive_entries);
+    $display("one tile, pool of 3 chunks: %0d partial renders", partials);
+    if (partials < least_partials(320, 3))
+      e.fail($sformatf("%0d partial renders on the one-tile target, at least %0d expected",
+                       partials, least_partials(320, 3)));
+    e.knobs.write_latency_min = 100;
+    e.knobs.write_latency_max = 400;
+    e.knobs.read_latency_min = 100;
+    e.knobs.read_latency_max = 400;
+  endtask
+
+  // a triangle pair over a target one tile row high and more than 128 tiles wide in the large
+  // build, so that the first triangle alone needs more list segments than a 3-chunk pool holds
+  static task partial_span(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int width = 129 * 32, height = 16;
+    int tiles;
+    int least;
+    int partials, primitive_entries;
+    ref_vertex_t list[$];
+    s.pool_chunks = 3;
+    s.begin_pass(width, height);
+    list.push_back(s.pixel_vertex(0, 0, 0.25, width, height));
+    list.push_back(s.pixel_vertex(width, 0, 0.5, width, height));
+    list.push_back(s.pixel_vertex(0, height, 0.75, width, height));
+    list.push_back(s.pixel_vertex(width, height, 0.5, width, height));
+    void'(s.draw(TOPO_STRIP, list));
+    small_triangles(s, 8, 0, 0, 64, 16, width, height);
+    s.end_pass();
+
+    // tiles that the first triangle touches: a tile whose left edge is a pixel inside it
+    tiles = 0;
+    for (int ty = 0; ty * s.tile < height; ty++)
+    for (int tx = 0; tx * s.tile < width; tx++)
+    if (real'(tx * s.tile) + 1.0 < real'(width) * (1.0 - real'(ty * s.tile) / height)) tiles++;
+    least = (tiles + 127) / 128 - 1;
+
+    begin_stream(e, s);
+    finish_stream(e, partials, primitive_entries);
+    $display("%0d tiles under the first triangle: %0d partial renders, %0d ERR_POOL_PRIMITIVE",
+             tiles, partials, primitive_entries);
+    if (partials < least)
+      e.fail($sformatf("%0d partial renders, at least %0d expected", partials, least));
+    if (least > 1 && primitive_entries < least - 1)
+      e.fail($sformatf(
+             "%0d ERR_POOL_PRIMITIVE logged, at least %0d expected", primitive_entries, least - 1));
+  endtask
+
+  // an AXI error on a spill write, then one on a reload read, each followed by a clean pass
+  static task partial_error(fsn_tb_env e);
+    for (int kind = 0; kind < 2; kind++) begin
+      fsn_tb_scene s = new();
+      int partials, primitive_entries;
+      logic [31:0] epoch;
+      s.pool_chunks = 3;
+      s.begin_pass(16, 16);
+      for (int d = 0; d < 40; d++) small_triangles(s, 8, 0, 0, 16, 16, 16, 16);
+      s.end_pass();
+      s.begin_pass(16, 16);
+      random_draw(s, TOPO_STRIP, 5);
+      s.end_pass();
+      begin_stream(e, s);
+      e.targets_defined_after_abort = 0;
+      e.tolerate_reclaimed_tags = 1;
+      e.expect_error_bound = 1;
+      e.dram.window_low = s.spill_low[0];
+      e.dram.window_high = s.spill_high[0];
+      e.dram.window_write_error_at = kind == 0 ? 3 : 0;
+      e.dram.window_read_error_at = kind == 1 ? 2 : 0;
+      e.dram.error_resp = kind == 0 ? AXI_SLVERR : AXI_DECERR;
+      e.run_streams();
+      e.wait_idle();
+      expect_partials(e, partials, primitive_entries);
+
+      // a partial render cut short by the abort may not have taken its epoch
+      e.apb.read(REG_LAST_EPOCH, epoch);
+      if (partials > 0 && int'(epoch[15:0]) == e.model.epochs + partials - 1)
+        e.epoch_offset = partials - 1;
+      e.finish_checks();
+      if (!e.dram.error_sent)
+        e.fail($sformatf("no %s burst of the spill surfaces took the error (%0d reads, %0d writes)",
+                         kind == 0 ? "write" : "read", e.dram.window_reads, e.dram.window_writes));
+      e.dram.window_write_error_at = 0;
+      e.dram.window_read_error_at = 0;
+      e.dram.window_low = 0;
+      e.dram.window_high = 0;
+    end
+  endtask
+
+  // a reset during a spill and one during a reload, each followed by a checked pass
+  static task partial_reset(fsn_tb_env e);
+    for (int kind = 0; kind < 2; kind++) begin
+      fsn_tb_scene s = new();
+      fsn_tb_scene after = new();
+      bit reached_window;
+      int partials, primitive_entries;
+      s.pool_chunks = 3;
+      s.begin_pass(16, 16);
+      for (int d = 0; d < 40; d++) small_triangles(s, 8, 0, 0, 16, 16, 16, 16);
+      s.end_pass();
+      begin_stream(e, s);
+      e.dram.window_low  = s.spill_low[0];
+      e.dram.window_high = s.spill_high[0];
+      run_until_window(e, kind == 0 ? 3 : 0, kind == 1 ? 2 : 0, reached_window);
+      if (!reached_window)
+        e.fail($sformatf("the stream ended with %0d spill reads and %0d spill writes, so no reset %s",
+                         e.dram.window_reads, e.dram.window_writes,
+                         kind == 0 ? "during a spill" : "during a reload"));
+      else $display("reset after %0d spill writes and %0d spill reads",
+                    e.dram.window_writes, e.dram.window_reads);
+      e.dram.window_low  = 0;
+      e.dram.window_high = 0;
+
+      after.next_address = s.next_address + 40'h100_0000;
+      after.pool_base = s.pool_base + 40'h100_0000;
+      lists(after);
+      begin_stream(e, after);
+      finish_stream(e, partials, primitive_entries);
+    end
+  endtask
+
+  // clipping
+
+  // samples of a pass covered by a range of draws; where the mesh is one plane of
+  // clip-space z at w = 1, samples inside its region and depth range are covered exactly once
+  typedef struct {
+    int pass_index;
+    int first_draw;
+    int last_draw;
+    bit planar;
+    real z0, zx, zy;
+    real x0, y0, x1, y1;
+  } mesh_check_t;
+
+  static mesh_check_t meshes[$];
+
+  static function void add_mesh(int pass_index, int first_draw, int last_draw, bit planar = 0,
+                                real z0 = 0.0, real zx = 0.0, real zy = 0.0, real x0 = 0.0,
+                                real y0 = 0.0, real x1 = 0.0, real y1 = 0.0);
+    mesh_check_t c;
+    c.pass_index = pass_index;
+    c.first_draw = first_draw;
+    c.last_draw = last_draw;
+    c.planar = planar;
+    c.z0 = z0;
+    c.zx = zx;
+    c.zy = zy;
+    c.x0 = x0;
+    c.y0 = y0;
+    c.x1 = x1;
+    c.y1 = y1;
+    meshes.push_back(c);
+  endfunction
+
+  static function void check_meshes(fsn_tb_env e);
+    foreach (meshes[m]) begin
+      mesh_check_t c = meshes[m];
+      int count[int];
+      int width, height;
+      int twice = 0, missed = 0, outside = 0, filled = 0;
+      if (c.pass_index >= e.model.passes.size()) begin
+        e.fail($sformatf("mesh %0d: the model has no pass %0d", m, c.pass_index));
+        continue;
+      end
+      width  = e.model.passes[c.pass_index].desc.width;
+      height = e.model.passes[c.pass_index].desc.height;
+      foreach (e.model.quads[key]) begin
+        ref_quad_t q = e.model.quads[key];
+        if (q.pass_index != c.pass_index || q.draw_id < c.first_draw || q.draw_id > c.last_draw)
+          continue;
+        for (int b = 0; b < 16; b++) begin
+          if (q.raster_coverage[b]) begin
+            int px = 2 * q.quad_x + (b / 4) % 2, py = 2 * q.quad_y + b / 8;
+            count[(py*width+px)*4+b%4]++;
+          end
+        end
+      end
+      for (int py = 0; py < height; py++) begin
+        for (int px = 0; px < width; px++) begin
+          for (int sample = 0; sample < 4; sample++) begin
+            int key = (py * width + px) * 4 + sample;
+            int n = count.exists(key) ? count[key] : 0;
+            real sx = px + 0.5 + SAMPLE_DX[sample] / 256.0;
+            real sy = py + 0.5 + SAMPLE_DY[sample] / 256.0;
+            real z = c.z0 + c.zx * sx + c.zy * sy;
+            bit in_region = sx > c.x0 + 0.01 && sx < c.x1 - 0.01 && sy > c.y0 + 0.01 && sy < c.y1 - 0.01;
+            if (n > 1) twice++;
+            if (n > 0) filled++;
+            if (!c.planar) continue;
+            if (in_region && z > 0.01 && z < 0.99 && n != 1) missed++;
+            if ((z < -0.01 || z > 1.01) && n != 0) outside++;
+          end
+        end
+      end
+      $display("mesh %0d (pass %0d, draws %0d to %0d): %0d samples covered", m, c.pass_index,
+               c.first_draw, c.last_draw, filled);
+      if (twice > 0) e.fail($sformatf("mesh %0d: %0d samples covered twice", m, twice));
+      if (missed > 0) e.fail($sformatf("mesh %0d: %0d samples inside it missed", m, missed));
+      if (outside > 0)
+        e.fail($sformatf("mesh %0d: %0d samples covered outside the depth range", m, outside));
+    end
+  endfunction
+
+  // fan around a sample point whose spokes run through sample points, its ring scaled by
+  // reach; z is one plane, so the near and far planes cut it along straight lines
+  static function void clip_fan(fsn_tb_scene s, real reach, real slope, bit reverse);
+    real ring_x[9] = '{-1, -1, 0, 1, 1, 1, 0, -1, -1};
+    real ring_y[9] = '{0, -1, -1, -1, 0, 1, 1, 1, 0};
+    real cx = 32.375, cy = 32.125;
+    ref_vertex_t list[$];
+    int first;
+    list.push_back(s.pixel_vertex(cx, cy, 0.5, 64, 64));
+    for (int i = 0; i < 9; i++) begin
+      int k = reverse ? 8 - i : i;
+      real x = cx + reach * ring_x[k], y = cy + reach * ring_y[k];
+      list.push_back(s.pixel_vertex(x, y, 0.5 + slope * (x - cx), 64, 64));
+    end
+    first = s.draw(TOPO_FAN, list);
+    add_mesh(s.pass_count - 1, first, first, 1, 0.5 - slope * cx, slope, 0.0, cx - reach,
+             cy - reach, cx + reach, cy + reach);
+  endfunction
+
+  // grid of quads, two triangles each, outer lines beyond the guard band, z one plane
+  static function void clip_grid(fsn_tb_scene s, real z0, real zx, real zy);
+    real lines[5] = '{-9000.5, 10.375, 32.375, 50.625, 9000.25};
+    int first = -1, last;
+    for (int j = 0; j < 4; j++) begin
+      ref_vertex_t list[$];
+      for (int i = 0; i < 4; i++) begin
+        real xa = lines[i], xb = lines[i+1], ya = lines[j], yb = lines[j+1];
+        list.push_back(s.pixel_vertex(xa, ya, z0 + zx * xa + zy * ya, 64, 64));
+        list.push_back(s.pixel_vertex(xb, ya, z0 + zx * xb + zy * ya, 64, 64));
+        list.push_back(s.pixel_vertex(xa, yb, z0 + zx * xa + zy * yb, 64, 64));
+        list.push_back(s.pixel_vertex(xb, ya, z0 + zx * xb + zy * ya, 64, 64));
+        list.push_back(s.pixel_vertex(xb, yb, z0 + zx * xb + zy * yb, 64, 64));
+        list.push_back(s.pixel_vertex(xa, yb, z0 + zx * xa + zy * yb, 64, 64));
+      end
+      last = s.draw(TOPO_LIST, list);
+      if (first < 0) first = last;
+    end
+    add_mesh(s.pass_count - 1, first, last, 1, z0, zx, zy, -100.0, -100.0, 200.0, 200.0);
+  endfunction
+
+  static function void clip_scene(fsn_tb_scene s);
+    ref_vertex_t list[$];
+    ref_vertex_t v;
+    int first, last;
+
+    // a vertex at w = 0 with the others behind the eye, and the same with w = -0
+    s.begin_pass(64, 64);
+    s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+    for (int k = 0; k < 4; k++) begin
+      list.delete();
+      v = s.clip_vertex(k == 0 ? 0.0 : 0.5, k == 0 ? 0.0 : 0.25, 0.0, 0.0);
+      if (k == 1) v.w = 32'h8000_0000;
+      list.push_back(v);
+      list.push_back(s.clip_vertex(0.2, -0.3, -0.5, -1.0));
+      list.push_back(s.clip_vertex(-0.4, 0.1, -0.8, k == 3 ? -0.0001 : -2.0));
+      void'(s.draw(TOPO_LIST, list));
+    end
+
+    // w = 0 with the others in front, a triangle reaching to infinity
+    list.delete();
+    list.push_back(s.clip_vertex(0.5, 0.5, 0.0, 0.0));
+    list.push_back(s.clip_vertex(-0.5, -0.5, 0.5, 1.0));
+    list.push_back(s.clip_vertex(0.5, -0.5, 0.5, 1.0));
+    void'(s.draw(TOPO_LIST, list));
+
+    // a ground plane whose rows run from w = 1.5 through w = 0 to behind the eye
+    first = -1;
+    for (int j = 0; j < 4; j++) begin
+      list.delete();
+      for (int i = 0; i < 5; i++) begin
+        real w0 = 1.5 - 0.5 * j, w1 = 1.0 - 0.5 * j;
+        list.push_back(s.clip_vertex(0.5 * (i - 2), -0.5, 0.5 * w0 + 0.05, w0));
+        list.push_back(s.clip_vertex(0.5 * (i - 2), -0.5, 0.5 * w1 + 0.05, w1));
+      end
+      last = s.draw(TOPO_STRIP, list);
+      if (first < 0) first = last;
+    end
+    add_mesh(s.pass_count - 1, first, last);
+    s.end_pass();
+
+    // fans cut by the near and far planes and by the guard band, in both windings
+    for (int reverse = 0; reverse < 2; reverse++) begin
+      s.begin_pass(64, 64);
+      s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+      clip_fan(s, 20.0, 0.05, reverse);
+      s.end_pass();
+      s.begin_pass(64, 64);
+      s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+      clip_fan(s, 20000.0, 0.0, reverse);
+      s.end_pass();
+      s.begin_pass(64, 64);
+      s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+      clip_fan(s, 20000.0, 0.02, reverse);
+      s.end_pass();
+    end
+
+    // grids across the near, far and guard-band planes
+    s.begin_pass(64, 64);
+    s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+    clip_grid(s, 0.5, 0.0, 0.0);
+    s.end_pass();
+    s.begin_pass(64, 64);
+    s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+    clip_grid(s, -0.3, 0.03, 0.012);
+    s.end_pass();
+
+    // slivers that snap to zero area, directly and after near clipping
+    s.begin_pass(64, 64);
+    list.delete();
+    list.push_back(s.pixel_vertex(10.0, 10.0, 0.5, 64, 64));
+    list.push_back(s.pixel_vertex(40.0, 10.001, 0.5, 64, 64));
+    list.push_back(s.pixel_vertex(25.0, 10.0005, 0.5, 64, 64));
+    list.push_back(s.pixel_vertex(12.0, 30.0, 0.5, 64, 64, 2.0));
+    list.push_back(s.pixel_vertex(50.0, 30.0007, 0.5, 64, 64, 0.5));
+    list.push_back(s.pixel_vertex(31.0, 30.0003, 0.5, 64, 64, 3.0));
+    list.push_back(s.pixel_vertex(12.0, 50.0, -0.5, 64, 64));
+    list.push_back(s.pixel_vertex(50.0, 50.0009, 0.5, 64, 64));
+    list.push_back(s.pixel_vertex(31.0, 50.0004, 0.5, 64, 64));
+    void'(s.draw(TOPO_LIST, list));
+    s.end_pass();
+  endfunction
+
+  static task clip(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int partials, primitive_entries;
+    clip_scene(s);
+    begin_stream(e, s);
+    finish_stream(e, partials, primitive_entries);
+    check_meshes(e);
+  endtask
+
+  // targets at the size limits
+
+  static function void large_scene(fsn_tb_scene s);
+    ref_vertex_t list[$];
+    for (int axis = 0; axis < 2; axis++) begin
+      int width = axis == 0 ? 8192 : 16, height = axis == 0 ? 16 : 8192;
+      real along[4] = '{0.5, 8191.25, 40.5, 3000.0};
+      s.begin_pass(width, height);
+
+      // one sliver along the whole target, one small triangle in the middle
+      list.delete();
+      list.push_back(s.pixel_vertex(axis ? 1.5 : 0.5, axis ? 0.5 : 1.5, 0.3, width, height));
+      list.push_back(s.pixel_vertex(axis ? 3.75 : 8191.25, axis ? 8191.25 : 3.75, 0.6, width,
+                                    height));
+      list.push_back(s.pixel_vertex(axis ? 15.5 : 40.5, axis ? 40.5 : 15.5, 0.4, width, height));
+      list.push_back(s.pixel_vertex(axis ? 2 : 3000, axis ? 3000 : 2, 0.2, width, height));
+      list.push_back(s.pixel_vertex(axis ? 8 : 3100, axis ? 3100 : 8, 0.2, width, height));
+      list.push_back(s.pixel_vertex(axis ? 14 : 3010, axis ? 3010 : 14, 0.2, width, height));
+
+      // vertices on the guard band, which is twice the viewport here
+      list.push_back(s.make_vertex(axis ? -0.5 : 2.0, axis ? 2.0 : -0.5, 0.1, 1.0));
+      list.push_back(s.make_vertex(axis ? -1.0 : 0.99, axis ? 0.99 : -1.0, 0.1, 1.0));
+      list.push_back(s.make_vertex(axis ? 1.0 : 0.99, axis ? 0.99 : 1.0, 0.1, 1.0));
+      list.push_back(s.make_vertex(axis ? 0.0 : -2.0, axis ? -2.0 : 0.0, 0.1, 2.0));
+      list.push_back(s.make_vertex(axis ? -1.0 : -0.999, axis ? -0.999 : -1.0, 0.1, 2.0));
+      list.push_back(s.make_vertex(axis ? 1.0 : -0.999, axis ? -0.999 : 1.0, 0.1, 2.0));
+      void'(s.draw(TOPO_LIST, list));
+      s.end_pass();
+    end
+
+    // a viewport at the size limit over a small target, vertices just inside the guard band
+    s.begin_pass(96, 80);
+    s.add(viewport_packet(0, 0, 8192, 8192, 32'h0, 32'h3F80_0000));
+    list.delete();
+    list.push_back(s.make_vertex(-1.99, -1.995, 0.5, 1.0));
+    list.push_back(s.make_vertex(1.98, -1.999, 0.5, 1.0));
+    list.push_back(s.make_vertex(-1.999, 1.97, 0.5, 1.0));
+    list.push_back(s.make_vertex(-2.0, -2.0, 0.25, 1.5));
+    list.push_back(s.make_vertex(-1.97, -2.0, 0.25, 1.5));
+    list.push_back(s.make_vertex(-2.0, -1.97, 0.25, 1.5));
+    void'(s.draw(TOPO_LIST, list));
+    s.end_pass();
+  endfunction
+
+  static task size_limits(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int partials, primitive_entries;
+    large_scene(s);
+    begin_stream(e, s);
+    finish_stream(e, partials, primitive_entries);
+  endtask
+
+  // ordering
+
+  // Eight full-target layers drawn back to front in one draw, so that every quad at a
+  // position is dispatched within a few cycles; separate draws would be a block fetch apart.
+  static task reverse(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int partials, primitive_entries;
+    for (int pass = 0; pass < 2; pass++) begin
+      ref_vertex_t list[$];
+      s.begin_pass(16, 16);
+      s.add(depth_packet(1, 1, pass == 0 ? CMP_LESS : CMP_ALWAYS, 1, 0));
+      for (int layer = 0; layer < 8; layer++) begin
+        real z = 0.9 - 0.1 * layer;
+        list.push_back(s.pixel_vertex(0, 0, z, 16, 16));
+        list.push_back(s.pixel_vertex(16, 0, z, 16, 16));
+        list.push_back(s.pixel_vertex(0, 16, z, 16, 16));
+        list.push_back(s.pixel_vertex(16, 0, z, 16, 16));
+        list.push_back(s.pixel_vertex(16, 16, z, 16, 16));
+        list.push_back(s.pixel_vertex(0, 16, z, 16, 16));
+      end
+      void'(s.draw(TOPO_LIST, list));
+      s.end_pass();
+    end
+    begin_stream(e, s);
+    e.shader.reverse_enable = 1;
+    e.shader.reverse_x = 3;
+    e.shader.reverse_y = 2;
+    e.shader.reverse_group = 4;
+    finish_stream(e, partials, primitive_entries);
+    $display("%0d groups of quads at (3, 2) returned in reverse, %0d quads, group sizes %p",
+             e.shader.reversed_groups, e.shader.reversed_quads, e.shader.group_sizes);
+    if (e.shader.reversed_groups < 2)
+      e.fail($sformatf("%0d groups returned in reverse order, 2 or more expected",
+                       e.shader.reversed_groups));
+    if (e.shader.reverse_order_faults > 0)
+      e.fail($sformatf("%0d held returns were taken out of reverse order",
+                       e.shader.reverse_order_faults));
+    if (e.shader.reversed_quads != 16)
+      e.fail($sformatf("%0d quads at (3, 2) were returned, 16 expected", e.shader.reversed_quads));
+  endtask
+
+  // quad rate
+
+  // eight layers of tile-sized triangle pairs, drawn front to back
+  static task rate(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int tiles_x = 16, tiles_y = 6;
+    int width = tiles_x * s.tile, height = tiles_y * s.tile;
+    int partials, primitive_entries;
+    int dispatched, killed, rasterized;
+    longint unsigned first, last;
+    real quads_per_clock, target = 0.9 * s.lanes;
+    s.begin_pass(width, height);
+    s.add(depth_packet(1, 1, CMP_LESS, 1, 0));
+    for (int layer = 0; layer < 8; layer++) begin
+      ref_vertex_t list[$];
+      real z = 0.1 + 0.1 * layer;
+      for (int ty = 0; ty < tiles_y; ty++) begin
+        for (int tx = 0; tx < tiles_x; tx++) begin
+          int x0 = tx * s.tile, y0 = ty * s.tile, x1 = x0 + s.tile, y1 = y0 + s.tile;
+          list.push_back(s.pixel_vertex(x0, y0, z, width, height));
+          list.push_back(s.pixel_vertex(x1, y0, z, width, height));
+          list.push_back(s.pixel_vertex(x0, y1, z, width, height));
+          list.push_back(s.pixel_vertex(x1, y0, z, width, height));
+          list.push_back(s.pixel_vertex(x1, y1, z, width, height));
+          list.push_back(s.pixel_vertex(x0, y1, z, width, height));
+        end
+      end
+      void'(s.draw(TOPO_LIST, list));
+    end
+    s.end_pass();
+
+    e.knobs.cmd_gap = 0;
+    e.knobs.vertex_gap = 0;
+    e.knobs.disp_stall = 0;
+    e.knobs.ret_gap = 0;
+    e.knobs.axi_stall = 0;
+    begin_stream(e, s);
+
+    // the render phase starts with the first list read from the pool
+    e.dram.window_low = s.pool_base;
+    e.dram.window_high = s.pool_base + 4096 * longint'(s.pool_chunks);
+    e.run_streams();
+    e.wait_idle();
+    first = e.dram.window_first_read;
+    last  = e.dram.last_response_cycle;
+    read_counter(e, 12'h104, dispatched);
+    read_counter(e, 12'h108, killed);
+    read_counter(e, 12'h10C, rasterized);
+    expect_partials(e, partials, primitive_entries);
+    e.finish_checks();
+
+    if (e.dram.window_reads == 0 || last <= first) begin
+      e.fail("no list read from the pool, so the render phase is unknown");
+      return;
+    end
+    quads_per_clock = real'(dispatched + killed) / real'(last - first);
+    $display("rate: %0d quads resolved by the depth stage (%0d dispatched, %0d killed early) in %0d cycles from the first list read to the last write response",
+             dispatched + killed, dispatched, killed, last - first);
+    $display("rate: %.3f quads per clock, target %.1f", quads_per_clock, target);
+    if (rasterized != e.model.quads.size())
+      e.fail($sformatf("%0d quads rasterized, the model has %0d", rasterized, e.model.quads.size()));
+    if (dispatched + killed != rasterized)
+      e.fail($sformatf("%0d quads dispatched and %0d killed early of %0d rasterized", dispatched,
+                       killed, rasterized));
+    if (quads_per_clock < target)
+      e.fail($sformatf("quad rate %.3f is below the target of %.1f quads per clock",
+                       quads_per_clock, target));
+  endtask
+
+  // identity
+
+  static function void identity_scene(fsn_tb_scene s);
+    int sizes[3][2] = '{'{70, 45}, '{33, 64}, '{16, 16}};
+    for (int p = 0; p < 3; p++) begin
+      s.begin_pass(sizes[p][0], sizes[p][1], 4'b0011, FMT_RGBA8, p == 1, 0,
+                   fsn_depth_format_e'(p % 2));
+      for (int d = 0; d < 4; d++) begin
+        s.add(depth_packet(1, $urandom_range(0, 1), fsn_cmp_e'($urandom_range(0, 7)),
+                           $urandom_range(0, 1), 0));
+        s.add(raster_packet(fsn_cull_e'($urandom_range(0, 2)), $urandom_range(0, 1),
+                            $urandom_range(0, 1)));
+        random_draw(s, fsn_topology_e'(d % 3), $urandom_range(6, 14), $urandom_range(0, 1),
+                    $urandom_range(0, 1), $urandom_range(0, 1));
+      end
+      s.end_pass();
+    end
+  endfunction
+
+  static task identity(fsn_tb_env e);
+    logic [7:0] first_image[longint];
+    int partials, primitive_entries;
+    for (int run = 0; run < 2; run++) begin
+      fsn_tb_scene s = new();
+      int differ = 0;
+      process::self().srandom(11);
+      identity_scene(s);
+      begin_stream(e, s);
+      e.shader.latency_seed = run + 1;
+      finish_stream(e, partials, primitive_entries);
+      print_crcs(e, $sformatf("latency seed %0d", run + 1));
+      foreach (e.model.passes[p]) begin
+        ref_pass pass = e.model.passes[p];
+        for (int t = 0; t < 2; t++) begin
+          fsn_target_desc_t d = pass.desc.target[t];
+          for (longint a = d.base; a < longint'(d.base) + longint'(d.pitch) * pass.desc.height;
+               a++) begin
+            logic [7:0] value = e.dram.memory.exists(a) ? e.dram.memory[a] : 8'h00;
+            if (run == 0) first_image[a] = value;
+            else if (first_image[a] !== value) differ++;
+          end
+        end
+      end
+      if (differ > 0)
+        e.fail($sformatf("%0d target bytes differ between shader latency seeds 1 and 2", differ));
+    end
+  endtask
+
+  // malformed streams
+
+  // Each stream is judged alone, and the run passes when 99% of them end in the
+  // correct image or a reported error. The failures are listed.
+  static task fuzz_streams(fsn_tb_env e, int streams);
+    int failed[$];
+    string notes[$];
+    int correct;
+    e.report_only = 1;
+    if (e.watchdog_cycles < 400000 * longint'(streams)) e.watchdog_cycles = 400000 * streams;
+    for (int n = 0; n < streams; n++) begin
+      fsn_tb_scene s = new();
+      int failures_before = e.failures;
+      bit reached_idle = 0;
+      fuzz(s, 1);
+      begin_stream(e, s);
+      e.expect_error_bound = 1;
+      fork
+        begin
+          fork
+            begin
+              e.run_streams();
+              e.wait_idle();
+              reached_idle = 1;
+            end
+            repeat (300000) @(posedge e.vif.clk);
+          join_any
+          disable fork;
+        end
+      join
+      e.cmd.stop = 1;
+      if (reached_idle) e.finish_checks();
+      else e.fail($sformatf("stream %0d not idle after 300,000 cycles", n));
+      if (e.failures > failures_before) begin
+        failed.push_back(n);
+        notes.push_back(e.failure_notes[failures_before]);
+      end
+    end
+    correct = streams - failed.size();
+    $display("fuzz: %0d of %0d streams ended in the correct image or a reported error (%.1f%%)",
+             correct, streams, 100.0 * correct / streams);
+    foreach (failed[i]) $display("fuzz: stream %0d failed: %s", failed[i], notes[i]);
+    e.report_only = 0;
+    e.failures = 0;
+    if (correct * 100 < 99 * streams)
+      e.fail($sformatf("only %0d of %0d malformed streams ended correctly", correct, streams));
+  endtask
+
+  // tests that run their own streams
+
+  static function bit runs(string test);
+    string names[$] = '{
+        "partial",
+        "partial_span",
+        "partial_error",
+        "partial_reset",
+        "clip",
+        "large",
+        "reverse",
+        "rate",
+        "identity",
+        "fuzz",
+        "fuzz_long"
+    };
+    foreach (names[i]) if (names[i] == test) return 1;
+    return 0;
+  endfunction
+
+  static task run(string test, fsn_tb_env e);
+    int streams = 5;
+    void'($value$plusargs("STREAMS=%d", streams));
+    case (test)
+      "partial": begin
+        if (e.watchdog_cycles < 4000000) e.watchdog_cycles = 4000000;
+        partial(e);
+      end
+      "partial_span": begin
+        if (e.watchdog_cycles < 4000000) e.watchdog_cycles = 4000000;
+        partial_span(e);
+      end
+      "partial_error": partial_error(e);
+      "partial_reset": partial_reset(e);
+      "clip": clip(e);
+      "large": begin
+        if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
+        size_limits(e);
+      end
+      "reverse": reverse(e);
+      "rate": begin
+        if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
+        rate(e);
+      end
+      "identity": identity(e);
+      default: fuzz_streams(e, streams);
+    endcase
+  endtask
 
 endclass

@@ -193,10 +193,6 @@ module tb_top;
         fsn_tb_tests::stretch(e.scene);
         e.expect_error_bound = 1;
       end
-      "fuzz", "fuzz_long": begin
-        fsn_tb_tests::fuzz(e.scene, 4);
-        e.expect_error_bound = 1;
-      end
       "axi_read_error", "axi_write_error": begin
         fsn_tb_tests::lists(e.scene);
         e.targets_defined_after_abort = 0;
@@ -296,6 +292,8 @@ module tb_top;
       check_registers(env);
     end else if (test == "reset") begin
       reset_in_traffic(env);
+    end else if (fsn_tb_tests::runs(test)) begin
+      fsn_tb_tests::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

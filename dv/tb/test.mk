@@ -19,6 +19,7 @@ endef
 
 TB_QUICK := regs smoke list strip fan edges depth stencil wmask sizes formats load malformed stretch pool
 TB_QUICK += reset backpressure axi_read_error axi_write_error lost bogus fuzz
+TB_QUICK += partial partial_span partial_error partial_reset clip large reverse rate identity
 $(foreach test,$(TB_QUICK),$(eval $(call tb_test,$(test),TESTS)))
 
 # the smoke scene with the tile signatures checked
@@ -37,6 +38,12 @@ tb_random_large_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_large_TIMEOUT := 900
 tb_random_small_TIMEOUT := 900
+
+# 100 malformed streams a seed, 2,000 a build
 $(eval $(call tb_test,fuzz_long,LONG_TESTS))
-tb_fuzz_long_large_SEEDS := $(shell seq 1 25)
-tb_fuzz_long_small_SEEDS := $(shell seq 1 25)
+tb_fuzz_long_large_ARGS += +STREAMS=100
+tb_fuzz_long_small_ARGS += +STREAMS=100
+tb_fuzz_long_large_SEEDS := $(shell seq 1 20)
+tb_fuzz_long_small_SEEDS := $(shell seq 1 20)
+tb_fuzz_long_large_TIMEOUT := 3600
+tb_fuzz_long_small_TIMEOUT := 3600
