@@ -882,17 +882,19 @@ class fsn_tb_tests;
 
   // targets at the size limits
 
-  static function void large_scene(fsn_tb_scene s);
+  // passes on a target at the width limit and one at the height limit (edges), or a viewport at
+  // the size limit over a small target
+  static function void large_scene(fsn_tb_scene s, bit edges);
     ref_vertex_t list[$];
-    for (int axis = 0; axis < 2; axis++) begin
-      int width = axis == 0 ? 8192 : 16, height = axis == 0 ? 16 : 8192;
-      real along[4] = '{0.5, 8191.25, 40.5, 3000.0};
+    int limit = 8192;
+    for (int axis = 0; axis < 2 && edges; axis++) begin
+      int width = axis == 0 ? limit : 16, height = axis == 0 ? 16 : limit;
       s.begin_pass(width, height);
 
       // one sliver along the whole target, one small triangle in the middle
       list.delete();
       list.push_back(s.pixel_vertex(axis ? 1.5 : 0.5, axis ? 0.5 : 1.5, 0.3, width, height));
-      list.push_back(s.pixel_vertex(axis ? 3.75 : 8191.25, axis ? 8191.25 : 3.75, 0.6, width,
+      list.push_back(s.pixel_vertex(axis ? 3.75 : limit - 0.75, axis ? limit - 0.75 : 3.75, 0.6, width,
                                     height));
       list.push_back(s.pixel_vertex(axis ? 15.5 : 40.5, axis ? 40.5 : 15.5, 0.4, width, height));
       list.push_back(s.pixel_vertex(axis ? 2 : 3000, axis ? 3000 : 2, 0.2, width, height));
@@ -910,7 +912,8 @@ class fsn_tb_tests;
       s.end_pass();
     end
 
-    // a viewport at the size limit over a small target, vertices just inside the guard band
+    // vertices just inside the guard band
+    if (edges) return;
     s.begin_pass(96, 80);
     s.add(viewport_packet(0, 0, 8192, 8192, 32'h0, 32'h3F80_0000));
     list.delete();
@@ -924,10 +927,10 @@ class fsn_tb_tests;
     s.end_pass();
   endfunction
 
-  static task size_limits(fsn_tb_env e);
+  static task size_limits(fsn_tb_env e, bit edges);
     fsn_tb_scene s = new();
     int partials, primitive_entries;
-    large_scene(s);
+    large_scene(s, edges);
     begin_stream(e, s);
     finish_stream(e, partials, primitive_entries);
   endtask
@@ -1148,6 +1151,7 @@ class fsn_tb_tests;
         "partial_reset",
         "clip",
         "large",
+        "large_limit",
         "reverse",
         "rate",
         "identity",
@@ -1173,9 +1177,10 @@ class fsn_tb_tests;
       "partial_error": partial_error(e);
       "partial_reset": partial_reset(e);
       "clip": clip(e);
-      "large": begin
-        if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
-        size_limits(e);
+      "large": size_limits(e, 0);
+      "large_limit": begin
+        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        size_limits(e, 1);
       end
       "reverse": reverse(e);
       "rate": begin
