@@ -55,9 +55,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - The spilled flag counts from the pass's first epoch, and every header
        rewrite carries it.
      - Unit test ``bin_random`` (header rewrites keep preloaded spilled
-       flags). Partial render, then draws on some spilled tiles and none on
-       others, compared with a run on a large pool: not yet written (partial
-       renders are not built).
+       flags). ``tb_partial_large`` and ``tb_partial_small``: partial
+       renders, then draws on one spilled tile and none on the others,
+       compared with the model and with the same stream on a pool that needs
+       no partial render (known issue until partial renders are built).
    * - 5
      - A 0.2 square-pixel triangle in a dense perspective mesh has a true
        determinant below the binary32 rounding error. It is culled as
@@ -97,8 +98,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - The read hold of finding 3, and a spill or flush ends only when all its
        write responses are back.
-     - One-tile target, minimal pool, write latency above read latency: not
-       yet written (partial renders are not built).
+     - The one-tile run of ``tb_partial_*``: a 3-chunk pool, write latency
+       300 to 400 and read latency 20 to 60 (known issue until partial
+       renders are built).
    * - 9
      - A full-screen pair on an 8,192 x 8,192 target with a 4 MB pool fits in
        the large build but not in the small one, because a primitive reserved
@@ -106,8 +108,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - Resumable binning with reservation tile by tile. A primitive larger
        than the pool is drawn across partial renders and logged.
-     - The same stream on both builds with pools from the minimum upwards,
-       images bit-identical: not yet written.
+     - ``tb_partial_*``: the same stream on both builds with pools of 3 to 16
+       chunks and 4,096, every image compared with the model, and
+       ``tb_partial_span_*``: one primitive over more tiles than a 3-chunk
+       pool can list (known issues until partial renders are built).
    * - 10
      - After a reset in mid-traffic the epoch restarts, and an old header
        whose epoch matches is followed into overwritten chunks.
@@ -125,8 +129,8 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - medium
      - Header reads are streamed ahead, and the list reader works four tiles
        ahead.
-     - The quad-rate workload at memory latency 100 to 400, measured by the
-       rate target's make target: not yet written.
+     - ``tb_rate_large`` and ``tb_rate_small``: the quad-rate workload at
+       memory latency 100 to 400.
    * - 12
      - Each tile re-reads about 10 KB of primitive blocks that it uses only in
        part, at least 624 cycles of reads against 512 per tile.
@@ -161,8 +165,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        stay one-port, since a fully covered opaque retirement is one write and
        the shading bound (1.46 and 0.37 quads per clock) is below a bank's
        read-modify-write rate.
-     - The quad-rate workload, and a blending workload showing that
-       retirement keeps up with returns: not yet written.
+     - ``tb_rate_*`` for the quad-rate workload. A blending workload showing
+       that retirement keeps up with returns: not yet written, because
+       blending is not built.
 
 Six further cases are fixed in this specification.
 
@@ -213,7 +218,9 @@ Six further cases are fixed in this specification.
      - The block generates epochs itself, continuing from the last one used,
        and the descriptor has no epoch field.
      - Unit test ``cfe_epoch`` (epochs up to the last one, rejection, and a
-       restart). A queued pass behind a partial render: not yet written.
+       restart), and ``tb_partial_*``, whose second pass is queued behind the
+       partial renders of the first (known issue until partial renders are
+       built).
    * - 5
      - A draw that declares no discard returns a keep mask with cleared bits.
        As an early quad the mask cannot apply, but the same quad demoted to

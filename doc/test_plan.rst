@@ -50,8 +50,70 @@ Each name below runs as ``tb_<name>_large`` and ``tb_<name>_small``.
        and wrong-lane tags
    * - ``signature``
      - The smoke scene with the tile signatures checked
+   * - ``partial``
+     - One stream of 336 independent triangles on a 64 x 32 target and a queued second pass,
+       run on pools of 3 to 8 chunks and of 4,096 chunks. Every run is compared with the
+       model, and the ``partial_render`` counter must equal the count of ``ERR_POOL_OVERFLOW``
+       entries and account for ``LAST_EPOCH``. The pool of 4,096 chunks gives no partial
+       render, some pool gives exactly one, and no pool gives fewer than its vertex records
+       alone force (two on 3 chunks). The last draw falls on one tile, so the other spilled
+       tiles have no work in the final epoch. A one-tile target with a 3-chunk pool then runs
+       with write latency 300 to 400 and read latency 20 to 60.
+   * - ``partial_span``
+     - A triangle over a target 129 large tiles wide and one row high on a 3-chunk pool, so
+       that the pool runs out in the middle of its walk, with ``ERR_POOL_PRIMITIVE`` for each
+       further partial render within it
+   * - ``partial_error``, ``partial_reset``
+     - An AXI error on a spill write and on a reload read, and a reset during a spill and
+       during a reload, each followed by a pass that is checked
+   * - ``clip``
+     - A vertex at w = 0 (and -0) with the others behind the eye, a plane through w = 0,
+       fans whose spokes run through sample points cut by the near, far and guard-band
+       planes, grids across all three, and slivers that snap to zero area. Besides the
+       comparison with the model, every sample of a planar mesh inside its depth range must
+       be covered exactly once, and none outside it.
+   * - ``large``
+     - A viewport of 8,192 x 8,192 over a small target, with vertices on and just inside
+       the guard band
+   * - ``reverse``
+     - Eight layers in one draw over one tile. The shader model holds the quads of one
+       position and returns them youngest first, and the test fails unless at least two
+       groups were reversed.
+   * - ``rate``
+     - The opaque quad-rate workload (below), with the image checked and the rate printed
+   * - ``identity``
+     - One stream run with two shader-latency seeds. The images must match the model and each
+       other, and each image's CRC-32 is printed as an ``IMAGE_CRC`` line, which
+       ``make image-compare`` compares between the builds (``IMAGES=partial`` does the same
+       for the pools of ``partial``).
+   * - ``fuzz``
+     - Five seeded malformed streams, each on a freshly reset block (see Malformed streams)
 
-``make regress`` adds ``tb_random_*`` on 10 seeds and ``tb_fuzz_long_*`` on 25 seeds.
+``make regress`` adds ``tb_random_*`` on 10 seeds, ``tb_large_limit_*`` (targets of 8,192 x 16
+and 16 x 8,192 with a sliver along the whole target and vertices on the guard band) and
+``tb_fuzz_long_*`` on 20 seeds.
+
+Quad rate
+---------
+
+The workload covers 6 x 4 tiles with eight layers of tile-sized triangle pairs, drawn front to
+back with depth LESS and writes, early depth on, hierarchical Z off, one resolved RGBA8 target
+and D24S8. The shader latency is drawn from 50 to 300 cycles and the memory latency from 100
+to 400, and no port model stalls. The rate is the count of quads dispatched plus those killed
+early, divided by the cycles from the first read of the pool to the last AXI response of the
+pass. The targets are 3.6 quads per clock (large) and 0.9 (small). A rate below its target is
+printed and fails the test.
+
+Malformed streams
+-----------------
+
+A malformed stream is one random pass with one bit of a header, state or draw word, or a
+``last`` flag, flipped, followed by a clean pass. Each stream runs on a freshly reset block and
+counts as correct when every check of the model passes, so a corrupted stream must end either
+in the model's image or in the error that the model predicts. A stream that is not idle within
+300,000 cycles counts as failed and is followed by a reset. A run prints its share of correct
+streams and lists the failures, and fails when the share is below 99%.
+``tb_fuzz_long_*`` runs 100 streams on each of 20 seeds, 2,000 a build.
 
 Planned tests
 -------------
@@ -74,8 +136,3 @@ These tests belong to features that are not built yet. Each is named by the case
      - A near-clipped polygon whose fan would reverse a sub-triangle after snapping is split
        along other diagonals, and the shared edge with its neighbour covers each sample once
        (:doc:`geometry`)
-   * - ``tb_partial``
-     - Partial renders, spilled flags carried across epochs, and the same stream on both builds
-       with pools from the minimum upwards giving bit-identical images
-   * - ``tb_rate``
-     - The opaque quad-rate workload at shader latency 50 to 300 and memory latency 100 to 400

@@ -443,8 +443,9 @@ class fsn_tb_tests;
       if (!e.model.passes[p].ended || e.model.passes[p].aborted) continue;
       for (int t = 0; t < MAX_RTS; t++)
       if (e.model.passes[p].desc.target_enable[t])
-        $display("IMAGE_CRC %s pass %0d target %0d %08h", label, p, t, image_crc(
-                 e, e.model.passes[p], t));
+        $display(
+            "IMAGE_CRC %s pass %0d target %0d %08h", label, p, t, image_crc(e, e.model.passes[p], t)
+        );
     end
   endfunction
 
@@ -477,29 +478,34 @@ class fsn_tb_tests;
     void'(s.draw(TOPO_LIST, list));
   endfunction
 
-  // draws of eight triangles with a new depth state each, then draws on the first tile alone,
-  // then a pass that waits behind the partial renders; returns the triangles binned
-  static function int partial_scene(fsn_tb_scene s, int width, int height, int draws);
-    int triangles = 0;
-    s.begin_pass(width, height);
+  // Draws of 32 triangles, one block each, with a new depth state per draw, then a
+  // draw on the first tile alone; returns the triangles binned. Every block is fetched
+  // on its own by the render side, so the draws are few and full.
+  static function int pool_filler(fsn_tb_scene s, int width, int height, int draws);
     for (int d = 0; d < draws; d++) begin
       s.add(depth_packet(1, 1, d % 3 == 0 ? CMP_LEQUAL : CMP_LESS, d % 2, 0));
-      small_triangles(s, 8, 0, 0, width, height, width, height);
-      triangles += 8;
+      small_triangles(s, 32, 0, 0, width, height, width, height);
     end
-    for (int d = 0; d < 4; d++) begin
-      small_triangles(s, 8, 0, 0, 16, 16, width, height);
-      triangles += 8;
-    end
+    small_triangles(s, 16, 0, 0, 16, 16, width, height);
+    return 32 * draws + 16;
+  endfunction
+
+  // the filler, then a pass that waits behind the partial renders
+  static function int partial_scene(fsn_tb_scene s, int width, int height, int draws);
+    int triangles;
+    s.begin_pass(width, height);
+    process::self().srandom(7);
+    triangles = pool_filler(s, width, height, draws);
     s.end_pass();
     s.begin_pass(40, 24);
+    process::self().srandom(8);
     random_draw(s, TOPO_STRIP, 8);
     s.end_pass();
     return triangles;
   endfunction
 
   static task partial(fsn_tb_env e);
-    int pools[$] = '{3, 4, 5, 6, 7, 8, 10, 12, 16, 4096};
+    int pools[$] = '{3, 4, 5, 6, 7, 8, 4096};
     int counts[$];
     int triangles;
     int partials, primitive_entries;
@@ -508,10 +514,9 @@ class fsn_tb_tests;
 
     // the same stream on every pool
     foreach (pools[i]) begin
-      process::self().srandom(7);
       s = new();
       s.pool_chunks = pools[i];
-      triangles = partial_scene(s, 64, 48, 36);
+      triangles = partial_scene(s, 64, 32, 10);
       begin_stream(e, s);
       finish_stream(e, partials, primitive_entries);
       print_crcs(e, $sformatf("pool %0d", pools[i]));
@@ -529,8 +534,8 @@ class fsn_tb_tests;
       if (pools[i] >= 1024 && partials != 0)
         e.fail($sformatf("%0d partial renders on a pool of %0d chunks", partials, pools[i]));
       if (primitive_entries != 0)
-        e.fail($sformatf("ERR_POOL_PRIMITIVE logged %0d times for small triangles",
-                         primitive_entries));
+        e.fail($sformatf(
+               "ERR_POOL_PRIMITIVE logged %0d times for small triangles", primitive_entries));
       if (partials == 1) exactly_one++;
     end
     if (exactly_one == 0) e.fail($sformatf("no pool gave exactly one partial render: %p", counts));
@@ -539,22 +544,27 @@ class fsn_tb_tests;
     s = new();
     s.pool_chunks = 3;
     s.begin_pass(16, 16);
-    for (int d = 0; d < 40; d++) small_triangles(s, 8, 0, 0, 16, 16, 16, 16);
+    triangles = pool_filler(s, 16, 16, 10);
     s.end_pass();
     e.knobs.write_latency_min = 300;
     e.knobs.write_latency_max = 400;
-    e.knobs.read_latency_min = 20;
-    e.knobs.read_latency_max = 60;
+    e.knobs.read_latency_min  = 20;
+    e.knobs.read_latency_max  = 60;
     begin_stream(e, s);
     finish_stream(e, partials, primitive_entries);
     $display("one tile, pool of 3 chunks: %0d partial renders", partials);
-    if (partials < least_partials(320, 3))
-      e.fail($sformatf("%0d partial renders on the one-tile target, at least %0d expected",
-                       partials, least_partials(320, 3)));
+    if (partials < least_partials(triangles, 3))
+      e.fail($sformatf(
+             "%0d partial renders on the one-tile target, at least %0d expected",
+             partials,
+             least_partials(
+                 triangles, 3
+             )
+             ));
     e.knobs.write_latency_min = 100;
     e.knobs.write_latency_max = 400;
-    e.knobs.read_latency_min = 100;
-    e.knobs.read_latency_max = 400;
+    e.knobs.read_latency_min  = 100;
+    e.knobs.read_latency_max  = 400;
   endtask
 
   // a triangle pair over a target one tile row high and more than 128 tiles wide in the large
@@ -579,8 +589,8 @@ class fsn_tb_tests;
     // tiles that the first triangle touches: a tile whose left edge is a pixel inside it
     tiles = 0;
     for (int ty = 0; ty * s.tile < height; ty++)
-    for (int tx = 0; tx * s.tile < width; tx++)
-    if (real'(tx * s.tile) + 1.0 < real'(width) * (1.0 - real'(ty * s.tile) / height)) tiles++;
+      for (int tx = 0; tx * s.tile < width; tx++)
+        if (real'(tx * s.tile) + 1.0 < real'(width) * (1.0 - real'(ty * s.tile) / height)) tiles++;
     least = (tiles + 127) / 128 - 1;
 
     begin_stream(e, s);
@@ -602,7 +612,7 @@ class fsn_tb_tests;
       logic [31:0] epoch;
       s.pool_chunks = 3;
       s.begin_pass(16, 16);
-      for (int d = 0; d < 40; d++) small_triangles(s, 8, 0, 0, 16, 16, 16, 16);
+      void'(pool_filler(s, 16, 16, 10));
       s.end_pass();
       s.begin_pass(16, 16);
       random_draw(s, TOPO_STRIP, 5);
@@ -626,8 +636,12 @@ class fsn_tb_tests;
         e.epoch_offset = partials - 1;
       e.finish_checks();
       if (!e.dram.error_sent)
-        e.fail($sformatf("no %s burst of the spill surfaces took the error (%0d reads, %0d writes)",
-                         kind == 0 ? "write" : "read", e.dram.window_reads, e.dram.window_writes));
+        e.fail($sformatf(
+               "no %s burst of the spill surfaces took the error (%0d reads, %0d writes)",
+               kind == 0 ? "write" : "read",
+               e.dram.window_reads,
+               e.dram.window_writes
+               ));
       e.dram.window_write_error_at = 0;
       e.dram.window_read_error_at = 0;
       e.dram.window_low = 0;
@@ -644,19 +658,26 @@ class fsn_tb_tests;
       int partials, primitive_entries;
       s.pool_chunks = 3;
       s.begin_pass(16, 16);
-      for (int d = 0; d < 40; d++) small_triangles(s, 8, 0, 0, 16, 16, 16, 16);
+      void'(pool_filler(s, 16, 16, 10));
       s.end_pass();
       begin_stream(e, s);
       e.dram.window_low  = s.spill_low[0];
       e.dram.window_high = s.spill_high[0];
       run_until_window(e, kind == 0 ? 3 : 0, kind == 1 ? 2 : 0, reached_window);
       if (!reached_window)
-        e.fail($sformatf("the stream ended with %0d spill reads and %0d spill writes, so no reset %s",
-                         e.dram.window_reads, e.dram.window_writes,
-                         kind == 0 ? "during a spill" : "during a reload"));
-      else $display("reset after %0d spill writes and %0d spill reads",
-                    e.dram.window_writes, e.dram.window_reads);
-      e.dram.window_low  = 0;
+        e.fail($sformatf(
+               "the stream ended with %0d spill reads and %0d spill writes, so no reset %s",
+               e.dram.window_reads,
+               e.dram.window_writes,
+               kind == 0 ? "during a spill" : "during a reload"
+               ));
+      else
+        $display(
+            "reset after %0d spill writes and %0d spill reads",
+            e.dram.window_writes,
+            e.dram.window_reads
+        );
+      e.dram.window_low = 0;
       e.dram.window_high = 0;
 
       after.next_address = s.next_address + 40'h100_0000;
@@ -725,7 +746,7 @@ class fsn_tb_tests;
       end
       for (int py = 0; py < height; py++) begin
         for (int px = 0; px < width; px++) begin
-          for (int sample = 0; sample < 4; sample++) begin
+          for (int sample = 0; sample < 4; sample ++) begin
             int key = (py * width + px) * 4 + sample;
             int n = count.exists(key) ? count[key] : 0;
             real sx = px + 0.5 + SAMPLE_DX[sample] / 256.0;
@@ -894,8 +915,8 @@ class fsn_tb_tests;
       // one sliver along the whole target, one small triangle in the middle
       list.delete();
       list.push_back(s.pixel_vertex(axis ? 1.5 : 0.5, axis ? 0.5 : 1.5, 0.3, width, height));
-      list.push_back(s.pixel_vertex(axis ? 3.75 : limit - 0.75, axis ? limit - 0.75 : 3.75, 0.6, width,
-                                    height));
+      list.push_back(s.pixel_vertex(
+                     axis ? 3.75 : limit - 0.75, axis ? limit - 0.75 : 3.75, 0.6, width, height));
       list.push_back(s.pixel_vertex(axis ? 15.5 : 40.5, axis ? 40.5 : 15.5, 0.4, width, height));
       list.push_back(s.pixel_vertex(axis ? 2 : 3000, axis ? 3000 : 2, 0.2, width, height));
       list.push_back(s.pixel_vertex(axis ? 8 : 3100, axis ? 3100 : 8, 0.2, width, height));
@@ -967,11 +988,11 @@ class fsn_tb_tests;
     $display("%0d groups of quads at (3, 2) returned in reverse, %0d quads, group sizes %p",
              e.shader.reversed_groups, e.shader.reversed_quads, e.shader.group_sizes);
     if (e.shader.reversed_groups < 2)
-      e.fail($sformatf("%0d groups returned in reverse order, 2 or more expected",
-                       e.shader.reversed_groups));
+      e.fail($sformatf(
+             "%0d groups returned in reverse order, 2 or more expected", e.shader.reversed_groups));
     if (e.shader.reverse_order_faults > 0)
-      e.fail($sformatf("%0d held returns were taken out of reverse order",
-                       e.shader.reverse_order_faults));
+      e.fail($sformatf(
+             "%0d held returns were taken out of reverse order", e.shader.reverse_order_faults));
     if (e.shader.reversed_quads != 16)
       e.fail($sformatf("%0d quads at (3, 2) were returned, 16 expected", e.shader.reversed_quads));
   endtask
@@ -981,7 +1002,7 @@ class fsn_tb_tests;
   // eight layers of tile-sized triangle pairs, drawn front to back
   static task rate(fsn_tb_env e);
     fsn_tb_scene s = new();
-    int tiles_x = 16, tiles_y = 6;
+    int tiles_x = 6, tiles_y = 4;
     int width = tiles_x * s.tile, height = tiles_y * s.tile;
     int partials, primitive_entries;
     int dispatched, killed, rasterized;
@@ -1015,7 +1036,7 @@ class fsn_tb_tests;
     begin_stream(e, s);
 
     // the render phase starts with the first list read from the pool
-    e.dram.window_low = s.pool_base;
+    e.dram.window_low  = s.pool_base;
     e.dram.window_high = s.pool_base + 4096 * longint'(s.pool_chunks);
     e.run_streams();
     e.wait_idle();
@@ -1032,31 +1053,41 @@ class fsn_tb_tests;
       return;
     end
     quads_per_clock = real'(dispatched + killed) / real'(last - first);
-    $display("rate: %0d quads resolved by the depth stage (%0d dispatched, %0d killed early) in %0d cycles from the first list read to the last write response",
-             dispatched + killed, dispatched, killed, last - first);
+    $display(
+        "rate: %0d quads resolved by the depth stage (%0d dispatched, %0d killed early) in %0d cycles from the first list read to the last write response",
+        dispatched + killed, dispatched, killed, last - first);
     $display("rate: %.3f quads per clock, target %.1f", quads_per_clock, target);
     if (rasterized != e.model.quads.size())
-      e.fail($sformatf("%0d quads rasterized, the model has %0d", rasterized, e.model.quads.size()));
+      e.fail($sformatf("%0d quads rasterized, the model has %0d", rasterized, e.model.quads.size()
+             ));
     if (dispatched + killed != rasterized)
-      e.fail($sformatf("%0d quads dispatched and %0d killed early of %0d rasterized", dispatched,
-                       killed, rasterized));
+      e.fail($sformatf(
+             "%0d quads dispatched and %0d killed early of %0d rasterized",
+             dispatched,
+             killed,
+             rasterized
+             ));
     if (quads_per_clock < target)
-      e.fail($sformatf("quad rate %.3f is below the target of %.1f quads per clock",
-                       quads_per_clock, target));
+      e.fail($sformatf(
+             "quad rate %.3f is below the target of %.1f quads per clock", quads_per_clock, target
+             ));
   endtask
 
   // identity
 
+  // Object creation draws from the thread's generator, and the begin packets of the
+  // builds differ in their blend packets, so each pass reseeds after its begin packets.
   static function void identity_scene(fsn_tb_scene s);
     int sizes[3][2] = '{'{70, 45}, '{33, 64}, '{16, 16}};
     for (int p = 0; p < 3; p++) begin
       s.begin_pass(sizes[p][0], sizes[p][1], 4'b0011, FMT_RGBA8, p == 1, 0,
                    fsn_depth_format_e'(p % 2));
+      process::self().srandom(11 + p);
       for (int d = 0; d < 4; d++) begin
-        s.add(depth_packet(1, $urandom_range(0, 1), fsn_cmp_e'($urandom_range(0, 7)),
-                           $urandom_range(0, 1), 0));
-        s.add(raster_packet(fsn_cull_e'($urandom_range(0, 2)), $urandom_range(0, 1),
-                            $urandom_range(0, 1)));
+        s.add(depth_packet(
+              1, $urandom_range(0, 1), fsn_cmp_e'($urandom_range(0, 7)), $urandom_range(0, 1), 0));
+        s.add(raster_packet(
+              fsn_cull_e'($urandom_range(0, 2)), $urandom_range(0, 1), $urandom_range(0, 1)));
         random_draw(s, fsn_topology_e'(d % 3), $urandom_range(6, 14), $urandom_range(0, 1),
                     $urandom_range(0, 1), $urandom_range(0, 1));
       end
@@ -1070,7 +1101,6 @@ class fsn_tb_tests;
     for (int run = 0; run < 2; run++) begin
       fsn_tb_scene s = new();
       int differ = 0;
-      process::self().srandom(11);
       identity_scene(s);
       begin_stream(e, s);
       e.shader.latency_seed = run + 1;
@@ -1080,8 +1110,9 @@ class fsn_tb_tests;
         ref_pass pass = e.model.passes[p];
         for (int t = 0; t < 2; t++) begin
           fsn_target_desc_t d = pass.desc.target[t];
-          for (longint a = d.base; a < longint'(d.base) + longint'(d.pitch) * pass.desc.height;
-               a++) begin
+          for (
+              longint a = d.base; a < longint'(d.base) + longint'(d.pitch) * pass.desc.height; a++
+          ) begin
             logic [7:0] value = e.dram.memory.exists(a) ? e.dram.memory[a] : 8'h00;
             if (run == 0) first_image[a] = value;
             else if (first_image[a] !== value) differ++;

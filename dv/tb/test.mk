@@ -52,3 +52,20 @@ tb_fuzz_long_large_SEEDS := $(shell seq 1 20)
 tb_fuzz_long_small_SEEDS := $(shell seq 1 20)
 tb_fuzz_long_large_TIMEOUT := 3600
 tb_fuzz_long_small_TIMEOUT := 3600
+
+# Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
+# run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
+IMAGES ?= identity
+IMAGE_LOGS = $(foreach build,large small,$(BUILD)/test/tb_$(IMAGES)_$(build)/seed$(SEED).log)
+
+.PHONY: image-compare
+image-compare:
+	@for log in $(IMAGE_LOGS); do \
+	  grep -q '^IMAGE_CRC' $$log 2>/dev/null || { echo "FAIL image-compare: no IMAGE_CRC line in $$log"; exit 1; }; \
+	done; \
+	grep -h '^IMAGE_CRC' $(IMAGE_LOGS) | awk ' \
+	  { key = "pass " $$(NF - 3) " target " $$(NF - 1); runs[key]++; \
+	    if (!(key in crc)) crc[key] = $$NF; else if (crc[key] != $$NF) bad[key] = 1 } \
+	  END { for (key in runs) printf "%s: %d runs%s\n", key, runs[key], (key in bad) ? ", CRCs differ" : ""; \
+	        for (key in bad) exit 1 }' \
+	  && echo "PASS image-compare $(IMAGES)" || { echo "FAIL image-compare $(IMAGES)"; exit 1; }

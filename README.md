@@ -78,13 +78,14 @@ each step, and their versions, are listed in `tools/README.rst`.
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
-| system quad rate on the opaque workload | 3.6 large, 0.9 small | not measured | |
+| system quad rate on the opaque workload | 3.6 large, 0.9 small | RATE_LARGE large, RATE_SMALL small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | clock, 2,222 ps at the slow corner | met | see `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
-- The system quad rate targets are not yet measured at the top level, because the workload test
-  is not written.
+- The system quad rate misses its targets on the opaque workload (RATE_LARGE and RATE_SMALL
+  against 3.6 and 0.9 quads per clock, `tb_rate_*`). Each layer of a tile is a block of its own,
+  and the list reader fetches the blocks one at a time at memory latency 100 to 400.
 - The list reader streams tile headers ahead, but fetches each segment, primitive block and
   vertex span one at a time, so it does not yet keep 16 reads in flight.
 - The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
@@ -93,9 +94,11 @@ each step, and their versions, are listed in `tools/README.rst`.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
 - Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
-  `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
+  `ERR_POOL_PRIMITIVE`, and spill and reload are absent. `tb_partial_*`, `tb_partial_span_*`,
+  `tb_partial_error_*` and `tb_partial_reset_*` fail for this reason.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
-  are dropped and logged with `ERR_CLIP_PENDING`.
+  are dropped and logged with `ERR_CLIP_PENDING`. `tb_clip_*` fails for this reason: its meshes
+  leave holes, and its bursts of these entries overflow the error log.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
 - RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
   `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
@@ -111,8 +114,11 @@ each step, and their versions, are listed in `tools/README.rst`.
   left the table when a timing fix removed its line.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
-- The 2,000 seeded malformed streams of the robustness target have not been run
-  (`make regress` holds 25 seeds of the fuzz test).
+- The 2,000 seeded malformed streams of the robustness target (`tb_fuzz_long_*` in
+  `make regress`, 100 streams on each of 20 seeds) have not been run in full.
+- The width and height limits (8,192 x 16 and 16 x 8,192 targets) are tested only in
+  `make regress` (`tb_large_limit_*`), because the simulator takes minutes on them. No
+  8,192 x 8,192 target is simulated, since its write-out alone is 256 MB.
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
