@@ -850,6 +850,12 @@ class fsn_tb_tests;
     add_mesh(s.pass_count - 1, first, last);
     s.end_pass();
 
+    // the same fan inside every plane, which needs no clipping
+    s.begin_pass(64, 64);
+    s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+    clip_fan(s, 20.0, 0.0, 0);
+    s.end_pass();
+
     // fans cut by the near and far planes and by the guard band, in both windings
     for (int reverse = 0; reverse < 2; reverse++) begin
       s.begin_pass(64, 64);

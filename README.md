@@ -78,14 +78,15 @@ each step, and their versions, are listed in `tools/README.rst`.
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
-| system quad rate on the opaque workload | 3.6 large, 0.9 small | RATE_LARGE large, RATE_SMALL small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| system quad rate on the opaque workload | 3.6 large, 0.9 small | 0.435 large, 0.114 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | clock, 2,222 ps at the slow corner | met | see `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
-- The system quad rate misses its targets on the opaque workload (RATE_LARGE and RATE_SMALL
-  against 3.6 and 0.9 quads per clock, `tb_rate_*`). Each layer of a tile is a block of its own,
-  and the list reader fetches the blocks one at a time at memory latency 100 to 400.
+- The system quad rate misses its targets on the opaque workload (0.435 and 0.114
+  against 3.6 and 0.9 quads per clock, `tb_rate_*`). The render phase takes about 5,000 cycles
+  a tile, whose eight layers lie in eight primitive blocks. That is about one memory latency a
+  block, which fits the list reader's one-at-a-time fetches below. The images are correct.
 - The list reader streams tile headers ahead, but fetches each segment, primitive block and
   vertex span one at a time, so it does not yet keep 16 reads in flight.
 - The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
