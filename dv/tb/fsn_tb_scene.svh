@@ -15,9 +15,9 @@ class fsn_tb_scene;
   int unsigned pool_chunks = 256;
 
   // build sizes that the stimulus depends on
-  int tile = TILE;
-  int targets = RTS;
-  int lanes = LANES;
+  int tile = TB_CFG.tile_size;
+  int targets = TB_CFG.render_targets;
+  int lanes = TB_CFG.lanes;
 
   // spill surfaces of each pass, one address range a pass
   longint unsigned spill_low[$];
