@@ -9,3 +9,5 @@ KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
 KNOWN_FAILURES += tb_clip_large tb_clip_small
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
+# a PASS_END without last, and a draw with a corrupted seq left open across an abort by the model
+KNOWN_FAILURES += tb_fuzz_small

@@ -1134,16 +1134,22 @@ class fsn_tb_tests;
 
   // Each stream is judged alone, and the run passes when 99% of them end in the
   // correct image or a reported error. The failures are listed.
+  // Each stream has a seed of its own, so +FIRST_STREAM=n +STREAMS=1 repeats stream n alone.
   static task fuzz_streams(fsn_tb_env e, int streams);
     int failed[$];
     string notes[$];
     int correct;
+    int first = 0;
+    int unsigned base = $urandom();
+    void'($value$plusargs("FIRST_STREAM=%d", first));
     e.report_only = 1;
     if (e.watchdog_cycles < 400000 * longint'(streams)) e.watchdog_cycles = 400000 * streams;
-    for (int n = 0; n < streams; n++) begin
+    for (int n = first; n < first + streams; n++) begin
       fsn_tb_scene s = new();
       int failures_before = e.failures;
       bit reached_idle = 0;
+      logic [31:0] status;
+      process::self().srandom(base + n);
       fuzz(s, 1);
       begin_stream(e, s);
       e.expect_error_bound = 1;
@@ -1161,8 +1167,25 @@ class fsn_tb_tests;
         end
       join
       e.cmd.stop = 1;
-      if (reached_idle) e.finish_checks();
-      else e.fail($sformatf("stream %0d not idle after 300,000 cycles", n));
+      if (reached_idle) begin
+        e.finish_checks();
+      end else begin
+        e.apb.read(REG_STATUS, status);
+        e.fail($sformatf(
+               {
+                 "stream %0d not idle after 300,000 cycles: STATUS %h, commands %0s, vertices %0s",
+                 " (%0d dropped), %0d quads at the shader, %0d reads and %0d writes outstanding"
+               },
+               n,
+               status,
+               e.cmd.done ? "all sent" : "not all sent",
+               e.vertex.done ? "all sent" : "not all sent",
+               e.vertex.dropped,
+               e.shader.in_flight,
+               e.dram.reads_out,
+               e.dram.writes_out
+               ));
+      end
       if (e.failures > failures_before) begin
         failed.push_back(n);
         notes.push_back(e.failure_notes[failures_before]);

@@ -116,8 +116,17 @@ each step, and their versions, are listed in `tools/README.rst`.
   left the table when a timing fix removed its line.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
-- The 2,000 seeded malformed streams of the robustness target (`tb_fuzz_long_*` in
-  `make regress`, 100 streams on each of 20 seeds) have not been run in full.
+- The robustness target is not met on the streams run so far: seed 1 of `tb_fuzz_long_*`
+  (100 malformed streams a build) ends 99 of 100 streams correctly in the large build and 97
+  in the small one, under 99% together. The 2,000 streams a build of `make regress` have not
+  been run in full. The failures fall into three cases. A `PASS_END` whose `last` is missing is
+  the unsettled case of `tb_stretch_*`, and in an earlier run of these streams two such
+  streams were still not idle after 300,000 cycles. A draw whose `seq` is corrupted so that its
+  vertices read as left over is ended by the block's abort, while the model keeps it open
+  into the next pass, takes that pass's vertices as left over and predicts a second
+  `ERR_VERTEX_COUNT`. A blend packet whose enable bit is set gives `ERR_COMBINATION` at the
+  next draw, which the model does not predict. `tb_fuzz_small` fails on its first two streams
+  for the first two reasons.
 - The width and height limits (8,192 x 16 and 16 x 8,192 targets) are tested only in
   `make regress` (`tb_large_limit_*`), because the simulator takes minutes on them. No
   8,192 x 8,192 target is simulated, since its write-out alone is 256 MB.
