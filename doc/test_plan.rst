@@ -54,7 +54,8 @@ Each name below runs as ``tb_<name>_large`` and ``tb_<name>_small``.
      - One stream of 336 independent triangles on a 64 x 32 target and a queued second pass,
        run on pools of 3 to 8 chunks and of 4,096 chunks. Every run is compared with the
        model, and the ``partial_render`` counter must equal the count of ``ERR_POOL_OVERFLOW``
-       entries and account for ``LAST_EPOCH``. The pool of 4,096 chunks gives no partial
+       entries (none of these small triangles may give ``ERR_POOL_PRIMITIVE``) and account
+       for ``LAST_EPOCH``. The pool of 4,096 chunks gives no partial
        render, some pool gives exactly one, and no pool gives fewer than its vertex records
        alone force (two on 3 chunks). The last draw falls on one tile, so the other spilled
        tiles have no work in the final epoch. A one-tile target with a 3-chunk pool then runs
@@ -69,7 +70,8 @@ Each name below runs as ``tb_<name>_large`` and ``tb_<name>_small``.
    * - ``clip``
      - A vertex at w = 0 (and -0) with the others behind the eye, a plane through w = 0,
        fans whose spokes run through sample points cut by the near, far and guard-band
-       planes, grids across all three, and slivers that snap to zero area. Besides the
+       planes (and the same fan unclipped, as a control), grids across all three, and slivers
+       that snap to zero area. Besides the
        comparison with the model, every sample of a planar mesh inside its depth range must
        be covered exactly once, and none outside it.
    * - ``large``
