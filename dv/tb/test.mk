@@ -39,10 +39,10 @@ tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_large_TIMEOUT := 900
 tb_random_small_TIMEOUT := 900
 
-# targets at the width and height limits, slow in the simulator
+# targets at the width and height limits, about 4 minutes a run
 $(eval $(call tb_test,large_limit,LONG_TESTS))
-tb_large_limit_large_TIMEOUT := 3600
-tb_large_limit_small_TIMEOUT := 3600
+tb_large_limit_large_TIMEOUT := 900
+tb_large_limit_small_TIMEOUT := 900
 
 # 100 malformed streams a seed, 2,000 a build
 $(eval $(call tb_test,fuzz_long,LONG_TESTS))

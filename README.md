@@ -128,8 +128,9 @@ each step, and their versions, are listed in `tools/README.rst`.
   next draw, which the model does not predict. `tb_fuzz_small` fails on its first two streams
   for the first two reasons.
 - The width and height limits (8,192 x 16 and 16 x 8,192 targets) are tested only in
-  `make regress` (`tb_large_limit_*`), because the simulator takes minutes on them. No
-  8,192 x 8,192 target is simulated, since its write-out alone is 256 MB.
+  `make regress` (`tb_large_limit_*`, which passes), because a run takes about 4 minutes in
+  the large build and 1.5 in the small one. No 8,192 x 8,192 target is simulated, since its
+  write-out alone is 256 MB.
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
