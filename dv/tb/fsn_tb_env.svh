@@ -34,6 +34,13 @@ class fsn_tb_env;
   fsn_tb_apb apb;
   fsn_tb_shader shader;
   fsn_tb_dram dram;
+  fsn_tb_updates updates;
+  fsn_cfg_t cfg = FSN_CFG;
+  bit check_updates_enabled = 1;
+  int reverse_quad_x = -1;
+  int reverse_quad_y = -1;
+  int age_limit;
+  int reverse_hold = 600;
 
   int failures;
   longint unsigned watchdog_cycles = 300000;
@@ -85,6 +92,9 @@ class fsn_tb_env;
     shader.model = model;
     shader.bogus_returns = bogus_returns;
     shader.lost_percent = lost_percent;
+    shader.reverse_quad_x = reverse_quad_x;
+    shader.reverse_quad_y = reverse_quad_y;
+    shader.reverse_hold = reverse_hold;
     cmd.packets = scene.packets;
     vertex.items = scene.vertices;
     model.memory = scene.memory;
@@ -102,6 +112,7 @@ class fsn_tb_env;
     apb.write(REG_POOL_BASE_HI, 32'(scene.pool_base >> 32));
     apb.write(REG_POOL_CHUNKS, scene.pool_chunks);
     apb.write(REG_IRQ_ENABLE, 32'hF);
+    if (age_limit > 0) apb.write(REG_AGE_LIMIT, age_limit);
   endtask
 
   task run_streams();
@@ -445,6 +456,13 @@ class fsn_tb_env;
     check_counter(12'h134, model.counts.needs_clip, "tri_needs_clip");
   endtask
 
+  // per-sample updates of the tile buffers against the model's update log
+  function void check_updates();
+    updates = new(model, shader, cfg.tile_size, cfg.render_targets);
+    updates.check();
+    foreach (updates.failures[i]) fail({"update log: ", updates.failures[i]});
+  endfunction
+
   task check_counter(logic [11:0] address, int expected, string what);
     logic [31:0] value;
     apb.read(address, value);
@@ -519,10 +537,25 @@ class fsn_tb_env;
     check_memory();
     check_dispatches();
     check_epoch_and_counters();
+    if (check_updates_enabled) check_updates();
     foreach (dram.violations[i]) fail({"AXI: ", dram.violations[i]});
     if (dram.read_error_at > 0 || dram.write_error_at > 0)
       if (!dram.error_sent) fail("the injected AXI error response was never given");
     if (shader.lost_percent > 0 && shader.lost_count == 0) fail("no quad was dispatched to lose");
+    if (reverse_quad_x >= 0 && shader.reversed < 2)
+      fail($sformatf(
+           "%0d returns at quad (%0d, %0d) were given back in reverse order, expected two or more",
+           shader.reversed,
+           reverse_quad_x,
+           reverse_quad_y
+           ));
+    if (reverse_quad_x >= 0)
+      $display(
+          "%0d returns at quad (%0d, %0d) given back youngest first",
+          shader.reversed,
+          reverse_quad_x,
+          reverse_quad_y
+      );
   endtask
 
   function void report();

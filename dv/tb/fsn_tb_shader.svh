@@ -25,6 +25,15 @@ class fsn_tb_shader;
   fsn_tag_t last_tag[int];
   int in_flight;
   bit stop;
+  // returns at one quad position held, then given back youngest first
+  int reverse_quad_x = -1;
+  int reverse_quad_y = -1;
+  int reverse_hold = 600;
+  int reversed;
+  local tb_return_t held[LANES][$];
+  local tb_return_t ordered[LANES][$];
+  local longint unsigned held_since;
+  local bit hold_done;
 
   function new(virtual fsn_tb_if vif, fsn_tb_knobs knobs);
     this.vif   = vif;
@@ -60,7 +69,11 @@ class fsn_tb_shader;
   endfunction
 
   function void reset();
-    for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
+    for (int lane = 0; lane < LANES; lane++) begin
+      pending[lane].delete();
+      held[lane].delete();
+      ordered[lane].delete();
+    end
     in_flight = 0;
   endfunction
 
@@ -107,15 +120,34 @@ class fsn_tb_shader;
           end else begin
             r.payload = payload_of(d.quad);
             r.due = vif.cycle + $urandom_range(knobs.shader_latency_min, knobs.shader_latency_max);
-            pending[lane].push_back(r);
+            if (!hold_done && int'(d.quad.quad_x) == reverse_quad_x &&
+                int'(d.quad.quad_y) == reverse_quad_y) begin
+              if (held[lane].size() == 0) held_since = vif.cycle;
+              held[lane].push_back(r);
+            end else begin
+              pending[lane].push_back(r);
+            end
             in_flight++;
           end
+        end
+        // a hold longer than AGE_LIMIT would lose the held quads
+        if (held[lane].size() > 0 && vif.cycle >= held_since + reverse_hold) begin
+          while (held[lane].size() > 0) ordered[lane].push_back(held[lane].pop_back());
+          reversed += ordered[lane].size();
+          hold_done = 1;
         end
         if (presenting[lane] && vif.ret_ready[lane] === 1'b1) begin
           presenting[lane] = 0;
           vif.ret_valid[lane] <= 1'b0;
         end
-        if (!presenting[lane] && $urandom_range(0, 99) >= knobs.ret_gap) begin
+        if (!presenting[lane] && ordered[lane].size() > 0) begin
+          tb_return_t r = ordered[lane].pop_front();
+          vif.ret[lane] <= r.payload;
+          vif.ret_valid[lane] <= 1'b1;
+          returned_at[r.payload.tag.idx] = vif.cycle;
+          presenting[lane] = 1;
+          in_flight--;
+        end else if (!presenting[lane] && $urandom_range(0, 99) >= knobs.ret_gap) begin
           int due[$];
           for (int i = 0; i < pending[lane].size(); i++)
           if (pending[lane][i].due <= vif.cycle) due.push_back(i);

@@ -5,4 +5,5 @@ dv/ref/fsn_ref_pkg.sv
 dv/tb/fsn_tb_cmd_pkg.sv
 dv/tb/fsn_tb_if.sv
 dv/tb/fsn_tb_pkg.sv
+dv/tb/fsn_tb_probe.sv
 dv/tb/tb_top.sv

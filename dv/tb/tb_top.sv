@@ -33,6 +33,9 @@ module tb_top;
       .abort_o       (vif.abort)
   );
 
+  bind fsn_cbe fsn_tb_cbe_probe #(.CFG(CFG)) update_probe (.*);
+  bind fsn_zs fsn_tb_zs_probe #(.CFG(CFG)) update_probe (.*);
+
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
@@ -246,6 +249,7 @@ module tb_top;
     $display("reset after %0d cycles, %0d command words sent", wait_cycles, e.cmd.words_sent);
     e.cmd.stop = 1;
     first_cycle_access(e, 20);
+    fsn_tb_updates::clear();
 
     after = new();
     after.next_address = e.scene.next_address + 40'h100_0000;
@@ -284,6 +288,10 @@ module tb_top;
     env = new(vif, name);
     env.check_signatures_enabled = $test$plusargs("SIGNATURES");
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
+    void'($value$plusargs("REVERSE_X=%d", env.reverse_quad_x));
+    void'($value$plusargs("REVERSE_Y=%d", env.reverse_quad_y));
+    void'($value$plusargs("AGE_LIMIT=%d", env.age_limit));
+    void'($value$plusargs("REVERSE_HOLD=%d", env.reverse_hold));
     if (test == "backpressure") begin
       env.knobs.cmd_gap = 60;
       env.knobs.vertex_gap = 60;

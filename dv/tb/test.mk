@@ -40,3 +40,12 @@ tb_random_small_TIMEOUT := 900
 $(eval $(call tb_test,fuzz_long,LONG_TESTS))
 tb_fuzz_long_large_SEEDS := $(shell seq 1 25)
 tb_fuzz_long_small_SEEDS := $(shell seq 1 25)
+
+# The depth scene with the returns at quad (0, 0) held and given back youngest
+# first. Its draws reach one position about 2,000 cycles apart, so the age
+# limit is raised to keep two or more of them held.
+$(eval $(call tb_test,reverse_depth,TESTS))
+REVERSE_ARGS := +TEST=depth +REVERSE_X=0 +REVERSE_Y=0 +AGE_LIMIT=4000 +REVERSE_HOLD=3600
+tb_reverse_depth_large_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_large
+tb_reverse_depth_small_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_small
+
