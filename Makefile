@@ -14,7 +14,9 @@ include tools/synth.mk
 
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.
-# NAME_PRE, NAME_ARGS, NAME_SEEDS and NAME_TIMEOUT are optional.
+# NAME_PRE, NAME_POST, NAME_ARGS, NAME_SEEDS and NAME_TIMEOUT are optional.
+# NAME_POST runs in the test's folder after each passing seed, and its failure
+# fails that seed.
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 
@@ -131,6 +133,8 @@ run-%:
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then result "FAIL $* seed $$seed (time limit of $$timeout s)"; \
 	  elif [ $$rc -ne 0 ]; then result "FAIL $* seed $$seed (exit $$rc, see $$log)"; \
 	  elif ! grep -qx 'PASS $*' $$log; then result "FAIL $* seed $$seed (no PASS line, see $$log)"; \
+	  $(if $($*_POST),elif ! (cd $$dir && $($*_POST)) > $$dir/post$$seed.log 2>&1; then \
+	    result "FAIL $* seed $$seed (check after the run failed: $$dir/post$$seed.log)";) \
 	  else result "PASS $* seed $$seed"; fi; \
 	done
 

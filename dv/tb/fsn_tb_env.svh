@@ -39,6 +39,7 @@ class fsn_tb_env;
   bit check_updates_enabled = 1;
   int reverse_quad_x = -1;
   int reverse_quad_y = -1;
+  string bary_dump;
   int age_limit;
   int reverse_hold = 600;
 
@@ -440,6 +441,79 @@ class fsn_tb_env;
     end
   endtask
 
+  // The snapped triangle of a quad, from its vertices by handle and its draw's
+  // viewport, projected as the reference does.
+  function bit snapped_triangle(int pass_index, int draw_id, logic [31:0] handle[3],
+                                output longint x[3], output longint y[3],
+                                output logic [31:0] inv_w[3]);
+    fsn_state_t st;
+    bit draw_found = 0;
+    logic [31:0] hw, hh, cx, cy;
+    if (pass_index < 0 || pass_index >= model.passes.size()) return 0;
+    foreach (model.passes[pass_index].draws[i])
+    if (model.passes[pass_index].draws[i].draw_id == 16'(draw_id)) begin
+      st = model.passes[pass_index].draws[i].state;
+      draw_found = 1;
+    end
+    if (!draw_found) return 0;
+    hw = f32_from_scaled(wide_t'(st.viewport_width), -1);
+    hh = f32_from_scaled(wide_t'(st.viewport_height), -1);
+    cx = f32_from_scaled(2 * wide_t'(st.viewport_x) + wide_t'(st.viewport_width), -1);
+    cy = f32_from_scaled(2 * wide_t'(st.viewport_y) + wide_t'(st.viewport_height), -1);
+    for (int i = 0; i < 3; i++) begin
+      ref_vertex_t v;
+      bit vertex_found = 0;
+      foreach (scene.vertices[k])
+      if (scene.vertices[k].v.handle == handle[i]) begin
+        v = scene.vertices[k].v;
+        vertex_found = 1;
+        break;
+      end
+      if (!vertex_found) return 0;
+      inv_w[i] = f32_recip(v.w);
+      x[i] = f32_to_fix_rne(f32_add(f32_mul(f32_mul(v.x, inv_w[i]), hw), cx), 8, FIX_W);
+      y[i] = f32_to_fix_rne(f32_add(f32_mul(f32_mul(v.y, inv_w[i]), hh), cy), 8, FIX_W);
+    end
+    return 1;
+  endfunction
+
+  // every dispatched quad of a finished pass with its triangle, for the float64 check after the run
+  function void dump_barycentrics(string path);
+    int file = $fopen(path, "w");
+    int quads = 0;
+    if (file == 0) begin
+      fail({"cannot write ", path});
+      return;
+    end
+    $fdisplay(file, "barycentrics 1");
+    foreach (shader.dispatches[i]) begin
+      fsn_dispatch_t d = shader.dispatches[i].quad;
+      logic [31:0] handle[3], inv_w[3];
+      longint x[3], y[3];
+      string key, line;
+      int pass_index;
+      foreach (handle[k]) handle[k] = d.handle[k];
+      key = fsn_ref_model::quad_key(d.draw_id, handle, d.quad_x, d.quad_y);
+      if (!model.quads.exists(key)) continue;
+      pass_index = model.quads[key].pass_index;
+      if (model.passes[pass_index].aborted) continue;
+      if (!snapped_triangle(pass_index, d.draw_id, handle, x, y, inv_w)) begin
+        $fdisplay(file, "untraced %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
+        continue;
+      end
+      line = $sformatf("quad %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
+      for (int v = 0; v < 3; v++) line = {line, $sformatf(" %0d %0d %h", x[v], y[v], inv_w[v])};
+      // unclipped vertices carry the barycentrics (0, 0), (1, 0) and (0, 1)
+      line = {line, " 00000000 00000000 3f800000 00000000 00000000 3f800000"};
+      for (int p = 0; p < 4; p++)
+      for (int k = 0; k < 2; k++) line = {line, $sformatf(" %h", d.bary[p][k])};
+      $fdisplay(file, line);
+      quads++;
+    end
+    $fdisplay(file, "end %0d", quads);
+    $fclose(file);
+  endfunction
+
   task check_epoch_and_counters();
     logic [31:0] value;
     bit any_abort = 0;
@@ -538,6 +612,7 @@ class fsn_tb_env;
     check_dispatches();
     check_epoch_and_counters();
     if (check_updates_enabled) check_updates();
+    if (bary_dump != "") dump_barycentrics(bary_dump);
     foreach (dram.violations[i]) fail({"AXI: ", dram.violations[i]});
     if (dram.read_error_at > 0 || dram.write_error_at > 0)
       if (!dram.error_sent) fail("the injected AXI error response was never given");

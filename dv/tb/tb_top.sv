@@ -290,6 +290,7 @@ module tb_top;
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
     void'($value$plusargs("REVERSE_X=%d", env.reverse_quad_x));
     void'($value$plusargs("REVERSE_Y=%d", env.reverse_quad_y));
+    void'($value$plusargs("BARY_DUMP=%s", env.bary_dump));
     void'($value$plusargs("AGE_LIMIT=%d", env.age_limit));
     void'($value$plusargs("REVERSE_HOLD=%d", env.reverse_hold));
     if (test == "backpressure") begin

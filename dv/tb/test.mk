@@ -49,3 +49,8 @@ REVERSE_ARGS := +TEST=depth +REVERSE_X=0 +REVERSE_Y=0 +AGE_LIMIT=4000 +REVERSE_H
 tb_reverse_depth_large_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_large
 tb_reverse_depth_small_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_small
 
+# barycentrics of every dispatched quad against float64, after the run
+BARY_TESTS := $(filter-out regs,$(TB_QUICK)) signature reverse_depth
+$(foreach test,$(BARY_TESTS),$(foreach build,large small,\
+  $(eval tb_$(test)_$(build)_ARGS += +BARY_DUMP=bary.txt)\
+  $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
