@@ -215,6 +215,7 @@ endclass
 class fsn_tb_apb;
   virtual fsn_tb_if vif;
   int waits;
+  longint unsigned setup_cycle;
   semaphore lock = new(1);
 
   function new(virtual fsn_tb_if vif);
@@ -234,6 +235,7 @@ class fsn_tb_apb;
         pprot: 3'b000
     };
     @(posedge vif.clk);
+    setup_cycle = vif.cycle;
     vif.apb_req.penable <= 1'b1;
     waits = 0;
     do begin
@@ -256,5 +258,79 @@ class fsn_tb_apb;
     logic [31:0] unused;
     bit slverr;
     access (1, address, data, 4'hF, unused, slverr);
+  endtask
+endclass
+
+// AXI traffic as the DRAM accounting counts it, with the clock of each event
+typedef struct {
+  longint unsigned cycle;
+  longint unsigned read_bytes;
+  longint unsigned write_bytes;
+  longint unsigned read_bursts;
+  longint unsigned write_bursts;
+  longint unsigned access_time;
+} tb_dram_totals_t;
+
+class fsn_tb_axi_monitor;
+  virtual fsn_tb_if vif;
+  int unsigned t_rp = 15000;
+  int unsigned t_rcd = 15000;
+  int unsigned t_ac = 5000;
+  int unsigned t_ck = 5000;
+  int unsigned width_log2 = 2;
+  tb_dram_totals_t totals;
+  tb_dram_totals_t history[$];
+  bit stop;
+
+  function new(virtual fsn_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  // access time of one burst, equation (4) of the display-processor paper
+  function longint unsigned burst_time(int len);
+    longint unsigned transfers = 16 * (longint'(len) + 1) / (1 << width_log2);
+    return longint'(t_rp) + t_rcd + t_ac + 2 * longint'(t_ck) + longint'(t_ck) * transfers / 2;
+  endfunction
+
+  // the totals of every event up to and including the cycle
+  function tb_dram_totals_t totals_at(longint unsigned cycle);
+    tb_dram_totals_t none;
+    none = '{default: 0};
+    for (int i = history.size() - 1; i >= 0; i--) if (history[i].cycle <= cycle) return history[i];
+    return none;
+  endfunction
+
+  task run();
+    while (!stop) begin
+      bit any = 0;
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) begin
+        totals = '{default: 0};
+        history.delete();
+        continue;
+      end
+      if (vif.axi_req.ar_valid === 1'b1 && vif.axi_rsp.ar_ready === 1'b1) begin
+        totals.read_bursts++;
+        totals.access_time += burst_time(vif.axi_req.ar.len);
+        any = 1;
+      end
+      if (vif.axi_req.aw_valid === 1'b1 && vif.axi_rsp.aw_ready === 1'b1) begin
+        totals.write_bursts++;
+        totals.access_time += burst_time(vif.axi_req.aw.len);
+        any = 1;
+      end
+      if (vif.axi_rsp.r_valid === 1'b1 && vif.axi_req.r_ready === 1'b1) begin
+        totals.read_bytes += 16;
+        any = 1;
+      end
+      if (vif.axi_req.w_valid === 1'b1 && vif.axi_rsp.w_ready === 1'b1) begin
+        totals.write_bytes += $countones(vif.axi_req.w.strb);
+        any = 1;
+      end
+      if (any) begin
+        totals.cycle = vif.cycle;
+        history.push_back(totals);
+      end
+    end
   endtask
 endclass

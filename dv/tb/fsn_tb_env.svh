@@ -21,6 +21,25 @@ localparam logic [11:0] REG_LOG_HEAD = 12'h040;
 localparam logic [11:0] REG_LOG_INFO_LO = 12'h044;
 localparam logic [11:0] REG_LOG_INFO_HI = 12'h048;
 localparam logic [11:0] REG_EVENT_0 = 12'h100;
+localparam logic [11:0] REG_READ_BYTES_LO = 12'h200;
+localparam logic [11:0] REG_WRITE_BYTES_LO = 12'h208;
+localparam logic [11:0] REG_ACCESS_TIME_LO = 12'h210;
+localparam logic [11:0] REG_READ_BURSTS = 12'h218;
+localparam logic [11:0] REG_WRITE_BURSTS = 12'h21C;
+localparam logic [11:0] REG_DRAM_T_RP = 12'h240;
+localparam logic [11:0] REG_DRAM_T_RCD = 12'h244;
+localparam logic [11:0] REG_DRAM_T_AC = 12'h248;
+localparam logic [11:0] REG_DRAM_T_CK = 12'h24C;
+localparam logic [11:0] REG_DRAM_WIDTH = 12'h250;
+localparam logic [11:0] REG_DRAM_COUNTERS[7] = '{
+    12'h200,
+    12'h204,
+    12'h208,
+    12'h20C,
+    12'h210,
+    12'h214,
+    12'h218
+};
 
 class fsn_tb_env;
   virtual fsn_tb_if vif;
@@ -35,6 +54,9 @@ class fsn_tb_env;
   fsn_tb_shader shader;
   fsn_tb_dram dram;
   fsn_tb_updates updates;
+  fsn_tb_axi_monitor axi_monitor;
+  bit check_dram_enabled = 1;
+  tb_dram_totals_t dram_at_pass[$];
   fsn_cfg_t cfg = FSN_CFG;
   bit check_updates_enabled = 1;
   int reverse_quad_x = -1;
@@ -64,6 +86,7 @@ class fsn_tb_env;
     model = new();
     apb = new(vif);
     dram = new(vif, knobs);
+    axi_monitor = new(vif);
   endfunction
 
   function void fail(string what);
@@ -105,6 +128,8 @@ class fsn_tb_env;
       dram.run();
       shader.run();
       monitor.run();
+      axi_monitor.run();
+      watch_passes();
     join_none
   endtask
 
@@ -114,6 +139,107 @@ class fsn_tb_env;
     apb.write(REG_POOL_CHUNKS, scene.pool_chunks);
     apb.write(REG_IRQ_ENABLE, 32'hF);
     if (age_limit > 0) apb.write(REG_AGE_LIMIT, age_limit);
+    program_dram_timing();
+  endtask
+
+  // DRAM timing other than the reset values, before any traffic
+  task program_dram_timing();
+    axi_monitor.t_rp = $urandom_range(1, 65535);
+    axi_monitor.t_rcd = $urandom_range(1, 65535);
+    axi_monitor.t_ac = $urandom_range(1, 65535);
+    axi_monitor.t_ck = $urandom_range(1, 65535);
+    axi_monitor.width_log2 = $urandom_range(0, 3);
+    apb.write(REG_DRAM_T_RP, axi_monitor.t_rp);
+    apb.write(REG_DRAM_T_RCD, axi_monitor.t_rcd);
+    apb.write(REG_DRAM_T_AC, axi_monitor.t_ac);
+    apb.write(REG_DRAM_T_CK, axi_monitor.t_ck);
+    apb.write(REG_DRAM_WIDTH, axi_monitor.width_log2);
+  endtask
+
+  // The counters take their inputs through registers, so a read must equal the
+  // testbench's totals at one of the few clocks before its setup phase.
+  task check_dram_register(logic [11:0] address, bit wide, string what, int pass_index);
+    logic [31:0] lo, hi = 0;
+    longint unsigned value, setup, expected[$];
+    apb.read(address, lo);
+    setup = apb.setup_cycle;
+    if (wide) apb.read(address + 4, hi);
+    value = {hi[15:0], lo};
+    for (int back = 0; back <= 6; back++) begin
+      tb_dram_totals_t t = axi_monitor.totals_at(setup - back);
+      longint unsigned counted = address == REG_READ_BYTES_LO ? t.read_bytes :
+          address == REG_WRITE_BYTES_LO ? t.write_bytes :
+          address == REG_ACCESS_TIME_LO ? t.access_time :
+          address == REG_READ_BURSTS ? t.read_bursts : t.write_bursts;
+      if (!wide) counted = counted & 64'hFFFF_FFFF;
+      if (counted == value) return;
+      expected.push_back(counted);
+    end
+    fail($sformatf(
+         "%s %0d at pass %0d (read at cycle %0d), expected %0d to %0d",
+         what,
+         value,
+         pass_index,
+         setup,
+         expected[$],
+         expected[0]
+         ));
+  endtask
+
+  task check_dram(int pass_index);
+    if (!check_dram_enabled) return;
+    check_dram_register(REG_READ_BYTES_LO, 1, "READ_BYTES", pass_index);
+    check_dram_register(REG_WRITE_BYTES_LO, 1, "WRITE_BYTES", pass_index);
+    check_dram_register(REG_ACCESS_TIME_LO, 1, "ACCESS_TIME", pass_index);
+    check_dram_register(REG_READ_BURSTS, 0, "READ_BURSTS", pass_index);
+    check_dram_register(REG_WRITE_BURSTS, 0, "WRITE_BURSTS", pass_index);
+  endtask
+
+  // The next pass begins only after the final render of the one before, so
+  // the counters are checked and a pass's traffic is taken at each begin.
+  task watch_passes();
+    int seen = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (model.passes.size() < seen) begin
+        seen = 0;
+        dram_at_pass.delete();
+      end
+      if (model.passes.size() > seen) begin
+        seen = model.passes.size();
+        dram_at_pass.push_back(axi_monitor.totals);
+        check_dram(seen - 1);
+      end
+    end
+  endtask
+
+  task finish_dram();
+    logic [31:0] value;
+    tb_dram_totals_t previous = '{default: 0};
+    if (!check_dram_enabled) return;
+    check_dram(model.passes.size());
+    dram_at_pass.push_back(axi_monitor.totals);
+    $display("DRAM timing t_RP %0d t_RCD %0d t_AC %0d t_CK %0d, %0d bytes wide", axi_monitor.t_rp,
+             axi_monitor.t_rcd, axi_monitor.t_ac, axi_monitor.t_ck, 1 << axi_monitor.width_log2);
+    foreach (dram_at_pass[i]) begin
+      if (i > 0)
+        $display(
+            "pass %0d: %0d bytes read, %0d written, %0d and %0d bursts, access time %0d",
+            i - 1,
+            dram_at_pass[i].read_bytes - previous.read_bytes,
+            dram_at_pass[i].write_bytes - previous.write_bytes,
+            dram_at_pass[i].read_bursts - previous.read_bursts,
+            dram_at_pass[i].write_bursts - previous.write_bursts,
+            dram_at_pass[i].access_time - previous.access_time
+        );
+      previous = dram_at_pass[i];
+    end
+    apb.write(REG_CONTROL, 32'h5);
+    foreach (REG_DRAM_COUNTERS[i]) begin
+      apb.read(REG_DRAM_COUNTERS[i], value);
+      if (value != 0)
+        fail($sformatf("register %h reads %h after COUNTER_CLEAR", REG_DRAM_COUNTERS[i], value));
+    end
   endtask
 
   task run_streams();
@@ -214,7 +340,10 @@ class fsn_tb_env;
   task check_log_overflow();
     logic [31:0] head;
     apb.read(REG_LOG_HEAD, head);
-    if (head[17]) fail("the error log overflowed, so entries may be missing");
+    // Returns of reclaimed tags come in bursts from one source, and the log
+    // drops a report that finds its source's capture register still full.
+    if (head[17] && tolerate_reclaimed_tags) $display("the error log overflowed");
+    else if (head[17]) fail("the error log overflowed, so entries may be missing");
   endtask
 
   function bit entry_matches(ref_err_t x, tb_log_entry_t e);
@@ -613,6 +742,7 @@ class fsn_tb_env;
     check_epoch_and_counters();
     if (check_updates_enabled) check_updates();
     if (bary_dump != "") dump_barycentrics(bary_dump);
+    finish_dram();
     foreach (dram.violations[i]) fail({"AXI: ", dram.violations[i]});
     if (dram.read_error_at > 0 || dram.write_error_at > 0)
       if (!dram.error_sent) fail("the injected AXI error response was never given");
