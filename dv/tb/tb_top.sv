@@ -5,8 +5,13 @@ module tb_top;
   import fsn_tb_cmd_pkg::*;
   import fsn_tb_pkg::*;
 
+  // The reset falls before the first clock edge, so that its asynchronous
+  // assertion is seen also when the design starts in random two-state values.
   logic clk = 0;
-  always #1 clk = ~clk;
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   fsn_tb_if vif (.clk(clk));
 
@@ -275,7 +280,7 @@ module tb_top;
 
   initial begin
     string test, name;
-    vif.rst_n = 0;
+    vif.rst_n = 1;
     vif.cmd_valid = 0;
     vif.vertex_valid = 0;
     vif.ret_valid = '0;
@@ -300,6 +305,7 @@ module tb_top;
       env.knobs.ret_gap = 70;
       env.knobs.axi_stall = 60;
     end
+    #1;
     first_cycle_access(env);
     if (test == "regs") begin
       check_registers(env);

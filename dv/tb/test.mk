@@ -54,3 +54,10 @@ BARY_TESTS := $(filter-out regs,$(TB_QUICK)) signature reverse_depth
 $(foreach test,$(BARY_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_$(build)_ARGS += +BARY_DUMP=bary.txt)\
   $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
+
+# scenes from a random start state of the design
+RANDOM_START_TESTS := smoke depth reset backpressure
+$(foreach test,$(RANDOM_START_TESTS),$(eval $(call tb_test,$(test)_random_start,TESTS))\
+  $(foreach build,large small,$(eval tb_$(test)_random_start_$(build)_ARGS := +TEST=$(test) \
+    +NAME=tb_$(test)_random_start_$(build) $$(SIM_RANDOM_START) +BARY_DUMP=bary.txt)\
+  $(eval tb_$(test)_random_start_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
