@@ -56,6 +56,8 @@ class fsn_tb_env;
   fsn_tb_updates updates;
   fsn_tb_axi_monitor axi_monitor;
   bit check_dram_enabled = 1;
+  bit dram_extreme;
+  int stimulus_shift;
   tb_dram_totals_t dram_at_pass[$];
   fsn_cfg_t cfg = FSN_CFG;
   bit check_updates_enabled = 1;
@@ -140,15 +142,28 @@ class fsn_tb_env;
     apb.write(REG_IRQ_ENABLE, 32'hF);
     if (age_limit > 0) apb.write(REG_AGE_LIMIT, age_limit);
     program_dram_timing();
+    // draws that move the stimulus timing of the streams started after this
+    repeat (stimulus_shift) void'($urandom);
   endtask
 
-  // DRAM timing other than the reset values, before any traffic
+  // DRAM timing other than the reset values, before any traffic. The values
+  // come from a hash of the test name rather than the random generator, to
+  // leave the stimulus of the run as it was.
   task program_dram_timing();
-    axi_monitor.t_rp = $urandom_range(1, 65535);
-    axi_monitor.t_rcd = $urandom_range(1, 65535);
-    axi_monitor.t_ac = $urandom_range(1, 65535);
-    axi_monitor.t_ck = $urandom_range(1, 65535);
-    axi_monitor.width_log2 = $urandom_range(0, 3);
+    int unsigned value[5];
+    int unsigned h = 32'h811C_9DC5;
+    foreach (name[i]) h = (h ^ name[i]) * 32'h0100_0193;
+    foreach (value[i]) begin
+      h ^= h << 13;
+      h ^= h >> 17;
+      h ^= h << 5;
+      value[i] = h;
+    end
+    axi_monitor.t_rp = dram_extreme ? 65535 : 1 + value[0] % 20000;
+    axi_monitor.t_rcd = dram_extreme ? 65535 : 1 + value[1] % 20000;
+    axi_monitor.t_ac = dram_extreme ? 65535 : 1 + value[2] % 20000;
+    axi_monitor.t_ck = dram_extreme ? 65535 : 1 + value[3] % 20000;
+    axi_monitor.width_log2 = dram_extreme ? 0 : value[4] % 4;
     apb.write(REG_DRAM_T_RP, axi_monitor.t_rp);
     apb.write(REG_DRAM_T_RCD, axi_monitor.t_rcd);
     apb.write(REG_DRAM_T_AC, axi_monitor.t_ac);

@@ -298,6 +298,8 @@ module tb_top;
     void'($value$plusargs("BARY_DUMP=%s", env.bary_dump));
     void'($value$plusargs("AGE_LIMIT=%d", env.age_limit));
     void'($value$plusargs("REVERSE_HOLD=%d", env.reverse_hold));
+    env.dram_extreme = $test$plusargs("DRAM_EXTREME");
+    void'($value$plusargs("STIMULUS_SHIFT=%d", env.stimulus_shift));
     if (test == "backpressure") begin
       env.knobs.cmd_gap = 60;
       env.knobs.vertex_gap = 60;

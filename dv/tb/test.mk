@@ -61,3 +61,15 @@ $(foreach test,$(RANDOM_START_TESTS),$(eval $(call tb_test,$(test)_random_start,
   $(foreach build,large small,$(eval tb_$(test)_random_start_$(build)_ARGS := +TEST=$(test) \
     +NAME=tb_$(test)_random_start_$(build) $$(SIM_RANDOM_START) +BARY_DUMP=bary.txt)\
   $(eval tb_$(test)_random_start_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
+
+# DRAM accounting with every timing register at its largest value and a
+# one-byte bus, where one burst's access time passes 2^20
+$(eval $(call tb_test,dram_extreme,TESTS))
+tb_dram_extreme_large_ARGS := +TEST=list +NAME=tb_dram_extreme_large +DRAM_EXTREME
+tb_dram_extreme_small_ARGS := +TEST=list +NAME=tb_dram_extreme_small +DRAM_EXTREME
+
+# the malformed scene with its stream timing moved, so that a stray DRAW's
+# one-cycle abort_o meets the last vertex of the pass before it
+$(eval $(call tb_test,malformed_shifted,TESTS))
+tb_malformed_shifted_large_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_large +STIMULUS_SHIFT=5
+tb_malformed_shifted_small_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_small +STIMULUS_SHIFT=5

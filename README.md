@@ -109,12 +109,18 @@ each step, and their versions, are listed in `tools/README.rst`.
   but no equivalence proof finished within 20 minutes on these units, so the two rows stay out
   of `make mutants` until one does. Two other survivors are waived with their reasons, and M21
   left the table when a timing fix removed its line.
-- Line and branch coverage are not measured yet, and random-initial-state runs are made only by
-  hand in some unit tests.
+- Line and branch coverage are not measured yet. Random-initial-state runs are made by four
+  top-level tests (`tb_*_random_start_*`) and by hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
   (`make regress` holds 25 seeds of the fuzz test).
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
+- `tb_dram_extreme_*` fails: with every DRAM timing register at 65,535 and a one-byte bus,
+  `ACCESS_TIME` falls short of the access-time model by a multiple of 2^19 (36 x 2^19 in the
+  large build, 61 x 2^19 in the small one). The bytes and bursts match.
+- `tb_malformed_shifted_large` fails: the last vertex of a pass, accepted in the one-cycle
+  `abort_o` of a stray `DRAW` after that pass's `PASS_END`, is kept rather than dropped, so the
+  pass renders where the specification expects `ERR_VERTEX_COUNT` and an abort.
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
   the wait for earlier header writes still passed its tests.
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
