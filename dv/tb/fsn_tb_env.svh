@@ -31,6 +31,7 @@ localparam logic [11:0] REG_DRAM_T_RCD = 12'h244;
 localparam logic [11:0] REG_DRAM_T_AC = 12'h248;
 localparam logic [11:0] REG_DRAM_T_CK = 12'h24C;
 localparam logic [11:0] REG_DRAM_WIDTH = 12'h250;
+localparam int POOL_ENTRY_SOURCE = 2;
 localparam logic [11:0] REG_DRAM_COUNTERS[7] = '{
     12'h200,
     12'h204,
@@ -79,6 +80,7 @@ class fsn_tb_env;
   ref_err_t injected[$];
   bit tolerate_reclaimed_tags;
   tb_log_entry_t log_entries[$];
+  int pool_entries;
 
   function new(virtual fsn_tb_if vif, string name);
     this.vif = vif;
@@ -366,6 +368,21 @@ class fsn_tb_env;
         ((x.info ^ e.info) & x.info_mask) == 0;
   endfunction
 
+  // A pool overflow during binning starts a partial render and aborts nothing.
+  // The binner logs it with the draw in info bits 33:18, so an entry is taken
+  // when that draw belongs to a pass that ended without an abort.
+  function bit pool_entry_allowed(tb_log_entry_t e);
+    int draw_id = e.info[33:18];
+    if (e.code != ERR_POOL_OVERFLOW && e.code != ERR_POOL_PRIMITIVE) return 0;
+    if (e.abort || e.source != POOL_ENTRY_SOURCE) return 0;
+    foreach (model.passes[p]) begin
+      if (model.passes[p].aborted || !model.passes[p].ended) continue;
+      foreach (model.passes[p].draws[d])
+      if (model.passes[p].draws[d].draw_id == 16'(draw_id)) return 1;
+    end
+    return 0;
+  endfunction
+
   task check_errors();
     ref_err_t expected[$] = model.expected_errors;
     bit used[];
@@ -379,6 +396,10 @@ class fsn_tb_env;
           found   = 1;
           break;
         end
+      end
+      if (!found && pool_entry_allowed(log_entries[i])) begin
+        pool_entries++;
+        found = 1;
       end
       // returns of quads whose tags an abort reclaimed are dropped and logged
       if (!found && tolerate_reclaimed_tags && log_entries[i].source == 5 &&
@@ -410,7 +431,7 @@ class fsn_tb_env;
 
   task check_irq();
     logic [31:0] irq_status;
-    bit any_error = model.expected_errors.size() + injected.size() > 0;
+    bit any_error = model.expected_errors.size() + injected.size() + pool_entries > 0;
     bit any_pass = 0, any_abort = 0;
     foreach (model.passes[p]) begin
       if (model.passes[p].aborted) any_abort = 1;
@@ -710,7 +731,8 @@ class fsn_tb_env;
           shader.dispatches.size());
     end
     foreach (model.notes[i]) $display("model: %s", model.notes[i]);
-    if (expect_error_bound) begin
+    // the idle bound holds after every logged error, not only the injected ones
+    if (expect_error_bound || log_entries.size() > 0) begin
       longint unsigned reference = dram.last_response_cycle > monitor.last_cmd_cycle ?
           dram.last_response_cycle : monitor.last_cmd_cycle;
       if (idle_cycle > reference + 10000)
