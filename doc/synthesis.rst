@@ -7,9 +7,11 @@ constraints are in ``syn/fsn.sdc``: the clock on ``clk_i``, 660 ps of input and 
 every other port, a BUFx2 driver on the inputs and a load of 2 fF on the outputs. The tool, its
 script and its options are described in ``tools/README.rst``.
 
-``make synth`` synthesizes the large and the small build of ``fsn_top`` (``rtl/fsn_large.f``,
-``rtl/fsn_small.f``) and then every unit alone, each unit from the large build under the same
-constraints. ``make synth-unit UNIT=fsn_tsched`` runs a single unit. Netlists and reports are
+``make synth`` synthesizes the large and the small build (the tops ``fsn_top_large`` and
+``fsn_top_small`` of ``rtl/fsn_large.f`` and ``rtl/fsn_small.f``) and then every unit alone, each
+unit from the large build under the same constraints. A unit takes the build's struct types as
+type parameters, so it is synthesized under a top that ``syn/unit_top.py`` writes into the build
+folder, with the unit's ports and the build's configuration and no logic of its own. ``make synth-unit UNIT=fsn_tsched`` runs a single unit. Netlists and reports are
 written to ``build/synth/NAME``, and the target ends with one table of all runs. These runs are
 not part of CI.
 
@@ -284,19 +286,19 @@ lists only four paths, so paths of other units that are late by less than 15 ps 
      - -317
      - partial products of a binary32 multiply
    * - ``fsn_cbe``
-     - 90,212
-     - 4,901
-     - 55,197
-     - 11
-     - -332
-     - ``retire_i`` to the color bank registers
+     - 161,157
+     - 4,981
+     - 62,677
+     - 41
+     - -310
+     - ``retire_i`` through the format conversion to the color bank registers
    * - ``fsn_wout``
-     - 38,994
-     - 10,365
-     - 6,599
-     - 1
-     - -293
-     - ``pass_i`` through the pitch product to the burst address
+     - 64,763
+     - 15,448
+     - 10,418
+     - 67
+     - -231
+     - ``pass_i`` through the load engine's beat shape to ``rd_data_ready_o``
    * - ``fsn_axi``
      - 22,004
      - 4,615

@@ -13,4 +13,4 @@ SIM_RANDOM_START = --two-state=random:$$seed --two-state-module $(TOP)
 # macros are in synthesis.
 MACRO_MODELS = $(sort $(wildcard $(MACRO_DIR)/*.sv))
 ELAB_MACROS = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
-elab_cmd = gatesyn lint --top $(TOP) --rules chip --no-latches $(ELAB_MACROS) -f $(1)
+elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches $(ELAB_MACROS) -f $(1)

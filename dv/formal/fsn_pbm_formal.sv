@@ -6,7 +6,7 @@ module fsn_pbm_formal
     input fsn_ctrl_t ctrl_i,
     input logic pbm_req_valid_i,
     input fsn_bin_req_t pbm_req_i,
-    input fsn_state_t [FSN_CFG.state_sets-1:0] state_i,
+    input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_pass_t pass_i,
     input logic wr_req_ready_i,
     input logic wr_data_ready_i,
@@ -81,6 +81,7 @@ module fsn_pbm_formal
   // allocator registers that a failed reservation must leave alone
   logic [255:0] alloc_state;
   logic decide_fail;
+  logic decide_first;
 
   assign alloc_state = 256'({
     dut.next_chunk_q,
@@ -101,11 +102,13 @@ module fsn_pbm_formal
     dut.previous_valid_q
   });
   assign decide_fail = dut.rsp_push && dut.rsp.fail && (dut.rsp.kind != PBM_FLUSH);
+  assign decide_first = dut.push_now && (dut.req_q.kind == PBM_TRIANGLE) && !dut.rsp.fail &&
+      dut.rsp.first;
 
   fsn_pbm_alloc_check u_check (
       .clk_i,
       .rst_ni,
-      .bin_i(ctrl_i.phase == PHASE_BIN),
+      .phase_i(ctrl_i.phase),
       .release_i(ctrl_i.pool_release),
       .abort_i(ctrl_i.abort),
       .idle_i(status.idle),
@@ -119,6 +122,7 @@ module fsn_pbm_formal
       .wr_req_i(wr_req),
       .wr_rsp_valid_i,
       .decide_fail_i(decide_fail),
+      .decide_first_i(decide_first),
       .pushes_i(dut.push_valid),
       .alloc_state_i(alloc_state)
   );

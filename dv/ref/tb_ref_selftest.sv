@@ -63,6 +63,14 @@ module tb_ref_selftest;
               "snap %h: %h, expected %h", xw, 24'(snap), expected[23:0]));
         continue;
       end
+      if (op == "blend") begin
+        check_blend_vector(line);
+        continue;
+      end
+      if (op == "clip" || op == "cut") begin
+        check_clip_vector(line);
+        continue;
+      end
       if ($sscanf(line, "%s %h %h %h", op, a, b, expected) != 4) begin
         check(0, {"unparsed line ", line});
         continue;
@@ -95,6 +103,154 @@ module tb_ref_selftest;
     $fclose(fd);
     check(lines > 1000, $sformatf("only %0d vector lines", lines));
     $display("vectors: %0d lines", lines);
+  endtask
+
+  function automatic longint signed_int(string word);
+    if (word.len() > 1 && word[0] == "-") return -longint'(word.substr(1, word.len() - 1).atoi());
+    return longint'(word.atoi());
+  endfunction
+
+  function automatic void split_words(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line[i];
+      if (c == " " || c == "\n" || c == "\t") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  // clipper and polygon cut against the independent script
+  task automatic check_clip_vector(string line);
+    string words[$];
+    ref_clip_out_t got;
+    int at = 1, sent, sign, ears, count;
+    string what;
+    split_words(line, words);
+    if (words[0] == "clip") begin
+      ref_vertex_t v[3];
+      fsn_state_t st = '0;
+      if (words.size() < 23) begin
+        check(0, {"unparsed line ", line});
+        return;
+      end
+      st.viewport_x = 14'(words[1].atohex());
+      st.viewport_y = 14'(words[2].atohex());
+      st.viewport_width = 14'(words[3].atohex());
+      st.viewport_height = 14'(words[4].atohex());
+      st.depth_near = words[5].atohex();
+      st.depth_far = words[6].atohex();
+      at = 7;
+      for (int i = 0; i < 3; i++) begin
+        v[i].x = words[at++].atohex();
+        v[i].y = words[at++].atohex();
+        v[i].z = words[at++].atohex();
+        v[i].w = words[at++].atohex();
+        v[i].handle = i;
+      end
+      got  = fsn_ref_clipper::clip(v, st);
+      what = $sformatf("clip %s %s %s %s", words[7], words[8], words[9], words[10]);
+    end else begin
+      ref_snap_vertex_t points[$];
+      int n = signed_int(words[1]);
+      at = 2;
+      for (int i = 0; i < n; i++) begin
+        ref_snap_vertex_t p;
+        p.x = signed_int(words[at++]);
+        p.y = signed_int(words[at++]);
+        p.z = 0;
+        p.inv_w = 0;
+        p.bary = '{0, 0};
+        points.push_back(p);
+      end
+      fsn_ref_clipper::cut(points, got);
+      what = $sformatf("cut of %0d vertices from %s %s", n, words[2], words[3]);
+    end
+    sent  = signed_int(words[at++]);
+    sign  = signed_int(words[at++]);
+    ears  = signed_int(words[at++]);
+    count = signed_int(words[at++]);
+    check(
+        (got.result == CLIP_SENT) == (sent == 1) && got.area_sign == sign &&
+              got.ears_failed == ears && got.triangles.size() == count,
+        $sformatf(
+        "%s: sent %0d sign %0d ears failed %0d, %0d triangles, expected %0d %0d %0d %0d",
+        what,
+        got.result == CLIP_SENT,
+        got.area_sign,
+        got.ears_failed,
+        got.triangles.size(),
+        sent,
+        sign,
+        ears,
+        count
+        ));
+    if (got.triangles.size() != count) return;
+    foreach (got.triangles[k]) begin
+      for (int i = 0; i < 3; i++) begin
+        ref_snap_vertex_t p = got.triangles[k].v[i];
+        bit same = p.x == signed_int(words[at]) && p.y == signed_int(words[at+1]);
+        at += 2;
+        if (words[0] == "clip") begin
+          same = same && p.z == words[at].atohex() && p.inv_w == words[at+1].atohex() &&
+              p.bary[0] == words[at+2].atohex() && p.bary[1] == words[at+3].atohex();
+          at += 4;
+        end
+        check(same, $sformatf(
+              "%s: triangle %0d vertex %0d (%0d, %0d) z %h rw %h bary %h %h",
+              what,
+              k,
+              i,
+              p.x,
+              p.y,
+              p.z,
+              p.inv_w,
+              p.bary[0],
+              p.bary[1]
+              ));
+      end
+    end
+    check(at == words.size(), $sformatf("%s: %0d words, %0d read", what, words.size(), at));
+  endtask
+
+  // one blended sample against the independent script
+  task automatic check_blend_vector(string line);
+    string words[$];
+    fsn_blend_target_t b = '0;
+    logic [31:0] constant[4];
+    logic [15:0] h[4];
+    logic [63:0] stored, expected, got;
+    fsn_color_format_e format;
+    int dither;
+    split_words(line, words);
+    if (words.size() != 19) begin
+      check(0, {"unparsed line ", line});
+      return;
+    end
+    format = fsn_color_format_e'(words[1].atoi());
+    b.enable = 1;
+    b.eq_rgb = fsn_blend_eq_e'(words[2].atoi());
+    b.eq_alpha = fsn_blend_eq_e'(words[3].atoi());
+    b.src_rgb = fsn_blend_factor_e'(words[4].atoi());
+    b.dst_rgb = fsn_blend_factor_e'(words[5].atoi());
+    b.src_alpha = fsn_blend_factor_e'(words[6].atoi());
+    b.dst_alpha = fsn_blend_factor_e'(words[7].atoi());
+    b.write_mask = 4'hF;
+    for (int c = 0; c < 4; c++) constant[c] = words[8+c].atohex();
+    for (int c = 0; c < 4; c++) h[c] = 16'(words[12+c].atohex());
+    stored = 64'(words[16].atohex());
+    if (words[16].len() > 8)
+      stored = {32'(words[16].substr(0, 7).atohex()), 32'(words[16].substr(8, 15).atohex())};
+    dither = int'(signed_int(words[17]));
+    expected = {32'(words[18].substr(0, 7).atohex()), 32'(words[18].substr(8, 15).atohex())};
+    got = fsn_ref_blend::blend(format, b, constant, h, stored, dither);
+    check(got == expected, $sformatf(
+          "blend %s %s: %h, expected %h", format.name(), b.eq_rgb.name(), got, expected));
   endtask
 
   // shared edges, each sample covered exactly once
@@ -271,6 +427,23 @@ module tb_ref_selftest;
       check(updates[key] == 1, $sformatf("sample %0d updated %0d times", key, updates[key]));
     end
     check(covered == 6 * 5 * 4, $sformatf("%0d samples updated", covered));
+    for (int y = 0; y < 5; y++) begin
+      for (int x = 0; x < 6; x++) begin
+        for (int s = 0; s < 4; s++) begin
+          ref_update_q log = model.sample_updates(0, x, y, s);
+          int key = (y * 6 + x) * 4 + s;
+          check(log.size() == 1, $sformatf(
+                "sample (%0d, %0d, %0d) has %0d records", x, y, s, log.size()));
+          if (log.size() != 1) continue;
+          check(
+              log[0].draw_id == 3 && log[0].triangle inside {0, 1} && log[0].depth_write &&
+                    log[0].color_write && !log[0].stencil_write &&
+                    log[0].depth == model.passes[0].depth[key] &&
+                    log[0].color[0] == model.passes[0].color[0][key],
+              $sformatf("record of sample (%0d, %0d, %0d)", x, y, s));
+        end
+      end
+    end
     check(model.passes[0].depth[0] == 32'h0080_0000, $sformatf(
           "depth %h at z 0.5", model.passes[0].depth[0]));
     model.target_bytes(model.passes[0], 0, bytes);
@@ -328,6 +501,198 @@ module tb_ref_selftest;
         "two passes aborted, one ended");
   endtask
 
+  // pool errors are allowed any number of times on small pools only
+  task automatic run_model_pool(int unsigned chunks, bit overflow, bit one_primitive);
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_blend_target_t blend = '0;
+    ref_vertex_t v;
+    bit seen_overflow = 0, seen_primitive = 0;
+    logic [31:0] corners_x[3] = '{32'hBF80_0000, 32'h3F80_0000, 32'hBF80_0000};
+    logic [31:0] corners_y[3] = '{32'hBF80_0000, 32'hBF80_0000, 32'h3F80_0000};
+    model.pool_chunks = chunks;
+    model.tile_size = 16;
+    d.target_enable = 4'b0001;
+    d.width = 200;
+    d.height = 200;
+    d.target[0].pitch = 800;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(viewport_packet(0, 0, 200, 200, 32'h0, 32'h3F80_0000));
+    packets.push_back(raster_packet(CULL_NONE, 1, 0));
+    blend.write_mask = 4'hF;
+    packets.push_back(blend_target_packet(0, blend));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 16'd5, 16'd5, 3));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    for (int i = 0; i < 3; i++) begin
+      v.x = corners_x[i];
+      v.y = corners_y[i];
+      v.z = 32'h3F00_0000;
+      v.w = 32'h3F80_0000;
+      v.handle = i;
+      v.last = i == 2;
+      v.seq = 5;
+      model.push_vertex(v, 0);
+    end
+    model.finish();
+    foreach (model.expected_errors[i]) begin
+      ref_err_t e = model.expected_errors[i];
+      check(e.repeats && e.optional && !e.abort, $sformatf("pool entry %s", e.code.name()));
+      if (e.code == ERR_POOL_OVERFLOW) seen_overflow = 1;
+      if (e.code == ERR_POOL_PRIMITIVE) seen_primitive = 1;
+    end
+    check(seen_overflow == overflow && seen_primitive == one_primitive, $sformatf(
+          "pool of %0d chunks: overflow %0d primitive %0d, expected %0d %0d (bound %0d chunks)",
+          chunks,
+          seen_overflow,
+          seen_primitive,
+          overflow,
+          one_primitive,
+          model.passes[0].buffer_chunks
+          ));
+    check(model.passes[0].tile_entries == 13 * 13, $sformatf(
+          "%0d tile entries", model.passes[0].tile_entries));
+    check(model.epochs_exact() == !(overflow || one_primitive), "epochs exact");
+  endtask
+
+  // a triangle behind the eye at one vertex: sub-triangles cover each sample
+  // once and their barycentrics match the original triangle's
+  task automatic run_model_clip();
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_blend_target_t blend = '0;
+    ref_vertex_t v;
+    real cx[3] = '{-0.6, 0.8, 0.1}, cy[3] = '{-0.7, -0.3, 0.6}, cz[3] = '{0.3, 0.5, 0.2};
+    real cw[3] = '{1.0, 2.0, -0.5};
+    int records[int];
+    int checked = 0;
+    d.target_enable = 4'b0001;
+    d.width = 64;
+    d.height = 64;
+    d.target[0].pitch = 256;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(viewport_packet(0, 0, 64, 64, 32'h0, 32'h3F80_0000));
+    packets.push_back(raster_packet(CULL_NONE, 1, 0));
+    blend.write_mask = 4'hF;
+    packets.push_back(blend_target_packet(0, blend));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 16'd9, 16'd9, 3));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    for (int i = 0; i < 3; i++) begin
+      v.x = real_to_f32_signed(cx[i]);
+      v.y = real_to_f32_signed(cy[i]);
+      v.z = real_to_f32_signed(cz[i]);
+      v.w = real_to_f32_signed(cw[i]);
+      v.handle = 32'h40 + i;
+      v.last = i == 2;
+      v.seq = 9;
+      model.push_vertex(v, 0);
+    end
+    model.finish();
+    check(model.counts.needs_clip == 1 && model.expected_errors.size() == 0, $sformatf(
+          "clipped triangle: %0d to the clipper, %0d errors",
+          model.counts.needs_clip,
+          model.expected_errors.size()
+          ));
+    check(model.quads.size() > 20, $sformatf("%0d quads of the clipped triangle", model.quads.size()
+          ));
+    foreach (model.passes[0].log[i]) records[model.passes[0].log[i].sample_key]++;
+    foreach (records[key])
+      check(records[key] == 1, $sformatf("sample %0d covered %0d times", key, records[key]));
+    foreach (model.quads[key]) begin
+      ref_quad_t q = model.quads[key];
+      check(q.handle == '{32'h40, 32'h41, 32'h42}, {"handles of quad ", key});
+      for (int p = 0; p < 4; p++) begin
+        real nx = (real'(2 * (2 * q.quad_x + p % 2) + 1) - 64.0) / 64.0;
+        real ny = (real'(2 * (2 * q.quad_y + p / 2) + 1) - 64.0) / 64.0;
+        real b[3];
+        if (!q.inside_triangle[p]) continue;
+        original_bary(cx, cy, cw, nx, ny, b);
+        for (int k = 0; k < 2; k++) begin
+          real got = f32_to_real(q.bary[p][k]);
+          check(
+              (got - b[k+1] < 0.0 ? b[k+1] - got : got - b[k+1]) < 2.0e-3, $sformatf(
+              "quad %s pixel %0d barycentric %0d: %f, original triangle %f", key, p, k, got, b[k+1]
+              ));
+        end
+        checked++;
+      end
+    end
+    check(checked > 50, $sformatf("%0d clipped pixels checked", checked));
+  endtask
+
+  // barycentrics in a clip-space triangle of the point seen at (nx, ny)
+  function automatic void original_bary(real x[3], real y[3], real w[3], real nx, real ny,
+                                        output real b[3]);
+    real m[3][3], r[3], det, sum;
+    for (int i = 0; i < 3; i++) m[i] = '{x[i], y[i], w[i]};
+    det = m[0][0] * (m[1][1] * m[2][2] - m[1][2] * m[2][1]) -
+        m[0][1] * (m[1][0] * m[2][2] - m[1][2] * m[2][0]) +
+        m[0][2] * (m[1][0] * m[2][1] - m[1][1] * m[2][0]);
+    // solve b * M = (nx, ny, 1) up to scale by Cramer's rule on the transpose
+    r = '{nx, ny, 1.0};
+    for (int k = 0; k < 3; k++) begin
+      real t[3][3];
+      for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) t[i][j] = (i == k) ? r[j] : m[i][j];
+      b[k] = (t[0][0] * (t[1][1] * t[2][2] - t[1][2] * t[2][1]) -
+              t[0][1] * (t[1][0] * t[2][2] - t[1][2] * t[2][0]) +
+              t[0][2] * (t[1][0] * t[2][1] - t[1][1] * t[2][0])) / det;
+    end
+    sum = b[0] + b[1] + b[2];
+    for (int k = 0; k < 3; k++) b[k] = b[k] / sum;
+  endfunction
+
+  function automatic logic [31:0] real_to_f32_signed(real value);
+    longint scaled = longint'(value * 1024.0 * 1024.0);
+    return f32_from_scaled(scaled, -20);
+  endfunction
+
+  // a PASS_END without its last swallows the next PASS_BEGIN
+  task automatic run_model_stretch();
+    fsn_ref_model model = new();
+    fsn_pass_t d = '0;
+    fsn_packet packets[$];
+    fsn_packet cut_end;
+    d.target_enable = 4'b0001;
+    d.width = 16;
+    d.height = 16;
+    d.target[0].pitch = 64;
+    cut_end = pass_end_packet();
+    cut_end.last[0] = 0;
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 1, 1, 3));
+    packets.push_back(cut_end);
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 2, 2, 3));
+    packets.push_back(pass_end_packet());
+    packets.push_back(pass_begin_packet(d));
+    packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 3, 3, 3));
+    packets.push_back(pass_end_packet());
+    foreach (packets[p])
+      foreach (packets[p].data[i]) model.push_word(packets[p].data[i], packets[p].last[i], 0);
+    check(model.expected_errors.size() == 2, $sformatf(
+          "%0d errors after a PASS_END without last, expected 2", model.expected_errors.size()));
+    if (model.expected_errors.size() == 2) begin
+      check(
+          model.expected_errors[0].code == ERR_LENGTH &&
+            model.expected_errors[0].info == {8'd0, 32'd2} && model.expected_errors[0].abort,
+          "PASS_END without last");
+      check(
+          model.expected_errors[1].code == ERR_PHASE &&
+            model.expected_errors[1].info == {8'd0, 32'd3} && !model.expected_errors[1].abort,
+          "DRAW of the swallowed pass");
+    end
+    check(
+        model.passes.size() == 2 && model.passes[0].aborted && !model.passes[1].aborted &&
+          model.passes[1].ended && model.passes[1].draws.size() == 1 &&
+          model.passes[1].draws[0].draw_id == 3,
+        "the pass after the swallowed one renders");
+  endtask
+
   initial begin
     string path;
     if (!$value$plusargs("VECTORS=%s", path)) path = "ref_vectors.txt";
@@ -339,6 +704,11 @@ module tb_ref_selftest;
     fsn_ref_planes::scaled_rule = 0;
     run_model_pass();
     run_model_errors();
+    run_model_stretch();
+    run_model_clip();
+    run_model_pool(256, 0, 0);
+    run_model_pool(3, 1, 1);
+    run_model_pool(4, 0, 0);
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS tb_ref_selftest");
     else $error("ref_selftest failed");

@@ -60,7 +60,7 @@ class fsn_tb_env;
   bit dram_extreme;
   int stimulus_shift;
   tb_dram_totals_t dram_at_pass[$];
-  fsn_cfg_t cfg = FSN_CFG;
+  fsn_cfg_t cfg = TB_CFG;
   bit check_updates_enabled = 1;
   int reverse_quad_x = -1;
   int reverse_quad_y = -1;

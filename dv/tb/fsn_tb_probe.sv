@@ -2,12 +2,13 @@ module fsn_tb_cbe_probe
   import fsn_pkg::*;
   import fsn_tb_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type retire_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [CFG.lanes-1:0] retire_valid_i,
-    input fsn_retire_t [CFG.lanes-1:0] retire_i,
+    input retire_t [CFG.lanes-1:0] retire_i,
     input logic [CFG.lanes-1:0] retire_ready_o,
     input logic tile_done_valid_i,
     input fsn_tile_done_t tile_done_i,
@@ -54,15 +55,17 @@ module fsn_tb_zs_probe
   import fsn_pkg::*;
   import fsn_tb_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type zs_req_t = logic,
+    parameter type zs_rsp_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic [CFG.lanes-1:0] zs_req_valid_i,
-    input fsn_zs_req_t [CFG.lanes-1:0] zs_req_i,
+    input zs_req_t [CFG.lanes-1:0] zs_req_i,
     input logic [CFG.lanes-1:0] zs_req_ready_o,
     input logic [CFG.lanes-1:0] zs_rsp_valid_o,
-    input fsn_zs_rsp_t [CFG.lanes-1:0] zs_rsp_o,
+    input zs_rsp_t [CFG.lanes-1:0] zs_rsp_o,
     input logic [CFG.lanes-1:0] zs_rsp_ready_i
 );
 

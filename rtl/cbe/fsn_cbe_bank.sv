@@ -1,7 +1,9 @@
 module fsn_cbe_bank
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    localparam int unsigned RTS = CFG.render_targets,
+    localparam int unsigned TILE_QUADS = CFG.tile_size * CFG.tile_size / 4,
     localparam int unsigned BankQuads = TILE_QUADS / CFG.lanes,
     localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads),
     localparam int unsigned WordWidth = 512
@@ -14,7 +16,7 @@ module fsn_cbe_bank
     input  logic      [$clog2(BankQuads)-1:0]                in_quad_i,
     input  coverage_t                                        in_mask_i,
     input  logic      [              RTS-1:0]                in_targets_i,
-    input  logic      [              RTS-1:0][          3:0] in_write_mask_i,
+    input  logic      [              RTS-1:0][         31:0] in_write_bits_i,
     input  logic      [              RTS-1:0][WordWidth-1:0] in_color_i,
     input  logic      [              RTS-1:0]                in_cleared_i,
     input  logic      [              RTS-1:0][         31:0] in_clear_value_i,
@@ -23,8 +25,10 @@ module fsn_cbe_bank
     output logic                                             done_buffer_o,
 
     input  logic                     read_valid_i,
+    input  logic                     read_write_i,
     input  logic                     read_buffer_i,
     input  logic [BankAddrWidth-1:0] read_addr_i,
+    input  logic [    WordWidth-1:0] read_wdata_i,
     output logic                     read_ready_o,
     output logic [    WordWidth-1:0] read_data_o,
 
@@ -42,7 +46,7 @@ module fsn_cbe_bank
   logic [$clog2(BankQuads)-1:0] quad_q;
   coverage_t mask_q;
   logic [RTS-1:0] pending_q;
-  logic [RTS-1:0][3:0] write_mask_q;
+  logic [RTS-1:0][31:0] write_bits_q;
   logic [RTS-1:0][WordWidth-1:0] color_q;
   logic [RTS-1:0] cleared_q;
   logic [RTS-1:0][31:0] clear_value_q;
@@ -76,12 +80,10 @@ module fsn_cbe_bank
   end
 
   // a full opaque update skips the read
-  assign full_write = (mask_q == '1) && (write_mask_q[target] == 4'hf);
+  assign full_write = (mask_q == '1) && (write_bits_q[target] == '1);
 
   for (genvar s = 0; s < QUAD_SAMPLES; s++) begin : g_sample
-    for (genvar c = 0; c < 4; c++) begin : g_channel
-      assign keep_bits[32*s+8*c+:8] = {8{mask_q[s] && write_mask_q[target][c]}};
-    end
+    assign keep_bits[32*s+:32] = {32{mask_q[s]}} & write_bits_q[target];
   end
 
   assign old_word = cleared_q[target] ? {QUAD_SAMPLES{clear_value_q[target]}} : ram_rdata[buffer_q];
@@ -95,7 +97,7 @@ module fsn_cbe_bank
       quad_q <= '0;
       mask_q <= '0;
       pending_q <= '0;
-      write_mask_q <= '0;
+      write_bits_q <= '0;
       color_q <= '0;
       cleared_q <= '0;
       clear_value_q <= '0;
@@ -107,7 +109,7 @@ module fsn_cbe_bank
             quad_q <= in_quad_i;
             mask_q <= in_mask_i;
             pending_q <= in_targets_i;
-            write_mask_q <= in_write_mask_i;
+            write_bits_q <= in_write_bits_i;
             color_q <= in_color_i;
             cleared_q <= in_cleared_i;
             clear_value_q <= in_clear_value_i;
@@ -138,7 +140,7 @@ module fsn_cbe_bank
       || ((state_q == BANK_IDLE) && in_valid_i && (in_targets_i == '0));
   assign done_buffer_o = (state_q == BANK_IDLE) ? in_buffer_i : buffer_q;
 
-  // ram port, shared with the write-out reads of the other buffer
+  // ram port, shared with the write-out reads and reload writes of the other buffer
   assign engine_req = (state_q == BANK_READ) || (state_q == BANK_MERGE);
   assign engine_we = (state_q == BANK_MERGE) || ((state_q == BANK_READ) && (full_write || cleared_q[target]));
   assign read_ready_o = !(engine_req && (read_buffer_i == buffer_q));
@@ -154,6 +156,9 @@ module fsn_cbe_bank
   assign ram_wdata = merged;
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
+    logic engine_owns;
+    assign engine_owns = engine_req && (buffer_q == 1'(b));
+
     fsn_ram_1rw #(
         .WIDTH(WordWidth),
         .DEPTH(RTS * BankQuads)
@@ -161,9 +166,9 @@ module fsn_cbe_bank
         .clk_i,
         .rst_ni,
         .req_i  (ram_req[b]),
-        .we_i   (engine_req && (buffer_q == 1'(b)) && ram_we),
-        .addr_i ((engine_req && (buffer_q == 1'(b))) ? ram_addr : read_addr_i),
-        .wdata_i(ram_wdata),
+        .we_i   (engine_owns ? ram_we : read_write_i),
+        .addr_i (engine_owns ? ram_addr : read_addr_i),
+        .wdata_i(engine_owns ? ram_wdata : read_wdata_i),
         .wmask_i(1'b1),
         .rdata_o(ram_rdata[b])
     );
@@ -172,7 +177,7 @@ module fsn_cbe_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_sel_q <= 1'b0;
-    end else if (read_valid_i && read_ready_o) begin
+    end else if (read_valid_i && read_ready_o && !read_write_i) begin
       read_sel_q <= read_buffer_i;
     end
   end

@@ -1,7 +1,7 @@
 module fsn_cfe
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG,
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type cmd_t = fsn_cmd_t,
     parameter type apb_req_t = fsn_apb_req_t,
     parameter type apb_rsp_t = fsn_apb_rsp_t
@@ -18,7 +18,7 @@ module fsn_cfe
     output logic draw_valid_o,
     output fsn_draw_t draw_o,
     input logic draw_ready_i,
-    output fsn_state_t [CFG.state_sets-1:0] state_o,
+    output fsn_state_t [STATE_SETS-1:0] state_o,
     input logic slot_release_valid_i,
     input slot_t slot_release_i,
     output fsn_ctrl_t ctrl_o,
@@ -30,7 +30,7 @@ module fsn_cfe
     input fsn_mem_stats_t mem_stats_i
 );
 
-  localparam int unsigned Slots = CFG.state_sets;
+  localparam int unsigned Slots = STATE_SETS;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned LogSources = ERR_SOURCES + 2;
   localparam int unsigned LogDepth = 16;
@@ -78,7 +78,11 @@ module fsn_cfe
   fsn_err_t seq_err;
   logic pass_done;
   logic abort_done;
+  logic partial;
+  fsn_events_t events;
   logic discard_q;
+  logic notice_pending_q;
+  logic notice_late_q;
   logic clear;
   logic unit_abort;
   logic end_handed;
@@ -217,19 +221,30 @@ module fsn_cfe
       .err_o(seq_err),
       .pass_done_o(pass_done),
       .abort_done_o(abort_done),
+      .partial_o(partial),
       .clear_o(clear)
   );
 
   // a discard that starts outside a running pass still tells the sources once
+  // one that starts while an abort drains is told after it, with a low cycle between, so that
+  // the sources see a new rise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       discard_q <= 1'b0;
+      notice_pending_q <= 1'b0;
+      notice_late_q <= 1'b0;
     end else begin
       discard_q <= discard;
+      notice_late_q <= notice_pending_q && !ctrl_o.abort;
+      if (discard && !discard_q && !in_pass && ctrl_o.abort) begin
+        notice_pending_q <= 1'b1;
+      end else if (!ctrl_o.abort) begin
+        notice_pending_q <= 1'b0;
+      end
     end
   end
 
-  assign abort_o   = ctrl_o.abort || (discard && !discard_q);
+  assign abort_o   = ctrl_o.abort || (discard && !discard_q) || notice_late_q;
 
   // error log
   assign log_valid = {seq_err_valid, parse_err_valid, err_valid_i};
@@ -257,11 +272,16 @@ module fsn_cfe
   );
 
   // counters
+  always_comb begin
+    events = events_i;
+    events.partial_render = events_i.partial_render || partial;
+  end
+
   fsn_cfe_counters u_counters (
       .clk_i,
       .rst_ni,
       .clear_i(counter_clear),
-      .events_i,
+      .events_i(events),
       .mem_stats_i,
       .t_rp_i(t_rp),
       .t_rcd_i(t_rcd),

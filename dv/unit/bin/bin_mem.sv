@@ -68,6 +68,8 @@ module bin_mem
   int peak_writes[WRITERS];
   longint total_bursts[WRITERS];
   longint total_beats[WRITERS];
+  longint total_reads = 0;
+  longint region_bursts[WRITERS][2];
   longint last_due[WRITERS];
 
   initial begin
@@ -114,6 +116,13 @@ module bin_mem
     return accepted[w].size() + landing[w].size();
   endfunction
 
+  function automatic bit mid_burst();
+    for (int w = 0; w < WRITERS; w++) begin
+      if (beat_count[w] != 0) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit idle();
     for (int w = 0; w < WRITERS; w++) begin
       if (outstanding_writes(w) != 0) return 0;
@@ -152,6 +161,7 @@ module bin_mem
           end
           accepted[w].push_back(item);
           total_bursts[w]++;
+          region_bursts[w][item.addr >= allow_base[1] && item.addr < allow_base[1] + allow_size[1]]++;
           total_beats[w] += item.beats;
           if (outstanding_writes(w) > peak_writes[w]) peak_writes[w] = outstanding_writes(w);
         end
@@ -192,6 +202,7 @@ module bin_mem
         item.addr  = longint'(rd_req_i.addr);
         item.beats = int'(rd_req_i.len) + 1;
         item.due   = now + pick(read_min, read_max);
+        total_reads++;
         for (int w = 0; w < WRITERS; w++) begin
           for (int k = 0; k < accepted[w].size(); k++) begin
             if (accepted[w][k].addr < item.addr + 16 * item.beats &&
