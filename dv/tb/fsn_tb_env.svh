@@ -31,7 +31,6 @@ localparam logic [11:0] REG_DRAM_T_RCD = 12'h244;
 localparam logic [11:0] REG_DRAM_T_AC = 12'h248;
 localparam logic [11:0] REG_DRAM_T_CK = 12'h24C;
 localparam logic [11:0] REG_DRAM_WIDTH = 12'h250;
-localparam int POOL_ENTRY_SOURCE = 2;
 localparam logic [11:0] REG_DRAM_COUNTERS[7] = '{
     12'h200,
     12'h204,
@@ -80,7 +79,7 @@ class fsn_tb_env;
   ref_err_t injected[$];
   bit tolerate_reclaimed_tags;
   tb_log_entry_t log_entries[$];
-  int pool_entries;
+  int repeated_entries;
 
   function new(virtual fsn_tb_if vif, string name);
     this.vif = vif;
@@ -368,21 +367,6 @@ class fsn_tb_env;
         ((x.info ^ e.info) & x.info_mask) == 0;
   endfunction
 
-  // A pool overflow during binning starts a partial render and aborts nothing.
-  // The binner logs it with the draw in info bits 33:18, so an entry is taken
-  // when that draw belongs to a pass that ended without an abort.
-  function bit pool_entry_allowed(tb_log_entry_t e);
-    int draw_id = e.info[33:18];
-    if (e.code != ERR_POOL_OVERFLOW && e.code != ERR_POOL_PRIMITIVE) return 0;
-    if (e.abort || e.source != POOL_ENTRY_SOURCE) return 0;
-    foreach (model.passes[p]) begin
-      if (model.passes[p].aborted || !model.passes[p].ended) continue;
-      foreach (model.passes[p].draws[d])
-      if (model.passes[p].draws[d].draw_id == 16'(draw_id)) return 1;
-    end
-    return 0;
-  endfunction
-
   task check_errors();
     ref_err_t expected[$] = model.expected_errors;
     bit used[];
@@ -391,15 +375,18 @@ class fsn_tb_env;
     foreach (log_entries[i]) begin
       bit found = 0;
       foreach (expected[j]) begin
-        if (!used[j] && entry_matches(expected[j], log_entries[i])) begin
+        if (!used[j] && !expected[j].repeats && entry_matches(expected[j], log_entries[i])) begin
           used[j] = 1;
           found   = 1;
           break;
         end
       end
-      if (!found && pool_entry_allowed(log_entries[i])) begin
-        pool_entries++;
-        found = 1;
+      // an entry that the model expects any number of times, such as a pool overflow
+      foreach (expected[j]) begin
+        if (!found && expected[j].repeats && entry_matches(expected[j], log_entries[i])) begin
+          repeated_entries++;
+          found = 1;
+        end
       end
       // returns of quads whose tags an abort reclaimed are dropped and logged
       if (!found && tolerate_reclaimed_tags && log_entries[i].source == 5 &&
@@ -431,8 +418,9 @@ class fsn_tb_env;
 
   task check_irq();
     logic [31:0] irq_status;
-    bit any_error = model.expected_errors.size() + injected.size() + pool_entries > 0;
+    bit any_error = injected.size() + repeated_entries > 0;
     bit any_pass = 0, any_abort = 0;
+    foreach (model.expected_errors[i]) if (!model.expected_errors[i].repeats) any_error = 1;
     foreach (model.passes[p]) begin
       if (model.passes[p].aborted) any_abort = 1;
       else if (model.passes[p].ended) any_pass = 1;
@@ -634,7 +622,8 @@ class fsn_tb_env;
         vertex_found = 1;
         break;
       end
-      if (!vertex_found) return 0;
+      // a clipped triangle's sub-triangles have vertices of their own
+      if (!vertex_found || fsn_ref_model::needs_clip(v, st)) return 0;
       inv_w[i] = f32_recip(v.w);
       x[i] = f32_to_fix_rne(f32_add(f32_mul(f32_mul(v.x, inv_w[i]), hw), cx), 8, FIX_W);
       y[i] = f32_to_fix_rne(f32_add(f32_mul(f32_mul(v.y, inv_w[i]), hh), cy), 8, FIX_W);
@@ -683,8 +672,14 @@ class fsn_tb_env;
     logic [31:0] value;
     bit any_abort = 0;
     apb.read(REG_LAST_EPOCH, value);
-    if (value[15:0] != 16'(model.epochs))
-      fail($sformatf("LAST_EPOCH %0d, expected %0d", value[15:0], model.epochs));
+    // every partial render takes an epoch of its own
+    if (model.epochs_exact() ? value[15:0] != 16'(model.epochs) : value[15:0] < 16'(model.epochs))
+      fail($sformatf(
+           "LAST_EPOCH %0d, expected %s%0d",
+           value[15:0],
+           model.epochs_exact() ? "" : "at least ",
+           model.epochs
+           ));
     foreach (model.passes[p]) if (model.passes[p].aborted) any_abort = 1;
     if (any_abort) return;
     check_counter(12'h138, model.counts.assembled, "tri_assembled");

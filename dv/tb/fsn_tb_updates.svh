@@ -330,9 +330,9 @@ class fsn_tb_updates;
   local function void compare_pass(ref_pass pass, bit color_only, string what);
     ref_update_t expected[int][$];
     tb_update_list_t observed[int];
+    string to_design[string], to_model[string];
     if (color_only && color_seq.exists(pass.index)) observed = color_seq[pass.index];
     if (!color_only && depth_seq.exists(pass.index)) observed = depth_seq[pass.index];
-    string to_design[string], to_model[string];
     foreach (pass.log[i])
     if (!color_only || pass.log[i].color_write)
       expected[pass.log[i].sample_key].push_back(pass.log[i]);
