@@ -21,6 +21,25 @@ localparam logic [11:0] REG_LOG_HEAD = 12'h040;
 localparam logic [11:0] REG_LOG_INFO_LO = 12'h044;
 localparam logic [11:0] REG_LOG_INFO_HI = 12'h048;
 localparam logic [11:0] REG_EVENT_0 = 12'h100;
+localparam logic [11:0] REG_READ_BYTES_LO = 12'h200;
+localparam logic [11:0] REG_WRITE_BYTES_LO = 12'h208;
+localparam logic [11:0] REG_ACCESS_TIME_LO = 12'h210;
+localparam logic [11:0] REG_READ_BURSTS = 12'h218;
+localparam logic [11:0] REG_WRITE_BURSTS = 12'h21C;
+localparam logic [11:0] REG_DRAM_T_RP = 12'h240;
+localparam logic [11:0] REG_DRAM_T_RCD = 12'h244;
+localparam logic [11:0] REG_DRAM_T_AC = 12'h248;
+localparam logic [11:0] REG_DRAM_T_CK = 12'h24C;
+localparam logic [11:0] REG_DRAM_WIDTH = 12'h250;
+localparam logic [11:0] REG_DRAM_COUNTERS[7] = '{
+    12'h200,
+    12'h204,
+    12'h208,
+    12'h20C,
+    12'h210,
+    12'h214,
+    12'h218
+};
 
 class fsn_tb_env;
   virtual fsn_tb_if vif;
@@ -34,6 +53,19 @@ class fsn_tb_env;
   fsn_tb_apb apb;
   fsn_tb_shader shader;
   fsn_tb_dram dram;
+  fsn_tb_updates updates;
+  fsn_tb_axi_monitor axi_monitor;
+  bit check_dram_enabled = 1;
+  bit dram_extreme;
+  int stimulus_shift;
+  tb_dram_totals_t dram_at_pass[$];
+  fsn_cfg_t cfg = TB_CFG;
+  bit check_updates_enabled = 1;
+  int reverse_quad_x = -1;
+  int reverse_quad_y = -1;
+  string bary_dump;
+  int age_limit;
+  int reverse_hold = 600;
 
   int failures;
   longint unsigned watchdog_cycles = 300000;
@@ -52,6 +84,7 @@ class fsn_tb_env;
   // failures are printed and kept, for tests that judge many streams by their share
   bit report_only;
   string failure_notes[$];
+  int repeated_entries;
 
   function new(virtual fsn_tb_if vif, string name);
     this.vif = vif;
@@ -61,6 +94,7 @@ class fsn_tb_env;
     model = new();
     apb = new(vif);
     dram = new(vif, knobs);
+    axi_monitor = new(vif);
   endfunction
 
   function void fail(string what);
@@ -92,6 +126,12 @@ class fsn_tb_env;
     shader.model = model;
     shader.bogus_returns = bogus_returns;
     shader.lost_percent = lost_percent;
+    if (reverse_quad_x >= 0) begin
+      shader.reverse_enable = 1;
+      shader.reverse_x = reverse_quad_x;
+      shader.reverse_y = reverse_quad_y;
+      shader.reverse_hold = reverse_hold;
+    end
     cmd.packets = scene.packets;
     vertex.items = scene.vertices;
     model.memory = scene.memory;
@@ -101,6 +141,8 @@ class fsn_tb_env;
       dram.run();
       shader.run();
       monitor.run();
+      axi_monitor.run();
+      watch_passes();
     join_none
   endtask
 
@@ -109,6 +151,121 @@ class fsn_tb_env;
     apb.write(REG_POOL_BASE_HI, 32'(scene.pool_base >> 32));
     apb.write(REG_POOL_CHUNKS, scene.pool_chunks);
     apb.write(REG_IRQ_ENABLE, 32'hF);
+    if (age_limit > 0) apb.write(REG_AGE_LIMIT, age_limit);
+    program_dram_timing();
+    // draws that move the stimulus timing of the streams started after this
+    repeat (stimulus_shift) void'($urandom);
+  endtask
+
+  // DRAM timing other than the reset values, before any traffic. The values
+  // come from a hash of the test name rather than the random generator, to
+  // leave the stimulus of the run as it was.
+  task program_dram_timing();
+    int unsigned value[5];
+    int unsigned h = 32'h811C_9DC5;
+    foreach (name[i]) h = (h ^ name[i]) * 32'h0100_0193;
+    foreach (value[i]) begin
+      h ^= h << 13;
+      h ^= h >> 17;
+      h ^= h << 5;
+      value[i] = h;
+    end
+    axi_monitor.t_rp = dram_extreme ? 65535 : 1 + value[0] % 20000;
+    axi_monitor.t_rcd = dram_extreme ? 65535 : 1 + value[1] % 20000;
+    axi_monitor.t_ac = dram_extreme ? 65535 : 1 + value[2] % 20000;
+    axi_monitor.t_ck = dram_extreme ? 65535 : 1 + value[3] % 20000;
+    axi_monitor.width_log2 = dram_extreme ? 0 : value[4] % 4;
+    apb.write(REG_DRAM_T_RP, axi_monitor.t_rp);
+    apb.write(REG_DRAM_T_RCD, axi_monitor.t_rcd);
+    apb.write(REG_DRAM_T_AC, axi_monitor.t_ac);
+    apb.write(REG_DRAM_T_CK, axi_monitor.t_ck);
+    apb.write(REG_DRAM_WIDTH, axi_monitor.width_log2);
+  endtask
+
+  // The counters take their inputs through registers, so a read must equal the
+  // testbench's totals at one of the few clocks before its setup phase.
+  task check_dram_register(logic [11:0] address, bit wide, string what, int pass_index);
+    logic [31:0] lo, hi = 0;
+    longint unsigned value, setup, expected[$];
+    apb.read(address, lo);
+    setup = apb.setup_cycle;
+    if (wide) apb.read(address + 4, hi);
+    value = {hi[15:0], lo};
+    for (int back = 0; back <= 6; back++) begin
+      tb_dram_totals_t t = axi_monitor.totals_at(setup - back);
+      longint unsigned counted = address == REG_READ_BYTES_LO ? t.read_bytes :
+          address == REG_WRITE_BYTES_LO ? t.write_bytes :
+          address == REG_ACCESS_TIME_LO ? t.access_time :
+          address == REG_READ_BURSTS ? t.read_bursts : t.write_bursts;
+      if (!wide) counted = counted & 64'hFFFF_FFFF;
+      if (counted == value) return;
+      expected.push_back(counted);
+    end
+    fail($sformatf(
+         "%s %0d at pass %0d (read at cycle %0d), expected %0d to %0d",
+         what,
+         value,
+         pass_index,
+         setup,
+         expected[$],
+         expected[0]
+         ));
+  endtask
+
+  task check_dram(int pass_index);
+    if (!check_dram_enabled) return;
+    check_dram_register(REG_READ_BYTES_LO, 1, "READ_BYTES", pass_index);
+    check_dram_register(REG_WRITE_BYTES_LO, 1, "WRITE_BYTES", pass_index);
+    check_dram_register(REG_ACCESS_TIME_LO, 1, "ACCESS_TIME", pass_index);
+    check_dram_register(REG_READ_BURSTS, 0, "READ_BURSTS", pass_index);
+    check_dram_register(REG_WRITE_BURSTS, 0, "WRITE_BURSTS", pass_index);
+  endtask
+
+  // The next pass begins only after the final render of the one before, so
+  // the counters are checked and a pass's traffic is taken at each begin.
+  task watch_passes();
+    int seen = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (model.passes.size() < seen) begin
+        seen = 0;
+        dram_at_pass.delete();
+      end
+      if (model.passes.size() > seen) begin
+        seen = model.passes.size();
+        dram_at_pass.push_back(axi_monitor.totals);
+        check_dram(seen - 1);
+      end
+    end
+  endtask
+
+  task finish_dram();
+    logic [31:0] value;
+    tb_dram_totals_t previous = '{default: 0};
+    if (!check_dram_enabled) return;
+    check_dram(model.passes.size());
+    dram_at_pass.push_back(axi_monitor.totals);
+    $display("DRAM timing t_RP %0d t_RCD %0d t_AC %0d t_CK %0d, %0d bytes wide", axi_monitor.t_rp,
+             axi_monitor.t_rcd, axi_monitor.t_ac, axi_monitor.t_ck, 1 << axi_monitor.width_log2);
+    foreach (dram_at_pass[i]) begin
+      if (i > 0)
+        $display(
+            "pass %0d: %0d bytes read, %0d written, %0d and %0d bursts, access time %0d",
+            i - 1,
+            dram_at_pass[i].read_bytes - previous.read_bytes,
+            dram_at_pass[i].write_bytes - previous.write_bytes,
+            dram_at_pass[i].read_bursts - previous.read_bursts,
+            dram_at_pass[i].write_bursts - previous.write_bursts,
+            dram_at_pass[i].access_time - previous.access_time
+        );
+      previous = dram_at_pass[i];
+    end
+    apb.write(REG_CONTROL, 32'h5);
+    foreach (REG_DRAM_COUNTERS[i]) begin
+      apb.read(REG_DRAM_COUNTERS[i], value);
+      if (value != 0)
+        fail($sformatf("register %h reads %h after COUNTER_CLEAR", REG_DRAM_COUNTERS[i], value));
+    end
   endtask
 
   task run_streams();
@@ -209,7 +366,10 @@ class fsn_tb_env;
   task check_log_overflow();
     logic [31:0] head;
     apb.read(REG_LOG_HEAD, head);
-    if (head[17]) fail("the error log overflowed, so entries may be missing");
+    // Returns of reclaimed tags come in bursts from one source, and the log
+    // drops a report that finds its source's capture register still full.
+    if (head[17] && tolerate_reclaimed_tags) $display("the error log overflowed");
+    else if (head[17]) fail("the error log overflowed, so entries may be missing");
   endtask
 
   function bit entry_matches(ref_err_t x, tb_log_entry_t e);
@@ -225,10 +385,17 @@ class fsn_tb_env;
     foreach (log_entries[i]) begin
       bit found = 0;
       foreach (expected[j]) begin
-        if (!used[j] && entry_matches(expected[j], log_entries[i])) begin
+        if (!used[j] && !expected[j].repeats && entry_matches(expected[j], log_entries[i])) begin
           used[j] = 1;
           found   = 1;
           break;
+        end
+      end
+      // an entry that the model expects any number of times, such as a pool overflow
+      foreach (expected[j]) begin
+        if (!found && expected[j].repeats && entry_matches(expected[j], log_entries[i])) begin
+          repeated_entries++;
+          found = 1;
         end
       end
       // returns of quads whose tags an abort reclaimed are dropped and logged
@@ -261,8 +428,9 @@ class fsn_tb_env;
 
   task check_irq();
     logic [31:0] irq_status;
-    bit any_error = model.expected_errors.size() + injected.size() > 0;
+    bit any_error = injected.size() + repeated_entries > 0;
     bit any_pass = 0, any_abort = 0;
+    foreach (model.expected_errors[i]) if (!model.expected_errors[i].repeats) any_error = 1;
     foreach (model.passes[p]) begin
       if (model.passes[p].aborted) any_abort = 1;
       else if (model.passes[p].ended) any_pass = 1;
@@ -436,12 +604,93 @@ class fsn_tb_env;
     end
   endtask
 
+  // The snapped triangle of a quad, from its vertices by handle and its draw's
+  // viewport, projected as the reference does.
+  function bit snapped_triangle(int pass_index, int draw_id, logic [31:0] handle[3],
+                                output longint x[3], output longint y[3],
+                                output logic [31:0] inv_w[3]);
+    fsn_state_t st;
+    bit draw_found = 0;
+    logic [31:0] hw, hh, cx, cy;
+    if (pass_index < 0 || pass_index >= model.passes.size()) return 0;
+    foreach (model.passes[pass_index].draws[i])
+    if (model.passes[pass_index].draws[i].draw_id == 16'(draw_id)) begin
+      st = model.passes[pass_index].draws[i].state;
+      draw_found = 1;
+    end
+    if (!draw_found) return 0;
+    hw = f32_from_scaled(wide_t'(st.viewport_width), -1);
+    hh = f32_from_scaled(wide_t'(st.viewport_height), -1);
+    cx = f32_from_scaled(2 * wide_t'(st.viewport_x) + wide_t'(st.viewport_width), -1);
+    cy = f32_from_scaled(2 * wide_t'(st.viewport_y) + wide_t'(st.viewport_height), -1);
+    for (int i = 0; i < 3; i++) begin
+      ref_vertex_t v;
+      bit vertex_found = 0;
+      foreach (scene.vertices[k])
+      if (scene.vertices[k].v.handle == handle[i]) begin
+        v = scene.vertices[k].v;
+        vertex_found = 1;
+        break;
+      end
+      // a clipped triangle's sub-triangles have vertices of their own
+      if (!vertex_found || fsn_ref_model::needs_clip(v, st)) return 0;
+      inv_w[i] = f32_recip(v.w);
+      x[i] = f32_to_fix_rne(f32_add(f32_mul(f32_mul(v.x, inv_w[i]), hw), cx), 8, FIX_W);
+      y[i] = f32_to_fix_rne(f32_add(f32_mul(f32_mul(v.y, inv_w[i]), hh), cy), 8, FIX_W);
+    end
+    return 1;
+  endfunction
+
+  // every dispatched quad of a finished pass with its triangle, for the float64 check after the run
+  function void dump_barycentrics(string path);
+    int file = $fopen(path, "w");
+    int quads = 0;
+    if (file == 0) begin
+      fail({"cannot write ", path});
+      return;
+    end
+    $fdisplay(file, "barycentrics 1");
+    foreach (shader.dispatches[i]) begin
+      fsn_dispatch_t d = shader.dispatches[i].quad;
+      logic [31:0] handle[3], inv_w[3];
+      longint x[3], y[3];
+      string key, line;
+      int pass_index;
+      foreach (handle[k]) handle[k] = d.handle[k];
+      key = fsn_ref_model::quad_key(d.draw_id, handle, d.quad_x, d.quad_y);
+      if (!model.quads.exists(key)) continue;
+      pass_index = model.quads[key].pass_index;
+      if (model.passes[pass_index].aborted) continue;
+      if (!snapped_triangle(pass_index, d.draw_id, handle, x, y, inv_w)) begin
+        $fdisplay(file, "untraced %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
+        continue;
+      end
+      line = $sformatf("quad %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
+      for (int v = 0; v < 3; v++) line = {line, $sformatf(" %0d %0d %h", x[v], y[v], inv_w[v])};
+      // unclipped vertices carry the barycentrics (0, 0), (1, 0) and (0, 1)
+      line = {line, " 00000000 00000000 3f800000 00000000 00000000 3f800000"};
+      for (int p = 0; p < 4; p++)
+      for (int k = 0; k < 2; k++) line = {line, $sformatf(" %h", d.bary[p][k])};
+      $fdisplay(file, line);
+      quads++;
+    end
+    $fdisplay(file, "end %0d", quads);
+    $fclose(file);
+  endfunction
+
   task check_epoch_and_counters();
     logic [31:0] value;
     bit any_abort = 0;
     apb.read(REG_LAST_EPOCH, value);
-    if (value[15:0] != 16'(model.epochs + epoch_offset))
-      fail($sformatf("LAST_EPOCH %0d, expected %0d", value[15:0], model.epochs + epoch_offset));
+    // every partial render takes an epoch of its own
+    if (model.epochs_exact() ? value[15:0] != 16'(model.epochs + epoch_offset) :
+        value[15:0] < 16'(model.epochs + epoch_offset))
+      fail($sformatf(
+           "LAST_EPOCH %0d, expected %s%0d",
+           value[15:0],
+           model.epochs_exact() ? "" : "at least ",
+           model.epochs + epoch_offset
+           ));
     foreach (model.passes[p]) if (model.passes[p].aborted) any_abort = 1;
     if (any_abort) return;
     check_counter(12'h138, model.counts.assembled, "tri_assembled");
@@ -451,6 +700,13 @@ class fsn_tb_env;
     check_counter(12'h128, model.counts.facing, "tri_culled_facing");
     check_counter(12'h134, model.counts.needs_clip, "tri_needs_clip");
   endtask
+
+  // per-sample updates of the tile buffers against the model's update log
+  function void check_updates();
+    updates = new(model, shader, cfg.tile_size, cfg.render_targets);
+    updates.check();
+    foreach (updates.failures[i]) fail({"update log: ", updates.failures[i]});
+  endfunction
 
   task check_counter(logic [11:0] address, int expected, string what);
     logic [31:0] value;
@@ -481,7 +737,8 @@ class fsn_tb_env;
           shader.dispatches.size());
     end
     foreach (model.notes[i]) $display("model: %s", model.notes[i]);
-    if (expect_error_bound) begin
+    // the idle bound holds after every logged error, not only the injected ones
+    if (expect_error_bound || log_entries.size() > 0) begin
       longint unsigned reference = dram.last_response_cycle > monitor.last_cmd_cycle ?
           dram.last_response_cycle : monitor.last_cmd_cycle;
       if (idle_cycle > reference + 10000)
@@ -526,10 +783,27 @@ class fsn_tb_env;
     check_memory();
     check_dispatches();
     check_epoch_and_counters();
+    if (check_updates_enabled) check_updates();
+    if (bary_dump != "") dump_barycentrics(bary_dump);
+    finish_dram();
     foreach (dram.violations[i]) fail({"AXI: ", dram.violations[i]});
     if (dram.read_error_at > 0 || dram.write_error_at > 0)
       if (!dram.error_sent) fail("the injected AXI error response was never given");
     if (shader.lost_percent > 0 && shader.lost_count == 0) fail("no quad was dispatched to lose");
+    if (reverse_quad_x >= 0 && shader.reversed_quads < 2)
+      fail($sformatf(
+           "%0d returns at quad (%0d, %0d) were given back in reverse order, expected two or more",
+           shader.reversed_quads,
+           reverse_quad_x,
+           reverse_quad_y
+           ));
+    if (reverse_quad_x >= 0)
+      $display(
+          "%0d returns at quad (%0d, %0d) given back youngest first",
+          shader.reversed_quads,
+          reverse_quad_x,
+          reverse_quad_y
+      );
   endtask
 
   function void report();

@@ -6,8 +6,13 @@ module tb_top;
   import fsn_tb_cmd_pkg::*;
   import fsn_tb_pkg::*;
 
+  // The reset falls before the first clock edge, so that its asynchronous
+  // assertion is seen also when the design starts in random two-state values.
   logic clk = 0;
-  always #1 clk = ~clk;
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   fsn_tb_if vif (.clk(clk));
 
@@ -35,6 +40,16 @@ module tb_top;
       .irq_o         (vif.irq),
       .abort_o       (vif.abort)
   );
+
+  bind fsn_cbe fsn_tb_cbe_probe #(
+      .CFG(CFG),
+      .retire_t(retire_t)
+  ) update_probe (.*);
+  bind fsn_zs fsn_tb_zs_probe #(
+      .CFG(CFG),
+      .zs_req_t(zs_req_t),
+      .zs_rsp_t(zs_rsp_t)
+  ) update_probe (.*);
 
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
@@ -245,6 +260,7 @@ module tb_top;
     $display("reset after %0d cycles, %0d command words sent", wait_cycles, e.cmd.words_sent);
     e.cmd.stop = 1;
     first_cycle_access(e, 20);
+    fsn_tb_updates::clear();
 
     after = new();
     after.next_address = e.scene.next_address + 40'h100_0000;
@@ -270,7 +286,7 @@ module tb_top;
 
   initial begin
     string test, name;
-    vif.rst_n = 0;
+    vif.rst_n = 1;
     vif.cmd_valid = 0;
     vif.vertex_valid = 0;
     vif.ret_valid = '0;
@@ -283,6 +299,13 @@ module tb_top;
     env = new(vif, name);
     env.check_signatures_enabled = $test$plusargs("SIGNATURES");
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
+    void'($value$plusargs("REVERSE_X=%d", env.reverse_quad_x));
+    void'($value$plusargs("REVERSE_Y=%d", env.reverse_quad_y));
+    void'($value$plusargs("BARY_DUMP=%s", env.bary_dump));
+    void'($value$plusargs("AGE_LIMIT=%d", env.age_limit));
+    void'($value$plusargs("REVERSE_HOLD=%d", env.reverse_hold));
+    env.dram_extreme = $test$plusargs("DRAM_EXTREME");
+    void'($value$plusargs("STIMULUS_SHIFT=%d", env.stimulus_shift));
     if (test == "backpressure") begin
       env.knobs.cmd_gap = 60;
       env.knobs.vertex_gap = 60;
@@ -290,6 +313,7 @@ module tb_top;
       env.knobs.ret_gap = 70;
       env.knobs.axi_stall = 60;
     end
+    #1;
     first_cycle_access(env);
     if (test == "regs") begin
       check_registers(env);

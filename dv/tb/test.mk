@@ -69,3 +69,36 @@ image-compare:
 	  END { for (key in runs) printf "%s: %d runs%s\n", key, runs[key], (key in bad) ? ", CRCs differ" : ""; \
 	        for (key in bad) exit 1 }' \
 	  && echo "PASS image-compare $(IMAGES)" || { echo "FAIL image-compare $(IMAGES)"; exit 1; }
+
+# The depth scene with the returns at quad (0, 0) held and given back youngest
+# first. Its draws reach one position about 2,000 cycles apart, so the age
+# limit is raised to keep two or more of them held.
+$(eval $(call tb_test,reverse_depth,TESTS))
+REVERSE_ARGS := +TEST=depth +REVERSE_X=0 +REVERSE_Y=0 +AGE_LIMIT=4000 +REVERSE_HOLD=3600
+tb_reverse_depth_large_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_large
+tb_reverse_depth_small_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_small
+
+# barycentrics of every dispatched quad against float64, after the run
+BARY_TESTS := $(filter-out regs,$(TB_QUICK)) signature reverse_depth
+$(foreach test,$(BARY_TESTS),$(foreach build,large small,\
+  $(eval tb_$(test)_$(build)_ARGS += +BARY_DUMP=bary.txt)\
+  $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
+
+# scenes from a random start state of the design
+RANDOM_START_TESTS := smoke depth reset backpressure
+$(foreach test,$(RANDOM_START_TESTS),$(eval $(call tb_test,$(test)_random_start,TESTS))\
+  $(foreach build,large small,$(eval tb_$(test)_random_start_$(build)_ARGS := +TEST=$(test) \
+    +NAME=tb_$(test)_random_start_$(build) $$(SIM_RANDOM_START) +BARY_DUMP=bary.txt)\
+  $(eval tb_$(test)_random_start_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
+
+# DRAM accounting with every timing register at its largest value and a
+# one-byte bus, where one burst's access time passes 2^20
+$(eval $(call tb_test,dram_extreme,TESTS))
+tb_dram_extreme_large_ARGS := +TEST=list +NAME=tb_dram_extreme_large +DRAM_EXTREME
+tb_dram_extreme_small_ARGS := +TEST=list +NAME=tb_dram_extreme_small +DRAM_EXTREME
+
+# the malformed scene with its stream timing moved, so that a stray DRAW's
+# one-cycle abort_o meets the last vertex of the pass before it
+$(eval $(call tb_test,malformed_shifted,TESTS))
+tb_malformed_shifted_large_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_large +STIMULUS_SHIFT=5
+tb_malformed_shifted_small_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_small +STIMULUS_SHIFT=5
