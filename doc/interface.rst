@@ -667,9 +667,9 @@ resource, and its outcome.
        8 versions, and the command port stalls when none is free
        (:doc:`commands`)
    * - error log push while the log is read
-     - an entry is removed only by its own read, and a push is kept unless
-       the log is full or the source's capture register is still occupied, in
-       which case it is dropped and sets the overflow flag (:doc:`registers`)
+     - an entry is removed only by its own read, and every reported error is
+       kept unless the log is full, in which case it is dropped and sets the
+       overflow flag (:doc:`registers`)
    * - counter read while counting
      - the read returns the count of every event before the access cycle
        (:doc:`registers`)

@@ -274,12 +274,13 @@ same cycle as the clearing write wins.
 Error log
 ---------
 
-The log is a FIFO of 16 entries. It takes one entry per clock from a capture
-register in front of each of its ten sources, which are served in round-robin
-order. An error is dropped, and the overflow flag is set, when the log is full
-as its capture register is served, or when its source reports again before the
-register is served. An aborting error starts its abort directly, so a dropped
-entry never loses an abort.
+The log is a FIFO of 16 entries with ten sources. Every error enters the log
+in the cycle in which its source reports it, and all sources may report in the
+same cycle. The errors of one cycle enter in the order of their source numbers.
+An error is dropped, and the overflow flag is set, only when the log has no
+free entry for it. An entry that software removes in the same cycle counts as
+free. An aborting error starts its abort directly, so a dropped entry never
+loses an abort.
 
 .. list-table:: Sources
    :header-rows: 1

@@ -29,82 +29,69 @@ module fsn_cfe_errlog
     logic [ADDR_W-1:0] info;
   } entry_t;
 
-  logic [SOURCES-1:0] pending_q;
-  fsn_err_t [SOURCES-1:0] capture_q;
-  logic [SOURCES-1:0] grant;
-  logic [SOURCES-1:0] lost;
+  localparam int unsigned IndexWidth = $clog2(DEPTH);
+  localparam int unsigned RankWidth = $clog2(SOURCES + 1);
+
+  entry_t [DEPTH-1:0] log_q;
+  logic [IndexWidth-1:0] head_q;
+  logic [CountWidth-1:0] count_q;
   logic overflow_q;
 
-  logic push;
-  logic push_ready;
-  entry_t push_entry;
+  logic [CountWidth-1:0] space;
+  logic [SOURCES-1:0] accept;
+  logic [SOURCES-1:0][IndexWidth-1:0] slot;
+  logic [RankWidth-1:0] accepted;
   logic out_valid;
   entry_t head;
-  logic full;
 
-  fsn_rr_arb #(
-      .N(SOURCES)
-  ) u_arb (
-      .clk_i,
-      .rst_ni,
-      .req_i  (pending_q),
-      .ready_i(1'b1),
-      .hold_i (1'b0),
-      .gnt_o  (grant)
-  );
+  // free entries, counting the one that a read frees in the same cycle
+  assign space = CountWidth'(DEPTH) - count_q + CountWidth'(pop_i);
 
-  // capture, one entry per source
+  // errors of one cycle enter in source order, each at its rank among them
+  always_comb begin
+    logic [RankWidth-1:0] ahead;
+    ahead = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      accept[s] = err_valid_i[s] && (CountWidth'(ahead) < space);
+      slot[s] = IndexWidth'(head_q + IndexWidth'(count_q) + IndexWidth'(ahead));
+      ahead = ahead + RankWidth'(err_valid_i[s]);
+    end
+  end
+
+  always_comb begin
+    accepted = '0;
+    for (int s = 0; s < SOURCES; s++) accepted = accepted + RankWidth'(accept[s]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (accept[s]) begin
+        log_q[slot[s]] <= '{
+            code: err_i[s].code,
+            source: 4'(s),
+            abort: err_i[s].abort,
+            info: err_i[s].info
+        };
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      capture_q <= '0;
+      head_q  <= '0;
+      count_q <= '0;
     end else begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (err_valid_i[s] && (!pending_q[s] || grant[s])) begin
-          pending_q[s] <= 1'b1;
-          capture_q[s] <= err_i[s];
-        end else if (grant[s]) begin
-          pending_q[s] <= 1'b0;
-        end
-      end
+      head_q  <= head_q + IndexWidth'(pop_i);
+      count_q <= count_q + CountWidth'(accepted) - CountWidth'(pop_i);
     end
   end
 
-  assign lost = err_valid_i & pending_q & ~grant;
+  assign out_valid = (count_q != '0);
+  assign head = log_q[head_q];
+  assign empty_o = !out_valid;
+  assign count_o = count_q;
 
-  // drain into the log
-  always_comb begin
-    push_entry = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (grant[s]) begin
-        push_entry.code   = capture_q[s].code;
-        push_entry.source = 4'(s);
-        push_entry.abort  = capture_q[s].abort;
-        push_entry.info   = capture_q[s].info;
-      end
-    end
-  end
-
-  assign push = |grant && !full;
-
-  fsn_fifo #(
-      .data_t(entry_t),
-      .DEPTH (DEPTH)
-  ) u_log (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(push),
-      .in_ready_o(push_ready),
-      .in_data_i(push_entry),
-      .out_valid_o(out_valid),
-      .out_ready_i(pop_i),
-      .out_data_o(head),
-      .count_o(count_o),
-      .full_o(full),
-      .empty_o(empty_o)
-  );
-
-  // a full log or a busy capture register drops the entry
+  // an error that finds the log full is dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_q <= 1'b0;
@@ -115,7 +102,7 @@ module fsn_cfe_errlog
     end
   end
 
-  assign overflow_event_o = (|grant && full) || (lost != '0);
+  assign overflow_event_o = (err_valid_i & ~accept) != '0;
   assign overflow_o = overflow_q;
   assign error_event_o = |err_valid_i;
   assign head_code_o = out_valid ? head.code : ERR_NONE;
@@ -123,10 +110,16 @@ module fsn_cfe_errlog
   assign head_abort_o = out_valid && head.abort;
   assign head_info_o = out_valid ? head.info : '0;
 
+  // a power of two lets the slot index wrap
+  if ((1 << IndexWidth) != DEPTH) begin : g_depth_check
+    $error("fsn_cfe_errlog: DEPTH must be a power of two");
+  end
+
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~pending_q) == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(DEPTH));
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> out_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CountWidth'(accepted) <= space);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (err_valid_i & ~accept) != '0 |-> CountWidth'(accepted) == space);
 
 endmodule

@@ -511,6 +511,7 @@ module tb_cfe;
       "cfe_epoch": test_epoch();
       "cfe_reset": test_reset();
       "cfe_abort_idle": test_abort_idle();
+      "cfe_log_repeat": test_log_repeat();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) $display("PASS %s", pass_name);

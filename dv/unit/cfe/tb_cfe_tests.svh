@@ -464,21 +464,22 @@ task automatic test_sources();
   foreach (seen[s]) if (seen[s] != 1) fail($sformatf("source %0d logged %0d times", s, seen[s]));
   other_errors.delete();
 
-  // two cycles in a row lose some entries, and the flag says so
+  // three cycles in a row overfill the log, and the flag says so
   expect_log_overflow = 1;
   @(posedge clk);
   for (int s = 0; s < ERR_SOURCES; s++) begin
     err_valid[s] <= 1'b1;
     err[s] <= '{code: ERR_TAG_UNKNOWN, abort: 1'b0, info: 40'(s)};
   end
-  repeat (2) @(posedge clk);
+  repeat (3) @(posedge clk);
   err_valid <= '0;
   repeat (20) @(posedge clk);
   reg_read(RegLogHead, data);
   if (!data[17]) fail("no overflow after lost errors");
   reg_check(RegIrqStatus, 32'h9, 32'h9);
   drain_log();
-  if (other_errors.size() < ERR_SOURCES + 1) fail("too few of the repeated errors logged");
+  if (other_errors.size() != 16)
+    fail($sformatf("%0d of the repeated errors logged, expected 16", other_errors.size()));
   other_errors.delete();
   reg_write(RegLogHead, 32'h0002_0000);
   reg_check(RegLogHead, 32'h0001_0000, 32'h0003_0000);
@@ -784,4 +785,44 @@ task automatic test_abort_idle();
     send_pass(2);
   end
   finish_test(3);
+endtask
+
+// one source reporting on two cycles in a row while the others report too
+task automatic test_log_repeat();
+  poll_log = 0;
+  wait_stream();
+  for (int repeated = 0; repeated < ERR_SOURCES; repeated++) begin
+    int first = -1;
+    int second = -1;
+    @(posedge clk);
+    for (int s = 0; s < ERR_SOURCES; s++) begin
+      err_valid[s] <= (s != repeated);
+      err[s] <= '{code: fsn_err_code_e'(8'h30 + s), abort: 1'b0, info: 40'(40'h10_0000_0000 + s)};
+    end
+    @(posedge clk);
+    err_valid <= '0;
+    err_valid[repeated] <= 1'b1;
+    @(posedge clk);
+    err[repeated] <= '{code: ERR_CHAIN, abort: 1'b0, info: 40'(40'h20_0000_0000 + repeated)};
+    @(posedge clk);
+    err_valid <= '0;
+    repeat (20) @(posedge clk);
+    drain_log();
+    if (other_errors.size() != ERR_SOURCES + 1) begin
+      fail($sformatf("source %0d reported twice: %0d of %0d errors logged", repeated,
+                     other_errors.size(), ERR_SOURCES + 1));
+    end
+    foreach (other_errors[i]) begin
+      if (other_errors[i].source != repeated) continue;
+      if (other_errors[i].info == 40'(40'h10_0000_0000 + repeated)) first = i;
+      if (other_errors[i].info == 40'(40'h20_0000_0000 + repeated) && other_errors[i].code == ERR_CHAIN)
+        second = i;
+    end
+    if (first < 0 || second < 0 || second < first) begin
+      fail($sformatf("source %0d reported twice: entries at %0d and %0d", repeated, first, second));
+    end
+    other_errors.delete();
+  end
+  poll_log = 1;
+  finish_test();
 endtask

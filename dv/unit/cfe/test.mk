@@ -55,3 +55,8 @@ cfe_abort_idle_F := dv/unit/cfe/cfe.f
 cfe_abort_idle_TOP := tb_cfe
 cfe_abort_idle_ARGS := +test=cfe_abort_idle
 cfe_abort_idle_SEEDS := 1 2
+
+TESTS += cfe_log_repeat
+cfe_log_repeat_F := dv/unit/cfe/cfe.f
+cfe_log_repeat_TOP := tb_cfe
+cfe_log_repeat_ARGS := +test=cfe_log_repeat

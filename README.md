@@ -114,8 +114,6 @@ each step, and their versions, are listed in `tools/README.rst`.
   hand in some unit tests.
 - The 2,000 seeded malformed streams of the robustness target have not been run
   (`make regress` holds 25 seeds of the fuzz test).
-- The error log can drop an entry when one source reports twice within its capture window; the
-  overflow flag is then set.
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
   the wait for earlier header writes still passed its tests.
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
