@@ -4,7 +4,8 @@ Common library
 The common library holds the queues, arbiters, reset synchronizer, RAM wrappers and binary32
 arithmetic that the units of Fussen-TBR share. Every module takes plain parameters or type
 parameters and does not import ``fsn_pkg``. The float units import ``fsn_fp_pkg``, which holds
-their rounding helpers. ``rtl/common/common.f`` lists the sources in compilation order, and
+their rounding helpers, and the RAM wrappers import ``fsn_ram_pkg``, which holds the macro
+tables and the choice of macro. ``rtl/common/common.f`` lists the sources in compilation order, and
 ``rtl/macro/macro_sim.f`` lists the simulation models of the PDK memory macros, which synthesis
 takes from the macro libraries instead.
 
@@ -102,11 +103,15 @@ not be taken to hold its value after that, because the macros do not keep it. On
 ``fsn_ram_1r1w`` a read of the word that is written in the same cycle returns the old word.
 Callers that need the new word forward it themselves. Neither wrapper resets its contents.
 
-An array of at most 4,096 bits is kept in flops. A larger one is tiled onto the ASAP7 macros.
-The wrapper of a one-port RAM uses the ``fakeram7_*`` and ``fakeram_*`` macros, and the
-wrapper of a 1R1W RAM uses the ``fakeregfile_*`` macros. For each macro size the wrapper counts
-the depth banks and width slices that cover the array and picks the size with the least total
-area, taking each macro's outline grown by its 2 um placement halo. Slices of the last column
+An array of at most 4,096 bits (``FLOP_LIMIT``) is kept in flops. A larger one is tiled onto
+the ASAP7 macros. The wrapper of a one-port RAM uses the ``fakeram7_*`` and ``fakeram_*``
+macros, and the wrapper of a 1R1W RAM uses the ``fakeregfile_*`` macros. Both take their choice
+from ``fsn_ram_pkg``, whose tables give the depth, width and area of every macro of each kind
+(``RAM_1RW``, ``RAM_1R1W``). For each macro size, ``best_macro`` counts the depth banks and
+width slices that cover the array and picks the size with the least total area, taking each
+macro's outline grown by its 2 um placement halo. Of sizes with equal area the first in the
+table is taken. The case items that instantiate the macros in each wrapper follow the order of
+its table. Slices of the last column
 are padded, and the read data of the banks is selected by the bank number registered at the
 read. The one-port macros have no write mask, so each lane of a masked ``fsn_ram_1rw`` has its
 own columns of macros, written only when its mask bit is set. A bit mask on a large one-port RAM

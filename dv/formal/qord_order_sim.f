@@ -2,6 +2,7 @@ rtl/fsn_pkg.sv
 dv/formal/fsn_formal_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_rr_arb.sv
+rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/qord/fsn_qord_lane.sv
 dv/formal/fsn_qord_order_check.sv

@@ -1,4 +1,6 @@
-module fsn_ram_1r1w #(
+module fsn_ram_1r1w
+  import fsn_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned LANES = 1,
@@ -16,55 +18,6 @@ module fsn_ram_1r1w #(
 );
 
   localparam int unsigned LaneWidth = WIDTH / LANES;
-  localparam int unsigned FlopLimit = 4096;
-  localparam int unsigned MacroCount = 3;
-
-  // macro table, area in units of 0.01 um2 from the LEF outline grown by the 2 um placement halo
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_area(int unsigned index);
-    case (index)
-      0: return 20966;
-      1: return 39552;
-      default: return 46474;
-    endcase
-  endfunction
-
-  function automatic longint unsigned tiling_area(int unsigned index);
-    longint unsigned banks;
-    longint unsigned columns;
-    longint unsigned depth;
-    longint unsigned width;
-    depth   = longint'(macro_depth(index));
-    width   = longint'(macro_width(index));
-    banks   = (longint'(DEPTH) + depth - 1) / depth;
-    columns = (longint'(WIDTH) + width - 1) / width;
-    return banks * columns * longint'(macro_area(index));
-  endfunction
-
-  function automatic int unsigned best_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned i = 1; i < MacroCount; i++) begin
-      if (tiling_area(i) < tiling_area(best)) begin
-        best = i;
-      end
-    end
-    return best;
-  endfunction
 
   logic [WIDTH-1:0] bit_mask;
 
@@ -76,7 +29,7 @@ module fsn_ram_1r1w #(
     assign bit_mask[lane*LaneWidth+:LaneWidth] = {LaneWidth{wmask_i[lane]}};
   end
 
-  if (WIDTH * DEPTH <= FlopLimit) begin : g_flops
+  if (WIDTH * DEPTH <= FLOP_LIMIT) begin : g_flops
 
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
@@ -94,9 +47,10 @@ module fsn_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam int unsigned Macro = best_macro();
-    localparam int unsigned MacroDepth = macro_depth(Macro);
-    localparam int unsigned MacroWidth = macro_width(Macro);
+    // one column covers every lane, because these macros take a write mask
+    localparam int unsigned Macro = best_macro(RAM_1R1W, DEPTH, 1, WIDTH);
+    localparam int unsigned MacroDepth = macro_depth(RAM_1R1W, Macro);
+    localparam int unsigned MacroWidth = macro_width(RAM_1R1W, Macro);
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;

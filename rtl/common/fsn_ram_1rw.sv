@@ -1,4 +1,6 @@
-module fsn_ram_1rw #(
+module fsn_ram_1rw
+  import fsn_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned LANES = 1,
@@ -15,98 +17,12 @@ module fsn_ram_1rw #(
 );
 
   localparam int unsigned LaneWidth = WIDTH / LANES;
-  localparam int unsigned FlopLimit = 4096;
-  localparam int unsigned MacroCount = 15;
-
-  // macro table, area in units of 0.01 um2 from the LEF outline grown by the 2 um placement halo
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0: return 64;
-      1: return 64;
-      2: return 64;
-      3: return 64;
-      4: return 128;
-      5: return 256;
-      6: return 256;
-      7: return 256;
-      8: return 2048;
-      9: return 256;
-      10: return 256;
-      11: return 512;
-      12: return 32;
-      13: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0: return 21;
-      1: return 25;
-      2: return 28;
-      3: return 256;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 256;
-      8: return 39;
-      9: return 64;
-      10: return 128;
-      11: return 8;
-      12: return 46;
-      13: return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_area(int unsigned index);
-    case (index)
-      0: return 14455;
-      1: return 17110;
-      2: return 18630;
-      3: return 189230;
-      4: return 53043;
-      5: return 56856;
-      6: return 59478;
-      7: return 327800;
-      8: return 415070;
-      9: return 95312;
-      10: return 182336;
-      11: return 37628;
-      12: return 15322;
-      13: return 14166;
-      default: return 15033;
-    endcase
-  endfunction
-
-  function automatic longint unsigned tiling_area(int unsigned index);
-    longint unsigned banks;
-    longint unsigned columns;
-    longint unsigned depth;
-    longint unsigned width;
-    depth   = longint'(macro_depth(index));
-    width   = longint'(macro_width(index));
-    banks   = (longint'(DEPTH) + depth - 1) / depth;
-    columns = longint'(LANES) * ((longint'(LaneWidth) + width - 1) / width);
-    return banks * columns * longint'(macro_area(index));
-  endfunction
-
-  function automatic int unsigned best_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned i = 1; i < MacroCount; i++) begin
-      if (tiling_area(i) < tiling_area(best)) begin
-        best = i;
-      end
-    end
-    return best;
-  endfunction
 
   if (LANES * LaneWidth != WIDTH) begin : g_lane_check
     $error("fsn_ram_1rw: WIDTH must be a multiple of LANES");
   end
 
-  if (WIDTH * DEPTH <= FlopLimit) begin : g_flops
+  if (WIDTH * DEPTH <= FLOP_LIMIT) begin : g_flops
 
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
@@ -128,9 +44,9 @@ module fsn_ram_1rw #(
 
   end else begin : g_macros
 
-    localparam int unsigned Macro = best_macro();
-    localparam int unsigned MacroDepth = macro_depth(Macro);
-    localparam int unsigned MacroWidth = macro_width(Macro);
+    localparam int unsigned Macro = best_macro(RAM_1RW, DEPTH, LANES, LaneWidth);
+    localparam int unsigned MacroDepth = macro_depth(RAM_1RW, Macro);
+    localparam int unsigned MacroWidth = macro_width(RAM_1RW, Macro);
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;

@@ -2,6 +2,7 @@ rtl/fsn_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_skid.sv
 rtl/common/fsn_rr_arb.sv
+rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
