@@ -13,7 +13,9 @@ runs on a fixed seed, and ends with a ``PASS`` line or a failure.
 Top-level tests
 ---------------
 
-Each name below runs as ``tb_<name>_large`` and ``tb_<name>_small``.
+Each name below runs as ``tb_<name>_large`` and ``tb_<name>_small``. A testbench selects its
+build with the define ``TB_SMALL`` in its file list and passes the configuration to the block
+it instantiates, so the RTL is compiled without any define.
 
 .. list-table::
    :header-rows: 1
