@@ -15,6 +15,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 DISPOSITIONS = os.path.join(HERE, "dispositions.tsv")
 RECORD = os.path.join(HERE, "results.tsv")
 BUILD = os.path.join("build", "mutants")
+UNIT_TOP = os.path.join(ROOT, "syn", "unit_top.py")
 MAX_WAIVERS = 2
 
 
@@ -82,6 +83,26 @@ def slang(files, tree):
     return done.returncode == 0, done.stdout + done.stderr
 
 
+def unit_tops(sources, tree):
+    """Tops for the units that take the build's struct types as type parameters.
+
+    Such a unit can't be elaborated with the defaults of its type parameters, so it is elaborated
+    under the top that synthesis uses, written from its ports."""
+    config = "FSN_CFG_SMALL" if "+define+TB_SMALL" in sources else "FSN_CFG_LARGE"
+    tops = []
+    for word in sources:
+        found = re.fullmatch(re.escape(os.path.join(tree, "rtl")) + r"/(\w+)/fsn_\1\.sv", word)
+        if not found:
+            continue
+        with open(word) as handle:
+            if not re.search(r"parameter\s+type\s+\w+\s*=\s*logic\b", handle.read()):
+                continue
+        top = os.path.join(os.path.dirname(tree), f"fsn_{found.group(1)}_unit.sv")
+        subprocess.run([sys.executable, UNIT_TOP, word, config, top], check=True)
+        tops.append(top)
+    return tops
+
+
 def build_check(files_list, tree, mutated, original):
     with open(files_list) as handle:
         words = handle.read().split()
@@ -100,6 +121,7 @@ def build_check(files_list, tree, mutated, original):
             sources.append(word)
     if mutated not in sources:
         return "error", f"{os.path.relpath(mutated, tree)} is not in the test's file list"
+    sources += unit_tops(sources, tree)
     baseline = [original if word == mutated else word for word in sources]
     ok, log = slang(baseline, tree)
     if not ok:
