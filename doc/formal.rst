@@ -155,7 +155,9 @@ dispatch handshake at the ports (``early_valid_o``).
        became so (task ``progress``).
 
 The lane has 4 tags in the configuration of the wrapper (one lane, 16-pixel tiles), and quads
-come at two positions in each of the two buffers. The depth unit stand-in takes one operation at a
+come at two positions in each of the two buffers. The wrapper, the checker and their testbenches
+take this configuration (``FORMAL_CFG``) and the lane's struct types from
+``dv/formal/fsn_formal_pkg.sv``, so a return carries the 2 tag index bits of the lane. The depth unit stand-in takes one operation at a
 time, answers in order, and stalls at will. The shader is honest: a return names a tag that was
 sent and has not returned, with its current generation. The wrapper follows the beat decode of
 ``fsn_qord``: quads and clears do not come together or during an abort, a quad is early only for a
@@ -178,25 +180,25 @@ Results
      - allocator, without ``write_ok``
      - abc bmc3
      - 12
-     - 219 s, pass
+     - 320 s, pass
    * - ``pbm_alloc-write``
      - allocator with ``write_ok``
      - abc bmc3
      - 12
-     - 180 s, pass
+     - 106 s, pass
    * - ``qord_order-bmc``
      - interlock
      - abc bmc3
      - 14
-     - 208 s, pass
+     - 266 s, pass
    * - ``qord_order-progress``
      - interlock with ``progress_ok``
      - abc bmc3
      - 15
-     - 278 s, pass
+     - 293 s, pass
 
-``make formal`` runs the four proofs in parallel and took 278 s on an 8-core host that other jobs
-kept at a load of about 27. The time of one step roughly doubles beyond these depths.
+``make formal JOBS=1`` ran the four proofs one after another in 985 s on an 8-core host that
+other jobs kept at a load of about 60. The time of one step roughly doubles beyond these depths.
 
 The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
 error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
