@@ -93,6 +93,10 @@ each step, and their versions, are listed in `tools/README.rst`.
   writes at 250 cycles carry only 0.13 bursts per clock.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
+- Timing: `make synth-small` misses 2,222 ps by 211 ps on the rasterizer's depth-gradient path
+  (`u_rast` from `stage1_tri_q` to `stage2_depth_dy_q`). The same path came 6 ps short with the
+  error log before its rewrite, while the elaborated `fsn_rast` is unchanged, so synthesis settles
+  this path differently as other units change, and the path needs a shorter stage.
 - Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
   `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
