@@ -80,3 +80,7 @@ cfe_partial_epoch_ARGS := +test=cfe_partial_epoch
 cfe_small_partial_F := dv/unit/cfe/cfe_small.f
 cfe_small_partial_TOP := tb_cfe
 cfe_small_partial_ARGS := +test=cfe_partial +name=cfe_small_partial
+TESTS += cfe_log_repeat
+cfe_log_repeat_F := dv/unit/cfe/cfe.f
+cfe_log_repeat_TOP := tb_cfe
+cfe_log_repeat_ARGS := +test=cfe_log_repeat

@@ -121,6 +121,10 @@ each step, and their versions, are listed in `tools/README.rst`.
   writes at 250 cycles carry only 0.13 bursts per clock.
 - Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
   multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
+- Timing: `make synth-small` misses 2,222 ps by 211 ps on the rasterizer's depth-gradient path
+  (`u_rast` from `stage1_tri_q` to `stage2_depth_dy_q`). The same path came 6 ps short with the
+  error log before its rewrite, while the elaborated `fsn_rast` is unchanged, so synthesis settles
+  this path differently as other units change, and the path needs a shorter stage.
 - Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
   `ERR_POOL_PRIMITIVE`, and spill and reload are absent. `tb_partial_*`, `tb_partial_span_*`,
   `tb_partial_error_*` and `tb_partial_reset_*` fail for this reason.
@@ -192,6 +196,8 @@ each step, and their versions, are listed in `tools/README.rst`.
   pass renders where the specification expects `ERR_VERTEX_COUNT` and an abort.
 - No test shows that the binner's checks of header reads against its merge stage and its queued
   header writes are needed. The AXI master's own hold is shown needed (`make bin-without`).
+- No test shows that the binner needs the AXI master's read-after-write hold: a binner without
+  the wait for earlier header writes still passed its tests.
 - Area is large in places (`fsn_bary` about 451,000 cells, `fsn_qord` about 304,000 in the
   large build, `make synth`), and `fsn_tsched.sv` is past the 600-line split guideline.
   `fsn_bin_tile.sv` still holds about 620 lines of logic after its header reads and spare
