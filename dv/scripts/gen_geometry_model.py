@@ -150,7 +150,9 @@ class Result:
 
 EVENTS = ["tri_assembled", "tri_culled_nonfinite", "tri_culled_frustum", "tri_culled_degenerate",
           "tri_culled_facing", "tri_needs_clip"]
-ERRORS = ["vertex_count", "clip_pending"]
+ERRORS = ["vertex_count"]
+MAX_POLYGON = 9
+BARY = [(0, 0), (ONE, 0), (0, ONE)]
 
 
 def vertex_flags(v, slot):
@@ -202,6 +204,7 @@ def exact_determinant(tri):
 class Model:
     def __init__(self, slots):
         self.slots = slots
+        self.keep_polygons = False
         self.result = Result(events={e: 0 for e in EVENTS}, errors={e: 0 for e in ERRORS},
                              notes={"decisive": 0, "early_facing": 0, "flipped_by_snap": 0,
                                     "visible_culled_early": 0, "snapped_front_lost": 0})
@@ -343,21 +346,10 @@ class Model:
 
     # projection
     def project(self, draw, slot, tri, needs_clip, exact_det):
-        if needs_clip:
-            self.clip_pending()
-            return
-        hw, hh = halves(slot.width), halves(slot.height)
-        cx, cy = halves(2 * slot.vx + slot.width), halves(2 * slot.vy + slot.height)
-        dz = sub(slot.far, slot.near)
-        out = []
-        for v in tri:
-            rw = recip(v.w)
-            xw = add(mul(mul(v.x, rw), hw), cx)
-            yw = add(mul(mul(v.y, rw), hh), cy)
-            zw = add(mul(mul(v.z, rw), dz), slot.near)
-            out.append((snap(xw), snap(yw), zw, rw))
-        if any(not (-GUARD <= c < GUARD) for o in out for c in o[:2]):
-            self.clip_pending()
+        out = None if needs_clip else [project_vertex(slot, v) for v in tri]
+        if out is None or any(not (-GUARD <= c < GUARD) for o in out for c in o[:2]):
+            self.count("tri_needs_clip")
+            self.clip(draw, slot, tri)
             return
         (x0, y0, _, _), (x1, y1, _, _), (x2, y2, _, _) = out
         area = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)
@@ -367,15 +359,63 @@ class Model:
             self.count("tri_culled_degenerate")
             return
         front = (area > 0) == bool(slot.front_ccw)
-        if slot.cull == CULL_BOTH or (slot.cull == CULL_FRONT and front) or \
-                (slot.cull == CULL_BACK and not front):
+        if facing_culled(slot, front):
             self.count("tri_culled_facing")
             return
-        bary = [(0, 0), (ONE, 0), (0, ONE)]
         self.result.tris.append({
             "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 0, "slot": draw.slot,
             "draw_id": draw.draw_id, "handle": [v.handle for v in tri],
-            "vertex": [out[i] + bary[i] for i in range(3)]})
+            "vertex": [out[i] + BARY[i] for i in range(3)]})
+
+    def clip(self, draw, slot, tri):
+        polygon = clip_polygon(slot, tri)
+        self.result.notes.setdefault("clip_sizes", []).append(0 if polygon is None
+                                                              else len(polygon))
+        if polygon is None:
+            self.count("tri_culled_degenerate")
+            return
+        points = []
+        for v in polygon:
+            x, y, z, rw = project_vertex(slot, Vertex(*v[:4], handle=0))
+            x = max(-GUARD, min(GUARD - 1, x))
+            y = max(-GUARD, min(GUARD - 1, y))
+            if points and (x, y) == points[-1][:2]:
+                continue
+            points.append((x, y, z, rw, v[4], v[5]))
+        if len(points) > 1 and points[-1][:2] == points[0][:2]:
+            points.pop()
+        n = len(points)
+        area = sum(cross(points[0], points[j], points[j + 1]) for j in range(1, n - 1))
+        if self.keep_polygons:
+            self.result.notes.setdefault("polygons", []).append((draw.draw_id, points))
+        if n < 3 or area == 0:
+            self.count("tri_culled_degenerate")
+            return
+        front = (area > 0) == bool(slot.front_ccw)
+        if facing_culled(slot, front):
+            self.count("tri_culled_facing")
+            return
+        apex = None
+        for k in range(n):
+            fan = [cross(points[k], points[(k + j) % n], points[(k + j + 1) % n])
+                   for j in range(1, n - 1)]
+            if all(a == 0 or (a > 0) == (area > 0) for a in fan):
+                apex = k
+                break
+        if apex is None:
+            self.result.notes["no_fan"] = self.result.notes.get("no_fan", 0) + 1
+            self.count("tri_culled_degenerate")
+            return
+        if apex:
+            self.result.notes["fan_moved"] = self.result.notes.get("fan_moved", 0) + 1
+        for j in range(1, n - 1):
+            corners = [points[apex], points[(apex + j) % n], points[(apex + j + 1) % n]]
+            if cross(*corners) == 0:
+                continue
+            self.result.tris.append({
+                "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 1, "slot": draw.slot,
+                "draw_id": draw.draw_id, "handle": [v.handle for v in tri],
+                "vertex": corners})
 
     def snapped_front(self, slot, tri):
         if any(vertex_flags(v, slot)["needs_clip"] for v in tri):
@@ -393,6 +433,75 @@ class Model:
             return None
         return (area > 0) == bool(slot.front_ccw)
 
-    def clip_pending(self):
-        self.count("tri_needs_clip")
-        self.result.errors["clip_pending"] += 1
+
+def facing_culled(slot, front):
+    return slot.cull == CULL_BOTH or (slot.cull == CULL_FRONT and front) or \
+        (slot.cull == CULL_BACK and not front)
+
+
+def cross(a, b, c):
+    return (b[0] - a[0]) * (c[1] - a[1]) - (c[0] - a[0]) * (b[1] - a[1])
+
+
+def project_vertex(slot, v):
+    hw, hh = halves(slot.width), halves(slot.height)
+    cx, cy = halves(2 * slot.vx + slot.width), halves(2 * slot.vy + slot.height)
+    dz = sub(slot.far, slot.near)
+    rw = recip(v.w)
+    xw = add(mul(mul(v.x, rw), hw), cx)
+    yw = add(mul(mul(v.y, rw), hh), cy)
+    zw = add(mul(mul(v.z, rw), dz), slot.near)
+    return (snap(xw), snap(yw), zw, rw)
+
+
+def inside(distance):
+    return distance >> 31 == 0 or distance & 0x7FFFFFFF == 0
+
+
+def plane_distance(plane, v, scale_x, scale_y):
+    x, y, z, w = v[:4]
+    if plane == 0:
+        return z
+    if plane == 1:
+        return sub(w, z)
+    if plane in (2, 3):
+        m, c = mul(w, scale_x), x
+    else:
+        m, c = mul(w, scale_y), y
+    return add(m, c) if plane % 2 == 0 else sub(m, c)
+
+
+def intersect(inner, outer, d_inner, d_outer):
+    t = mul(d_inner, recip(sub(d_inner, d_outer)))
+    return tuple(add(a, mul(t, sub(b, a))) for a, b in zip(inner, outer))
+
+
+def clip_polygon(slot, tri):
+    """Clip-space polygon (x, y, z, w, bary0, bary1) of a triangle, or None when it is culled."""
+    scale_x = from_float(2.0 ** guard_exponent(slot.width))
+    scale_y = from_float(2.0 ** guard_exponent(slot.height))
+    polygon = [(v.x, v.y, v.z, v.w) + BARY[i] for i, v in enumerate(tri)]
+    for plane in range(6):
+        d = [plane_distance(plane, v, scale_x, scale_y) for v in polygon]
+        keep = [inside(x) for x in d]
+        if all(keep):
+            continue
+        if not any(keep):
+            return None
+        n = len(polygon)
+        result = []
+        for i in range(n):
+            j = (i + 1) % n
+            if keep[i]:
+                result.append(polygon[i])
+            if keep[i] != keep[j]:
+                a, b = (i, j) if keep[i] else (j, i)
+                result.append(intersect(polygon[a], polygon[b], d[a], d[b]))
+        if len(result) > MAX_POLYGON:
+            return None
+        polygon = result
+    for v in polygon:
+        x, y, z, w = v[:4]
+        if w >> 31 or exponent(w) in (0, 0xFF) or any(nonfinite(c) for c in (x, y, z)):
+            return None
+    return polygon

@@ -15,6 +15,7 @@ from gen_geometry_model import Draw, Slot, Vertex  # noqa: E402
 
 F = gm.from_float
 NAN = 0x7FC00000
+MAX_POLYGON = gm.MAX_POLYGON
 INF = 0x7F800000
 
 
@@ -382,6 +383,168 @@ def check_mesh_coverage(meshes, slot, result):
     return checked
 
 
+def nine_gon(slot, turn):
+    """The plane u + v + s = 0 cuts the box of the six clip planes in a hexagon. A triangle in it
+    whose edges cut off three alternate corners of the hexagon is clipped to nine vertices."""
+    e1 = (1 / math.sqrt(2), -1 / math.sqrt(2), 0.0)
+    e2 = (1 / math.sqrt(6), 1 / math.sqrt(6), -2 / math.sqrt(6))
+    gx = 2.0 ** gm.guard_exponent(slot.width)
+    gy = 2.0 ** gm.guard_exponent(slot.height)
+    corners = []
+    for k in range(3):
+        angle = math.radians(60 + 120 * k + 3 * turn)
+        radius = 1.8 * math.sqrt(2) * (0.88 + 0.02 * turn)
+        u, v, s = (radius * (math.cos(angle) * e1[i] + math.sin(angle) * e2[i]) for i in range(3))
+        w = (0.5, 1.0, 2.5)[k] * (1 + 0.3 * turn)
+        corners.append((F(u * gx * w), F(v * gy * w), F((s + 1) / 2 * w), F(w)))
+    return corners
+
+
+def clip_draws(stream, rng, slots):
+    """Triangles that cross the near, far and guard-band planes."""
+    # a vertex exactly at w = 0 while the others are behind the eye, in every position
+    zero = [(F(0.5), F(0.25), F(0.0), F(0.0)), (0, 0, 0, 0), (F(0.0), F(0.0), F(0.0), F(0.0))]
+    behind = [(F(-1.0), F(0.5), F(-2.0), F(-1.0)), (F(1.0), F(-1.0), F(-2.0), F(-1.0))]
+    for z in zero:
+        for order in ((z, behind[0], behind[1]), (behind[0], z, behind[1]),
+                      (behind[0], behind[1], z)):
+            stream.add(gm.TOPO_LIST, list(order), 0)
+    # a vertex at w = 0 on the near plane with the others in front
+    front = [(F(-0.5), F(0.5), F(0.5), F(1.0)), (F(0.5), F(-0.5), F(0.25), F(1.0))]
+    for z in zero:
+        stream.add(gm.TOPO_LIST, [z] + front, 0)
+        stream.add(gm.TOPO_LIST, [front[0], z, front[1]], 1)
+    # a strip across the near plane, whose neighbours share every cut edge
+    for slot in (0, 1, 2, 4):
+        points = []
+        for i in range(16):
+            w = 0.5 + 0.3 * (i % 2)
+            z = w * (-0.6 if (i // 2) % 2 else 0.7)
+            points.append((F((-1.2 + 0.15 * i) * w), F((0.9 if i % 2 else -0.9) * w), F(z), F(w)))
+        stream.add(gm.TOPO_STRIP, points, slot)
+    # a fan around the eye, crossing the near plane and w = 0
+    points = [(F(0.0), F(0.0), F(-0.2), F(0.1))]
+    for k in range(13):
+        angle = 2 * math.pi * k / 12
+        points.append((F(2.0 * math.cos(angle)), F(2.0 * math.sin(angle)),
+                       F(0.9 * math.sin(3 * angle)), F(0.6 + 0.8 * math.cos(angle))))
+    stream.add(gm.TOPO_FAN, points, 0)
+    stream.add(gm.TOPO_FAN, points, 6)
+    for slot in (0, 1, 3, 6):
+        for turn in range(4):
+            corners = nine_gon(slots[slot], turn)
+            stream.add(gm.TOPO_LIST, corners if turn % 2 == 0 else corners[::-1], slot)
+    # large triangles through every plane
+    for slot in (0, 3, 4, 6):
+        stream.add(gm.TOPO_LIST, [(F(-3.0e5), F(-1.0e5), F(-0.5), F(1.0)),
+                                  (F(3.0e5), F(-2.0e5), F(3.0), F(1.0)),
+                                  (F(1.0e4), F(4.0e5), F(0.6), F(1.0))], slot)
+    for _ in range(60):
+        points = []
+        for _ in range(3):
+            w = rng.uniform(0.2, 3.0)
+            points.append((F(rng.uniform(-1, 1) * 3.0e4 * w), F(rng.uniform(-1, 1) * 3.0e4 * w),
+                           F(rng.uniform(-1.0, 2.0) * w), F(w)))
+        stream.add(gm.TOPO_LIST, points, rng.choice([0, 3, 4, 6]))
+    # random triangles near the eye, in strips so that neighbours share edges
+    for _ in range(40):
+        points = []
+        for _ in range(rng.choice([3, 5, 8])):
+            w = rng.uniform(-1.0, 2.0)
+            points.append((F(rng.uniform(-2, 2)), F(rng.uniform(-2, 2)),
+                           F(rng.uniform(-1.0, 2.0)), F(w)))
+        stream.add(rng.choice([gm.TOPO_STRIP, gm.TOPO_FAN, gm.TOPO_LIST]), points,
+                   rng.randrange(len(slots)))
+    # every cull mode on clipped triangles
+    tri = [(F(-0.5), F(-0.5), F(-0.5), F(1.0)), (F(0.5), F(-0.5), F(0.5), F(1.0)),
+           (F(0.0), F(0.5), F(0.5), F(1.0))]
+    for slot in range(8):
+        stream.add(gm.TOPO_LIST, tri + [tri[0], tri[2], tri[1]], slot)
+
+
+def shared_edges(result):
+    """Clipped sub-triangles of one draw that share a cut edge carry the same vertex bits."""
+    seen = {}
+    matched = 0
+    for t in result.tris:
+        if t["kind"] != gm.ITEM_TRIANGLE or not t["clipped"]:
+            continue
+        for v in t["vertex"]:
+            key = (t["draw_id"], v[0], v[1])
+            if key in seen and seen[key][:2] == v[:2] and seen[key] != v:
+                previous = seen[key]
+                if previous[2:4] != v[2:4]:
+                    raise AssertionError(f"shared vertex differs: {previous} and {v}")
+            if key in seen:
+                matched += 1
+            seen[key] = v
+    return matched
+
+
+def reversed_draws(stream, slot, wanted, want_fan=True):
+    """Strips (b, c, a, e) in which a is behind the near plane and c just in front of it, so the
+    cut vertex on c-a snaps close to c. The first triangle's fan from its first vertex reverses a
+    sub-triangle, and the second triangle shares the cut edge c-a. With want_fan clear, the
+    second triangle is one whose snapped polygon has no usable fan."""
+    found = []
+    rng = random.Random(7)
+    tries = 0
+    while len(found) < wanted and tries < 20000:
+        tries += 1
+        b = (F(rng.uniform(-0.9, 0.9)), F(rng.uniform(-0.9, 0.9)), F(0.5), F(1.0))
+        cx, cy = rng.uniform(-0.9, 0.9), rng.uniform(-0.9, 0.9)
+        w = rng.uniform(0.5, 2.0)
+        c = (F(cx * w), F(cy * w), F(w * 2.0 ** -rng.uniform(6, 14)), F(w))
+        a = (F(rng.uniform(-0.9, 0.9)), F(rng.uniform(-0.9, 0.9)), F(-rng.uniform(0.1, 1.0)),
+             F(1.0))
+        # e mirrors b across c in clip space, so the strip does not fold over
+        ex = 2 * cx - float(gm.exact(b[0])) + rng.uniform(-0.2, 0.2)
+        ey = 2 * cy - float(gm.exact(b[1])) + rng.uniform(-0.2, 0.2)
+        e = (F(ex), F(ey), F(0.5), F(1.0))
+        model = gm.Model([slot])
+        model.keep_polygons = True
+        model.triangle(Draw(), slot, [Vertex(*v, handle=i) for i, v in enumerate((b, c, a))])
+        moved = model.result.notes.get("fan_moved")
+        model.triangle(Draw(), slot, [Vertex(*v, handle=i) for i, v in enumerate((c, e, a))])
+        signs = {area_sign(points) for _, points in model.result.notes.get("polygons", [])}
+        if moved and len(signs) == 1 and (not model.result.notes.get("no_fan")) == want_fan:
+            found.append((b, c, a, e))
+    for points in found:
+        stream.add(gm.TOPO_STRIP, list(points), 0)
+    return len(found), tries
+
+
+def area_sign(points):
+    area = sum(gm.cross(points[0], points[j], points[j + 1]) for j in range(1, len(points) - 1))
+    return (area > 0) - (area < 0)
+
+
+def polygon_coverage(result):
+    """Every sample is covered by the sent sub-triangles of a draw as many times as the winding
+    number of its snapped polygons, computed from their first-vertex fans, and never twice."""
+    checked = 0
+    winding = {}
+    for draw_id, points in result.notes.get("polygons", []):
+        for j in range(1, len(points) - 1):
+            samples, sign = covered([points[0][:2], points[j][:2], points[j + 1][:2]])
+            for sample in samples:
+                key = (draw_id,) + sample
+                winding[key] = winding.get(key, 0) + sign
+    count = {}
+    for t in result.tris:
+        if t["kind"] == gm.ITEM_TRIANGLE:
+            samples, _ = covered([(v[0], v[1]) for v in t["vertex"]])
+            for sample in samples:
+                key = (t["draw_id"],) + sample
+                count[key] = count.get(key, 0) + 1
+    for key in set(winding) | set(count):
+        if count.get(key, 0) != abs(winding.get(key, 0)) or count.get(key, 0) > 1:
+            raise AssertionError(f"sample {key} covered {count.get(key, 0)} times, winding"
+                                 f" {winding.get(key, 0)}")
+        checked += 1
+    return checked
+
+
 def rate_draws(stream, length):
     """A long list, which measures assembly, then a long strip, which measures projection."""
     points = []
@@ -396,6 +559,10 @@ def rate_draws(stream, length):
         y = 0.2 if i % 2 else -0.2
         points.append((F(x), F(y), F(0.5), F(1.0 + 0.001 * i)))
     stream.add(gm.TOPO_STRIP, points, 0)
+    points = []
+    for turn in range(40):
+        points += nine_gon(base_slots()[0], turn % 4)
+    stream.add(gm.TOPO_LIST, points, 0)
 
 
 def write_outputs(prefix, stream, slots, result):
@@ -441,7 +608,8 @@ def write_state(slots):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("scenario", choices=["basic", "errors", "mesh", "abort", "rate"])
+    parser.add_argument("scenario",
+                        choices=["basic", "errors", "mesh", "abort", "rate", "clip", "reversed"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--draws", type=int, default=300)
     args = parser.parse_args()
@@ -471,6 +639,19 @@ def main():
         second.seq, second.draw_id = 0x4000, 0x4000
         random_draws(second, rng, slots, 60)
         batches = [(first, "b1_"), (second, "b2_")]
+    elif args.scenario == "clip":
+        slots = base_slots()
+        stream = Stream(rng)
+        clip_draws(stream, rng, slots)
+        batches.append((stream, None))
+    elif args.scenario == "reversed":
+        slots = [Slot(vx=0, vy=0, width=256, height=256, cull=gm.CULL_NONE)]
+        stream = Stream(rng)
+        found, tries = reversed_draws(stream, slots[0], 12)
+        print(f"reversed: {found} polygons with a moved fan in {tries} tries")
+        if found == 0:
+            raise AssertionError("no polygon with a moved fan found")
+        batches.append((stream, None))
     else:
         slots = base_slots()
         stream = Stream(rng)
@@ -479,7 +660,9 @@ def main():
 
     write_state(slots)
     for stream, prefix in batches:
-        result = gm.Model(slots).run(stream.draws, stream.vertices)
+        model = gm.Model(slots)
+        model.keep_polygons = args.scenario == "reversed"
+        result = model.run(stream.draws, stream.vertices)
         notes = result.notes
         if notes["visible_culled_early"]:
             raise AssertionError("assembly culled a triangle whose exact facing is kept")
@@ -492,7 +675,19 @@ def main():
                 raise AssertionError("assembly culled a triangle that snaps to the kept facing")
             samples = check_mesh_coverage(meshes, slots[-1], result)
             print(f"mesh: {samples} samples inside the meshes, each covered exactly once")
+        if args.scenario in ("clip", "reversed"):
+            sizes = notes.pop("clip_sizes", [])
+            print(f"clip: {len(sizes)} clipped, largest polygon {max(sizes, default=0)} vertices,"
+                  f" {notes.get('fan_moved', 0)} fans moved, {notes.get('no_fan', 0)} without a"
+                  f" fan, {shared_edges(result)} shared vertices,"
+                  f" {sizes.count(MAX_POLYGON)} of {MAX_POLYGON} vertices")
+            if args.scenario == "clip" and sizes.count(MAX_POLYGON) == 0:
+                raise AssertionError(f"no polygon of {MAX_POLYGON} vertices")
+            if args.scenario == "reversed":
+                print(f"reversed: {polygon_coverage(result)} samples covered once")
         write_outputs(prefix or "", stream, slots, result)
+        notes.pop("clip_sizes", None)
+        notes.pop("polygons", None)
         print(f"{prefix or ''}events {result.events} errors {result.errors} notes {notes}")
 
 

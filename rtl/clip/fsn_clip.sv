@@ -27,7 +27,8 @@ module fsn_clip
   localparam int unsigned AddLatency = 6;
   localparam int unsigned VertexLatency = 36;
   localparam logic signed [FIX_W-1:0] GuardLow = -(FIX_W'(16384) << SUBPIXEL_BITS);
-  localparam logic signed [FIX_W-1:0] GuardHigh = FIX_W'(16384) << SUBPIXEL_BITS;
+  localparam logic signed [FIX_W-1:0] GuardHigh = (FIX_W'(16384) << SUBPIXEL_BITS) - 1;
+  localparam int unsigned JobDepth = 2;
   localparam f32_t One = 32'h3f80_0000;
 
   typedef struct packed {
@@ -45,15 +46,22 @@ module fsn_clip
     f32_t inv_w;
   } projected_t;
 
-  // the queue leaves out the barycentrics and the clipped flag, which are constant here
+  // a clipped triangle holds its place in the queue while the polygon is cut
   typedef struct packed {
     fsn_item_e kind;
+    logic polygon;
+    logic clipped;
     projected_t [2:0] vertex;
     logic [2:0][31:0] handle;
     logic front_facing;
     slot_t slot;
     draw_id_t draw_id;
   } queued_t;
+
+  typedef struct packed {
+    fsn_clip_pos_t [2:0] pos;
+    slot_t slot;
+  } job_t;
 
   typedef logic signed [FIX_W:0] delta_t;
   typedef logic signed [2*FIX_W+1:0] product_t;
@@ -77,12 +85,35 @@ module fsn_clip
     return {1'b0, exponent, fraction};
   endfunction
 
+  // 2^g for the largest g in 0 to 14 with size * 2^g <= 16384
+  function automatic f32_t guard_scale(logic [PIXEL_W:0] size);
+    logic [3:0] exponent;
+    exponent = '0;
+    for (int k = 1; k < 15; k++) begin
+      if ((32'(size) << k) <= 32'd16384) begin
+        exponent = 4'(k);
+      end
+    end
+    return {1'b0, 8'(127 + 32'(exponent)), 23'd0};
+  endfunction
+
+  function automatic fix_t clamp(fix_t value);
+    if (value < GuardLow) begin
+      return GuardLow;
+    end
+    if (value > GuardHigh) begin
+      return GuardHigh;
+    end
+    return value;
+  endfunction
+
   // admission
   logic abort;
   logic [FlightWidth-1:0] flight_q;
   logic [CountWidth-1:0] queue_count;
   logic issue;
   logic retire;
+  logic job_full;
 
   // no transfer is taken in the first cycle after reset
   logic started_q;
@@ -96,7 +127,8 @@ module fsn_clip
   end
 
   assign abort = ctrl_i.abort;
-  assign prim_ready_o = started_q && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth));
+  assign prim_ready_o = started_q
+                        && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth && !job_full));
   assign issue = prim_valid_i && prim_ready_o && !abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,7 +268,112 @@ module fsn_clip
       .data_o(meta)
   );
 
-  // edge vectors and range check
+  // clipping jobs
+  logic job_valid;
+  job_t job;
+  logic job_done;
+  logic job_pop;
+
+  fsn_fifo #(
+      .data_t(job_t),
+      .DEPTH (JobDepth)
+  ) u_job (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (issue && prim_i.kind == ITEM_TRIANGLE && prim_i.needs_clip),
+      .in_ready_o (),
+      .in_data_i  ('{pos: prim_i.pos, slot: prim_i.slot}),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_pop),
+      .out_data_o (job),
+      .count_o    (),
+      .full_o     (job_full),
+      .empty_o    ()
+  );
+
+  assign job_pop = job_valid && (abort || job_done);
+
+  // the slot of the head job stays put until its polygon is finished
+  /* verilator lint_off UNUSEDSIGNAL */
+  fsn_state_t job_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  f32_t job_guard_x;
+  f32_t job_guard_y;
+  f32_t job_scale_x;
+  f32_t job_scale_y;
+  f32_t job_offset_x;
+  f32_t job_offset_y;
+  f32_t job_near;
+  f32_t job_far;
+  f32_t job_depth_range;
+  fsn_cull_e job_cull;
+  logic job_front_ccw;
+
+  assign job_state = state_i[job.slot];
+
+  always_ff @(posedge clk_i) begin
+    job_guard_x <= guard_scale(job_state.viewport_width);
+    job_guard_y <= guard_scale(job_state.viewport_height);
+    job_scale_x <= halves(17'(job_state.viewport_width));
+    job_scale_y <= halves(17'(job_state.viewport_height));
+    job_offset_x <= halves((17'(job_state.viewport_x) << 1) + 17'(job_state.viewport_width));
+    job_offset_y <= halves((17'(job_state.viewport_y) << 1) + 17'(job_state.viewport_height));
+    job_near <= job_state.depth_near;
+    job_far <= job_state.depth_far;
+    job_cull <= job_state.cull;
+    job_front_ccw <= job_state.front_ccw;
+  end
+
+  fsn_f32_add u_job_depth_range (
+      .clk_i,
+      .rst_ni,
+      .valid_i (1'b0),
+      .a_i     (job_far),
+      .b_i     (job_near),
+      .sub_i   (1'b1),
+      .valid_o (),
+      .result_o(job_depth_range)
+  );
+
+  logic polygon_valid;
+  fsn_snap_vertex_t [2:0] polygon_vertex;
+  logic polygon_front;
+  logic polygon_last;
+  logic polygon_empty;
+  logic polygon_ready;
+  logic polygon_degenerate;
+  logic polygon_facing;
+  logic polygon_idle;
+
+  fsn_clip_poly u_poly (
+      .clk_i,
+      .rst_ni,
+      .abort_i            (abort),
+      .job_valid_i        (job_valid),
+      .job_pos_i          (job.pos),
+      .job_done_o         (job_done),
+      .guard_x_i          (job_guard_x),
+      .guard_y_i          (job_guard_y),
+      .scale_x_i          (job_scale_x),
+      .scale_y_i          (job_scale_y),
+      .scale_z_i          (job_depth_range),
+      .offset_x_i         (job_offset_x),
+      .offset_y_i         (job_offset_y),
+      .offset_z_i         (job_near),
+      .cull_i             (job_cull),
+      .front_ccw_i        (job_front_ccw),
+      .out_valid_o        (polygon_valid),
+      .out_vertex_o       (polygon_vertex),
+      .out_front_o        (polygon_front),
+      .out_last_o         (polygon_last),
+      .out_empty_o        (polygon_empty),
+      .out_ready_i        (polygon_ready),
+      .culled_degenerate_o(polygon_degenerate),
+      .culled_facing_o    (polygon_facing),
+      .idle_o             (polygon_idle)
+  );
+
+  // clamp to the guard band, edge vectors
   logic delta_valid_q;
   meta_t delta_meta_q;
   projected_t [2:0] delta_vertex_q;
@@ -251,21 +388,28 @@ module fsn_clip
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    logic in_range;
+  projected_t [2:0] clamped;
+  logic in_range;
+
+  always_comb begin
     in_range = 1'b1;
     for (int i = 0; i < 3; i++) begin
-      if (projected[i].x < GuardLow || projected[i].x >= GuardHigh || projected[i].y < GuardLow
-          || projected[i].y >= GuardHigh) begin
+      clamped[i] = projected[i];
+      clamped[i].x = clamp(projected[i].x);
+      clamped[i].y = clamp(projected[i].y);
+      if (clamped[i].x != projected[i].x || clamped[i].y != projected[i].y) begin
         in_range = 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     delta_meta_q <= meta;
-    delta_vertex_q <= projected;
-    delta_q[0] <= delta_t'(projected[1].x) - delta_t'(projected[0].x);
-    delta_q[1] <= delta_t'(projected[2].y) - delta_t'(projected[0].y);
-    delta_q[2] <= delta_t'(projected[2].x) - delta_t'(projected[0].x);
-    delta_q[3] <= delta_t'(projected[1].y) - delta_t'(projected[0].y);
+    delta_vertex_q <= clamped;
+    delta_q[0] <= delta_t'(clamped[1].x) - delta_t'(clamped[0].x);
+    delta_q[1] <= delta_t'(clamped[2].y) - delta_t'(clamped[0].y);
+    delta_q[2] <= delta_t'(clamped[2].x) - delta_t'(clamped[0].x);
+    delta_q[3] <= delta_t'(clamped[1].y) - delta_t'(clamped[0].y);
     in_range_q <= in_range;
   end
 
@@ -349,7 +493,6 @@ module fsn_clip
   // final decision
   typedef enum logic [2:0] {
     FATE_PUSH,
-    FATE_CLIP,
     FATE_DEGENERATE,
     FATE_FACING,
     FATE_DROP
@@ -371,8 +514,8 @@ module fsn_clip
       fate = FATE_DROP;
     end else if (area_meta_q.kind != ITEM_TRIANGLE) begin
       fate = FATE_PUSH;
-    end else if (area_meta_q.needs_clip || !area_in_range_q) begin
-      fate = FATE_CLIP;
+    end else if (area_meta_q.needs_clip) begin
+      fate = FATE_PUSH;
     end else if (area_zero_q) begin
       fate = FATE_DEGENERATE;
     end else if (area_state.cull == CULL_BOTH || (area_state.cull == CULL_FRONT && front)
@@ -385,6 +528,8 @@ module fsn_clip
     result.slot = area_meta_q.slot;
     result.draw_id = area_meta_q.draw_id;
     if (area_meta_q.kind == ITEM_TRIANGLE) begin
+      result.polygon = area_meta_q.needs_clip;
+      result.clipped = area_meta_q.needs_clip || !area_in_range_q;
       result.handle = area_meta_q.handle;
       result.front_facing = front;
       result.vertex = area_vertex_q;
@@ -418,8 +563,17 @@ module fsn_clip
       .empty_o    ()
   );
 
-  assign load = head_valid && !abort && (!triangle_valid_o || triangle_ready_i);
-  assign head_pop = head_valid && (abort || load);
+  // a placeholder takes the polygon's sub-triangles, then leaves with the last of them
+  logic head_wait;
+  logic polygon_take;
+
+  assign head_wait = head.polygon && (!polygon_valid || polygon_empty);
+  assign load = head_valid && !abort && !head_wait && (!triangle_valid_o || triangle_ready_i);
+  assign polygon_take = head_valid && head.polygon && polygon_valid && !abort
+                        && (polygon_empty || load);
+  assign polygon_ready = polygon_valid && (abort || polygon_take);
+  assign head_pop = head_valid && (abort || (load && !head.polygon)
+                                   || (polygon_take && polygon_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,6 +591,7 @@ module fsn_clip
       triangle_o.kind <= head.kind;
       triangle_o.handle <= head.handle;
       triangle_o.front_facing <= head.front_facing;
+      triangle_o.clipped <= head.clipped;
       triangle_o.slot <= head.slot;
       triangle_o.draw_id <= head.draw_id;
       for (int i = 0; i < 3; i++) begin
@@ -449,6 +604,10 @@ module fsn_clip
         triangle_o.vertex[1].bary[0] <= One;
         triangle_o.vertex[2].bary[1] <= One;
       end
+      if (head.polygon) begin
+        triangle_o.vertex <= polygon_vertex;
+        triangle_o.front_facing <= polygon_front;
+      end
     end
   end
 
@@ -456,29 +615,31 @@ module fsn_clip
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_o <= '0;
-      err_valid_o <= 1'b0;
-      err_o <= '0;
     end else begin
       events_o <= '0;
-      events_o.tri_needs_clip <= area_valid_q && (fate == FATE_CLIP);
-      events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE));
-      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING));
-      err_valid_o <= area_valid_q && (fate == FATE_CLIP);
-      if (area_valid_q && fate == FATE_CLIP) begin
-        err_o.code  <= ERR_CLIP_PENDING;
-        err_o.abort <= 1'b0;
-        err_o.info  <= {8'd0, area_meta_q.draw_id, 16'd0};
-      end
+      events_o.tri_needs_clip <= area_valid_q && !abort && area_meta_q.kind == ITEM_TRIANGLE
+                                 && (area_meta_q.needs_clip || !area_in_range_q);
+      events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE))
+                                        + 2'(polygon_degenerate);
+      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING))
+                                    + 2'(polygon_facing);
     end
   end
 
+  // projection logs no error
+  assign err_valid_o = 1'b0;
+  assign err_o = '0;
+
   assign status_o = '{
-          idle: (flight_q == '0) && (queue_count == '0) && !triangle_valid_o,
+          idle: (flight_q == '0) && (queue_count == '0) && !triangle_valid_o && !job_valid
+          && polygon_idle,
           default: '0
       };
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && prim_i.kind == ITEM_TRIANGLE && prim_i.needs_clip |-> !job_full);
   assert property (@(posedge clk_i) disable iff (!rst_ni) meta_valid == projected_valid[0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> flight_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,7 +4,7 @@ module tb_geom;
   localparam int unsigned Slots = FSN_CFG.state_sets;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned Events = 6;
-  localparam int unsigned Errors = 2;
+  localparam int unsigned Errors = 1;
 
   typedef logic [31:0] word_t;
   typedef word_t record_t[$];
@@ -355,11 +355,8 @@ module tb_geom;
         counts[6]++;
       end
       if (clip_err_valid) begin
-        if (clip_err.code != ERR_CLIP_PENDING || clip_err.abort) begin
-          $error("unexpected error from projection: %s", clip_err.code.name());
-          mismatches++;
-        end
-        counts[7]++;
+        $error("unexpected error from projection: %s", clip_err.code.name());
+        mismatches++;
       end
     end
   end
@@ -388,6 +385,36 @@ module tb_geom;
     end
   end
 
+  // clipping path: job start to first sub-triangle, and the gap between sub-triangles
+  longint job_start_cycle;
+  longint last_push_cycle;
+  longint polygons;
+  longint polygon_latency;
+  longint sub_triangles;
+  longint widest_gap;
+  bit first_push;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_test) begin
+      if (u_clip.u_poly.state_q == u_clip.u_poly.STATE_IDLE && u_clip.job_valid) begin
+        job_start_cycle = cycle;
+        first_push = 1'b1;
+      end
+      if (u_clip.u_poly.out_push && u_clip.u_poly.out_room
+          && u_clip.u_poly.state_q == u_clip.u_poly.STATE_EMIT) begin
+        if (first_push) begin
+          polygons++;
+          polygon_latency += cycle - job_start_cycle;
+        end else if (cycle - last_push_cycle > widest_gap) begin
+          widest_gap = cycle - last_push_cycle;
+        end
+        first_push = 1'b0;
+        last_push_cycle = cycle;
+        sub_triangles++;
+      end
+    end
+  end
+
   task automatic wait_idle();
     int quiet;
     quiet = 0;
@@ -410,8 +437,7 @@ module tb_geom;
         "tri_culled_degenerate",
         "tri_culled_facing",
         "tri_needs_clip",
-        "ERR_VERTEX_COUNT",
-        "ERR_CLIP_PENDING"
+        "ERR_VERTEX_COUNT"
     };
     for (int i = 0; i < Events + Errors; i++) begin
       if (counts[i] != expected_counts[i]) begin
@@ -511,6 +537,13 @@ module tb_geom;
       end
       if (triangle_rate < 0.5) begin
         $error("projection below one triangle per two clocks");
+        mismatches++;
+      end
+      $display("rate clipping %0d polygons, %0d sub-triangles, %0.1f clocks to the first,"
+               , polygons, sub_triangles, real'(polygon_latency) / real'(polygons),
+               " widest gap %0d clocks", widest_gap);
+      if (polygons == 0 || widest_gap > 2) begin
+        $error("clipped sub-triangles below one per two clocks");
         mismatches++;
       end
     end

@@ -36,3 +36,16 @@ geom_reset_F := dv/unit/geom/geom.f
 geom_reset_TOP := tb_geom
 geom_reset_PRE := $(GEOM_GEN) abort --seed 5
 geom_reset_ARGS := +name=geom_reset +reset +ready_pct=60 +gap_pct=10
+
+TESTS += geom_clip
+geom_clip_F := dv/unit/geom/geom.f
+geom_clip_TOP := tb_geom
+geom_clip_PRE := $(GEOM_GEN) clip --seed 6
+geom_clip_ARGS := +name=geom_clip +ready_pct=70 +gap_pct=20
+geom_clip_SEEDS := 1 2
+
+TESTS += geom_clip_reversed
+geom_clip_reversed_F := dv/unit/geom/geom.f
+geom_clip_reversed_TOP := tb_geom
+geom_clip_reversed_PRE := $(GEOM_GEN) reversed
+geom_clip_reversed_ARGS := +name=geom_clip_reversed +ready_pct=80 +gap_pct=10
