@@ -200,10 +200,9 @@ Six further cases are fixed in this specification.
        covered twice.
      - high
      - The polygon's diagonals are chosen after snapping from exact areas, so
-       that no sub-triangle reverses (:doc:`geometry`). The clipper is not
-       built yet, and such triangles are dropped with ``ERR_CLIP_PENDING``.
-     - ``geom_clip_reversed`` in :doc:`test_plan`: not yet written, because the
-       clipper is not built.
+       that no sub-triangle reverses (:doc:`geometry`).
+     - ``geom_clip_reversed`` (unit test of the geometry path). No top-level
+       test checks clipped triangles against the reference model yet.
    * - 4
      - A driver queues the next pass with a first epoch above the last one it
        knows, while the current pass still bins. A partial render of the

@@ -3,10 +3,11 @@ Geometry path
 
 Primitive assembly (``fsn_pa``) turns draw headers from the command front end and the vertex stream
 from the shader cluster into triangles in clip space, culls what can be decided there, and marks the
-triangles that need clipping. Projection (``fsn_clip``) takes each triangle that needs no clipping
-to window space, snaps it to the 16.8 fixed-point grid and makes the final facing and degeneracy
-decisions. Both keep submission order, and the in-band markers (``ITEM_DRAW_END`` and
-``ITEM_PASS_END``) leave in order with the triangles.
+triangles that need clipping. Projection (``fsn_clip``) takes each triangle to window space, snaps
+it to the 16.8 fixed-point grid and makes the final facing and degeneracy decisions. A triangle
+that needs clipping is cut in clip space into a convex polygon, which is projected, snapped and sent
+as a fan of sub-triangles. Both units keep submission order, and the in-band markers
+(``ITEM_DRAW_END`` and ``ITEM_PASS_END``) leave in order with the triangles.
 
 Binary32 arithmetic is IEEE 754 round to nearest even, with no fused operation. ``fl(a op b)``
 denotes one such rounding. Subnormal inputs and results are kept (no flush to zero). Comparisons of
@@ -58,7 +59,10 @@ Interfaces
    * - ``triangle_valid_o``, ``triangle_o``, ``triangle_ready_i``
      - out
      - window-space triangles and markers (``fsn_tri_t``)
-   * - ``err_valid_o``, ``err_o``, ``events_o``, ``status_o``
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - held at zero, since projection logs no error
+   * - ``events_o``, ``status_o``
      - out
      - as for ``fsn_pa``
 
@@ -254,15 +258,18 @@ integers:
    A = (X1 - X0) * (Y2 - Y0) - (X2 - X0) * (Y1 - Y0)
 
 The triangle is counter-clockwise when ``A > 0``, and front-facing as defined for the determinant
-test. The projected triangle is then, in this order:
+test. A snapped ``X`` or ``Y`` outside [-16384, 16384) pixels, which is possible only with a viewport
+outside [0, 8192], is first clamped to [-16384, 16384 - 2^-8] pixels, and ``A`` is taken from the
+clamped coordinates. Such a triangle counts in ``tri_needs_clip`` and leaves with ``clipped`` set.
+This is the result that the clipper below gives for a triangle that crosses no plane. The projected
+triangle is then
 
-1. sent to the clipper when a snapped ``X`` or ``Y`` lies outside [-16384, 16384) pixels
-   (possible only with a viewport outside [0, 8192]),
-2. culled when ``A = 0`` (``tri_culled_degenerate``),
-3. culled when the cull mode is ``CULL_BOTH``, or ``CULL_FRONT`` and it is front-facing, or
+1. culled when ``A = 0`` (``tri_culled_degenerate``),
+2. culled when the cull mode is ``CULL_BOTH``, or ``CULL_FRONT`` and it is front-facing, or
    ``CULL_BACK`` and it is back-facing (``tri_culled_facing``).
 
-A triangle that is not culled leaves with ``front_facing``, ``clipped`` clear, its three handles,
+A triangle that is not culled leaves with ``front_facing``, ``clipped`` clear unless it was clamped,
+its three handles,
 ``slot``, ``draw_id`` and ``kind``, and the barycentrics of its vertices in the original
 triangle. These are the weights of vertices 1 and 2 in the order leaving assembly (``bary[0]`` and
 ``bary[1]``): ``(0, 0)`` for vertex 0, ``(1.0, 0)`` for vertex 1 and ``(0, 1.0)`` for vertex 2.
@@ -271,46 +278,91 @@ The weight of vertex 0 is one minus their sum.
 Triangles that need clipping
 ----------------------------
 
-The clipper is not yet built. A triangle with ``needs_clip`` set, or sent to the clipper by the
-range check above, is dropped, counted in ``tri_needs_clip`` and reported with
-``ERR_CLIP_PENDING`` (``abort`` clear, ``info[31:16]`` holding ``draw_id``). The clipper will
-follow these rules.
+A triangle with ``needs_clip`` set is counted in ``tri_needs_clip`` and clipped. The polygon starts
+as the three vertices in the order leaving assembly, each with the components ``x``, ``y``, ``z``,
+``w`` and the two barycentrics, ``(0, 0)``, ``(1.0, 0)`` and ``(0, 1.0)``. It is clipped against
+six planes in this order, with ``gx`` and ``gy`` as for ``needs_clip``:
 
-* **Planes.** The polygon is clipped, in this order, against ``z >= 0`` (near), ``z <= w`` (far),
-  ``x >= -2^gx * w``, ``x <= 2^gx * w``, ``y >= -2^gy * w`` and ``y <= 2^gy * w``, with ``gx`` and
-  ``gy`` as for ``needs_clip``. The signed distances are ``z``, ``fl(w - z)``, ``fl(2^gx * w + x)``,
-  ``fl(2^gx * w - x)``, ``fl(2^gy * w + y)`` and ``fl(2^gy * w - y)``, and a vertex is inside when
-  its distance is zero or positive. Planes that the triangle does not cross are skipped. x and y
-  are never clipped to the viewport, since the rasterizer limits coverage to it.
-* **Intersections.** An edge that crosses a plane has one inside endpoint ``I`` and one outside
-  endpoint ``O``, and the new vertex is always computed from ``I`` towards ``O``, whatever the
-  direction of the edge in the polygon. With distances ``dI`` and ``dO``,
-  ``t = fl(dI * recip(fl(dI - dO)))``, and each of ``x``, ``y``, ``z``, ``w`` and the two
-  barycentrics becomes ``fl(I + fl(t * fl(O - I)))``. Two triangles that share an edge therefore
-  produce bit-identical vertices on it.
-* **Size.** Six planes cut a triangle into a convex polygon of at most 9 vertices, sent as a fan.
-* **Positive w.** Every output vertex must have a positive normal ``w``. A polygon with any other
-  vertex, which can arise only next to the clip-space origin, is culled
-  (``tri_culled_degenerate``).
-* **Snapping.** Every polygon vertex is projected and snapped as above, then clamped to
-  [-16384, 16384 - 2^-8] pixels. A vertex that snaps onto its predecessor is removed.
-* **Facing.** The facing of the whole polygon comes from the sign of its exact snapped doubled area
-  (the shoelace sum over all its vertices). A polygon whose area is zero is culled
-  (``tri_culled_degenerate``). The back-face cull uses this facing, and every sub-triangle carries
-  it.
-* **Diagonals.** Snapping can bend the polygon, so the diagonals are chosen after snapping from
-  exact integer areas. The polygon ``P0 .. Pn-1`` is sent as the fan of the first vertex ``Pk``
-  (lowest ``k``) for which no fan triangle ``(Pk, Pk+j, Pk+j+1)`` has an area of the opposite sign
-  to the polygon. Fan triangles of zero area are left out. When no vertex qualifies, the polygon is
-  cut by ear clipping: the ear at the lowest remaining index whose area has the polygon's sign and
-  which contains no other remaining vertex (exact test, boundary included) is sent and removed,
-  until three vertices remain. If no ear qualifies, the rest of the polygon is culled and counted
-  in ``tri_culled_degenerate``.
-* **No partial culling.** A sub-triangle is never culled on its own sign. Every boundary edge of
-  the polygon belongs to exactly one sent sub-triangle (or to a left-out zero-area one), so a
-  clipped triangle never overlaps its neighbour on a shared edge nor leaves a gap on it.
-* **Attributes.** Sub-triangles keep the three original handles in the order leaving assembly,
-  ``clipped`` is set, and each vertex carries its barycentrics in the original triangle.
+.. list-table::
+   :header-rows: 1
+
+   * - plane
+     - kept side
+     - signed distance ``d``
+   * - near
+     - ``z >= 0``
+     - ``z``
+   * - far
+     - ``z <= w``
+     - ``fl(w - z)``
+   * - left
+     - ``x >= -2^gx * w``
+     - ``fl(fl(2^gx * w) + x)``
+   * - right
+     - ``x <= 2^gx * w``
+     - ``fl(fl(2^gx * w) - x)``
+   * - bottom
+     - ``y >= -2^gy * w``
+     - ``fl(fl(2^gy * w) + y)``
+   * - top
+     - ``y <= 2^gy * w``
+     - ``fl(fl(2^gy * w) - y)``
+
+The product with the power of two is exact unless it overflows to an infinity. A vertex is inside a
+plane when its distance is zero (either sign) or positive. x and y are never clipped to the
+viewport, since the rasterizer limits coverage to it.
+
+For each plane the distances of every vertex of the current polygon ``P0 .. Pn-1`` are computed.
+When every vertex is inside, the plane is skipped. When none is, the triangle is culled. Otherwise
+the new polygon is built by going round the edges ``(Pi, Pi+1)`` for ``i`` from 0 to ``n - 1``, with
+``Pn = P0``. For each edge, ``Pi`` is appended when it is inside, and then, when exactly one of
+``Pi`` and ``Pi+1`` is inside, their intersection is appended. The intersection is always computed
+from the inside endpoint ``I`` towards the outside endpoint ``O``, whatever the direction of the
+edge, so two triangles that share an edge produce bit-identical vertices on it. With distances
+``dI`` and ``dO``:
+
+.. code-block:: text
+
+   t = fl(dI * recip(fl(dI - dO)))
+   c = fl(I_c + fl(t * fl(O_c - I_c)))     for x, y, z, w, bary[0] and bary[1]
+
+where ``recip`` is the correctly rounded reciprocal. A triangle is cut into at most 9 vertices. A
+plane that would make the polygon longer than 9 vertices, which rounding can cause only for a
+polygon that is not convex in binary32, culls the triangle.
+
+After the last plane, the triangle is culled when any vertex has a ``w`` that is not a positive
+normal number or an ``x``, ``y`` or ``z`` that is an infinity or a NaN. This covers a vertex at the
+clip-space origin and a vertex exactly at ``w = 0`` while the others are behind the eye, so every
+vertex that is sent has ``w > 0``.
+
+Every polygon vertex is then projected and snapped as in the projection above and clamped to
+[-16384, 16384 - 2^-8] pixels. Going round from ``P0``, a vertex whose snapped ``X`` and ``Y``
+equal those of the last vertex kept is removed. Then the last vertex is removed when it equals
+``P0``. A polygon left with fewer than 3 vertices is culled. The kept vertices, renumbered
+``P0 .. Pn-1``, keep their own ``z``, ``rw`` and barycentrics.
+
+The facing of the whole polygon comes from the sign of its exact snapped doubled area, the sum of
+``A(P0, Pj, Pj+1)`` for ``j`` from 1 to ``n - 2``, with ``A`` the doubled area of a triangle as
+defined above. A polygon whose area is zero is culled, and the cull modes then act on its facing as
+for an unclipped triangle.
+
+Snapping can bend the polygon, so its diagonals are chosen after snapping. The polygon is sent as
+the fan of the first vertex ``Pk`` (lowest ``k``) for which no fan triangle
+``(Pk, Pk+j, Pk+j+1)``, ``j`` from 1 to ``n - 2`` and indices modulo ``n``, has an area of the
+opposite sign to the polygon. The fan triangles are sent in the order of ``j`` with their vertices
+in that order, and those of zero area are left out. A sub-triangle is never culled on its own sign,
+so every boundary edge of the polygon belongs to exactly one sent sub-triangle or to a left-out
+zero-area one, and a clipped triangle neither overlaps its neighbour on a shared edge nor leaves a
+gap on it. When no vertex qualifies, which needs a polygon that intersects itself after snapping,
+the polygon is culled. Ear clipping of such polygons is not built.
+
+Every sub-triangle carries the polygon's facing, the three original handles in the order leaving
+assembly, ``slot``, ``draw_id`` and ``clipped`` set. Each vertex carries its barycentrics in the
+original triangle, so the barycentrics that setup interpolates (see :doc:`numerics`) are
+perspective-correct weights of the three original vertices.
+
+Every cull in this section counts once per triangle, in ``tri_culled_facing`` for a cull mode and
+in ``tri_culled_degenerate`` for any other cause. A triangle is never reported as an error.
 
 Reset and abort
 ---------------
@@ -342,13 +394,14 @@ Events and errors
      - triangle outside one frustum plane
    * - ``tri_culled_degenerate``
      - both
-     - repeated vertex in assembly, zero snapped area in projection
+     - repeated vertex in assembly, zero snapped area in projection, any other cull of a clipped
+       triangle
    * - ``tri_culled_facing``
      - both
      - facing cull in either unit
    * - ``tri_needs_clip``
      - ``fsn_clip``
-     - triangle dropped for the clipper
+     - triangle clipped, or clamped to the guard band after snapping
 
 Events and errors are not counted for work dropped during an abort.
 
@@ -363,10 +416,6 @@ Events and errors are not counted for work dropped during an abort.
      - ``fsn_pa``
      - set
      - malformed draw, once per draw
-   * - ``ERR_CLIP_PENDING``
-     - ``fsn_clip``
-     - clear
-     - triangle dropped for the clipper
 
 Rates
 -----
@@ -375,6 +424,16 @@ Assembly takes one vertex per clock within a draw and spends one further clock o
 one on each draw end. Projection accepts one triangle per clock while its output queue of 28
 entries has room for every triangle in flight. Its pipeline is 40 clocks deep, so it sustains
 about 28 triangles in 42 clocks when the output is never stalled.
+
+A triangle that needs clipping goes down the same pipeline as a placeholder that holds its place in
+the output queue, and its positions go to a queue of two clipping jobs. Triangles behind it keep
+flowing into the output queue. The clipper works on one polygon at a time. With ``n`` the vertices
+of the polygon before a plane, each plane takes ``n + 13`` clocks for the distances (``n + 2`` for
+the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 39 for each of its two
+intersections. Projection of the polygon then takes its vertex count plus 37 clocks and each fan
+apex tried takes ``n + 3`` clocks. A triangle clipped by the near plane alone is sent after about
+200 clocks and one clipped to 9 vertices after about 650. Its sub-triangles then leave at one per
+clock, and a left-out zero-area sub-triangle costs one clock.
 
 .. list-table:: Rates measured by ``make run-geom_rate``
    :header-rows: 1
@@ -388,6 +447,12 @@ about 28 triangles in 42 clocks when the output is never stalled.
    * - projection, triangles per clock in a strip draw of 3,000 vertices
      - 0.5
      - 0.667
+   * - clipping, widest gap between sub-triangles of a polygon, 40 polygons of 9 vertices
+     - 2 clocks
+     - 1 clock
+   * - clipping, clocks from the start of a polygon of 9 vertices to its first sub-triangle
+     - none
+     - 649
 
 Verification
 ------------
@@ -423,5 +488,16 @@ generation.
    * - ``geom_reset``
      - reset in the middle of a draw, then a second stream, with a check that no port is ready in
        reset or in the first cycle after it
+   * - ``geom_clip``
+     - a vertex at ``w = 0`` with the others behind the eye and with the others in front, in
+       every position, strips and fans across the near plane and around the eye whose
+       neighbours share cut edges, polygons of 9 vertices, triangles through every plane, and
+       every cull mode on clipped triangles. The vector generator checks that vertices shared by
+       clipped sub-triangles of a draw are bit-identical.
+   * - ``geom_clip_reversed``
+     - strips whose first triangle, clipped by the near plane, has a first fan that would reverse
+       a sub-triangle after snapping, next to a neighbour that shares the cut edge. The vector
+       generator checks at the 4x sample positions that every sample is covered by the sent
+       sub-triangles as often as the winding number of the snapped polygons, and never twice.
    * - ``geom_rate``
      - the rate measurements above, with no stalls

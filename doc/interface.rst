@@ -551,11 +551,8 @@ information.
      - 0x51
      - ``DECERR``
      - as ``ERR_AXI_SLVERR``
-   * - ``ERR_CLIP_PENDING``
-     - 0x60
-     - triangle needs near, far or guard-band clipping
-     - the triangle is dropped, counted (``tri_needs_clip``) and logged, since
-       the clipper is not built
+The value 0x60 is reserved and is never logged. Triangles that need clipping
+are clipped (:doc:`geometry`) and are never reported as errors.
 
 The information field of each code is specified by the unit that logs it
 (:doc:`commands`, :doc:`geometry`, :doc:`parameter_buffer`,

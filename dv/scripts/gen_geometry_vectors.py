@@ -609,7 +609,8 @@ def write_state(slots):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("scenario",
-                        choices=["basic", "errors", "mesh", "abort", "rate", "clip", "reversed"])
+                        choices=["basic", "errors", "mesh", "abort", "rate", "clip", "reversed",
+                                 "nofan"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--draws", type=int, default=300)
     args = parser.parse_args()
@@ -644,10 +645,11 @@ def main():
         stream = Stream(rng)
         clip_draws(stream, rng, slots)
         batches.append((stream, None))
-    elif args.scenario == "reversed":
+    elif args.scenario in ("reversed", "nofan"):
         slots = [Slot(vx=0, vy=0, width=256, height=256, cull=gm.CULL_NONE)]
         stream = Stream(rng)
-        found, tries = reversed_draws(stream, slots[0], 12)
+        found, tries = reversed_draws(stream, slots[0], 12 if args.scenario == "reversed" else 4,
+                                      want_fan=args.scenario == "reversed")
         print(f"reversed: {found} polygons with a moved fan in {tries} tries")
         if found == 0:
             raise AssertionError("no polygon with a moved fan found")
@@ -661,7 +663,7 @@ def main():
     write_state(slots)
     for stream, prefix in batches:
         model = gm.Model(slots)
-        model.keep_polygons = args.scenario == "reversed"
+        model.keep_polygons = args.scenario in ("reversed", "nofan")
         result = model.run(stream.draws, stream.vertices)
         notes = result.notes
         if notes["visible_culled_early"]:
@@ -675,7 +677,7 @@ def main():
                 raise AssertionError("assembly culled a triangle that snaps to the kept facing")
             samples = check_mesh_coverage(meshes, slots[-1], result)
             print(f"mesh: {samples} samples inside the meshes, each covered exactly once")
-        if args.scenario in ("clip", "reversed"):
+        if args.scenario in ("clip", "reversed", "nofan"):
             sizes = notes.pop("clip_sizes", [])
             print(f"clip: {len(sizes)} clipped, largest polygon {max(sizes, default=0)} vertices,"
                   f" {notes.get('fan_moved', 0)} fans moved, {notes.get('no_fan', 0)} without a"
@@ -683,7 +685,7 @@ def main():
                   f" {sizes.count(MAX_POLYGON)} of {MAX_POLYGON} vertices")
             if args.scenario == "clip" and sizes.count(MAX_POLYGON) == 0:
                 raise AssertionError(f"no polygon of {MAX_POLYGON} vertices")
-            if args.scenario == "reversed":
+            if args.scenario in ("reversed", "nofan"):
                 print(f"reversed: {polygon_coverage(result)} samples covered once")
         write_outputs(prefix or "", stream, slots, result)
         notes.pop("clip_sizes", None)

@@ -49,3 +49,10 @@ geom_clip_reversed_F := dv/unit/geom/geom.f
 geom_clip_reversed_TOP := tb_geom
 geom_clip_reversed_PRE := $(GEOM_GEN) reversed
 geom_clip_reversed_ARGS := +name=geom_clip_reversed +ready_pct=80 +gap_pct=10
+
+# strips whose neighbour snaps to a polygon with no usable fan apex
+TESTS += geom_clip_nofan
+geom_clip_nofan_F := dv/unit/geom/geom.f
+geom_clip_nofan_TOP := tb_geom
+geom_clip_nofan_PRE := $(GEOM_GEN) nofan
+geom_clip_nofan_ARGS := +name=geom_clip_nofan

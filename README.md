@@ -96,6 +96,9 @@ each step, and their versions, are listed in `tools/README.rst`.
   `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
+- A clipped polygon that intersects itself after snapping, so that every fan apex would reverse a
+  sub-triangle, is culled, because ear clipping is not built. Samples along the edge that it
+  shares with its neighbour can stay uncovered, and `geom_clip_nofan` fails for this reason.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
 - RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
   `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
