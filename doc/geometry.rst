@@ -432,7 +432,7 @@ of the polygon before a plane, each plane takes ``n + 13`` clocks for the distan
 the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 39 for each of its two
 intersections. Projection of the polygon then takes its vertex count plus 37 clocks and each fan
 apex tried takes ``n + 3`` clocks. A triangle clipped by the near plane alone is sent after about
-200 clocks and one clipped to 9 vertices after about 650. Its sub-triangles then leave at one per
+220 clocks and one clipped to 9 vertices after about 650. Its sub-triangles then leave at one per
 clock, and a left-out zero-area sub-triangle costs one clock.
 
 .. list-table:: Rates measured by ``make run-geom_rate``

@@ -74,6 +74,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
 | projection, triangles per clock | 0.5 | 0.667 | `make test TESTS=geom_rate` |
+| clipping, sub-triangles per clock once a polygon's vertices are known | 0.5 | 1.0 | `make test TESTS=geom_rate` |
 | binner, one-tile triangles per clock, memory latency 100 to 400 | 0.5 | 0.091 large, 0.104 small | `make test TESTS="bin_strip bin_strip_small"` |
 | binner, the same with memory latency 10 to 30 | | 0.549 large, 0.550 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
