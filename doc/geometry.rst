@@ -429,11 +429,12 @@ A triangle that needs clipping goes down the same pipeline as a placeholder that
 the output queue, and its positions go to a queue of two clipping jobs. Triangles behind it keep
 flowing into the output queue. The clipper works on one polygon at a time. With ``n`` the vertices
 of the polygon before a plane, each plane takes ``n + 13`` clocks for the distances (``n + 2`` for
-the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 39 for each of its two
+the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 45 for each of its two
 intersections. Projection of the polygon then takes its vertex count plus 37 clocks and each fan
-apex tried takes ``n + 3`` clocks. A triangle clipped by the near plane alone is sent after about
-220 clocks and one clipped to 9 vertices after about 650. Its sub-triangles then leave at one per
-clock, and a left-out zero-area sub-triangle costs one clock.
+apex tried takes ``n + 3`` clocks. By these counts a triangle clipped by the near plane alone is
+sent after about 230 clocks, and a triangle clipped to 9 vertices took 721 clocks in the
+measurement below. The sub-triangles then leave at one per clock, and a left-out zero-area
+sub-triangle costs one clock.
 
 .. list-table:: Rates measured by ``make run-geom_rate``
    :header-rows: 1
@@ -452,7 +453,7 @@ clock, and a left-out zero-area sub-triangle costs one clock.
      - 1 clock
    * - clipping, clocks from the start of a polygon of 9 vertices to its first sub-triangle
      - none
-     - 649
+     - 721
 
 Verification
 ------------

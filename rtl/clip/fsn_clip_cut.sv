@@ -1,7 +1,8 @@
 module fsn_clip_cut
   import fsn_pkg::*;
 #(
-    parameter int unsigned COMPONENTS = 6
+    parameter int unsigned COMPONENTS = 6,
+    localparam int unsigned IndexWidth = $clog2(COMPONENTS)
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -12,15 +13,31 @@ module fsn_clip_cut
     input  f32_t                  outer_distance_i,
     output logic                  busy_o,
     output logic                  valid_o,
-    output f32_t [COMPONENTS-1:0] vertex_o
+    output logic [IndexWidth-1:0] component_o,
+    output logic                  last_o,
+    output f32_t                  value_o
 );
 
-  // one intersection is in flight at a time, so the operands wait in plain registers
+  localparam logic [IndexWidth-1:0] LastComponent = IndexWidth'(COMPONENTS - 1);
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // one intersection is in flight at a time, and its components take turns on one adder and one
+  // multiplier, so the operands wait in plain registers
   logic busy_q;
   logic final_q;
   f32_t [COMPONENTS-1:0] inner_q;
+  f32_t [COMPONENTS-1:0] outer_q;
   f32_t [COMPONENTS-1:0] span_q;
   f32_t distance_q;
+  f32_t ratio_q;
+  logic difference_issue_q;
+  index_t difference_index_q;
+  index_t difference_write_q;
+  logic product_issue_q;
+  index_t product_index_q;
+  index_t sum_index_q;
+  index_t out_index_q;
 
   // distance span and its reciprocal
   logic span_valid;
@@ -60,52 +77,86 @@ module fsn_clip_cut
       .result_o(ratio)
   );
 
-  // per component: outer minus inner first, then inner plus ratio times that
-  // every component finishes in the same cycle, so only the first valid is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [COMPONENTS-1:0] product_valid;
-  logic [COMPONENTS-1:0] sum_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  f32_t [COMPONENTS-1:0] product;
-  f32_t [COMPONENTS-1:0] sum;
+  // outer minus inner for each component first, then inner plus ratio times that
+  logic product_valid;
+  f32_t product;
+  logic sum_valid;
+  f32_t sum;
 
-  for (genvar c = 0; c < COMPONENTS; c++) begin : g_component
-    fsn_f32_mul u_product (
-        .clk_i,
-        .rst_ni,
-        .valid_i (ratio_valid),
-        .a_i     (ratio),
-        .b_i     (span_q[c]),
-        .valid_o (product_valid[c]),
-        .result_o(product[c])
-    );
+  fsn_f32_mul u_product (
+      .clk_i,
+      .rst_ni,
+      .valid_i (product_issue_q),
+      .a_i     (ratio_q),
+      .b_i     (span_q[product_index_q]),
+      .valid_o (product_valid),
+      .result_o(product)
+  );
 
-    fsn_f32_add u_sum (
-        .clk_i,
-        .rst_ni,
-        .valid_i (valid_i || product_valid[c]),
-        .a_i     (product_valid[c] ? inner_q[c] : outer_i[c]),
-        .b_i     (product_valid[c] ? product[c] : inner_i[c]),
-        .sub_i   (!product_valid[c]),
-        .valid_o (sum_valid[c]),
-        .result_o(sum[c])
-    );
-  end
+  fsn_f32_add u_sum (
+      .clk_i,
+      .rst_ni,
+      .valid_i (difference_issue_q || product_valid),
+      .a_i     (product_valid ? inner_q[sum_index_q] : outer_q[difference_index_q]),
+      .b_i     (product_valid ? product : inner_q[difference_index_q]),
+      .sub_i   (!product_valid),
+      .valid_o (sum_valid),
+      .result_o(sum)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q  <= 1'b0;
+      busy_q <= 1'b0;
       final_q <= 1'b0;
+      difference_issue_q <= 1'b0;
+      difference_index_q <= '0;
+      difference_write_q <= '0;
+      product_issue_q <= 1'b0;
+      product_index_q <= '0;
+      sum_index_q <= '0;
+      out_index_q <= '0;
     end else begin
       if (valid_i) begin
         busy_q <= 1'b1;
-      end else if (valid_o) begin
+        difference_issue_q <= 1'b1;
+        difference_index_q <= '0;
+        difference_write_q <= '0;
+        sum_index_q <= '0;
+        out_index_q <= '0;
+      end else if (valid_o && last_o) begin
         busy_q <= 1'b0;
       end
-      if (product_valid[0]) begin
+
+      if (difference_issue_q) begin
+        difference_index_q <= difference_index_q + 1'b1;
+        if (difference_index_q == LastComponent) begin
+          difference_issue_q <= 1'b0;
+        end
+      end
+
+      if (sum_valid && !final_q) begin
+        difference_write_q <= difference_write_q + 1'b1;
+      end
+
+      if (ratio_valid) begin
+        product_issue_q <= 1'b1;
+        product_index_q <= '0;
+      end else if (product_issue_q) begin
+        product_index_q <= product_index_q + 1'b1;
+        if (product_index_q == LastComponent) begin
+          product_issue_q <= 1'b0;
+        end
+      end
+
+      if (product_valid) begin
         final_q <= 1'b1;
-      end else if (valid_o) begin
+        sum_index_q <= sum_index_q + 1'b1;
+      end else if (valid_o && last_o) begin
         final_q <= 1'b0;
+      end
+
+      if (valid_o) begin
+        out_index_q <= out_index_q + 1'b1;
       end
     end
   end
@@ -113,20 +164,28 @@ module fsn_clip_cut
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       inner_q <= inner_i;
+      outer_q <= outer_i;
       distance_q <= inner_distance_i;
     end
-    if (sum_valid[0] && !final_q) begin
-      span_q <= sum;
+    if (sum_valid && !final_q) begin
+      span_q[difference_write_q] <= sum;
+    end
+    if (ratio_valid) begin
+      ratio_q <= ratio;
     end
   end
 
-  assign busy_o   = busy_q;
-  assign valid_o  = sum_valid[0] && final_q;
-  assign vertex_o = sum;
+  assign busy_o      = busy_q;
+  assign valid_o     = sum_valid && final_q;
+  assign component_o = out_index_q;
+  assign last_o      = (out_index_q == LastComponent);
+  assign value_o     = sum;
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !busy_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !product_valid[0]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid[0] |-> busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) difference_issue_q |-> !product_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid |-> busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   product_issue_q |-> difference_write_q == IndexWidth'(COMPONENTS));
 
 endmodule

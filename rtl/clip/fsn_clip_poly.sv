@@ -206,7 +206,9 @@ module fsn_clip_poly
   logic cut_issue;
   logic cut_busy;
   logic cut_valid;
-  clip_vertex_t cut_vertex;
+  logic [2:0] cut_component;
+  logic cut_last;
+  f32_t cut_value;
 
   assign last_edge = (index_q == count_q - 1'b1);
   assign next_index = last_edge ? '0 : index_q + 1'b1;
@@ -238,7 +240,9 @@ module fsn_clip_poly
       .outer_distance_i(outer_distance),
       .busy_o(cut_busy),
       .valid_o(cut_valid),
-      .vertex_o(cut_vertex)
+      .component_o(cut_component),
+      .last_o(cut_last),
+      .value_o(cut_value)
   );
 
   // vertex checks after the last plane
@@ -435,11 +439,11 @@ module fsn_clip_poly
   logic last_plane;
 
   assign write_vertex = (state_q == STATE_WALK && on_inside[index_q])
-                        || (state_q == STATE_CUT && cut_valid);
+                        || (state_q == STATE_CUT && cut_valid && cut_last);
   assign write_full = (out_count_q == index_t'(MaxVertices));
   assign next_count = out_count_q + index_t'(write_vertex && !write_full);
   assign walk_end = (state_q == STATE_WALK) && !edge_cut && last_edge;
-  assign cut_end = (state_q == STATE_CUT) && cut_valid && last_edge;
+  assign cut_end = (state_q == STATE_CUT) && cut_valid && cut_last && last_edge;
   assign plane_end = walk_end || cut_end || (state_q == STATE_DECIDE && all_inside);
   assign plane_overflow = (walk_end || cut_end) && (overflow_q || (write_vertex && write_full));
   assign last_plane = (plane_q == 3'(Planes - 1));
@@ -518,7 +522,7 @@ module fsn_clip_poly
         end
 
         STATE_CUT: begin
-          if (cut_valid) begin
+          if (cut_valid && cut_last) begin
             out_count_q <= next_count;
             if (write_full) begin
               overflow_q <= 1'b1;
@@ -667,8 +671,11 @@ module fsn_clip_poly
       polygon_q[0][1].bary[0] <= One;
       polygon_q[0][2].bary[1] <= One;
     end
-    if (write_vertex && !write_full) begin
-      polygon_q[!side_q][out_count_q] <= (state_q == STATE_CUT) ? cut_vertex : current[index_q];
+    if (state_q == STATE_WALK && on_inside[index_q] && !write_full) begin
+      polygon_q[!side_q][out_count_q] <= current[index_q];
+    end
+    if (state_q == STATE_CUT && cut_valid && !write_full) begin
+      polygon_q[!side_q][out_count_q][32*cut_component+:32] <= cut_value;
     end
     if (state_q == STATE_DISTANCE) begin
       if (plane_q == '0 && distance_issue) begin
