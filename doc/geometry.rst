@@ -430,10 +430,12 @@ the output queue, and its positions go to a queue of two clipping jobs. Triangle
 flowing into the output queue. The clipper works on one polygon at a time. With ``n`` the vertices
 of the polygon before a plane, each plane takes ``n + 13`` clocks for the distances (``n + 2`` for
 the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 45 for each of its two
-intersections. Projection of the polygon then takes its vertex count plus 37 clocks and each fan
-apex tried takes ``n + 3`` clocks. By these counts a triangle clipped by the near plane alone is
-sent after about 230 clocks, and a triangle clipped to 9 vertices took 721 clocks in the
-measurement below. The sub-triangles then leave at one per clock, and a left-out zero-area
+intersections. The polygon's vertices are then projected by the projection pipeline, three at a
+time. Each group takes the pipeline's input for one clock, in which no triangle is accepted, and
+comes back 37 clocks later. Projection and the removal of repeated vertices take
+``ceil(n / 3) + n + 39`` clocks in all, and each fan apex tried takes ``n + 3`` clocks. By these
+counts a triangle clipped by the near plane alone is sent after about 240 clocks, and a triangle
+clipped to 9 vertices took 726 clocks in the measurement below. The sub-triangles then leave at one per clock, and a left-out zero-area
 sub-triangle costs one clock.
 
 .. list-table:: Rates measured by ``make run-geom_rate``
@@ -453,7 +455,7 @@ sub-triangle costs one clock.
      - 1 clock
    * - clipping, clocks from the start of a polygon of 9 vertices to its first sub-triangle
      - none
-     - 721
+     - 726
 
 Verification
 ------------

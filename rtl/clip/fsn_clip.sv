@@ -34,6 +34,7 @@ module fsn_clip
   typedef struct packed {
     fsn_item_e kind;
     logic needs_clip;
+    logic projection;
     logic [2:0][31:0] handle;
     slot_t slot;
     draw_id_t draw_id;
@@ -112,6 +113,16 @@ module fsn_clip
   logic [FlightWidth-1:0] flight_q;
   logic [CountWidth-1:0] queue_count;
   logic issue;
+  logic job_valid;
+  job_t job;
+  logic job_done;
+  logic job_pop;
+  logic inject;
+  logic inject_valid;
+  fsn_clip_pos_t [2:0] inject_pos;
+  logic enter;
+  fsn_clip_pos_t [2:0] enter_pos;
+  slot_t enter_slot;
   logic retire;
   logic job_full;
 
@@ -127,15 +138,21 @@ module fsn_clip
   end
 
   assign abort = ctrl_i.abort;
-  assign prim_ready_o = started_q
-                        && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth && !job_full));
+  // polygon vertices borrow the projection pipeline and take the cycle from the input
+  assign prim_ready_o = started_q && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth
+                                                && !job_full && !inject_valid));
   assign issue = prim_valid_i && prim_ready_o && !abort;
+  // an injected item never enters the output queue, so it needs no room there
+  assign inject = inject_valid && started_q && !abort;
+  assign enter = issue || inject;
+  assign enter_pos = inject ? inject_pos : prim_i.pos;
+  assign enter_slot = inject ? job.slot : prim_i.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
     end else begin
-      flight_q <= flight_q + FlightWidth'(issue) - FlightWidth'(retire);
+      flight_q <= flight_q + FlightWidth'(enter) - FlightWidth'(retire);
     end
   end
 
@@ -152,8 +169,8 @@ module fsn_clip
   ) u_slot_dz (
       .clk_i,
       .rst_ni,
-      .valid_i(issue),
-      .data_i (prim_i.slot),
+      .valid_i(enter),
+      .data_i (enter_slot),
       .valid_o(dz_valid),
       .data_o (slot_dz)
   );
@@ -229,8 +246,8 @@ module fsn_clip
     fsn_clip_vertex u_vertex (
         .clk_i,
         .rst_ni,
-        .valid_i   (issue),
-        .pos_i     (prim_i.pos[i]),
+        .valid_i   (enter),
+        .pos_i     (enter_pos[i]),
         .scale_x_i (scale_x),
         .scale_y_i (scale_y),
         .scale_z_i (depth_range),
@@ -254,13 +271,14 @@ module fsn_clip
   ) u_meta (
       .clk_i,
       .rst_ni,
-      .valid_i(issue),
+      .valid_i(enter),
       .data_i(
       '{
-          kind: prim_i.kind,
-          needs_clip: prim_i.needs_clip,
+          kind: inject ? ITEM_TRIANGLE : prim_i.kind,
+          needs_clip: !inject && prim_i.needs_clip,
+          projection: inject,
           handle: prim_i.handle,
-          slot: prim_i.slot,
+          slot: enter_slot,
           draw_id: prim_i.draw_id
       }
       ),
@@ -268,11 +286,11 @@ module fsn_clip
       .data_o(meta)
   );
 
+  logic delta_valid_q;
+  meta_t delta_meta_q;
+  projected_t [2:0] delta_vertex_q;
+
   // clipping jobs
-  logic job_valid;
-  job_t job;
-  logic job_done;
-  logic job_pop;
 
   fsn_fifo #(
       .data_t(job_t),
@@ -299,13 +317,6 @@ module fsn_clip
   /* verilator lint_on UNUSEDSIGNAL */
   f32_t job_guard_x;
   f32_t job_guard_y;
-  f32_t job_scale_x;
-  f32_t job_scale_y;
-  f32_t job_offset_x;
-  f32_t job_offset_y;
-  f32_t job_near;
-  f32_t job_far;
-  f32_t job_depth_range;
   fsn_cull_e job_cull;
   logic job_front_ccw;
 
@@ -314,26 +325,9 @@ module fsn_clip
   always_ff @(posedge clk_i) begin
     job_guard_x <= guard_scale(job_state.viewport_width);
     job_guard_y <= guard_scale(job_state.viewport_height);
-    job_scale_x <= halves(17'(job_state.viewport_width));
-    job_scale_y <= halves(17'(job_state.viewport_height));
-    job_offset_x <= halves((17'(job_state.viewport_x) << 1) + 17'(job_state.viewport_width));
-    job_offset_y <= halves((17'(job_state.viewport_y) << 1) + 17'(job_state.viewport_height));
-    job_near <= job_state.depth_near;
-    job_far <= job_state.depth_far;
     job_cull <= job_state.cull;
     job_front_ccw <= job_state.front_ccw;
   end
-
-  fsn_f32_add u_job_depth_range (
-      .clk_i,
-      .rst_ni,
-      .valid_i (1'b0),
-      .a_i     (job_far),
-      .b_i     (job_near),
-      .sub_i   (1'b1),
-      .valid_o (),
-      .result_o(job_depth_range)
-  );
 
   logic polygon_valid;
   fsn_snap_vertex_t [2:0] polygon_vertex;
@@ -354,14 +348,16 @@ module fsn_clip
       .job_done_o         (job_done),
       .guard_x_i          (job_guard_x),
       .guard_y_i          (job_guard_y),
-      .scale_x_i          (job_scale_x),
-      .scale_y_i          (job_scale_y),
-      .scale_z_i          (job_depth_range),
-      .offset_x_i         (job_offset_x),
-      .offset_y_i         (job_offset_y),
-      .offset_z_i         (job_near),
       .cull_i             (job_cull),
       .front_ccw_i        (job_front_ccw),
+      .inject_valid_o     (inject_valid),
+      .inject_pos_o       (inject_pos),
+      .inject_ready_i     (inject),
+      .project_valid_i    (delta_valid_q && delta_meta_q.projection),
+      .project_x_i        ({delta_vertex_q[2].x, delta_vertex_q[1].x, delta_vertex_q[0].x}),
+      .project_y_i        ({delta_vertex_q[2].y, delta_vertex_q[1].y, delta_vertex_q[0].y}),
+      .project_z_i        ({delta_vertex_q[2].z, delta_vertex_q[1].z, delta_vertex_q[0].z}),
+      .project_inv_w_i    ({delta_vertex_q[2].inv_w, delta_vertex_q[1].inv_w, delta_vertex_q[0].inv_w}),
       .out_valid_o        (polygon_valid),
       .out_vertex_o       (polygon_vertex),
       .out_front_o        (polygon_front),
@@ -374,9 +370,6 @@ module fsn_clip
   );
 
   // clamp to the guard band, edge vectors
-  logic delta_valid_q;
-  meta_t delta_meta_q;
-  projected_t [2:0] delta_vertex_q;
   delta_t [3:0] delta_q;
   logic in_range_q;
 
@@ -510,7 +503,7 @@ module fsn_clip
 
   always_comb begin
     fate = FATE_PUSH;
-    if (abort) begin
+    if (abort || area_meta_q.projection) begin
       fate = FATE_DROP;
     end else if (area_meta_q.kind != ITEM_TRIANGLE) begin
       fate = FATE_PUSH;
@@ -618,6 +611,7 @@ module fsn_clip
     end else begin
       events_o <= '0;
       events_o.tri_needs_clip <= area_valid_q && !abort && area_meta_q.kind == ITEM_TRIANGLE
+                                 && !area_meta_q.projection
                                  && (area_meta_q.needs_clip || !area_in_range_q);
       events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE))
                                         + 2'(polygon_degenerate);
@@ -642,6 +636,8 @@ module fsn_clip
                    issue && prim_i.kind == ITEM_TRIANGLE && prim_i.needs_clip |-> !job_full);
   assert property (@(posedge clk_i) disable iff (!rst_ni) meta_valid == projected_valid[0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> flight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flight_q <= FlightWidth'(VertexLatency + 8));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    triangle_valid_o && !triangle_ready_i |=> triangle_valid_o && $stable(
       triangle_o

@@ -9,14 +9,16 @@ module fsn_clip_poly
     output logic                   job_done_o,
     input  f32_t                   guard_x_i,
     input  f32_t                   guard_y_i,
-    input  f32_t                   scale_x_i,
-    input  f32_t                   scale_y_i,
-    input  f32_t                   scale_z_i,
-    input  f32_t                   offset_x_i,
-    input  f32_t                   offset_y_i,
-    input  f32_t                   offset_z_i,
     input  fsn_cull_e              cull_i,
     input  logic                   front_ccw_i,
+    output logic                   inject_valid_o,
+    output fsn_clip_pos_t [   2:0] inject_pos_o,
+    input  logic                   inject_ready_i,
+    input  logic                   project_valid_i,
+    input  fix_t          [   2:0] project_x_i,
+    input  fix_t          [   2:0] project_y_i,
+    input  f32_t          [   2:0] project_z_i,
+    input  f32_t          [   2:0] project_inv_w_i,
     output logic                   out_valid_o,
     output fsn_snap_vertex_t [2:0] out_vertex_o,
     output logic                   out_front_o,
@@ -34,8 +36,6 @@ module fsn_clip_poly
   localparam int unsigned MulLatency = 5;
   localparam int unsigned DrainCycles = 48;
   localparam int unsigned AreaWidth = 2 * FIX_W + 6;
-  localparam logic signed [FIX_W-1:0] GuardLow = -(FIX_W'(16384) << SUBPIXEL_BITS);
-  localparam logic signed [FIX_W-1:0] GuardHigh = (FIX_W'(16384) << SUBPIXEL_BITS) - 1;
   localparam f32_t One = 32'h3f80_0000;
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -64,6 +64,7 @@ module fsn_clip_poly
     STATE_CUT,
     STATE_CHECK,
     STATE_PROJECT,
+    STATE_COMPACT,
     STATE_FAN,
     STATE_FAN_END,
     STATE_EMIT,
@@ -77,16 +78,6 @@ module fsn_clip_poly
 
   function automatic index_t wrap(logic [IndexWidth:0] index, index_t count);
     return (index >= {1'b0, count}) ? index_t'(index - {1'b0, count}) : index_t'(index);
-  endfunction
-
-  function automatic fix_t clamp(fix_t value);
-    if (value < GuardLow) begin
-      return GuardLow;
-    end
-    if (value > GuardHigh) begin
-      return GuardHigh;
-    end
-    return value;
   endfunction
 
   state_e state_q;
@@ -261,47 +252,34 @@ module fsn_clip_poly
     end
   end
 
-  // projection and snapping
-  logic project_issue;
-  logic projected_valid;
-  fix_t projected_x;
-  fix_t projected_y;
-  f32_t projected_z;
-  f32_t projected_inv_w;
+  // projection and snapping in the main pipeline, three vertices at a time
   fsn_snap_vertex_t [MaxVertices-1:0] snapped_q;
   index_t kept_q;
-  fsn_snap_vertex_t snapped;
   logic repeated;
   logic closing;
 
-  assign project_issue = (state_q == STATE_PROJECT) && (index_q < count_q) && !abort_i;
-
-  fsn_clip_vertex u_project (
-      .clk_i,
-      .rst_ni,
-      .valid_i   (project_issue),
-      .pos_i     (vertex),
-      .scale_x_i (scale_x_i),
-      .scale_y_i (scale_y_i),
-      .scale_z_i (scale_z_i),
-      .offset_x_i(offset_x_i),
-      .offset_y_i(offset_y_i),
-      .offset_z_i(offset_z_i),
-      .valid_o   (projected_valid),
-      .x_o       (projected_x),
-      .y_o       (projected_y),
-      .z_o       (projected_z),
-      .inv_w_o   (projected_inv_w)
-  );
+  assign inject_valid_o = (state_q == STATE_PROJECT) && (index_q < count_q) && !abort_i;
 
   always_comb begin
-    snapped.x = clamp(projected_x);
-    snapped.y = clamp(projected_y);
-    snapped.z = projected_z;
-    snapped.inv_w = projected_inv_w;
-    snapped.bary = current[received_q].bary;
-    repeated = (kept_q != '0) && (snapped.x == snapped_q[kept_q-1'b1].x)
-               && (snapped.y == snapped_q[kept_q-1'b1].y);
+    for (int k = 0; k < 3; k++) begin
+      logic [IndexWidth:0] source;
+      source = {1'b0, index_q} + (IndexWidth + 1)'(k);
+      if (source >= {1'b0, count_q}) begin
+        source = '0;
+      end
+      inject_pos_o[k] = '{
+          x: current[source].x,
+          y: current[source].y,
+          z: current[source].z,
+          w: current[source].w
+      };
+    end
+  end
+
+  // repeated vertices are removed in place after every vertex is back
+  always_comb begin
+    repeated = (kept_q != '0) && (snapped_q[index_q].x == snapped_q[kept_q-1'b1].x)
+               && (snapped_q[index_q].y == snapped_q[kept_q-1'b1].y);
     closing = (kept_q > index_t'(1)) && (snapped_q[kept_q-1'b1].x == snapped_q[0].x)
               && (snapped_q[kept_q-1'b1].y == snapped_q[0].y);
   end
@@ -542,16 +520,26 @@ module fsn_clip_poly
         end
 
         STATE_PROJECT: begin
-          if (project_issue) begin
-            index_q <= index_q + 1'b1;
+          if (inject_valid_o && inject_ready_i) begin
+            index_q <= index_q + index_t'(3);
           end
-          if (projected_valid) begin
-            received_q <= received_q + 1'b1;
+          if (project_valid_i) begin
+            received_q <= received_q + index_t'(3);
+          end
+          if (received_q >= count_q) begin
+            index_q <= '0;
+            kept_q  <= '0;
+            state_q <= STATE_COMPACT;
+          end
+        end
+
+        STATE_COMPACT: begin
+          if (index_q < count_q) begin
+            index_q <= index_q + 1'b1;
             if (!repeated) begin
               kept_q <= kept_q + 1'b1;
             end
-          end
-          if (received_q == count_q) begin
+          end else begin
             apex_q <= '0;
             step_q <= index_t'(1);
             received_q <= '0;
@@ -684,8 +672,21 @@ module fsn_clip_poly
         distance_q[received_q] <= distance;
       end
     end
-    if (state_q == STATE_PROJECT && projected_valid && !repeated) begin
-      snapped_q[kept_q] <= snapped;
+    if (state_q == STATE_PROJECT && project_valid_i) begin
+      for (int k = 0; k < 3; k++) begin
+        if (32'(received_q) + k < MaxVertices) begin
+          snapped_q[32'(received_q)+k] <= '{
+              x: project_x_i[k],
+              y: project_y_i[k],
+              z: project_z_i[k],
+              inv_w: project_inv_w_i[k],
+              bary: current[32'(received_q)+k].bary
+          };
+        end
+      end
+    end
+    if (state_q == STATE_COMPACT && index_q < count_q && !repeated) begin
+      snapped_q[kept_q] <= snapped_q[index_q];
     end
   end
 
