@@ -372,7 +372,9 @@ While ``rst_ni`` is asserted and in the first cycle after it, neither unit asser
 While ``ctrl_i.abort`` is asserted, both units take and drop every input, drop the work in their
 pipelines, and send nothing new. An item already presented on the output stays until it is taken,
 so the handshake stays legal. ``status_o.idle`` is asserted when no draw is open and every stage
-and queue is empty. When ``abort`` is released, assembly starts with no draw open.
+and queue is empty. An abort that finds the clipper working on a polygon makes it wait 49 clocks,
+for its arithmetic units to empty, before it reports idle or takes the next job. When ``abort`` is
+released, assembly starts with no draw open.
 
 Events and errors
 -----------------

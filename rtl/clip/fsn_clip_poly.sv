@@ -284,56 +284,35 @@ module fsn_clip_poly
               && (snapped_q[kept_q-1'b1].y == snapped_q[0].y);
   end
 
-  // fan areas, products split to meet the clock
-  typedef logic signed [FIX_W:0] delta_t;
-  typedef logic signed [FIX_W+13:0] partial_t;
-
+  // fan areas
   index_t apex_q;
   index_t step_q;
   logic area_issue;
   fsn_snap_vertex_t corner_a;
   fsn_snap_vertex_t corner_b;
   fsn_snap_vertex_t corner_c;
+  logic area_valid;
+  index_t area_step;
+  area_t area;
 
   assign corner_a = snapped_q[apex_q];
   assign corner_b = snapped_q[wrap({1'b0, apex_q} + {1'b0, step_q}, kept_q)];
   assign corner_c = snapped_q[wrap({1'b0, apex_q} + {1'b0, step_q} + 1'b1, kept_q)];
   assign area_issue = (state_q == STATE_FAN) && (step_q < kept_q - 1'b1) && !abort_i;
 
-  logic [2:0] area_valid_q;
-  index_t [2:0] area_step_q;
-  delta_t [3:0] area_delta_q;
-  partial_t [1:0] area_low_q;
-  partial_t [1:0] area_high_q;
-  area_t [1:0] area_product_q;
-  area_t area;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      area_valid_q <= '0;
-    end else begin
-      area_valid_q <= {area_valid_q[1:0], area_issue};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    area_step_q <= {area_step_q[1:0], step_q};
-    area_delta_q[0] <= delta_t'(corner_b.x) - delta_t'(corner_a.x);
-    area_delta_q[1] <= delta_t'(corner_c.y) - delta_t'(corner_a.y);
-    area_delta_q[2] <= delta_t'(corner_c.x) - delta_t'(corner_a.x);
-    area_delta_q[3] <= delta_t'(corner_b.y) - delta_t'(corner_a.y);
-    for (int i = 0; i < 2; i++) begin
-      area_low_q[i] <= partial_t'(area_delta_q[2*i]) * partial_t'($signed(
-          {1'b0, area_delta_q[2*i+1][12:0]}
-      ));
-      area_high_q[i] <= partial_t'(area_delta_q[2*i]) * partial_t'($signed(
-          area_delta_q[2*i+1][FIX_W:13]
-      ));
-      area_product_q[i] <= (area_t'(area_high_q[i]) <<< 13) + area_t'(area_low_q[i]);
-    end
-  end
-
-  assign area = area_product_q[0] - area_product_q[1];
+  fsn_clip_area #(
+      .tag_t(index_t)
+  ) u_area (
+      .clk_i,
+      .rst_ni,
+      .valid_i(area_issue),
+      .tag_i  (step_q),
+      .x_i    ({corner_c.x, corner_b.x, corner_a.x}),
+      .y_i    ({corner_c.y, corner_b.y, corner_a.y}),
+      .valid_o(area_valid),
+      .tag_o  (area_step),
+      .area_o (area)
+  );
 
   // fan bookkeeping
   area_t sum_q;
@@ -562,12 +541,12 @@ module fsn_clip_poly
           if (area_issue) begin
             step_q <= step_q + 1'b1;
           end
-          if (area_valid_q[2]) begin
+          if (area_valid) begin
             received_q <= received_q + 1'b1;
             sum_q <= sum_q + area;
             positive_q <= positive_q || (area > 0);
             negative_q <= negative_q || (area < 0);
-            zero_q[area_step_q[2]] <= (area == 0);
+            zero_q[area_step] <= (area == 0);
           end
           if (received_q == kept_q - index_t'(2)) begin
             state_q <= STATE_FAN_END;

@@ -10,6 +10,7 @@ rtl/pa/fsn_pa.sv
 rtl/common/fsn_f32_to_fixed.sv
 rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip_cut.sv
+rtl/clip/fsn_clip_area.sv
 rtl/clip/fsn_clip_poly.sv
 rtl/clip/fsn_clip.sv
 dv/unit/geom/tb_geom.sv
