@@ -353,8 +353,18 @@ opposite sign to the polygon. The fan triangles are sent in the order of ``j`` w
 in that order, and those of zero area are left out. A sub-triangle is never culled on its own sign,
 so every boundary edge of the polygon belongs to exactly one sent sub-triangle or to a left-out
 zero-area one, and a clipped triangle neither overlaps its neighbour on a shared edge nor leaves a
-gap on it. When no vertex qualifies, which needs a polygon that intersects itself after snapping,
-the polygon is culled. Ear clipping of such polygons is not built.
+gap on it.
+
+When no vertex qualifies, which needs a polygon that intersects itself after snapping, the polygon
+is cut by ear clipping. Among the remaining vertices, taken in index order and cyclically, the ear
+of a vertex ``Pi`` is the triangle ``(Pp, Pi, Pq)`` of its remaining predecessor and successor. The
+ear of the lowest remaining index whose area has the polygon's sign (not zero) and which contains
+no other remaining vertex is sent with its vertices in that order, and ``Pi`` is removed. A vertex
+``V`` is contained when none of ``A(Pp, Pi, V)``, ``A(Pi, Pq, V)`` and ``A(Pq, Pp, V)`` has the
+opposite sign to the polygon, so the boundary counts as inside. This repeats until three vertices
+remain, which are sent in index order unless their area is zero. If no ear qualifies, the rest of
+the polygon is culled and counted in ``tri_culled_degenerate``, and the sub-triangles already sent
+stay.
 
 Every sub-triangle carries the polygon's facing, the three original handles in the order leaving
 assembly, ``slot``, ``draw_id`` and ``clipped`` set. Each vertex carries its barycentrics in the
@@ -437,8 +447,9 @@ time. Each group takes the pipeline's input for one clock, in which no triangle 
 comes back 37 clocks later. Projection and the removal of repeated vertices take
 ``ceil(n / 3) + n + 39`` clocks in all, and each fan apex tried takes ``n + 3`` clocks. By these
 counts a triangle clipped by the near plane alone is sent after about 240 clocks, and a triangle
-clipped to 9 vertices took 726 clocks in the measurement below. The sub-triangles then leave at one per clock, and a left-out zero-area
-sub-triangle costs one clock.
+clipped to 9 vertices took 726 clocks in the measurement below. The sub-triangles of a fan then leave at one per clock, and a left-out
+zero-area sub-triangle costs one clock. Ear clipping, which is rare, tests one candidate ear at a
+time in about ``3 n + 10`` clocks.
 
 .. list-table:: Rates measured by ``make run-geom_rate``
    :header-rows: 1
@@ -504,5 +515,11 @@ generation.
        a sub-triangle after snapping, next to a neighbour that shares the cut edge. The vector
        generator checks at the 4x sample positions that every sample is covered by the sent
        sub-triangles as often as the winding number of the snapped polygons, and never twice.
+   * - ``geom_clip_nofan``
+     - strips as in ``geom_clip_reversed`` whose second triangle snaps to a polygon that no fan
+       apex suits, so it is cut into ears, with the same coverage check
+   * - ``geom_clip_ears``
+     - the strips of ``geom_clip_nofan`` without the coverage check, so that the sub-triangles
+       of the ears are compared with the model
    * - ``geom_rate``
      - the rate measurements above, with no stalls

@@ -404,7 +404,7 @@ class Model:
                 break
         if apex is None:
             self.result.notes["no_fan"] = self.result.notes.get("no_fan", 0) + 1
-            self.count("tri_culled_degenerate")
+            self.ears(draw, tri, points, area > 0, front)
             return
         if apex:
             self.result.notes["fan_moved"] = self.result.notes.get("fan_moved", 0) + 1
@@ -416,6 +416,38 @@ class Model:
                 "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 1, "slot": draw.slot,
                 "draw_id": draw.draw_id, "handle": [v.handle for v in tri],
                 "vertex": corners})
+
+    def ears(self, draw, tri, points, positive, front):
+        """Ear clipping: the ear at the lowest remaining index whose area has the polygon's sign
+        and which holds no other remaining vertex, boundary included, until three are left."""
+        sign = 1 if positive else -1
+        remaining = list(range(len(points)))
+
+        def send(corners):
+            self.result.tris.append({
+                "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 1, "slot": draw.slot,
+                "draw_id": draw.draw_id, "handle": [v.handle for v in tri], "vertex": corners})
+
+        while len(remaining) > 3:
+            m = len(remaining)
+            for index in range(m):
+                p, i, q = remaining[index - 1], remaining[index], remaining[(index + 1) % m]
+                if cross(points[p], points[i], points[q]) * sign <= 0:
+                    continue
+                if any(all(cross(a, b, points[v]) * sign >= 0 for a, b in
+                           ((points[p], points[i]), (points[i], points[q]), (points[q], points[p])))
+                       for v in remaining if v not in (p, i, q)):
+                    continue
+                send([points[p], points[i], points[q]])
+                remaining.remove(i)
+                break
+            else:
+                self.result.notes["no_ear"] = self.result.notes.get("no_ear", 0) + 1
+                self.count("tri_culled_degenerate")
+                return
+        corners = [points[k] for k in remaining]
+        if cross(*corners) != 0:
+            send(corners)
 
     def snapped_front(self, slot, tri):
         if any(vertex_flags(v, slot)["needs_clip"] for v in tri):

@@ -613,6 +613,8 @@ def main():
                                  "nofan"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--draws", type=int, default=300)
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="leave out the sample coverage check of the clipped strips")
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
@@ -648,7 +650,7 @@ def main():
     elif args.scenario in ("reversed", "nofan"):
         slots = [Slot(vx=0, vy=0, width=256, height=256, cull=gm.CULL_NONE)]
         stream = Stream(rng)
-        found, tries = reversed_draws(stream, slots[0], 12 if args.scenario == "reversed" else 4,
+        found, tries = reversed_draws(stream, slots[0], 12 if args.scenario == "reversed" else 10,
                                       want_fan=args.scenario == "reversed")
         print(f"reversed: {found} polygons with a moved fan in {tries} tries")
         if found == 0:
@@ -685,7 +687,7 @@ def main():
                   f" {sizes.count(MAX_POLYGON)} of {MAX_POLYGON} vertices")
             if args.scenario == "clip" and sizes.count(MAX_POLYGON) == 0:
                 raise AssertionError(f"no polygon of {MAX_POLYGON} vertices")
-            if args.scenario in ("reversed", "nofan"):
+            if args.scenario in ("reversed", "nofan") and not args.no_coverage:
                 print(f"reversed: {polygon_coverage(result)} samples covered once")
         write_outputs(prefix or "", stream, slots, result)
         notes.pop("clip_sizes", None)

@@ -68,6 +68,7 @@ module fsn_clip_poly
     STATE_FAN,
     STATE_FAN_END,
     STATE_EMIT,
+    STATE_EAR,
     STATE_CULL,
     STATE_DRAIN
   } state_e;
@@ -295,10 +296,38 @@ module fsn_clip_poly
   index_t area_step;
   area_t area;
 
-  assign corner_a = snapped_q[apex_q];
-  assign corner_b = snapped_q[wrap({1'b0, apex_q} + {1'b0, step_q}, kept_q)];
-  assign corner_c = snapped_q[wrap({1'b0, apex_q} + {1'b0, step_q} + 1'b1, kept_q)];
-  assign area_issue = (state_q == STATE_FAN) && (step_q < kept_q - 1'b1) && !abort_i;
+  // ear clipping of a polygon that no fan apex suits
+  logic ear_start;
+  logic ear_area_valid;
+  index_t [2:0] ear_area_index;
+  index_t ear_area_tag;
+  logic ear_push_valid;
+  index_t [2:0] ear_push_index;
+  logic ear_push_last;
+  logic ear_push_empty;
+  logic ear_done;
+  logic ear_culled;
+  logic ear_state;
+  index_t [2:0] corner;
+
+  assign ear_state = (state_q == STATE_EAR);
+
+  always_comb begin
+    corner[0] = apex_q;
+    corner[1] = wrap({1'b0, apex_q} + {1'b0, step_q}, kept_q);
+    corner[2] = wrap({1'b0, apex_q} + {1'b0, step_q} + 1'b1, kept_q);
+    if (ear_state && ear_push_valid) begin
+      corner = ear_push_index;
+    end else if (ear_state) begin
+      corner = ear_area_index;
+    end
+  end
+
+  assign corner_a = snapped_q[corner[0]];
+  assign corner_b = snapped_q[corner[1]];
+  assign corner_c = snapped_q[corner[2]];
+  assign area_issue = ((state_q == STATE_FAN) && (step_q < kept_q - 1'b1) && !abort_i)
+                      || (ear_state && ear_area_valid);
 
   fsn_clip_area #(
       .tag_t(index_t)
@@ -306,7 +335,7 @@ module fsn_clip_poly
       .clk_i,
       .rst_ni,
       .valid_i(area_issue),
-      .tag_i  (step_q),
+      .tag_i  (ear_state ? ear_area_tag : step_q),
       .x_i    ({corner_c.x, corner_b.x, corner_a.x}),
       .y_i    ({corner_c.y, corner_b.y, corner_a.y}),
       .valid_o(area_valid),
@@ -360,6 +389,12 @@ module fsn_clip_poly
       out_push = out_room;
       out_data.last = 1'b1;
       out_data.empty = 1'b1;
+    end else if (ear_state && ear_push_valid) begin
+      out_push = out_room;
+      out_data.vertex = {corner_c, corner_b, corner_a};
+      out_data.front = front_q;
+      out_data.last = ear_push_last;
+      out_data.empty = ear_push_empty;
     end
   end
 
@@ -384,6 +419,31 @@ module fsn_clip_poly
   assign out_front_o  = out_head.front;
   assign out_last_o   = out_head.last;
   assign out_empty_o  = out_head.empty;
+
+  fsn_clip_ear #(
+      .VERTICES(MaxVertices),
+      .INDEX_W (IndexWidth)
+  ) u_ear (
+      .clk_i,
+      .rst_ni,
+      .abort_i,
+      .start_i     (ear_start),
+      .count_i     (kept_q),
+      .positive_i  (sign_q),
+      .area_valid_o(ear_area_valid),
+      .area_index_o(ear_area_index),
+      .area_tag_o  (ear_area_tag),
+      .area_valid_i(area_valid && ear_state),
+      .area_tag_i  (area_step),
+      .area_i      (area),
+      .push_valid_o(ear_push_valid),
+      .push_index_o(ear_push_index),
+      .push_last_o (ear_push_last),
+      .push_empty_o(ear_push_empty),
+      .push_ready_i(out_room),
+      .done_o      (ear_done),
+      .culled_o    (ear_culled)
+  );
 
   // control
   index_t next_count;
@@ -571,7 +631,7 @@ module fsn_clip_poly
           end else if (fan_usable) begin
             state_q <= STATE_EMIT;
           end else if (apex_q == kept_q - 1'b1) begin
-            state_q <= STATE_CULL;
+            state_q <= STATE_EAR;
           end else begin
             apex_q <= apex_q + 1'b1;
             zero_q <= '0;
@@ -585,6 +645,12 @@ module fsn_clip_poly
             if (step_q == last_step && !zero_q[step_q]) begin
               state_q <= STATE_IDLE;
             end
+          end
+        end
+
+        STATE_EAR: begin
+          if (ear_done) begin
+            state_q <= STATE_IDLE;
           end
         end
 
@@ -669,10 +735,14 @@ module fsn_clip_poly
     end
   end
 
-  assign job_done_o = !abort_i && ((state_q == STATE_CULL && out_room)
+  assign ear_start = (state_q == STATE_FAN_END) && !abort_i && !(apex_q == '0 && sum_q == '0)
+                     && !(apex_q == '0 && facing_cull) && !fan_usable
+                     && (apex_q == kept_q - 1'b1);
+  assign job_done_o = !abort_i && (ear_done || (state_q == STATE_CULL && out_room)
                                    || (state_q == STATE_EMIT && out_room && !zero_q[step_q]
                                        && step_q == last_step));
-  assign culled_degenerate_o = state_q == STATE_CULL && out_room && !abort_i && !cull_facing_q;
+  assign culled_degenerate_o = (state_q == STATE_CULL && out_room && !abort_i && !cull_facing_q)
+                               || ear_culled;
   assign culled_facing_o = state_q == STATE_CULL && out_room && !abort_i && cull_facing_q;
   assign idle_o = (state_q == STATE_IDLE) && out_empty;
 

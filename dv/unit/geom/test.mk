@@ -50,9 +50,16 @@ geom_clip_reversed_TOP := tb_geom
 geom_clip_reversed_PRE := $(GEOM_GEN) reversed
 geom_clip_reversed_ARGS := +name=geom_clip_reversed +ready_pct=80 +gap_pct=10
 
-# strips whose neighbour snaps to a polygon with no usable fan apex
+# strips whose neighbour snaps to a polygon with no usable fan apex, cut into ears
 TESTS += geom_clip_nofan
 geom_clip_nofan_F := dv/unit/geom/geom.f
 geom_clip_nofan_TOP := tb_geom
 geom_clip_nofan_PRE := $(GEOM_GEN) nofan
 geom_clip_nofan_ARGS := +name=geom_clip_nofan
+
+# the same strips without the coverage check, so the cut into ears is compared with the model
+TESTS += geom_clip_ears
+geom_clip_ears_F := dv/unit/geom/geom.f
+geom_clip_ears_TOP := tb_geom
+geom_clip_ears_PRE := $(GEOM_GEN) nofan --no-coverage
+geom_clip_ears_ARGS := +name=geom_clip_ears

@@ -98,9 +98,9 @@ each step, and their versions, are listed in `tools/README.rst`.
   `ERR_POOL_PRIMITIVE`, and spill and reload are absent.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`.
-- A clipped polygon that intersects itself after snapping, so that every fan apex would reverse a
-  sub-triangle, is culled, because ear clipping is not built. Samples along the edge that it
-  shares with its neighbour can stay uncovered, and `geom_clip_nofan` fails for this reason.
+- A clipped polygon that intersects itself after snapping is cut into ears, and its last
+  triangle is sent whatever its sign. In `geom_clip_nofan` one such last triangle has the
+  opposite sign and covers a sample that the neighbouring triangle also covers, so the test fails.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
 - RGB565, RGB10A2, RGBA16F, the load operation and blending are not built and are refused with
   `ERR_COMBINATION`. The top-level tests `tb_formats_*` and `tb_load_*` fail for this reason.
