@@ -3,6 +3,9 @@ class fsn_ref_model extends fsn_ref_stream;
   ref_counts_t counts;
   ref_quad_t quads[string];
 
+  // tile size for the pool bound
+  int unsigned tile_size = TB_CFG.tile_size;
+
   // initial memory, read by load operations
   logic [7:0] memory[longint];
 
@@ -28,7 +31,85 @@ class fsn_ref_model extends fsn_ref_stream;
       pass_error_seen = 0;
       if (!predict_only) init_buffers(passes[p]);
       foreach (passes[p].draws[d]) assemble(passes[p], passes[p].draws[d], next, dropped);
+      if (!predict_only) predict_pool(passes[p]);
     end
+  endfunction
+
+  // Pool errors. A partial render keeps the image exact, and how often the pool
+  // runs out depends on the binner's packing, so both pool errors are expected
+  // any number of times (abort clear) where they are possible, and never
+  // otherwise. Every binned triangle is charged a state record, a new block and
+  // three vertex records with barycentrics (304 bytes with padding), every
+  // block-stream chunk loses at most 292 bytes at its end, and every tile entry
+  // is charged a segment of its own. Tiles are counted by the bounding-box and
+  // clamp conditions of the binning rules, which list at least every tile.
+  local function void predict_pool(ref_pass pass);
+    longint block_bytes = 304 * longint'(pass.binned_triangles);
+    longint block_chunks = block_bytes / (4096 - 292) + 1;
+    longint segment_chunks = (pass.tile_entries + 2) / 64 + 1;
+    pass.buffer_chunks = block_chunks + segment_chunks;
+    pass.pool_may_overflow = longint'(pool_chunks) < pass.buffer_chunks;
+    // After a release the interrupted triangle has a block chunk to itself and
+    // every one of its remaining entries starts a segment.
+    pass.pool_may_fail_primitive = pass.largest_entries + 2 >= 64 * (longint'(pool_chunks) - 1);
+    if (pass.pool_may_overflow) expect_repeated(ERR_POOL_OVERFLOW);
+    if (pass.pool_may_fail_primitive) expect_repeated(ERR_POOL_PRIMITIVE);
+  endfunction
+
+  local function void expect_repeated(fsn_err_code_e code);
+    ref_err_t e;
+    e.code = code;
+    e.source = ANY_SOURCE;
+    e.abort = 0;
+    e.info = '0;
+    e.info_mask = '0;
+    e.optional = 1;
+    e.repeats = 1;
+    expected_errors.push_back(e);
+  endfunction
+
+  // LAST_EPOCH equals epochs only when no pass can make a partial render;
+  // otherwise each partial render takes one more epoch
+  function bit epochs_exact();
+    foreach (passes[p])
+    if (passes[p].pool_may_overflow || passes[p].pool_may_fail_primitive) return 0;
+    return 1;
+  endfunction
+
+  // tiles that the binner's bounding-box and clamp tests let through
+  local function longint candidate_tiles(ref_pass pass, ref_triangle prim);
+    fsn_render_state_t rs = prim.draw.state.render;
+    longint span = 256 * longint'(tile_size);
+    longint min_x = prim.x[0], max_x = prim.x[0], min_y = prim.y[0], max_y = prim.y[0];
+    longint x0 = 0, y0 = 0, x1 = pass.desc.width, y1 = pass.desc.height;
+    longint tx0, tx1, ty0, ty1;
+    for (int i = 1; i < 3; i++) begin
+      if (prim.x[i] < min_x) min_x = prim.x[i];
+      if (prim.x[i] > max_x) max_x = prim.x[i];
+      if (prim.y[i] < min_y) min_y = prim.y[i];
+      if (prim.y[i] > max_y) max_y = prim.y[i];
+    end
+    if (rs.viewport_rect.x0 > x0) x0 = rs.viewport_rect.x0;
+    if (rs.viewport_rect.y0 > y0) y0 = rs.viewport_rect.y0;
+    if (rs.viewport_rect.x1 < x1) x1 = rs.viewport_rect.x1;
+    if (rs.viewport_rect.y1 < y1) y1 = rs.viewport_rect.y1;
+    if (rs.scissor_enable) begin
+      if (rs.scissor.x0 > x0) x0 = rs.scissor.x0;
+      if (rs.scissor.y0 > y0) y0 = rs.scissor.y0;
+      if (rs.scissor.x1 < x1) x1 = rs.scissor.x1;
+      if (rs.scissor.y1 < y1) y1 = rs.scissor.y1;
+    end
+    if (x1 <= x0 || y1 <= y0) return 0;
+    tx0 = longint'(floor_div(min_x + 31, span));
+    tx1 = longint'(floor_div(max_x - 32, span));
+    ty0 = longint'(floor_div(min_y + 31, span));
+    ty1 = longint'(floor_div(max_y - 32, span));
+    if (x0 / tile_size > tx0) tx0 = x0 / tile_size;
+    if ((x1 - 1) / tile_size < tx1) tx1 = (x1 - 1) / tile_size;
+    if (y0 / tile_size > ty0) ty0 = y0 / tile_size;
+    if ((y1 - 1) / tile_size < ty1) ty1 = (y1 - 1) / tile_size;
+    if (tx1 < tx0 || ty1 < ty0) return 0;
+    return (tx1 - tx0 + 1) * (ty1 - ty0 + 1);
   endfunction
 
   local function bit seq_dropped(logic [15:0] seq, ref logic [15:0] dropped[$]);
@@ -197,16 +278,39 @@ class fsn_ref_model extends fsn_ref_stream;
     return 0;
   endfunction
 
-  local function void clip_pending(ref_draw draw);
-    ref_err_t e;
+  // the clipper: sub-triangles keep the original handles and carry their barycentrics
+  local function void clip_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
+    fsn_state_t st = draw.state;
+    ref_clip_out_t clipped;
+    bit front;
     counts.needs_clip++;
-    e.code = ERR_CLIP_PENDING;
-    e.source = CLIP_SOURCE;
-    e.abort = 0;
-    e.info = {8'h00, draw.draw_id, 16'h0000};
-    e.info_mask = 40'h00_FFFF_0000;
-    e.optional = 0;
-    expected_errors.push_back(e);
+    clipped = fsn_ref_clipper::clip(v, st);
+    if (clipped.result == CLIP_DEGENERATE) begin
+      counts.degenerate++;
+      return;
+    end
+    front = (clipped.area_sign > 0) == st.front_ccw;
+    if ((st.cull == CULL_FRONT && front) || (st.cull == CULL_BACK && !front)) begin
+      counts.facing++;
+      return;
+    end
+    if (clipped.ears_failed) counts.degenerate++;
+    foreach (clipped.triangles[k]) begin
+      ref_triangle prim = new();
+      prim.draw = draw;
+      prim.number = number;
+      prim.clipped = 1;
+      prim.front_facing = front;
+      for (int i = 0; i < 3; i++) begin
+        prim.x[i] = clipped.triangles[k].v[i].x;
+        prim.y[i] = clipped.triangles[k].v[i].y;
+        prim.z[i] = clipped.triangles[k].v[i].z;
+        prim.inv_w[i] = clipped.triangles[k].v[i].inv_w;
+        prim.bary[i] = clipped.triangles[k].v[i].bary;
+        prim.handle[i] = v[i].handle;
+      end
+      if (!predict_only) rasterize(pass, prim);
+    end
   endfunction
 
   local function void process_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
@@ -247,7 +351,7 @@ class fsn_ref_model extends fsn_ref_stream;
       end
     end
     if (needs_clip(v[0], st) || needs_clip(v[1], st) || needs_clip(v[2], st)) begin
-      clip_pending(draw);
+      clip_triangle(pass, draw, v, number);
       return;
     end
 
@@ -276,7 +380,7 @@ class fsn_ref_model extends fsn_ref_stream;
     foreach (prim.x[i]) begin
       if (prim.x[i] < -16384 * 256 || prim.x[i] >= 16384 * 256 ||
           prim.y[i] < -16384 * 256 || prim.y[i] >= 16384 * 256) begin
-        clip_pending(draw);
+        clip_triangle(pass, draw, v, number);
         return;
       end
     end
@@ -296,6 +400,27 @@ class fsn_ref_model extends fsn_ref_stream;
     if (!predict_only) rasterize(pass, prim);
   endfunction
 
+  // Updates of one sample (x, y, sample index) in submission order, for the
+  // scoreboard's per-sample compare. A record is made for every covered sample
+  // that survives discard. With writes_only set, records that wrote nothing
+  // (every test failed with no stencil write) are left out.
+  function ref_update_q sample_updates(int pass_index, int x, int y, int s, bit writes_only = 1);
+    ref_pass pass;
+    ref_update_q result, records;
+    int sample_key;
+    if (pass_index < 0 || pass_index >= passes.size()) return result;
+    pass = passes[pass_index];
+    sample_key = (y * int'(pass.desc.width) + x) * 4 + s;
+    if (!pass.sample_log.exists(sample_key)) return result;
+    records = pass.sample_log[sample_key];
+    foreach (records[i]) begin
+      ref_update_t u = records[i];
+      if (writes_only && !u.color_write && !u.depth_write && !u.stencil_write) continue;
+      result.push_back(u);
+    end
+    return result;
+  endfunction
+
   // rasterization and per-sample operations
 
   static function automatic longint edge_value(longint xi, longint yi, longint xj, longint yj,
@@ -311,7 +436,11 @@ class fsn_ref_model extends fsn_ref_stream;
     fsn_state_t st = prim.draw.state;
     longint min_x, max_x, min_y, max_y;
     int qx0, qx1, qy0, qy1;
+    longint entries = candidate_tiles(pass, prim);
     fsn_ref_planes planes = new(prim.x, prim.y);
+    if (entries > 0) pass.binned_triangles++;
+    pass.tile_entries += entries;
+    if (entries > pass.largest_entries) pass.largest_entries = entries;
     planes.set_depth(prim.z);
     planes.set_perspective(prim.inv_w, prim.bary);
     min_x = prim.x[0];
@@ -422,8 +551,13 @@ class fsn_ref_model extends fsn_ref_stream;
 
     for (int p = 0; p < 4; p++) begin
       int px = 2 * qx + p % 2, py = 2 * qy + p / 2;
-      logic [63:0] color[MAX_RTS];
-      for (int t = 0; t < MAX_RTS; t++) color[t] = source_color(pass, prim, qx, qy, p, t, px, py);
+      logic [15:0] source[MAX_RTS][4];
+      logic [31:0] constant[4];
+      int dither = rs.blend.dither ? dither_value(px, py) : -1;
+      for (int c = 0; c < 4; c++) constant[c] = rs.blend.constant[c];
+      for (int t = 0; t < MAX_RTS; t++)
+      for (int c = 0; c < 4; c++)
+      source[t][c] = fsn_ref_shader::color(prim.handle, prim.draw.draw_id, qx, qy, p, t, c);
       for (int s = 0; s < 4; s++) begin
         int bit_index = 4 * p + s;
         int sample_key = (py * int'(pass.desc.width) + px) * 4 + s;
@@ -465,7 +599,7 @@ class fsn_ref_model extends fsn_ref_stream;
           result = stencil_op(op, stored_stencil, face.ref_value);
           result = (stored_stencil & ~face.write_mask) | (result & face.write_mask);
           pass.stencil[sample_key] = result;
-          update.stencil_write = 1;
+          update.stencil_write = face.write_mask != 0;
         end
         if (stencil_pass && depth_pass && rs.depth.enable && rs.depth.write) begin
           pass.depth[sample_key] = new_depth;
@@ -478,16 +612,23 @@ class fsn_ref_model extends fsn_ref_stream;
                 pass.desc.target[t].format,
                 rs.blend.target[t].write_mask,
                 pass.color[t][sample_key],
-                color[t]
+                fsn_ref_blend::blend(
+                    pass.desc.target[t].format,
+                    rs.blend.target[t],
+                    constant,
+                    source[t],
+                    pass.color[t][sample_key],
+                    dither)
             );
+            if (rs.blend.target[t].write_mask != 0) update.color_write = 1;
           end
-          update.color_write = 1;
         end
         update.depth   = pass.depth[sample_key];
         update.stencil = pass.stencil[sample_key];
         for (int t = 0; t < MAX_RTS; t++)
         update.color[t] = pass.desc.target_enable[t] ? pass.color[t][sample_key] : 64'h0;
         pass.log.push_back(update);
+        pass.sample_log[sample_key].push_back(update);
       end
     end
 
@@ -515,7 +656,9 @@ class fsn_ref_model extends fsn_ref_stream;
       if (quad.inside_triangle[p]) float64_reference(prim, cx, cy, quad.b64[p], quad.bound[p]);
     end
     key = quad_key(prim.draw.draw_id, prim.handle, qx, qy);
-    if (quads.exists(key)) notes.push_back({"two quads share the key ", key});
+    if (quads.exists(key) && !prim.clipped) notes.push_back({"two quads share the key ", key});
+    for (int n = 1; quads.exists(key); n++)
+    key = {quad_key(prim.draw.draw_id, prim.handle, qx, qy), $sformatf("#%0d", n)};
     quads[key] = quad;
   endfunction
 
@@ -565,55 +708,33 @@ class fsn_ref_model extends fsn_ref_stream;
         -1;
   endfunction
 
+  // Key of the model quad that a dispatch stands for. Sub-triangles of one
+  // clipped triangle share handles, so a quad position can hold several quads,
+  // keyed "base", "base#1" and so on. The first one not yet dispatched whose
+  // raster coverage holds the dispatched coverage is chosen (sub-triangles never
+  // share a sample), else the base key.
+  function string dispatch_key(int draw_id, logic [31:0] handle[3], int qx, int qy,
+                               logic [15:0] coverage);
+    string base = quad_key(draw_id, handle, qx, qy);
+    string key = base;
+    for (int n = 1; quads.exists(key); n++) begin
+      if (quads[key].dispatched == 0 && (coverage & ~quads[key].raster_coverage) == 0 &&
+          coverage != 0)
+        return key;
+      key = {base, $sformatf("#%0d", n)};
+    end
+    return base;
+  endfunction
+
   // draw ids are unique within a test, so the key needs no pass
   static function automatic string quad_key(int draw_id, logic [31:0] handle[3], int qx, int qy);
     return $sformatf("%0d:%h:%h:%h:%0d:%0d", draw_id, handle[0], handle[1], handle[2], qx, qy);
-  endfunction
-
-  // the converted source, blending off; RGB565 rounds with the dither threshold when enabled
-  local function logic [63:0] source_color(ref_pass pass, ref_triangle prim, int qx, int qy, int p,
-                                           int t, int px, int py);
-    fsn_color_format_e format = pass.desc.target[t].format;
-    logic [15:0] h[4];
-    logic [63:0] packed_value = 0;
-    for (int c = 0; c < 4; c++)
-    h[c] = fsn_ref_shader::color(prim.handle, prim.draw.draw_id, qx, qy, p, t, c);
-    if (prim.draw.state.render.blend.target[t].enable && pass.desc.target_enable[t])
-      notes.push_back("blending is not modelled yet");
-    case (format)
-      FMT_RGBA8: for (int c = 0; c < 4; c++) packed_value[8*c+:8] = 8'(f16_to_unorm(h[c], 255));
-      FMT_RGB565: begin
-        int dither = prim.draw.state.render.blend.dither ? dither_value(px, py) : -1;
-        packed_value[4:0]   = 5'(unorm_dither(h[0], 31, dither));
-        packed_value[10:5]  = 6'(unorm_dither(h[1], 63, dither));
-        packed_value[15:11] = 5'(unorm_dither(h[2], 31, dither));
-      end
-      FMT_RGB10A2: begin
-        for (int c = 0; c < 3; c++) packed_value[10*c+:10] = 10'(f16_to_unorm(h[c], 1023));
-        packed_value[31:30] = 2'(f16_to_unorm(h[3], 3));
-      end
-      default:   for (int c = 0; c < 4; c++) packed_value[16*c+:16] = h[c];
-    endcase
-    return packed_value;
   endfunction
 
   static function automatic int dither_value(int px, int py);
     int matrix[16];
     matrix = '{0, 8, 2, 10, 12, 4, 14, 6, 3, 11, 1, 9, 15, 7, 13, 5};
     return matrix[4*(py%4)+px%4];
-  endfunction
-
-  // floor(x * M + (2D + 1) / 32), or the plain rounding when dither is -1
-  static function automatic int unsigned unorm_dither(logic [15:0] h, int unsigned maximum,
-                                                      int dither);
-    fp_val_t x = fp_unpack(32'(h), 10, 5);
-    wide_t numerator, denominator;
-    if (dither < 0) return f16_to_unorm(h, maximum);
-    if (x.cls == FP_NAN || x.cls == FP_ZERO || x.sign) return 0;
-    if (x.cls == FP_INF || h[14:0] >= 15'h3C00) return maximum;
-    denominator = wide_t'(1) <<< (-x.exp);
-    numerator   = 32 * wide_t'(x.sig) * maximum + (2 * dither + 1) * denominator;
-    return int'(floor_div(numerator, 32 * denominator));
   endfunction
 
   static function automatic logic [63:0] masked_write(fsn_color_format_e format, logic [3:0] mask,

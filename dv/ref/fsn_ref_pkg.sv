@@ -19,6 +19,8 @@ package fsn_ref_pkg;
     logic [39:0] info;
     logic [39:0] info_mask;
     bit optional;
+    // matches any number of log entries, none included
+    bit repeats;
   } ref_err_t;
 
   typedef struct {
@@ -43,6 +45,8 @@ package fsn_ref_pkg;
     logic [7:0] stencil;
     logic [63:0] color[MAX_RTS];
   } ref_update_t;
+
+  typedef ref_update_t ref_update_q[$];
 
   // expected dispatch of one quad
   typedef struct {
@@ -96,6 +100,15 @@ package fsn_ref_pkg;
     logic [31:0] depth[int];
     logic [7:0] stencil[int];
     ref_update_t log[$];
+    // binning totals for the pool predictions
+    int binned_triangles;
+    longint tile_entries;
+    longint largest_entries;
+    longint buffer_chunks;
+    bit pool_may_overflow;
+    bit pool_may_fail_primitive;
+    // the same records by sample key, in submission order
+    ref_update_q sample_log[int];
   endclass
 
   class ref_triangle;
@@ -106,6 +119,7 @@ package fsn_ref_pkg;
     logic [31:0] bary[3][2];
     logic [31:0] handle[3];
     bit front_facing;
+    bit clipped;
     ref_draw draw;
     int number;
   endclass
@@ -128,6 +142,8 @@ package fsn_ref_pkg;
     return crc;
   endfunction
 
+  `include "fsn_ref_clip.svh"
+  `include "fsn_ref_blend.svh"
   `include "fsn_ref_stream.svh"
   `include "fsn_ref_model.svh"
 

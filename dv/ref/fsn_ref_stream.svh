@@ -1,6 +1,6 @@
 class fsn_ref_stream;
 
-  int unsigned targets_in_build = RTS;
+  int unsigned targets_in_build = TB_CFG.render_targets;
   int unsigned pool_chunks = 64;
 
   ref_err_t expected_errors[$];
@@ -13,8 +13,12 @@ class fsn_ref_stream;
   protected fsn_state_t current;
   protected bit in_pass;
   protected bit discard;
-  // a PASS_END, even a malformed one, ends a discarded stretch where its packet ends
+  // A PASS_END, even a malformed one, ends a discarded stretch where its packet
+  // ends, as framed by last. A header swallowed into it starts nothing.
   protected bit end_in_discard;
+  // set once a malformed PASS_END's packet has ended during an abort, so the
+  // words after it are checked although abort_o is still asserted
+  protected bit checked_in_abort;
   protected int pending_aborts;
   protected bit at_header = 1;
   protected int unsigned packet_number;
@@ -78,7 +82,8 @@ class fsn_ref_stream;
       packet_index = packet_number;
       packet_number++;
       if (opcode == 8'h01) discard = 0;
-      packet_skip = discard || (in_abort && opcode != 8'h01);
+      if (!in_abort) checked_in_abort = 0;
+      packet_skip = discard || (in_abort && !checked_in_abort && opcode != 8'h01);
       end_in_discard = packet_skip && (opcode == 8'h02);
     end else begin
       word_index++;
@@ -96,6 +101,7 @@ class fsn_ref_stream;
           log_error(code, word_index);
           packet_error = 1;
           discard = 1;
+          if (opcode == 8'h02) end_in_discard = 1;
           pending_aborts++;
           if (in_pass) abort_open_pass();
         end
@@ -103,6 +109,7 @@ class fsn_ref_stream;
     end
     if (last) begin
       if (end_in_discard) discard = 0;
+      if (opcode == 8'h02 && packet_error) checked_in_abort = 1;
       if (!packet_skip && !packet_error) apply_packet();
       else if (opcode == 8'h20 && words.size() >= 1) discarded_seqs.push_back(words[0][47:32]);
       at_header = 1;

@@ -19,8 +19,11 @@ module fsn_bin_tile
     input logic [EPOCH_W-1:0] epoch_i,
     input logic [EPOCH_W-1:0] first_epoch_i,
 
-    input  logic   visit_valid_i,
-    input  visit_t visit_i,
+    input logic visit_valid_i,
+    // the tag of a visit is used by the binner alone
+    // verilator lint_off UNUSEDSIGNAL
+    input visit_t visit_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic   visit_ready_o,
 
     output logic request_valid_o,
@@ -42,10 +45,15 @@ module fsn_bin_tile
     input logic buffer_free_valid_i,
     input logic [BufferWidth-1:0] buffer_free_i,
     input logic writer_busy_i,
-    input logic [4:0] header_issued_i,
+    input logic header_accepted_i,
+    input logic header_hold_i,
+    output logic drain_o,
 
     output logic read_valid_o,
-    output logic [TileIndexWidth-1:0] read_tile_o,
+    output logic [ADDR_W-5:0] read_beat_o,
+    output logic [BURST_LEN_W-1:0] read_len_o,
+    input logic [ADDR_W-5:0] header_beat_i,
+    input logic [TileIndexWidth-1:0] header_last_i,
     input logic read_ready_i,
     input logic read_data_valid_i,
     input fsn_mem_rdata_t read_data_i,
@@ -56,7 +64,7 @@ module fsn_bin_tile
     output fsn_err_t err_o,
     output logic entry_event_o,
     output logic done_o,
-    output logic overflow_o,
+    output logic flush_ended_o,
     output logic idle_o
 );
 
@@ -66,6 +74,8 @@ module fsn_bin_tile
   localparam int unsigned ReadDepth = 8;
   localparam logic [1:0] VisitTile = 2'd0;
   localparam logic [1:0] VisitPassEnd = 2'd1;
+  localparam logic [1:0] VisitFail = 2'd2;
+  localparam logic [1:0] VisitSkip = 2'd3;
   localparam logic [1:0] ItemSegment = 2'd0;
   localparam logic [1:0] ItemLink = 2'd1;
   localparam logic [1:0] ItemHeader = 2'd2;
@@ -131,19 +141,13 @@ module fsn_bin_tile
   // segment from the manager
   logic have_segment_q;
   logic [31:0] segment_q;
-  logic [1:0][31:0] spare_q;
-  logic [1:0] spare_count_q;
   logic consume;
-  logic request_sent_q;
   logic segment_failed_q;
-  logic request_hold_q;
-  fsn_pbm_op_e request_held_q;
+  logic request_owed;
   logic fresh_q;
   entry_t entry_now;
-  logic prefetch;
   logic need_fail_idle;
   logic need_fail_decide;
-  logic response_owed_q;
 
   // item queue, up to three pushes a cycle
   item_t [QueueDepth-1:0] queue_q;
@@ -168,18 +172,15 @@ module fsn_bin_tile
   logic read_push;
   logic read_queue_ready;
   logic merge_valid;
+  logic reads_pending;
   logic [TileIndexWidth-1:0] merge_tile;
   logic merge_pop;
-  logic [$clog2(MergeDepth+1)-1:0] merge_count;
   logic read_queue_valid;
-  logic [7:0] header_pushed_q;
-  logic [7:0] header_issued_q;
-  logic [7:0] read_stamp;
-  logic [7:0] read_behind;
-  logic read_allowed;
   logic header_push;
+  logic [TileIndexWidth-1:0] header_tile;
+  logic [83:0] fetched_data;
+  logic fetched_error;
   logic drained;
-  logic read_offered_q;
 
   // visit decode
   logic [LineWidth-1:0] line;
@@ -217,6 +218,7 @@ module fsn_bin_tile
 
   logic fail_now;
   logic [TileIndexWidth-1:0] fail_tile;
+  logic visit_failed;
 
   assign line = visit_i.tile[LineWidth-1:0];
   assign tail_index = visit_i.tile[TailWidth-1:0];
@@ -227,21 +229,22 @@ module fsn_bin_tile
   assign merge_last = (count != base) && (line_block_q[line] == visit_i.block);
   assign line_full = (count == 3'd7);
   assign bit_mask = 32'd1 << visit_i.index;
+  assign visit_failed = (visit_i.kind == VisitTile) && visit_i.fail;
 
   assign free_available = (free_count_q != '0);
   assign merge_here = ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_FLUSH_MERGES)) &&
-      !abort_i && read_data_valid_i && merge_valid;
+      !abort_i && merge_valid;
   assign queue_room = (queue_count_q <= ($clog2(QueueDepth) + 1)'(QueueDepth - 2));
   assign queue_room_merge = (queue_count_q <= ($clog2(QueueDepth) + 1)'(QueueDepth - 3));
 
   // header fields of a returned read
-  assign header_head = read_data_i.data[31:0];
-  assign header_tail = read_data_i.data[63:32];
-  assign header_epoch = read_data_i.data[79:64];
-  assign header_spilled = read_data_i.data[88];
-  assign header_count = read_data_i.data[82:80];
-  assign header_list = !read_data_i.error && (header_epoch == epoch_i);
-  assign header_spill = !read_data_i.error && (header_epoch >= first_epoch_i) && header_spilled;
+  assign header_head = fetched_data[31:0];
+  assign header_tail = fetched_data[63:32];
+  assign header_epoch = fetched_data[79:64];
+  assign header_spilled = fetched_data[83];
+  assign header_count = fetched_data[82:80];
+  assign header_list = !fetched_error && (header_epoch == epoch_i);
+  assign header_spill = !fetched_error && (header_epoch >= first_epoch_i) && header_spilled;
   assign merge_line = merge_tile[LineWidth-1:0];
   assign merge_in_line = line_valid_q[merge_line] && (line_tile_q[merge_line] == merge_tile);
 
@@ -273,13 +276,13 @@ module fsn_bin_tile
   end
 
   // a returned header of a tile in a line is merged alongside the work on another line
-  assign merge_blocks_visit = read_data_valid_i && merge_valid &&
+  assign merge_blocks_visit = merge_valid &&
       (!merge_in_line || (merge_line == line) || !queue_room_merge);
   assign merge_apply = merge_here && merge_in_line && queue_room_merge &&
       !(visit_ready_o && (visit_i.kind == VisitTile) && (merge_line == line));
 
   assign visit_ready_o = (state_q == S_ABORT) ||
-      ((state_q == S_IDLE) && !abort_i && !merge_blocks_visit && visit_valid_i &&
+      ((state_q == S_IDLE) && !abort_i && !merge_blocks_visit && visit_valid_i && !visit_failed &&
        ((visit_i.kind != VisitTile) ||
         (line_hit && (merge_last || !line_full || (have_segment_q && queue_room && free_available))))) ||
       ((state_q == S_DECIDE) && !abort_i && !decide_stall && (!decide_need_segment || have_segment_q));
@@ -352,6 +355,7 @@ module fsn_bin_tile
     push_count  = '0;
     push_item   = '0;
     header_push = 1'b0;
+    header_tile = '0;
     for (int k = 0; k < 3; k++) begin
       push_item[k].pointer = '0;
     end
@@ -382,11 +386,11 @@ module fsn_bin_tile
           if (effective_valid && !entry_hit) begin
             push_item[push_count].kind = ItemHeader;
             push_item[push_count].pointer = 32'({effective.tag, tail_index});
+            header_tile = {effective.tag, tail_index};
             push_item[push_count].head = effective.head;
             push_item[push_count].link = effective.tail;
             push_item[push_count].count = effective.count;
             push_item[push_count].spilled = effective.spilled;
-            push_item[push_count].urgent = 1'b1;
             push_count = push_count + 2'd1;
             header_push = 1'b1;
           end else if (entry_hit && effective.count == 3'd7) begin
@@ -422,6 +426,7 @@ module fsn_bin_tile
           push_count = 2'd1;
           push_item[0].kind = ItemHeader;
           push_item[0].pointer = 32'({entry_q.tag, scan_q});
+          header_tile = {entry_q.tag, scan_q};
           push_item[0].head = entry_q.head;
           push_item[0].link = entry_q.tail;
           push_item[0].count = entry_q.count;
@@ -474,14 +479,14 @@ module fsn_bin_tile
   assign entry_event_o = visit_ready_o && visit_i.kind == VisitTile && state_q != S_ABORT;
 
   // merges wait for the matching read data
-  assign merge_pop = read_data_valid_i && merge_valid && (merge_apply ||
+  assign merge_pop = merge_valid && (merge_apply ||
       ((state_q == S_MERGE_WRITE) && queue_room) || (state_q == S_ABORT));
-  assign read_data_ready_o = merge_pop;
 
   // failure of a reservation
-  assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !(read_data_valid_i && merge_valid) &&
-      ((visit_i.kind == 2'd2) || ((visit_i.kind == VisitTile) && line_hit && !merge_last && line_full &&
-                                  !have_segment_q && segment_failed_q));
+  assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !merge_valid &&
+      ((visit_i.kind == VisitFail) || visit_failed ||
+       ((visit_i.kind == VisitTile) && line_hit && !merge_last && line_full && !have_segment_q &&
+        segment_failed_q));
   assign need_fail_decide = (state_q == S_DECIDE) && !abort_i && !decide_stall && decide_need_segment &&
       !have_segment_q && segment_failed_q;
   assign fail_now = !overflow_mode_q && (need_fail_idle || need_fail_decide);
@@ -491,50 +496,36 @@ module fsn_bin_tile
     err_valid_o = fail_now && !overflow_mode_q;
     err_o = '0;
     err_o.code = visit_i.first ? ERR_POOL_PRIMITIVE : ERR_POOL_OVERFLOW;
-    err_o.abort = 1'b1;
+    err_o.abort = 1'b0;
     err_o.info = ADDR_W'({visit_i.draw_id, fail_tile});
   end
 
-  // requests to the manager
-  // up to two spare segments are kept ahead of need
-  assign prefetch = (spare_count_q != 2'd2) && !segment_failed_q && !overflow_mode_q &&
-      ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_MERGE_LOOK) ||
-       (state_q == S_MERGE_WRITE));
-  assign request_valid_o = !abort_i && (request_hold_q ||
-      (!request_sent_q && (prefetch || (state_q == S_FLUSH_PBM))));
-  assign request_kind_o = request_hold_q ? request_held_q :
-      ((state_q == S_FLUSH_PBM) ? PBM_FLUSH : PBM_SEGMENT);
-
-  // spare segments, used oldest first
-  assign have_segment_q = (spare_count_q != '0);
-  assign segment_q = spare_q[0];
+  // segments and flushes from the manager
   assign consume = !abort_i && visit_ready_o && visit_i.kind == VisitTile &&
       (((state_q == S_IDLE) && line_hit && !merge_last && line_full) ||
        ((state_q == S_DECIDE) && decide_need_segment));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    logic [1:0] spares;
-    logic [1:0][31:0] spare;
-    if (!rst_ni) begin
-      spare_count_q <= '0;
-      spare_q <= '0;
-    end else if (state_q == S_ABORT || (start_i && state_q != S_ABORT)) begin
-      spare_count_q <= '0;
-    end else begin
-      spares = spare_count_q;
-      spare  = spare_q;
-      if (consume) begin
-        spare[0] = spare[1];
-        spares   = spares - 2'd1;
-      end
-      if (response_valid_i && response_kind_i == PBM_SEGMENT && !response_fail_i) begin
-        spare[spares[0]] = response_pointer_i;
-        spares = spares + 2'd1;
-      end
-      spare_q <= spare;
-      spare_count_q <= spares;
-    end
-  end
+  fsn_bin_spares u_spares (
+      .clk_i,
+      .rst_ni,
+      .abort_i,
+      .clear_i((state_q == S_ABORT) || start_i),
+      .refill_i(!overflow_mode_q && ((state_q == S_IDLE) || (state_q == S_DECIDE) ||
+                                     (state_q == S_MERGE_LOOK) || (state_q == S_MERGE_WRITE))),
+      .flush_i(state_q == S_FLUSH_PBM),
+      .consume_i(consume),
+      .request_valid_o,
+      .request_kind_o,
+      .request_ready_i,
+      .response_valid_i,
+      .response_kind_i,
+      .response_pointer_i,
+      .response_fail_i,
+      .have_o(have_segment_q),
+      .segment_o(segment_q),
+      .failed_o(segment_failed_q),
+      .owed_o(request_owed)
+  );
 
   // main sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -559,28 +550,10 @@ module fsn_bin_tile
       entry_q <= '0;
       scan_q <= '0;
       line_scan_q <= '0;
-      request_sent_q <= 1'b0;
-      response_owed_q <= 1'b0;
-      segment_failed_q <= 1'b0;
-      request_hold_q <= 1'b0;
-      request_held_q <= PBM_SEGMENT;
       fresh_q <= 1'b0;
       init_q <= '0;
     end else begin
-      request_hold_q <= request_valid_o && !request_ready_i;
-      request_held_q <= request_kind_o;
       fresh_q <= 1'b0;
-      if (request_valid_o && request_ready_i) begin
-        request_sent_q  <= 1'b1;
-        response_owed_q <= 1'b1;
-      end
-      if (response_valid_i) begin
-        response_owed_q <= 1'b0;
-        request_sent_q  <= 1'b0;
-        if (response_kind_i == PBM_SEGMENT) begin
-          segment_failed_q <= response_fail_i;
-        end
-      end
 
       case (state_q)
         S_INIT: begin
@@ -593,13 +566,16 @@ module fsn_bin_tile
         S_IDLE: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (read_data_valid_i && merge_valid && !merge_in_line) begin
+          end else if (merge_valid && !merge_in_line) begin
             state_q  <= S_MERGE_LOOK;
             return_q <= S_IDLE;
           end else if (visit_valid_i && !merge_blocks_visit) begin
             case (visit_i.kind)
               VisitTile: begin
-                if (line_hit) begin
+                if (visit_failed) begin
+                  overflow_mode_q <= 1'b1;
+                  state_q <= S_FLUSH_MERGES;
+                end else if (line_hit) begin
                   if (merge_last) begin
                     line_mask_q[line] <= line_mask_q[line] | bit_mask;
                   end else if (!line_full) begin
@@ -628,6 +604,7 @@ module fsn_bin_tile
                 overflow_mode_q <= 1'b0;
                 state_q <= S_FLUSH_MERGES;
               end
+              VisitSkip: ;
               default: begin
                 overflow_mode_q <= 1'b1;
                 state_q <= S_FLUSH_MERGES;
@@ -693,10 +670,10 @@ module fsn_bin_tile
         S_FLUSH_MERGES: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (read_data_valid_i && merge_valid && !merge_in_line) begin
+          end else if (merge_valid && !merge_in_line) begin
             state_q  <= S_MERGE_LOOK;
             return_q <= S_FLUSH_MERGES;
-          end else if (!read_queue_valid && !merge_valid) begin
+          end else if (!read_queue_valid && !reads_pending) begin
             state_q <= S_FLUSH_LINES;
             line_scan_q <= '0;
           end
@@ -770,6 +747,7 @@ module fsn_bin_tile
           end else if (start_i || (visit_valid_i && !overflow_q)) begin
             done_q <= 1'b0;
             overflow_q <= 1'b0;
+            overflow_mode_q <= 1'b0;
             state_q <= S_IDLE;
           end
         end
@@ -778,11 +756,9 @@ module fsn_bin_tile
           done_q <= 1'b0;
           overflow_q <= 1'b0;
           overflow_mode_q <= 1'b0;
-          segment_failed_q <= 1'b0;
           line_valid_q <= '0;
           tail_valid_q <= '0;
           if (!abort_i && drained) begin
-            request_sent_q <= 1'b0;
             init_q <= '0;
             state_q <= S_INIT;
           end
@@ -798,7 +774,6 @@ module fsn_bin_tile
       end
 
       if (start_i && state_q != S_ABORT) begin
-        segment_failed_q <= 1'b0;
         tail_valid_q <= '0;
       end
     end
@@ -862,93 +837,60 @@ module fsn_bin_tile
     end
   end
 
-  // header reads, issued behind every earlier header write
+  // header reads, once every earlier header write has reached the merge stage
   assign read_push = (state_q == S_DECIDE) && visit_ready_o && read_needed;
 
-  // each read waits for the header writes queued before it
-  fsn_fifo #(
-      .data_t(logic [TileIndexWidth+7:0]),
-      .DEPTH (ReadDepth)
-  ) u_read_queue (
+  fsn_bin_fetch #(
+      .TileIndexWidth(TileIndexWidth),
+      .QUEUE_DEPTH(ReadDepth),
+      .PENDING_DEPTH(MergeDepth)
+  ) u_fetch (
       .clk_i,
       .rst_ni,
-      .in_valid_i(read_push),
-      .in_ready_o(read_queue_ready),
-      .in_data_i({header_pushed_q + 8'(header_push), visit_i.tile}),
-      .out_valid_o(read_queue_valid),
-      .out_ready_i((read_valid_o && read_ready_i) || ((state_q == S_ABORT) && !read_valid_o)),
-      .out_data_o({read_stamp, read_tile_o}),
-      .count_o(),
-      .full_o(),
-      .empty_o()
+      .abort_i(state_q == S_ABORT),
+      .resync_i((state_q == S_ABORT) && !abort_i && drained),
+      .forget_i(start_i),
+      .header_beat_i,
+      .header_last_i,
+      .push_i(read_push),
+      .push_tile_i(visit_i.tile),
+      .push_ready_o(read_queue_ready),
+      .queued_o(read_queue_valid),
+      .header_push_i(header_push),
+      .header_tile_i(header_tile),
+      .header_accepted_i,
+      .header_hold_i,
+      .read_valid_o,
+      .read_beat_o,
+      .read_len_o,
+      .read_ready_i,
+      .read_data_valid_i,
+      .read_data_i,
+      .read_data_ready_o,
+      .pending_any_o(reads_pending),
+      .pending_valid_o(merge_valid),
+      .pending_tile_o(merge_tile),
+      .pending_data_o(fetched_data),
+      .pending_error_o(fetched_error),
+      .pending_pop_i(merge_pop)
   );
-
-  assign read_behind = header_issued_q - read_stamp;
-  // a read once offered stays offered, also through an abort
-  assign read_allowed = ($signed(
-      read_behind
-  ) >= 0) && (merge_count < ($clog2(
-      MergeDepth + 1
-  ))'(MergeDepth));
-  assign read_valid_o = read_queue_valid &&
-      (read_offered_q || ((state_q != S_ABORT) && read_allowed));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_offered_q <= 1'b0;
-    end else begin
-      read_offered_q <= read_valid_o && !read_ready_i;
-    end
-  end
-
-  fsn_fifo #(
-      .data_t(logic [TileIndexWidth-1:0]),
-      .DEPTH (MergeDepth)
-  ) u_merge (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(read_valid_o && read_ready_i),
-      .in_ready_o(),
-      .in_data_i(read_tile_o),
-      .out_valid_o(merge_valid),
-      .out_ready_i(merge_pop),
-      .out_data_o(merge_tile),
-      .count_o(merge_count),
-      .full_o(),
-      .empty_o()
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      header_pushed_q <= '0;
-      header_issued_q <= '0;
-    end else begin
-      if (state_q == S_ABORT && !abort_i && drained) begin
-        header_pushed_q <= header_issued_q;
-      end else begin
-        header_pushed_q <= header_pushed_q + 8'(header_push);
-      end
-      header_issued_q <= header_issued_q + 8'(header_issued_i);
-    end
-  end
 
   assign halt_o = overflow_mode_q || fail_now;
+  assign drain_o = (state_q == S_FLUSH_PBM) || (state_q == S_FLUSH_WAIT);
   assign done_o = done_q;
-  assign overflow_o = overflow_q;
-  assign drained = !response_owed_q && !request_sent_q && !merge_valid && !read_queue_valid &&
+  assign flush_ended_o = overflow_q;
+  assign drained = !request_owed && !reads_pending && !read_queue_valid &&
       !writer_busy_i && (queue_count_q == '0);
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&
       !visit_valid_i && !read_queue_valid;
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_data_valid_i |-> read_data_i.last);
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q <= ($clog2(
       QueueDepth
   ) + 1)'(QueueDepth));
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q <= (BufferWidth + 1)'(Buffers));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == S_MERGE_WRITE |-> entry_q.tag == merge_tile[TileIndexWidth-1:TailWidth]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) request_valid_o && !request_ready_i |=> request_valid_o || abort_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == S_IDLE && line_hit |-> line_count_q[line] >= line_base_q[line]);
 
