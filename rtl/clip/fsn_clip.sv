@@ -342,31 +342,31 @@ module fsn_clip
   fsn_clip_poly u_poly (
       .clk_i,
       .rst_ni,
-      .abort_i            (abort),
-      .job_valid_i        (job_valid),
-      .job_pos_i          (job.pos),
-      .job_done_o         (job_done),
-      .guard_x_i          (job_guard_x),
-      .guard_y_i          (job_guard_y),
-      .cull_i             (job_cull),
-      .front_ccw_i        (job_front_ccw),
-      .inject_valid_o     (inject_valid),
-      .inject_pos_o       (inject_pos),
-      .inject_ready_i     (inject),
-      .project_valid_i    (delta_valid_q && delta_meta_q.projection),
-      .project_x_i        ({delta_vertex_q[2].x, delta_vertex_q[1].x, delta_vertex_q[0].x}),
-      .project_y_i        ({delta_vertex_q[2].y, delta_vertex_q[1].y, delta_vertex_q[0].y}),
-      .project_z_i        ({delta_vertex_q[2].z, delta_vertex_q[1].z, delta_vertex_q[0].z}),
-      .project_inv_w_i    ({delta_vertex_q[2].inv_w, delta_vertex_q[1].inv_w, delta_vertex_q[0].inv_w}),
-      .out_valid_o        (polygon_valid),
-      .out_vertex_o       (polygon_vertex),
-      .out_front_o        (polygon_front),
-      .out_last_o         (polygon_last),
-      .out_empty_o        (polygon_empty),
-      .out_ready_i        (polygon_ready),
+      .abort_i(abort),
+      .job_valid_i(job_valid),
+      .job_pos_i(job.pos),
+      .job_done_o(job_done),
+      .guard_x_i(job_guard_x),
+      .guard_y_i(job_guard_y),
+      .cull_i(job_cull),
+      .front_ccw_i(job_front_ccw),
+      .inject_valid_o(inject_valid),
+      .inject_pos_o(inject_pos),
+      .inject_ready_i(inject),
+      .project_valid_i(delta_valid_q && delta_meta_q.projection),
+      .project_x_i({delta_vertex_q[2].x, delta_vertex_q[1].x, delta_vertex_q[0].x}),
+      .project_y_i({delta_vertex_q[2].y, delta_vertex_q[1].y, delta_vertex_q[0].y}),
+      .project_z_i({delta_vertex_q[2].z, delta_vertex_q[1].z, delta_vertex_q[0].z}),
+      .project_inv_w_i({delta_vertex_q[2].inv_w, delta_vertex_q[1].inv_w, delta_vertex_q[0].inv_w}),
+      .out_valid_o(polygon_valid),
+      .out_vertex_o(polygon_vertex),
+      .out_front_o(polygon_front),
+      .out_last_o(polygon_last),
+      .out_empty_o(polygon_empty),
+      .out_ready_i(polygon_ready),
       .culled_degenerate_o(polygon_degenerate),
-      .culled_facing_o    (polygon_facing),
-      .idle_o             (polygon_idle)
+      .culled_facing_o(polygon_facing),
+      .idle_o(polygon_idle)
   );
 
   // clamp to the guard band, edge vectors
@@ -387,7 +387,7 @@ module fsn_clip
   always_comb begin
     in_range = 1'b1;
     for (int i = 0; i < 3; i++) begin
-      clamped[i] = projected[i];
+      clamped[i]   = projected[i];
       clamped[i].x = clamp(projected[i].x);
       clamped[i].y = clamp(projected[i].y);
       if (clamped[i].x != projected[i].x || clamped[i].y != projected[i].y) begin
@@ -615,8 +615,7 @@ module fsn_clip
                                  && (area_meta_q.needs_clip || !area_in_range_q);
       events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE))
                                         + 2'(polygon_degenerate);
-      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING))
-                                    + 2'(polygon_facing);
+      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING)) + 2'(polygon_facing);
     end
   end
 
@@ -625,8 +624,17 @@ module fsn_clip
   assign err_o = '0;
 
   assign status_o = '{
-          idle: (flight_q == '0) && (queue_count == '0) && !triangle_valid_o && !job_valid
-          && polygon_idle,
+          idle:
+          (
+          flight_q == '0
+          ) && (
+          queue_count == '0
+          ) && !
+          triangle_valid_o
+          && !
+          job_valid
+          &&
+          polygon_idle,
           default: '0
       };
 

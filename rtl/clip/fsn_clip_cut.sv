@@ -1,7 +1,7 @@
 module fsn_clip_cut
   import fsn_pkg::*;
 #(
-    parameter int unsigned COMPONENTS = 6,
+    parameter  int unsigned COMPONENTS = 6,
     localparam int unsigned IndexWidth = $clog2(COMPONENTS)
 ) (
     input  logic                  clk_i,

@@ -1,29 +1,29 @@
 module fsn_clip_ear
   import fsn_pkg::*;
 #(
-    parameter int unsigned VERTICES = 9,
-    parameter int unsigned INDEX_W = 4,
+    parameter  int unsigned VERTICES  = 9,
+    parameter  int unsigned INDEX_W   = 4,
     localparam int unsigned AreaWidth = 2 * FIX_W + 6
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  abort_i,
-    input  logic                                  start_i,
-    input  logic                [    INDEX_W-1:0] count_i,
-    input  logic                                  positive_i,
-    output logic                                  area_valid_o,
-    output logic                [2:0][INDEX_W-1:0] area_index_o,
-    output logic                [    INDEX_W-1:0] area_tag_o,
-    input  logic                                  area_valid_i,
-    input  logic                [    INDEX_W-1:0] area_tag_i,
-    input  logic signed         [  AreaWidth-1:0] area_i,
-    output logic                                  push_valid_o,
-    output logic                [2:0][INDEX_W-1:0] push_index_o,
-    output logic                                  push_last_o,
-    output logic                                  push_empty_o,
-    input  logic                                  push_ready_i,
-    output logic                                  done_o,
-    output logic                                  culled_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     abort_i,
+    input  logic                                     start_i,
+    input  logic        [  INDEX_W-1:0]              count_i,
+    input  logic                                     positive_i,
+    output logic                                     area_valid_o,
+    output logic        [          2:0][INDEX_W-1:0] area_index_o,
+    output logic        [  INDEX_W-1:0]              area_tag_o,
+    input  logic                                     area_valid_i,
+    input  logic        [  INDEX_W-1:0]              area_tag_i,
+    input  logic signed [AreaWidth-1:0]              area_i,
+    output logic                                     push_valid_o,
+    output logic        [          2:0][INDEX_W-1:0] push_index_o,
+    output logic                                     push_last_o,
+    output logic                                     push_empty_o,
+    input  logic                                     push_ready_i,
+    output logic                                     done_o,
+    output logic                                     culled_o
 );
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -122,7 +122,7 @@ module fsn_clip_ear
   // area requests
   always_comb begin
     area_valid_o = 1'b0;
-    area_tag_o = TagEar;
+    area_tag_o   = TagEar;
     area_index_o = {next, tip_q, prev};
     if (!abort_i && state_q == EAR_TEST) begin
       if (!scan_q) begin
@@ -174,7 +174,7 @@ module fsn_clip_ear
     endcase
   end
 
-  assign done_o = push_valid_o && push_ready_i && push_last_o;
+  assign done_o   = push_valid_o && push_ready_i && push_last_o;
   assign culled_o = push_valid_o && push_ready_i && state_q == EAR_GIVE_UP;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,20 +5,20 @@ module fsn_clip_poly
     input  logic                   rst_ni,
     input  logic                   abort_i,
     input  logic                   job_valid_i,
-    input  fsn_clip_pos_t [   2:0] job_pos_i,
+    input  fsn_clip_pos_t    [2:0] job_pos_i,
     output logic                   job_done_o,
     input  f32_t                   guard_x_i,
     input  f32_t                   guard_y_i,
     input  fsn_cull_e              cull_i,
     input  logic                   front_ccw_i,
     output logic                   inject_valid_o,
-    output fsn_clip_pos_t [   2:0] inject_pos_o,
+    output fsn_clip_pos_t    [2:0] inject_pos_o,
     input  logic                   inject_ready_i,
     input  logic                   project_valid_i,
-    input  fix_t          [   2:0] project_x_i,
-    input  fix_t          [   2:0] project_y_i,
-    input  f32_t          [   2:0] project_z_i,
-    input  f32_t          [   2:0] project_inv_w_i,
+    input  fix_t             [2:0] project_x_i,
+    input  fix_t             [2:0] project_y_i,
+    input  f32_t             [2:0] project_z_i,
+    input  f32_t             [2:0] project_inv_w_i,
     output logic                   out_valid_o,
     output fsn_snap_vertex_t [2:0] out_vertex_o,
     output logic                   out_front_o,
@@ -180,8 +180,8 @@ module fsn_clip_poly
 
   always_comb begin
     for (int i = 0; i < MaxVertices; i++) begin
-      counted[i] = (index_t'(i) < count_q);
-      on_inside[i]  = is_inside(distance_q[i]);
+      counted[i]   = (index_t'(i) < count_q);
+      on_inside[i] = is_inside(distance_q[i]);
     end
     all_inside  = ((on_inside | ~counted) == '1);
     none_inside = ((on_inside & counted) == '0);
@@ -202,9 +202,9 @@ module fsn_clip_poly
   logic cut_last;
   f32_t cut_value;
 
-  assign last_edge = (index_q == count_q - 1'b1);
+  assign last_edge  = (index_q == count_q - 1'b1);
   assign next_index = last_edge ? '0 : index_q + 1'b1;
-  assign edge_cut = (on_inside[index_q] != on_inside[next_index]);
+  assign edge_cut   = (on_inside[index_q] != on_inside[next_index]);
 
   always_comb begin
     if (on_inside[index_q]) begin
@@ -361,11 +361,11 @@ module fsn_clip_poly
                        || (cull_i == CULL_BACK && ((sum_q > 0) != front_ccw_i));
 
   // sub-triangles
-  logic out_push;
-  logic out_room;
-  logic out_empty;
-  out_t out_data;
-  out_t out_head;
+  logic   out_push;
+  logic   out_room;
+  logic   out_empty;
+  out_t   out_data;
+  out_t   out_head;
   index_t last_step;
 
   always_comb begin
@@ -447,13 +447,13 @@ module fsn_clip_poly
 
   // control
   index_t next_count;
-  logic write_vertex;
-  logic write_full;
-  logic walk_end;
-  logic cut_end;
-  logic plane_end;
-  logic plane_overflow;
-  logic last_plane;
+  logic   write_vertex;
+  logic   write_full;
+  logic   walk_end;
+  logic   cut_end;
+  logic   plane_end;
+  logic   plane_overflow;
+  logic   last_plane;
 
   assign write_vertex = (state_q == STATE_WALK && on_inside[index_q])
                         || (state_q == STATE_CUT && cut_valid && cut_last);
@@ -633,8 +633,8 @@ module fsn_clip_poly
           end else if (apex_q == kept_q - 1'b1) begin
             state_q <= STATE_EAR;
           end else begin
-            apex_q <= apex_q + 1'b1;
-            zero_q <= '0;
+            apex_q  <= apex_q + 1'b1;
+            zero_q  <= '0;
             state_q <= STATE_FAN;
           end
         end
