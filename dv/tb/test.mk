@@ -19,6 +19,7 @@ endef
 
 TB_QUICK := regs smoke list strip fan edges depth stencil wmask sizes formats load malformed stretch pool
 TB_QUICK += reset backpressure axi_read_error axi_write_error lost bogus fuzz
+TB_QUICK += partial partial_span partial_error partial_reset clip large reverse rate identity
 $(foreach test,$(TB_QUICK),$(eval $(call tb_test,$(test),TESTS)))
 
 # the smoke scene with the tile signatures checked
@@ -37,6 +38,34 @@ tb_random_large_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_large_TIMEOUT := 900
 tb_random_small_TIMEOUT := 900
+
+# targets at the width and height limits, about 4 minutes a run
+$(eval $(call tb_test,large_limit,LONG_TESTS))
+tb_large_limit_large_TIMEOUT := 900
+tb_large_limit_small_TIMEOUT := 900
+
+# 100 malformed streams a seed, 2,000 a build
 $(eval $(call tb_test,fuzz_long,LONG_TESTS))
-tb_fuzz_long_large_SEEDS := $(shell seq 1 25)
-tb_fuzz_long_small_SEEDS := $(shell seq 1 25)
+tb_fuzz_long_large_ARGS += +STREAMS=100
+tb_fuzz_long_small_ARGS += +STREAMS=100
+tb_fuzz_long_large_SEEDS := $(shell seq 1 20)
+tb_fuzz_long_small_SEEDS := $(shell seq 1 20)
+tb_fuzz_long_large_TIMEOUT := 3600
+tb_fuzz_long_small_TIMEOUT := 3600
+
+# Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
+# run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
+IMAGES ?= identity
+IMAGE_LOGS = $(foreach build,large small,$(BUILD)/test/tb_$(IMAGES)_$(build)/seed$(SEED).log)
+
+.PHONY: image-compare
+image-compare:
+	@for log in $(IMAGE_LOGS); do \
+	  grep -q '^IMAGE_CRC' $$log 2>/dev/null || { echo "FAIL image-compare: no IMAGE_CRC line in $$log"; exit 1; }; \
+	done; \
+	grep -h '^IMAGE_CRC' $(IMAGE_LOGS) | awk ' \
+	  { key = "pass " $$(NF - 3) " target " $$(NF - 1); runs[key]++; \
+	    if (!(key in crc)) crc[key] = $$NF; else if (crc[key] != $$NF) bad[key] = 1 } \
+	  END { for (key in runs) printf "%s: %d runs%s\n", key, runs[key], (key in bad) ? ", CRCs differ" : ""; \
+	        for (key in bad) exit 1 }' \
+	  && echo "PASS image-compare $(IMAGES)" || { echo "FAIL image-compare $(IMAGES)"; exit 1; }

@@ -90,6 +90,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 list reads | 14 and 7.0 (both builds) | `make test TESTS="tsched_large tsched_small"` |
 | system quad rate on the opaque workload | 3.6 large, 0.9 small | not measured | |
+| system quad rate on the opaque workload | 3.6 large, 0.9 small | 0.435 large, 0.114 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | clock, 2,222 ps at the slow corner | met | see `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
@@ -110,8 +111,23 @@ each step, and their versions, are listed in `tools/README.rst`.
   parameter-buffer manager, and write-out can spill and reload a tile, each tested in its unit
   tests (`cfe_partial*`, `tsched_*`, `bin_partial*`, `color_*`). The scheduler's side of the
   reload channel is tied off in `fsn_top`, so no top-level test runs a partial render yet.
+- The system quad rate misses its targets on the opaque workload (0.435 and 0.114
+  against 3.6 and 0.9 quads per clock, `tb_rate_*`). The render phase takes about 5,000 cycles
+  a tile, whose eight layers lie in eight primitive blocks. That is about one memory latency a
+  block, which fits the list reader's one-at-a-time fetches below. The images are correct.
+- The list reader streams tile headers ahead, but fetches each segment, primitive block and
+  vertex span one at a time, so it does not yet keep 16 reads in flight.
+- The binner misses its rate at realistic memory latency (0.091 and 0.104 triangles per clock
+  against 0.5, `bin_strip`): it sends about one write burst per triangle, and 32 outstanding
+  writes at 250 cycles carry only 0.13 bursts per clock.
+- Timing: with setup and the rasterizer in, the large build misses 2,222 ps by 36 ps on the
+  multipliers of `fsn_setup`, which alone misses by 27 ps (large) and 11 ps (small) (`make synth`).
+- Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
+  `ERR_POOL_PRIMITIVE`, and spill and reload are absent. `tb_partial_*`, `tb_partial_span_*`,
+  `tb_partial_error_*` and `tb_partial_reset_*` fail for this reason.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
-  are dropped and logged with `ERR_CLIP_PENDING`.
+  are dropped and logged with `ERR_CLIP_PENDING`. `tb_clip_*` fails for this reason: its meshes
+  leave holes, and its bursts of these entries overflow the error log.
 - A clipped polygon that intersects itself after snapping is cut into ears, and its last
   triangle is sent whatever its sign. In `geom_clip_nofan` one such last triangle has the
   opposite sign and covers a sample that the neighbouring triangle also covers, so the test fails.
@@ -151,8 +167,21 @@ each step, and their versions, are listed in `tools/README.rst`.
   which has no fields.
 - Line and branch coverage are not measured yet, and random-initial-state runs are made only by
   hand in some unit tests.
-- The 2,000 seeded malformed streams of the robustness target have not been run
-  (`make regress` holds 25 seeds of the fuzz test).
+- The robustness target is not met on the streams run so far: seed 1 of `tb_fuzz_long_*`
+  (100 malformed streams a build) ends 99 of 100 streams correctly in the large build and 97
+  in the small one, under 99% together. The 2,000 streams a build of `make regress` have not
+  been run in full. The failures fall into three cases. A `PASS_END` whose `last` is missing is
+  the unsettled case of `tb_stretch_*`, and in an earlier run of these streams two such
+  streams were still not idle after 300,000 cycles. A draw whose `seq` is corrupted so that its
+  vertices read as left over is ended by the block's abort, while the model keeps it open
+  into the next pass, takes that pass's vertices as left over and predicts a second
+  `ERR_VERTEX_COUNT`. A blend packet whose enable bit is set gives `ERR_COMBINATION` at the
+  next draw, which the model does not predict. `tb_fuzz_small` fails on its first two streams
+  for the first two reasons.
+- The width and height limits (8,192 x 16 and 16 x 8,192 targets) are tested only in
+  `make regress` (`tb_large_limit_*`, which passes), because a run takes about 4 minutes in
+  the large build and 1.5 in the small one. No 8,192 x 8,192 target is simulated, since its
+  write-out alone is 256 MB.
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
 - No test shows that the binner's checks of header reads against its merge stage and its queued
