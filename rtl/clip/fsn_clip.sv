@@ -27,12 +27,14 @@ module fsn_clip
   localparam int unsigned AddLatency = 6;
   localparam int unsigned VertexLatency = 36;
   localparam logic signed [FIX_W-1:0] GuardLow = -(FIX_W'(16384) << SUBPIXEL_BITS);
-  localparam logic signed [FIX_W-1:0] GuardHigh = FIX_W'(16384) << SUBPIXEL_BITS;
+  localparam logic signed [FIX_W-1:0] GuardHigh = (FIX_W'(16384) << SUBPIXEL_BITS) - 1;
+  localparam int unsigned JobDepth = 2;
   localparam f32_t One = 32'h3f80_0000;
 
   typedef struct packed {
     fsn_item_e kind;
     logic needs_clip;
+    logic projection;
     logic [2:0][31:0] handle;
     slot_t slot;
     draw_id_t draw_id;
@@ -45,15 +47,22 @@ module fsn_clip
     f32_t inv_w;
   } projected_t;
 
-  // the queue leaves out the barycentrics and the clipped flag, which are constant here
+  // a clipped triangle holds its place in the queue while the polygon is cut
   typedef struct packed {
     fsn_item_e kind;
+    logic polygon;
+    logic clipped;
     projected_t [2:0] vertex;
     logic [2:0][31:0] handle;
     logic front_facing;
     slot_t slot;
     draw_id_t draw_id;
   } queued_t;
+
+  typedef struct packed {
+    fsn_clip_pos_t [2:0] pos;
+    slot_t slot;
+  } job_t;
 
   typedef logic signed [FIX_W:0] delta_t;
   typedef logic signed [2*FIX_W+1:0] product_t;
@@ -77,12 +86,45 @@ module fsn_clip
     return {1'b0, exponent, fraction};
   endfunction
 
+  // 2^g for the largest g in 0 to 14 with size * 2^g <= 16384
+  function automatic f32_t guard_scale(logic [PIXEL_W:0] size);
+    logic [3:0] exponent;
+    exponent = '0;
+    for (int k = 1; k < 15; k++) begin
+      if ((32'(size) << k) <= 32'd16384) begin
+        exponent = 4'(k);
+      end
+    end
+    return {1'b0, 8'(127 + 32'(exponent)), 23'd0};
+  endfunction
+
+  function automatic fix_t clamp(fix_t value);
+    if (value < GuardLow) begin
+      return GuardLow;
+    end
+    if (value > GuardHigh) begin
+      return GuardHigh;
+    end
+    return value;
+  endfunction
+
   // admission
   logic abort;
   logic [FlightWidth-1:0] flight_q;
   logic [CountWidth-1:0] queue_count;
   logic issue;
+  logic job_valid;
+  job_t job;
+  logic job_done;
+  logic job_pop;
+  logic inject;
+  logic inject_valid;
+  fsn_clip_pos_t [2:0] inject_pos;
+  logic enter;
+  fsn_clip_pos_t [2:0] enter_pos;
+  slot_t enter_slot;
   logic retire;
+  logic job_full;
 
   // no transfer is taken in the first cycle after reset
   logic started_q;
@@ -96,14 +138,21 @@ module fsn_clip
   end
 
   assign abort = ctrl_i.abort;
-  assign prim_ready_o = started_q && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth));
+  // polygon vertices borrow the projection pipeline and take the cycle from the input
+  assign prim_ready_o = started_q && (abort || (32'(flight_q) + 32'(queue_count) < QueueDepth
+                                                && !job_full && !inject_valid));
   assign issue = prim_valid_i && prim_ready_o && !abort;
+  // an injected item never enters the output queue, so it needs no room there
+  assign inject = inject_valid && started_q && !abort;
+  assign enter = issue || inject;
+  assign enter_pos = inject ? inject_pos : prim_i.pos;
+  assign enter_slot = inject ? job.slot : prim_i.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
     end else begin
-      flight_q <= flight_q + FlightWidth'(issue) - FlightWidth'(retire);
+      flight_q <= flight_q + FlightWidth'(enter) - FlightWidth'(retire);
     end
   end
 
@@ -120,8 +169,8 @@ module fsn_clip
   ) u_slot_dz (
       .clk_i,
       .rst_ni,
-      .valid_i(issue),
-      .data_i (prim_i.slot),
+      .valid_i(enter),
+      .data_i (enter_slot),
       .valid_o(dz_valid),
       .data_o (slot_dz)
   );
@@ -197,8 +246,8 @@ module fsn_clip
     fsn_clip_vertex u_vertex (
         .clk_i,
         .rst_ni,
-        .valid_i   (issue),
-        .pos_i     (prim_i.pos[i]),
+        .valid_i   (enter),
+        .pos_i     (enter_pos[i]),
         .scale_x_i (scale_x),
         .scale_y_i (scale_y),
         .scale_z_i (depth_range),
@@ -222,13 +271,14 @@ module fsn_clip
   ) u_meta (
       .clk_i,
       .rst_ni,
-      .valid_i(issue),
+      .valid_i(enter),
       .data_i(
       '{
-          kind: prim_i.kind,
-          needs_clip: prim_i.needs_clip,
+          kind: inject ? ITEM_TRIANGLE : prim_i.kind,
+          needs_clip: !inject && prim_i.needs_clip,
+          projection: inject,
           handle: prim_i.handle,
-          slot: prim_i.slot,
+          slot: enter_slot,
           draw_id: prim_i.draw_id
       }
       ),
@@ -236,10 +286,90 @@ module fsn_clip
       .data_o(meta)
   );
 
-  // edge vectors and range check
   logic delta_valid_q;
   meta_t delta_meta_q;
   projected_t [2:0] delta_vertex_q;
+
+  // clipping jobs
+
+  fsn_fifo #(
+      .data_t(job_t),
+      .DEPTH (JobDepth)
+  ) u_job (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (issue && prim_i.kind == ITEM_TRIANGLE && prim_i.needs_clip),
+      .in_ready_o (),
+      .in_data_i  ('{pos: prim_i.pos, slot: prim_i.slot}),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_pop),
+      .out_data_o (job),
+      .count_o    (),
+      .full_o     (job_full),
+      .empty_o    ()
+  );
+
+  assign job_pop = job_valid && (abort || job_done);
+
+  // the slot of the head job stays put until its polygon is finished
+  /* verilator lint_off UNUSEDSIGNAL */
+  fsn_state_t job_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  f32_t job_guard_x;
+  f32_t job_guard_y;
+  fsn_cull_e job_cull;
+  logic job_front_ccw;
+
+  assign job_state = state_i[job.slot];
+
+  always_ff @(posedge clk_i) begin
+    job_guard_x <= guard_scale(job_state.viewport_width);
+    job_guard_y <= guard_scale(job_state.viewport_height);
+    job_cull <= job_state.cull;
+    job_front_ccw <= job_state.front_ccw;
+  end
+
+  logic polygon_valid;
+  fsn_snap_vertex_t [2:0] polygon_vertex;
+  logic polygon_front;
+  logic polygon_last;
+  logic polygon_empty;
+  logic polygon_ready;
+  logic polygon_degenerate;
+  logic polygon_facing;
+  logic polygon_idle;
+
+  fsn_clip_poly u_poly (
+      .clk_i,
+      .rst_ni,
+      .abort_i(abort),
+      .job_valid_i(job_valid),
+      .job_pos_i(job.pos),
+      .job_done_o(job_done),
+      .guard_x_i(job_guard_x),
+      .guard_y_i(job_guard_y),
+      .cull_i(job_cull),
+      .front_ccw_i(job_front_ccw),
+      .inject_valid_o(inject_valid),
+      .inject_pos_o(inject_pos),
+      .inject_ready_i(inject),
+      .project_valid_i(delta_valid_q && delta_meta_q.projection),
+      .project_x_i({delta_vertex_q[2].x, delta_vertex_q[1].x, delta_vertex_q[0].x}),
+      .project_y_i({delta_vertex_q[2].y, delta_vertex_q[1].y, delta_vertex_q[0].y}),
+      .project_z_i({delta_vertex_q[2].z, delta_vertex_q[1].z, delta_vertex_q[0].z}),
+      .project_inv_w_i({delta_vertex_q[2].inv_w, delta_vertex_q[1].inv_w, delta_vertex_q[0].inv_w}),
+      .out_valid_o(polygon_valid),
+      .out_vertex_o(polygon_vertex),
+      .out_front_o(polygon_front),
+      .out_last_o(polygon_last),
+      .out_empty_o(polygon_empty),
+      .out_ready_i(polygon_ready),
+      .culled_degenerate_o(polygon_degenerate),
+      .culled_facing_o(polygon_facing),
+      .idle_o(polygon_idle)
+  );
+
+  // clamp to the guard band, edge vectors
   delta_t [3:0] delta_q;
   logic in_range_q;
 
@@ -251,21 +381,28 @@ module fsn_clip
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    logic in_range;
+  projected_t [2:0] clamped;
+  logic in_range;
+
+  always_comb begin
     in_range = 1'b1;
     for (int i = 0; i < 3; i++) begin
-      if (projected[i].x < GuardLow || projected[i].x >= GuardHigh || projected[i].y < GuardLow
-          || projected[i].y >= GuardHigh) begin
+      clamped[i]   = projected[i];
+      clamped[i].x = clamp(projected[i].x);
+      clamped[i].y = clamp(projected[i].y);
+      if (clamped[i].x != projected[i].x || clamped[i].y != projected[i].y) begin
         in_range = 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     delta_meta_q <= meta;
-    delta_vertex_q <= projected;
-    delta_q[0] <= delta_t'(projected[1].x) - delta_t'(projected[0].x);
-    delta_q[1] <= delta_t'(projected[2].y) - delta_t'(projected[0].y);
-    delta_q[2] <= delta_t'(projected[2].x) - delta_t'(projected[0].x);
-    delta_q[3] <= delta_t'(projected[1].y) - delta_t'(projected[0].y);
+    delta_vertex_q <= clamped;
+    delta_q[0] <= delta_t'(clamped[1].x) - delta_t'(clamped[0].x);
+    delta_q[1] <= delta_t'(clamped[2].y) - delta_t'(clamped[0].y);
+    delta_q[2] <= delta_t'(clamped[2].x) - delta_t'(clamped[0].x);
+    delta_q[3] <= delta_t'(clamped[1].y) - delta_t'(clamped[0].y);
     in_range_q <= in_range;
   end
 
@@ -349,7 +486,6 @@ module fsn_clip
   // final decision
   typedef enum logic [2:0] {
     FATE_PUSH,
-    FATE_CLIP,
     FATE_DEGENERATE,
     FATE_FACING,
     FATE_DROP
@@ -367,12 +503,12 @@ module fsn_clip
 
   always_comb begin
     fate = FATE_PUSH;
-    if (abort) begin
+    if (abort || area_meta_q.projection) begin
       fate = FATE_DROP;
     end else if (area_meta_q.kind != ITEM_TRIANGLE) begin
       fate = FATE_PUSH;
-    end else if (area_meta_q.needs_clip || !area_in_range_q) begin
-      fate = FATE_CLIP;
+    end else if (area_meta_q.needs_clip) begin
+      fate = FATE_PUSH;
     end else if (area_zero_q) begin
       fate = FATE_DEGENERATE;
     end else if (area_state.cull == CULL_BOTH || (area_state.cull == CULL_FRONT && front)
@@ -385,6 +521,8 @@ module fsn_clip
     result.slot = area_meta_q.slot;
     result.draw_id = area_meta_q.draw_id;
     if (area_meta_q.kind == ITEM_TRIANGLE) begin
+      result.polygon = area_meta_q.needs_clip;
+      result.clipped = area_meta_q.needs_clip || !area_in_range_q;
       result.handle = area_meta_q.handle;
       result.front_facing = front;
       result.vertex = area_vertex_q;
@@ -418,8 +556,17 @@ module fsn_clip
       .empty_o    ()
   );
 
-  assign load = head_valid && !abort && (!triangle_valid_o || triangle_ready_i);
-  assign head_pop = head_valid && (abort || load);
+  // a placeholder takes the polygon's sub-triangles, then leaves with the last of them
+  logic head_wait;
+  logic polygon_take;
+
+  assign head_wait = head.polygon && (!polygon_valid || polygon_empty);
+  assign load = head_valid && !abort && !head_wait && (!triangle_valid_o || triangle_ready_i);
+  assign polygon_take = head_valid && head.polygon && polygon_valid && !abort
+                        && (polygon_empty || load);
+  assign polygon_ready = polygon_valid && (abort || polygon_take);
+  assign head_pop = head_valid && (abort || (load && !head.polygon)
+                                   || (polygon_take && polygon_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,6 +584,7 @@ module fsn_clip
       triangle_o.kind <= head.kind;
       triangle_o.handle <= head.handle;
       triangle_o.front_facing <= head.front_facing;
+      triangle_o.clipped <= head.clipped;
       triangle_o.slot <= head.slot;
       triangle_o.draw_id <= head.draw_id;
       for (int i = 0; i < 3; i++) begin
@@ -449,6 +597,10 @@ module fsn_clip
         triangle_o.vertex[1].bary[0] <= One;
         triangle_o.vertex[2].bary[1] <= One;
       end
+      if (head.polygon) begin
+        triangle_o.vertex <= polygon_vertex;
+        triangle_o.front_facing <= polygon_front;
+      end
     end
   end
 
@@ -456,31 +608,44 @@ module fsn_clip
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_o <= '0;
-      err_valid_o <= 1'b0;
-      err_o <= '0;
     end else begin
       events_o <= '0;
-      events_o.tri_needs_clip <= area_valid_q && (fate == FATE_CLIP);
-      events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE));
-      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING));
-      err_valid_o <= area_valid_q && (fate == FATE_CLIP);
-      if (area_valid_q && fate == FATE_CLIP) begin
-        err_o.code  <= ERR_CLIP_PENDING;
-        err_o.abort <= 1'b0;
-        err_o.info  <= {8'd0, area_meta_q.draw_id, 16'd0};
-      end
+      events_o.tri_needs_clip <= area_valid_q && !abort && area_meta_q.kind == ITEM_TRIANGLE
+                                 && !area_meta_q.projection
+                                 && (area_meta_q.needs_clip || !area_in_range_q);
+      events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE))
+                                        + 2'(polygon_degenerate);
+      events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING)) + 2'(polygon_facing);
     end
   end
 
+  // projection logs no error
+  assign err_valid_o = 1'b0;
+  assign err_o = '0;
+
   assign status_o = '{
-          idle: (flight_q == '0) && (queue_count == '0) && !triangle_valid_o,
+          idle:
+          (
+          flight_q == '0
+          ) && (
+          queue_count == '0
+          ) && !
+          triangle_valid_o
+          && !
+          job_valid
+          &&
+          polygon_idle,
           default: '0
       };
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && prim_i.kind == ITEM_TRIANGLE && prim_i.needs_clip |-> !job_full);
   assert property (@(posedge clk_i) disable iff (!rst_ni) meta_valid == projected_valid[0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> flight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flight_q <= FlightWidth'(VertexLatency + 8));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    triangle_valid_o && !triangle_ready_i |=> triangle_valid_o && $stable(
       triangle_o

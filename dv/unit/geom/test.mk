@@ -36,3 +36,30 @@ geom_reset_F := dv/unit/geom/geom.f
 geom_reset_TOP := tb_geom
 geom_reset_PRE := $(GEOM_GEN) abort --seed 5
 geom_reset_ARGS := +name=geom_reset +reset +ready_pct=60 +gap_pct=10
+
+TESTS += geom_clip
+geom_clip_F := dv/unit/geom/geom.f
+geom_clip_TOP := tb_geom
+geom_clip_PRE := $(GEOM_GEN) clip --seed 6
+geom_clip_ARGS := +name=geom_clip +ready_pct=70 +gap_pct=20
+geom_clip_SEEDS := 1 2
+
+TESTS += geom_clip_reversed
+geom_clip_reversed_F := dv/unit/geom/geom.f
+geom_clip_reversed_TOP := tb_geom
+geom_clip_reversed_PRE := $(GEOM_GEN) reversed
+geom_clip_reversed_ARGS := +name=geom_clip_reversed +ready_pct=80 +gap_pct=10
+
+# strips whose neighbour snaps to a polygon with no usable fan apex, cut into ears
+TESTS += geom_clip_nofan
+geom_clip_nofan_F := dv/unit/geom/geom.f
+geom_clip_nofan_TOP := tb_geom
+geom_clip_nofan_PRE := $(GEOM_GEN) nofan
+geom_clip_nofan_ARGS := +name=geom_clip_nofan
+
+# the same strips without the coverage check, so the cut into ears is compared with the model
+TESTS += geom_clip_ears
+geom_clip_ears_F := dv/unit/geom/geom.f
+geom_clip_ears_TOP := tb_geom
+geom_clip_ears_PRE := $(GEOM_GEN) nofan --no-coverage
+geom_clip_ears_ARGS := +name=geom_clip_ears

@@ -81,6 +81,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
 | projection, triangles per clock | 0.5 | 0.667 | `make test TESTS=geom_rate` |
+| clipping, sub-triangles per clock once a polygon's vertices are known | 0.5 | 1.0 | `make test TESTS=geom_rate` |
 | binner, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400 | 0.5 | 0.413 large, 0.485 small | `make test TESTS="bin_strip bin_strip_small"` |
 | binner, the same with memory latency 10 to 30 | | 0.596 large, 0.598 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
 | binner, tile-sized pairs, memory latency 100 to 400 (bound 0.16 to 0.26, `doc/parameter_buffer.rst`) | | 0.115 large, 0.128 small | `make test TESTS="bin_pair bin_pair_small"` |
@@ -131,6 +132,9 @@ each step, and their versions, are listed in `tools/README.rst`.
 - The clipper is not built. Triangles that cross the near or far plane or leave the guard band
   are dropped and logged with `ERR_CLIP_PENDING`. `tb_clip_*` fails for this reason: its meshes
   leave holes, and its bursts of these entries overflow the error log.
+- A clipped polygon that intersects itself after snapping is cut into ears, and its last
+  triangle is sent whatever its sign. In `geom_clip_nofan` one such last triangle has the
+  opposite sign and covers a sample that the neighbouring triangle also covers, so the test fails.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
 - RGB565, RGB10A2, RGBA16F and blending are not built and are refused with `ERR_COMBINATION`, and
   `tb_formats_*` fails for this reason. The load operation is accepted and the tile scheduler asks
