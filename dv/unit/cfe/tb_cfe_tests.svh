@@ -961,6 +961,7 @@ task automatic test_partial_epoch();
   model.last_epoch = 0;
   send_pass(1);
   finish_test(1);
+endtask
 
 // one source reporting on two cycles in a row while the others report too
 task automatic test_log_repeat();
