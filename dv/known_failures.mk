@@ -9,7 +9,5 @@ KNOWN_FAILURES += tb_clip_large tb_clip_small
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # a PASS_END without last, and a draw with a corrupted seq left open across an abort by the model
 KNOWN_FAILURES += tb_fuzz_small
-# the access-time counter falls short of the model by multiples of 2^19 when a burst's time is large
-KNOWN_FAILURES += tb_dram_extreme_large tb_dram_extreme_small
 # a vertex taken in the one-cycle abort_o of a stray DRAW is kept rather than dropped
 KNOWN_FAILURES += tb_malformed_shifted_large

@@ -3,7 +3,8 @@ module fsn_cfe_counters
 #(
     localparam int unsigned Events = 16,
     localparam int unsigned WideWidth = 48,
-    localparam int unsigned BurstWidth = BURST_LEN_W + 1 + 16 + 3
+    localparam int unsigned BurstWidth = BURST_LEN_W + 1 + 16 + 3,
+    localparam int unsigned FixedWidth = 16 + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,7 +34,7 @@ module fsn_cfe_counters
   logic write_burst_q;
   logic [BURST_LEN_W-1:0] read_len_q;
   logic [BURST_LEN_W-1:0] write_len_q;
-  logic [17:0] burst_fixed_q;
+  logic [FixedWidth-1:0] burst_fixed_q;
   logic [BurstWidth-1:0] read_data_q;
   logic [BurstWidth-1:0] write_data_q;
   logic [1:0] bursts_q;
@@ -105,14 +106,15 @@ module fsn_cfe_counters
       write_burst_q <= mem_stats_i.write_burst;
       read_len_q <= mem_stats_i.read_len;
       write_len_q <= mem_stats_i.write_len;
-      burst_fixed_q <= 18'(t_rp_i) + 18'(t_rcd_i) + 18'(t_ac_i) + (18'(t_ck_i) << 1);
+      burst_fixed_q <= FixedWidth'(t_rp_i) + FixedWidth'(t_rcd_i) + FixedWidth'(t_ac_i) +
+          (FixedWidth'(t_ck_i) << 1);
 
       read_data_q <= read_burst_q ? ((BurstWidth'(read_len_q) + BurstWidth'(1)) * BurstWidth'(t_ck_i)) << transfer_shift : '0;
       write_data_q <= write_burst_q ? ((BurstWidth'(write_len_q) + BurstWidth'(1)) * BurstWidth'(t_ck_i)) << transfer_shift : '0;
       bursts_q <= 2'(read_burst_q) + 2'(write_burst_q);
 
       time_term_q <= (BurstWidth + 2)'(read_data_q) + (BurstWidth + 2)'(write_data_q) +
-          (BurstWidth + 2)'(bursts_q * burst_fixed_q);
+          (BurstWidth + 2)'(bursts_q) * (BurstWidth + 2)'(burst_fixed_q);
     end
   end
 

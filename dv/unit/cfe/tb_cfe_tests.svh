@@ -666,8 +666,41 @@ task automatic test_counters();
   for (int f = 0; f < 16; f++) reg_check(RegEventBase + 12'(4 * f), 32'h0);
   reg_check(RegTimeLo, 32'h0);
   reg_check(RegReadBytesLo, 32'h0);
+  counters_extreme();
   send_pass(2);
   finish_test();
+endtask
+
+// access time at the largest timing values on a one-byte bus
+task automatic counters_extreme();
+  longint unsigned access_time = 0;
+  bit [31:0] low;
+  bit [31:0] high;
+
+  for (int r = 0; r < 4; r++) reg_write(RegTrp + 12'(4 * r), 32'hFFFF);
+  reg_write(RegDramWidth, 32'h0);
+  repeat (5) @(posedge clk);
+  for (int n = 0; n < 400; n++) begin
+    fsn_mem_stats_t m;
+    @(posedge clk);
+    m = '0;
+    m.read_burst = ($urandom_range(0, 3) != 0);
+    m.write_burst = ($urandom_range(0, 3) != 0);
+    m.read_len = ($urandom_range(0, 1) == 0) ? 8'hFF : 8'($urandom);
+    m.write_len = ($urandom_range(0, 1) == 0) ? 8'hFF : 8'($urandom);
+    if (m.read_burst) access_time += 5 * 65535 + 65535 * 8 * (longint'(m.read_len) + 1);
+    if (m.write_burst) access_time += 5 * 65535 + 65535 * 8 * (longint'(m.write_len) + 1);
+    mem_stats <= m;
+  end
+  @(posedge clk);
+  mem_stats <= '0;
+  repeat (10) @(posedge clk);
+  reg_read(RegTimeLo, low);
+  reg_read(RegTimeLo + 12'h4, high);
+  if ({high, low} != 64'(access_time))
+    fail($sformatf("extreme access time %0d, expected %0d", {high, low}, access_time));
+  reg_write(RegControl, 32'h5);
+  repeat (5) @(posedge clk);
 endtask
 
 // epochs up to the last one, and a restart

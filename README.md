@@ -188,9 +188,6 @@ each step, and their versions, are listed in `tools/README.rst`.
   (`make regress` holds 25 seeds of the fuzz test).
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
-- `tb_dram_extreme_*` fails: with every DRAM timing register at 65,535 and a one-byte bus,
-  `ACCESS_TIME` falls short of the access-time model by a multiple of 2^19 (36 x 2^19 in the
-  large build, 61 x 2^19 in the small one). The bytes and bursts match.
 - `tb_malformed_shifted_large` fails: the last vertex of a pass, accepted in the one-cycle
   `abort_o` of a stray `DRAW` after that pass's `PASS_END`, is kept rather than dropped, so the
   pass renders where the specification expects `ERR_VERTEX_COUNT` and an abort.
