@@ -87,9 +87,13 @@ last triangle, also for a malformed draw. A draw with ``discard`` set holds no s
 produces no item at all. It ends as soon as it is taken and waits for no vertex, because every
 discard raises ``abort_o`` and the vertex source then drops the rest of the pass. A vertex of it
 that was presented before the source saw ``abort_o`` is dropped without a log entry while no draw
-is open: every vertex whose ``seq`` equals or is behind that of the last discarded draw, and any
-vertex presented while ``abort_o`` is asserted, is taken and dropped then. A header with
-both ``pass_end`` and ``discard`` set is dropped as well.
+is open: every vertex whose ``seq`` equals or is behind that of the last discarded draw is taken
+and dropped then. A header with both ``pass_end`` and ``discard`` set is dropped as well.
+
+Any vertex presented while ``abort_o`` is asserted is taken and dropped, whether or not a draw is
+open. A draw that is open at that time is short. Because the vertex source presents no more of its
+pass, the draw ends at the next vertex, which belongs to a later pass, and is reported as
+malformed.
 
 A vertex of the wrong ``seq`` is classed by the 16-bit difference ``d = vertex.seq - draw.seq``
 taken modulo 2\ :sup:`16`. With ``d`` in 1 to 32,767 the vertex belongs to a later draw, so the open

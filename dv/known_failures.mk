@@ -9,5 +9,3 @@ KNOWN_FAILURES += tb_clip_large tb_clip_small
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # a PASS_END without last, and a draw with a corrupted seq left open across an abort by the model
 KNOWN_FAILURES += tb_fuzz_small
-# a vertex taken in the one-cycle abort_o of a stray DRAW is kept rather than dropped
-KNOWN_FAILURES += tb_malformed_shifted_large

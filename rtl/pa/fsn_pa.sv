@@ -167,9 +167,10 @@ module fsn_pa
   logic stray;
 
   assign stray_diff = vertex_i.seq - discard_seq_q;
-  // abort_o also covers a discard outside a running pass, so a vertex offered then is dropped
-  assign stray = (state_q == DRAW_IDLE) && (source_abort_i || (discard_seen_q &&
-      ((stray_diff == '0) || stray_diff[DRAW_SEQ_W-1])));
+  // a vertex offered while abort_o is asserted is dropped, also from an open draw, which is then
+  // short, since abort_o also covers a discard outside a running pass
+  assign stray = source_abort_i || ((state_q == DRAW_IDLE) && discard_seen_q &&
+      ((stray_diff == '0) || stray_diff[DRAW_SEQ_W-1]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +193,7 @@ module fsn_pa
   logic err_set;
 
   assign draw_take = draw_valid_i && draw_ready_o && !abort;
-  assign vertex_take = vertex_valid_i && vertex_ready_o && !abort;
+  assign vertex_take = vertex_valid_i && vertex_ready_o && !abort && !source_abort_i;
   assign count_reached = (taken_q + 32'd1 == draw_q.count);
   assign vertex_ends = seq_match && (vertex_i.last || count_reached);
   assign count_mismatch = seq_match && (vertex_i.last != count_reached);
@@ -302,7 +303,7 @@ module fsn_pa
 
   // malformed draw report
   assign err_set = !abort && (state_q == DRAW_ACTIVE) && !logged_q && vertex_valid_i && space
-                   && (seq_ahead || (vertex_ready_o && (!seq_match || count_mismatch)));
+                   && (seq_ahead || (vertex_take && (!seq_match || count_mismatch)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

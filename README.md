@@ -188,9 +188,6 @@ each step, and their versions, are listed in `tools/README.rst`.
   (`make regress` holds 25 seeds of the fuzz test).
 - The error log can drop an entry when one source reports twice within its capture window; the
   overflow flag is then set.
-- `tb_malformed_shifted_large` fails: the last vertex of a pass, accepted in the one-cycle
-  `abort_o` of a stray `DRAW` after that pass's `PASS_END`, is kept rather than dropped, so the
-  pass renders where the specification expects `ERR_VERTEX_COUNT` and an abort.
 - No test shows that the binner's checks of header reads against its merge stage and its queued
   header writes are needed. The AXI master's own hold is shown needed (`make bin-without`).
 - No test shows that the binner needs the AXI master's read-after-write hold: a binner without
