@@ -12,6 +12,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 SEED = "fussen-tbr mutants 1"
+TABLE_SIZE = 30
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "result"]
 
@@ -56,6 +57,7 @@ COMMON_TESTS = {
     "fsn_rst_sync.sv": "common_rst_sync",
     "fsn_ram_1rw.sv": "common_ram",
     "fsn_ram_1r1w.sv": "common_ram",
+    "fsn_ram_pkg.sv": "common_ram",
     "fsn_fp_pkg.sv": "common_f32_add",
     "fsn_f32_recip.sv": "common_f32_recip",
     "fsn_f32_add.sv": "common_f32_add",
@@ -413,25 +415,28 @@ def mutate(code, text, first_of_statement):
     return None
 
 
+def file_candidates(path, lines):
+    relative = os.path.relpath(path, ROOT)
+    with open(path) as handle:
+        raw = handle.read().split("\n")
+    code_lines = strip_comments(raw)
+    starts = {s for s, _ in statements(code_lines)}
+    for number, text, code, kind in classify(path):
+        if "\t" in text:
+            continue
+        found = mutate(code, text, number - 1 in starts)
+        if not found:
+            continue
+        operator, new = found
+        lines[kind].append((relative, number, kind, operator, text.strip(), new.strip()))
+
+
 def candidates(unit):
     folder = os.path.join(ROOT, "rtl", unit)
     files = sorted(f for f in os.listdir(folder) if f.endswith(".sv"))
     lines = {"control": [], "data": []}
     for name in files:
-        path = os.path.join(folder, name)
-        relative = os.path.relpath(path, ROOT)
-        with open(path) as handle:
-            raw = handle.read().split("\n")
-        code_lines = strip_comments(raw)
-        starts = {s for s, _ in statements(code_lines)}
-        for number, text, code, kind in classify(path):
-            if "\t" in text:
-                continue
-            found = mutate(code, text, number - 1 in starts)
-            if not found:
-                continue
-            operator, new = found
-            lines[kind].append((relative, number, kind, operator, text.strip(), new.strip()))
+        file_candidates(os.path.join(folder, name), lines)
     return lines
 
 
@@ -481,20 +486,83 @@ def test_for(unit, relative, overrides):
     return UNIT_TESTS.get(unit)
 
 
+def rows_left(rows):
+    """Rows whose line is gone from the source, or whose mutant did not build in the recorded run."""
+    sys.path.insert(0, HERE)
+    import run
+
+    removed = {r["id"] for r in run.read_tsv(run.RECORD) if r["result"] == "removed"}
+    left, places = [], set()
+    for row in rows:
+        path = os.path.join(ROOT, row[2])
+        index = None
+        if os.path.exists(path):
+            with open(path) as handle:
+                index, _ = run.locate(handle.read().split("\n"), int(row[3]), row[6], row[2], row[0])
+        if index is None or row[0] in removed:
+            left.append(row)
+        else:
+            places.add((row[2], index + 1))
+    return left, places
+
+
+def replacement_draw(rows, count, files, overrides, folder):
+    left, places = rows_left(rows)
+    live = len(rows) - len(left)
+    if count > TABLE_SIZE - live:
+        sys.exit(f"draw.py: {live} rows are live, so at most {TABLE_SIZE - live} replacements are drawn")
+
+    # lines of the units that lost rows and of the named files, less the lines that hold a live row
+    units = sorted({row[1] for row in left})
+    pool = {"control": [], "data": []}
+    for unit in units:
+        for kind, items in candidates(unit).items():
+            pool[kind] += items
+    for relative in sorted(files):
+        unit = relative.split("/")[1]
+        if unit not in units:
+            file_candidates(os.path.join(ROOT, relative), pool)
+    for kind in pool:
+        pool[kind] = [item for item in pool[kind] if (item[0], item[1]) not in places]
+
+    control = min(count // 2, len(pool["control"]))
+    data = min(count - control, len(pool["data"]))
+    control = count - data
+    first = f"M{max(int(row[0][1:]) for row in rows) + 1:02d}"
+    print(f"draw.py: rows left: {' '.join(row[0] for row in left) or 'none'}; pool from "
+          f"{' '.join(units + sorted(files))}", file=sys.stderr)
+    picked = shuffle_pick(pool["control"], control, f"{SEED}/replace/{first}/control", folder)
+    picked += shuffle_pick(pool["data"], data, f"{SEED}/replace/{first}/data", folder)
+    return [(item[0].split("/")[1],) + item for item in picked]
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("units", nargs="*")
     parser.add_argument("--test", action="append", default=[], help="UNIT=TEST")
     parser.add_argument("--dry-run", action="store_true")
     parser.add_argument("--candidates", action="store_true", help="list the candidate lines")
+    parser.add_argument("--replace", type=int, default=0, metavar="N",
+                        help="draw N rows in place of rows that left the table")
+    parser.add_argument("--files", nargs="*", default=[], help="added files for the replacement draw")
     args = parser.parse_args()
     overrides = dict(item.split("=", 1) for item in args.test)
+    if bool(args.units) == bool(args.replace):
+        sys.exit("draw.py: name units or give --replace, not both")
 
     rows = read_table()
     drawn = {row[1] for row in rows}
     number = max((int(row[0][1:]) for row in rows), default=0)
     new_rows = []
     with tempfile.TemporaryDirectory() as folder:
+        if args.replace:
+            for unit, relative, line, kind, operator, old, new in replacement_draw(
+                    rows, args.replace, args.files, overrides, folder):
+                test = test_for(unit, relative, overrides)
+                if not test:
+                    sys.exit(f"draw.py: no test for {relative}, give --test {unit}=TEST")
+                number += 1
+                new_rows.append([f"M{number:02d}", unit, relative, str(line), kind, operator, old, new, test, ""])
         for unit in args.units:
             if unit not in SHARES:
                 sys.exit(f"draw.py: no share for unit {unit}")
