@@ -1,11 +1,12 @@
 module tb_fsn_ram;
 
-  localparam int unsigned Instances = 11;
+  localparam int unsigned Instances = 12;
   // one-port when OnePort is set, else one read and one write port
-  localparam bit OnePort[Instances] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 1};
-  localparam int Width[Instances] = '{32, 8, 64, 100, 512, 39, 16, 640, 50, 64, 256};
-  localparam int Depth[Instances] = '{64, 100, 640, 300, 64, 3000, 32, 64, 200, 300, 512};
-  localparam int Lanes[Instances] = '{4, 1, 8, 1, 1, 1, 2, 4, 5, 64, 1};
+  // the last instance is one word deeper than a 64x256 macro, so it must not fit in one
+  localparam bit OnePort[Instances] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 1, 1};
+  localparam int Width[Instances] = '{32, 8, 64, 100, 512, 39, 16, 640, 50, 64, 256, 256};
+  localparam int Depth[Instances] = '{64, 100, 640, 300, 64, 3000, 32, 64, 200, 300, 512, 65};
+  localparam int Lanes[Instances] = '{4, 1, 8, 1, 1, 1, 2, 4, 5, 64, 1, 1};
   localparam int unsigned Operations = 4000;
   localparam int unsigned WatchdogCycles = 100_000;
 
