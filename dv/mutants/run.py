@@ -194,22 +194,28 @@ def run_row(row, timeout, test=None):
         return ident, "unclear", f"{test} ended without PASS and without a failure{where}"
     seed = re.search(r"seed (\d+)", first)
     log = os.path.join(ROOT, out, "test", test, f"seed{seed.group(1) if seed else 1}.log")
-    reason = "no failure line in the log"
-    if os.path.exists(log):
-        with open(log, errors="replace") as handle:
-            text = handle.read()
-        for line in text.splitlines():
-            found = re.search(r"/tree/((?:rtl|dv)/\S+?\.sv:\d+):?\s*(.*)", line)
-            if not found or not re.search(r"error|fatal|assert", line, re.I):
-                continue
-            place, message = found.groups()
-            # text in brackets after the place is the simulator's own, not the testbench's
-            if place.startswith("rtl/") or message.startswith("["):
-                reason = f"assertion at {place}"
-            else:
-                reason = f"check at {place}: {message[:120]}"
-            break
-    return ident, "caught", f"{test} failed in {seconds:.0f} s: {reason}{where}"
+    if not os.path.exists(log):
+        return ident, "error", f"{test} failed and left no log{where}"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+
+    # only a failure reported while the test runs is a kill, never a compile error
+    for line in text.splitlines():
+        found = re.search(r"/tree/((?:rtl|dv)/\S+?\.svh?:\d+):?\s*(.*)", line)
+        if not found or not re.match(r"\s*(ERROR|FATAL)\b", line):
+            continue
+        place, message = found.groups()
+        # text in brackets after the place is the simulator's own, not the testbench's
+        if place.startswith("rtl/") or message.startswith("["):
+            reason = f"assertion at {place}"
+        else:
+            reason = f"check at {place}: {message[:120]}"
+        return ident, "caught", f"{test} failed in {seconds:.0f} s: {reason}{where}"
+    compile_error = re.search(r"/tree/((?:rtl|dv)/\S+?:\d+): error: (.*)", text)
+    if compile_error:
+        place, message = compile_error.groups()
+        return ident, "error", f"{test} does not compile: {place}: {message[:100]}{where}"
+    return ident, "error", f"{test} failed without a failure line in its log{where}"
 
 
 def prove(disposition):
