@@ -17,6 +17,7 @@ RECORD = os.path.join(HERE, "results.tsv")
 BUILD = os.path.join("build", "mutants")
 UNIT_TOP = os.path.join(ROOT, "syn", "unit_top.py")
 MAX_WAIVERS = 2
+PROOF_TIMEOUT = 600
 
 
 def read_tsv(path):
@@ -226,8 +227,8 @@ def prove(disposition):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(os.path.dirname(folder), exist_ok=True)
     try:
-        done = subprocess.run(["eqy", "-f", script, "-d", folder], cwd=ROOT, capture_output=True,
-                              text=True, timeout=1200)
+        done = subprocess.run(["eqy", "-j", "2", "-f", script, "-d", folder], cwd=ROOT,
+                              capture_output=True, text=True, timeout=PROOF_TIMEOUT)
     except (OSError, subprocess.TimeoutExpired) as failure:
         return False, f"eqy did not finish: {failure}"
     return done.returncode == 0, "proved by eqy" if done.returncode == 0 else f"eqy exit {done.returncode}"
