@@ -17,6 +17,7 @@ RECORD = os.path.join(HERE, "results.tsv")
 BUILD = os.path.join("build", "mutants")
 UNIT_TOP = os.path.join(ROOT, "syn", "unit_top.py")
 MAX_WAIVERS = 2
+PROOF_TIMEOUT = 600
 
 
 def read_tsv(path):
@@ -194,22 +195,28 @@ def run_row(row, timeout, test=None):
         return ident, "unclear", f"{test} ended without PASS and without a failure{where}"
     seed = re.search(r"seed (\d+)", first)
     log = os.path.join(ROOT, out, "test", test, f"seed{seed.group(1) if seed else 1}.log")
-    reason = "no failure line in the log"
-    if os.path.exists(log):
-        with open(log, errors="replace") as handle:
-            text = handle.read()
-        for line in text.splitlines():
-            found = re.search(r"/tree/((?:rtl|dv)/\S+?\.sv:\d+):?\s*(.*)", line)
-            if not found or not re.search(r"error|fatal|assert", line, re.I):
-                continue
-            place, message = found.groups()
-            # text in brackets after the place is the simulator's own, not the testbench's
-            if place.startswith("rtl/") or message.startswith("["):
-                reason = f"assertion at {place}"
-            else:
-                reason = f"check at {place}: {message[:120]}"
-            break
-    return ident, "caught", f"{test} failed in {seconds:.0f} s: {reason}{where}"
+    if not os.path.exists(log):
+        return ident, "error", f"{test} failed and left no log{where}"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+
+    # only a failure reported while the test runs is a kill, never a compile error
+    for line in text.splitlines():
+        found = re.search(r"/tree/((?:rtl|dv)/\S+?\.svh?:\d+):?\s*(.*)", line)
+        if not found or not re.match(r"\s*(ERROR|FATAL)\b", line):
+            continue
+        place, message = found.groups()
+        # text in brackets after the place is the simulator's own, not the testbench's
+        if place.startswith("rtl/") or message.startswith("["):
+            reason = f"assertion at {place}"
+        else:
+            reason = f"check at {place}: {message[:120]}"
+        return ident, "caught", f"{test} failed in {seconds:.0f} s: {reason}{where}"
+    compile_error = re.search(r"/tree/((?:rtl|dv)/\S+?:\d+): error: (.*)", text)
+    if compile_error:
+        place, message = compile_error.groups()
+        return ident, "error", f"{test} does not compile: {place}: {message[:100]}{where}"
+    return ident, "error", f"{test} failed without a failure line in its log{where}"
 
 
 def prove(disposition):
@@ -220,8 +227,8 @@ def prove(disposition):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(os.path.dirname(folder), exist_ok=True)
     try:
-        done = subprocess.run(["eqy", "-f", script, "-d", folder], cwd=ROOT, capture_output=True,
-                              text=True, timeout=1200)
+        done = subprocess.run(["eqy", "-j", "2", "-f", script, "-d", folder], cwd=ROOT,
+                              capture_output=True, text=True, timeout=PROOF_TIMEOUT)
     except (OSError, subprocess.TimeoutExpired) as failure:
         return False, f"eqy did not finish: {failure}"
     return done.returncode == 0, "proved by eqy" if done.returncode == 0 else f"eqy exit {done.returncode}"
