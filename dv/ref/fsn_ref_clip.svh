@@ -31,6 +31,8 @@ typedef struct {
 
 class fsn_ref_clipper;
 
+  localparam int MAX_POLYGON = 9;
+
   static function automatic int guard_exponent(int unsigned size);
     int g = 14;
     while (g > 0 && longint'(size) * (longint'(1) << g) > 16384) g--;
@@ -161,14 +163,18 @@ class fsn_ref_clipper;
         if (in_i && !in_j) next.push_back(crossing(polygon[i], polygon[j], d[i], d[j]));
         if (!in_i && in_j) next.push_back(crossing(polygon[j], polygon[i], d[j], d[i]));
       end
+      if (next.size() > MAX_POLYGON) return out;
       polygon = next;
     end
     if (polygon.size() == 0) return out;
 
-    // positive normal w
+    // positive normal w, finite x, y and z
     foreach (polygon[i]) begin
       logic [31:0] w = polygon[i].w;
       if (w[31] || w[30:23] == 0 || w[30:23] == 8'hFF) return out;
+      if (!f32_is_finite(polygon[i].x) || !f32_is_finite(polygon[i].y) ||
+          !f32_is_finite(polygon[i].z))
+        return out;
     end
 
     // snap, then drop repeats of the predecessor and of the first vertex
@@ -177,8 +183,8 @@ class fsn_ref_clipper;
       if (snapped.size() > 0 && snapped[$].x == s.x && snapped[$].y == s.y) continue;
       snapped.push_back(s);
     end
-    while (snapped.size() > 1 && snapped[$].x == snapped[0].x && snapped[$].y == snapped[0].y)
-    void'(snapped.pop_back());
+    if (snapped.size() > 1 && snapped[$].x == snapped[0].x && snapped[$].y == snapped[0].y)
+      void'(snapped.pop_back());
     cut(snapped, out);
     return out;
   endfunction

@@ -377,13 +377,16 @@ class fsn_ref_model extends fsn_ref_stream;
     end
     prim.bary[1][0] = 32'h3F80_0000;
     prim.bary[2][1] = 32'h3F80_0000;
+
+    // outside the guard band only with a viewport beyond [0, 8192]
     foreach (prim.x[i]) begin
-      if (prim.x[i] < -16384 * 256 || prim.x[i] >= 16384 * 256 ||
-          prim.y[i] < -16384 * 256 || prim.y[i] >= 16384 * 256) begin
-        clip_triangle(pass, draw, v, number);
-        return;
-      end
+      longint x = fsn_ref_clipper::clamp_fix(prim.x[i]);
+      longint y = fsn_ref_clipper::clamp_fix(prim.y[i]);
+      if (x != prim.x[i] || y != prim.y[i]) prim.clipped = 1;
+      prim.x[i] = x;
+      prim.y[i] = y;
     end
+    if (prim.clipped) counts.needs_clip++;
     area = (prim.x[1] - prim.x[0]) * (prim.y[2] - prim.y[0]) -
         (prim.x[2] - prim.x[0]) * (prim.y[1] - prim.y[0]);
     if (area == 0) begin

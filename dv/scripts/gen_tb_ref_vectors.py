@@ -188,6 +188,7 @@ def snap16_8(bits):
 # clipper
 
 ONE = 0x3F800000
+MAX_POLYGON = 9
 FIX_MIN = -16384 * 256
 FIX_MAX = 16384 * 256 - 1
 
@@ -316,6 +317,8 @@ def clip_triangle(vertices, view):
                 result.append(crossing(polygon[i], polygon[j], d[i], d[j]))
             elif keep[j] and not keep[i]:
                 result.append(crossing(polygon[j], polygon[i], d[j], d[i]))
+        if len(result) > MAX_POLYGON:
+            return 0, 0, 0, []
         polygon = result
     if not polygon:
         return 0, 0, 0, []
@@ -323,13 +326,15 @@ def clip_triangle(vertices, view):
         exponent = (v[3] >> 23) & 0xFF
         if v[3] >> 31 or exponent in (0, 0xFF):
             return 0, 0, 0, []
+        if any((c & 0x7F800000) == 0x7F800000 for c in v[:3]):
+            return 0, 0, 0, []
     snapped = []
     for v in polygon:
         p = project(v, view)
         if snapped and snapped[-1][:2] == p[:2]:
             continue
         snapped.append(p)
-    while len(snapped) > 1 and snapped[-1][:2] == snapped[0][:2]:
+    if len(snapped) > 1 and snapped[-1][:2] == snapped[0][:2]:
         snapped.pop()
     return split_polygon(snapped)
 
