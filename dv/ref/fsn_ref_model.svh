@@ -2,6 +2,8 @@ class fsn_ref_model extends fsn_ref_stream;
 
   ref_counts_t counts;
   ref_quad_t quads[string];
+  // triangle of each quad, the sub-triangle for a clipped one
+  ref_triangle quad_triangles[string];
 
   // tile size for the pool bound
   int unsigned tile_size = TB_CFG.tile_size;
@@ -663,6 +665,7 @@ class fsn_ref_model extends fsn_ref_stream;
     for (int n = 1; quads.exists(key); n++)
     key = {quad_key(prim.draw.draw_id, prim.handle, qx, qy), $sformatf("#%0d", n)};
     quads[key] = quad;
+    quad_triangles[key] = prim;
   endfunction
 
   // one sample against the fill rule, without the rectangle tests

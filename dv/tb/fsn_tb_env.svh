@@ -64,6 +64,8 @@ class fsn_tb_env;
   int reverse_quad_x = -1;
   int reverse_quad_y = -1;
   string bary_dump;
+  // model quad of each dispatch, as matched by check_dispatches
+  string dispatch_keys[int];
   int age_limit;
   int reverse_hold = 600;
 
@@ -539,7 +541,7 @@ class fsn_tb_env;
       string key;
       ref_quad_t q;
       foreach (handle[k]) handle[k] = d.handle[k];
-      key = fsn_ref_model::quad_key(d.draw_id, handle, d.quad_x, d.quad_y);
+      key = model.dispatch_key(d.draw_id, handle, d.quad_x, d.quad_y, d.coverage);
       if (!model.quads.exists(key)) begin
         if (aborted_draws.exists(int'(d.draw_id))) continue;
         fail($sformatf(
@@ -554,6 +556,7 @@ class fsn_tb_env;
         continue;
       end
       q = model.quads[key];
+      dispatch_keys[i] = key;
       model.quads[key].dispatched++;
       if (q.dispatched > 0) fail({"quad dispatched twice: ", key});
       if (shader.dispatches[i].lane != int'(d.tag.idx) % LANES)
@@ -655,12 +658,24 @@ class fsn_tb_env;
       logic [31:0] handle[3], inv_w[3];
       longint x[3], y[3];
       string key, line;
+      ref_triangle prim;
       int pass_index;
+      if (!dispatch_keys.exists(i)) continue;
+      key = dispatch_keys[i];
       foreach (handle[k]) handle[k] = d.handle[k];
-      key = fsn_ref_model::quad_key(d.draw_id, handle, d.quad_x, d.quad_y);
-      if (!model.quads.exists(key)) continue;
       pass_index = model.quads[key].pass_index;
       if (model.passes[pass_index].aborted) continue;
+      prim = model.quad_triangles[key];
+      if (prim.clipped) begin
+        line = clipped_record(d, prim);
+        if (line == "") begin
+          $fdisplay(file, "untraced %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
+          continue;
+        end
+        $fdisplay(file, line);
+        quads++;
+        continue;
+      end
       if (!snapped_triangle(pass_index, d.draw_id, handle, x, y, inv_w)) begin
         $fdisplay(file, "untraced %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
         continue;
@@ -676,6 +691,33 @@ class fsn_tb_env;
     end
     $fdisplay(file, "end %0d", quads);
     $fclose(file);
+  endfunction
+
+  // The model's sub-triangle with its vertex barycentrics, then the original
+  // clip-space triangle by handle and the draw's viewport, so that the check can
+  // trace the barycentrics back to the original vertices. Empty when not found.
+  function string clipped_record(fsn_dispatch_t d, ref_triangle prim);
+    fsn_state_t st = prim.draw.state;
+    string line = $sformatf("clipped %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
+    for (int v = 0; v < 3; v++)
+    line = {line, $sformatf(" %0d %0d %h", prim.x[v], prim.y[v], prim.inv_w[v])};
+    for (int v = 0; v < 3; v++) line = {line, $sformatf(" %h %h", prim.bary[v][0], prim.bary[v][1])};
+    for (int p = 0; p < 4; p++)
+    for (int k = 0; k < 2; k++) line = {line, $sformatf(" %h", d.bary[p][k])};
+    for (int i = 0; i < 3; i++) begin
+      bit found = 0;
+      foreach (scene.vertices[k]) begin
+        if (scene.vertices[k].v.handle != d.handle[i]) continue;
+        line = {line, $sformatf(" %h %h %h", scene.vertices[k].v.x, scene.vertices[k].v.y,
+                                scene.vertices[k].v.w)};
+        found = 1;
+        break;
+      end
+      if (!found) return "";
+    end
+    line = {line, $sformatf(" %0d %0d %0d %0d", st.viewport_x, st.viewport_y, st.viewport_width,
+                            st.viewport_height)};
+    return line;
   endfunction
 
   task check_epoch_and_counters();
