@@ -59,6 +59,12 @@ class fsn_ref_clipper;
     return d[30:0] == 0 || (!d[31] && !f32_is_nan(d));
   endfunction
 
+  // positive normal w, finite x, y and z
+  static function automatic bit sendable(ref_clip_vertex_t v);
+    bit normal_w = !v.w[31] && v.w[30:23] != 0 && v.w[30:23] != 8'hFF;
+    return normal_w && f32_is_finite(v.x) && f32_is_finite(v.y) && f32_is_finite(v.z);
+  endfunction
+
   static function automatic logic [31:0] towards(logic [31:0] t, logic [31:0] i, logic [31:0] o);
     return f32_add(i, f32_mul(t, f32_sub(o, i)));
   endfunction
@@ -88,8 +94,10 @@ class fsn_ref_clipper;
     return value;
   endfunction
 
-  static function automatic ref_snap_vertex_t snap(ref_clip_vertex_t v, fsn_state_t st);
+  static function automatic ref_snap_vertex_t snap(ref_clip_vertex_t v, fsn_state_t st,
+                                                   inout bit clamped);
     ref_snap_vertex_t s;
+    longint x, y;
     logic [31:0] hw = f32_from_scaled(wide_t'(st.viewport_width), -1);
     logic [31:0] hh = f32_from_scaled(wide_t'(st.viewport_height), -1);
     logic [31:0] cx = f32_from_scaled(2 * wide_t'(st.viewport_x) + wide_t'(st.viewport_width), -1);
@@ -99,11 +107,33 @@ class fsn_ref_clipper;
     logic [31:0] xw = f32_add(f32_mul(f32_mul(v.x, rw), hw), cx);
     logic [31:0] yw = f32_add(f32_mul(f32_mul(v.y, rw), hh), cy);
     s.z = f32_add(f32_mul(f32_mul(v.z, rw), dz), st.depth_near);
-    s.x = clamp_fix(f32_to_fix_rne(xw, 8, FIX_W));
-    s.y = clamp_fix(f32_to_fix_rne(yw, 8, FIX_W));
+    x   = f32_to_fix_rne(xw, 8, FIX_W);
+    y   = f32_to_fix_rne(yw, 8, FIX_W);
+    s.x = clamp_fix(x);
+    s.y = clamp_fix(y);
+    if (s.x != x || s.y != y) clamped = 1;
     s.inv_w = rw;
-    s.bary = v.bary;
+    s.bary  = v.bary;
     return s;
+  endfunction
+
+  // A triangle that needs no clipping, with the barycentrics (0, 0), (1, 0) and
+  // (0, 1). It snaps outside the guard band only with a viewport beyond
+  // [0, 8192], and is then clamped, which is flagged by the result.
+  static function automatic bit project(ref_vertex_t v[3], fsn_state_t st,
+                                        output ref_sub_triangle_t t);
+    bit clamped = 0;
+    foreach (v[i]) begin
+      ref_clip_vertex_t c;
+      c.x = v[i].x;
+      c.y = v[i].y;
+      c.z = v[i].z;
+      c.w = v[i].w;
+      c.bary[0] = i == 1 ? 32'h3F80_0000 : 32'h0;
+      c.bary[1] = i == 2 ? 32'h3F80_0000 : 32'h0;
+      t.v[i] = snap(c, st, clamped);
+    end
+    return clamped;
   endfunction
 
   static function automatic ref_sub_triangle_t make_triangle(
@@ -168,18 +198,12 @@ class fsn_ref_clipper;
     end
     if (polygon.size() == 0) return out;
 
-    // positive normal w, finite x, y and z
-    foreach (polygon[i]) begin
-      logic [31:0] w = polygon[i].w;
-      if (w[31] || w[30:23] == 0 || w[30:23] == 8'hFF) return out;
-      if (!f32_is_finite(polygon[i].x) || !f32_is_finite(polygon[i].y) ||
-          !f32_is_finite(polygon[i].z))
-        return out;
-    end
+    foreach (polygon[i]) if (!sendable(polygon[i])) return out;
 
     // snap, then drop repeats of the predecessor and of the first vertex
     foreach (polygon[i]) begin
-      ref_snap_vertex_t s = snap(polygon[i], st);
+      bit clamped;
+      ref_snap_vertex_t s = snap(polygon[i], st, clamped);
       if (snapped.size() > 0 && snapped[$].x == s.x && snapped[$].y == s.y) continue;
       snapped.push_back(s);
     end

@@ -316,9 +316,9 @@ class fsn_ref_model extends fsn_ref_stream;
   endfunction
 
   local function void process_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
-    fsn_state_t  st = draw.state;
+    fsn_state_t st = draw.state;
     ref_triangle prim;
-    logic [31:0] hw, hh, cx, cy, dz;
+    ref_sub_triangle_t projected;
     longint area;
     bit ccw, front;
     int sign;
@@ -358,35 +358,17 @@ class fsn_ref_model extends fsn_ref_stream;
     end
 
     // projection and snap
-    hw = f32_from_scaled(wide_t'(st.viewport_width), -1);
-    hh = f32_from_scaled(wide_t'(st.viewport_height), -1);
-    cx = f32_from_scaled(2 * wide_t'(st.viewport_x) + wide_t'(st.viewport_width), -1);
-    cy = f32_from_scaled(2 * wide_t'(st.viewport_y) + wide_t'(st.viewport_height), -1);
-    dz = f32_sub(st.depth_far, st.depth_near);
     prim = new();
     prim.draw = draw;
     prim.number = number;
-    foreach (v[i]) begin
-      logic [31:0] rw = f32_recip(v[i].w);
-      logic [31:0] xw = f32_add(f32_mul(f32_mul(v[i].x, rw), hw), cx);
-      logic [31:0] yw = f32_add(f32_mul(f32_mul(v[i].y, rw), hh), cy);
-      prim.z[i] = f32_add(f32_mul(f32_mul(v[i].z, rw), dz), st.depth_near);
-      prim.x[i] = f32_to_fix_rne(xw, 8, FIX_W);
-      prim.y[i] = f32_to_fix_rne(yw, 8, FIX_W);
-      prim.inv_w[i] = rw;
+    prim.clipped = fsn_ref_clipper::project(v, st, projected);
+    for (int i = 0; i < 3; i++) begin
+      prim.x[i] = projected.v[i].x;
+      prim.y[i] = projected.v[i].y;
+      prim.z[i] = projected.v[i].z;
+      prim.inv_w[i] = projected.v[i].inv_w;
+      prim.bary[i] = projected.v[i].bary;
       prim.handle[i] = v[i].handle;
-      prim.bary[i] = '{32'h0, 32'h0};
-    end
-    prim.bary[1][0] = 32'h3F80_0000;
-    prim.bary[2][1] = 32'h3F80_0000;
-
-    // outside the guard band only with a viewport beyond [0, 8192]
-    foreach (prim.x[i]) begin
-      longint x = fsn_ref_clipper::clamp_fix(prim.x[i]);
-      longint y = fsn_ref_clipper::clamp_fix(prim.y[i]);
-      if (x != prim.x[i] || y != prim.y[i]) prim.clipped = 1;
-      prim.x[i] = x;
-      prim.y[i] = y;
     end
     if (prim.clipped) counts.needs_clip++;
     area = (prim.x[1] - prim.x[0]) * (prim.y[2] - prim.y[0]) -

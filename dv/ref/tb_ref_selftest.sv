@@ -67,7 +67,7 @@ module tb_ref_selftest;
         check_blend_vector(line);
         continue;
       end
-      if (op == "clip" || op == "cut") begin
+      if (op == "clip" || op == "cut" || op == "proj") begin
         check_clip_vector(line);
         continue;
       end
@@ -132,6 +132,10 @@ module tb_ref_selftest;
     int at = 1, sent, sign, ears, count;
     string what;
     split_words(line, words);
+    if (words[0] == "proj") begin
+      check_projection_vector(line, words);
+      return;
+    end
     if (words[0] == "clip") begin
       ref_vertex_t v[3];
       fsn_state_t st = '0;
@@ -216,6 +220,55 @@ module tb_ref_selftest;
       end
     end
     check(at == words.size(), $sformatf("%s: %0d words, %0d read", what, words.size(), at));
+  endtask
+
+  // an unclipped triangle, clamped to the guard band past a viewport beyond 8192
+  task automatic check_projection_vector(string line, string words[$]);
+    ref_vertex_t v[3];
+    ref_sub_triangle_t got;
+    fsn_state_t st = '0;
+    bit clamped;
+    int at = 7;
+    if (words.size() != 38) begin
+      check(0, {"unparsed line ", line});
+      return;
+    end
+    st.viewport_x = 14'(words[1].atohex());
+    st.viewport_y = 14'(words[2].atohex());
+    st.viewport_width = 14'(words[3].atohex());
+    st.viewport_height = 14'(words[4].atohex());
+    st.depth_near = words[5].atohex();
+    st.depth_far = words[6].atohex();
+    for (int i = 0; i < 3; i++) begin
+      v[i].x = words[at++].atohex();
+      v[i].y = words[at++].atohex();
+      v[i].z = words[at++].atohex();
+      v[i].w = words[at++].atohex();
+      v[i].handle = i;
+    end
+    clamped = fsn_ref_clipper::project(v, st, got);
+    check(clamped == (words[at++] == "1"), $sformatf(
+          "projection %s %s %s: clamped %0d", words[7], words[11], words[15], clamped));
+    for (int i = 0; i < 3; i++) begin
+      ref_snap_vertex_t p = got.v[i];
+      bit same = p.x == signed_int(words[at]) && p.y == signed_int(words[at+1]);
+      same = same && p.z == words[at+2].atohex() && p.inv_w == words[at+3].atohex();
+      same = same && p.bary[0] == words[at+4].atohex() && p.bary[1] == words[at+5].atohex();
+      check(same, $sformatf(
+            "projection %s %s %s: vertex %0d (%0d, %0d) z %h rw %h bary %h %h",
+            words[7],
+            words[11],
+            words[15],
+            i,
+            p.x,
+            p.y,
+            p.z,
+            p.inv_w,
+            p.bary[0],
+            p.bary[1]
+            ));
+      at += 6;
+    end
   endtask
 
   // one blended sample against the independent script

@@ -124,6 +124,8 @@ def main():
         lines.append(clip_vector(rng))
     for _ in range(args.clip_count // 4):
         lines.append(cut_vector(rng))
+    for _ in range(args.clip_count // 4):
+        lines.append(proj_vector(rng))
     for _ in range(args.blend_count):
         lines.append(blend_vector(rng, src))
     with open(args.output, "w") as out:
@@ -404,6 +406,48 @@ def clip_vector(rng):
             vertices.append((float_bits(scale * abs(w) * math.cos(a)),
                              float_bits(scale * abs(w) * math.sin(a)),
                              float_bits(rng.uniform(-0.2, 1.1) * abs(w)), float_bits(w)))
+    shape = rng.randrange(16)
+    if shape == 0:
+        # a vertex exactly at w = 0 in any position, the others behind the eye
+        zero = rng.choice([0, 0x80000000])
+        vertices = [(clip_component(rng, ONE), clip_component(rng, ONE),
+                     rng.choice([0, clip_component(rng, ONE)]), zero)]
+        for _ in range(2):
+            w = float_bits(-rng.uniform(0.0001, 5))
+            vertices.append((clip_component(rng, w), clip_component(rng, w),
+                             float_bits(rng.uniform(-1.2, 0.3) * abs(sf_value(w))), w))
+        turn = rng.randrange(3)
+        vertices = vertices[turn:] + vertices[:turn]
+    elif shape == 1:
+        # components near the binary32 range, whose cuts can overflow to infinities
+        vertices = []
+        for _ in range(3):
+            w = clip_w(rng)
+            huge = [float_bits(rng.choice([-1, 1]) * rng.uniform(1e37, 3.4e38)) for _ in range(3)]
+            vertices.append((rng.choice([huge[0], clip_component(rng, w)]),
+                             rng.choice([huge[1], clip_component(rng, w)]),
+                             rng.choice([huge[2], clip_component(rng, w), 0]), w))
+    elif shape == 2:
+        # an edge across the near plane whose cut overflows to x or y = +-infinity, so that the
+        # next guard-band plane leaves a NaN on its cut
+        g = min(guard(vw), guard(vh))
+        w = float_bits(rng.uniform(1.5e38, 2e38) / 2 ** g)
+        big = [float_bits(rng.uniform(0.5, 0.7) * sf_value(w) * 2 ** g),
+               float_bits(rng.uniform(3e38, 3.4e38))]
+        sign = rng.choice([0, 0x80000000])
+        inner = [big[0] ^ sign ^ 0x80000000, float_bits(rng.uniform(-1e37, 1e37)),
+                 float_bits(rng.uniform(0.1, 0.9) * sf_value(w)), w]
+        outer = [big[1] ^ sign, float_bits(rng.uniform(-1e37, 1e37)),
+                 float_bits(-rng.uniform(0.1, 0.9) * sf_value(w)), w]
+        if rng.randrange(2):
+            inner[0], inner[1] = inner[1], inner[0]
+            outer[0], outer[1] = outer[1], outer[0]
+        third = clip_w(rng)
+        vertices = [tuple(inner), tuple(outer),
+                    (clip_component(rng, third), clip_component(rng, third),
+                     float_bits(rng.uniform(0, 1) * abs(sf_value(third))), third)]
+        turn = rng.randrange(3)
+        vertices = vertices[turn:] + vertices[:turn]
     sent, s, ears, triangles = clip_triangle(vertices, view)
     fields = ["clip", f"{vx:x}", f"{vy:x}", f"{vw:x}", f"{vh:x}", f"{near:08x}", f"{far:08x}"]
     for v in vertices:
@@ -412,6 +456,45 @@ def clip_vector(rng):
     for tri in triangles:
         for p in tri:
             fields += [str(p[0]), str(p[1])] + [f"{c:08x}" for c in p[2:]]
+    return " ".join(fields)
+
+
+def proj_vector(rng):
+    """A triangle that needs no clipping, projected and snapped, on viewports that reach
+    past 8192 so that some of it is clamped to the guard band."""
+    vw = rng.choice([1, 100, 4096, 8192, rng.randrange(1, 16384)])
+    vh = rng.choice([1, 100, 4096, 8192, rng.randrange(1, 16384)])
+    vx = rng.choice([0, rng.randrange(0, 16384), 16383 - rng.randrange(0, 64)])
+    vy = rng.choice([0, rng.randrange(0, 16384), 16383 - rng.randrange(0, 64)])
+    near = rng.choice([0, rng.randrange(0, ONE + 1)])
+    far = rng.choice([ONE, rng.randrange(0, ONE + 1)])
+    view = (vx, vy, vw, vh, near, far)
+    gx, gy = guard(vw), guard(vh)
+    vertices = []
+    for _ in range(3):
+        w = rng.uniform(0.01, 100)
+        x = rng.choice([rng.uniform(-1, 1), rng.choice([-1, 1])]) * 2 ** gx * w
+        y = rng.choice([rng.uniform(-1, 1), rng.choice([-1, 1])]) * 2 ** gy * w
+        vertices.append((float_bits(x), float_bits(y), float_bits(rng.uniform(0, 1) * w),
+                         float_bits(w)))
+    clamped = 0
+    projected = []
+    for v, bary in zip(vertices, [(0, 0), (ONE, 0), (0, ONE)]):
+        p = project(tuple(v) + bary, view)
+        rw = recip(v[3])
+        hw = b32(sf.f32_div(sf.ui32_to_f32(sf.UInt32.from_int(vw)), f32(0x40000000)))
+        hh = b32(sf.f32_div(sf.ui32_to_f32(sf.UInt32.from_int(vh)), f32(0x40000000)))
+        xw = add(mul(mul(v[0], rw), hw), add(b32(sf.ui32_to_f32(sf.UInt32.from_int(vx))), hw))
+        yw = add(mul(mul(v[1], rw), hh), add(b32(sf.ui32_to_f32(sf.UInt32.from_int(vy))), hh))
+        if (snap16_8(xw), snap16_8(yw)) != p[:2]:
+            clamped = 1
+        projected.append(p)
+    fields = ["proj", f"{vx:x}", f"{vy:x}", f"{vw:x}", f"{vh:x}", f"{near:08x}", f"{far:08x}"]
+    for v in vertices:
+        fields += [f"{c:08x}" for c in v]
+    fields.append(str(clamped))
+    for p in projected:
+        fields += [str(p[0]), str(p[1])] + [f"{c:08x}" for c in p[2:]]
     return " ".join(fields)
 
 
