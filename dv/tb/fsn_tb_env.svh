@@ -701,22 +701,31 @@ class fsn_tb_env;
     string line = $sformatf("clipped %0d %0d %0d", d.draw_id, d.quad_x, d.quad_y);
     for (int v = 0; v < 3; v++)
     line = {line, $sformatf(" %0d %0d %h", prim.x[v], prim.y[v], prim.inv_w[v])};
-    for (int v = 0; v < 3; v++) line = {line, $sformatf(" %h %h", prim.bary[v][0], prim.bary[v][1])};
+    for (int v = 0; v < 3; v++)
+    line = {line, $sformatf(" %h %h", prim.bary[v][0], prim.bary[v][1])};
     for (int p = 0; p < 4; p++)
     for (int k = 0; k < 2; k++) line = {line, $sformatf(" %h", d.bary[p][k])};
     for (int i = 0; i < 3; i++) begin
       bit found = 0;
       foreach (scene.vertices[k]) begin
         if (scene.vertices[k].v.handle != d.handle[i]) continue;
-        line = {line, $sformatf(" %h %h %h", scene.vertices[k].v.x, scene.vertices[k].v.y,
-                                scene.vertices[k].v.w)};
+        line = {
+          line,
+          $sformatf(
+              " %h %h %h", scene.vertices[k].v.x, scene.vertices[k].v.y, scene.vertices[k].v.w
+          )
+        };
         found = 1;
         break;
       end
       if (!found) return "";
     end
-    line = {line, $sformatf(" %0d %0d %0d %0d", st.viewport_x, st.viewport_y, st.viewport_width,
-                            st.viewport_height)};
+    line = {
+      line,
+      $sformatf(
+          " %0d %0d %0d %0d", st.viewport_x, st.viewport_y, st.viewport_width, st.viewport_height
+      )
+    };
     return line;
   endfunction
 
