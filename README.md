@@ -129,9 +129,6 @@ each step, and their versions, are listed in `tools/README.rst`.
 - Partial renders are not built. A pool overflow aborts the pass with `ERR_POOL_OVERFLOW` or
   `ERR_POOL_PRIMITIVE`, and spill and reload are absent. `tb_partial_*`, `tb_partial_span_*`,
   `tb_partial_error_*` and `tb_partial_reset_*` fail for this reason.
-- The clipper is not built. Triangles that cross the near or far plane or leave the guard band
-  are dropped and logged with `ERR_CLIP_PENDING`. `tb_clip_*` fails for this reason: its meshes
-  leave holes, and its bursts of these entries overflow the error log.
 - A clipped polygon that intersects itself after snapping is cut into ears, and its last
   triangle is sent whatever its sign. In `geom_clip_nofan` one such last triangle has the
   opposite sign and covers a sample that the neighbouring triangle also covers, so the test fails.
@@ -148,8 +145,6 @@ each step, and their versions, are listed in `tools/README.rst`.
 - A reload or spill of depth waits, word by word, until the depth bank's pipeline is empty,
   because the depth unit's buffer port shares the bank with the quads of the other buffer. Its
   effect on the quad rate has not been measured.
-- The clipper is not built. Triangles that cross the near or far plane or leave the guard band
-  are dropped and logged with `ERR_CLIP_PENDING`.
 - Hierarchical Z is not built, so `hiz_enable` has no effect.
 - RGBA16F and blending are not built. They, RGB565, RGB10A2 and the load operation are refused
   with `ERR_COMBINATION`, although RGB565 with its dither, RGB10A2 and the load operation are
