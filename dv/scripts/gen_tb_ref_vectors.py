@@ -122,6 +122,8 @@ def main():
         lines.append(viewport(rng, src))
     for _ in range(args.clip_count):
         lines.append(clip_vector(rng))
+    for turn in range(3):
+        lines.append(clip_line(TEN_VERTICES[turn:] + TEN_VERTICES[:turn], (0, 0, 1, 1, 0, ONE)))
     for _ in range(args.clip_count // 4):
         lines.append(cut_vector(rng))
     for _ in range(args.clip_count // 4):
@@ -448,6 +450,18 @@ def clip_vector(rng):
                      float_bits(rng.uniform(0, 1) * abs(sf_value(third))), third)]
         turn = rng.randrange(3)
         vertices = vertices[turn:] + vertices[:turn]
+    return clip_line(vertices, view)
+
+
+# A sliver through the corners of the guard band that rounding leaves not convex, so that a plane
+# takes its polygon to 10 vertices. Found by a random search with the rules of this script.
+TEN_VERTICES = [(0x47b9faba, 0x47ba1a03, 0x4016b605, 0x40b9da92),
+                (0x46027eb5, 0xc60631d5, 0xb2d2f5ce, 0x3f0631d4),
+                (0xc73189d5, 0xc73189ce, 0x403189cc, 0x403189c6)]
+
+
+def clip_line(vertices, view):
+    vx, vy, vw, vh, near, far = view
     sent, s, ears, triangles = clip_triangle(vertices, view)
     fields = ["clip", f"{vx:x}", f"{vy:x}", f"{vw:x}", f"{vh:x}", f"{near:08x}", f"{far:08x}"]
     for v in vertices:
