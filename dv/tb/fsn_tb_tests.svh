@@ -896,6 +896,55 @@ class fsn_tb_tests;
     list.push_back(s.pixel_vertex(31.0, 50.0004, 0.5, 64, 64));
     void'(s.draw(TOPO_LIST, list));
     s.end_pass();
+
+    // a viewport reaching past 8192, so that unclipped triangles are clamped to the guard band
+    s.begin_pass(64, 64);
+    s.add(viewport_packet(8191, 0, 8192, 64, 32'h0, 32'h3F80_0000));
+    list.delete();
+    list.push_back(s.clip_vertex(1.9, 0.5, 0.5, 1.0));
+    list.push_back(s.clip_vertex(0.5, -0.5, 0.5, 1.0));
+    list.push_back(s.clip_vertex(1.95, -0.9, 0.5, 1.0));
+    list.push_back(s.clip_vertex(1.9, 0.5, 0.5, 1.0));
+    list.push_back(s.clip_vertex(1.95, -0.5, 0.5, 1.0));
+    list.push_back(s.clip_vertex(1.99, -0.9, 0.5, 1.0));
+    void'(s.draw(TOPO_LIST, list));
+    s.end_pass();
+
+    // The near-plane cut of the first edge overflows to x = +infinity, and the right plane's cut
+    // towards it then has a NaN x with a finite w. Only the rule on non-finite x, y and z culls it.
+    s.begin_pass(64, 64);
+    list.delete();
+    v   = s.clip_vertex(0.0, 0.0, 0.0, 0.0);
+    v.x = 32'hFE9D_FC87;
+    v.z = 32'h7A83_A7C6;
+    v.w = 32'h7B03_A7C6;
+    list.push_back(v);
+    v   = s.clip_vertex(0.0, 0.0, 0.0, 0.0);
+    v.x = 32'h7F70_BDC2;
+    v.z = 32'hFA83_A7C6;
+    v.w = 32'h7B03_A7C6;
+    list.push_back(v);
+    list.push_back(s.clip_vertex(0.0, 0.5, 0.5, 1.0));
+    void'(s.draw(TOPO_LIST, list));
+    s.end_pass();
+
+    // a sliver that rounding leaves not convex, so that a plane takes its polygon to 10 vertices
+    s.begin_pass(64, 64);
+    s.add(viewport_packet(0, 0, 1, 1, 32'h0, 32'h3F80_0000));
+    list.delete();
+    for (int i = 0; i < 3; i++) begin
+      logic [31:0] sliver[3][4];
+      sliver = '{
+          '{32'h47b9_faba, 32'h47ba_1a03, 32'h4016_b605, 32'h40b9_da92},
+          '{32'h4602_7eb5, 32'hc606_31d5, 32'hb2d2_f5ce, 32'h3f06_31d4},
+          '{32'hc731_89d5, 32'hc731_89ce, 32'h4031_89cc, 32'h4031_89c6}
+      };
+      v = s.clip_vertex(0.0, 0.0, 0.0, 0.0);
+      {v.x, v.y, v.z, v.w} = {sliver[i][0], sliver[i][1], sliver[i][2], sliver[i][3]};
+      list.push_back(v);
+    end
+    void'(s.draw(TOPO_LIST, list));
+    s.end_pass();
   endfunction
 
   static task clip(fsn_tb_env e);
