@@ -73,9 +73,14 @@ it instantiates, so the RTL is compiled without any define.
      - A vertex at w = 0 (and -0) with the others behind the eye, a plane through w = 0,
        fans whose spokes run through sample points cut by the near, far and guard-band
        planes (and the same fan unclipped, as a control), grids across all three, and slivers
-       that snap to zero area. Besides the
+       that snap to zero area. Three passes probe the rarer rules: unclipped triangles on a
+       viewport that reaches past 8,192 and is clamped to the guard band, a cut that leaves a
+       NaN x with a finite w, and a sliver that one plane takes to 10 vertices. Besides the
        comparison with the model, every sample of a planar mesh inside its depth range must
-       be covered exactly once, and none outside it.
+       be covered exactly once, and none outside it. The barycentrics of clipped quads are
+       checked against float64 on their sub-triangle, and each sub-triangle vertex's
+       barycentrics are traced back through the original triangle to within one pixel of
+       its snapped position.
    * - ``large``
      - A viewport of 8,192 x 8,192 over a small target, with vertices on and just inside
        the guard band
