@@ -2,6 +2,8 @@ class fsn_ref_model extends fsn_ref_stream;
 
   ref_counts_t counts;
   ref_quad_t quads[string];
+  // triangle of each quad, the sub-triangle for a clipped one
+  ref_triangle quad_triangles[string];
 
   // tile size for the pool bound
   int unsigned tile_size = TB_CFG.tile_size;
@@ -314,9 +316,9 @@ class fsn_ref_model extends fsn_ref_stream;
   endfunction
 
   local function void process_triangle(ref_pass pass, ref_draw draw, ref_vertex_t v[3], int number);
-    fsn_state_t  st = draw.state;
+    fsn_state_t st = draw.state;
     ref_triangle prim;
-    logic [31:0] hw, hh, cx, cy, dz;
+    ref_sub_triangle_t projected;
     longint area;
     bit ccw, front;
     int sign;
@@ -356,34 +358,19 @@ class fsn_ref_model extends fsn_ref_stream;
     end
 
     // projection and snap
-    hw = f32_from_scaled(wide_t'(st.viewport_width), -1);
-    hh = f32_from_scaled(wide_t'(st.viewport_height), -1);
-    cx = f32_from_scaled(2 * wide_t'(st.viewport_x) + wide_t'(st.viewport_width), -1);
-    cy = f32_from_scaled(2 * wide_t'(st.viewport_y) + wide_t'(st.viewport_height), -1);
-    dz = f32_sub(st.depth_far, st.depth_near);
     prim = new();
     prim.draw = draw;
     prim.number = number;
-    foreach (v[i]) begin
-      logic [31:0] rw = f32_recip(v[i].w);
-      logic [31:0] xw = f32_add(f32_mul(f32_mul(v[i].x, rw), hw), cx);
-      logic [31:0] yw = f32_add(f32_mul(f32_mul(v[i].y, rw), hh), cy);
-      prim.z[i] = f32_add(f32_mul(f32_mul(v[i].z, rw), dz), st.depth_near);
-      prim.x[i] = f32_to_fix_rne(xw, 8, FIX_W);
-      prim.y[i] = f32_to_fix_rne(yw, 8, FIX_W);
-      prim.inv_w[i] = rw;
+    prim.clipped = fsn_ref_clipper::project(v, st, projected);
+    for (int i = 0; i < 3; i++) begin
+      prim.x[i] = projected.v[i].x;
+      prim.y[i] = projected.v[i].y;
+      prim.z[i] = projected.v[i].z;
+      prim.inv_w[i] = projected.v[i].inv_w;
+      prim.bary[i] = projected.v[i].bary;
       prim.handle[i] = v[i].handle;
-      prim.bary[i] = '{32'h0, 32'h0};
     end
-    prim.bary[1][0] = 32'h3F80_0000;
-    prim.bary[2][1] = 32'h3F80_0000;
-    foreach (prim.x[i]) begin
-      if (prim.x[i] < -16384 * 256 || prim.x[i] >= 16384 * 256 ||
-          prim.y[i] < -16384 * 256 || prim.y[i] >= 16384 * 256) begin
-        clip_triangle(pass, draw, v, number);
-        return;
-      end
-    end
+    if (prim.clipped) counts.needs_clip++;
     area = (prim.x[1] - prim.x[0]) * (prim.y[2] - prim.y[0]) -
         (prim.x[2] - prim.x[0]) * (prim.y[1] - prim.y[0]);
     if (area == 0) begin
@@ -660,6 +647,7 @@ class fsn_ref_model extends fsn_ref_stream;
     for (int n = 1; quads.exists(key); n++)
     key = {quad_key(prim.draw.draw_id, prim.handle, qx, qy), $sformatf("#%0d", n)};
     quads[key] = quad;
+    quad_triangles[key] = prim;
   endfunction
 
   // one sample against the fill rule, without the rectangle tests
