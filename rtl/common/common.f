@@ -1,9 +1,9 @@
 rtl/common/fsn_fp_pkg.sv
+rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_skid.sv
 rtl/common/fsn_rr_arb.sv
 rtl/common/fsn_rst_sync.sv
-rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1rw.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_f32_recip.sv

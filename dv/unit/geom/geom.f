@@ -3,6 +3,8 @@ rtl/common/fsn_fp_pkg.sv
 rtl/common/fsn_f32_add.sv
 rtl/common/fsn_f32_mul.sv
 rtl/common/fsn_f32_recip.sv
+rtl/common/fsn_ram_pkg.sv
+rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_fifo.sv
 rtl/pa/fsn_pa_delay.sv
 rtl/pa/fsn_pa_det.sv
