@@ -1,15 +1,11 @@
 module tb_fsn_fifo;
 
-  localparam int unsigned Items = 4000;
+  localparam int unsigned Items = 6000;
   localparam int unsigned WatchdogCycles = 400_000;
-  localparam int unsigned Instances = 7;
-  // depth 0 stands for the skid buffer
-  localparam int Depths[Instances] = '{1, 2, 3, 4, 5, 8, 0};
-
-  typedef struct packed {
-    logic [3:0]  tag;
-    logic [11:0] payload;
-  } item_t;
+  localparam int unsigned Instances = 11;
+  // depth 0 stands for the skid buffer, and the last four sit at and above the flop limit
+  localparam int Depths[Instances] = '{1, 2, 3, 4, 5, 8, 0, 33, 34, 100, 2};
+  localparam int Widths[Instances] = '{16, 16, 16, 16, 16, 16, 16, 128, 128, 64, 4104};
 
   logic clk;
   logic rst_n;
@@ -44,6 +40,10 @@ module tb_fsn_fifo;
 
   for (genvar v = 0; v < Instances; v++) begin : g_dut
     localparam int unsigned Depth = (Depths[v] == 0) ? 2 : Depths[v];
+    localparam int unsigned Width = Widths[v];
+    localparam bit RamRing = Width * (Depth - 1) > fsn_ram_pkg::FLOP_LIMIT;
+
+    typedef logic [Width-1:0] item_t;
 
     logic in_valid;
     logic in_ready;
@@ -56,6 +56,20 @@ module tb_fsn_fifo;
     int unsigned issued;
     int unsigned transfers;
     int unsigned model_count;
+    int unsigned empty_pushes;
+    int unsigned single_pairs;
+    int unsigned double_pairs;
+    int unsigned full_pops;
+    int unsigned bypass_cycles;
+
+    function automatic item_t random_item();
+      item_t item;
+      item = '0;
+      for (int unsigned i = 0; i < Width; i += 32) begin
+        item = (item << 32) | item_t'($urandom);
+      end
+      return item;
+    endfunction
 
     if (Depths[v] == 0) begin : g_skid
       fsn_skid #(
@@ -92,6 +106,23 @@ module tb_fsn_fifo;
           .empty_o(empty)
       );
 
+      // the RAM ring is taken exactly above the flop limit
+      if (RamRing) begin : g_ram_probe
+        always @(posedge clk) begin
+          if (rst_n && u_dut.g_ram_ring.bypass_valid_q) begin
+            bypass_cycles++;
+          end
+        end
+      end else if (Depth > 1) begin : g_flop_probe
+        initial begin
+          if ($bits(u_dut.g_ring.ring_q) != Width * (Depth - 1)) begin
+            fail($sformatf(
+                 "fifo %0d x %0d: flop ring of %0d bits", Depth, Width, $bits(u_dut.g_ring.ring_q)
+                 ));
+          end
+        end
+      end
+
       always @(posedge clk) begin
         if (rst_n) begin
           if (count != model_count) begin
@@ -116,6 +147,18 @@ module tb_fsn_fifo;
       end else begin
         // the count model changes with the registers so that every check sees the old value
         model_count <= model_count + int'(in_valid && in_ready) - int'(out_valid && out_ready);
+        if (model_count == 0 && in_valid && out_ready) begin
+          empty_pushes++;
+        end
+        if (model_count == 1 && in_valid && in_ready && out_valid && out_ready) begin
+          single_pairs++;
+        end
+        if (model_count == 2 && in_valid && in_ready && out_valid && out_ready) begin
+          double_pairs++;
+        end
+        if (model_count == Depth && in_valid && out_valid && out_ready) begin
+          full_pops++;
+        end
         if (in_valid && in_ready) begin
           sent.push_back(in_data);
         end
@@ -146,7 +189,7 @@ module tb_fsn_fifo;
         if (!in_valid || in_ready) begin
           if (issued < Items && $urandom_range(99) < valid_percent) begin
             in_valid <= 1'b1;
-            in_data  <= item_t'($urandom);
+            in_data  <= random_item();
             issued++;
           end else begin
             in_valid <= 1'b0;
@@ -167,6 +210,30 @@ module tb_fsn_fifo;
       end
       if (transfers != ((Depths[v] == 1) ? 100 : 200)) begin
         fail($sformatf("dut %0d: %0d transfers in 200 cycles at full rate", v, transfers));
+      end
+      if (Depths[v] != 0) begin
+        if (empty_pushes == 0 || full_pops == 0) begin
+          fail($sformatf(
+               "fifo %0d x %0d: %0d pushes when empty, %0d pops when full",
+               Depth,
+               Width,
+               empty_pushes,
+               full_pops
+               ));
+        end
+        if (Depth > 1 && single_pairs == 0) begin
+          fail($sformatf("fifo %0d x %0d: no push and pop at one entry", Depth, Width));
+        end
+        if (Depth > 2 && double_pairs == 0) begin
+          fail($sformatf("fifo %0d x %0d: no push and pop at two entries", Depth, Width));
+        end
+        if (RamRing && bypass_cycles == 0) begin
+          fail($sformatf("fifo %0d x %0d: bypass never used", Depth, Width));
+        end
+        $display(
+            "fifo %0d x %0d%s: %0d pushes when empty, %0d and %0d push-pop pairs at one and two entries, %0d pops when full",
+            Depth, Width, RamRing ? " on RAM" : "", empty_pushes, single_pairs, double_pairs,
+            full_pops);
       end
       total += received;
       checks_done++;
@@ -190,10 +257,15 @@ module tb_fsn_fifo;
     // fill and drain
     valid_percent = 100;
     ready_percent = 0;
-    repeat (50) @(negedge clk);
+    repeat (150) @(negedge clk);
     ready_percent = 100;
     valid_percent = 0;
-    repeat (50) @(negedge clk);
+    repeat (150) @(negedge clk);
+
+    // full under backpressure
+    valid_percent = 100;
+    ready_percent = 50;
+    repeat (400) @(negedge clk);
 
     // full rate
     valid_percent = 100;
@@ -217,7 +289,7 @@ module tb_fsn_fifo;
     repeat (20000) @(negedge clk);
     valid_percent = 0;
     ready_percent = 100;
-    repeat (50) @(negedge clk);
+    repeat (150) @(negedge clk);
     finishing = 1'b1;
     wait (checks_done == Instances);
     if (total < Instances * Items * 9 / 10) begin
