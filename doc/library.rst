@@ -45,8 +45,13 @@ Streams
        ``STAGES``-th rising clock edge after ``rst_ni`` is released.
 
 A full FIFO keeps ``in_ready_o`` low in a cycle that pops, to avoid a combinational path from
-``out_ready_i`` to ``in_ready_o``. The storage of ``fsn_fifo`` is always made of flops, so it
-suits queues of up to a few thousand bits.
+``out_ready_i`` to ``in_ready_o``. The entries behind the head form a ring of ``DEPTH - 1``
+words. A ring of up to ``FLOP_LIMIT`` bits is made of flops, and a larger one is placed in
+``fsn_ram_1r1w``, which maps it to the PDK macros. While the ring holds an entry, the RAM is
+read in every cycle at the entry that will be next to the head after the clock edge. An entry
+written into that place is also held in a bypass register for one cycle, because the RAM
+returns it one cycle too late.
+Both kinds of ring give the same handshake, count and rate.
 
 RAM wrappers
 ------------
@@ -196,9 +201,12 @@ of a unit has no vector.
    * - Test
      - Checks
    * - ``common_fifo``
-     - FIFOs of depth 1, 2, 3, 4, 5 and 8 and the skid buffer against a scoreboard, with
-       random valid and ready, fill and drain, a reset under traffic and the rate at full
-       load
+     - FIFOs of depth 1, 2, 3, 4, 5 and 8, one of 33 x 128 bits at the flop limit, three
+       with RAM rings (34 x 128, 100 x 64 and 2 x 4,104 bits) and the skid buffer against a
+       scoreboard, with random valid and ready, fill and drain, a full FIFO under
+       backpressure, a reset under traffic and the rate at full load. Every FIFO must see a
+       push while empty, a push and a pop together at one and at two entries, and a pop while
+       full.
    * - ``common_arb``
      - arbiters of 5, 4 and 1 requesters against a reference of the grant order, with
        multi-beat holds, stalls and a reset under traffic
