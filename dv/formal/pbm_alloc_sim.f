@@ -1,4 +1,6 @@
 rtl/fsn_pkg.sv
+rtl/common/fsn_ram_pkg.sv
+rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_fifo.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm_burst.sv

@@ -1,4 +1,5 @@
 rtl/fsn_pkg.sv
+rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_skid.sv
 rtl/common/fsn_rr_arb.sv

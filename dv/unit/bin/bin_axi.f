@@ -1,5 +1,6 @@
 +define+BIN_THROUGH_AXI
 rtl/fsn_pkg.sv
+rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_skid.sv
