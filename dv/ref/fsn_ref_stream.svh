@@ -212,7 +212,7 @@ class fsn_ref_stream;
         if (index == 0) begin
           if (d[31:21] != 0) return ERR_RESERVED;
           if (d[17:16] == 3) return ERR_RANGE;
-          if (advanced_blend_conflict()) return ERR_COMBINATION;
+          if (advanced_blend_conflict() || blend_enabled()) return ERR_COMBINATION;
           return ERR_NONE;
         end
         if (d[63:32] != 0) return ERR_RESERVED;
@@ -234,6 +234,14 @@ class fsn_ref_stream;
         advanced = 1;
     end
     return enabled > 1 && advanced;
+  endfunction
+
+  // Blending is refused at a draw for as long as the error table lists it as not built.
+  protected function bit blend_enabled();
+    if (open_pass == null) return 0;
+    for (int t = 0; t < MAX_RTS; t++)
+    if (open_pass.desc.target_enable[t] && current.render.blend.target[t].enable) return 1;
+    return 0;
   endfunction
 
   protected function fsn_err_code_e pass_begin_error(int index, logic [63:0] d);
