@@ -30,8 +30,12 @@ class fsn_ref_model extends fsn_ref_stream;
       predict_only = passes[p].aborted;
       pass_error_seen = 0;
       if (!predict_only) init_buffers(passes[p]);
-      foreach (passes[p].draws[d]) assemble(passes[p], passes[p].draws[d], next, dropped);
-      if (!predict_only) predict_pool(passes[p]);
+      foreach (passes[p].draws[d])
+      if (!assemble(passes[p], passes[p].draws[d], next, dropped)) break;
+
+      // later vertices belong to later passes, as assembly restarts with no draw open
+      if (passes[p].abort_vertex > next) next = passes[p].abort_vertex;
+      predict_pool(passes[p]);
     end
   endfunction
 
@@ -119,14 +123,21 @@ class fsn_ref_model extends fsn_ref_stream;
   endfunction
 
   // primitive assembly: match vertices, build triangles, rotate to the provoking vertex
-  local function void assemble(ref_pass pass, ref_draw draw, ref int next,
-                               ref logic [15:0] dropped[$]);
+  // Returns 0 when the draw was still open at an abort from another unit, which
+  // drops it without an entry of its own, so the pass has nothing more to assemble.
+  local function bit assemble(ref_pass pass, ref_draw draw, ref int next,
+                              ref logic [15:0] dropped[$]);
     ref_vertex_t taken[$];
     bit malformed = 0;
+    bit cut = 0;
     int unsigned number = 0;
     while (1) begin
       ref_vertex_t v;
       logic [15:0] d;
+      if (pass.abort_vertex >= 0 && next >= pass.abort_vertex) begin
+        cut = 1;
+        break;
+      end
       if (next >= vertices.size()) begin
         notes.push_back($sformatf("draw %0d ran out of vertices", draw.draw_id));
         malformed = 1;
@@ -166,9 +177,14 @@ class fsn_ref_model extends fsn_ref_stream;
       pass_error_seen = 1;
       pass.aborted = 1;
       notes.push_back($sformatf("draw %0d is malformed", draw.draw_id));
-      return;
+      return !cut;
+    end
+    if (cut) begin
+      notes.push_back($sformatf("draw %0d was open at the abort", draw.draw_id));
+      return 0;
     end
     build_triangles(pass, draw, taken);
+    return 1;
   endfunction
 
   local function void build_triangles(ref_pass pass, ref_draw draw, ref ref_vertex_t taken[$]);
@@ -309,7 +325,8 @@ class fsn_ref_model extends fsn_ref_stream;
         prim.bary[i] = clipped.triangles[k].v[i].bary;
         prim.handle[i] = v[i].handle;
       end
-      if (!predict_only) rasterize(pass, prim);
+      if (predict_only) bin(pass, prim);
+      else rasterize(pass, prim);
     end
   endfunction
 
@@ -397,7 +414,8 @@ class fsn_ref_model extends fsn_ref_stream;
       return;
     end
     prim.front_facing = front;
-    if (!predict_only) rasterize(pass, prim);
+    if (predict_only) bin(pass, prim);
+    else rasterize(pass, prim);
   endfunction
 
   // Updates of one sample (x, y, sample index) in submission order, for the
@@ -432,15 +450,20 @@ class fsn_ref_model extends fsn_ref_stream;
     return px >= r.x0 && px < r.x1 && py >= r.y0 && py < r.y1;
   endfunction
 
+  // binning totals, also for a pass aborted by another unit, which bins until the abort
+  local function void bin(ref_pass pass, ref_triangle prim);
+    longint entries = candidate_tiles(pass, prim);
+    if (entries > 0) pass.binned_triangles++;
+    pass.tile_entries += entries;
+    if (entries > pass.largest_entries) pass.largest_entries = entries;
+  endfunction
+
   local function void rasterize(ref_pass pass, ref_triangle prim);
     fsn_state_t st = prim.draw.state;
     longint min_x, max_x, min_y, max_y;
     int qx0, qx1, qy0, qy1;
-    longint entries = candidate_tiles(pass, prim);
     fsn_ref_planes planes = new(prim.x, prim.y);
-    if (entries > 0) pass.binned_triangles++;
-    pass.tile_entries += entries;
-    if (entries > pass.largest_entries) pass.largest_entries = entries;
+    bin(pass, prim);
     planes.set_depth(prim.z);
     planes.set_perspective(prim.inv_w, prim.bary);
     min_x = prim.x[0];

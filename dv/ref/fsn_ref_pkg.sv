@@ -94,6 +94,8 @@ package fsn_ref_pkg;
     bit ended;
     bit aborted;
     bit aborted_by_stream;
+    // vertices accepted before an abort from another unit, or -1
+    int abort_vertex = -1;
     int index;
     // per-sample buffers, key ((y * width + x) * 4 + s)
     logic [63:0] color[MAX_RTS][int];

@@ -132,7 +132,10 @@ class fsn_ref_stream;
       pending_aborts--;
       return;
     end
-    if (passes.size() > 0) passes[$].aborted = 1;
+    if (passes.size() > 0) begin
+      passes[$].aborted = 1;
+      if (passes[$].abort_vertex < 0) passes[$].abort_vertex = vertices.size();
+    end
     if (in_pass) begin
       in_pass = 0;
       discard = 1;
