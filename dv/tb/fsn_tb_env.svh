@@ -69,6 +69,8 @@ class fsn_tb_env;
 
   int failures;
   longint unsigned watchdog_cycles = 300000;
+  // the watchdog counts from here, which a test of several streams moves to each stream's start
+  longint unsigned watchdog_start;
   longint unsigned idle_cycle;
   bit expect_error_bound;
   // tile signatures are checked by their own test until write-out computes them
@@ -298,12 +300,12 @@ class fsn_tb_env;
 
   task watchdog();
     logic [31:0] status;
-    while (vif.cycle < watchdog_cycles) @(posedge vif.clk);
+    while (vif.cycle < watchdog_start + watchdog_cycles) @(posedge vif.clk);
     apb.read(REG_STATUS, status);
     $display("STATUS %h at the watchdog", status);
     fail($sformatf(
          {
-           "watchdog at cycle %0d: commands %0d of %0d packets sent (%0d dropped, ",
+           "watchdog at cycle %0d: %0d command words sent of %0d packets (%0d dropped, ",
            "done %0d), vertices done %0d, reads %0d and writes %0d outstanding, ",
            "%0d quads at the shader"
          },

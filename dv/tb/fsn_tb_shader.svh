@@ -86,8 +86,13 @@ class fsn_tb_shader;
     return r;
   endfunction
 
+  // A reset restarts the tag generations, so the tags seen before it are
+  // forgotten to keep a spurious return from naming a live quad.
   function void reset();
     for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
+    dispatched_at.delete();
+    returned_at.delete();
+    last_tag.delete();
     held.delete();
     held_lane.delete();
     release_queue.delete();
@@ -96,6 +101,24 @@ class fsn_tb_shader;
     releasing = 0;
     latency_state = 0;
     in_flight = 0;
+  endfunction
+
+  // everything that a stream leaves behind, for the next stream on a reset block
+  function void restart();
+    reset();
+    dispatches.delete();
+    dispatched_at.delete();
+    returned_at.delete();
+    last_tag.delete();
+    lost_count = 0;
+    bogus_sent = 0;
+    reversed_groups = 0;
+    reversed_quads = 0;
+    reverse_order_faults = 0;
+    group_sizes.delete();
+    previous_group = -1;
+    group_serial = 0;
+    previous_dispatch = 0;
   endfunction
 
   function int unsigned latency();

@@ -340,9 +340,17 @@ class fsn_tb_tests;
       model.pool_chunks = s.pool_chunks;
       e.dram.memory = s.memory;
     end
-    e.shader.dispatches.delete();
-    e.shader.bogus_sent = 0;
-    e.shader.lost_count = 0;
+    fsn_tb_updates::clear();
+    e.shader.restart();
+    e.monitor.last_cmd_cycle = 0;
+    e.monitor.abort_edges = 0;
+    e.targets_defined_after_abort = 1;
+    e.tolerate_reclaimed_tags = 0;
+    e.expect_error_bound = 0;
+    e.repeated_entries = 0;
+    e.idle_cycle = 0;
+    e.watchdog_start = e.vif.cycle;
+    e.dram.last_response_cycle = 0;
     e.dram.read_bursts = 0;
     e.dram.write_bursts = 0;
     e.dram.window_reads = 0;
@@ -387,6 +395,7 @@ class fsn_tb_tests;
 
   // Each partial render logs ERR_POOL_OVERFLOW, or ERR_POOL_PRIMITIVE while the
   // primitive that overflowed the last epoch is still being binned, and takes an epoch.
+  // The entries themselves are matched against the model's pool predictions.
   static task expect_partials(fsn_tb_env e, output int partials, output int primitive_entries);
     int overflow_entries = 0;
     primitive_entries = 0;
@@ -404,16 +413,6 @@ class fsn_tb_tests;
              overflow_entries,
              primitive_entries
              ));
-    for (int i = 0; i < overflow_entries + primitive_entries; i++) begin
-      ref_err_t x;
-      x.code = i < overflow_entries ? ERR_POOL_OVERFLOW : ERR_POOL_PRIMITIVE;
-      x.source = ANY_SOURCE;
-      x.abort = 0;
-      x.info = '0;
-      x.info_mask = '0;
-      x.optional = 0;
-      e.injected.push_back(x);
-    end
     e.epoch_offset = partials;
   endtask
 
@@ -1143,7 +1142,7 @@ class fsn_tb_tests;
     int unsigned base = $urandom();
     void'($value$plusargs("FIRST_STREAM=%d", first));
     e.report_only = 1;
-    if (e.watchdog_cycles < 400000 * longint'(streams)) e.watchdog_cycles = 400000 * streams;
+    if (e.watchdog_cycles < 400000) e.watchdog_cycles = 400000;
     for (int n = first; n < first + streams; n++) begin
       fsn_tb_scene s = new();
       int failures_before = e.failures;
