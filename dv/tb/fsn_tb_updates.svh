@@ -203,6 +203,31 @@ class fsn_tb_updates;
     end
   endfunction
 
+  // A tile whose quads all failed the early test has no retirement to name its
+  // pass. Passes render one after another and a pass ends with the last tile of
+  // its final render, so such a tile takes the pass of a placed tile on its side
+  // of that boundary.
+  local function void fill_tile_passes();
+    int known[$];
+    foreach (tile_pass[i]) if (tile_pass[i] >= 0) known.push_back(i);
+    foreach (tile_pass[i]) begin
+      int earlier = -1, later = -1;
+      bit boundary_before = 0, boundary_after = 0;
+      if (tile_pass[i] >= 0) continue;
+      foreach (known[k]) begin
+        if (known[k] < i) earlier = known[k];
+        else if (later < 0) later = known[k];
+      end
+      for (int t = earlier + 1; earlier >= 0 && t < i; t++)
+      if (tiles[t].last && !tiles[t].partial) boundary_before = 1;
+      for (int t = i; later >= 0 && t < later; t++)
+      if (tiles[t].last && !tiles[t].partial) boundary_after = 1;
+      if (earlier >= 0 && !boundary_before && !(tiles[earlier].last && !tiles[earlier].partial))
+        tile_pass[i] = tile_pass[earlier];
+      else if (later >= 0 && !boundary_after) tile_pass[i] = tile_pass[later];
+    end
+  endfunction
+
   // Early requests carry no tag. Early results and dispatches of one position
   // come in rasterization order, so each early or store result with samples
   // left takes the next dispatch at its position. A retirement carries its tag.
@@ -405,6 +430,7 @@ class fsn_tb_updates;
     tile_pass = new[tiles.size()];
     foreach (tile_pass[i]) tile_pass[i] = -1;
     place_retirements();
+    fill_tile_passes();
     place_depth_results();
     foreach (model.passes[p]) begin
       ref_pass pass = model.passes[p];
