@@ -296,6 +296,8 @@ class fsn_ref_stream;
         bpp = bytes_per_pixel(fsn_color_format_e'(d[61:60]));
         row = longint'(begin_desc.width) * bpp * (d[62] ? 4 : 1);
         if (d[3:0] != 0 || d[43:40] != 0 || longint'(d[59:40]) < row) return ERR_RANGE;
+        // refused for as long as the error table lists the format as not built
+        if (fsn_color_format_e'(d[61:60]) == FMT_RGBA16F) return ERR_COMBINATION;
       end
       1: begin
         begin_desc.target[t].clear_value = d;
