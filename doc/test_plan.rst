@@ -65,7 +65,11 @@ it instantiates, so the RTL is compiled without any define.
    * - ``partial_span``
      - A triangle over a target 129 large tiles wide and one row high on a 3-chunk pool, so
        that the pool runs out in the middle of its walk, with ``ERR_POOL_PRIMITIVE`` for each
-       further partial render within it
+       further partial render within it. Only the small build runs in ``make test``.
+   * - ``partial_midway``
+     - 96 small triangles on the first tile fill most of a 3-chunk pool, then one triangle
+       over a row of 72 tiles runs it out partway along its walk. A pool error entry must
+       name that triangle's draw and a tile other than its first.
    * - ``partial_error``, ``partial_reset``
      - An AXI error on a spill write and on a reload read, and a reset during a spill and
        during a reload, each followed by a pass that is checked
@@ -93,9 +97,12 @@ it instantiates, so the RTL is compiled without any define.
    * - ``fuzz``
      - Five seeded malformed streams, each on a freshly reset block (see Malformed streams)
 
+Tests of several streams reset the block before each stream and start the model, the
+monitors and their queues afresh, and the watchdog counts from the start of each stream.
+
 ``make regress`` adds ``tb_random_*`` on 10 seeds, ``tb_large_limit_*`` (targets of 8,192 x 16
-and 16 x 8,192 with a sliver along the whole target and vertices on the guard band) and
-``tb_fuzz_long_*`` on 20 seeds.
+and 16 x 8,192 with a sliver along the whole target and vertices on the guard band),
+``tb_partial_span_large`` and ``tb_fuzz_long_*`` on 20 seeds.
 
 Quad rate
 ---------

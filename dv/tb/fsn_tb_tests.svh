@@ -603,6 +603,48 @@ class fsn_tb_tests;
              "%0d ERR_POOL_PRIMITIVE logged, at least %0d expected", primitive_entries, least - 1));
   endtask
 
+  // Small triangles on the first tile fill most of a 3-chunk pool, then one triangle over a
+  // row of tiles runs it out partway along its walk, so the overflow entry names that
+  // triangle's draw and a tile past its first. It spans fewer tiles than the pool holds
+  // alone, which keeps the spill of the partial render short in the large build.
+  static task partial_midway(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int fill = 96, span_tiles = 72;
+    int width, height = 16;
+    int partials, primitive_entries, midway = 0;
+    logic [15:0] big_draw;
+    ref_vertex_t list[$];
+    void'($value$plusargs("MIDWAY_FILL=%d", fill));
+    void'($value$plusargs("MIDWAY_TILES=%d", span_tiles));
+    width = span_tiles * s.tile;
+    s.pool_chunks = 3;
+    s.begin_pass(width, height);
+    process::self().srandom(9);
+    small_triangles(s, fill, 0, 0, s.tile, height, width, height);
+    list.push_back(s.pixel_vertex(0, 0, 0.25, width, height));
+    list.push_back(s.pixel_vertex(width, 0, 0.5, width, height));
+    list.push_back(s.pixel_vertex(0, height, 0.75, width, height));
+    big_draw = s.draw(TOPO_LIST, list);
+    s.end_pass();
+
+    begin_stream(e, s);
+    finish_stream(e, partials, primitive_entries);
+    foreach (e.log_entries[i]) begin
+      tb_log_entry_t entry = e.log_entries[i];
+      if (entry.code != ERR_POOL_OVERFLOW && entry.code != ERR_POOL_PRIMITIVE) continue;
+      $display("%s for draw %0d at tile %0d", entry.code.name(), entry.info[33:18],
+               entry.info[17:0]);
+      if (entry.info[33:18] == big_draw && entry.info[17:0] != 0) midway++;
+    end
+    $display("%0d small triangles, one over %0d tiles: %0d partial renders", fill, span_tiles,
+             partials);
+    if (midway == 0)
+      e.fail($sformatf(
+             "no pool entry names draw %0d past its first tile, so the pool never ran out partway along it",
+             big_draw
+             ));
+  endtask
+
   // an AXI error on a spill write, then one on a reload read, each followed by a clean pass
   static task partial_error(fsn_tb_env e);
     for (int kind = 0; kind < 2; kind++) begin
@@ -1206,6 +1248,7 @@ class fsn_tb_tests;
     string names[$] = '{
         "partial",
         "partial_span",
+        "partial_midway",
         "partial_error",
         "partial_reset",
         "clip",
@@ -1232,6 +1275,10 @@ class fsn_tb_tests;
       "partial_span": begin
         if (e.watchdog_cycles < 4000000) e.watchdog_cycles = 4000000;
         partial_span(e);
+      end
+      "partial_midway": begin
+        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        partial_midway(e);
       end
       "partial_error": partial_error(e);
       "partial_reset": partial_reset(e);

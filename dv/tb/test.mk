@@ -19,7 +19,7 @@ endef
 
 TB_QUICK := regs smoke list strip fan edges depth stencil wmask sizes formats load malformed stretch pool
 TB_QUICK += reset backpressure axi_read_error axi_write_error lost bogus fuzz
-TB_QUICK += partial partial_span partial_error partial_reset clip large reverse rate identity
+TB_QUICK += partial partial_midway partial_error partial_reset clip large reverse rate identity
 $(foreach test,$(TB_QUICK),$(eval $(call tb_test,$(test),TESTS)))
 
 # the smoke scene with the tile signatures checked
@@ -38,6 +38,15 @@ tb_random_large_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_large_TIMEOUT := 900
 tb_random_small_TIMEOUT := 900
+
+# A triangle over more tiles than a 3-chunk pool holds. The small build takes
+# about 4 minutes on a loaded machine, the large build's spills take longer than
+# CI allows, so it runs in the regression and partial_midway stands in for it.
+$(eval $(call tb_test,partial_span,TESTS))
+TESTS := $(filter-out tb_partial_span_large,$(TESTS))
+LONG_TESTS += tb_partial_span_large
+tb_partial_span_small_TIMEOUT := 420
+tb_partial_span_large_TIMEOUT := 1200
 
 # targets at the width and height limits, about 4 minutes a run
 $(eval $(call tb_test,large_limit,LONG_TESTS))
@@ -79,7 +88,7 @@ tb_reverse_depth_large_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_large
 tb_reverse_depth_small_ARGS := $(REVERSE_ARGS) +NAME=tb_reverse_depth_small
 
 # barycentrics of every dispatched quad against float64, after the run
-BARY_TESTS := $(filter-out regs,$(TB_QUICK)) signature reverse_depth
+BARY_TESTS := $(filter-out regs,$(TB_QUICK)) signature reverse_depth partial_span
 $(foreach test,$(BARY_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_$(build)_ARGS += +BARY_DUMP=bary.txt)\
   $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_bary.py bary.txt)))
