@@ -130,12 +130,19 @@ class fsn_ref_model extends fsn_ref_stream;
     ref_vertex_t taken[$];
     bit malformed = 0;
     bit cut = 0;
+    bit malformed_late = 0;
     int unsigned number = 0;
     while (1) begin
       ref_vertex_t v;
       logic [15:0] d;
+      // A later draw's vertex that waits on the port can end the draw just before the
+      // abort, and is accepted only after it, so that entry may or may not be logged.
       if (pass.abort_vertex >= 0 && next >= pass.abort_vertex) begin
         cut = 1;
+        if (next < vertices.size()) begin
+          d = vertices[next].seq - draw.seq;
+          if (d != 0 && d <= 16'd32767) malformed_late = 1;
+        end
         break;
       end
       if (next >= vertices.size()) begin
@@ -165,14 +172,14 @@ class fsn_ref_model extends fsn_ref_stream;
         malformed = 1;
       end
     end
-    if (malformed) begin
+    if (malformed || malformed_late) begin
       ref_err_t e;
       e.code = ERR_VERTEX_COUNT;
       e.source = PA_SOURCE;
       e.abort = 1;
       e.info = {8'h00, draw.draw_id, draw.seq};
       e.info_mask = 40'h00_FFFF_FFFF;
-      e.optional = pass_error_seen;
+      e.optional = pass_error_seen || !malformed;
       expected_errors.push_back(e);
       pass_error_seen = 1;
       pass.aborted = 1;
