@@ -27,6 +27,13 @@ $(eval $(call tb_test,signature,TESTS))
 tb_signature_large_ARGS := +TEST=smoke +NAME=tb_signature_large +SIGNATURES
 tb_signature_small_ARGS := +TEST=smoke +NAME=tb_signature_small +SIGNATURES
 
+# Streams on eight pools, and a spill of about 64 large tiles. The small build
+# of partial took about 4.5 minutes on a loaded machine; the large builds were
+# not yet seen to finish on one, so their limits are a margin, not a figure.
+tb_partial_small_TIMEOUT := 600
+tb_partial_large_TIMEOUT := 900
+tb_partial_midway_large_TIMEOUT := 600
+
 # the rejected pass has no work, so a hang is caught after 30,000 cycles
 tb_pool_large_ARGS += +WATCHDOG=30000
 tb_pool_small_ARGS += +WATCHDOG=30000
