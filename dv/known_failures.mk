@@ -1,8 +1,6 @@
 # each name here has a line in the README's known issues
 # tile signatures, their compare and clear elision are not built
 KNOWN_FAILURES := tb_signature_large tb_signature_small
-# RGBA16F is refused at the pass start, which the model predicts only from now and which is not yet rerun
-KNOWN_FAILURES += tb_formats_large tb_formats_small
 # not yet seen to pass at the top level since the monitors are cleared per stream, for lack of a run to the end
 KNOWN_FAILURES += tb_partial_large tb_partial_small tb_partial_midway_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
@@ -13,8 +11,6 @@ KNOWN_FAILURES += tb_partial_error_large tb_partial_error_small
 KNOWN_FAILURES += tb_clip_large tb_clip_small
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
-# a PASS_END without last; seed 1 passes since the model ends a pass's draws at an abort, no second seed was run
-KNOWN_FAILURES += tb_fuzz_small
 # the access-time counter falls short of the model by multiples of 2^19 when a burst's time is large
 KNOWN_FAILURES += tb_dram_extreme_large tb_dram_extreme_small
 # a vertex taken in the one-cycle abort_o of a stray DRAW is kept rather than dropped
