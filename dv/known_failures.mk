@@ -2,7 +2,7 @@
 # tile signatures, their compare and clear elision are not built
 KNOWN_FAILURES := tb_signature_large tb_signature_small
 # not yet seen to pass at the top level since the monitors are cleared per stream, for lack of a run to the end
-KNOWN_FAILURES += tb_partial_large tb_partial_small tb_partial_midway_large
+KNOWN_FAILURES += tb_partial_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
 KNOWN_FAILURES += tb_partial_span_large
 # an AXI DECERR on a reload read of a partial render leaves the abort draining with nothing outstanding

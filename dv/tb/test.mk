@@ -27,9 +27,9 @@ $(eval $(call tb_test,signature,TESTS))
 tb_signature_large_ARGS := +TEST=smoke +NAME=tb_signature_large +SIGNATURES
 tb_signature_small_ARGS := +TEST=smoke +NAME=tb_signature_small +SIGNATURES
 
-# Streams on eight pools, and a spill of about 64 large tiles. The small build
-# of partial took about 4.5 minutes on a loaded machine; the large builds were
-# not yet seen to finish on one, so their limits are a margin, not a figure.
+# Streams on eight pools, and a spill of 64 large tiles. On a machine with a
+# load average of 10 to 20, tb_partial_small took about 2.5 minutes and
+# tb_partial_midway_large about 5, so their limits leave a margin for load.
 tb_partial_small_TIMEOUT := 600
 tb_partial_large_TIMEOUT := 900
 tb_partial_midway_large_TIMEOUT := 600
