@@ -1,7 +1,7 @@
 # each name here has a line in the README's known issues
 # tile signatures, their compare and clear elision are not built
 KNOWN_FAILURES := tb_signature_large tb_signature_small
-# not yet seen to pass at the top level since the monitors are cleared per stream, for lack of a run to the end
+# passed on seed 1 in about 5.5 minutes once the monitors were cleared per stream, and stays listed until a second seed passes
 KNOWN_FAILURES += tb_partial_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
 KNOWN_FAILURES += tb_partial_span_large
