@@ -132,7 +132,10 @@ class fsn_ref_stream;
       pending_aborts--;
       return;
     end
-    if (passes.size() > 0) passes[$].aborted = 1;
+    if (passes.size() > 0) begin
+      passes[$].aborted = 1;
+      if (passes[$].abort_vertex < 0) passes[$].abort_vertex = vertices.size();
+    end
     if (in_pass) begin
       in_pass = 0;
       discard = 1;
@@ -212,7 +215,7 @@ class fsn_ref_stream;
         if (index == 0) begin
           if (d[31:21] != 0) return ERR_RESERVED;
           if (d[17:16] == 3) return ERR_RANGE;
-          if (advanced_blend_conflict()) return ERR_COMBINATION;
+          if (advanced_blend_conflict() || blend_enabled()) return ERR_COMBINATION;
           return ERR_NONE;
         end
         if (d[63:32] != 0) return ERR_RESERVED;
@@ -234,6 +237,14 @@ class fsn_ref_stream;
         advanced = 1;
     end
     return enabled > 1 && advanced;
+  endfunction
+
+  // Blending is refused at a draw for as long as the error table lists it as not built.
+  protected function bit blend_enabled();
+    if (open_pass == null) return 0;
+    for (int t = 0; t < MAX_RTS; t++)
+    if (open_pass.desc.target_enable[t] && current.render.blend.target[t].enable) return 1;
+    return 0;
   endfunction
 
   protected function fsn_err_code_e pass_begin_error(int index, logic [63:0] d);
@@ -285,6 +296,8 @@ class fsn_ref_stream;
         bpp = bytes_per_pixel(fsn_color_format_e'(d[61:60]));
         row = longint'(begin_desc.width) * bpp * (d[62] ? 4 : 1);
         if (d[3:0] != 0 || d[43:40] != 0 || longint'(d[59:40]) < row) return ERR_RANGE;
+        // refused for as long as the error table lists the format as not built
+        if (fsn_color_format_e'(d[61:60]) == FMT_RGBA16F) return ERR_COMBINATION;
       end
       1: begin
         begin_desc.target[t].clear_value = d;

@@ -340,9 +340,17 @@ class fsn_tb_tests;
       model.pool_chunks = s.pool_chunks;
       e.dram.memory = s.memory;
     end
-    e.shader.dispatches.delete();
-    e.shader.bogus_sent = 0;
-    e.shader.lost_count = 0;
+    fsn_tb_updates::clear();
+    e.shader.restart();
+    e.monitor.last_cmd_cycle = 0;
+    e.monitor.abort_edges = 0;
+    e.targets_defined_after_abort = 1;
+    e.tolerate_reclaimed_tags = 0;
+    e.expect_error_bound = 0;
+    e.repeated_entries = 0;
+    e.idle_cycle = 0;
+    e.watchdog_start = e.vif.cycle;
+    e.dram.last_response_cycle = 0;
     e.dram.read_bursts = 0;
     e.dram.write_bursts = 0;
     e.dram.window_reads = 0;
@@ -387,6 +395,7 @@ class fsn_tb_tests;
 
   // Each partial render logs ERR_POOL_OVERFLOW, or ERR_POOL_PRIMITIVE while the
   // primitive that overflowed the last epoch is still being binned, and takes an epoch.
+  // The entries themselves are matched against the model's pool predictions.
   static task expect_partials(fsn_tb_env e, output int partials, output int primitive_entries);
     int overflow_entries = 0;
     primitive_entries = 0;
@@ -404,16 +413,6 @@ class fsn_tb_tests;
              overflow_entries,
              primitive_entries
              ));
-    for (int i = 0; i < overflow_entries + primitive_entries; i++) begin
-      ref_err_t x;
-      x.code = i < overflow_entries ? ERR_POOL_OVERFLOW : ERR_POOL_PRIMITIVE;
-      x.source = ANY_SOURCE;
-      x.abort = 0;
-      x.info = '0;
-      x.info_mask = '0;
-      x.optional = 0;
-      e.injected.push_back(x);
-    end
     e.epoch_offset = partials;
   endtask
 
@@ -602,6 +601,48 @@ class fsn_tb_tests;
     if (least > 1 && primitive_entries < least - 1)
       e.fail($sformatf(
              "%0d ERR_POOL_PRIMITIVE logged, at least %0d expected", primitive_entries, least - 1));
+  endtask
+
+  // Small triangles on the first tile fill most of a 3-chunk pool, then one triangle over a
+  // row of tiles runs it out partway along its walk, so the overflow entry names that
+  // triangle's draw and a tile past its first. It spans fewer tiles than the pool holds
+  // alone, which keeps the spill of the partial render short in the large build.
+  static task partial_midway(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int fill = 96, span_tiles = 72;
+    int width, height = 16;
+    int partials, primitive_entries, midway = 0;
+    logic [15:0] big_draw;
+    ref_vertex_t list[$];
+    void'($value$plusargs("MIDWAY_FILL=%d", fill));
+    void'($value$plusargs("MIDWAY_TILES=%d", span_tiles));
+    width = span_tiles * s.tile;
+    s.pool_chunks = 3;
+    s.begin_pass(width, height);
+    process::self().srandom(9);
+    small_triangles(s, fill, 0, 0, s.tile, height, width, height);
+    list.push_back(s.pixel_vertex(0, 0, 0.25, width, height));
+    list.push_back(s.pixel_vertex(width, 0, 0.5, width, height));
+    list.push_back(s.pixel_vertex(0, height, 0.75, width, height));
+    big_draw = s.draw(TOPO_LIST, list);
+    s.end_pass();
+
+    begin_stream(e, s);
+    finish_stream(e, partials, primitive_entries);
+    foreach (e.log_entries[i]) begin
+      tb_log_entry_t entry = e.log_entries[i];
+      if (entry.code != ERR_POOL_OVERFLOW && entry.code != ERR_POOL_PRIMITIVE) continue;
+      $display("%s for draw %0d at tile %0d", entry.code.name(), entry.info[33:18],
+               entry.info[17:0]);
+      if (entry.info[33:18] == big_draw && entry.info[17:0] != 0) midway++;
+    end
+    $display("%0d small triangles, one over %0d tiles: %0d partial renders", fill, span_tiles,
+             partials);
+    if (midway == 0)
+      e.fail($sformatf(
+             "no pool entry names draw %0d past its first tile, so the pool never ran out partway along it",
+             big_draw
+             ));
   endtask
 
   // an AXI error on a spill write, then one on a reload read, each followed by a clean pass
@@ -1192,7 +1233,7 @@ class fsn_tb_tests;
     int unsigned base = $urandom();
     void'($value$plusargs("FIRST_STREAM=%d", first));
     e.report_only = 1;
-    if (e.watchdog_cycles < 400000 * longint'(streams)) e.watchdog_cycles = 400000 * streams;
+    if (e.watchdog_cycles < 400000) e.watchdog_cycles = 400000;
     for (int n = first; n < first + streams; n++) begin
       fsn_tb_scene s = new();
       int failures_before = e.failures;
@@ -1256,6 +1297,7 @@ class fsn_tb_tests;
     string names[$] = '{
         "partial",
         "partial_span",
+        "partial_midway",
         "partial_error",
         "partial_reset",
         "clip",
@@ -1282,6 +1324,10 @@ class fsn_tb_tests;
       "partial_span": begin
         if (e.watchdog_cycles < 4000000) e.watchdog_cycles = 4000000;
         partial_span(e);
+      end
+      "partial_midway": begin
+        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        partial_midway(e);
       end
       "partial_error": partial_error(e);
       "partial_reset": partial_reset(e);
