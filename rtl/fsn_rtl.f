@@ -28,6 +28,7 @@ rtl/bin/fsn_bin.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv
+rtl/tsched/fsn_tsched_span.sv
 rtl/tsched/fsn_tsched_beats.sv
 rtl/tsched/fsn_tsched_fetch.sv
 rtl/tsched/fsn_tsched.sv

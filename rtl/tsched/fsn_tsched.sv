@@ -41,6 +41,7 @@ module fsn_tsched
   localparam int unsigned VertexMax = 96;
   localparam int unsigned VertexWidth = 7;
   localparam int unsigned RecordWidth = 224;
+  localparam int unsigned SpanIndices = 12;
 
   typedef enum logic [4:0] {
     LIST_IDLE,
@@ -449,18 +450,31 @@ module fsn_tsched
   );
 
   // vertex span of the masked triangles, gathered as the index records arrive
+  logic [SpanIndices-1:0][VertexWidth-1:0] span_index;
+  logic [SpanIndices-1:0] span_valid;
+
   always_comb begin
-    beat_vmin = vmin_q;
-    beat_vmax = vmax_q;
     for (int k = 0; k < 4; k++) begin
-      if (block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32]) begin
-        for (int v = 0; v < 3; v++) begin
-          if (block_beat.data[32*k+8*v+:7] < beat_vmin) beat_vmin = block_beat.data[32*k+8*v+:7];
-          if (block_beat.data[32*k+8*v+:7] > beat_vmax) beat_vmax = block_beat.data[32*k+8*v+:7];
-        end
+      for (int v = 0; v < 3; v++) begin
+        span_index[3*k+v] = block_beat.data[32*k+8*v+:VertexWidth];
+        span_valid[3*k+v] = block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32];
       end
     end
   end
+
+  fsn_tsched_span #(
+      .COUNT(SpanIndices),
+      .WIDTH(VertexWidth)
+  ) u_block_span (
+      .clk_i,
+      .rst_ni,
+      .value_i(span_index),
+      .valid_i(span_valid),
+      .low_i  (vmin_q),
+      .high_i (vmax_q),
+      .low_o  (beat_vmin),
+      .high_o (beat_vmax)
+  );
 
   assign vmin = vmin_q;
   assign vmax = vmax_q;

@@ -64,6 +64,8 @@ module fsn_tsched_fetch
   localparam int unsigned AheadWidth = $clog2(TILES + 2);
   localparam int unsigned ReadCountWidth = $clog2(READS + 1);
   localparam int unsigned VertexMax = 96;
+  localparam int unsigned VertexWidth = 7;
+  localparam int unsigned SpanIndices = 12;
 
   typedef enum logic [3:0] {
     FETCH_IDLE,
@@ -519,18 +521,31 @@ module fsn_tsched_fetch
   end
 
   // block beats pass to the reader, and the span of the masked triangles is taken on the way
+  logic [SpanIndices-1:0][VertexWidth-1:0] span_index;
+  logic [SpanIndices-1:0] span_valid;
+
   always_comb begin
-    beat_vmin = vmin_q;
-    beat_vmax = vmax_q;
     for (int k = 0; k < 4; k++) begin
-      if (snoop_beat_q != '0 && span_head.mask[(4*(int'(snoop_beat_q)-1)+k)%32]) begin
-        for (int v = 0; v < 3; v++) begin
-          if (rsp_i.data[32*k+8*v+:7] < beat_vmin) beat_vmin = rsp_i.data[32*k+8*v+:7];
-          if (rsp_i.data[32*k+8*v+:7] > beat_vmax) beat_vmax = rsp_i.data[32*k+8*v+:7];
-        end
+      for (int v = 0; v < 3; v++) begin
+        span_index[3*k+v] = rsp_i.data[32*k+8*v+:VertexWidth];
+        span_valid[3*k+v] = snoop_beat_q != '0 && span_head.mask[(4*(int'(snoop_beat_q)-1)+k)%32];
       end
     end
   end
+
+  fsn_tsched_span #(
+      .COUNT(SpanIndices),
+      .WIDTH(VertexWidth)
+  ) u_span (
+      .clk_i,
+      .rst_ni,
+      .value_i(span_index),
+      .valid_i(span_valid),
+      .low_i  (vmin_q),
+      .high_i (vmax_q),
+      .low_o  (beat_vmin),
+      .high_o (beat_vmax)
+  );
 
   assign span_pop = block_valid_i && rsp_i.last;
   assign stride = snoop_header_q[48] ? 6'd28 : 6'd20;

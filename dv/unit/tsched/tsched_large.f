@@ -1,6 +1,7 @@
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/tsched/fsn_tsched_walk.sv
+rtl/tsched/fsn_tsched_span.sv
 rtl/tsched/fsn_tsched_beats.sv
 rtl/tsched/fsn_tsched_fetch.sv
 rtl/tsched/fsn_tsched.sv
