@@ -260,6 +260,8 @@ module fsn_rast
   logic [Stages-1:0] stage_valid_q;
   logic [Stages-1:0] stage_marker_q;
   tri_t stage1_tri_q;
+  logic [DEPTH_PLANE_W-1:0] stage1_depth_x3_q;
+  logic [DEPTH_PLANE_W-1:0] stage1_depth_y3_q;
   logic [2:0][7:0][EdgeW-1:0] stage2_edge_dx_q;
   logic [2:0][7:0][EdgeW-1:0] stage2_edge_dy_q;
   logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_dx_q;
@@ -353,8 +355,37 @@ module fsn_rast
 
       stage_marker_q <= {stage_marker_q[Stages-2:0], issue_marker_q};
       stage1_tri_q <= issue_tri_q;
+      stage1_depth_x3_q <= triple(issue_tri_q.depth_x);
+      stage1_depth_y3_q <= triple(issue_tri_q.depth_y);
     end
   end
+
+  // The depth steps are odd multiples of 32 of a 66-bit coefficient. Three times the
+  // coefficient is taken a stage early, so each step needs one add.
+  function automatic logic [DEPTH_PLANE_W-1:0] triple(logic [DEPTH_COEF_W-1:0] coef);
+    logic [DEPTH_PLANE_W-1:0] single;
+    single = DEPTH_PLANE_W'($signed(coef));
+    return single + (single << 1);
+  endfunction
+
+  function automatic logic [DEPTH_PLANE_W-1:0] multiple(logic [DEPTH_PLANE_W-1:0] single,
+                                                        logic [DEPTH_PLANE_W-1:0] tripled,
+                                                        int factor);
+    unique case (factor)
+      0: return '0;
+      1: return single;
+      2: return single << 1;
+      default: return tripled;
+    endcase
+  endfunction
+
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_step(logic [DEPTH_COEF_W-1:0] coef,
+                                                          logic [DEPTH_PLANE_W-1:0] tripled,
+                                                          int odd);
+    logic [DEPTH_PLANE_W-1:0] single;
+    single = DEPTH_PLANE_W'($signed(coef));
+    return ((multiple(single, tripled, odd / 4) << 2) + multiple(single, tripled, odd % 4)) << 5;
+  endfunction
 
   // per-beat sample offsets, x position j is 256 * (j / 4) + 32 + 64 * (j % 4) in the quad
   always_ff @(posedge clk_i) begin
@@ -366,8 +397,8 @@ module fsn_rast
           stage2_edge_dx_q[i][j] <= EdgeW'($signed(stage1_tri_q.edge_a[i]) * offset);
           stage2_edge_dy_q[i][j] <= EdgeW'($signed(stage1_tri_q.edge_b[i]) * offset);
         end
-        stage2_depth_dx_q[j] <= DEPTH_PLANE_W'($signed(stage1_tri_q.depth_x) * offset);
-        stage2_depth_dy_q[j] <= DEPTH_PLANE_W'($signed(stage1_tri_q.depth_y) * offset);
+        stage2_depth_dx_q[j] <= depth_step(stage1_tri_q.depth_x, stage1_depth_x3_q, offset / 32);
+        stage2_depth_dy_q[j] <= depth_step(stage1_tri_q.depth_y, stage1_depth_y3_q, offset / 32);
       end
       for (int k = 0; k < 3; k++) begin
         stage2_interp_dx_q[k] <= INTERP_PLANE_W'($signed(
