@@ -28,7 +28,7 @@ all: check
 check: lint elab test mutants
 
 # lint
-lint: $(addprefix lint-,$(BUILDS)) lint-builds
+lint: $(addprefix lint-,$(BUILDS)) lint-builds format-check
 
 $(addprefix lint-,$(BUILDS)): lint-%: verilator-% slang-%
 
@@ -162,7 +162,7 @@ include dv/formal/formal.mk
 
 # tools on PATH
 tools-check:
-	@for tool in verilator slang $(FLOW_TOOLS); do \
+	@for tool in verilator slang verible-verilog-format $(FLOW_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH" >&2; exit 1; }; \
 	done
 
@@ -173,8 +173,11 @@ format:
 	@verible-verilog-format --inplace $(SV_SOURCES)
 
 # --inplace is needed for a list of files and writes nothing under --verify
+# a file that the formatter cannot parse is reported on stderr with exit 0, so that counts too
 format-check:
-	@verible-verilog-format --verify --inplace $(SV_SOURCES)
+	@out=$$(verible-verilog-format --verify --inplace $(SV_SOURCES) 2>&1); rc=$$?; \
+	if [ -n "$$out" ]; then echo "$$out"; fi; \
+	if [ $$rc -ne 0 ] || [ -n "$$out" ]; then echo "FAIL format-check" >&2; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
