@@ -135,12 +135,11 @@ module bin_tb;
   );
 
 `ifdef BIN_THROUGH_AXI
-  bin_axi_mem #(
-      .CFG(CFG)
-  ) u_mem (
+  `define BIN_MEMORY bin_axi_mem #(.CFG(CFG))
 `else
-  bin_mem u_mem (
+  `define BIN_MEMORY bin_mem
 `endif
+  `BIN_MEMORY u_mem (
       .clk_i(clk),
       .rst_ni(rst_n),
       .rd_req_valid_i(rd_req_valid),
@@ -611,8 +610,9 @@ module bin_tb;
       if (header_epoch != epoch) continue;
       lists++;
       if (preload_epoch.exists(tile) || spilled_tiles.exists(tile)) begin
-        bit want = spilled_tiles.exists(tile) ||
-            (preload_spilled[tile] && preload_epoch[tile] >= first_epoch);
+        bit want = spilled_tiles.exists(
+            tile
+        ) || (preload_spilled[tile] && preload_epoch[tile] >= first_epoch);
         if (spilled != int'(want)) begin
           $error("tile %0d spilled flag %0d, expected %0d", tile, spilled, want);
           errors++;
@@ -873,14 +873,16 @@ module bin_tb;
     $display("RATE %s: %0d one-tile triangles, %0d a tile visit, in %0d cycles, %0.3f per clock",
              test_name, accepted_triangles, 2 * steps, cycles, rate);
     for (int w = 0; w < 2; w++) begin
-      $display("  %s writes: %0d bursts (%0d to headers), %0.1f beats a burst, peak %0d outstanding",
-               w == 0 ? "binner" : "manager", u_mem.total_bursts[w], u_mem.region_bursts[w][1],
-               real'(u_mem.total_beats[w]) / real'(u_mem.total_bursts[w]), u_mem.peak_writes[w]);
+      $display(
+          "  %s writes: %0d bursts (%0d to headers), %0.1f beats a burst, peak %0d outstanding",
+          w == 0 ? "binner" : "manager", u_mem.total_bursts[w], u_mem.region_bursts[w][1],
+          real'(u_mem.total_beats[w]) / real'(u_mem.total_bursts[w]), u_mem.peak_writes[w]);
       bursts += u_mem.total_bursts[w];
       beats += u_mem.total_beats[w];
     end
-    $display("  input stalled %0d cycles, writes at their limit %0d (binner) and %0d (manager) cycles",
-             stalled_cycles, capped_cycles[0], capped_cycles[1]);
+    $display(
+        "  input stalled %0d cycles, writes at their limit %0d (binner) and %0d (manager) cycles",
+        stalled_cycles, capped_cycles[0], capped_cycles[1]);
     $display("  per triangle: %0.1f bytes written, %0.3f write transactions, %0.3f header reads",
              16.0 * real'(beats) / real'(accepted_triangles),
              real'(bursts) / real'(accepted_triangles),
@@ -968,8 +970,8 @@ module bin_tb;
       return;
     end
     @(negedge clk);
-    ctrl.flush  = 1'b0;
-    ctrl.phase  = PHASE_PARTIAL;
+    ctrl.flush = 1'b0;
+    ctrl.phase = PHASE_PARTIAL;
     check_failure();
     for (int tile = 0; tile < tiles_x * tiles_y; tile++) begin
       longint unsigned header = HeaderBase + 16 * tile;
@@ -1074,7 +1076,7 @@ module bin_tb;
         partial_workload(600, 160, k >= 2);
       end
       saved_items = items;
-      saved_sent = sent;
+      saved_sent  = sent;
       saved_state = state;
       run_partial($sformatf("pool of %0d chunks", chunks), 4000000, -1, 0, aborted);
       if (k == 0) used = chunk_kind.size();
@@ -1106,8 +1108,8 @@ module bin_tb;
       int tile = (7 * k) % 40 + ((k % 2) ? CFG.tail_entries % tiles : 0);
       longint x = longint'(tile % tiles_x) * grid + grid / 4;
       longint y = longint'(tile / tiles_x) * grid + grid / 4;
-      add_triangle(new_vertex(x, y, 0), new_vertex(x + grid / 2, y, 0), new_vertex(x, y + grid / 2,
-                   0), k % 3, 9, 0);
+      add_triangle(new_vertex(x, y, 0), new_vertex(x + grid / 2, y, 0), new_vertex(
+                   x, y + grid / 2, 0), k % 3, 9, 0);
     end
     for (int s = 0; s < 3; s++) add_marker(ITEM_DRAW_END, s, 9);
     for (int row = 0; row < tiles_y; row++) strip_row(row, 500 + row);
@@ -1127,8 +1129,7 @@ module bin_tb;
     for (int round = 0; round < 4; round++) begin
       start_pass(640, 480, 4, next, next);
       partial_workload(400, 160, 1);
-      run_partial($sformatf("abort round %0d", round), 4000000, round % 2, 1 + round % 3,
-                  aborted);
+      run_partial($sformatf("abort round %0d", round), 4000000, round % 2, 1 + round % 3, aborted);
       if (!aborted) begin
         $error("round %0d ended before its abort", round);
         errors++;
