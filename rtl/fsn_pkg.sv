@@ -485,8 +485,8 @@ package fsn_pkg;
   // list reader to setup
   typedef struct packed {
     fsn_ritem_e kind;
-    fsn_tile_t tile;
-    fsn_tri_t triangle;
+    fsn_tile_t  tile;
+    fsn_tri_t   triangle;
   } fsn_render_item_t;
 
   // per-pixel interpolants at the pixel center, binary32 rounded once
@@ -497,29 +497,29 @@ package fsn_pkg;
 
   // error events towards the log
   typedef enum logic [7:0] {
-    ERR_NONE            = 8'h00,
-    ERR_OPCODE          = 8'h01,
-    ERR_LENGTH          = 8'h02,
-    ERR_RESERVED        = 8'h03,
-    ERR_RANGE           = 8'h04,
-    ERR_PHASE           = 8'h05,
-    ERR_COMBINATION     = 8'h06,
-    ERR_VERTEX_COUNT    = 8'h07,
-    ERR_NONFINITE       = 8'h10,
-    ERR_POOL_PRIMITIVE  = 8'h20,
-    ERR_POOL_TOO_SMALL  = 8'h21,
-    ERR_POOL_OVERFLOW   = 8'h22,
-    ERR_TAG_UNKNOWN     = 8'h30,
-    ERR_TAG_DUPLICATE   = 8'h31,
-    ERR_TAG_GENERATION  = 8'h32,
-    ERR_TAG_LANE        = 8'h33,
-    ERR_QUAD_LOST       = 8'h34,
-    ERR_UNDECLARED      = 8'h35,
-    ERR_POINTER         = 8'h40,
-    ERR_CHAIN           = 8'h41,
-    ERR_AXI_SLVERR      = 8'h50,
-    ERR_AXI_DECERR      = 8'h51,
-    ERR_CLIP_PENDING    = 8'h60
+    ERR_NONE           = 8'h00,
+    ERR_OPCODE         = 8'h01,
+    ERR_LENGTH         = 8'h02,
+    ERR_RESERVED       = 8'h03,
+    ERR_RANGE          = 8'h04,
+    ERR_PHASE          = 8'h05,
+    ERR_COMBINATION    = 8'h06,
+    ERR_VERTEX_COUNT   = 8'h07,
+    ERR_NONFINITE      = 8'h10,
+    ERR_POOL_PRIMITIVE = 8'h20,
+    ERR_POOL_TOO_SMALL = 8'h21,
+    ERR_POOL_OVERFLOW  = 8'h22,
+    ERR_TAG_UNKNOWN    = 8'h30,
+    ERR_TAG_DUPLICATE  = 8'h31,
+    ERR_TAG_GENERATION = 8'h32,
+    ERR_TAG_LANE       = 8'h33,
+    ERR_QUAD_LOST      = 8'h34,
+    ERR_UNDECLARED     = 8'h35,
+    ERR_POINTER        = 8'h40,
+    ERR_CHAIN          = 8'h41,
+    ERR_AXI_SLVERR     = 8'h50,
+    ERR_AXI_DECERR     = 8'h51,
+    ERR_CLIP_PENDING   = 8'h60
   } fsn_err_code_e;
 
   typedef struct packed {
@@ -680,9 +680,7 @@ package fsn_pkg;
   typedef struct packed {logic [639:0] data;} fsn_zbuf_rsp_t;
 
   // tile hand-over between ordering, color and write-out
-  typedef struct packed {
-    fsn_tile_t tile;
-  } fsn_tile_done_t;
+  typedef struct packed {fsn_tile_t tile;} fsn_tile_done_t;
 
   // structs whose widths follow the build
   virtual class fsn_types #(

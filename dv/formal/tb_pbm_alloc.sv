@@ -175,8 +175,8 @@ module tb_pbm_alloc;
     end
     $display("%0d cycles, %0d block and %0d segment grants, %0d refusals, %0d chunks, %0d writes",
              cycles, grants[0], grants[1], refusals, fresh_chunks, writes);
-    $display("%0d passes ran dry, %0d aborts, %0d releases, %0d first triangles", exhausted, aborts,
-             releases, first_grants);
+    $display("%0d passes ran dry, %0d aborts, %0d releases, %0d first triangles", exhausted,
+             aborts, releases, first_grants);
     if (grants[0] < 1000 || grants[1] < 1000 || fresh_chunks < 100 || exhausted < 10 ||
         aborts < 3 || writes < 100 || releases < 20 || first_grants < 40) begin
       $error("stimulus too thin to exercise the allocator checks");

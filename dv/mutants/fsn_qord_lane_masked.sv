@@ -41,20 +41,20 @@ module fsn_qord_lane_masked
     output logic idle_o
 );
 
-  fsn_types#(CFG)::early_quad_t early;
+  fsn_types #(CFG)::early_quad_t early;
 
   // the dispatch payload is compared only while it is valid
   assign early_o = early_valid_o ? early : '0;
 
   fsn_qord_lane #(
       .CFG(CFG),
-      .return_t(fsn_types#(CFG)::return_t),
-      .quad_t(fsn_types#(CFG)::quad_t),
-      .raster_beat_t(fsn_types#(CFG)::raster_beat_t),
-      .early_quad_t(fsn_types#(CFG)::early_quad_t),
-      .retire_t(fsn_types#(CFG)::retire_t),
-      .zs_req_t(fsn_types#(CFG)::zs_req_t),
-      .zs_rsp_t(fsn_types#(CFG)::zs_rsp_t),
+      .return_t(fsn_types #(CFG)::return_t),
+      .quad_t(fsn_types #(CFG)::quad_t),
+      .raster_beat_t(fsn_types #(CFG)::raster_beat_t),
+      .early_quad_t(fsn_types #(CFG)::early_quad_t),
+      .retire_t(fsn_types #(CFG)::retire_t),
+      .zs_req_t(fsn_types #(CFG)::zs_req_t),
+      .zs_rsp_t(fsn_types #(CFG)::zs_rsp_t),
       .LANE(0)
   ) u_lane (
       .clk_i,

@@ -9,9 +9,9 @@ module fsn_bary_lane
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic            early_valid_i,
+    input  logic        early_valid_i,
     input  early_quad_t early_i,
-    output logic            early_ready_o,
+    output logic        early_ready_o,
 
     output logic      disp_valid_o,
     output dispatch_t disp_o,

@@ -129,8 +129,9 @@ module fsn_bin_fetch
   // a read waits for header writes of its window in the merge stage or on their way
   // a read once offered stays offered, also through an abort
   assign read_behind = header_accepted_q - read_stamp;
-  assign read_allowed = ($signed(read_behind) >= 0) && !header_hold_i &&
-      (pending_count < PendingCountWidth'(PENDING_DEPTH));
+  assign read_allowed = ($signed(
+      read_behind
+  ) >= 0) && !header_hold_i && (pending_count < PendingCountWidth'(PENDING_DEPTH));
   assign read_valid_o = queued_o && !served && (read_offered_q || (!abort_i && read_allowed));
   assign read_beat_o = {window, first_slot};
   assign read_len_o = BURST_LEN_W'(last_slot - first_slot);
@@ -195,7 +196,7 @@ module fsn_bin_fetch
     end else begin
       // a write pushed with the read is not in its data
       if (read_valid_o && read_ready_i) begin
-        issued_valid_q <= 1'b1;
+        issued_valid_q  <= 1'b1;
         issued_window_q <= window;
         for (int slot = 0; slot < Slots; slot++) begin
           usable_q[slot] <= (4'(slot) >= first_slot) && (4'(slot) <= last_slot) && !in_pipe[slot] &&
@@ -219,7 +220,7 @@ module fsn_bin_fetch
   always_ff @(posedge clk_i) begin
     if (read_data_valid_i && read_data_ready_o) begin
       // spilled flag, tail count, epoch, tail and head
-      slot_data_q[fill_slot] <= {read_data_i.data[88], read_data_i.data[82:0]};
+      slot_data_q[fill_slot]  <= {read_data_i.data[88], read_data_i.data[82:0]};
       slot_error_q[fill_slot] <= read_data_i.error;
     end
   end

@@ -103,7 +103,7 @@ module fsn_bin_merge
   end
 
   assign drain_step = draining_q && beat_ready_i && !abort_i;
-  assign drained_o = drain_step && valid_q[drain_beat_q];
+  assign drained_o  = drain_step && valid_q[drain_beat_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +128,7 @@ module fsn_bin_merge
         valid_q[beat_addr_i[3:0]] <= 1'b1;
       end
       if (close) begin
-        draining_q <= 1'b1;
+        draining_q   <= 1'b1;
         drain_beat_q <= first_slot;
         drain_last_q <= last_slot;
       end

@@ -38,9 +38,9 @@ module fsn_bin_spares
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      held_q <= PBM_SEGMENT;
-      owed_q <= 1'b0;
+      hold_q   <= 1'b0;
+      held_q   <= PBM_SEGMENT;
+      owed_q   <= 1'b0;
       failed_q <= 1'b0;
     end else begin
       hold_q <= request_valid_o && !request_ready_i;

@@ -19,10 +19,10 @@ module fsn_bin_tile
     input logic [EPOCH_W-1:0] epoch_i,
     input logic [EPOCH_W-1:0] first_epoch_i,
 
-    input logic visit_valid_i,
+    input  logic   visit_valid_i,
     // the tag of a visit is used by the binner alone
     // verilator lint_off UNUSEDSIGNAL
-    input visit_t visit_i,
+    input  visit_t visit_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic   visit_ready_o,
 
@@ -759,7 +759,7 @@ module fsn_bin_tile
           line_valid_q <= '0;
           tail_valid_q <= '0;
           if (!abort_i && drained) begin
-            init_q <= '0;
+            init_q  <= '0;
             state_q <= S_INIT;
           end
         end

@@ -368,9 +368,8 @@ module fsn_rast
     return single + (single << 1);
   endfunction
 
-  function automatic logic [DEPTH_PLANE_W-1:0] multiple(logic [DEPTH_PLANE_W-1:0] single,
-                                                        logic [DEPTH_PLANE_W-1:0] tripled,
-                                                        int factor);
+  function automatic logic [DEPTH_PLANE_W-1:0] multiple(
+      logic [DEPTH_PLANE_W-1:0] single, logic [DEPTH_PLANE_W-1:0] tripled, int factor);
     unique case (factor)
       0: return '0;
       1: return single;
@@ -379,9 +378,8 @@ module fsn_rast
     endcase
   endfunction
 
-  function automatic logic [DEPTH_PLANE_W-1:0] depth_step(logic [DEPTH_COEF_W-1:0] coef,
-                                                          logic [DEPTH_PLANE_W-1:0] tripled,
-                                                          int odd);
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_step(
+      logic [DEPTH_COEF_W-1:0] coef, logic [DEPTH_PLANE_W-1:0] tripled, int odd);
     logic [DEPTH_PLANE_W-1:0] single;
     single = DEPTH_PLANE_W'($signed(coef));
     return ((multiple(single, tripled, odd / 4) << 2) + multiple(single, tripled, odd % 4)) << 5;

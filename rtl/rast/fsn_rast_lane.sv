@@ -39,7 +39,7 @@ module fsn_rast_lane
     input logic [TileW-1:0] hi_y_i,
 
     output quad_t quad_o,
-    output logic covered_o
+    output logic  covered_o
 );
 
   localparam int unsigned QuadShift = SUBPIXEL_BITS + 1;

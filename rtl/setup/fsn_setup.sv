@@ -162,7 +162,7 @@ module fsn_setup
 
   fsn_setup_plane #(
       .context_t(context_t),
-      .setup_t(setup_t)
+      .setup_t  (setup_t)
   ) u_plane (
       .clk_i    (clk_i),
       .en_i     (adv),

@@ -3,7 +3,7 @@ module fsn_setup_plane
   import fsn_setup_pkg::*;
 #(
     parameter type context_t = logic,
-    parameter type setup_t = logic
+    parameter type setup_t   = logic
 ) (
     input logic clk_i,
     input logic en_i,

@@ -27,10 +27,10 @@ module fsn_tsched_span #(
       high_pick[a] = valid_i[a] && value_i[a] > high_i;
       for (int b = 0; b < COUNT; b++) begin
         if (b > a) begin
-          low_pick[a]  &= !valid_i[b] || (value_i[a] <= value_i[b]);
+          low_pick[a] &= !valid_i[b] || (value_i[a] <= value_i[b]);
           high_pick[a] &= !valid_i[b] || !(value_i[a] <= value_i[b]);
         end else if (b < a) begin
-          low_pick[a]  &= !valid_i[b] || !(value_i[b] <= value_i[a]);
+          low_pick[a] &= !valid_i[b] || !(value_i[b] <= value_i[a]);
           high_pick[a] &= !valid_i[b] || (value_i[b] <= value_i[a]);
         end
       end
@@ -41,13 +41,17 @@ module fsn_tsched_span #(
     low_o  = (low_pick == '0) ? low_i : '0;
     high_o = (high_pick == '0) ? high_i : '0;
     for (int a = 0; a < COUNT; a++) begin
-      low_o  |= low_pick[a] ? value_i[a] : '0;
+      low_o |= low_pick[a] ? value_i[a] : '0;
       high_o |= high_pick[a] ? value_i[a] : '0;
     end
   end
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(low_pick) && $onehot0(high_pick));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      low_pick
+  ) && $onehot0(
+      high_pick
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) low_o <= low_i && high_o >= high_i);
 
 endmodule

@@ -107,7 +107,7 @@ module bin_axi_mem
       wr_rsp_valid_o[w] = wr_rsp_valid[w];
       wr_rsp_o[w] = wr_rsp[w];
     end
-    rd_req_ready_o  = rd_req_ready[RD_BIN];
+    rd_req_ready_o = rd_req_ready[RD_BIN];
     rd_data_valid_o = rd_data_valid[RD_BIN];
     rd_data_o = rd_data[RD_BIN];
   end
@@ -182,7 +182,7 @@ module bin_axi_mem
           end
           total_bursts[w]++;
           total_beats[w] += beats;
-          region_bursts[w][addr >= allow_base[1] && addr < allow_base[1] + allow_size[1]]++;
+          region_bursts[w][addr>=allow_base[1]&&addr<allow_base[1]+allow_size[1]]++;
           client_writes[w]++;
           if (client_writes[w] > peak_writes[w]) peak_writes[w] = client_writes[w];
           in_flight[w].push_back(wr_req_i[w]);
@@ -298,7 +298,7 @@ module bin_axi_mem
     end else begin
       automatic int pick_b = -1;
       axi_rsp.aw_ready <= ($urandom_range(99) < ready_percent);
-      axi_rsp.w_ready <= ($urandom_range(99) < ready_percent);
+      axi_rsp.w_ready  <= ($urandom_range(99) < ready_percent);
       axi_rsp.ar_ready <= (reads.size() < read_cap) && ($urandom_range(99) < ready_percent);
       // an offered response stays as it is until taken
       if (!axi_rsp.b_valid || b_taken) begin

@@ -161,7 +161,7 @@ module bin_mem
           end
           accepted[w].push_back(item);
           total_bursts[w]++;
-          region_bursts[w][item.addr >= allow_base[1] && item.addr < allow_base[1] + allow_size[1]]++;
+          region_bursts[w][item.addr>=allow_base[1]&&item.addr<allow_base[1]+allow_size[1]]++;
           total_beats[w] += item.beats;
           if (outstanding_writes(w) > peak_writes[w]) peak_writes[w] = outstanding_writes(w);
         end

@@ -1006,7 +1006,11 @@ task automatic test_log_repeat();
     @(posedge clk);
     for (int s = 0; s < ERR_SOURCES; s++) begin
       err_valid[s] <= (s != repeated);
-      err[s] <= '{code: fsn_err_code_e'(8'h30 + s), abort: 1'b0, info: 40'(40'h10_0000_0000 + s)};
+      err[s] <= '{
+          code: fsn_err_code_e'(8'h30 + s),
+          abort: 1'b0,
+          info: 40'(40'h10_0000_0000 + s)
+      };
     end
     @(posedge clk);
     err_valid <= '0;
@@ -1018,8 +1022,12 @@ task automatic test_log_repeat();
     repeat (20) @(posedge clk);
     drain_log();
     if (other_errors.size() != ERR_SOURCES + 1) begin
-      fail($sformatf("source %0d reported twice: %0d of %0d errors logged", repeated,
-                     other_errors.size(), ERR_SOURCES + 1));
+      fail($sformatf(
+           "source %0d reported twice: %0d of %0d errors logged",
+           repeated,
+           other_errors.size(),
+           ERR_SOURCES + 1
+           ));
     end
     foreach (other_errors[i]) begin
       if (other_errors[i].source != repeated) continue;
