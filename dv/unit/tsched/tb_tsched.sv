@@ -340,6 +340,7 @@ module tb_tsched;
   int unsigned reload_stall = 0;
   int unsigned reload_delay;
   logic reload_busy = 1'b0;
+  logic reload_hold = 1'b0;
   fsn_tile_t reload_current;
   int reload_kind[int];
   int unsigned reloads_seen;
@@ -355,7 +356,7 @@ module tb_tsched;
       reload_busy = 1'b1;
       reload_current = reload_tile;
       reload_delay = $urandom_range(0, 40);
-    end else if (reload_busy) begin
+    end else if (reload_busy && !reload_hold) begin
       if (reload_delay == 0) begin
         automatic int tile = int'(reload_current.tile_y) * tiles_x + int'(reload_current.tile_x);
         reload_done <= 1'b1;
@@ -709,6 +710,37 @@ module tb_tsched;
     // and the next render runs normally
     build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
     render("after the error");
+    release_pool();
+
+    // an abort during a reload, once the fetch has read the whole walk and gone idle
+    if ($test$plusargs("abort_reload")) begin
+      partial = 1'b1;
+      stale_percent = 0;
+      spill_percent = 100;
+      build_pass(TILE, TILE, 4, 1'b0);
+      reload_hold = 1'b1;
+      tiles_seen = 0;
+      @(posedge clk);
+      ctrl.render_start <= 1'b1;
+      @(posedge clk);
+      ctrl.render_start <= 1'b0;
+      for (int i = 0; i < 10000 && !reload_busy; i++) @(posedge clk);
+      if (!reload_busy) $fatal(1, "no reload before the abort");
+      repeat (2000) @(posedge clk);
+      ctrl.abort <= 1'b1;
+      repeat (100) @(posedge clk);
+      reload_hold = 1'b0;
+      for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
+      if (!status.idle) $fatal(1, "not idle after an abort during a reload");
+      ctrl.abort <= 1'b0;
+      if (tiles_seen != 0) $fatal(1, "%0d tiles rendered behind an unfinished reload", tiles_seen);
+      release_pool();
+      partial = 1'b0;
+      spill_percent = 0;
+      stale_percent = 17;
+      build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
+      render("after the abort during a reload");
+    end
     if (!$value$plusargs("name=%s", test_name))
       test_name = LANES == 1 ? "tsched_small" : "tsched_large";
     $display("PASS %s", test_name);

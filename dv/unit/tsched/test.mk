@@ -8,3 +8,11 @@ TESTS += tsched_random_init
 tsched_random_init_F := dv/unit/tsched/tsched_large.f
 tsched_random_init_TOP := tb_tsched
 tsched_random_init_ARGS := +name=tsched_random_init --two-state=random:7 --two-state-module fsn_tsched
+
+TESTS += tsched_abort_large tsched_abort_small
+tsched_abort_large_F := dv/unit/tsched/tsched_large.f
+tsched_abort_large_TOP := tb_tsched
+tsched_abort_large_ARGS := +name=tsched_abort_large +abort_reload
+tsched_abort_small_F := dv/unit/tsched/tsched_small.f
+tsched_abort_small_TOP := tb_tsched
+tsched_abort_small_ARGS := +name=tsched_abort_small +abort_reload
