@@ -7,8 +7,6 @@ KNOWN_FAILURES += tb_partial_large
 KNOWN_FAILURES += tb_partial_span_large
 # an AXI DECERR on a reload read of a partial render leaves the abort draining with nothing outstanding
 KNOWN_FAILURES += tb_partial_error_large tb_partial_error_small
-# the same abort in the scheduler's unit test, with the fetch idle and records still queued
-KNOWN_FAILURES += tsched_abort_large tsched_abort_small
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear

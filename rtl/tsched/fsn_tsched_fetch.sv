@@ -364,7 +364,7 @@ module fsn_tsched_fetch
         default: state_q <= FETCH_IDLE;
       endcase
 
-      if (stop_i && state_q != FETCH_IDLE) state_q <= FETCH_STOP;
+      if (stop_i) state_q <= FETCH_STOP;
     end
   end
 

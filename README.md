@@ -195,11 +195,3 @@ each step, and their versions, are listed in `tools/README.rst`.
   large build, `make synth`), and `fsn_tsched.sv` is past the 600-line split guideline.
   `fsn_bin_tile.sv` still holds about 620 lines of logic after its header reads and spare
   segments moved into modules of their own.
-- An abort that comes while the tile scheduler's list fetch is idle, with records or vertex spans
-  still queued for the list reader, leaves the scheduler busy, so the abort never drains
-  (`tsched_abort_*`, and the hang of `tb_partial_error_*`). Letting the stop state apply from idle
-  as well removes the hang, but the pass after the errored one still fails in
-  `tb_partial_error_*`. The color back end's clear flags of a buffer that took an aborted reload
-  are never set again, because no tile ends in it and write-out never frees it, so the next
-  pass merges with the reloaded colors. The depth update counts of that pass also disagree, in
-  the write-error stream as well, and their cause is not found.
