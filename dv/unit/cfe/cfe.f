@@ -1,5 +1,7 @@
 rtl/fsn_pkg.sv
 rtl/common/fsn_skid.sv
+rtl/common/fsn_ram_pkg.sv
+rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_rr_arb.sv
 rtl/cfe/fsn_cfe_slots.sv
