@@ -37,10 +37,10 @@ build most such paths start and end at registers of the neighbouring units.
 Results
 -------
 
-Figures from ``make synth``. Areas are in square micrometres and include the memory macros.
-Slacks are in picoseconds. The ideal-clock slack is given for reference only. In both builds
-its worst path ends at the 64 write-mask pins of a register-file macro in the binner's line
-cache (``u_bin.u_lines``), which one unbuffered gate drives.
+Figures from ``make synth-large`` and ``make synth-small``, run on the design with the clipper,
+partial renders, spill, reload and load, before the two later changes listed at the end of this
+section. Areas are in square micrometres and include the memory macros. Slacks are in
+picoseconds, by the layout estimate that decides a run.
 
 .. list-table::
    :header-rows: 1
@@ -50,26 +50,19 @@ cache (``u_bin.u_lines``), which one unbuffered gate drives.
      - Registers
      - Area
      - Slack
-     - Ideal-clock slack
+     - Latest path
    * - Large build (``synth-large``)
-     - 509,169
-     - 136,499
-     - 87,856
-     - 22
-     - -1,965
+     - 2,196,136
+     - 455,729
+     - 412,361
+     - -123
+     - ``u_tsched.u_block_beats.hold_q`` to ``u_tsched.vmin_q``
    * - Small build (``synth-small``)
-     - 478,639
-     - 123,411
-     - 82,126
-     - 13
-     - -2,028
-
-The setup unit (``fsn_setup``) and the rasterizer (``fsn_rast``) are still placeholders with
-tied-off outputs in the file lists. In both builds the units behind them (``fsn_qord``,
-``fsn_zs``, ``fsn_bary``, ``fsn_cbe``, ``fsn_wout``) therefore receive constants and are mostly
-or wholly removed, so the whole-build figures count the binning side in full and the render
-side only in part. A unit with no cells left has a 0 in the table. The unit runs further below
-give the size of each unit.
+     - 1,212,667
+     - 259,116
+     - 206,237
+     - -191
+     - ``u_tsched.vmin_q`` to ``u_tsched.vmin_q``
 
 .. list-table:: Units in the whole builds (``synth-large``, ``synth-small``)
    :header-rows: 1
@@ -82,230 +75,154 @@ give the size of each unit.
      - Registers, small
      - Area, small
    * - ``fsn_cfe``
-     - 25,996
-     - 7,696
-     - 4,512
-     - 25,963
-     - 7,626
-     - 4,489
+     - 30,634
+     - 8,148
+     - 5,079
+     - 29,845
+     - 7,874
+     - 4,941
    * - ``fsn_pa``
-     - 115,325
-     - 29,053
-     - 17,236
-     - 115,689
-     - 29,053
+     - 115,202
+     - 29,070
      - 17,248
+     - 115,753
+     - 29,073
+     - 17,285
    * - ``fsn_clip``
-     - 141,278
-     - 39,586
-     - 21,518
-     - 137,645
-     - 39,586
-     - 21,566
+     - 192,038
+     - 51,255
+     - 29,693
+     - 198,038
+     - 51,259
+     - 29,900
    * - ``fsn_bin``
-     - 124,114
-     - 29,259
-     - 25,840
-     - 125,715
-     - 29,315
-     - 26,093
+     - 148,217
+     - 35,202
+     - 30,702
+     - 146,992
+     - 35,258
+     - 30,841
    * - ``fsn_pbm``
-     - 44,489
-     - 10,553
-     - 6,677
-     - 43,158
-     - 10,553
-     - 6,698
-   * - ``fsn_tsched``
-     - 9,122
-     - 1,724
-     - 1,357
-     - 9,179
-     - 1,708
-     - 1,366
-   * - ``fsn_setup``
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``fsn_rast``
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``fsn_qord``
-     - 25,478
-     - 12,628
-     - 4,263
-     - 3,282
-     - 1,621
-     - 549
-   * - ``fsn_zs``
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``fsn_bary``
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ``fsn_cbe``
-     - 4,139
-     - 2,069
-     - 3,627
-     - 44
-     - 20
-     - 1,384
-   * - ``fsn_wout``
-     - 1,191
-     - 275
-     - 189
-     - 1,186
-     - 273
-     - 189
+     - 46,805
+     - 11,376
+     - 7,287
+     - 45,775
+     - 11,376
+     - 7,320
    * - ``fsn_axi``
-     - 16,273
-     - 3,654
-     - 2,505
-     - 16,298
-     - 3,654
-     - 2,508
-   * - ``fsn_top`` (glue)
-     - 1,764
-     - 2
-     - 131
-     - 480
-     - 2
-     - 35
+     - 22,648
+     - 4,573
+     - 3,433
+     - 22,396
+     - 4,572
+     - 3,403
+   * - ``fsn_tsched``
+     - 40,271
+     - 9,915
+     - 9,596
+     - 40,085
+     - 9,843
+     - 9,577
+   * - ``fsn_setup``
+     - 249,845
+     - 31,393
+     - 37,723
+     - 246,173
+     - 31,349
+     - 37,205
+   * - ``fsn_rast``
+     - 244,150
+     - 40,808
+     - 33,616
+     - 103,189
+     - 19,556
+     - 14,636
+   * - ``fsn_zs``
+     - 120,133
+     - 11,598
+     - 32,932
+     - 31,025
+     - 3,382
+     - 8,384
+   * - ``fsn_qord``
+     - 315,782
+     - 84,657
+     - 64,736
+     - 64,685
+     - 17,226
+     - 12,216
+   * - ``fsn_bary``
+     - 445,570
+     - 117,304
+     - 67,192
+     - 111,790
+     - 29,394
+     - 16,817
+   * - ``fsn_cbe``
+     - 158,218
+     - 4,980
+     - 62,588
+     - 17,700
+     - 694
+     - 7,678
+   * - ``fsn_wout``
+     - 66,385
+     - 15,448
+     - 10,518
+     - 39,077
+     - 8,258
+     - 6,025
 
-For one run each of ``synth-large`` and ``synth-small``, the sources of ``fsn_setup`` and
-``fsn_rast`` that are still being written were added to the lists with their new files. These
-full-size builds give the figures below. The large one misses the clock. Its four latest paths
-lie in ``fsn_setup`` (36 and 17 ps late) and ``fsn_rast`` (18 and 15 ps late). The estimate
-lists only four paths, so paths of other units that are late by less than 15 ps would not show.
+The ten largest register groups of the large build, counted from its netlist by register name,
+were these. All but the write-out store were the flop rings of ``fsn_fifo``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Full-size run
-     - Cells
-     - Registers
-     - Area
-     - Slack
-   * - Large build
-     - 1,947,180
-     - 420,143
-     - 376,820
-     - -36
-   * - Small build
-     - 1,053,417
-     - 227,738
-     - 180,815
-     - 18
+   * - Registers
+     - Unit
+     - Group
+   * - 31,744
+     - ``fsn_bary``
+     - numerator FIFO of each lane (``u_numerator_fifo``)
+   * - 31,744
+     - ``fsn_bary``
+     - result FIFO of each lane (``u_result_fifo``)
+   * - 19,773
+     - ``fsn_pa``
+     - triangle queue (``u_queue``)
+   * - 19,716
+     - ``fsn_bary``
+     - payload FIFO of each lane (``u_payload_fifo``)
+   * - 12,636
+     - ``fsn_qord``
+     - retiring FIFO of each lane (``u_retiring``)
+   * - 12,150
+     - ``fsn_clip``
+     - output queue (``u_queue``)
+   * - 10,640
+     - ``fsn_qord``
+     - pending FIFO of each lane (``u_pending``)
+   * - 9,704
+     - ``fsn_qord``
+     - read FIFO of each lane (``u_read``)
+   * - 8,192
+     - ``fsn_wout``
+     - quad-row sample store (``samples_q``)
+   * - 7,296
+     - ``fsn_qord``
+     - quad context of each lane (``u_context``)
 
-.. list-table:: Units synthesized alone (``synth-fsn_NAME``, large configuration)
-   :header-rows: 1
+Two changes followed these runs, and the whole builds have not been synthesized again since:
 
-   * - Unit
-     - Cells
-     - Registers
-     - Area
-     - Slack
-     - Ideal-clock slack
-     - Latest path
-   * - ``fsn_cfe``
-     - 31,309
-     - 8,991
-     - 5,253
-     - 12
-     - -102
-     - counter read length to counter read data
-   * - ``fsn_pa``
-     - 115,842
-     - 29,065
-     - 17,223
-     - 5
-     - -219
-     - partial products of a binary32 multiply
-   * - ``fsn_clip``
-     - 140,756
-     - 39,592
-     - 21,471
-     - 4
-     - -251
-     - ``delta_q`` to the partial product ``partial_low_q``
-   * - ``fsn_bin``
-     - 128,172
-     - 30,320
-     - 26,399
-     - 5
-     - -1,525
-     - visit queue head to ``rd_data_ready_o``
-   * - ``fsn_pbm``
-     - 47,925
-     - 11,772
-     - 7,438
-     - 7
-     - -218
-     - ``ctrl_i`` to the job queue
-   * - ``fsn_tsched``
-     - 31,419
-     - 7,821
-     - 6,212
-     - 11
-     - -225
-     - ``pass_i`` to ``rd_req_o``
-   * - ``fsn_qord``
-     - 303,714
-     - 84,751
-     - 63,894
-     - 7
-     - -1,117
-     - lane state ``state_q`` to the context RAM read register ``rdata_q``
-   * - ``fsn_zs``
-     - 118,147
-     - 11,838
-     - 32,779
-     - 79
-     - -274
-     - ``zs_req_i`` to the first lane stage ``s1_q``
-   * - ``fsn_bary``
-     - 450,980
-     - 118,532
-     - 67,628
-     - 7
-     - -317
-     - partial products of a binary32 multiply
-   * - ``fsn_cbe``
-     - 161,157
-     - 4,981
-     - 62,677
-     - 41
-     - -310
-     - ``retire_i`` through the format conversion to the color bank registers
-   * - ``fsn_wout``
-     - 64,763
-     - 15,448
-     - 10,418
-     - 67
-     - -231
-     - ``pass_i`` through the load engine's beat shape to ``rd_data_ready_o``
-   * - ``fsn_axi``
-     - 22,004
-     - 4,615
-     - 3,291
-     - 29
-     - -91
-     - read hold to ``rd_req_ready_o``
+* ``fsn_fifo`` now keeps a ring of more than 4,096 bits in ``fsn_ram_1r1w``, which maps it to
+  the PDK's register-file macros, so eight of the ten groups above left the flops. For
+  ``fsn_bary`` alone, ``make synth-fsn_bary`` went from 445,898 cells and 117,756 registers
+  (slack 4) to 163,821 cells and 36,828 registers (slack 5).
+* The two worst paths were shortened in the RTL (below). ``make synth-fsn_tsched`` still misses
+  by 195 ps, on paths that start at its input ports with their 660 ps budget, and
+  ``make synth-fsn_rast`` misses by 14 ps in the large build (a three-input 68-bit add of the
+  lane) and meets the clock with 56 ps in the small one.
 
 Timing changes in the RTL
 -------------------------
@@ -336,33 +253,23 @@ change.
        ``wr_data_o``, 114 ps late
      - The row geometry is registered, and a burst is offered from the second cycle of
        ``WOUT_REQUEST``. This costs one cycle per burst.
+   * - ``fsn_tsched``
+     - lowest and highest vertex index of a block beat (``hold_q`` to ``vmin_q``), a chain of
+       12 compare-and-select steps, 123 ps late in the large build
+     - ``fsn_tsched_span`` compares every pair at once and selects directly. The cycle timing
+       is unchanged.
+   * - ``fsn_rast``
+     - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
+       stage, 211 ps late in the small build
+     - Three times each coefficient is registered a stage earlier, so each step is one add.
 
 Units that miss the clock
 -------------------------
 
-``fsn_setup`` and ``fsn_rast`` have no registers in the file lists, so ``make synth`` fails for
-each of them with no timed path. Their sources that are still being written were synthesized
-alone by the same script (``synth-unit``), with the unit's new files added to the list, and in
-the full-size large build above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Slack alone
-     - Latest path alone
-     - Slack in the full-size large build
-   * - ``fsn_setup``
-     - -45
-     - ``u_plane.back1_ctx_q`` to a partial product ``part_q`` of ``fsn_setup_mul`` in
-       ``u_plane.g_plane[1].g_vertex[2].u_y``
-     - -36, from ``u_plane.g_plane[1].g_vertex[1].u_y.p_q`` to ``u_plane.back4_plane_y_q``
-   * - ``fsn_rast``
-     - 19
-     - ``stage1_tri_q`` to ``stage2_depth_dy_q``
-     - -18, from ``stage1_tri_q`` to ``stage2_depth_dy_q``
-
-Every other unit meets the clock alone, and both builds of ``make synth`` meet it.
+Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
+list reader path that has since been shortened. The whole builds must be synthesized again to
+confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` misses by 195 ps
+from its input ports and ``fsn_rast`` by 14 ps in the large build.
 
 Timing exceptions
 -----------------
