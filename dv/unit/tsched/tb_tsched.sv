@@ -719,7 +719,7 @@ module tb_tsched;
       spill_percent = 100;
       build_pass(TILE, TILE, 4, 1'b0);
       reload_hold = 1'b1;
-      tiles_seen = 0;
+      tiles_seen  = 0;
       @(posedge clk);
       ctrl.render_start <= 1'b1;
       @(posedge clk);
