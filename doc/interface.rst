@@ -605,10 +605,6 @@ offered until it is taken, also during an abort, and write-out must answer
 every request it takes with one done pulse, also during an abort. The tile
 scheduler is not idle while a request is unanswered.
 
-Write-out's side of the channel is not built yet. Until it is, ``fsn_top``
-takes every request at once and answers it one cycle later without loading
-anything, so a loaded or spilled tile is rendered from a cleared buffer.
-
 Signatures
 ~~~~~~~~~~
 
@@ -733,8 +729,7 @@ are clipped (:doc:`geometry`) and are never reported as errors.
 The information field of each code is specified by the unit that logs it
 (:doc:`commands`, :doc:`geometry`, :doc:`parameter_buffer`,
 :doc:`quad_ordering`). The front end answers both pool errors with a partial
-render (see Partial renders). The binner's side of it is not built yet, so the
-binner still logs them with ``abort`` set, and the pass is aborted.
+render (see Partial renders), and the binner logs them with ``abort`` clear.
 
 An aborted pass leaves its render targets unwritten when the abort comes
 before the final render, and undefined when it comes during it. Spill

@@ -166,6 +166,30 @@ every byte of memory after each render against a per-sample model.
      - A reload offered in the first cycle after reset, and a reset in the middle of a load and
        of a spill, followed by exact passes
 
+Clipper unit tests
+------------------
+
+The geometry unit tests compare the clipper bit for bit with vectors from an independent Python
+model that computes every binary32 step with softfloatpy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and check
+   * - ``geom_clip``
+     - A vertex exactly at w = 0 with the others behind the eye, neighbouring triangles whose
+       shared cut edges give identical vertices, and polygons of up to 9 vertices
+   * - ``geom_clip_reversed``
+     - A near-clipped polygon whose fan would reverse a sub-triangle after snapping is split
+       along other diagonals, and the shared edge with its neighbour covers each sample once
+   * - ``geom_clip_ears``
+     - Strips of polygons that no fan vertex qualifies for, cut into ears
+   * - ``geom_clip_nofan``
+     - The same strips with the generator's check that no sample is covered twice, which fails
+       on a polygon that crosses itself after snapping (a known issue)
+
 Planned tests
 -------------
 
@@ -183,7 +207,3 @@ These tests belong to features that are not built yet. Each is named by the case
    * - ``tb_signature_abort``
      - A pass aborted during write-out, followed by passes with and without ``write_all``, never
        skips a tile whose memory differs from its stored signature
-   * - ``geom_clip_reversed``
-     - A near-clipped polygon whose fan would reverse a sub-triangle after snapping is split
-       along other diagonals, and the shared edge with its neighbour covers each sample once
-       (:doc:`geometry`)
