@@ -660,10 +660,12 @@ package fsn_pkg;
   } fsn_zs_op_e;
 
   // tile buffers towards write-out, 512-bit color words and 640-bit depth words
+  // an RGBA16F quad takes two words, upper selects bits 63:32 of its samples
   typedef struct packed {
     logic write;
     logic buffer;
     logic [1:0] target;
+    logic upper;
     logic [7:0] word;
     logic [511:0] data;
   } fsn_cbuf_req_t;

@@ -482,6 +482,7 @@ module fsn_wout
           write: 1'b0,
           buffer: tile_q.buffer,
           target: 2'(target_q),
+          upper: 1'b0,
           word: 8'({quad_row_q, read_count_q[QuadWidth-1:0]}),
           data: '0
       };

@@ -439,6 +439,7 @@ module fsn_wout_load
           write: 1'b1,
           buffer: tile_q.buffer,
           target: 2'(out_target_q),
+          upper: 1'b0,
           word: out_word_q,
           data: out_samples_q
       };
