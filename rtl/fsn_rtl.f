@@ -46,6 +46,8 @@ rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
+rtl/cbe/fsn_cbe_fixed.sv
+rtl/cbe/fsn_cbe_float.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout_load.sv

@@ -36,12 +36,10 @@ module fsn_cbe
   localparam int unsigned BankSelWidth = (Banks > 1) ? $clog2(Banks) : 1;
   localparam int unsigned BankQuads = TILE_QUADS / Banks;
   localparam int unsigned BankQuadWidth = $clog2(BankQuads);
-  localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads);
+  localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads * 2);
   localparam int unsigned WordWidth = 512;
   localparam int unsigned CountWidth = $clog2(TILE_QUADS + CFG.lanes + 1);
   localparam int unsigned TargetWidth = (RTS > 1) ? $clog2(RTS) : 1;
-
-  typedef logic [RTS-1:0][WordWidth-1:0] colors_t;
 
   logic [Banks-1:0][CFG.lanes-1:0] bank_request;
   logic [Banks-1:0][CFG.lanes-1:0] bank_grant;
@@ -49,9 +47,12 @@ module fsn_cbe
   logic [Banks-1:0] bank_in_ready;
   logic [Banks-1:0] bank_in_buffer;
   logic [Banks-1:0][BankQuadWidth-1:0] bank_in_quad;
+  logic [Banks-1:0][1:0] bank_in_phase;
   coverage_t [Banks-1:0] bank_in_mask;
-  logic [Banks-1:0][RTS-1:0][31:0] bank_in_write_bits;
-  colors_t [Banks-1:0] bank_in_color;
+  fsn_blend_target_t [Banks-1:0][RTS-1:0] bank_in_blend;
+  f32_t [Banks-1:0][3:0] bank_in_constant;
+  logic [Banks-1:0] bank_in_dither;
+  f16_t [Banks-1:0][RTS-1:0][3:0][3:0] bank_in_color;
   logic [Banks-1:0][RTS-1:0] bank_in_cleared;
   logic [Banks-1:0] bank_done;
   logic [Banks-1:0] bank_done_buffer;
@@ -62,9 +63,9 @@ module fsn_cbe
 
   logic [CFG.lanes-1:0][BankSelWidth-1:0] lane_bank;
   logic [CFG.lanes-1:0][BankQuadWidth-1:0] lane_quad;
-  colors_t [CFG.lanes-1:0] lane_color;
   logic [RTS-1:0] targets;
-  logic [RTS-1:0][31:0] clear_value;
+  fsn_color_format_e [RTS-1:0] formats;
+  logic [RTS-1:0][63:0] clear_value;
 
   logic [1:0][RTS-1:0][TILE_QUADS-1:0] cleared_q;
   logic [1:0][CountWidth-1:0] busy_q;
@@ -76,12 +77,14 @@ module fsn_cbe
   logic read_accept;
   logic read_cleared_q;
   logic [31:0] read_clear_q;
+  logic [31:0] read_clear;
   logic [BankSelWidth-1:0] read_bank_q;
 
   // enabled targets and clear values
   for (genvar t = 0; t < RTS; t++) begin : g_target
     assign targets[t] = pass_i.target_enable[t];
-    assign clear_value[t] = pass_i.target[t].clear_value[31:0];
+    assign formats[t] = pass_i.target[t].format;
+    assign clear_value[t] = pass_i.target[t].clear_value;
   end
 
   // lane decode, a 2x2 group of quads spreads over four banks
@@ -92,25 +95,6 @@ module fsn_cbe
     end else begin : g_single
       assign lane_bank[l] = '0;
       assign lane_quad[l] = {retire_i[l].quad_y, retire_i[l].quad_x};
-    end
-
-    for (genvar t = 0; t < RTS; t++) begin : g_lane_target
-      for (genvar p = 0; p < 4; p++) begin : g_pixel
-        logic [31:0] packed_pixel;
-        logic [ 4:0] threshold;
-
-        // the tile size is a multiple of 4, so the dither position is known inside the tile
-        assign threshold = rstate_i[retire_i[l].slot].blend.dither ? dither_threshold(
-            {retire_i[l].quad_x[0], 1'(p % 2)}, {retire_i[l].quad_y[0], 1'(p / 2)}
-        ) : 5'd16;
-        assign packed_pixel = pack_color(
-            pass_i.target[t].format, retire_i[l].color[t][p], threshold
-        );
-
-        for (genvar s = 0; s < SAMPLES; s++) begin : g_sample
-          assign lane_color[l][t][32*(4*p+s)+:32] = packed_pixel;
-        end
-      end
     end
   end
 
@@ -135,20 +119,25 @@ module fsn_cbe
       bank_in_valid[b] = 1'b0;
       bank_in_buffer[b] = 1'b0;
       bank_in_quad[b] = '0;
+      bank_in_phase[b] = '0;
       bank_in_mask[b] = '0;
-      bank_in_write_bits[b] = '0;
+      bank_in_blend[b] = '0;
+      bank_in_constant[b] = '0;
+      bank_in_dither[b] = 1'b0;
       bank_in_color[b] = '0;
       bank_in_cleared[b] = '0;
       for (int l = 0; l < CFG.lanes; l++) begin
         if (bank_grant[b][l]) begin
-          bank_in_valid[b]  = 1'b1;
+          bank_in_valid[b] = 1'b1;
           bank_in_buffer[b] = retire_i[l].buffer;
-          bank_in_quad[b]   = lane_quad[l];
-          bank_in_mask[b]   = retire_i[l].mask;
-          bank_in_color[b]  = lane_color[l];
+          bank_in_quad[b] = lane_quad[l];
+          bank_in_phase[b] = {retire_i[l].quad_y[0], retire_i[l].quad_x[0]};
+          bank_in_mask[b] = retire_i[l].mask;
+          bank_in_constant[b] = rstate_i[retire_i[l].slot].blend.constant;
+          bank_in_dither[b] = rstate_i[retire_i[l].slot].blend.dither;
+          bank_in_color[b] = retire_i[l].color;
           for (int t = 0; t < RTS; t++) begin
-            bank_in_write_bits[b][t] = write_bits(
-                pass_i.target[t].format, rstate_i[retire_i[l].slot].blend.target[t].write_mask);
+            bank_in_blend[b][t] = rstate_i[retire_i[l].slot].blend.target[t];
             bank_in_cleared[b][t] = cleared_q[retire_i[l].buffer][t][
                 quad_index(retire_i[l].quad_x, retire_i[l].quad_y)];
           end
@@ -164,9 +153,13 @@ module fsn_cbe
         .in_valid_i(bank_in_valid[b]),
         .in_buffer_i(bank_in_buffer[b]),
         .in_quad_i(bank_in_quad[b]),
+        .in_phase_i(bank_in_phase[b]),
         .in_mask_i(bank_in_mask[b]),
         .in_targets_i(targets),
-        .in_write_bits_i(bank_in_write_bits[b]),
+        .in_format_i(formats),
+        .in_blend_i(bank_in_blend[b]),
+        .in_constant_i(bank_in_constant[b]),
+        .in_dither_i(bank_in_dither[b]),
         .in_color_i(bank_in_color[b]),
         .in_cleared_i(bank_in_cleared[b]),
         .in_clear_value_i(clear_value),
@@ -176,7 +169,9 @@ module fsn_cbe
         .read_valid_i(bank_read_valid[b]),
         .read_write_i(cbuf_req_i.write),
         .read_buffer_i(cbuf_req_i.buffer),
-        .read_addr_i(BankAddrWidth'({cbuf_req_i.target[TargetWidth-1:0], read_quad})),
+        .read_addr_i(BankAddrWidth'({
+          cbuf_req_i.target[TargetWidth-1:0], cbuf_req_i.upper, read_quad
+        })),
         .read_wdata_i(cbuf_req_i.data),
         .read_ready_o(bank_read_ready[b]),
         .read_data_o(bank_read_data[b]),
@@ -203,7 +198,8 @@ module fsn_cbe
         automatic logic [CountWidth-1:0] added = '0;
         automatic logic [CountWidth-1:0] finished = '0;
         for (int l = 0; l < CFG.lanes; l++) begin
-          if (retire_valid_i[l] && retire_ready_o[l] && (retire_i[l].buffer == 1'(b))) added++;
+          if (retire_valid_i[l] && retire_ready_o[l] && (retire_i[l].buffer == 1'(b)) && (targets != '0))
+            added++;
         end
         for (int k = 0; k < Banks; k++) begin
           if (bank_done[k] && (bank_done_buffer[k] == 1'(b))) finished++;
@@ -224,7 +220,7 @@ module fsn_cbe
 
       if (buffer_free_valid_i) cleared_q[buffer_free_i] <= '1;
 
-      // a reload write replaces the clear of its word
+      // a reload write replaces the clear of its word, and of both words of an RGBA16F quad
       if (read_accept && cbuf_req_i.write) begin
         cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]] <= 1'b0;
       end
@@ -254,6 +250,9 @@ module fsn_cbe
   assign read_quad = (Banks > 1) ? BankQuadWidth'({cbuf_req_i.word[2*QuadWidth-1:QuadWidth+1], cbuf_req_i.word[QuadWidth-1:1]})
                                  : BankQuadWidth'(cbuf_req_i.word);
 
+  assign read_clear = cbuf_req_i.upper ? clear_value[cbuf_req_i.target[TargetWidth-1:0]][63:32]
+                                       : clear_value[cbuf_req_i.target[TargetWidth-1:0]][31:0];
+
   for (genvar b = 0; b < Banks; b++) begin : g_read
     assign bank_read_valid[b] = cbuf_req_valid_i && (read_bank == BankSelWidth'(b));
   end
@@ -271,7 +270,7 @@ module fsn_cbe
       cbuf_rsp_valid_o <= read_accept && !cbuf_req_i.write;
       if (read_accept && !cbuf_req_i.write) begin
         read_cleared_q <= cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]];
-        read_clear_q <= clear_value[cbuf_req_i.target[TargetWidth-1:0]];
+        read_clear_q <= read_clear;
         read_bank_q <= read_bank;
       end
     end
@@ -289,87 +288,6 @@ module fsn_cbe
   function automatic logic [2*QuadWidth-1:0] quad_index(logic [QuadWidth-1:0] x,
                                                         logic [QuadWidth-1:0] y);
     return {y, x};
-  endfunction
-
-  // binary16 to an n-bit unorm, floor(clamp(x, 0, 1) * M + threshold / 32)
-  function automatic logic [9:0] unorm(f16_t value, int unsigned bits, logic [4:0] threshold);
-    logic [4:0] exponent;
-    logic [10:0] significand;
-    logic [20:0] scaled;
-    logic [51:0] shifted;
-    logic [9:0] top;
-    int unsigned shift;
-    top = 10'((1 << bits) - 1);
-    exponent = value[14:10];
-    significand = (exponent == 0) ? {1'b0, value[9:0]} : {1'b1, value[9:0]};
-    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return 10'd0;
-    if (exponent >= 5'd15) return top;
-    // value = significand * 2^(e - 25) with e = max(exponent, 1)
-    scaled  = 21'(significand) * 21'(top);
-    shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
-    shifted = (52'(scaled) << 5) + (52'(threshold) << shift);
-    return 10'(shifted >> (shift + 5));
-  endfunction
-
-  // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
-  function automatic logic [4:0] dither_threshold(logic [1:0] x, logic [1:0] y);
-    logic [3:0] level;
-    unique case ({
-      y, x
-    })
-      4'h0: level = 4'd0;
-      4'h1: level = 4'd8;
-      4'h2: level = 4'd2;
-      4'h3: level = 4'd10;
-      4'h4: level = 4'd12;
-      4'h5: level = 4'd4;
-      4'h6: level = 4'd14;
-      4'h7: level = 4'd6;
-      4'h8: level = 4'd3;
-      4'h9: level = 4'd11;
-      4'ha: level = 4'd1;
-      4'hb: level = 4'd9;
-      4'hc: level = 4'd15;
-      4'hd: level = 4'd7;
-      4'he: level = 4'd13;
-      default: level = 4'd5;
-    endcase
-    return {level, 1'b1};
-  endfunction
-
-  // channels packed as the target stores them, red lowest, and only RGB565 dithers
-  function automatic logic [31:0] pack_color(fsn_color_format_e format, f16_t [3:0] color,
-                                             logic [4:0] threshold);
-    logic [31:0] rgba8;
-    logic [31:0] rgb10a2;
-    logic [31:0] rgb565;
-    for (int c = 0; c < 4; c++) rgba8[8*c+:8] = 8'(unorm(color[c], 8, 5'd16));
-    rgb10a2 = {
-      2'(unorm(color[3], 2, 5'd16)),
-      unorm(color[2], 10, 5'd16),
-      unorm(color[1], 10, 5'd16),
-      unorm(color[0], 10, 5'd16)
-    };
-    rgb565 = {
-      16'h0000,
-      5'(unorm(color[2], 5, threshold)),
-      6'(unorm(color[1], 6, threshold)),
-      5'(unorm(color[0], 5, threshold))
-    };
-    unique case (format)
-      FMT_RGB10A2: return rgb10a2;
-      FMT_RGB565: return rgb565;
-      default: return rgba8;
-    endcase
-  endfunction
-
-  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
-  function automatic logic [31:0] write_bits(fsn_color_format_e format, logic [3:0] mask);
-    unique case (format)
-      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
-      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
-      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
-    endcase
   endfunction
 
   // assertions

@@ -1,6 +1,8 @@
 +define+TB_SMALL
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
+rtl/cbe/fsn_cbe_fixed.sv
+rtl/cbe/fsn_cbe_float.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
 rtl/zs/fsn_zs_lane.sv

@@ -1,0 +1,369 @@
+module fsn_cbe_fixed
+  import fsn_pkg::*;
+#(
+    localparam int unsigned WordWidth = 512
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic valid_i,
+    input logic upper_i,
+    input fsn_color_format_e format_i,
+    input fsn_blend_target_t blend_i,
+    input f32_t [3:0] constant_i,
+    input logic dither_i,
+    input logic [1:0] phase_i,
+    input f16_t [3:0][3:0] color_i,
+    input coverage_t mask_i,
+
+    input logic [WordWidth-1:0] dest_i,
+
+    output logic valid_o,
+    output logic [WordWidth-1:0] word_o
+);
+
+  localparam int unsigned ChannelWidth = 10;
+  localparam int unsigned ProductWidth = 2 * ChannelWidth;
+  localparam int unsigned SumWidth = ProductWidth + 3;
+
+  typedef logic [ChannelWidth-1:0] channel_t;
+
+  typedef struct packed {
+    logic upper;
+    fsn_color_format_e format;
+    fsn_blend_target_t blend;
+    logic [3:0][4:0] threshold;
+    coverage_t mask;
+  } control_t;
+
+  // stage 1, converted operands
+  logic [3:0] valid_q;
+  control_t [2:0] control_q;
+  channel_t [3:0][3:0] source_q;
+  channel_t [3:0][3:0] source_alpha_q;
+  channel_t [3:0] constant_q;
+  channel_t [3:0] constant_alpha_q;
+  f16_t [2:0][3:0][1:0] raw_q;
+
+  // stage 2, products
+  logic [QUAD_SAMPLES-1:0][3:0][ProductWidth-1:0] source_product_q;
+  logic [QUAD_SAMPLES-1:0][3:0][ProductWidth-1:0] dest_product_q;
+  channel_t [QUAD_SAMPLES-1:0][3:0] chosen_q;
+  channel_t [3:0][3:0] direct_q;
+  logic [WordWidth-1:0] old_q;
+
+  // stage 3, biased sums
+  logic [QUAD_SAMPLES-1:0][3:0][SumWidth-1:0] sum_q;
+  logic [QUAD_SAMPLES-1:0][3:0] negative_q;
+  channel_t [QUAD_SAMPLES-1:0][3:0] chosen2_q;
+  channel_t [3:0][3:0] direct2_q;
+  logic [WordWidth-1:0] old2_q;
+
+  // stage 4, merged word
+  logic [WordWidth-1:0] word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[3];
+  assign word_o  = word_q;
+
+  // operand conversion
+  always_ff @(posedge clk_i) begin
+    control_q[0].upper  <= upper_i;
+    control_q[0].format <= format_i;
+    for (int p = 0; p < 4; p++) raw_q[0][p] <= upper_i ? color_i[p][3:2] : color_i[p][1:0];
+    control_q[0].blend <= blend_i;
+    control_q[0].mask  <= mask_i;
+    for (int p = 0; p < 4; p++) begin
+      control_q[0].threshold[p] <= (dither_i && format_i == FMT_RGB565) ?
+          dither_threshold({phase_i[0], 1'(p % 2)}, {phase_i[1], 1'(p / 2)}) : 5'd16;
+    end
+    for (int c = 0; c < 4; c++) begin
+      automatic int unsigned bits = channel_bits(format_i, c);
+      constant_q[c] <= unorm32(constant_i[c], bits);
+      constant_alpha_q[c] <= unorm32(constant_i[3], bits);
+      for (int p = 0; p < 4; p++) begin
+        automatic logic [4:0] threshold = 5'd16;
+        // with blending off this is the final rounding, so it takes the dither
+        if (!blend_i.enable && dither_i && format_i == FMT_RGB565) begin
+          threshold = dither_threshold({phase_i[0], 1'(p % 2)}, {phase_i[1], 1'(p / 2)});
+        end
+        source_q[p][c] <= unorm16(color_i[p][c], bits, threshold);
+        source_alpha_q[p][c] <= unorm16(color_i[p][3], bits, 5'd16);
+      end
+    end
+  end
+
+  // factors and products
+  always_ff @(posedge clk_i) begin
+    control_q[1] <= control_q[0];
+    raw_q[1] <= raw_q[0];
+    old_q <= dest_i;
+    direct_q <= source_q;
+    for (int s = 0; s < QUAD_SAMPLES; s++) begin
+      automatic logic [31:0] stored = dest_i[32*s+:32];
+      for (int c = 0; c < 4; c++) begin
+        automatic int unsigned bits = channel_bits(control_q[0].format, c);
+        automatic channel_t top = channel_t'((1 << bits) - 1);
+        automatic logic alpha = (c == 3);
+        automatic channel_t source = source_q[s/4][c];
+        automatic channel_t source_alpha = source_alpha_q[s/4][c];
+        automatic channel_t dest = field(stored, control_q[0].format, c);
+        automatic channel_t dest_alpha = dest_alpha_at(stored[31:24], control_q[0].format, c);
+        automatic fsn_blend_eq_e equation;
+        automatic fsn_blend_factor_e source_factor;
+        automatic fsn_blend_factor_e dest_factor;
+        automatic channel_t fs;
+        automatic channel_t fd;
+        equation = alpha ? control_q[0].blend.eq_alpha : control_q[0].blend.eq_rgb;
+        source_factor = alpha ? control_q[0].blend.src_alpha : control_q[0].blend.src_rgb;
+        dest_factor = alpha ? control_q[0].blend.dst_alpha : control_q[0].blend.dst_rgb;
+        fs = factor(
+          source_factor,
+          alpha,
+          top,
+          source,
+          dest,
+          constant_q[c],
+          source_alpha,
+          dest_alpha,
+          constant_alpha_q[c]
+        );
+        fd = factor(
+          dest_factor,
+          alpha,
+          top,
+          source,
+          dest,
+          constant_q[c],
+          source_alpha,
+          dest_alpha,
+          constant_alpha_q[c]
+        );
+        source_product_q[s][c] <= source * fs;
+        dest_product_q[s][c]   <= dest * fd;
+        if (equation == BLEND_MIN) chosen_q[s][c] <= (source < dest) ? source : dest;
+        else chosen_q[s][c] <= (source > dest) ? source : dest;
+      end
+    end
+  end
+
+  // sums with the rounding bias
+  always_ff @(posedge clk_i) begin
+    control_q[2] <= control_q[1];
+    raw_q[2] <= raw_q[1];
+    old2_q <= old_q;
+    direct2_q <= direct_q;
+    chosen2_q <= chosen_q;
+    for (int s = 0; s < QUAD_SAMPLES; s++) begin
+      for (int c = 0; c < 4; c++) begin
+        automatic logic alpha = (c == 3);
+        automatic int unsigned bits = channel_bits(control_q[1].format, c);
+        automatic logic [SumWidth-1:0] top = SumWidth'((1 << bits) - 1);
+        automatic logic [SumWidth-1:0] bias;
+        automatic logic [SumWidth-1:0] source_part = SumWidth'(source_product_q[s][c]);
+        automatic logic [SumWidth-1:0] dest_part = SumWidth'(dest_product_q[s][c]);
+        automatic logic [SumWidth-1:0] total;
+        automatic fsn_blend_eq_e equation;
+        equation = alpha ? control_q[1].blend.eq_alpha : control_q[1].blend.eq_rgb;
+        bias = (SumWidth'(control_q[1].threshold[s/4]) * top) >> 5;
+        unique case (equation)
+          BLEND_SUBTRACT: total = source_part - dest_part;
+          BLEND_REVERSE_SUBTRACT: total = dest_part - source_part;
+          default: total = source_part + dest_part;
+        endcase
+        negative_q[s][c] <= total[SumWidth-1];
+        sum_q[s][c] <= total + bias;
+      end
+    end
+  end
+
+  // division by the channel maximum, clamp and merge
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < QUAD_SAMPLES; s++) begin
+      automatic logic [31:0] packed_sample = '0;
+      automatic logic [31:0] keep;
+      for (int c = 0; c < 4; c++) begin
+        automatic logic alpha = (c == 3);
+        automatic int unsigned bits = channel_bits(control_q[2].format, c);
+        automatic channel_t top = channel_t'((1 << bits) - 1);
+        automatic logic [SumWidth-1:0] quotient = divide(sum_q[s][c], bits);
+        automatic channel_t result;
+        automatic fsn_blend_eq_e equation;
+        equation = alpha ? control_q[2].blend.eq_alpha : control_q[2].blend.eq_rgb;
+        if (!control_q[2].blend.enable) result = direct2_q[s/4][c];
+        else if (equation == BLEND_MIN || equation == BLEND_MAX) result = chosen2_q[s][c];
+        else if (negative_q[s][c]) result = '0;
+        else if (quotient > SumWidth'(top)) result = top;
+        else result = channel_t'(quotient);
+        packed_sample |= place(result, control_q[2].format, c);
+      end
+      // RGBA16F reaches this unit only as an unblended write of one half
+      if (control_q[2].format == FMT_RGBA16F) packed_sample = raw_q[2][s/4];
+      keep = {32{control_q[2].mask[s]}} &
+          write_bits(control_q[2].format, control_q[2].blend.write_mask);
+      word_q[32*s+:32] <= (packed_sample & keep) | (old2_q[32*s+:32] & ~keep);
+    end
+  end
+
+  function automatic int unsigned channel_bits(fsn_color_format_e format, int unsigned c);
+    unique case (format)
+      FMT_RGB565: return (c == 3) ? 0 : (c == 1) ? 6 : 5;
+      FMT_RGB10A2: return (c == 3) ? 2 : 10;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned channel_lsb(fsn_color_format_e format, int unsigned c);
+    unique case (format)
+      FMT_RGB565: return (c == 0) ? 0 : (c == 1) ? 5 : 11;
+      FMT_RGB10A2: return 10 * c;
+      default: return 8 * c;
+    endcase
+  endfunction
+
+  function automatic channel_t field(logic [31:0] stored, fsn_color_format_e format,
+                                     int unsigned c);
+    int unsigned bits = channel_bits(format, c);
+    return channel_t'((stored >> channel_lsb(format, c)) & ((32'd1 << bits) - 1));
+  endfunction
+
+  function automatic logic [31:0] place(channel_t value, fsn_color_format_e format, int unsigned c);
+    int unsigned bits = channel_bits(format, c);
+    return (32'(value) & ((32'd1 << bits) - 1)) << channel_lsb(format, c);
+  endfunction
+
+  // stored alpha at the width of channel c, exact for every format
+  function automatic channel_t dest_alpha_at(logic [7:0] stored, fsn_color_format_e format,
+                                             int unsigned c);
+    unique case (format)
+      FMT_RGB565: return channel_t'((1 << channel_bits(format, c)) - 1);
+      FMT_RGB10A2: return (c == 3) ? channel_t'(stored[7:6]) : channel_t'(10'd341 * stored[7:6]);
+      default: return channel_t'(stored);
+    endcase
+  endfunction
+
+  function automatic channel_t factor(
+      fsn_blend_factor_e kind, logic alpha, channel_t top, channel_t source, channel_t dest,
+      channel_t constant, channel_t source_alpha, channel_t dest_alpha, channel_t constant_alpha);
+    unique case (kind)
+      FACTOR_ZERO: return '0;
+      FACTOR_ONE: return top;
+      FACTOR_SRC_COLOR: return source;
+      FACTOR_ONE_MINUS_SRC_COLOR: return top - source;
+      FACTOR_DST_COLOR: return dest;
+      FACTOR_ONE_MINUS_DST_COLOR: return top - dest;
+      FACTOR_SRC_ALPHA: return source_alpha;
+      FACTOR_ONE_MINUS_SRC_ALPHA: return top - source_alpha;
+      FACTOR_DST_ALPHA: return dest_alpha;
+      FACTOR_ONE_MINUS_DST_ALPHA: return top - dest_alpha;
+      FACTOR_CONSTANT_COLOR: return constant;
+      FACTOR_ONE_MINUS_CONSTANT_COLOR: return top - constant;
+      FACTOR_CONSTANT_ALPHA: return constant_alpha;
+      FACTOR_ONE_MINUS_CONSTANT_ALPHA: return top - constant_alpha;
+      FACTOR_SRC_ALPHA_SATURATE: begin
+        if (alpha) return top;
+        return (source_alpha < top - dest_alpha) ? source_alpha : top - dest_alpha;
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  // floor(y / (2^bits - 1)) from a truncated series, then one correction step
+  function automatic logic [SumWidth-1:0] divide(logic [SumWidth-1:0] y, int unsigned bits);
+    logic [SumWidth:0] series;
+    logic [SumWidth-1:0] quotient;
+    logic [SumWidth+ChannelWidth:0] remainder;
+    logic [SumWidth-1:0] top;
+    top = SumWidth'((1 << bits) - 1);
+    series = (SumWidth + 1)'(y) + (SumWidth + 1)'(y >> bits) + (SumWidth + 1)'(y >> (2 * bits));
+    quotient = SumWidth'(series >> bits);
+    remainder = (SumWidth + ChannelWidth + 1)'(y) - (SumWidth + ChannelWidth + 1)'(quotient) * top;
+    if (remainder >= (SumWidth + ChannelWidth + 1)'(top)) quotient = quotient + 1'b1;
+    return quotient;
+  endfunction
+
+  // binary16 to an n-bit unorm, floor(clamp(x, 0, 1) * M + threshold / 32)
+  function automatic channel_t unorm16(f16_t value, int unsigned bits, logic [4:0] threshold);
+    logic [4:0] exponent;
+    logic [10:0] significand;
+    logic [20:0] scaled;
+    logic [51:0] shifted;
+    channel_t top;
+    int unsigned shift;
+    top = channel_t'((1 << bits) - 1);
+    exponent = value[14:10];
+    significand = (exponent == 0) ? {1'b0, value[9:0]} : {1'b1, value[9:0]};
+    if (bits == 0) return '0;
+    if (value[15] || (exponent == 5'h1f && value[9:0] != 0)) return '0;
+    if (exponent >= 5'd15) return top;
+    scaled  = 21'(significand) * 21'(top);
+    shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
+    shifted = (52'(scaled) << 5) + (52'(threshold) << shift);
+    return channel_t'(shifted >> (shift + 5));
+  endfunction
+
+  // binary32 constant to an n-bit unorm, round(clamp(x, 0, 1) * M)
+  function automatic channel_t unorm32(f32_t value, int unsigned bits);
+    logic [7:0] exponent;
+    logic [23:0] significand;
+    logic [33:0] scaled;
+    logic [71:0] shifted;
+    channel_t top;
+    int unsigned shift;
+    top = channel_t'((1 << bits) - 1);
+    exponent = value[30:23];
+    significand = (exponent == 0) ? {1'b0, value[22:0]} : {1'b1, value[22:0]};
+    if (bits == 0) return '0;
+    if (value[31] || (exponent == 8'hff && value[22:0] != 0)) return '0;
+    if (exponent >= 8'd127) return top;
+    // below 2^-36 the scaled value stays under a quarter
+    if (exponent < 8'd90) return '0;
+    scaled  = 34'(significand) * 34'(top);
+    shift   = 150 - ((exponent == 0) ? 1 : int'(exponent));
+    shifted = (72'(scaled) << 1) + (72'(1) << shift);
+    return channel_t'(shifted >> (shift + 1));
+  endfunction
+
+  // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
+  function automatic logic [4:0] dither_threshold(logic [1:0] x, logic [1:0] y);
+    logic [3:0] level;
+    unique case ({
+      y, x
+    })
+      4'h0: level = 4'd0;
+      4'h1: level = 4'd8;
+      4'h2: level = 4'd2;
+      4'h3: level = 4'd10;
+      4'h4: level = 4'd12;
+      4'h5: level = 4'd4;
+      4'h6: level = 4'd14;
+      4'h7: level = 4'd6;
+      4'h8: level = 4'd3;
+      4'h9: level = 4'd11;
+      4'ha: level = 4'd1;
+      4'hb: level = 4'd9;
+      4'hc: level = 4'd15;
+      4'hd: level = 4'd7;
+      4'he: level = 4'd13;
+      default: level = 4'd5;
+    endcase
+    return {level, 1'b1};
+  endfunction
+
+  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
+  function automatic logic [31:0] write_bits(fsn_color_format_e format, logic [3:0] mask);
+    unique case (format)
+      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
+      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
+      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
+    endcase
+  endfunction
+
+endmodule
