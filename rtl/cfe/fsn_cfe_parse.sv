@@ -214,16 +214,14 @@ module fsn_cfe_parse
       target_format
   ) + (data[62] ? 3'd2 : 3'd0));
 
-  // blending is not built yet, so a draw that enables it on a target is refused
+  // the advanced equations are not built yet, so a draw that enables one is refused
   always_comb begin
-    logic [MAX_RTS-1:0] blends;
-    advanced_conflict = 1'b0;
+    logic [MAX_RTS-1:0] advanced_blends;
     for (int t = 0; t < MAX_RTS; t++) begin
-      blends[t] = pass_q.target_enable[t] && state_q.render.blend.target[t].enable;
+      advanced_blends[t] = pass_q.target_enable[t] && state_q.render.blend.target[t].enable
+          && advanced(state_q.render.blend.target[t].eq_rgb);
     end
-    if (|blends) begin
-      advanced_conflict = 1'b1;
-    end
+    advanced_conflict = (advanced_blends != '0);
   end
 
   // field checks
@@ -257,8 +255,6 @@ module fsn_cfe_parse
                 case (target_word)
                   2'd0: begin
                     error_range = (data[3:0] != '0) || (data[43:40] != '0) || (data[59:40] < row_bytes);
-                    // RGBA16F tile buffers are not built
-                    error_combination = (data[61:60] == FMT_RGBA16F);
                   end
                   2'd1: begin
                     if (!pass_q.target[target].load) begin
