@@ -51,3 +51,9 @@ common_f16_F := dv/unit/common/common_float.f
 common_f16_TOP := tb_fsn_float
 common_f16_PRE := python3 $(ROOT)/dv/scripts/gen_float_vectors.py f16 .
 common_f16_ARGS := +unit=f16 +name=common_f16
+
+TESTS += common_f32_sqrt
+
+common_f32_sqrt_F := dv/unit/common/common_sqrt.f
+common_f32_sqrt_TOP := tb_fsn_sqrt
+common_f32_sqrt_PRE := python3 $(ROOT)/dv/scripts/gen_sqrt_vectors.py .
