@@ -360,18 +360,16 @@ class fsn_ref_blend;
     setlum(c, cl);
   endfunction
 
-  static function automatic logic [63:0] advanced(fsn_color_format_e format, fsn_blend_eq_e eq,
-                                                  logic [15:0] h[4], logic [63:0] stored,
-                                                  int dither);
-    logic [31:0] src[4], dst[4], cs[3], cd[3], f[3], result[4];
+  // Binary32 result of an advanced equation, from binary32 operands that are
+  // clamped here. The color back end stores it with the target's conversion.
+  static function automatic logic [3:0][31:0] advanced_f32(
+      fsn_blend_eq_e eq, logic [31:0] source[4], logic [31:0] destination[4]);
+    logic [31:0] src[4], dst[4], cs[3], cd[3], f[3];
     logic [31:0] p0, p1, p2;
-    logic [63:0] value = 0;
+    logic [3:0][31:0] result;
     for (int c = 0; c < 4; c++) begin
-      int width = channel_width(format, c);
-      src[c] = clamp01(f16_to_f32(h[c]));
-      if (format == FMT_RGBA16F) dst[c] = clamp01(f16_to_f32(stored[16*c+:16]));
-      else if (width == 0) dst[c] = ONE;
-      else dst[c] = unorm_to_f32(field(stored, format, c), (1 << width) - 1);
+      src[c] = clamp01(source[c]);
+      dst[c] = clamp01(destination[c]);
     end
     for (int c = 0; c < 3; c++) begin
       cs[c] = f32_lt(32'h0, src[3]) ? f32_mul(src[c], f32_recip(src[3])) : 32'h0;
@@ -402,6 +400,23 @@ class fsn_ref_blend;
     for (int c = 0; c < 3; c++)
     result[c] = f32_add(f32_add(f32_mul(f[c], p0), f32_mul(cs[c], p1)), f32_mul(cd[c], p2));
     result[3] = f32_add(f32_add(p0, p1), p2);
+    return result;
+  endfunction
+
+  static function automatic logic [63:0] advanced(fsn_color_format_e format, fsn_blend_eq_e eq,
+                                                  logic [15:0] h[4], logic [63:0] stored,
+                                                  int dither);
+    logic [31:0] src[4], dst[4];
+    logic [3:0][31:0] result;
+    logic [63:0] value = 0;
+    for (int c = 0; c < 4; c++) begin
+      int width = channel_width(format, c);
+      src[c] = f16_to_f32(h[c]);
+      if (format == FMT_RGBA16F) dst[c] = f16_to_f32(stored[16*c+:16]);
+      else if (width == 0) dst[c] = ONE;
+      else dst[c] = unorm_to_f32(field(stored, format, c), (1 << width) - 1);
+    end
+    result = advanced_f32(eq, src, dst);
     for (int c = 0; c < 4; c++) begin
       int width = channel_width(format, c);
       if (width == 0) continue;
