@@ -1,0 +1,801 @@
+module fsn_cbe_advanced
+  import fsn_pkg::*;
+#(
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      req_valid_i,
+    output logic                      req_ready_o,
+    input  fsn_blend_eq_e             req_equation_i,
+    input  logic          [3:0][31:0] req_source_i,
+    input  logic          [3:0][31:0] req_destination_i,
+    output logic                      rsp_valid_o,
+    input  logic                      rsp_ready_i,
+    output logic          [3:0][31:0] rsp_color_o
+);
+
+  localparam int unsigned RegWidth = 7;
+  localparam int unsigned RegCount = 2 ** RegWidth;
+  localparam int unsigned OffsetWidth = 6;
+  localparam int unsigned AddLatency = 6;
+  localparam int unsigned MulLatency = 5;
+  localparam int unsigned RecipLatency = 16;
+  localparam int unsigned SqrtLatency = 27;
+
+  typedef logic [RegWidth-1:0] reg_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [31:0] f32_t;
+
+  localparam f32_t One = 32'h3f80_0000;
+
+  typedef enum logic [3:0] {
+    OP_NONE,
+    OP_LOAD,
+    OP_OUT,
+    OP_ADD,
+    OP_SUB,
+    OP_MUL,
+    OP_RCP,
+    OP_SQRT,
+    OP_MIN,
+    OP_MAX,
+    OP_LT,
+    OP_LE,
+    OP_SEL,
+    OP_ABS,
+    OP_CLAMP
+  } op_e;
+
+  typedef enum logic [4:0] {
+    SEG_PROLOGUE,
+    SEG_MULTIPLY,
+    SEG_SCREEN,
+    SEG_OVERLAY,
+    SEG_DARKEN,
+    SEG_LIGHTEN,
+    SEG_COLORDODGE,
+    SEG_COLORBURN,
+    SEG_HARDLIGHT,
+    SEG_SOFTLIGHT,
+    SEG_DIFFERENCE,
+    SEG_EXCLUSION,
+    SEG_PREP_HUE,
+    SEG_PREP_SATURATION,
+    SEG_PREP_COLOR,
+    SEG_PREP_LUMINOSITY,
+    SEG_SET_SATURATION,
+    SEG_SET_LUMINOSITY,
+    SEG_EPILOGUE
+  } segment_e;
+
+  // A vector instruction issues once per color channel. Its operands in the
+  // vector range (16 to 63) step with the channel, and the others stay fixed.
+  typedef struct packed {
+    op_e  op;
+    logic vector;
+    logic last;
+    reg_t dst;
+    reg_t a;
+    reg_t b;
+    reg_t c;
+  } instr_t;
+
+  // register map
+  localparam reg_t RegZero = 7'd0;
+  localparam reg_t RegOne = 7'd1;
+  localparam reg_t RegHalf = 7'd2;
+  localparam reg_t RegQuarter = 7'd3;
+  localparam reg_t RegTwo = 7'd4;
+  localparam reg_t RegThree = 7'd5;
+  localparam reg_t RegTwelve = 7'd6;
+  localparam reg_t RegSixteen = 7'd7;
+  localparam reg_t RegLumRed = 7'd8;
+  localparam reg_t RegLumGreen = 7'd9;
+  localparam reg_t RegLumBlue = 7'd10;
+
+  localparam reg_t RegSrc = 7'd16;
+  localparam reg_t RegDst = 7'd19;
+  localparam reg_t RegCs = 7'd22;
+  localparam reg_t RegCd = 7'd25;
+  localparam reg_t RegF = 7'd28;
+  localparam reg_t RegRes = 7'd31;
+  localparam reg_t RegA = 7'd34;
+  localparam reg_t RegB = 7'd37;
+  localparam reg_t RegC = 7'd40;
+  localparam reg_t RegD = 7'd43;
+  localparam reg_t RegG = 7'd46;
+  localparam reg_t RegH = 7'd49;
+  localparam reg_t RegK = 7'd52;
+  localparam int unsigned VectorEnd = 55;
+
+  localparam reg_t RegSrcAlpha = 7'd64;
+  localparam reg_t RegDstAlpha = 7'd65;
+  localparam reg_t RegResAlpha = 7'd66;
+  localparam reg_t RegP0 = 7'd67;
+  localparam reg_t RegP1 = 7'd68;
+  localparam reg_t RegP2 = 7'd69;
+  localparam reg_t RegT0 = 7'd70;
+  localparam int unsigned ScalarEnd = 86;
+
+  function automatic f32_t constant_value(int unsigned index);
+    case (index)
+      1: return 32'h3f80_0000;
+      2: return 32'h3f00_0000;
+      3: return 32'h3e80_0000;
+      4: return 32'h4000_0000;
+      5: return 32'h4040_0000;
+      6: return 32'h4140_0000;
+      7: return 32'h4180_0000;
+      8: return 32'h3e99_999a;
+      9: return 32'h3f17_0a3d;
+      10: return 32'h3de1_47ae;
+      default: return 32'h0000_0000;
+    endcase
+  endfunction
+
+  function automatic logic writable(int unsigned index);
+    return (index >= int'(RegSrc) && index < VectorEnd) ||
+        (index >= int'(RegSrcAlpha) && index < ScalarEnd);
+  endfunction
+
+  function automatic reg_t t(logic [3:0] index);
+    return RegT0 + reg_t'(index);
+  endfunction
+
+  // micro-program
+  function automatic instr_t scalar(op_e op, reg_t dst, reg_t a, reg_t b = RegZero,
+                                    reg_t c = RegZero);
+    return '{op: op, vector: 1'b0, last: 1'b0, dst: dst, a: a, b: b, c: c};
+  endfunction
+
+  function automatic instr_t vector(op_e op, reg_t dst, reg_t a, reg_t b = RegZero,
+                                    reg_t c = RegZero);
+    return '{op: op, vector: 1'b1, last: 1'b0, dst: dst, a: a, b: b, c: c};
+  endfunction
+
+  function automatic instr_t last(instr_t instr);
+    instr_t marked = instr;
+    marked.last = 1'b1;
+    return marked;
+  endfunction
+
+  function automatic instr_t copy(reg_t dst, reg_t a);
+    return vector(OP_SEL, dst, a, RegZero, RegOne);
+  endfunction
+
+  // lum(x) into dst, through t(0) to t(2)
+  function automatic instr_t lum(reg_t dst, reg_t x, int unsigned step);
+    case (step)
+      0: return scalar(OP_MUL, t(0), RegLumRed, x);
+      1: return scalar(OP_MUL, t(1), RegLumGreen, x + 7'd1);
+      2: return scalar(OP_MUL, t(2), RegLumBlue, x + 7'd2);
+      3: return scalar(OP_ADD, t(0), t(0), t(1));
+      default: return scalar(OP_ADD, dst, t(0), t(2));
+    endcase
+  endfunction
+
+  // mn(x) and mx(x) into low and high
+  function automatic instr_t extremes(reg_t low, reg_t high, reg_t x, int unsigned step);
+    case (step)
+      0: return scalar(OP_MIN, low, x, x + 7'd1);
+      1: return scalar(OP_MAX, high, x, x + 7'd1);
+      2: return scalar(OP_MIN, low, low, x + 7'd2);
+      default: return scalar(OP_MAX, high, high, x + 7'd2);
+    endcase
+  endfunction
+
+  function automatic instr_t prologue(offset_t offset);
+    case (offset)
+      0: return scalar(OP_LOAD, RegZero, RegZero);
+      1: return scalar(OP_CLAMP, RegSrcAlpha, RegSrcAlpha);
+      2: return scalar(OP_CLAMP, RegDstAlpha, RegDstAlpha);
+      3: return scalar(OP_RCP, t(3), RegSrcAlpha);
+      4: return scalar(OP_RCP, t(4), RegDstAlpha);
+      5: return vector(OP_CLAMP, RegSrc, RegSrc);
+      6: return vector(OP_CLAMP, RegDst, RegDst);
+      7: return scalar(OP_SUB, t(5), RegOne, RegDstAlpha);
+      8: return scalar(OP_SUB, t(6), RegOne, RegSrcAlpha);
+      9: return scalar(OP_LT, t(7), RegZero, RegSrcAlpha);
+      10: return scalar(OP_LT, t(8), RegZero, RegDstAlpha);
+      11: return scalar(OP_MUL, RegP0, RegSrcAlpha, RegDstAlpha);
+      12: return scalar(OP_MUL, RegP1, RegSrcAlpha, t(5));
+      13: return scalar(OP_MUL, RegP2, RegDstAlpha, t(6));
+      14: return vector(OP_MUL, RegCs, RegSrc, t(3));
+      15: return vector(OP_MUL, RegCd, RegDst, t(4));
+      16: return vector(OP_SEL, RegCs, RegCs, RegZero, t(7));
+      default: return last(vector(OP_SEL, RegCd, RegCd, RegZero, t(8)));
+    endcase
+  endfunction
+
+  function automatic instr_t screen(offset_t offset);
+    case (offset)
+      0: return vector(OP_ADD, RegA, RegCs, RegCd);
+      1: return vector(OP_MUL, RegB, RegCs, RegCd);
+      default: return last(vector(OP_SUB, RegF, RegA, RegB));
+    endcase
+  endfunction
+
+  // overlay and hard light differ only in the operand that picks the branch
+  function automatic instr_t overlay(offset_t offset, reg_t selector);
+    case (offset)
+      0: return vector(OP_MUL, RegA, RegTwo, RegCs);
+      1: return vector(OP_SUB, RegB, RegOne, RegCs);
+      2: return vector(OP_SUB, RegC, RegOne, RegCd);
+      3: return vector(OP_LE, RegK, selector, RegHalf);
+      4: return vector(OP_MUL, RegA, RegA, RegCd);
+      5: return vector(OP_MUL, RegB, RegTwo, RegB);
+      6: return vector(OP_MUL, RegB, RegB, RegC);
+      7: return vector(OP_SUB, RegB, RegOne, RegB);
+      default: return last(vector(OP_SEL, RegF, RegA, RegB, RegK));
+    endcase
+  endfunction
+
+  function automatic instr_t color_dodge(offset_t offset);
+    case (offset)
+      0: return vector(OP_SUB, RegA, RegOne, RegCs);
+      1: return vector(OP_LT, RegB, RegCs, RegOne);
+      2: return vector(OP_LE, RegC, RegCd, RegZero);
+      3: return vector(OP_RCP, RegA, RegA);
+      4: return vector(OP_MUL, RegA, RegCd, RegA);
+      5: return vector(OP_MIN, RegA, RegOne, RegA);
+      6: return vector(OP_SEL, RegA, RegA, RegOne, RegB);
+      default: return last(vector(OP_SEL, RegF, RegZero, RegA, RegC));
+    endcase
+  endfunction
+
+  function automatic instr_t color_burn(offset_t offset);
+    case (offset)
+      0: return vector(OP_RCP, RegA, RegCs);
+      1: return vector(OP_SUB, RegB, RegOne, RegCd);
+      2: return vector(OP_LE, RegC, RegCs, RegZero);
+      3: return vector(OP_LT, RegD, RegCd, RegOne);
+      4: return vector(OP_MUL, RegA, RegB, RegA);
+      5: return vector(OP_MIN, RegA, RegOne, RegA);
+      6: return vector(OP_SUB, RegA, RegOne, RegA);
+      7: return vector(OP_SEL, RegA, RegZero, RegA, RegC);
+      default: return last(vector(OP_SEL, RegF, RegA, RegOne, RegD));
+    endcase
+  endfunction
+
+  // all three branches are evaluated and the last two steps pick one
+  function automatic instr_t soft_light(offset_t offset);
+    case (offset)
+      0: return vector(OP_SQRT, RegH, RegCd);
+      1: return vector(OP_MUL, RegA, RegTwo, RegCs);
+      2: return vector(OP_SUB, RegB, RegOne, RegCd);
+      3: return vector(OP_MUL, RegG, RegSixteen, RegCd);
+      4: return vector(OP_LE, RegK, RegCs, RegHalf);
+      5: return vector(OP_SUB, RegC, RegA, RegOne);
+      6: return vector(OP_SUB, RegA, RegOne, RegA);
+      7: return vector(OP_SUB, RegG, RegG, RegTwelve);
+      8: return vector(OP_MUL, RegA, RegA, RegCd);
+      9: return vector(OP_MUL, RegD, RegC, RegCd);
+      10: return vector(OP_MUL, RegG, RegG, RegCd);
+      11: return vector(OP_MUL, RegA, RegA, RegB);
+      12: return vector(OP_ADD, RegG, RegG, RegThree);
+      13: return vector(OP_SUB, RegA, RegCd, RegA);
+      14: return vector(OP_MUL, RegD, RegD, RegG);
+      15: return vector(OP_ADD, RegD, RegCd, RegD);
+      16: return vector(OP_SUB, RegH, RegH, RegCd);
+      17: return vector(OP_MUL, RegH, RegC, RegH);
+      18: return vector(OP_ADD, RegH, RegCd, RegH);
+      19: return vector(OP_LE, RegB, RegCd, RegQuarter);
+      20: return vector(OP_SEL, RegH, RegD, RegH, RegB);
+      default: return last(vector(OP_SEL, RegF, RegA, RegH, RegK));
+    endcase
+  endfunction
+
+  function automatic instr_t exclusion(offset_t offset);
+    case (offset)
+      0: return vector(OP_ADD, RegA, RegCs, RegCd);
+      1: return vector(OP_MUL, RegB, RegTwo, RegCs);
+      2: return vector(OP_MUL, RegB, RegB, RegCd);
+      default: return last(vector(OP_SUB, RegF, RegA, RegB));
+    endcase
+  endfunction
+
+  // The HSL equations copy the color to adjust into F, then take the target
+  // saturation into t(11) and the target luminosity into t(12).
+  function automatic instr_t prepare(offset_t offset, reg_t color, reg_t saturation,
+                                     reg_t luminosity, logic with_saturation);
+    if (offset == 0) begin
+      return copy(RegF, color);
+    end
+    if (with_saturation && offset < 6) begin
+      if (offset == 5) begin
+        return scalar(OP_SUB, t(11), t(10), t(9));
+      end
+      return extremes(t(9), t(10), saturation, int'(offset) - 1);
+    end
+    if (offset == (with_saturation ? 10 : 5)) begin
+      return last(lum(t(12), luminosity, 4));
+    end
+    return lum(t(12), luminosity, int'(offset) - (with_saturation ? 6 : 1));
+  endfunction
+
+  function automatic instr_t set_saturation(offset_t offset);
+    if (offset < 4) begin
+      return extremes(t(13), t(14), RegF, int'(offset));
+    end
+    case (offset)
+      4: return scalar(OP_SUB, t(14), t(14), t(13));
+      5: return scalar(OP_LT, t(15), RegZero, t(14));
+      6: return scalar(OP_RCP, t(14), t(14));
+      7: return vector(OP_SUB, RegA, RegF, t(13));
+      8: return vector(OP_MUL, RegA, RegA, t(11));
+      9: return vector(OP_MUL, RegA, RegA, t(14));
+      default: return last(vector(OP_SEL, RegF, RegA, RegZero, t(15)));
+    endcase
+  endfunction
+
+  // setlum, then clipcolor with l in t(9), lo in t(10) and hi in t(11)
+  function automatic instr_t set_luminosity(offset_t offset);
+    if (offset < 5) begin
+      return lum(t(13), RegF, int'(offset));
+    end
+    if (offset >= 7 && offset < 12) begin
+      return lum(t(9), RegF, int'(offset) - 7);
+    end
+    if (offset >= 12 && offset < 16) begin
+      return extremes(t(10), t(11), RegF, int'(offset) - 12);
+    end
+    case (offset)
+      5: return scalar(OP_SUB, t(13), t(12), t(13));
+      6: return vector(OP_ADD, RegF, RegF, t(13));
+      16: return scalar(OP_LT, t(14), t(10), RegZero);
+      17: return scalar(OP_LT, t(15), RegOne, t(11));
+      18: return scalar(OP_SUB, t(10), t(9), t(10));
+      19: return scalar(OP_SUB, t(11), t(11), t(9));
+      20: return scalar(OP_SUB, t(12), RegOne, t(9));
+      21: return scalar(OP_RCP, t(10), t(10));
+      22: return scalar(OP_RCP, t(11), t(11));
+      23: return vector(OP_SUB, RegA, RegF, t(9));
+      24: return vector(OP_MUL, RegA, RegA, t(9));
+      25: return vector(OP_MUL, RegA, RegA, t(10));
+      26: return vector(OP_ADD, RegA, t(9), RegA);
+      27: return vector(OP_SEL, RegF, RegA, RegF, t(14));
+      28: return vector(OP_SUB, RegB, RegF, t(9));
+      29: return vector(OP_MUL, RegB, RegB, t(12));
+      30: return vector(OP_MUL, RegB, RegB, t(11));
+      31: return vector(OP_ADD, RegB, t(9), RegB);
+      default: return last(vector(OP_SEL, RegF, RegB, RegF, t(15)));
+    endcase
+  endfunction
+
+  function automatic instr_t epilogue(offset_t offset);
+    case (offset)
+      0: return vector(OP_MUL, RegF, RegF, RegP0);
+      1: return vector(OP_MUL, RegCs, RegCs, RegP1);
+      2: return vector(OP_MUL, RegCd, RegCd, RegP2);
+      3: return scalar(OP_ADD, RegP1, RegP0, RegP1);
+      4: return vector(OP_ADD, RegF, RegF, RegCs);
+      5: return scalar(OP_ADD, RegResAlpha, RegP1, RegP2);
+      6: return vector(OP_ADD, RegRes, RegF, RegCd);
+      default: return last(scalar(OP_OUT, RegZero, RegZero));
+    endcase
+  endfunction
+
+  function automatic instr_t fetch(segment_e segment, offset_t offset);
+    case (segment)
+      SEG_PROLOGUE: return prologue(offset);
+      SEG_MULTIPLY: return last(vector(OP_MUL, RegF, RegCs, RegCd));
+      SEG_SCREEN: return screen(offset);
+      SEG_OVERLAY: return overlay(offset, RegCd);
+      SEG_DARKEN: return last(vector(OP_MIN, RegF, RegCs, RegCd));
+      SEG_LIGHTEN: return last(vector(OP_MAX, RegF, RegCs, RegCd));
+      SEG_COLORDODGE: return color_dodge(offset);
+      SEG_COLORBURN: return color_burn(offset);
+      SEG_HARDLIGHT: return overlay(offset, RegCs);
+      SEG_SOFTLIGHT: return soft_light(offset);
+      SEG_DIFFERENCE:
+      return offset == 0 ? vector(OP_SUB, RegA, RegCd, RegCs) : last(vector(OP_ABS, RegF, RegA));
+      SEG_EXCLUSION: return exclusion(offset);
+      SEG_PREP_HUE: return prepare(offset, RegCs, RegCd, RegCd, 1'b1);
+      SEG_PREP_SATURATION: return prepare(offset, RegCd, RegCs, RegCd, 1'b1);
+      SEG_PREP_COLOR: return prepare(offset, RegCs, RegCs, RegCd, 1'b0);
+      SEG_PREP_LUMINOSITY: return prepare(offset, RegCd, RegCd, RegCs, 1'b0);
+      SEG_SET_SATURATION: return set_saturation(offset);
+      SEG_SET_LUMINOSITY: return set_luminosity(offset);
+      default: return epilogue(offset);
+    endcase
+  endfunction
+
+  // Codes outside the advanced range run the multiply program.
+  function automatic segment_e body(fsn_blend_eq_e equation);
+    case (equation)
+      BLEND_SCREEN: return SEG_SCREEN;
+      BLEND_OVERLAY: return SEG_OVERLAY;
+      BLEND_DARKEN: return SEG_DARKEN;
+      BLEND_LIGHTEN: return SEG_LIGHTEN;
+      BLEND_COLORDODGE: return SEG_COLORDODGE;
+      BLEND_COLORBURN: return SEG_COLORBURN;
+      BLEND_HARDLIGHT: return SEG_HARDLIGHT;
+      BLEND_SOFTLIGHT: return SEG_SOFTLIGHT;
+      BLEND_DIFFERENCE: return SEG_DIFFERENCE;
+      BLEND_EXCLUSION: return SEG_EXCLUSION;
+      BLEND_HSL_HUE: return SEG_PREP_HUE;
+      BLEND_HSL_SATURATION: return SEG_PREP_SATURATION;
+      BLEND_HSL_COLOR: return SEG_PREP_COLOR;
+      BLEND_HSL_LUMINOSITY: return SEG_PREP_LUMINOSITY;
+      default: return SEG_MULTIPLY;
+    endcase
+  endfunction
+
+  function automatic segment_e next_segment(segment_e segment, fsn_blend_eq_e equation);
+    case (segment)
+      SEG_PROLOGUE: return body(equation);
+      SEG_PREP_HUE, SEG_PREP_SATURATION: return SEG_SET_SATURATION;
+      SEG_PREP_COLOR, SEG_PREP_LUMINOSITY, SEG_SET_SATURATION: return SEG_SET_LUMINOSITY;
+      SEG_EPILOGUE: return SEG_PROLOGUE;
+      default: return SEG_EPILOGUE;
+    endcase
+  endfunction
+
+  function automatic reg_t lane_register(reg_t index, logic per_lane, logic [1:0] lane);
+    if (per_lane && index >= RegSrc && index < reg_t'(VectorEnd)) begin
+      return index + reg_t'(lane);
+    end
+    return index;
+  endfunction
+
+  function automatic logic is_nan(logic [30:0] magnitude);
+    return (magnitude[30:23] == 8'hff) && (magnitude[22:0] != '0);
+  endfunction
+
+  function automatic logic less(f32_t a, f32_t b);
+    if (is_nan(a[30:0]) || is_nan(b[30:0]) || (a[30:0] == '0 && b[30:0] == '0)) begin
+      return 1'b0;
+    end
+    if (a[31] != b[31]) begin
+      return a[31];
+    end
+    return a[31] ? (a[30:0] > b[30:0]) : (a[30:0] < b[30:0]);
+  endfunction
+
+  // start-up
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // sequencer
+  segment_e segment_q;
+  offset_t offset_q;
+  logic [1:0] lane_q;
+  fsn_blend_eq_e equation_q;
+  instr_t current;
+  reg_t current_dst;
+  reg_t current_a;
+  reg_t current_b;
+  reg_t current_c;
+
+  assign current = fetch(segment_q, offset_q);
+  assign current_dst = lane_register(current.dst, current.vector, lane_q);
+  assign current_a = lane_register(current.a, current.vector, lane_q);
+  assign current_b = lane_register(current.b, current.vector, lane_q);
+  assign current_c = lane_register(current.c, current.vector, lane_q);
+
+  // scoreboard
+  logic [RegCount-1:0] pending_q;
+  logic capture_pending_q;
+  logic load_blocked;
+  logic result_blocked;
+  logic hazard;
+  logic issue;
+  logic advance;
+  logic writes_result;
+
+  assign load_blocked = pending_q[RegSrcAlpha] || pending_q[RegDstAlpha] ||
+      (pending_q[RegSrc+:3] != '0) || (pending_q[RegDst+:3] != '0);
+  assign writes_result = (current_dst >= RegRes && current_dst < RegRes + 7'd3) || (current_dst == RegResAlpha);
+  assign result_blocked = capture_pending_q && (writes_result || current.op == OP_OUT);
+  assign hazard = pending_q[current_a] || pending_q[current_b] || pending_q[current_c] || pending_q[current_dst];
+
+  always_comb begin
+    issue = started_q && !hazard && !result_blocked;
+    if (current.op == OP_LOAD) begin
+      issue = issue && req_valid_i && !load_blocked;
+    end
+  end
+
+  assign req_ready_o = started_q && (current.op == OP_LOAD) && !hazard && !load_blocked;
+  assign advance = issue && (!current.vector || lane_q == 2'd2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_q  <= SEG_PROLOGUE;
+      offset_q   <= '0;
+      lane_q     <= '0;
+      equation_q <= BLEND_MULTIPLY;
+    end else begin
+      if (issue && current.op == OP_LOAD) begin
+        equation_q <= req_equation_i;
+      end
+      if (issue && current.vector) begin
+        lane_q <= (lane_q == 2'd2) ? 2'd0 : lane_q + 2'd1;
+      end
+      if (advance) begin
+        if (current.last) begin
+          segment_q <= next_segment(segment_q, equation_q);
+          offset_q  <= '0;
+        end else begin
+          offset_q <= offset_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // issue to the units
+  logic add_valid_q;
+  logic mul_valid_q;
+  logic recip_valid_q;
+  logic sqrt_valid_q;
+  logic logic_valid_q;
+  op_e op_q;
+  reg_t dst_q;
+  f32_t operand_a_q;
+  f32_t operand_b_q;
+  f32_t operand_c_q;
+  f32_t regs[RegCount];
+  logic writes_register;
+
+  assign writes_register = !(current.op inside {OP_NONE, OP_LOAD, OP_OUT});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_valid_q   <= 1'b0;
+      mul_valid_q   <= 1'b0;
+      recip_valid_q <= 1'b0;
+      sqrt_valid_q  <= 1'b0;
+      logic_valid_q <= 1'b0;
+    end else begin
+      add_valid_q <= issue && (current.op inside {OP_ADD, OP_SUB});
+      mul_valid_q <= issue && (current.op == OP_MUL);
+      recip_valid_q <= issue && (current.op == OP_RCP);
+      sqrt_valid_q <= issue && (current.op == OP_SQRT);
+      logic_valid_q <= issue && (current.op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS,
+                                                  OP_CLAMP});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_q <= current.op;
+    dst_q <= current_dst;
+    operand_a_q <= regs[current_a];
+    operand_b_q <= regs[current_b];
+    operand_c_q <= regs[current_c];
+  end
+
+  // compare and select unit, written back in the cycle after issue
+  f32_t logic_result;
+
+  always_comb begin
+    unique case (op_q)
+      OP_MIN: logic_result = less(operand_b_q, operand_a_q) ? operand_b_q : operand_a_q;
+      OP_MAX: logic_result = less(operand_a_q, operand_b_q) ? operand_b_q : operand_a_q;
+      OP_LT: logic_result = f32_t'(less(operand_a_q, operand_b_q));
+      OP_LE:
+      logic_result = f32_t'(!is_nan(operand_a_q[30:0]) && !is_nan(operand_b_q[30:0]) &&
+                            !less(operand_b_q, operand_a_q));
+      OP_SEL: logic_result = (operand_c_q != '0) ? operand_a_q : operand_b_q;
+      OP_ABS: logic_result = {1'b0, operand_a_q[30:0]};
+      default: begin
+        if (is_nan(operand_a_q[30:0]) || operand_a_q[31]) begin
+          logic_result = '0;
+        end else if (less(One, operand_a_q)) begin
+          logic_result = One;
+        end else begin
+          logic_result = operand_a_q;
+        end
+      end
+    endcase
+  end
+
+  // arithmetic units and their destination pipes
+  logic add_valid;
+  logic mul_valid;
+  logic recip_valid;
+  logic sqrt_valid;
+  f32_t add_result;
+  f32_t mul_result;
+  f32_t recip_result;
+  f32_t sqrt_result;
+  reg_t add_dst[AddLatency];
+  reg_t mul_dst[MulLatency];
+  reg_t recip_dst[RecipLatency];
+  reg_t sqrt_dst[SqrtLatency];
+
+  fsn_f32_add u_add (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (add_valid_q),
+      .a_i     (operand_a_q),
+      .b_i     (operand_b_q),
+      .sub_i   (op_q == OP_SUB),
+      .valid_o (add_valid),
+      .result_o(add_result)
+  );
+
+  fsn_f32_mul u_mul (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (mul_valid_q),
+      .a_i     (operand_a_q),
+      .b_i     (operand_b_q),
+      .valid_o (mul_valid),
+      .result_o(mul_result)
+  );
+
+  fsn_f32_recip u_recip (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (recip_valid_q),
+      .x_i     (operand_a_q),
+      .valid_o (recip_valid),
+      .result_o(recip_result)
+  );
+
+  fsn_f32_sqrt u_sqrt (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (sqrt_valid_q),
+      .x_i     (operand_a_q),
+      .valid_o (sqrt_valid),
+      .result_o(sqrt_result)
+  );
+
+  always_ff @(posedge clk_i) begin
+    add_dst[0]   <= dst_q;
+    mul_dst[0]   <= dst_q;
+    recip_dst[0] <= dst_q;
+    sqrt_dst[0]  <= dst_q;
+    for (int i = 1; i < AddLatency; i++) begin
+      add_dst[i] <= add_dst[i-1];
+    end
+    for (int i = 1; i < MulLatency; i++) begin
+      mul_dst[i] <= mul_dst[i-1];
+    end
+    for (int i = 1; i < RecipLatency; i++) begin
+      recip_dst[i] <= recip_dst[i-1];
+    end
+    for (int i = 1; i < SqrtLatency; i++) begin
+      sqrt_dst[i] <= sqrt_dst[i-1];
+    end
+  end
+
+  // register file
+  logic load;
+
+  assign load = issue && (current.op == OP_LOAD);
+
+  for (genvar r = 0; r < RegCount; r++) begin : g_reg
+    if (writable(r)) begin : g_writable
+      logic [5:0] write;
+      f32_t load_value;
+      logic pending_set;
+      logic pending_clear;
+
+      if (r == int'(RegSrcAlpha)) begin : g_src_alpha
+        assign load_value = req_source_i[3];
+      end else if (r == int'(RegDstAlpha)) begin : g_dst_alpha
+        assign load_value = req_destination_i[3];
+      end else if (r >= int'(RegSrc) && r < int'(RegSrc) + 3) begin : g_src
+        assign load_value = req_source_i[r-int'(RegSrc)];
+      end else if (r >= int'(RegDst) && r < int'(RegDst) + 3) begin : g_dst
+        assign load_value = req_destination_i[r-int'(RegDst)];
+      end else begin : g_no_load
+        assign load_value = '0;
+      end
+
+      assign write[0] = load && (r == int'(RegSrcAlpha) || r == int'(RegDstAlpha) ||
+                                 (r >= int'(RegSrc) && r < int'(RegDst) + 3));
+      assign write[1] = logic_valid_q && (dst_q == reg_t'(r));
+      assign write[2] = add_valid && (add_dst[AddLatency-1] == reg_t'(r));
+      assign write[3] = mul_valid && (mul_dst[MulLatency-1] == reg_t'(r));
+      assign write[4] = recip_valid && (recip_dst[RecipLatency-1] == reg_t'(r));
+      assign write[5] = sqrt_valid && (sqrt_dst[SqrtLatency-1] == reg_t'(r));
+
+      always_ff @(posedge clk_i) begin
+        unique case (1'b1)
+          write[0]: regs[r] <= load_value;
+          write[1]: regs[r] <= logic_result;
+          write[2]: regs[r] <= add_result;
+          write[3]: regs[r] <= mul_result;
+          write[4]: regs[r] <= recip_result;
+          write[5]: regs[r] <= sqrt_result;
+          default:  ;
+        endcase
+      end
+
+      assign pending_set   = issue && writes_register && (current_dst == reg_t'(r));
+      assign pending_clear = write[5:1] != '0;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pending_q[r] <= 1'b0;
+        end else if (pending_set) begin
+          pending_q[r] <= 1'b1;
+        end else if (pending_clear) begin
+          pending_q[r] <= 1'b0;
+        end
+      end
+
+      // one writer per register and cycle, and only to a register that waits for it
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       pending_clear |-> pending_q[r] && !pending_set);
+    end else begin : g_constant
+      assign regs[r] = constant_value(r);
+      assign pending_q[r] = 1'b0;
+    end
+  end
+
+  // response capture once all four result registers are written
+  typedef logic [3:0][31:0] color_t;
+
+  logic   capture;
+  logic   fifo_ready;
+  color_t capture_color;
+
+  assign capture = capture_pending_q && fifo_ready && !pending_q[RegResAlpha] &&
+      (pending_q[RegRes+:3] == '0);
+  assign capture_color = {regs[RegResAlpha], regs[RegRes+7'd2], regs[RegRes+7'd1], regs[RegRes]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_pending_q <= 1'b0;
+    end else if (issue && current.op == OP_OUT) begin
+      capture_pending_q <= 1'b1;
+    end else if (capture) begin
+      capture_pending_q <= 1'b0;
+    end
+  end
+
+  fsn_fifo #(
+      .data_t(color_t),
+      .DEPTH (2)
+  ) u_response (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (capture),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (capture_color),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_color_o),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_i && req_ready_o |-> req_equation_i >= BLEND_MULTIPLY &&
+                   req_equation_i <= BLEND_HSL_LUMINOSITY);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_i && req_ready_o |-> !$isunknown(
+      {req_source_i, req_destination_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_equation_i
+  ) && $stable(
+      req_source_i
+  ) && $stable(
+      req_destination_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+      rsp_color_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) current.op != OP_NONE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> !$isunknown(capture_color));
+
+endmodule
