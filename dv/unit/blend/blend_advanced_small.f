@@ -1,0 +1,2 @@
++define+TB_SMALL
+-f dv/unit/blend/blend_advanced_large.f

@@ -1,0 +1,10 @@
+# advanced blend equations against the reference model
+TESTS += blend_advanced_large blend_advanced_small
+
+blend_advanced_large_F := dv/unit/blend/blend_advanced_large.f
+blend_advanced_large_TOP := tb_cbe_advanced
+blend_advanced_large_ARGS := +name=blend_advanced_large
+
+blend_advanced_small_F := dv/unit/blend/blend_advanced_small.f
+blend_advanced_small_TOP := tb_cbe_advanced
+blend_advanced_small_ARGS := +name=blend_advanced_small
