@@ -43,8 +43,7 @@ module fsn_cbe_advanced
     OP_LT,
     OP_LE,
     OP_SEL,
-    OP_ABS,
-    OP_CLAMP
+    OP_ABS
   } op_e;
 
   typedef enum logic [4:0] {
@@ -185,25 +184,22 @@ module fsn_cbe_advanced
     endcase
   endfunction
 
+  // the load step clamps the operands on their way in
   function automatic instr_t prologue(offset_t offset);
     case (offset)
       0: return scalar(OP_LOAD, RegZero, RegZero);
-      1: return scalar(OP_CLAMP, RegSrcAlpha, RegSrcAlpha);
-      2: return scalar(OP_CLAMP, RegDstAlpha, RegDstAlpha);
-      3: return scalar(OP_RCP, t(3), RegSrcAlpha);
-      4: return scalar(OP_RCP, t(4), RegDstAlpha);
-      5: return vector(OP_CLAMP, RegSrc, RegSrc);
-      6: return vector(OP_CLAMP, RegDst, RegDst);
-      7: return scalar(OP_SUB, t(5), RegOne, RegDstAlpha);
-      8: return scalar(OP_SUB, t(6), RegOne, RegSrcAlpha);
-      9: return scalar(OP_LT, t(7), RegZero, RegSrcAlpha);
-      10: return scalar(OP_LT, t(8), RegZero, RegDstAlpha);
-      11: return scalar(OP_MUL, RegP0, RegSrcAlpha, RegDstAlpha);
-      12: return scalar(OP_MUL, RegP1, RegSrcAlpha, t(5));
-      13: return scalar(OP_MUL, RegP2, RegDstAlpha, t(6));
-      14: return vector(OP_MUL, RegCs, RegSrc, t(3));
-      15: return vector(OP_MUL, RegCd, RegDst, t(4));
-      16: return vector(OP_SEL, RegCs, RegCs, RegZero, t(7));
+      1: return scalar(OP_RCP, t(3), RegSrcAlpha);
+      2: return scalar(OP_RCP, t(4), RegDstAlpha);
+      3: return scalar(OP_SUB, t(5), RegOne, RegDstAlpha);
+      4: return scalar(OP_SUB, t(6), RegOne, RegSrcAlpha);
+      5: return scalar(OP_LT, t(7), RegZero, RegSrcAlpha);
+      6: return scalar(OP_LT, t(8), RegZero, RegDstAlpha);
+      7: return scalar(OP_MUL, RegP0, RegSrcAlpha, RegDstAlpha);
+      8: return scalar(OP_MUL, RegP1, RegSrcAlpha, t(5));
+      9: return scalar(OP_MUL, RegP2, RegDstAlpha, t(6));
+      10: return vector(OP_MUL, RegCs, RegSrc, t(3));
+      11: return vector(OP_MUL, RegCd, RegDst, t(4));
+      12: return vector(OP_SEL, RegCs, RegCs, RegZero, t(7));
       default: return last(vector(OP_SEL, RegCd, RegCd, RegZero, t(8)));
     endcase
   endfunction
@@ -443,6 +439,14 @@ module fsn_cbe_advanced
     return (magnitude[30:23] == 8'hff) && (magnitude[22:0] != '0);
   endfunction
 
+  // NaN and negative values, -0.0 included, become +0.0
+  function automatic f32_t clamp(f32_t value);
+    if (is_nan(value[30:0]) || value[31]) begin
+      return '0;
+    end
+    return (value[30:0] > One[30:0]) ? One : value;
+  endfunction
+
   function automatic logic less(f32_t a, f32_t b);
     if (is_nan(a[30:0]) || is_nan(b[30:0]) || (a[30:0] == '0 && b[30:0] == '0)) begin
       return 1'b0;
@@ -485,6 +489,8 @@ module fsn_cbe_advanced
   logic [RegCount-1:0] pending_q;
   logic capture_pending_q;
   logic load_blocked;
+  logic at_load;
+  logic load;
   logic result_blocked;
   logic hazard;
   logic issue;
@@ -497,14 +503,12 @@ module fsn_cbe_advanced
   assign result_blocked = capture_pending_q && (writes_result || current.op == OP_OUT);
   assign hazard = pending_q[current_a] || pending_q[current_b] || pending_q[current_c] || pending_q[current_dst];
 
-  always_comb begin
-    issue = started_q && !hazard && !result_blocked;
-    if (current.op == OP_LOAD) begin
-      issue = issue && req_valid_i && !load_blocked;
-    end
-  end
-
-  assign req_ready_o = started_q && (current.op == OP_LOAD) && !hazard && !load_blocked;
+  // The load step reads no register, so its readiness skips the program fetch
+  // and the hazard check to keep req_ready_o early in the cycle.
+  assign at_load = (segment_q == SEG_PROLOGUE) && (offset_q == '0);
+  assign req_ready_o = started_q && at_load && !load_blocked;
+  assign load = issue && at_load;
+  assign issue = at_load ? req_valid_i && req_ready_o : started_q && !hazard && !result_blocked;
   assign advance = issue && (!current.vector || lane_q == 2'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,7 +518,7 @@ module fsn_cbe_advanced
       lane_q     <= '0;
       equation_q <= BLEND_MULTIPLY;
     end else begin
-      if (issue && current.op == OP_LOAD) begin
+      if (load) begin
         equation_q <= req_equation_i;
       end
       if (issue && current.vector) begin
@@ -555,12 +559,11 @@ module fsn_cbe_advanced
       sqrt_valid_q  <= 1'b0;
       logic_valid_q <= 1'b0;
     end else begin
-      add_valid_q <= issue && (current.op inside {OP_ADD, OP_SUB});
-      mul_valid_q <= issue && (current.op == OP_MUL);
+      add_valid_q   <= issue && (current.op inside {OP_ADD, OP_SUB});
+      mul_valid_q   <= issue && (current.op == OP_MUL);
       recip_valid_q <= issue && (current.op == OP_RCP);
-      sqrt_valid_q <= issue && (current.op == OP_SQRT);
-      logic_valid_q <= issue && (current.op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS,
-                                                  OP_CLAMP});
+      sqrt_valid_q  <= issue && (current.op == OP_SQRT);
+      logic_valid_q <= issue && (current.op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS});
     end
   end
 
@@ -584,16 +587,7 @@ module fsn_cbe_advanced
       logic_result = f32_t'(!is_nan(operand_a_q[30:0]) && !is_nan(operand_b_q[30:0]) &&
                             !less(operand_b_q, operand_a_q));
       OP_SEL: logic_result = (operand_c_q != '0) ? operand_a_q : operand_b_q;
-      OP_ABS: logic_result = {1'b0, operand_a_q[30:0]};
-      default: begin
-        if (is_nan(operand_a_q[30:0]) || operand_a_q[31]) begin
-          logic_result = '0;
-        end else if (less(One, operand_a_q)) begin
-          logic_result = One;
-        end else begin
-          logic_result = operand_a_q;
-        end
-      end
+      default: logic_result = {1'b0, operand_a_q[30:0]};
     endcase
   end
 
@@ -670,9 +664,6 @@ module fsn_cbe_advanced
   end
 
   // register file
-  logic load;
-
-  assign load = issue && (current.op == OP_LOAD);
 
   for (genvar r = 0; r < RegCount; r++) begin : g_reg
     if (writable(r)) begin : g_writable
@@ -682,13 +673,13 @@ module fsn_cbe_advanced
       logic pending_clear;
 
       if (r == int'(RegSrcAlpha)) begin : g_src_alpha
-        assign load_value = req_source_i[3];
+        assign load_value = clamp(req_source_i[3]);
       end else if (r == int'(RegDstAlpha)) begin : g_dst_alpha
-        assign load_value = req_destination_i[3];
+        assign load_value = clamp(req_destination_i[3]);
       end else if (r >= int'(RegSrc) && r < int'(RegSrc) + 3) begin : g_src
-        assign load_value = req_source_i[r-int'(RegSrc)];
+        assign load_value = clamp(req_source_i[r-int'(RegSrc)]);
       end else if (r >= int'(RegDst) && r < int'(RegDst) + 3) begin : g_dst
-        assign load_value = req_destination_i[r-int'(RegDst)];
+        assign load_value = clamp(req_destination_i[r-int'(RegDst)]);
       end else begin : g_no_load
         assign load_value = '0;
       end
@@ -776,6 +767,7 @@ module fsn_cbe_advanced
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) at_load == (current.op == OP_LOAD));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_i && req_ready_o |-> req_equation_i >= BLEND_MULTIPLY &&
                    req_equation_i <= BLEND_HSL_LUMINOSITY);
