@@ -468,69 +468,139 @@ module fsn_cbe_advanced
     end
   end
 
-  // sequencer
-  segment_e segment_q;
-  offset_t offset_q;
-  logic [1:0] lane_q;
-  fsn_blend_eq_e equation_q;
-  instr_t current;
-  reg_t current_dst;
-  reg_t current_a;
-  reg_t current_b;
-  reg_t current_c;
+  // contexts
+  // Each context holds one sample. Samples are loaded into the contexts in
+  // turn and leave in the same turn, and the context that is next to load
+  // holds the oldest sample, so it issues first.
+  localparam int unsigned Contexts = (CFG.lanes > 1) ? 2 : 1;
+  localparam int unsigned IndexWidth = RegWidth + 1;
+  localparam int unsigned IndexCount = 2 ** IndexWidth;
 
-  assign current = fetch(segment_q, offset_q);
-  assign current_dst = lane_register(current.dst, current.vector, lane_q);
-  assign current_a = lane_register(current.a, current.vector, lane_q);
-  assign current_b = lane_register(current.b, current.vector, lane_q);
-  assign current_c = lane_register(current.c, current.vector, lane_q);
+  typedef logic [IndexWidth-1:0] index_t;
 
-  // scoreboard
-  logic [RegCount-1:0] pending_q;
-  logic capture_pending_q;
-  logic load_blocked;
-  logic at_load;
-  logic load;
-  logic result_blocked;
-  logic hazard;
+  segment_e segment_q[Contexts];
+  offset_t offset_q[Contexts];
+  logic [1:0] lane_q[Contexts];
+  fsn_blend_eq_e equation_q[Contexts];
+  instr_t fetched[Contexts];
+  index_t dst_index[Contexts];
+  index_t a_index[Contexts];
+  index_t b_index[Contexts];
+  index_t c_index[Contexts];
+  logic [Contexts-1:0] at_load;
+  logic [Contexts-1:0] load_blocked;
+  logic [Contexts-1:0] ready;
+  logic [Contexts-1:0] capture_pending_q;
+  logic [IndexCount-1:0] pending_q;
+  logic load_context_q;
+  logic capture_context_q;
+  logic chosen;
   logic issue;
-  logic advance;
-  logic writes_result;
+  logic load;
+  logic capture;
+  op_e current_op;
+  index_t current_dst;
+  index_t current_a;
+  index_t current_b;
+  index_t current_c;
 
-  assign load_blocked = pending_q[RegSrcAlpha] || pending_q[RegDstAlpha] ||
-      (pending_q[RegSrc+:3] != '0) || (pending_q[RegDst+:3] != '0);
-  assign writes_result = (current_dst >= RegRes && current_dst < RegRes + 7'd3) || (current_dst == RegResAlpha);
-  assign result_blocked = capture_pending_q && (writes_result || current.op == OP_OUT);
-  assign hazard = pending_q[current_a] || pending_q[current_b] || pending_q[current_c] || pending_q[current_dst];
+  for (genvar c = 0; c < Contexts; c++) begin : g_context
+    reg_t dst_register;
+    logic [RegCount-1:0] context_pending;
+    logic writes_result;
+    logic result_blocked;
+    logic hazard;
+    logic granted;
+    logic advance;
 
+    assign fetched[c] = fetch(segment_q[c], offset_q[c]);
+    assign dst_register = lane_register(fetched[c].dst, fetched[c].vector, lane_q[c]);
+    assign dst_index[c] = {1'(c), dst_register};
+    assign a_index[c] = {1'(c), lane_register(fetched[c].a, fetched[c].vector, lane_q[c])};
+    assign b_index[c] = {1'(c), lane_register(fetched[c].b, fetched[c].vector, lane_q[c])};
+    assign c_index[c] = {1'(c), lane_register(fetched[c].c, fetched[c].vector, lane_q[c])};
+
+    // scoreboard
+    assign context_pending = pending_q[c*RegCount+:RegCount];
+    assign at_load[c] = (segment_q[c] == SEG_PROLOGUE) && (offset_q[c] == '0);
+    assign load_blocked[c] = context_pending[RegSrcAlpha] || context_pending[RegDstAlpha] ||
+        (context_pending[RegSrc+:3] != '0) || (context_pending[RegDst+:3] != '0);
+    assign writes_result = (dst_register >= RegRes && dst_register < RegRes + 7'd3) ||
+        (dst_register == RegResAlpha);
+    assign result_blocked = capture_pending_q[c] && (writes_result || fetched[c].op == OP_OUT);
+    assign hazard = pending_q[a_index[c]] || pending_q[b_index[c]] || pending_q[c_index[c]] ||
+        pending_q[dst_index[c]];
+    assign ready[c] = at_load[c] ? (load_context_q == 1'(c)) && req_valid_i && req_ready_o :
+        started_q && !hazard && !result_blocked;
+
+    // sequencer
+    assign granted = issue && (chosen == 1'(c));
+    assign advance = granted && (!fetched[c].vector || lane_q[c] == 2'd2);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        segment_q[c] <= SEG_PROLOGUE;
+        offset_q[c] <= '0;
+        lane_q[c] <= '0;
+        equation_q[c] <= BLEND_MULTIPLY;
+        capture_pending_q[c] <= 1'b0;
+      end else begin
+        if (granted && at_load[c]) begin
+          equation_q[c] <= req_equation_i;
+        end
+        if (granted && fetched[c].vector) begin
+          lane_q[c] <= (lane_q[c] == 2'd2) ? 2'd0 : lane_q[c] + 2'd1;
+        end
+        if (advance) begin
+          if (fetched[c].last) begin
+            segment_q[c] <= next_segment(segment_q[c], equation_q[c]);
+            offset_q[c]  <= '0;
+          end else begin
+            offset_q[c] <= offset_q[c] + 1'b1;
+          end
+        end
+        if (granted && fetched[c].op == OP_OUT) begin
+          capture_pending_q[c] <= 1'b1;
+        end else if (capture && capture_context_q == 1'(c)) begin
+          capture_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) at_load[c] == (fetched[c].op == OP_LOAD));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fetched[c].op != OP_NONE);
+  end
+
+  // issue choice, the oldest sample first
   // The load step reads no register, so its readiness skips the program fetch
   // and the hazard check to keep req_ready_o early in the cycle.
-  assign at_load = (segment_q == SEG_PROLOGUE) && (offset_q == '0);
-  assign req_ready_o = started_q && at_load && !load_blocked;
-  assign load = issue && at_load;
-  assign issue = at_load ? req_valid_i && req_ready_o : started_q && !hazard && !result_blocked;
-  assign advance = issue && (!current.vector || lane_q == 2'd2);
+  assign req_ready_o = started_q && at_load[load_context_q] && !load_blocked[load_context_q];
+
+  if (Contexts == 1) begin : g_one
+    assign chosen = 1'b0;
+    assign issue  = ready[0];
+  end else begin : g_two
+    assign chosen = ready[load_context_q] ? load_context_q : !load_context_q;
+    assign issue  = ready != '0;
+  end
+
+  assign load = issue && at_load[chosen];
+  assign current_op = fetched[chosen].op;
+  assign current_dst = dst_index[chosen];
+  assign current_a = a_index[chosen];
+  assign current_b = b_index[chosen];
+  assign current_c = c_index[chosen];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      segment_q  <= SEG_PROLOGUE;
-      offset_q   <= '0;
-      lane_q     <= '0;
-      equation_q <= BLEND_MULTIPLY;
+      load_context_q <= 1'b0;
+      capture_context_q <= 1'b0;
     end else begin
-      if (load) begin
-        equation_q <= req_equation_i;
+      if (load && Contexts > 1) begin
+        load_context_q <= !load_context_q;
       end
-      if (issue && current.vector) begin
-        lane_q <= (lane_q == 2'd2) ? 2'd0 : lane_q + 2'd1;
-      end
-      if (advance) begin
-        if (current.last) begin
-          segment_q <= next_segment(segment_q, equation_q);
-          offset_q  <= '0;
-        end else begin
-          offset_q <= offset_q + 1'b1;
-        end
+      if (capture && Contexts > 1) begin
+        capture_context_q <= !capture_context_q;
       end
     end
   end
@@ -542,14 +612,14 @@ module fsn_cbe_advanced
   logic sqrt_valid_q;
   logic logic_valid_q;
   op_e op_q;
-  reg_t dst_q;
+  index_t dst_q;
   f32_t operand_a_q;
   f32_t operand_b_q;
   f32_t operand_c_q;
-  f32_t regs[RegCount];
+  f32_t regs[IndexCount];
   logic writes_register;
 
-  assign writes_register = !(current.op inside {OP_NONE, OP_LOAD, OP_OUT});
+  assign writes_register = !(current_op inside {OP_NONE, OP_LOAD, OP_OUT});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,16 +629,16 @@ module fsn_cbe_advanced
       sqrt_valid_q  <= 1'b0;
       logic_valid_q <= 1'b0;
     end else begin
-      add_valid_q   <= issue && (current.op inside {OP_ADD, OP_SUB});
-      mul_valid_q   <= issue && (current.op == OP_MUL);
-      recip_valid_q <= issue && (current.op == OP_RCP);
-      sqrt_valid_q  <= issue && (current.op == OP_SQRT);
-      logic_valid_q <= issue && (current.op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS});
+      add_valid_q   <= issue && (current_op inside {OP_ADD, OP_SUB});
+      mul_valid_q   <= issue && (current_op == OP_MUL);
+      recip_valid_q <= issue && (current_op == OP_RCP);
+      sqrt_valid_q  <= issue && (current_op == OP_SQRT);
+      logic_valid_q <= issue && (current_op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS});
     end
   end
 
   always_ff @(posedge clk_i) begin
-    op_q <= current.op;
+    op_q <= current_op;
     dst_q <= current_dst;
     operand_a_q <= regs[current_a];
     operand_b_q <= regs[current_b];
@@ -600,10 +670,10 @@ module fsn_cbe_advanced
   f32_t mul_result;
   f32_t recip_result;
   f32_t sqrt_result;
-  reg_t add_dst[AddLatency];
-  reg_t mul_dst[MulLatency];
-  reg_t recip_dst[RecipLatency];
-  reg_t sqrt_dst[SqrtLatency];
+  index_t add_dst[AddLatency];
+  index_t mul_dst[MulLatency];
+  index_t recip_dst[RecipLatency];
+  index_t sqrt_dst[SqrtLatency];
 
   fsn_f32_add u_add (
       .clk_i   (clk_i),
@@ -664,89 +734,90 @@ module fsn_cbe_advanced
   end
 
   // register file
+  for (genvar i = 0; i < IndexCount; i++) begin : g_reg
+    localparam int unsigned Context = i / RegCount;
+    localparam int unsigned Register = i % RegCount;
 
-  for (genvar r = 0; r < RegCount; r++) begin : g_reg
-    if (writable(r)) begin : g_writable
+    if (Context < Contexts && writable(Register)) begin : g_writable
       logic [5:0] write;
       f32_t load_value;
       logic pending_set;
       logic pending_clear;
 
-      if (r == int'(RegSrcAlpha)) begin : g_src_alpha
+      if (Register == int'(RegSrcAlpha)) begin : g_src_alpha
         assign load_value = clamp(req_source_i[3]);
-      end else if (r == int'(RegDstAlpha)) begin : g_dst_alpha
+      end else if (Register == int'(RegDstAlpha)) begin : g_dst_alpha
         assign load_value = clamp(req_destination_i[3]);
-      end else if (r >= int'(RegSrc) && r < int'(RegSrc) + 3) begin : g_src
-        assign load_value = clamp(req_source_i[r-int'(RegSrc)]);
-      end else if (r >= int'(RegDst) && r < int'(RegDst) + 3) begin : g_dst
-        assign load_value = clamp(req_destination_i[r-int'(RegDst)]);
+      end else if (Register >= int'(RegSrc) && Register < int'(RegSrc) + 3) begin : g_src
+        assign load_value = clamp(req_source_i[Register-int'(RegSrc)]);
+      end else if (Register >= int'(RegDst) && Register < int'(RegDst) + 3) begin : g_dst
+        assign load_value = clamp(req_destination_i[Register-int'(RegDst)]);
       end else begin : g_no_load
         assign load_value = '0;
       end
 
-      assign write[0] = load && (r == int'(RegSrcAlpha) || r == int'(RegDstAlpha) ||
-                                 (r >= int'(RegSrc) && r < int'(RegDst) + 3));
-      assign write[1] = logic_valid_q && (dst_q == reg_t'(r));
-      assign write[2] = add_valid && (add_dst[AddLatency-1] == reg_t'(r));
-      assign write[3] = mul_valid && (mul_dst[MulLatency-1] == reg_t'(r));
-      assign write[4] = recip_valid && (recip_dst[RecipLatency-1] == reg_t'(r));
-      assign write[5] = sqrt_valid && (sqrt_dst[SqrtLatency-1] == reg_t'(r));
+      assign write[0] = load && (chosen == 1'(Context)) &&
+          (Register == int'(RegSrcAlpha) || Register == int'(RegDstAlpha) ||
+           (Register >= int'(RegSrc) && Register < int'(RegDst) + 3));
+      assign write[1] = logic_valid_q && (dst_q == index_t'(i));
+      assign write[2] = add_valid && (add_dst[AddLatency-1] == index_t'(i));
+      assign write[3] = mul_valid && (mul_dst[MulLatency-1] == index_t'(i));
+      assign write[4] = recip_valid && (recip_dst[RecipLatency-1] == index_t'(i));
+      assign write[5] = sqrt_valid && (sqrt_dst[SqrtLatency-1] == index_t'(i));
 
       always_ff @(posedge clk_i) begin
         unique case (1'b1)
-          write[0]: regs[r] <= load_value;
-          write[1]: regs[r] <= logic_result;
-          write[2]: regs[r] <= add_result;
-          write[3]: regs[r] <= mul_result;
-          write[4]: regs[r] <= recip_result;
-          write[5]: regs[r] <= sqrt_result;
+          write[0]: regs[i] <= load_value;
+          write[1]: regs[i] <= logic_result;
+          write[2]: regs[i] <= add_result;
+          write[3]: regs[i] <= mul_result;
+          write[4]: regs[i] <= recip_result;
+          write[5]: regs[i] <= sqrt_result;
           default:  ;
         endcase
       end
 
-      assign pending_set   = issue && writes_register && (current_dst == reg_t'(r));
+      assign pending_set   = issue && writes_register && (current_dst == index_t'(i));
       assign pending_clear = write[5:1] != '0;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          pending_q[r] <= 1'b0;
+          pending_q[i] <= 1'b0;
         end else if (pending_set) begin
-          pending_q[r] <= 1'b1;
+          pending_q[i] <= 1'b1;
         end else if (pending_clear) begin
-          pending_q[r] <= 1'b0;
+          pending_q[i] <= 1'b0;
         end
       end
 
       // one writer per register and cycle, and only to a register that waits for it
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write));
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       pending_clear |-> pending_q[r] && !pending_set);
+                       pending_clear |-> pending_q[i] && !pending_set);
     end else begin : g_constant
-      assign regs[r] = constant_value(r);
-      assign pending_q[r] = 1'b0;
+      assign regs[i] = constant_value(Register);
+      assign pending_q[i] = 1'b0;
     end
   end
 
-  // response capture once all four result registers are written
+  // response capture once all four result registers of the context are written
   typedef logic [3:0][31:0] color_t;
 
-  logic   capture;
   logic   fifo_ready;
   color_t capture_color;
+  index_t capture_base;
+  index_t capture_alpha;
 
-  assign capture = capture_pending_q && fifo_ready && !pending_q[RegResAlpha] &&
-      (pending_q[RegRes+:3] == '0);
-  assign capture_color = {regs[RegResAlpha], regs[RegRes+7'd2], regs[RegRes+7'd1], regs[RegRes]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      capture_pending_q <= 1'b0;
-    end else if (issue && current.op == OP_OUT) begin
-      capture_pending_q <= 1'b1;
-    end else if (capture) begin
-      capture_pending_q <= 1'b0;
-    end
-  end
+  assign capture_base = {capture_context_q, RegRes};
+  assign capture_alpha = {capture_context_q, RegResAlpha};
+  assign capture = capture_pending_q[capture_context_q] && fifo_ready && !pending_q[capture_alpha] &&
+      (pending_q[capture_base+:3] == '0);
+  assign capture_color = {
+    regs[capture_alpha],
+    regs[capture_base+index_t'(2)],
+    regs[capture_base+index_t'(1)],
+    regs[capture_base]
+  };
 
   fsn_fifo #(
       .data_t(color_t),
@@ -766,28 +837,28 @@ module fsn_cbe_advanced
   );
 
   // assertions
+  logic request_waits;
+  logic response_waits;
+
+  assign request_waits  = req_valid_i && !req_ready_o;
+  assign response_waits = rsp_valid_o && !rsp_ready_i;
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !req_ready_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) at_load == (current.op == OP_LOAD));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_i && req_ready_o |-> req_equation_i >= BLEND_MULTIPLY &&
-                   req_equation_i <= BLEND_HSL_LUMINOSITY);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_i && req_ready_o |-> !$isunknown(
+                   load |-> req_equation_i inside {[BLEND_MULTIPLY : BLEND_HSL_LUMINOSITY]});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !$isunknown(
       {req_source_i, req_destination_i}
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_waits |=> req_valid_i && $stable(
       req_equation_i
-  ) && $stable(
-      req_source_i
-  ) && $stable(
-      req_destination_i
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_waits |=> $stable(
+      {req_source_i, req_destination_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response_waits |=> rsp_valid_o && $stable(
       rsp_color_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) current.op != OP_NONE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> req_valid_i && req_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> !$isunknown(capture_color));
 
 endmodule
