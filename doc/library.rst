@@ -145,6 +145,9 @@ pipelined and takes one input per cycle. ``valid_i`` travels down a valid pipeli
    * - ``fsn_f32_recip``
      - correctly rounded 1/x
      - 16
+   * - ``fsn_f32_sqrt``
+     - correctly rounded square root
+     - 27
    * - ``fsn_f32_add``
      - a + b, or a - b with ``sub_i``
      - 6
@@ -170,6 +173,11 @@ rounded for every input. Zero gives an infinity and an infinity gives a zero, ea
 sign. Inputs above 2^126 have reciprocals below the smallest normal number, which are rounded as
 subnormals, and inputs of 2^-128 and below give infinity. The reciprocal of a significand other than 1.0 is never exact and never halfway
 between two binary32 numbers, so it has no tie case.
+
+The square root takes one result bit per stage with a restoring recurrence over the significand,
+which is doubled first when the exponent is odd, and takes the sticky bit from the final
+remainder. -0 gives -0, +infinity gives +infinity, and every other negative input gives the
+canonical NaN. The result of a subnormal input is normal.
 
 An exact zero sum of ``fsn_f32_add`` is +0, except when both operands are -0 after ``sub_i``
 has inverted the sign of b. ``inf - inf`` and ``0 * inf`` give the canonical NaN.
@@ -220,6 +228,10 @@ of a unit has no vector.
    * - ``common_f32_recip_full``
      - the reciprocal for every fraction at biased exponents 0 (every subnormal), 127, 253 and
        254, against integer division in the testbench
+   * - ``common_f32_sqrt``
+     - the square root against about 20,000 vectors from ``dv/scripts/gen_sqrt_vectors.py``,
+       with exact and inexact results, subnormal, zero, negative, infinite and NaN inputs, and
+       a reset in mid-traffic
    * - ``common_f32_add``, ``common_f32_mul``
      - about 22,000 vectors each with exact, tied (even and odd), inexact, subnormal, zero,
        overflow, infinity and NaN results

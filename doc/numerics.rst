@@ -532,6 +532,107 @@ the first operand when the two compare equal. The binary32 result is stored
 as ``round(clamp(x, 0, 1) * M)`` for a fixed-point format (with the dither of
 RGB565 below) and rounded once to binary16 for RGBA16F.
 
+The equations are evaluated by ``fsn_cbe_advanced``, one sample per request.
+It takes the shader's binary32 source as returned and the stored destination
+converted exactly to binary32, applies the clamp above itself, and returns the
+binary32 result before the store conversion. Responses leave in request order.
+
+.. list-table:: ``fsn_cbe_advanced`` ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``req_valid_i``, ``req_ready_o``
+     - in, out
+     - request handshake
+   * - ``req_equation_i``
+     - in
+     - ``BLEND_MULTIPLY`` to ``BLEND_HSL_LUMINOSITY``
+   * - ``req_source_i``
+     - in
+     - r, g, b, a of the source (``[0]`` is r), binary32, not clamped
+   * - ``req_destination_i``
+     - in
+     - r, g, b, a of the destination, binary32 (1.0 for the alpha of RGB565)
+   * - ``rsp_valid_o``, ``rsp_ready_i``
+     - out, in
+     - response handshake
+   * - ``rsp_color_o``
+     - out
+     - r, g, b, a of the result, binary32
+
+The unit runs a fixed program for each equation on one adder, one multiplier,
+one reciprocal, one square root and a compare-and-select stage, and issues one
+operation per clock. Each operation is one of the binary32 operations written
+above, in the stated order. Both sides of every condition are computed and
+the result is selected, so the number of clocks depends on the equation and
+never on the operand values. The large build holds two samples at once and
+issues for the older one first, while the small build holds one. Each sample
+has a register context of its own, which takes the next request once it has
+issued the last operation of its previous sample. Equation codes outside the
+advanced range must not be sent, and the unit runs the multiply program for
+them.
+
+The rates below are averages over 24 back-to-back requests of one equation
+with the response always taken (``make test``, tests ``blend_advanced_large``
+and ``blend_advanced_small``, which print them). Latency runs from the clock
+that takes the request to the clock that delivers the response. Since a
+response is captured into a two-entry buffer, a response held back by
+``rsp_ready_i`` stalls the unit only when that buffer is full.
+
+.. list-table:: Clocks per sample of the advanced equations
+   :header-rows: 1
+
+   * - equations
+     - large build
+     - small build
+     - latency
+   * - ``BLEND_DARKEN``, ``BLEND_LIGHTEN``
+     - 43.2
+     - 57
+     - 64
+   * - ``BLEND_MULTIPLY``
+     - 43.4
+     - 61
+     - 68
+   * - ``BLEND_DIFFERENCE``
+     - 46.5
+     - 65
+     - 72
+   * - ``BLEND_SCREEN``
+     - 49.6
+     - 72
+     - 79
+   * - ``BLEND_EXCLUSION``
+     - 54.6
+     - 79
+     - 86
+   * - ``BLEND_OVERLAY``, ``BLEND_HARDLIGHT``
+     - 69.6
+     - 94
+     - 101
+   * - ``BLEND_COLORBURN``
+     - 68.7
+     - 96
+     - 103
+   * - ``BLEND_COLORDODGE``
+     - 70.5
+     - 97
+     - 104
+   * - ``BLEND_SOFTLIGHT``
+     - 107.1
+     - 140
+     - 147
+   * - ``BLEND_HSL_COLOR``, ``BLEND_HSL_LUMINOSITY``
+     - 126.3
+     - 215
+     - 222
+   * - ``BLEND_HSL_HUE``, ``BLEND_HSL_SATURATION``
+     - 154.2
+     - 263
+     - 270
+
 Write masks
 -----------
 
