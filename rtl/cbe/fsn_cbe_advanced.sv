@@ -487,6 +487,10 @@ module fsn_cbe_advanced
   index_t a_index[Contexts];
   index_t b_index[Contexts];
   index_t c_index[Contexts];
+  f32_t operand_a[Contexts];
+  f32_t operand_b[Contexts];
+  f32_t operand_c[Contexts];
+  f32_t regs[IndexCount];
   logic [Contexts-1:0] at_load;
   logic [Contexts-1:0] load_blocked;
   logic [Contexts-1:0] ready;
@@ -500,9 +504,6 @@ module fsn_cbe_advanced
   logic capture;
   op_e current_op;
   index_t current_dst;
-  index_t current_a;
-  index_t current_b;
-  index_t current_c;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_context
     reg_t dst_register;
@@ -512,13 +513,17 @@ module fsn_cbe_advanced
     logic hazard;
     logic granted;
     logic advance;
+    segment_e following_segment;
+    offset_t following_offset;
 
-    assign fetched[c] = fetch(segment_q[c], offset_q[c]);
     assign dst_register = lane_register(fetched[c].dst, fetched[c].vector, lane_q[c]);
     assign dst_index[c] = {1'(c), dst_register};
     assign a_index[c] = {1'(c), lane_register(fetched[c].a, fetched[c].vector, lane_q[c])};
     assign b_index[c] = {1'(c), lane_register(fetched[c].b, fetched[c].vector, lane_q[c])};
     assign c_index[c] = {1'(c), lane_register(fetched[c].c, fetched[c].vector, lane_q[c])};
+    assign operand_a[c] = regs[a_index[c]];
+    assign operand_b[c] = regs[b_index[c]];
+    assign operand_c[c] = regs[c_index[c]];
 
     // scoreboard
     assign context_pending = pending_q[c*RegCount+:RegCount];
@@ -534,13 +539,21 @@ module fsn_cbe_advanced
         started_q && !hazard && !result_blocked;
 
     // sequencer
+    // The fetched step is registered, and the step after it is fetched in
+    // parallel with the hazard check so that the program table stays off the
+    // operand read path.
     assign granted = issue && (chosen == 1'(c));
     assign advance = granted && (!fetched[c].vector || lane_q[c] == 2'd2);
+    assign following_segment = fetched[c].last ? next_segment(
+        segment_q[c], equation_q[c]
+    ) : segment_q[c];
+    assign following_offset = fetched[c].last ? '0 : offset_q[c] + 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         segment_q[c] <= SEG_PROLOGUE;
         offset_q[c] <= '0;
+        fetched[c] <= fetch(SEG_PROLOGUE, '0);
         lane_q[c] <= '0;
         equation_q[c] <= BLEND_MULTIPLY;
         capture_pending_q[c] <= 1'b0;
@@ -552,12 +565,9 @@ module fsn_cbe_advanced
           lane_q[c] <= (lane_q[c] == 2'd2) ? 2'd0 : lane_q[c] + 2'd1;
         end
         if (advance) begin
-          if (fetched[c].last) begin
-            segment_q[c] <= next_segment(segment_q[c], equation_q[c]);
-            offset_q[c]  <= '0;
-          end else begin
-            offset_q[c] <= offset_q[c] + 1'b1;
-          end
+          segment_q[c] <= following_segment;
+          offset_q[c]  <= following_offset;
+          fetched[c]   <= fetch(following_segment, following_offset);
         end
         if (granted && fetched[c].op == OP_OUT) begin
           capture_pending_q[c] <= 1'b1;
@@ -587,9 +597,6 @@ module fsn_cbe_advanced
   assign load = issue && at_load[chosen];
   assign current_op = fetched[chosen].op;
   assign current_dst = dst_index[chosen];
-  assign current_a = a_index[chosen];
-  assign current_b = b_index[chosen];
-  assign current_c = c_index[chosen];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -616,7 +623,6 @@ module fsn_cbe_advanced
   f32_t operand_a_q;
   f32_t operand_b_q;
   f32_t operand_c_q;
-  f32_t regs[IndexCount];
   logic writes_register;
 
   assign writes_register = !(current_op inside {OP_NONE, OP_LOAD, OP_OUT});
@@ -640,9 +646,9 @@ module fsn_cbe_advanced
   always_ff @(posedge clk_i) begin
     op_q <= current_op;
     dst_q <= current_dst;
-    operand_a_q <= regs[current_a];
-    operand_b_q <= regs[current_b];
-    operand_c_q <= regs[current_c];
+    operand_a_q <= operand_a[chosen];
+    operand_b_q <= operand_b[chosen];
+    operand_c_q <= operand_c[chosen];
   end
 
   // compare and select unit, written back in the cycle after issue
