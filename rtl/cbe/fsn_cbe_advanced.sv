@@ -68,7 +68,7 @@ module fsn_cbe_advanced
     SEG_EPILOGUE
   } segment_e;
 
-  // A vector instruction issues once per color channel. Its operands in the
+  // a vector instruction issues once per color channel. Its operands in the
   // vector range (16 to 63) step with the channel, and the others stay fixed.
   typedef struct packed {
     op_e  op;
@@ -138,7 +138,7 @@ module fsn_cbe_advanced
         (index >= int'(RegSrcAlpha) && index < ScalarEnd);
   endfunction
 
-  function automatic reg_t t(logic [3:0] index);
+  function automatic reg_t temp(logic [3:0] index);
     return RegT0 + reg_t'(index);
   endfunction
 
@@ -163,14 +163,14 @@ module fsn_cbe_advanced
     return vector(OP_SEL, dst, a, RegZero, RegOne);
   endfunction
 
-  // lum(x) into dst, through t(0) to t(2)
+  // lum(x) into dst, through temp(0) to temp(2)
   function automatic instr_t lum(reg_t dst, reg_t x, int unsigned step);
     case (step)
-      0: return scalar(OP_MUL, t(0), RegLumRed, x);
-      1: return scalar(OP_MUL, t(1), RegLumGreen, x + 7'd1);
-      2: return scalar(OP_MUL, t(2), RegLumBlue, x + 7'd2);
-      3: return scalar(OP_ADD, t(0), t(0), t(1));
-      default: return scalar(OP_ADD, dst, t(0), t(2));
+      0: return scalar(OP_MUL, temp(0), RegLumRed, x);
+      1: return scalar(OP_MUL, temp(1), RegLumGreen, x + 7'd1);
+      2: return scalar(OP_MUL, temp(2), RegLumBlue, x + 7'd2);
+      3: return scalar(OP_ADD, temp(0), temp(0), temp(1));
+      default: return scalar(OP_ADD, dst, temp(0), temp(2));
     endcase
   endfunction
 
@@ -188,19 +188,19 @@ module fsn_cbe_advanced
   function automatic instr_t prologue(offset_t offset);
     case (offset)
       0: return scalar(OP_LOAD, RegZero, RegZero);
-      1: return scalar(OP_RCP, t(3), RegSrcAlpha);
-      2: return scalar(OP_RCP, t(4), RegDstAlpha);
-      3: return scalar(OP_SUB, t(5), RegOne, RegDstAlpha);
-      4: return scalar(OP_SUB, t(6), RegOne, RegSrcAlpha);
-      5: return scalar(OP_LT, t(7), RegZero, RegSrcAlpha);
-      6: return scalar(OP_LT, t(8), RegZero, RegDstAlpha);
+      1: return scalar(OP_RCP, temp(3), RegSrcAlpha);
+      2: return scalar(OP_RCP, temp(4), RegDstAlpha);
+      3: return scalar(OP_SUB, temp(5), RegOne, RegDstAlpha);
+      4: return scalar(OP_SUB, temp(6), RegOne, RegSrcAlpha);
+      5: return scalar(OP_LT, temp(7), RegZero, RegSrcAlpha);
+      6: return scalar(OP_LT, temp(8), RegZero, RegDstAlpha);
       7: return scalar(OP_MUL, RegP0, RegSrcAlpha, RegDstAlpha);
-      8: return scalar(OP_MUL, RegP1, RegSrcAlpha, t(5));
-      9: return scalar(OP_MUL, RegP2, RegDstAlpha, t(6));
-      10: return vector(OP_MUL, RegCs, RegSrc, t(3));
-      11: return vector(OP_MUL, RegCd, RegDst, t(4));
-      12: return vector(OP_SEL, RegCs, RegCs, RegZero, t(7));
-      default: return last(vector(OP_SEL, RegCd, RegCd, RegZero, t(8)));
+      8: return scalar(OP_MUL, RegP1, RegSrcAlpha, temp(5));
+      9: return scalar(OP_MUL, RegP2, RegDstAlpha, temp(6));
+      10: return vector(OP_MUL, RegCs, RegSrc, temp(3));
+      11: return vector(OP_MUL, RegCd, RegDst, temp(4));
+      12: return vector(OP_SEL, RegCs, RegCs, RegZero, temp(7));
+      default: return last(vector(OP_SEL, RegCd, RegCd, RegZero, temp(8)));
     endcase
   endfunction
 
@@ -291,8 +291,8 @@ module fsn_cbe_advanced
     endcase
   endfunction
 
-  // The HSL equations copy the color to adjust into F, then take the target
-  // saturation into t(11) and the target luminosity into t(12).
+  // the HSL equations copy the color to adjust into F, then take the target
+  // saturation into temp(11) and the target luminosity into temp(12).
   function automatic instr_t prepare(offset_t offset, reg_t color, reg_t saturation,
                                      reg_t luminosity, logic with_saturation);
     if (offset == 0) begin
@@ -300,62 +300,62 @@ module fsn_cbe_advanced
     end
     if (with_saturation && offset < 6) begin
       if (offset == 5) begin
-        return scalar(OP_SUB, t(11), t(10), t(9));
+        return scalar(OP_SUB, temp(11), temp(10), temp(9));
       end
-      return extremes(t(9), t(10), saturation, int'(offset) - 1);
+      return extremes(temp(9), temp(10), saturation, int'(offset) - 1);
     end
     if (offset == (with_saturation ? 10 : 5)) begin
-      return last(lum(t(12), luminosity, 4));
+      return last(lum(temp(12), luminosity, 4));
     end
-    return lum(t(12), luminosity, int'(offset) - (with_saturation ? 6 : 1));
+    return lum(temp(12), luminosity, int'(offset) - (with_saturation ? 6 : 1));
   endfunction
 
   function automatic instr_t set_saturation(offset_t offset);
     if (offset < 4) begin
-      return extremes(t(13), t(14), RegF, int'(offset));
+      return extremes(temp(13), temp(14), RegF, int'(offset));
     end
     case (offset)
-      4: return scalar(OP_SUB, t(14), t(14), t(13));
-      5: return scalar(OP_LT, t(15), RegZero, t(14));
-      6: return scalar(OP_RCP, t(14), t(14));
-      7: return vector(OP_SUB, RegA, RegF, t(13));
-      8: return vector(OP_MUL, RegA, RegA, t(11));
-      9: return vector(OP_MUL, RegA, RegA, t(14));
-      default: return last(vector(OP_SEL, RegF, RegA, RegZero, t(15)));
+      4: return scalar(OP_SUB, temp(14), temp(14), temp(13));
+      5: return scalar(OP_LT, temp(15), RegZero, temp(14));
+      6: return scalar(OP_RCP, temp(14), temp(14));
+      7: return vector(OP_SUB, RegA, RegF, temp(13));
+      8: return vector(OP_MUL, RegA, RegA, temp(11));
+      9: return vector(OP_MUL, RegA, RegA, temp(14));
+      default: return last(vector(OP_SEL, RegF, RegA, RegZero, temp(15)));
     endcase
   endfunction
 
-  // setlum, then clipcolor with l in t(9), lo in t(10) and hi in t(11)
+  // setlum, then clipcolor with l in temp(9), lo in temp(10) and hi in temp(11)
   function automatic instr_t set_luminosity(offset_t offset);
     if (offset < 5) begin
-      return lum(t(13), RegF, int'(offset));
+      return lum(temp(13), RegF, int'(offset));
     end
     if (offset >= 7 && offset < 12) begin
-      return lum(t(9), RegF, int'(offset) - 7);
+      return lum(temp(9), RegF, int'(offset) - 7);
     end
     if (offset >= 12 && offset < 16) begin
-      return extremes(t(10), t(11), RegF, int'(offset) - 12);
+      return extremes(temp(10), temp(11), RegF, int'(offset) - 12);
     end
     case (offset)
-      5: return scalar(OP_SUB, t(13), t(12), t(13));
-      6: return vector(OP_ADD, RegF, RegF, t(13));
-      16: return scalar(OP_LT, t(14), t(10), RegZero);
-      17: return scalar(OP_LT, t(15), RegOne, t(11));
-      18: return scalar(OP_SUB, t(10), t(9), t(10));
-      19: return scalar(OP_SUB, t(11), t(11), t(9));
-      20: return scalar(OP_SUB, t(12), RegOne, t(9));
-      21: return scalar(OP_RCP, t(10), t(10));
-      22: return scalar(OP_RCP, t(11), t(11));
-      23: return vector(OP_SUB, RegA, RegF, t(9));
-      24: return vector(OP_MUL, RegA, RegA, t(9));
-      25: return vector(OP_MUL, RegA, RegA, t(10));
-      26: return vector(OP_ADD, RegA, t(9), RegA);
-      27: return vector(OP_SEL, RegF, RegA, RegF, t(14));
-      28: return vector(OP_SUB, RegB, RegF, t(9));
-      29: return vector(OP_MUL, RegB, RegB, t(12));
-      30: return vector(OP_MUL, RegB, RegB, t(11));
-      31: return vector(OP_ADD, RegB, t(9), RegB);
-      default: return last(vector(OP_SEL, RegF, RegB, RegF, t(15)));
+      5: return scalar(OP_SUB, temp(13), temp(12), temp(13));
+      6: return vector(OP_ADD, RegF, RegF, temp(13));
+      16: return scalar(OP_LT, temp(14), temp(10), RegZero);
+      17: return scalar(OP_LT, temp(15), RegOne, temp(11));
+      18: return scalar(OP_SUB, temp(10), temp(9), temp(10));
+      19: return scalar(OP_SUB, temp(11), temp(11), temp(9));
+      20: return scalar(OP_SUB, temp(12), RegOne, temp(9));
+      21: return scalar(OP_RCP, temp(10), temp(10));
+      22: return scalar(OP_RCP, temp(11), temp(11));
+      23: return vector(OP_SUB, RegA, RegF, temp(9));
+      24: return vector(OP_MUL, RegA, RegA, temp(9));
+      25: return vector(OP_MUL, RegA, RegA, temp(10));
+      26: return vector(OP_ADD, RegA, temp(9), RegA);
+      27: return vector(OP_SEL, RegF, RegA, RegF, temp(14));
+      28: return vector(OP_SUB, RegB, RegF, temp(9));
+      29: return vector(OP_MUL, RegB, RegB, temp(12));
+      30: return vector(OP_MUL, RegB, RegB, temp(11));
+      31: return vector(OP_ADD, RegB, temp(9), RegB);
+      default: return last(vector(OP_SEL, RegF, RegB, RegF, temp(15)));
     endcase
   endfunction
 
@@ -397,7 +397,7 @@ module fsn_cbe_advanced
     endcase
   endfunction
 
-  // Codes outside the advanced range run the multiply program.
+  // codes outside the advanced range run the multiply program
   function automatic segment_e body(fsn_blend_eq_e equation);
     case (equation)
       BLEND_SCREEN: return SEG_SCREEN;
@@ -439,7 +439,7 @@ module fsn_cbe_advanced
     return (magnitude[30:23] == 8'hff) && (magnitude[22:0] != '0);
   endfunction
 
-  // NaN and negative values, -0.0 included, become +0.0
+  // a NaN or a negative value, -0.0 included, becomes +0.0
   function automatic f32_t clamp(f32_t value);
     if (is_nan(value[30:0]) || value[31]) begin
       return '0;
@@ -469,7 +469,7 @@ module fsn_cbe_advanced
   end
 
   // contexts
-  // Each context holds one sample. Samples are loaded into the contexts in
+  // each context holds one sample. Samples are loaded into the contexts in
   // turn and leave in the same turn, and the context that is next to load
   // holds the oldest sample, so it issues first.
   localparam int unsigned Contexts = (CFG.lanes > 1) ? 2 : 1;
@@ -539,7 +539,7 @@ module fsn_cbe_advanced
         started_q && !hazard && !result_blocked;
 
     // sequencer
-    // The fetched step is registered, and the step after it is fetched in
+    // the fetched step is registered, and the step after it is fetched in
     // parallel with the hazard check so that the program table stays off the
     // operand read path.
     assign granted = issue && (chosen == 1'(c));
@@ -582,7 +582,7 @@ module fsn_cbe_advanced
   end
 
   // issue choice, the oldest sample first
-  // The load step reads no register, so its readiness skips the program fetch
+  // the load step reads no register, so its readiness skips the program fetch
   // and the hazard check to keep req_ready_o early in the cycle.
   assign req_ready_o = started_q && at_load[load_context_q] && !load_blocked[load_context_q];
 
