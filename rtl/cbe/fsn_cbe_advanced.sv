@@ -473,6 +473,7 @@ module fsn_cbe_advanced
   // turn and leave in the same turn, and the context that is next to load
   // holds the oldest sample, so it issues first.
   localparam int unsigned Contexts = (CFG.lanes > 1) ? 2 : 1;
+  localparam int unsigned Slots = 2;
   localparam int unsigned IndexWidth = RegWidth + 1;
   localparam int unsigned IndexCount = 2 ** IndexWidth;
 
@@ -482,19 +483,19 @@ module fsn_cbe_advanced
   offset_t offset_q[Contexts];
   logic [1:0] lane_q[Contexts];
   fsn_blend_eq_e equation_q[Contexts];
-  instr_t fetched[Contexts];
-  index_t dst_index[Contexts];
-  index_t a_index[Contexts];
-  index_t b_index[Contexts];
-  index_t c_index[Contexts];
-  f32_t operand_a[Contexts];
-  f32_t operand_b[Contexts];
-  f32_t operand_c[Contexts];
+  instr_t fetched[Slots];
+  index_t dst_index[Slots];
+  index_t a_index[Slots];
+  index_t b_index[Slots];
+  index_t c_index[Slots];
+  f32_t operand_a[Slots];
+  f32_t operand_b[Slots];
+  f32_t operand_c[Slots];
   f32_t regs[IndexCount];
-  logic [Contexts-1:0] at_load;
-  logic [Contexts-1:0] load_blocked;
-  logic [Contexts-1:0] ready;
-  logic [Contexts-1:0] capture_pending_q;
+  logic [Slots-1:0] at_load;
+  logic [Slots-1:0] load_blocked;
+  logic [Slots-1:0] ready;
+  logic [Slots-1:0] capture_pending_q;
   logic [IndexCount-1:0] pending_q;
   logic load_context_q;
   logic capture_context_q;
@@ -581,18 +582,29 @@ module fsn_cbe_advanced
     assert property (@(posedge clk_i) disable iff (!rst_ni) fetched[c].op != OP_NONE);
   end
 
+  // the context select is one bit wide, and a build with one context ties off the second slot
+  for (genvar c = Contexts; c < Slots; c++) begin : g_unused
+    assign fetched[c] = '0;
+    assign dst_index[c] = '0;
+    assign a_index[c] = '0;
+    assign b_index[c] = '0;
+    assign c_index[c] = '0;
+    assign operand_a[c] = '0;
+    assign operand_b[c] = '0;
+    assign operand_c[c] = '0;
+    assign at_load[c] = 1'b0;
+    assign load_blocked[c] = 1'b1;
+    assign ready[c] = 1'b0;
+    assign capture_pending_q[c] = 1'b0;
+  end
+
   // issue choice, the oldest sample first
   // the load step reads no register, so its readiness skips the program fetch
   // and the hazard check to keep req_ready_o early in the cycle.
   assign req_ready_o = started_q && at_load[load_context_q] && !load_blocked[load_context_q];
 
-  if (Contexts == 1) begin : g_one
-    assign chosen = 1'b0;
-    assign issue  = ready[0];
-  end else begin : g_two
-    assign chosen = ready[load_context_q] ? load_context_q : !load_context_q;
-    assign issue  = ready != '0;
-  end
+  assign chosen = ready[load_context_q] ? load_context_q : !load_context_q;
+  assign issue = ready != '0;
 
   assign load = issue && at_load[chosen];
   assign current_op = fetched[chosen].op;
@@ -817,7 +829,8 @@ module fsn_cbe_advanced
   assign capture_base = {capture_context_q, RegRes};
   assign capture_alpha = {capture_context_q, RegResAlpha};
   assign capture = capture_pending_q[capture_context_q] && fifo_ready && !pending_q[capture_alpha] &&
-      (pending_q[capture_base+:3] == '0);
+      !pending_q[capture_base] && !pending_q[capture_base+index_t'(1)] &&
+      !pending_q[capture_base+index_t'(2)];
   assign capture_color = {
     regs[capture_alpha],
     regs[capture_base+index_t'(2)],
