@@ -85,6 +85,106 @@ module tb_cbe_advanced;
     return fsn_ref_blend::advanced_f32(equation, src, dst);
   endfunction
 
+  // branch coverage
+  // The branches taken are worked out from the operands with the model's
+  // helpers, and every branch must be reached at least once.
+  typedef enum int {
+    BRANCH_OVERLAY_LOW,
+    BRANCH_OVERLAY_HIGH,
+    BRANCH_HARDLIGHT_LOW,
+    BRANCH_HARDLIGHT_HIGH,
+    BRANCH_DODGE_ZERO,
+    BRANCH_DODGE_ONE,
+    BRANCH_DODGE_DIVIDE,
+    BRANCH_BURN_ONE,
+    BRANCH_BURN_ZERO,
+    BRANCH_BURN_DIVIDE,
+    BRANCH_SOFT_LOW,
+    BRANCH_SOFT_CUBIC,
+    BRANCH_SOFT_ROOT,
+    BRANCH_HSL_GRAY,
+    BRANCH_HSL_BELOW_ZERO,
+    BRANCH_HSL_ABOVE_ONE,
+    BRANCH_COUNT
+  } branch_e;
+
+  int unsigned branch_hits[BRANCH_COUNT];
+
+  function automatic void hit(branch_e branch);
+    branch_hits[branch]++;
+  endfunction
+
+  function automatic void cover_sample(fsn_blend_eq_e equation, color_t source,
+                                       color_t destination);
+    logic [31:0] src[4];
+    logic [31:0] dst[4];
+    logic [31:0] cs[3];
+    logic [31:0] cd[3];
+    logic [31:0] c[3];
+    logic [31:0] cl[3];
+    logic [31:0] delta;
+    for (int i = 0; i < 4; i++) begin
+      src[i] = fsn_ref_blend::clamp01(source[i]);
+      dst[i] = fsn_ref_blend::clamp01(destination[i]);
+    end
+    for (int i = 0; i < 3; i++) begin
+      cs[i] = f32_lt(Zero, src[3]) ? f32_mul(src[i], f32_recip(src[3])) : Zero;
+      cd[i] = f32_lt(Zero, dst[3]) ? f32_mul(dst[i], f32_recip(dst[3])) : Zero;
+    end
+    for (int i = 0; i < 3; i++) begin
+      case (equation)
+        BLEND_OVERLAY:
+        hit(fsn_ref_blend::le(cd[i], Half) ? BRANCH_OVERLAY_LOW : BRANCH_OVERLAY_HIGH);
+        BLEND_HARDLIGHT:
+        hit(fsn_ref_blend::le(cs[i], Half) ? BRANCH_HARDLIGHT_LOW : BRANCH_HARDLIGHT_HIGH);
+        BLEND_COLORDODGE:
+        hit(fsn_ref_blend::le(cd[i], Zero) ? BRANCH_DODGE_ZERO : !f32_lt(cs[i], One
+            ) ? BRANCH_DODGE_ONE : BRANCH_DODGE_DIVIDE);
+        BLEND_COLORBURN:
+        hit(!f32_lt(cd[i], One) ? BRANCH_BURN_ONE : fsn_ref_blend::le(cs[i], Zero
+            ) ? BRANCH_BURN_ZERO : BRANCH_BURN_DIVIDE);
+        BLEND_SOFTLIGHT:
+        hit(fsn_ref_blend::le(cs[i], Half) ? BRANCH_SOFT_LOW : fsn_ref_blend::le(cd[i], Quarter
+            ) ? BRANCH_SOFT_CUBIC : BRANCH_SOFT_ROOT);
+        default: ;
+      endcase
+    end
+    if (equation < BLEND_HSL_HUE) begin
+      return;
+    end
+
+    // the color that clipcolor gets
+    c  = (equation inside {BLEND_HSL_HUE, BLEND_HSL_COLOR}) ? cs : cd;
+    cl = (equation == BLEND_HSL_LUMINOSITY) ? cs : cd;
+    if (equation inside {BLEND_HSL_HUE, BLEND_HSL_SATURATION}) begin
+      logic [31:0] low;
+      logic [31:0] saturation;
+      logic [31:0] target;
+      low = fsn_ref_blend::lowest(c);
+      saturation = f32_sub(fsn_ref_blend::highest(c), low);
+      target = (equation == BLEND_HSL_HUE) ?
+          f32_sub(fsn_ref_blend::highest(cd), fsn_ref_blend::lowest(cd)) :
+          f32_sub(fsn_ref_blend::highest(cs), fsn_ref_blend::lowest(cs));
+      if (!f32_lt(Zero, saturation)) begin
+        hit(BRANCH_HSL_GRAY);
+      end
+      for (int i = 0; i < 3; i++) begin
+        c[i] = f32_lt(Zero, saturation) ?
+            f32_mul(f32_mul(f32_sub(c[i], low), target), f32_recip(saturation)) : Zero;
+      end
+    end
+    delta = f32_sub(fsn_ref_blend::lum(cl), fsn_ref_blend::lum(c));
+    for (int i = 0; i < 3; i++) begin
+      c[i] = f32_add(c[i], delta);
+    end
+    if (f32_lt(fsn_ref_blend::lowest(c), Zero)) begin
+      hit(BRANCH_HSL_BELOW_ZERO);
+    end
+    if (f32_lt(One, fsn_ref_blend::highest(c))) begin
+      hit(BRANCH_HSL_ABOVE_ONE);
+    end
+  endfunction
+
   // scoreboard
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +195,7 @@ module tb_cbe_advanced;
     end else begin
       if (req_valid && req_ready) begin
         expected_queue.push_back(reference(req_equation, req_source, req_destination));
+        cover_sample(req_equation, req_source, req_destination);
         equation_queue.push_back(req_equation);
         source_queue.push_back(req_source);
         destination_queue.push_back(req_destination);
@@ -366,6 +467,14 @@ module tb_cbe_advanced;
     random_cases(BLEND_COLORBURN, 20);
     drain();
 
+    for (int b = 0; b < BRANCH_COUNT; b++) begin
+      branch_e branch;
+      branch = branch_e'(b);
+      $display("branch %s: %0d", branch.name(), branch_hits[b]);
+      if (branch_hits[b] == 0) begin
+        fail($sformatf("branch %s never reached", branch.name()));
+      end
+    end
     if (checked < 1000) begin
       fail($sformatf("only %0d responses checked", checked));
     end
