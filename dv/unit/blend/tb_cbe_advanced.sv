@@ -11,7 +11,7 @@ module tb_cbe_advanced;
   localparam logic [31:0] One = 32'h3f80_0000;
   localparam logic [31:0] Half = 32'h3f00_0000;
   localparam logic [31:0] Quarter = 32'h3e80_0000;
-  localparam int unsigned RandomPerEquation = 300;
+  localparam int unsigned RandomPerEquation = 1000;
   localparam int unsigned RateSamples = 24;
   localparam longint unsigned WatchdogCycles = 20_000_000;
 

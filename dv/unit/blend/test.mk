@@ -4,6 +4,7 @@ TESTS += blend_advanced_large blend_advanced_small
 blend_advanced_large_F := dv/unit/blend/blend_advanced_large.f
 blend_advanced_large_TOP := tb_cbe_advanced
 blend_advanced_large_ARGS := +name=blend_advanced_large
+blend_advanced_large_SEEDS := 1 2 3
 
 blend_advanced_small_F := dv/unit/blend/blend_advanced_small.f
 blend_advanced_small_TOP := tb_cbe_advanced
