@@ -9,3 +9,10 @@ blend_advanced_large_SEEDS := 1 2 3
 blend_advanced_small_F := dv/unit/blend/blend_advanced_small.f
 blend_advanced_small_TOP := tb_cbe_advanced
 blend_advanced_small_ARGS := +name=blend_advanced_small
+
+# the same from a random start state of the unit
+TESTS += blend_advanced_random_start
+blend_advanced_random_start_F := dv/unit/blend/blend_advanced_large.f
+blend_advanced_random_start_TOP := tb_cbe_advanced
+blend_advanced_random_start_ARGS := +name=blend_advanced_random_start \
+  $(subst $(TOP),fsn_cbe_advanced,$(SIM_RANDOM_START))
