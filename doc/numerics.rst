@@ -568,17 +568,17 @@ operation per clock. Each operation is one of the binary32 operations written
 above, in the stated order. Both sides of every condition are computed and
 the result is selected, so the number of clocks depends on the equation and
 never on the operand values. The large build holds two samples at once and
-issues for the older one first, while the small build holds one. Each sample
-has a register context of its own, which takes the next request once it has
-issued the last operation of its previous sample. Equation codes outside the
-advanced range must not be sent, and the unit runs the multiply program for
-them.
+issues for the older one first, while the small build holds one. Each
+register context holds one sample and takes the next request once it has
+issued the last operation of its current one. No request is taken during reset
+or in the first clock after it. Equation codes outside the advanced range must
+not be sent, and the unit runs the multiply program for them.
 
-The rates below are averages over 24 back-to-back requests of one equation
-with the response always taken (``make test``, tests ``blend_advanced_large``
-and ``blend_advanced_small``, which print them). Latency runs from the clock
-that takes the request to the clock that delivers the response. Since a
-response is captured into a two-entry buffer, a response held back by
+The rates below are averages over 24 back-to-back requests of one equation with
+the response always taken (``make test``, tests ``blend_advanced_large`` and
+``blend_advanced_small``, which print them). Latency runs from the clock that
+takes a request to the clock that delivers its response, on an idle unit. Since
+a response is captured into a two-entry buffer, a response held back by
 ``rsp_ready_i`` stalls the unit only when that buffer is full.
 
 .. list-table:: Clocks per sample of the advanced equations
