@@ -49,6 +49,7 @@ rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_fixed.sv
 rtl/cbe/fsn_cbe_float.sv
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout_load.sv
 rtl/wout/fsn_wout.sv

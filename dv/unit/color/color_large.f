@@ -3,6 +3,7 @@ rtl/fsn_pkg.sv
 rtl/cbe/fsn_cbe_fixed.sv
 rtl/cbe/fsn_cbe_float.sv
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
