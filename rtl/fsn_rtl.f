@@ -48,6 +48,7 @@ rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_fixed.sv
 rtl/cbe/fsn_cbe_float.sv
+rtl/cbe/fsn_cbe_serial.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv

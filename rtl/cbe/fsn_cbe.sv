@@ -60,6 +60,19 @@ module fsn_cbe
   logic [Banks-1:0] bank_read_valid;
   logic [Banks-1:0] bank_read_ready;
   logic [Banks-1:0][WordWidth-1:0] bank_read_data;
+  logic [Banks-1:0] bank_adv_busy;
+  logic [Banks-1:0] bank_adv_grant;
+  logic [Banks-1:0] bank_adv_valid;
+  fsn_blend_eq_e [Banks-1:0] bank_adv_equation;
+  logic [Banks-1:0][3:0][31:0] bank_adv_source;
+  logic [Banks-1:0][3:0][31:0] bank_adv_destination;
+
+  logic adv_owner_valid_q;
+  logic [BankSelWidth-1:0] adv_owner_q;
+  logic adv_req_valid;
+  logic adv_req_ready;
+  logic adv_rsp_valid;
+  logic [3:0][31:0] adv_rsp_color;
 
   logic [CFG.lanes-1:0][BankSelWidth-1:0] lane_bank;
   logic [CFG.lanes-1:0][BankQuadWidth-1:0] lane_quad;
@@ -175,6 +188,15 @@ module fsn_cbe
         .read_wdata_i(cbuf_req_i.data),
         .read_ready_o(bank_read_ready[b]),
         .read_data_o(bank_read_data[b]),
+        .adv_busy_o(bank_adv_busy[b]),
+        .adv_grant_i(bank_adv_grant[b]),
+        .adv_req_valid_o(bank_adv_valid[b]),
+        .adv_req_ready_i(adv_req_ready && bank_adv_grant[b]),
+        .adv_req_equation_o(bank_adv_equation[b]),
+        .adv_req_source_o(bank_adv_source[b]),
+        .adv_req_destination_o(bank_adv_destination[b]),
+        .adv_rsp_valid_i(adv_rsp_valid && bank_adv_grant[b]),
+        .adv_rsp_color_i(adv_rsp_color),
         .idle_o(bank_idle[b])
     );
   end
@@ -187,6 +209,45 @@ module fsn_cbe
       end
     end
   end
+
+  // One bank at a time owns the advanced unit, from its first request of a quad until its last
+  // response, so responses need no routing tag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adv_owner_valid_q <= 1'b0;
+      adv_owner_q <= '0;
+    end else if (!adv_owner_valid_q) begin
+      for (int b = Banks - 1; b >= 0; b--) begin
+        if (bank_adv_busy[b]) begin
+          adv_owner_valid_q <= 1'b1;
+          adv_owner_q <= BankSelWidth'(b);
+        end
+      end
+    end else if (!bank_adv_busy[adv_owner_q]) begin
+      adv_owner_valid_q <= 1'b0;
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_adv_grant
+    assign bank_adv_grant[b] = adv_owner_valid_q && (adv_owner_q == BankSelWidth'(b));
+  end
+
+  assign adv_req_valid = adv_owner_valid_q && bank_adv_valid[adv_owner_q];
+
+  fsn_cbe_advanced #(
+      .CFG(CFG)
+  ) u_advanced (
+      .clk_i,
+      .rst_ni,
+      .req_valid_i(adv_req_valid),
+      .req_ready_o(adv_req_ready),
+      .req_equation_i(bank_adv_equation[adv_owner_q]),
+      .req_source_i(bank_adv_source[adv_owner_q]),
+      .req_destination_i(bank_adv_destination[adv_owner_q]),
+      .rsp_valid_o(adv_rsp_valid),
+      .rsp_ready_i(1'b1),
+      .rsp_color_o(adv_rsp_color)
+  );
 
   // clear flags and work in flight per buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -38,6 +38,16 @@ module fsn_cbe_bank
     output logic                     read_ready_o,
     output logic [    WordWidth-1:0] read_data_o,
 
+    output logic adv_busy_o,
+    input logic adv_grant_i,
+    output logic adv_req_valid_o,
+    input logic adv_req_ready_i,
+    output fsn_blend_eq_e adv_req_equation_o,
+    output logic [3:0][31:0] adv_req_source_o,
+    output logic [3:0][31:0] adv_req_destination_o,
+    input logic adv_rsp_valid_i,
+    input logic [3:0][31:0] adv_rsp_color_i,
+
     output logic idle_o
 );
 
@@ -109,6 +119,16 @@ module fsn_cbe_bank
   logic needs_read;
   logic port_free;
   logic issue;
+  logic advanced_op;
+  logic schedule_empty;
+  logic serial_active_q;
+  logic serial_start;
+  logic serial_finish;
+  logic serial_read;
+  logic serial_write;
+  logic serial_upper;
+  logic [WordWidth-1:0] serial_wdata;
+  logic step_done;
 
   // scheduled writes, slot 0 writes in this cycle
   slot_t [Slots-1:0] slot_q;
@@ -199,8 +219,14 @@ module fsn_cbe_bank
     end
   end
 
-  assign issue = held_valid_q && !hazard && port_free;
-  assign in_ready_o = !held_valid_q || (issue && last_target && target_done);
+  // The advanced equations go one sample at a time through the shared unit, so their quad waits
+  // for every scheduled write of the bank to land and holds the bank until it is written.
+  assign advanced_op = op_blend.enable && (op_blend.eq_rgb >= BLEND_MULTIPLY);
+  assign serial_start = held_valid_q && advanced_op && schedule_empty && !serial_active_q;
+
+  assign issue = held_valid_q && !advanced_op && !hazard && port_free;
+  assign step_done = (issue && target_done) || serial_finish;
+  assign in_ready_o = !held_valid_q || (step_done && last_target);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +238,7 @@ module fsn_cbe_bank
       if (in_valid_i && in_ready_o) begin
         held_valid_q <= (in_targets_i != '0);
         pending_q <= in_targets_i;
-      end else if (issue && target_done) begin
+      end else if (step_done) begin
         pending_q[target] <= 1'b0;
         if (last_target) held_valid_q <= 1'b0;
       end
@@ -391,6 +417,47 @@ module fsn_cbe_bank
     end
   end
 
+  // advanced equations
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_active_q <= 1'b0;
+    end else if (serial_start) begin
+      serial_active_q <= 1'b1;
+    end else if (serial_finish) begin
+      serial_active_q <= 1'b0;
+    end
+  end
+
+  fsn_cbe_serial u_serial (
+      .clk_i,
+      .rst_ni,
+      .start_i(serial_start),
+      .format_i(op_format),
+      .equation_i(op_blend.eq_rgb),
+      .write_mask_i(op_blend.write_mask),
+      .dither_i(held_q.dither),
+      .phase_i(held_q.phase),
+      .color_i(held_q.color[target]),
+      .mask_i(held_q.mask),
+      .cleared_i(cleared),
+      .clear_value_i(held_q.clear_value[target]),
+      .finish_o(serial_finish),
+      .ram_read_o(serial_read),
+      .ram_write_o(serial_write),
+      .ram_upper_o(serial_upper),
+      .ram_wdata_o(serial_wdata),
+      .ram_rdata_i(ram_rdata[held_q.buffer]),
+      .adv_busy_o,
+      .adv_grant_i,
+      .adv_req_valid_o,
+      .adv_req_ready_i,
+      .adv_req_equation_o,
+      .adv_req_source_o,
+      .adv_req_destination_o,
+      .adv_rsp_valid_i,
+      .adv_rsp_color_i
+  );
+
   // ram port, shared with the write-out reads and reload writes
   assign write_data = slot_q[0].float ? float_word_q[slot_q[0].upper] : fixed_word;
   assign write_addr = address(
@@ -404,6 +471,7 @@ module fsn_cbe_bank
     if (slot_q[0].valid) engine_use[slot_q[0].key[KeyWidth-1]] = 1'b1;
     if (second_read_q) engine_use[second_buffer_q] = 1'b1;
     if (issue && needs_read) engine_use[held_q.buffer] = 1'b1;
+    if (serial_read || serial_write) engine_use[held_q.buffer] = 1'b1;
   end
 
   always_comb begin
@@ -418,6 +486,11 @@ module fsn_cbe_bank
     end
     if (second_read_q) ram_addr[second_buffer_q] = second_addr_q;
     if (issue && needs_read) ram_addr[held_q.buffer] = address(target, 1'b0, held_q.quad);
+    if (serial_read || serial_write) begin
+      ram_we[held_q.buffer] = serial_write;
+      ram_addr[held_q.buffer] = address(target, serial_upper, held_q.quad);
+      ram_wdata[held_q.buffer] = serial_wdata;
+    end
     if (read_valid_i && read_ready_o) begin
       ram_req[read_buffer_i]   = 1'b1;
       ram_we[read_buffer_i]    = read_write_i;
@@ -454,13 +527,15 @@ module fsn_cbe_bank
 
   assign read_data_o = ram_rdata[read_sel_q];
 
-  assign done_o = slot_q[0].valid && slot_q[0].last;
-  assign done_buffer_o = slot_q[0].key[KeyWidth-1];
+  assign done_o = (slot_q[0].valid && slot_q[0].last) || (serial_finish && last_target);
+  assign done_buffer_o = serial_finish ? held_q.buffer : slot_q[0].key[KeyWidth-1];
 
   always_comb begin
-    idle_o = !held_valid_q && !second_read_q && (float_stage_q == '0);
-    for (int k = 0; k < Slots; k++) idle_o = idle_o && !slot_q[k].valid;
+    schedule_empty = !second_read_q && (float_stage_q == '0);
+    for (int k = 0; k < Slots; k++) schedule_empty = schedule_empty && !slot_q[k].valid;
   end
+
+  assign idle_o = !held_valid_q && schedule_empty && !serial_active_q;
 
   function automatic logic [BankAddrWidth-1:0] address(
       logic [TargetWidth-1:0] target_index, logic upper_word, logic [QuadWidth-1:0] quad);
@@ -478,6 +553,8 @@ module fsn_cbe_bank
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && needs_read |-> match == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (serial_read || serial_write) |-> schedule_empty && !issue);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && needs_dest && forward |=> slot_q[0].valid && slot_q[0].key == $past(
       key

@@ -2,7 +2,9 @@ rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/cbe/fsn_cbe_fixed.sv
 rtl/cbe/fsn_cbe_float.sv
+rtl/cbe/fsn_cbe_serial.sv
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 dv/tb/fsn_tb_cfg_pkg.sv
 +incdir+dv/ref

@@ -436,6 +436,31 @@ module tb_cbe_blend;
     finish_tile(1'b1, $sformatf("rate %s", what));
   endtask
 
+  // the advanced equations through the shared unit, one target enabled
+  task automatic run_advanced(fsn_color_format_e format);
+    fsn_color_format_e formats[RTS];
+    foreach (formats[t]) formats[t] = format;
+    setup_pass(formats, RTS'(1));
+    stall = 30;
+    for (int i = 0; i < 2; i++) begin
+      set_states(0, 100, 1'b1);
+      for (int s = 0; s < STATE_SETS; s++) begin
+        automatic
+        fsn_blend_eq_e
+        equation = fsn_blend_eq_e'(BLEND_MULTIPLY + (STATE_SETS * i + s) % 15);
+        rstate[s].blend.target[0].eq_rgb   = equation;
+        rstate[s].blend.target[0].eq_alpha = equation;
+        if (s == 0) rstate[s].blend.target[0].enable = 1'b0;
+      end
+      for (int n = 0; n < 12; n++) begin
+        automatic retire_t r = random_retire(1'(i), 2, 1'b0);
+        r.slot = slot_t'(n % STATE_SETS);
+        queue[$urandom_range(0, LANES-1)].push_back(r);
+      end
+      finish_tile(1'(i), $sformatf("advanced %s tile %0d", format.name(), i));
+    end
+  endtask
+
   // reloaded RGBA16F quads next to quads that are still clear, then blended over
   task automatic run_reload_words();
     fsn_color_format_e formats[RTS];
@@ -505,6 +530,7 @@ module tb_cbe_blend;
     run_forwarding(FMT_RGB10A2);
     run_forwarding(FMT_RGBA16F);
     run_reload_words();
+    for (int f = 0; f < 4; f++) run_advanced(fsn_color_format_e'(f));
 
     measure_rate("opaque RGBA8", FMT_RGBA8, 1'b0, 0.9 * LANES);
     measure_rate("blended RGBA8", FMT_RGBA8, 1'b1, 0.45 * LANES);
