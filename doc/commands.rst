@@ -606,7 +606,7 @@ the errors rank as follows, first reported first.
    * - ``ERR_RANGE``
      - a field outside its legal values, or epochs used up
    * - ``ERR_COMBINATION``
-     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw; and, until the advanced equations are built, a draw that enables one on an enabled target
+     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw
    * - ``ERR_POOL_TOO_SMALL``
      - pool below 3 chunks at pass start
 

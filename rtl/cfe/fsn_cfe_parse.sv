@@ -214,14 +214,14 @@ module fsn_cfe_parse
       target_format
   ) + (data[62] ? 3'd2 : 3'd0));
 
-  // the advanced equations are not built yet, so a draw that enables one is refused
+  // an advanced equation needs exactly one enabled target
   always_comb begin
     logic [MAX_RTS-1:0] advanced_blends;
     for (int t = 0; t < MAX_RTS; t++) begin
       advanced_blends[t] = pass_q.target_enable[t] && state_q.render.blend.target[t].enable
           && advanced(state_q.render.blend.target[t].eq_rgb);
     end
-    advanced_conflict = (advanced_blends != '0);
+    advanced_conflict = (advanced_blends != '0) && ($countones(pass_q.target_enable) > 1);
   end
 
   // field checks

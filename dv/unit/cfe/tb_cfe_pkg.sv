@@ -568,7 +568,8 @@ package tb_cfe_pkg;
               int enabled = $countones(pass.enable);
               range_error = d[17:16] == 3;
               for (int t = 0; t < 4; t++) begin
-                if (pass.enable[t] && state.render.blend.target[t].enable && advanced(
+                if (pass.enable[t] && state.render.blend.target[t].enable && enabled > 1 &&
+                    advanced(
                         state.render.blend.target[t].eq_rgb
                     ))
                   combination_error = 1;
