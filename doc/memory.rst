@@ -195,8 +195,18 @@ tiles written to their targets and not spills.
 The tile buffers hold ``FMT_RGBA8``, ``FMT_RGB10A2`` and ``FMT_RGB565`` in one
 32-bit slot a sample, with RGB565 in the low 16 bits. A resolved RGB565 beat
 carries 8 pixels and a per-sample one 2 pixels, and an RGB565 spill row is
-``T / 2`` beats. ``FMT_RGBA16F`` is not built, and the front end refuses it
-together with the other formats and the load operation.
+``T / 2`` beats.
+
+An ``FMT_RGBA16F`` quad takes two 512-bit words of its target. With ``upper``
+clear in ``fsn_cbuf_req_t`` a request reads or writes bits 31:0 of every sample
+(red and green), and with ``upper`` set bits 63:32 (blue and alpha), at the
+same ``word``. Every target of the build can be RGBA16F, so each buffer holds
+two words per quad and target (1 Mbit in the large build, 128 Kbit in the
+small one). One clear flag per quad and target covers both words. A
+retirement writes both words, and a load engine write of either word clears
+the flag, since a reload writes every word of the tile. The engines of this
+section do not yet move the upper word, so an RGBA16F target is blended in the
+tile buffer but not written to memory, spilled or loaded.
 
 The scheduler's side of the reload channel is not connected at
 the top level yet, so partial renders and the load operation do not reach these

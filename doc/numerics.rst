@@ -682,6 +682,80 @@ same threshold.
      - 13
      - 5
 
+Color update rate
+-----------------
+
+The color back end has one tile-buffer bank per lane. Quads are spread over
+the banks by the low bits of their quad coordinates (``{qy[0], qx[0]}`` in the
+large build), and each bank starts at most one quad-word update per clock. A
+quad with several enabled targets is updated one target after the other, the
+lowest first.
+
+.. list-table:: Bank time per quad and target
+   :header-rows: 1
+
+   * - update
+     - clocks
+     - write after start
+   * - 32-bit format, every sample covered, blending off, every channel written
+     - 1 (a write)
+     - 4
+   * - any other update of a 32-bit format
+     - 2 (a read and a write)
+     - 4
+   * - RGBA16F, every sample covered, blending off, every channel written
+     - 2 (two writes)
+     - 4 and 5
+   * - any other update of RGBA16F
+     - 4 (two reads and two writes)
+     - 28 and 29
+   * - advanced equation, any format
+     - the clocks per sample for each covered sample, and the reads and writes
+     - after the last sample
+
+A quad word whose flag still marks it clear is not read, so its first update
+costs only its writes. An update of a quad word that still has a write
+pending waits until that write is one clock away and then takes its data from
+the write port instead of reading the buffer. Two updates of one 32-bit quad
+word therefore start at least 3 clocks apart, and two of one RGBA16F quad at
+least 27 clocks apart. Updates of other quad words pass a waiting one only in
+the other banks.
+
+The advanced equations are evaluated one covered sample at a time in the one
+``fsn_cbe_advanced`` of the block, which the banks take in turn for a whole
+quad. The bank first lets its pending writes land, reads the quad's words,
+sends the covered samples, converts each result to the target's format, and
+writes the words back, and it starts nothing else in the meantime. The clocks
+per sample are those of the table in Advanced equations.
+
+.. list-table:: Measured update rates, in quads per clock (``make test``, tests
+   ``color_blend_large`` and ``color_blend_small``)
+   :header-rows: 1
+
+   * - stream of quads, one target, each lane on its own bank
+     - large build
+     - small build
+     - the test fails below
+   * - RGBA8, opaque and fully covered
+     - 4.00
+     - 1.00
+     - 0.9 per lane
+   * - RGBA8, blended
+     - 2.01
+     - 0.50
+     - 0.45 per lane
+   * - RGBA16F, opaque and fully covered
+     - 2.01
+     - 0.50
+     - 0.45 per lane
+   * - RGBA16F, blended
+     - 0.93
+     - 0.23
+     - 0.22 per lane
+
+Each stream is 128 quads per lane, measured after every quad of the stream
+has been written once, so that no word is still clear.
+
 Resolve
 -------
 

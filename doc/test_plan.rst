@@ -166,6 +166,41 @@ every byte of memory after each render against a per-sample model.
      - A reload offered in the first cycle after reset, and a reset in the middle of a load and
        of a spill, followed by exact passes
 
+Blending unit test
+------------------
+
+``color_blend_large`` and ``color_blend_small`` drive the color back end alone. After each
+tile they read every word of every enabled target back through the tile-buffer port, both
+words of an RGBA16F quad, and compare each sample with the reference model's blend
+functions and write mask applied in the order the retirements were taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Stimulus and check
+   * - equations
+     - On each format, the slot states step through every basic equation against every source
+       and destination factor on color and alpha, with random constant colors, dither and
+       shader colors that include NaN, infinities, negatives and values above 1. The test
+       fails if any pair of equation and factor was never met.
+   * - masks
+     - Mixed formats over the targets, random write masks and partial coverage, and a stream
+       confined to four quads so that updates of one quad word meet often
+   * - forwarding
+     - One quad retired twelve times in a row with blending, on RGBA8, RGB10A2 and RGBA16F.
+       The test fails if no update took its destination from the write port.
+   * - reload
+     - RGBA16F quads written through the tile-buffer port in both words beside quads still
+       clear, then blended over
+   * - advanced
+     - Every advanced equation on each format with one target, random coverage, write masks
+       and dither, through the shared advanced unit
+   * - rate
+     - The update rates of the color update rate table in :doc:`numerics`, each checked against
+       its floor
+
 Clipper unit tests
 ------------------
 
