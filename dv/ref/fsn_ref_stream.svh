@@ -8,6 +8,11 @@ class fsn_ref_stream;
   int epochs;
   string notes[$];
 
+  // The error table refuses RGBA16F targets and blending until they are built.
+  // Tests of those features clear these, so that the model renders them as the
+  // numerics chapter specifies.
+  static bit refuse_rgba16f = 1;
+  static bit refuse_blend = 1;
 
   // command front end
   protected fsn_state_t current;
@@ -215,7 +220,8 @@ class fsn_ref_stream;
         if (index == 0) begin
           if (d[31:21] != 0) return ERR_RESERVED;
           if (d[17:16] == 3) return ERR_RANGE;
-          if (advanced_blend_conflict() || blend_enabled()) return ERR_COMBINATION;
+          if (advanced_blend_conflict() || (refuse_blend && blend_enabled()))
+            return ERR_COMBINATION;
           return ERR_NONE;
         end
         if (d[63:32] != 0) return ERR_RESERVED;
@@ -297,7 +303,7 @@ class fsn_ref_stream;
         row = longint'(begin_desc.width) * bpp * (d[62] ? 4 : 1);
         if (d[3:0] != 0 || d[43:40] != 0 || longint'(d[59:40]) < row) return ERR_RANGE;
         // refused for as long as the error table lists the format as not built
-        if (fsn_color_format_e'(d[61:60]) == FMT_RGBA16F) return ERR_COMBINATION;
+        if (refuse_rgba16f && fsn_color_format_e'(d[61:60]) == FMT_RGBA16F) return ERR_COMBINATION;
       end
       1: begin
         begin_desc.target[t].clear_value = d;
