@@ -52,6 +52,45 @@ it instantiates, so the RTL is compiled without any define.
        and wrong-lane tags
    * - ``signature``
      - The smoke scene with the tile signatures checked
+   * - ``signature_frames``
+     - Four frames on one target: the first with ``write_all``, the same frame without it
+       (every tile skipped), the frame with two tiles changed (exactly those written) and the
+       same with ``write_all`` (every tile written). Before each later frame the target bytes
+       are inverted in memory, so a skipped tile must keep them and a written one must not.
+       ``tile_written`` and ``tile_skipped`` must equal the model's counts.
+   * - ``signature_abort``
+     - A frame, then one whose final render takes an AXI error on a target write, then the
+       first frame with ``write_all`` (the model's image) and again without it (every tile
+       skipped)
+   * - ``blend_<format>``
+     - For each format in both layouts, 15 draws of overlapping strips in which every factor
+       meets every equation across the targets, with per-target enables, write masks, the
+       constant color and dither on RGB565, then 12 translucent layers over every sample
+   * - ``blend_advanced_<format>``
+     - Each advanced equation with one target in both layouts, and two targets with an
+       advanced equation, which are refused
+   * - ``blend_rate``
+     - The quad-rate workload with blending and no depth test, the shader returning after
+       50 to 60 cycles. Retirement must reach 1.46 quads per clock (large) and 0.37 (small).
+   * - ``rgba16f``
+     - RGBA16F in both layouts with clear and load, blended draws, a sparse pass, and the
+       filler stream on a pool of 4 chunks, whose tiles spill and reload
+   * - ``clear_elision``
+     - Each fixed-point format in both layouts with most 8x8 blocks never written, over
+       targets that hold a pattern, one of them loading, and a pass without draws
+   * - ``hiz_stall``
+     - A LESS writer over more quads than there are tags with a slow shader, then a GREATER
+       draw behind it, with hierarchical Z on and off
+   * - ``hiz_late``
+     - Discarding draws and shader depth over overlapping depth, with two-sided stencil, in
+       both depth formats, with hierarchical Z on and off
+   * - ``hiz_reject``
+     - A near occluder and eight layers behind it. With hierarchical Z off ``quads_rasterized``
+       must equal the model's quads, and with it on it must be lower.
+   * - ``<name>_hiz``
+     - The directed scenes above with hierarchical Z forced on in every ``DEPTH`` packet
+       (``+HIZ=1``), each compared with the model. ``partial``, ``partial_midway``,
+       ``random`` and ``fuzz`` run this way in ``make regress``.
    * - ``partial``
      - One stream of 336 independent triangles on a 64 x 32 target and a queued second pass,
        run on pools of 3 to 8 chunks and of 4,096 chunks. Every run is compared with the
@@ -119,6 +158,10 @@ to 400, and no port model stalls. The rate is the count of quads dispatched plus
 early, divided by the cycles from the first read of the pool to the last AXI response of the
 pass. The targets are 3.6 quads per clock (large) and 0.9 (small). A rate below its target is
 printed and fails the test.
+
+Tile signatures are checked twice. The testbench compares each stored signature with the
+model's CRC-32, and after the run ``dv/scripts/check_signatures.py`` recomputes every one with
+``zlib.crc32`` over the bytes that the model expects the tile to write.
 
 Malformed streams
 -----------------
@@ -204,6 +247,3 @@ These tests belong to features that are not built yet. Each is named by the case
    * - ``qord_hiz_tighten``
      - A late tightening of a block's hierarchical Z bound, computed before a newer loosening, is
        dropped, and a later visible draw is not rejected (:doc:`quad_ordering`)
-   * - ``tb_signature_abort``
-     - A pass aborted during write-out, followed by passes with and without ``write_all``, never
-       skips a tile whose memory differs from its stored signature

@@ -11,3 +11,12 @@ KNOWN_FAILURES += tb_partial_error_large tb_partial_error_small
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
+# blending and RGBA16F targets are refused with ERR_COMBINATION until they are built
+KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
+  $(foreach build,large small,tb_blend_$(format)_$(build) tb_blend_advanced_$(format)_$(build)))
+KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large tb_rgba16f_small
+# tile signatures, their compare and skip are not built
+KNOWN_FAILURES += tb_signature_frames_large tb_signature_frames_small
+KNOWN_FAILURES += tb_signature_abort_large tb_signature_abort_small
+# hierarchical Z is not built, so no block is rejected
+KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small

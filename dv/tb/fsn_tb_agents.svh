@@ -11,6 +11,8 @@ class fsn_tb_knobs;
   int write_latency_max = 400;
   int shader_latency_min = 50;
   int shader_latency_max = 300;
+  // hierarchical Z enable forced into every DEPTH packet when 0 or 1
+  int hiz = -1;
 endclass
 
 // command processor: packets with last, drops the rest of an aborted pass
@@ -83,6 +85,7 @@ class fsn_tb_cmd_driver;
         while (vif.abort === 1'b1) @(posedge vif.clk);
         dropping = 0;
       end
+      if (knobs.hiz >= 0 && p.data[0][7:0] == 8'h13) p.data[0][22] = knobs.hiz[0];
       current_is_begin = p.pass_begin;
       header_accepted  = 0;
       foreach (p.data[i]) begin

@@ -75,8 +75,12 @@ class fsn_tb_env;
   longint unsigned watchdog_start;
   longint unsigned idle_cycle;
   bit expect_error_bound;
-  // tile signatures are checked by their own test until write-out computes them
+  // tile signatures are checked by their own tests until write-out computes them
   bit check_signatures_enabled;
+  // tiles and targets whose write the model skips, and the tile bytes for zlib
+  int skipped_tiles;
+  int written_tiles;
+  string signature_dump;
   bit targets_defined_after_abort = 1;
   int lost_percent;
   int bogus_returns;
@@ -464,6 +468,7 @@ class fsn_tb_env;
         int mismatches = 0;
         if (!pass.desc.target_enable[t]) continue;
         if (!pass.aborted) model.target_bytes(pass, t, expected);
+        if (check_signatures_enabled && !pass.aborted) check_signatures(pass, t, expected);
         for (
             longint a = d.base; a < longint'(d.base) + longint'(d.pitch) * pass.desc.height; a++
         ) begin
@@ -501,22 +506,40 @@ class fsn_tb_env;
                pass.aborted ? ", aborted" : "",
                mismatches
                ));
-        if (check_signatures_enabled && !pass.aborted && pass.desc.write_all)
-          check_signatures(pass, t, expected);
       end
     end
   endtask
 
+  // A tile is skipped when the signature of its new bytes equals the stored one,
+  // unless the pass has write_all. A skipped tile keeps the bytes that memory
+  // held before the pass, so they replace the expected ones. Either way the
+  // array ends up holding the new signature.
   task check_signatures(ref_pass pass, int t, ref logic [7:0] expected[longint]);
+    fsn_target_desc_t d = pass.desc.target[t];
     int tiles_x = (int'(pass.desc.width) + TILE - 1) / TILE;
     int tiles_y = (int'(pass.desc.height) + TILE - 1) / TILE;
+    int bpp = bytes_per_pixel(d.format) * (d.per_sample ? 4 : 1);
     for (int ty = 0; ty < tiles_y; ty++) begin
       for (int tx = 0; tx < tiles_x; tx++) begin
         logic [31:0] want = model.tile_signature(pass, t, tx, ty, TILE, expected);
-        logic [31:0] got;
-        longint a = longint'(pass.desc.target[t].signature_base) + 4 * (tiles_x * ty + tx);
-        for (int b = 0; b < 4; b++)
-        got[8*b+:8] = dram.memory.exists(a + b) ? dram.memory[a+b] : 8'h00;
+        logic [31:0] stored, got;
+        longint a = longint'(d.signature_base) + 4 * (tiles_x * ty + tx);
+        for (int b = 0; b < 4; b++) begin
+          stored[8*b+:8] = model.read_memory(a + b);
+          got[8*b+:8] = dram.memory.exists(a + b) ? dram.memory[a+b] : 8'h00;
+        end
+        if (signature_dump != "") dump_tile(pass, t, tx, ty, got, expected);
+        if (!pass.desc.write_all && stored == want) begin
+          skipped_tiles++;
+          for (int y = ty * TILE; y < (ty + 1) * TILE && y < pass.desc.height; y++)
+          for (int x = tx * TILE; x < (tx + 1) * TILE && x < pass.desc.width; x++)
+          for (int b = 0; b < bpp; b++) begin
+            longint pixel = longint'(d.base) + longint'(y) * d.pitch + x * bpp + b;
+            expected[pixel] = model.read_memory(pixel);
+          end
+        end else begin
+          written_tiles++;
+        end
         if (got !== want)
           fail($sformatf(
                "pass %0d target %0d tile (%0d, %0d) signature %h, expected %h",
@@ -530,6 +553,27 @@ class fsn_tb_env;
       end
     end
   endtask
+
+  // the stored signature and the bytes that the tile writes, for zlib.crc32
+  function void dump_tile(ref_pass pass, int t, int tx, int ty, logic [31:0] stored,
+                          ref logic [7:0] expected[longint]);
+    fsn_target_desc_t d = pass.desc.target[t];
+    int bpp = bytes_per_pixel(d.format) * (d.per_sample ? 4 : 1);
+    int file = $fopen(signature_dump, "a");
+    string line = $sformatf("tile %0d %0d %0d %0d %08h ", pass.index, t, tx, ty, stored);
+    if (file == 0) begin
+      fail({"cannot write ", signature_dump});
+      return;
+    end
+    for (int y = ty * TILE; y < (ty + 1) * TILE && y < pass.desc.height; y++)
+    for (int x = tx * TILE; x < (tx + 1) * TILE && x < pass.desc.width; x++)
+    for (int b = 0; b < bpp; b++) begin
+      longint a = longint'(d.base) + longint'(y) * d.pitch + x * bpp + b;
+      line = {line, $sformatf("%02h", expected[a])};
+    end
+    $fdisplay(file, line);
+    $fclose(file);
+  endfunction
 
   // every dispatch is a quad of the model, once, with its coverage and barycentrics
   task check_dispatches();

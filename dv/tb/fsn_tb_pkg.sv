@@ -13,5 +13,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_updates.svh"
   `include "fsn_tb_env.svh"
   `include "fsn_tb_tests.svh"
+  `include "fsn_tb_color.svh"
 
 endpackage

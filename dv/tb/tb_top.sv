@@ -298,6 +298,8 @@ module tb_top;
     fsn_ref_planes::scaled_rule = !$test$plusargs("PLANES_ORIGINAL");
     env = new(vif, name);
     env.check_signatures_enabled = $test$plusargs("SIGNATURES");
+    void'($value$plusargs("SIGNATURE_DUMP=%s", env.signature_dump));
+    void'($value$plusargs("HIZ=%d", env.knobs.hiz));
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
     void'($value$plusargs("REVERSE_X=%d", env.reverse_quad_x));
     void'($value$plusargs("REVERSE_Y=%d", env.reverse_quad_y));
@@ -321,6 +323,8 @@ module tb_top;
       reset_in_traffic(env);
     end else if (fsn_tb_tests::runs(test)) begin
       fsn_tb_tests::run(test, env);
+    end else if (fsn_tb_color::runs(test)) begin
+      fsn_tb_color::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

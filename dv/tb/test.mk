@@ -118,3 +118,33 @@ tb_dram_extreme_small_ARGS := +TEST=list +NAME=tb_dram_extreme_small +DRAM_EXTRE
 $(eval $(call tb_test,malformed_shifted,TESTS))
 tb_malformed_shifted_large_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_large +STIMULUS_SHIFT=5
 tb_malformed_shifted_small_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_small +STIMULUS_SHIFT=5
+
+# blending, RGBA16F, clear elision, signatures and hierarchical Z
+COLOR_TESTS := blend_rgba8 blend_rgb565 blend_rgb10a2 blend_rgba16f
+COLOR_TESTS += blend_advanced_rgba8 blend_advanced_rgb565 blend_advanced_rgb10a2 blend_advanced_rgba16f
+COLOR_TESTS += blend_rate rgba16f clear_elision signature_frames signature_abort
+COLOR_TESTS += hiz_stall hiz_late hiz_reject
+$(foreach test,$(COLOR_TESTS),$(eval $(call tb_test,$(test),TESTS)))
+SIGNATURE_TESTS := signature signature_frames signature_abort
+$(foreach test,$(SIGNATURE_TESTS),$(foreach build,large small,\
+  $(eval tb_$(test)_$(build)_ARGS += +SIGNATURE_DUMP=signatures.txt)\
+  $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_signatures.py signatures.txt)))
+tb_rgba16f_large_TIMEOUT := 900
+tb_rgba16f_small_TIMEOUT := 600
+tb_blend_rate_large_TIMEOUT := 600
+tb_clear_elision_large_TIMEOUT := 600
+
+# Every directed and random scene again with hierarchical Z forced on. Each is
+# compared with the model, which has no hierarchical Z, so the images with it on
+# and off are the same. The long ones run in make regress.
+HIZ_TESTS := smoke list strip fan edges depth stencil wmask sizes formats load malformed stretch
+HIZ_TESTS += reset backpressure lost bogus clip large reverse identity reverse_depth
+HIZ_LONG_TESTS := partial partial_midway random fuzz
+hiz_args = $(filter-out +NAME=%,$(tb_$(1)_$(2)_ARGS)) +HIZ=1 +NAME=tb_$(1)_hiz_$(2)
+$(foreach test,$(HIZ_TESTS),$(eval $(call tb_test,$(test)_hiz,TESTS)))
+$(foreach test,$(HIZ_LONG_TESTS),$(eval $(call tb_test,$(test)_hiz,LONG_TESTS)))
+$(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
+  $(eval tb_$(test)_hiz_$(build)_ARGS := $(call hiz_args,$(test),$(build)))\
+  $(eval tb_$(test)_hiz_$(build)_POST := $(tb_$(test)_$(build)_POST))\
+  $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
+  $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
