@@ -25,8 +25,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - Late depth storage per tag, written at the early stage, and the facing
        bit in the quad context.
-     - Alpha-tested draws over overlapping depth and two-sided stencil with
-       late quads, per sample against the model: not yet written.
+     - ``tb_hiz_late_*``: discarding draws and shader depth over overlapping
+       depth, with two-sided stencil on both windings, in D24S8 and D32F,
+       with hierarchical Z on and off, per sample against the model.
    * - 2
      - A LESS draw at z = 0.3 covers a block while its quads wait for tags,
        then a GREATER draw at z = 0.6 is culled against the block's stale
@@ -35,8 +36,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - Loosening updates of hierarchical Z are applied when the rasterizer
        accepts a block, in rasterization order. Only tightening updates arrive
        later.
-     - A GREATER draw after a LESS writer with dispatch stalled on tags,
-       hierarchical Z on: not yet written.
+     - ``tb_hiz_stall_*``: a LESS writer over more quads than there are
+       tags, with a slow shader, then a GREATER draw behind it, with
+       hierarchical Z on and off. The test fails unless every tag was in
+       flight.
    * - 3
      - A tile is evicted (segment and header written) and missed again 130
        cycles later. Its header read returns before the write lands, and the
@@ -161,8 +164,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - high
      - The age watchdog of finding 7.
      - Unit tests ``qord_lost_large`` and ``qord_lost_small`` (a quad never
-       returns, the loss is logged with an abort within the age window). The
-       top-level idle check: not yet written.
+       returns, the loss is logged with an abort within the age window), and
+       the top-level ``tb_lost_*`` and ``tb_lost_hiz_*`` (idle within 10,000
+       cycles of the last AXI response after a lost quad, with hierarchical
+       Z off and on).
    * - 15
      - With one-port macros and no write mask, the early depth
        read-modify-write halves a bank's rate, to 3.56 and 0.89 quads per
@@ -172,9 +177,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        stay one-port, since a fully covered opaque retirement is one write and
        the shading bound (1.46 and 0.37 quads per clock) is below a bank's
        read-modify-write rate.
-     - ``tb_rate_*`` for the quad-rate workload. A blending workload showing
-       that retirement keeps up with returns: not yet written, because
-       blending is not built.
+     - ``tb_rate_*`` for the quad-rate workload, and ``tb_blend_rate_*``:
+       blended layers with the shader returning after 50 to 60 cycles, where
+       retirement must reach the shading bound (known issue until blending is
+       built).
    * - 16
      - Strips of tile-sized triangle pairs need about 80 bytes, a header read
        and two small writes per tile visit, above the write channel and the
@@ -255,8 +261,7 @@ Six further cases are fixed in this specification.
      - high
      - The ``write_all`` bit of the pass descriptor, which the driver sets for
        the first pass on a target and after any abort or reset.
-     - ``tb_signature_abort`` in :doc:`test_plan`: not yet written, because
-       signatures are not built.
+     - ``tb_signature_abort_*`` (known issue until signatures are built).
    * - 3
      - After snapping, one fan sub-triangle of a clipped polygon reverses.
        Culling it on its own sign leaves the neighbouring sub-triangles
