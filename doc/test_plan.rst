@@ -63,9 +63,10 @@ it instantiates, so the RTL is compiled without any define.
        first frame with ``write_all`` (the model's image) and again without it (every tile
        skipped)
    * - ``blend_<format>``
-     - For each format in both layouts, 15 draws of overlapping strips in which every factor
-       meets every equation across the targets, with per-target enables, write masks, the
-       constant color and dither on RGB565, then 12 translucent layers over every sample
+     - For each format, 75 draws of overlapping strips in which every factor meets every
+       equation as source and destination, for color and alpha, then 15 draws per sample and
+       15 with only some targets enabled. Blend enables differ per target, with write masks,
+       the constant color and dither on RGB565. Then 12 translucent layers over every sample.
    * - ``blend_advanced_<format>``
      - Each advanced equation with one target in both layouts, and two targets with an
        advanced equation, which are refused

@@ -52,29 +52,33 @@ class fsn_tb_color;
 
   // every equation and factor
 
-  // Draw k uses factor k as the color source factor of every target, and each
-  // target pairs it with another equation, destination factor and alpha
-  // setting, so every factor meets every equation over the draws.
+  // In the first pass draw d uses equation d / 15 and factor d % 15 on target
+  // 0, so every factor meets every equation as source and as destination, for
+  // color and for alpha. The other targets shift both. The per-sample pass and
+  // the pass with only some targets enabled take 15 of the draws each.
   static function void blend_scene(fsn_tb_scene s, fsn_color_format_e format);
-    for (int layout = 0; layout < 2; layout++) begin
-      s.begin_pass(22, 18, (1 << s.targets) - 1, format, layout);
+    for (int pass = 0; pass < 3; pass++) begin
+      logic [3:0] enable = pass < 2 ? (1 << s.targets) - 1 : s.targets == 4 ? 4'b1010 : 4'b0010;
+      int first = pass == 0 ? 0 : 15 * pass, last = pass == 0 ? 75 : 15 * pass + 15;
+      s.begin_pass(22, 18, enable, format, pass == 1);
       constant_color(s, format);
-      if (format == FMT_RGB565) s.add(dither_packet(layout == 0));
+      if (format == FMT_RGB565) s.add(dither_packet(pass != 1));
       s.add(depth_packet(1, 0, CMP_ALWAYS, 1, 0));
-      for (int k = 0; k < 15; k++) begin
+      for (int d = first; d < last; d++) begin
+        int k = d % 15, eq = d / 15;
         for (int t = 0; t < s.targets; t++) begin
-          logic [3:0] mask = k % 4 == 3 ? 4'(k + t) : 4'hF;
+          logic [3:0] mask = d % 4 == 3 ? 4'(d + t) : 4'hF;
           s.add(blend_target_packet(
                 t,
                 blend_of(
-                    (k + t) % 5,
-                    (k + 2 * t + 1) % 5,
-                    k,
-                    (k + 4 + 3 * t) % 15,
-                    (k + 7 * t + 2) % 15,
-                    (14 - k + t) % 15,
+                    (eq + t) % 5,
+                    (eq + 2 * t + 1) % 5,
+                    (k + 5 * t) % 15,
+                    (k + 4 + 3 * t + eq) % 15,
+                    (k + 7 * t + 2 + eq) % 15,
+                    (14 - k + t + eq) % 15,
                     mask,
-                    (k + t) % 6 != 5)
+                    (d + t) % 6 != 5 || t == 0)
                 ));
         end
         fsn_tb_tests::random_draw(s, TOPO_STRIP, 5);
