@@ -86,8 +86,9 @@ it instantiates, so the RTL is compiled without any define.
      - Discarding draws and shader depth over overlapping depth, with two-sided stencil, in
        both depth formats, with hierarchical Z on and off
    * - ``hiz_reject``
-     - A near occluder and eight layers behind it. With hierarchical Z off ``quads_rasterized``
-       must equal the model's quads, and with it on it must be lower.
+     - A near occluder and eight layers behind it. ``quads_rasterized`` and ``hiz_reject``
+       must add up to the model's quads, with ``hiz_reject`` zero when hierarchical Z is off
+       and above zero when it is on.
    * - ``<name>_hiz``
      - The directed scenes above with hierarchical Z forced on in every ``DEPTH`` packet
        (``+HIZ=1``), each compared with the model. ``partial``, ``partial_midway``,

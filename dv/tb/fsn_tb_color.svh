@@ -644,11 +644,14 @@ class fsn_tb_color;
   endtask
 
   // A near occluder, then eight layers behind it. With hierarchical Z off every
-  // quad is rasterized, and with it on some blocks of the hidden layers must go.
+  // quad is rasterized. With it on some blocks of the hidden layers must go,
+  // and hiz_reject counts the quads that quads_rasterized leaves out.
   static task hiz_reject(fsn_tb_env e);
     for (int hiz = 0; hiz < 2; hiz++) begin
       fsn_tb_scene s = new();
-      int partials, primitive_entries, rasterized;
+      int partials, primitive_entries, rasterized, rejected;
+      logic [31:0] data;
+      bit slverr;
       s.begin_pass(2 * s.tile, 2 * s.tile);
       s.add(depth_packet(1, 1, CMP_LESS, 1, 1));
       full_pair(s, 0.1);
@@ -659,22 +662,23 @@ class fsn_tb_color;
       e.run_streams();
       e.wait_idle();
       fsn_tb_tests::read_counter(e, 12'h10C, rasterized);
+      e.apb.access(0, 12'h140, 32'h0, 4'h0, data, slverr);
+      rejected = data;
+      if (slverr) e.fail("the read of hiz_reject at 0x140 gave PSLVERR");
       fsn_tb_tests::expect_partials(e, partials, primitive_entries);
       e.finish_checks();
-      $display("hierarchical Z %0d: %0d quads rasterized of %0d", hiz, rasterized,
-               e.model.quads.size());
-      if (hiz == 0 && rasterized != e.model.quads.size())
+      $display("hierarchical Z %0d: %0d quads rasterized and %0d rejected of %0d", hiz, rasterized,
+               rejected, e.model.quads.size());
+      if (rasterized + rejected != e.model.quads.size())
         e.fail($sformatf(
-               "%0d quads rasterized with hierarchical Z off, the model has %0d",
+               "%0d quads rasterized and %0d rejected by hierarchical Z, the model has %0d",
                rasterized,
+               rejected,
                e.model.quads.size()
                ));
-      if (hiz == 1 && rasterized >= e.model.quads.size())
-        e.fail($sformatf(
-               "hierarchical Z rejected no block behind the occluder (%0d of %0d quads rasterized)",
-               rasterized,
-               e.model.quads.size()
-               ));
+      if (hiz == 0 && rejected != 0)
+        e.fail($sformatf("hiz_reject %0d with hierarchical Z off", rejected));
+      if (hiz == 1 && rejected == 0) e.fail("hierarchical Z rejected no quad behind the occluder");
     end
   endtask
 
