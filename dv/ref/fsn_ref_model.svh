@@ -556,6 +556,10 @@ class fsn_ref_model extends fsn_ref_stream;
     ref_quad_t quad;
     string key;
     bit early_allowed = !prim.draw.may_discard && !prim.draw.shader_depth && rs.depth.early_enable;
+    fsn_stencil_face_t hiz_face = prim.front_facing ? rs.stencil.front : rs.stencil.back;
+    bit hiz_rejectable = rs.depth.hiz_enable && rs.depth.enable && !prim.draw.shader_depth &&
+        (!rs.stencil.enable || format == DEPTH_D32F || hiz_face.write_mask == 0 ||
+         (hiz_face.fail_op == STENCIL_KEEP && hiz_face.depth_fail_op == STENCIL_KEEP));
 
     if (prim.draw.may_discard) keep = fsn_ref_shader::keep(prim.handle, prim.draw.draw_id, qx, qy);
     if (prim.draw.shader_depth && fsn_ref_shader::depth_valid(
@@ -564,6 +568,24 @@ class fsn_ref_model extends fsn_ref_stream;
       use_shader_depth = 1;
       for (int p = 0; p < 4; p++)
       shader_depth[p] = fsn_ref_shader::depth(prim.handle, prim.draw.draw_id, qx, qy, p);
+    end
+
+    // Hierarchical Z can only reject a quad that fails the depth test with its
+    // interpolated depth on every covered sample and leaves stencil alone.
+    for (int bit_index = 0; bit_index < 16 && hiz_rejectable; bit_index++) begin
+      int px = 2 * qx + bit_index / 4 % 2, py = 2 * qy + bit_index / 8;
+      int sample_key = (py * int'(pass.desc.width) + px) * 4 + bit_index % 4;
+      longint sx = 256 * px + 128 + SAMPLE_DX[bit_index%4];
+      longint sy = 256 * py + 128 + SAMPLE_DY[bit_index%4];
+      if (coverage[bit_index] && compare(
+              rs.depth.func,
+              depth_key(
+                  depth_from_zfix(format, planes.depth_at(sx, sy))
+              ),
+              depth_key(
+                  pass.depth[sample_key])
+          ))
+        hiz_rejectable = 0;
     end
 
     for (int p = 0; p < 4; p++) begin
@@ -610,6 +632,7 @@ class fsn_ref_model extends fsn_ref_stream;
         update.stencil_write = 0;
         update.depth_write = 0;
         update.color_write = 0;
+        update.hiz_optional = hiz_rejectable;
         if (rs.stencil.enable && format == DEPTH_D24S8) begin
           fsn_stencil_op_e op = !stencil_pass ? face.fail_op :
               !depth_pass ? face.depth_fail_op : face.pass_op;
@@ -658,6 +681,7 @@ class fsn_ref_model extends fsn_ref_stream;
     quad.raster_coverage = coverage;
     quad.early_coverage = early;
     quad.early_allowed = early_allowed;
+    quad.hiz_rejectable = hiz_rejectable;
     quad.dispatched = 0;
     for (int p = 0; p < 4; p++) begin
       logic [31:0] inv_w, bary_w[2], bary[2];

@@ -41,6 +41,8 @@ package fsn_ref_pkg;
     bit stencil_write;
     bit depth_write;
     bit color_write;
+    // a no-op test of a quad that hierarchical Z may reject instead
+    bit hiz_optional;
     logic [31:0] depth;
     logic [7:0] stencil;
     logic [63:0] color[MAX_RTS];
@@ -59,6 +61,7 @@ package fsn_ref_pkg;
     logic [15:0] raster_coverage;
     logic [15:0] early_coverage;
     bit early_allowed;
+    bit hiz_rejectable;
     logic [31:0] bary[4][2];
     bit inside_triangle[4];
     real b64[4][2];

@@ -649,7 +649,8 @@ class fsn_tb_env;
     foreach (model.quads[key]) begin
       ref_quad_t q = model.quads[key];
       if (model.passes[q.pass_index].aborted || q.dispatched > 0) continue;
-      if (!q.early_allowed || q.early_coverage != 0) fail({"quad never dispatched: ", key});
+      if ((!q.early_allowed || q.early_coverage != 0) && !q.hiz_rejectable)
+        fail({"quad never dispatched: ", key});
     end
   endtask
 

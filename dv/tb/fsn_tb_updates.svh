@@ -364,6 +364,20 @@ class fsn_tb_updates;
     foreach (expected[key]) begin
       int got = observed.exists(key) ? observed[key].size() : 0;
       int px = (key / 4) % int'(pass.desc.width), py = (key / 4) / int'(pass.desc.width);
+      // Tests that hierarchical Z may have rejected are dropped where the
+      // design has none to match them.
+      if (got < expected[key].size()) begin
+        ref_update_t kept[$];
+        foreach (expected[key][n]) begin
+          ref_update_t want = expected[key][n];
+          int next = kept.size();
+          bit aligned = next < got && observed[key][next].passed == want.color_write &&
+              (!observed[key][next].known || observed[key][next].draw_id == want.draw_id);
+          if (!aligned && want.hiz_optional) continue;
+          kept.push_back(want);
+        end
+        expected[key] = kept;
+      end
       if (got != expected[key].size()) begin
         problem($sformatf(
                 "pass %0d pixel (%0d, %0d) sample %0d: %0d %s updates, expected %0d",
