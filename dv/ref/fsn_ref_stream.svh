@@ -8,11 +8,12 @@ class fsn_ref_stream;
   int epochs;
   string notes[$];
 
-  // The error table refuses RGBA16F targets and blending until they are built.
-  // Tests of those features clear these, so that the model renders them as the
-  // numerics chapter specifies.
+  // The error table refuses RGBA16F targets, blending and the advanced
+  // equations until they are built. Tests of those features clear these, so
+  // that the model renders them as the numerics chapter specifies.
   static bit refuse_rgba16f = 1;
   static bit refuse_blend = 1;
+  static bit refuse_advanced = 0;
 
   // command front end
   protected fsn_state_t current;
@@ -220,7 +221,8 @@ class fsn_ref_stream;
         if (index == 0) begin
           if (d[31:21] != 0) return ERR_RESERVED;
           if (d[17:16] == 3) return ERR_RANGE;
-          if (advanced_blend_conflict() || (refuse_blend && blend_enabled()))
+          if (advanced_blend_conflict() || (refuse_blend && blend_enabled()) ||
+              (refuse_advanced && advanced_enabled()))
             return ERR_COMBINATION;
           return ERR_NONE;
         end
@@ -250,6 +252,15 @@ class fsn_ref_stream;
     if (open_pass == null) return 0;
     for (int t = 0; t < MAX_RTS; t++)
     if (open_pass.desc.target_enable[t] && current.render.blend.target[t].enable) return 1;
+    return 0;
+  endfunction
+
+  protected function bit advanced_enabled();
+    if (open_pass == null) return 0;
+    for (int t = 0; t < MAX_RTS; t++)
+    if (open_pass.desc.target_enable[t] && current.render.blend.target[t].enable &&
+        current.render.blend.target[t].eq_rgb >= 5)
+      return 1;
     return 0;
   endfunction
 

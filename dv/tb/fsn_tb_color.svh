@@ -139,8 +139,9 @@ class fsn_tb_color;
   static task blend(fsn_tb_env e, fsn_color_format_e format, bit advanced);
     fsn_tb_scene s = new();
     int partials, primitive_entries;
-    fsn_ref_stream::refuse_blend   = 0;
+    fsn_ref_stream::refuse_blend = 0;
     fsn_ref_stream::refuse_rgba16f = 0;
+    fsn_ref_stream::refuse_advanced = 0;
     if (advanced) advanced_scene(s, format);
     else begin
       blend_scene(s, format);
