@@ -352,6 +352,35 @@ class fsn_tb_updates;
     to_model[design_triangle] = model_triangle;
   endfunction
 
+  static function bit alike(ref_update_t want, tb_sample_update_t seen);
+    return seen.passed == want.color_write && (!seen.known || seen.draw_id == want.draw_id);
+  endfunction
+
+  // Finds the tests marked hiz_optional whose removal lines the model's sequence
+  // up with the design's, by dynamic programming over both, and removes them.
+  // The sequence is left as it is when no such removal exists.
+  local function void drop_rejected(ref ref_update_t want[$], input tb_sample_update_t seen[$]);
+    int n = want.size(), m = seen.size();
+    bit fits[][];
+    ref_update_t kept[$];
+    int j = 0;
+    fits = new[n + 1];
+    foreach (fits[i]) fits[i] = new[m + 1];
+    fits[n][m] = 1;
+    for (int i = n - 1; i >= 0; i--)
+    for (int k = m; k >= 0; k--)
+    fits[i][k] = (k < m && alike(want[i], seen[k]) && fits[i+1][k+1]) ||
+        (want[i].hiz_optional && fits[i+1][k]);
+    if (!fits[0][0]) return;
+    for (int i = 0; i < n; i++) begin
+      if (j < m && alike(want[i], seen[j]) && fits[i+1][j+1]) begin
+        kept.push_back(want[i]);
+        j++;
+      end
+    end
+    want = kept;
+  endfunction
+
   local function void compare_pass(ref_pass pass, bit color_only, string what);
     ref_update_t expected[int][$];
     tb_update_list_t observed[int];
@@ -367,16 +396,9 @@ class fsn_tb_updates;
       // Tests that hierarchical Z may have rejected are dropped where the
       // design has none to match them.
       if (got < expected[key].size()) begin
-        ref_update_t kept[$];
-        foreach (expected[key][n]) begin
-          ref_update_t want = expected[key][n];
-          int next = kept.size();
-          bit aligned = next < got && observed[key][next].passed == want.color_write &&
-              (!observed[key][next].known || observed[key][next].draw_id == want.draw_id);
-          if (!aligned && want.hiz_optional) continue;
-          kept.push_back(want);
-        end
-        expected[key] = kept;
+        tb_sample_update_t seen[$];
+        if (observed.exists(key)) seen = observed[key];
+        drop_rejected(expected[key], seen);
       end
       if (got != expected[key].size()) begin
         problem($sformatf(
