@@ -8,6 +8,12 @@ class fsn_ref_stream;
   int epochs;
   string notes[$];
 
+  // The error table refuses RGBA16F targets, blending and the advanced
+  // equations until they are built. Tests of those features clear these, so
+  // that the model renders them as the numerics chapter specifies.
+  static bit refuse_rgba16f = 1;
+  static bit refuse_blend = 1;
+  static bit refuse_advanced = 0;
 
   // command front end
   protected fsn_state_t current;
@@ -215,7 +221,9 @@ class fsn_ref_stream;
         if (index == 0) begin
           if (d[31:21] != 0) return ERR_RESERVED;
           if (d[17:16] == 3) return ERR_RANGE;
-          if (advanced_blend_conflict() || blend_enabled()) return ERR_COMBINATION;
+          if (advanced_blend_conflict() || (refuse_blend && blend_enabled()) ||
+              (refuse_advanced && advanced_enabled()))
+            return ERR_COMBINATION;
           return ERR_NONE;
         end
         if (d[63:32] != 0) return ERR_RESERVED;
@@ -244,6 +252,15 @@ class fsn_ref_stream;
     if (open_pass == null) return 0;
     for (int t = 0; t < MAX_RTS; t++)
     if (open_pass.desc.target_enable[t] && current.render.blend.target[t].enable) return 1;
+    return 0;
+  endfunction
+
+  protected function bit advanced_enabled();
+    if (open_pass == null) return 0;
+    for (int t = 0; t < MAX_RTS; t++)
+    if (open_pass.desc.target_enable[t] && current.render.blend.target[t].enable &&
+        current.render.blend.target[t].eq_rgb >= 5)
+      return 1;
     return 0;
   endfunction
 
@@ -297,7 +314,7 @@ class fsn_ref_stream;
         row = longint'(begin_desc.width) * bpp * (d[62] ? 4 : 1);
         if (d[3:0] != 0 || d[43:40] != 0 || longint'(d[59:40]) < row) return ERR_RANGE;
         // refused for as long as the error table lists the format as not built
-        if (fsn_color_format_e'(d[61:60]) == FMT_RGBA16F) return ERR_COMBINATION;
+        if (refuse_rgba16f && fsn_color_format_e'(d[61:60]) == FMT_RGBA16F) return ERR_COMBINATION;
       end
       1: begin
         begin_desc.target[t].clear_value = d;
