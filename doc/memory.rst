@@ -205,8 +205,8 @@ two words per quad and target (1 Mbit in the large build, 128 Kbit in the
 small one). One clear flag per quad and target covers both words. A
 retirement writes both words, and a load engine write of either word clears
 the flag, since a reload writes every word of the tile. The engines of this
-section do not yet move the upper word, so an RGBA16F target is blended in the
-tile buffer but not written to memory, spilled or loaded.
+section do not yet move the upper word, so the front end still refuses an
+RGBA16F target.
 
 The scheduler's side of the reload channel is not connected at
 the top level yet, so partial renders and the load operation do not reach these
