@@ -699,13 +699,13 @@ lowest first.
      - write after start
    * - 32-bit format, every sample covered, blending off, every channel written
      - 1 (a write)
-     - 4
+     - 5
    * - any other update of a 32-bit format
      - 2 (a read and a write)
-     - 4
+     - 5
    * - RGBA16F, every sample covered, blending off, every channel written
      - 2 (two writes)
-     - 4 and 5
+     - 5 and 6
    * - any other update of RGBA16F
      - 4 (two reads and two writes)
      - 28 and 29
@@ -717,7 +717,7 @@ A quad word whose flag still marks it clear is not read, so its first update
 costs only its writes. An update of a quad word that still has a write
 pending waits until that write is one clock away and then takes its data from
 the write port instead of reading the buffer. Two updates of one 32-bit quad
-word therefore start at least 3 clocks apart, and two of one RGBA16F quad at
+word therefore start at least 4 clocks apart, and two of one RGBA16F quad at
 least 27 clocks apart. Updates of other quad words pass a waiting one only in
 the other banks.
 
@@ -741,8 +741,8 @@ per sample are those of the table in Advanced equations.
      - 1.00
      - 0.9 per lane
    * - RGBA8, blended
-     - 2.01
-     - 0.50
+     - 1.99
+     - 0.51
      - 0.45 per lane
    * - RGBA16F, opaque and fully covered
      - 2.01

@@ -52,7 +52,7 @@ module fsn_cbe_bank
 );
 
   // write offsets after issue, and the depth of the write schedule
-  localparam int unsigned FixedWrite = 4;
+  localparam int unsigned FixedWrite = 5;
   localparam int unsigned FloatLatency = 22;
   localparam int unsigned FloatWrite = FloatLatency + 6;
   localparam int unsigned Slots = FloatWrite + 2;

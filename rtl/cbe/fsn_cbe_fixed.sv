@@ -37,13 +37,13 @@ module fsn_cbe_fixed
   } control_t;
 
   // stage 1, converted operands
-  logic [3:0] valid_q;
-  control_t [2:0] control_q;
+  logic [4:0] valid_q;
+  control_t [3:0] control_q;
   channel_t [3:0][3:0] source_q;
   channel_t [3:0][3:0] source_alpha_q;
   channel_t [3:0] constant_q;
   channel_t [3:0] constant_alpha_q;
-  f16_t [2:0][3:0][1:0] raw_q;
+  f16_t [3:0][3:0][1:0] raw_q;
 
   // stage 2, products
   logic [QUAD_SAMPLES-1:0][3:0][ProductWidth-1:0] source_product_q;
@@ -59,18 +59,26 @@ module fsn_cbe_fixed
   channel_t [3:0][3:0] direct2_q;
   logic [WordWidth-1:0] old2_q;
 
-  // stage 4, merged word
+  // stage 4, quotient estimates
+  logic [QUAD_SAMPLES-1:0][3:0][SumWidth-1:0] sum3_q;
+  logic [QUAD_SAMPLES-1:0][3:0][SumWidth-1:0] estimate_q;
+  logic [QUAD_SAMPLES-1:0][3:0] negative3_q;
+  channel_t [QUAD_SAMPLES-1:0][3:0] chosen3_q;
+  channel_t [3:0][3:0] direct3_q;
+  logic [WordWidth-1:0] old3_q;
+
+  // stage 5, merged word
   logic [WordWidth-1:0] word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], valid_i};
+      valid_q <= {valid_q[3:0], valid_i};
     end
   end
 
-  assign valid_o = valid_q[3];
+  assign valid_o = valid_q[4];
   assign word_o  = word_q;
 
   // operand conversion
@@ -184,31 +192,47 @@ module fsn_cbe_fixed
     end
   end
 
-  // division by the channel maximum, clamp and merge
+  // division by the channel maximum, first the estimate
+  always_ff @(posedge clk_i) begin
+    control_q[3] <= control_q[2];
+    raw_q[3] <= raw_q[2];
+    old3_q <= old2_q;
+    direct3_q <= direct2_q;
+    chosen3_q <= chosen2_q;
+    negative3_q <= negative_q;
+    sum3_q <= sum_q;
+    for (int s = 0; s < QUAD_SAMPLES; s++) begin
+      for (int c = 0; c < 4; c++) begin
+        estimate_q[s][c] <= estimate(sum_q[s][c], channel_bits(control_q[2].format, c));
+      end
+    end
+  end
+
+  // then its correction, clamp and merge
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < QUAD_SAMPLES; s++) begin
       automatic logic [31:0] packed_sample = '0;
       automatic logic [31:0] keep;
       for (int c = 0; c < 4; c++) begin
         automatic logic alpha = (c == 3);
-        automatic int unsigned bits = channel_bits(control_q[2].format, c);
+        automatic int unsigned bits = channel_bits(control_q[3].format, c);
         automatic channel_t top = channel_t'((1 << bits) - 1);
-        automatic logic [SumWidth-1:0] quotient = divide(sum_q[s][c], bits);
+        automatic logic [SumWidth-1:0] quotient = correct(sum3_q[s][c], estimate_q[s][c], bits);
         automatic channel_t result;
         automatic fsn_blend_eq_e equation;
-        equation = alpha ? control_q[2].blend.eq_alpha : control_q[2].blend.eq_rgb;
-        if (!control_q[2].blend.enable) result = direct2_q[s/4][c];
-        else if (equation == BLEND_MIN || equation == BLEND_MAX) result = chosen2_q[s][c];
-        else if (negative_q[s][c]) result = '0;
+        equation = alpha ? control_q[3].blend.eq_alpha : control_q[3].blend.eq_rgb;
+        if (!control_q[3].blend.enable) result = direct3_q[s/4][c];
+        else if (equation == BLEND_MIN || equation == BLEND_MAX) result = chosen3_q[s][c];
+        else if (negative3_q[s][c]) result = '0;
         else if (quotient > SumWidth'(top)) result = top;
         else result = channel_t'(quotient);
-        packed_sample |= place(result, control_q[2].format, c);
+        packed_sample |= place(result, control_q[3].format, c);
       end
       // RGBA16F reaches this unit only as an unblended write of one half
-      if (control_q[2].format == FMT_RGBA16F) packed_sample = raw_q[2][s/4];
-      keep = {32{control_q[2].mask[s]}} &
-          write_bits(control_q[2].format, control_q[2].blend.write_mask);
-      word_q[32*s+:32] <= (packed_sample & keep) | (old2_q[32*s+:32] & ~keep);
+      if (control_q[3].format == FMT_RGBA16F) packed_sample = raw_q[3][s/4];
+      keep = {32{control_q[3].mask[s]}} &
+          write_bits(control_q[3].format, control_q[3].blend.write_mask);
+      word_q[32*s+:32] <= (packed_sample & keep) | (old3_q[32*s+:32] & ~keep);
     end
   end
 
@@ -275,18 +299,20 @@ module fsn_cbe_fixed
     endcase
   endfunction
 
-  // floor(y / (2^bits - 1)) from a truncated series, then one correction step
-  function automatic logic [SumWidth-1:0] divide(logic [SumWidth-1:0] y, int unsigned bits);
+  // floor(y / (2^bits - 1)) from a truncated series, low by at most one
+  function automatic logic [SumWidth-1:0] estimate(logic [SumWidth-1:0] y, int unsigned bits);
     logic [SumWidth:0] series;
-    logic [SumWidth-1:0] quotient;
+    series = (SumWidth + 1)'(y) + (SumWidth + 1)'(y >> bits) + (SumWidth + 1)'(y >> (2 * bits));
+    return SumWidth'(series >> bits);
+  endfunction
+
+  function automatic logic [SumWidth-1:0] correct(logic [SumWidth-1:0] y,
+                                                  logic [SumWidth-1:0] quotient, int unsigned bits);
     logic [SumWidth+ChannelWidth:0] remainder;
     logic [SumWidth-1:0] top;
     top = SumWidth'((1 << bits) - 1);
-    series = (SumWidth + 1)'(y) + (SumWidth + 1)'(y >> bits) + (SumWidth + 1)'(y >> (2 * bits));
-    quotient = SumWidth'(series >> bits);
     remainder = (SumWidth + ChannelWidth + 1)'(y) - (SumWidth + ChannelWidth + 1)'(quotient) * top;
-    if (remainder >= (SumWidth + ChannelWidth + 1)'(top)) quotient = quotient + 1'b1;
-    return quotient;
+    return (remainder >= (SumWidth + ChannelWidth + 1)'(top)) ? quotient + 1'b1 : quotient;
   endfunction
 
   // binary16 to an n-bit unorm, floor(clamp(x, 0, 1) * M + threshold / 32)
