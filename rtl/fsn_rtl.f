@@ -47,6 +47,7 @@ rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced_pkg.sv
 rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout_load.sv

@@ -1,5 +1,6 @@
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
+rtl/cbe/fsn_cbe_advanced_pkg.sv
 rtl/cbe/fsn_cbe_advanced.sv
 dv/tb/fsn_tb_cfg_pkg.sv
 +incdir+dv/ref

@@ -2,6 +2,7 @@
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced_pkg.sv
 rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 rtl/zs/fsn_zs_lane.sv
