@@ -16,6 +16,12 @@ module fsn_cbe_advanced
     output logic          [3:0][31:0] rsp_color_o
 );
 
+  localparam int unsigned RegCount = 2 ** RegWidth;
+  localparam int unsigned AddLatency = 6;
+  localparam int unsigned MulLatency = 5;
+  localparam int unsigned RecipLatency = 16;
+  localparam int unsigned SqrtLatency = 27;
+
   // start-up
   logic started_q;
 

@@ -2,12 +2,7 @@ package fsn_cbe_advanced_pkg;
   import fsn_pkg::*;
 
   localparam int unsigned RegWidth = 7;
-  localparam int unsigned RegCount = 2 ** RegWidth;
   localparam int unsigned OffsetWidth = 6;
-  localparam int unsigned AddLatency = 6;
-  localparam int unsigned MulLatency = 5;
-  localparam int unsigned RecipLatency = 16;
-  localparam int unsigned SqrtLatency = 27;
 
   typedef logic [RegWidth-1:0] reg_t;
   typedef logic [OffsetWidth-1:0] offset_t;
