@@ -684,6 +684,25 @@ package fsn_pkg;
   // tile hand-over between ordering, color and write-out
   typedef struct packed {fsn_tile_t tile;} fsn_tile_done_t;
 
+  // one write-out pass over one surface of a tile, a surface being a color target or depth
+  typedef struct packed {
+    logic crc;
+    logic write;
+    logic depth;
+    logic [1:0] target;
+    logic buffer;
+    fsn_color_format_e format;
+    logic per_sample;
+    logic [2:0] pixel_shift;
+    logic [5:0] columns;
+    logic [5:0] rows;
+    logic [6:0] row_beats;
+    logic [4:0] last_bytes;
+    addr_t row_addr;
+    logic [19:0] row_step;
+    logic [63:0] clear_value;
+  } fsn_wout_pass_t;
+
   // structs whose widths follow the build
   virtual class fsn_types #(
       parameter fsn_cfg_t CFG = FSN_CFG_LARGE

@@ -49,6 +49,10 @@ rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout_load.sv
+rtl/wout/fsn_wout_crc.sv
+rtl/wout/fsn_wout_resolve.sv
+rtl/wout/fsn_wout_fill.sv
+rtl/wout/fsn_wout_drain.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv

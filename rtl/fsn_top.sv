@@ -143,6 +143,10 @@ module fsn_top
   fsn_cbuf_req_t cbuf_req;
   logic cbuf_req_ready;
   logic cbuf_rsp_valid;
+  logic clear_buffer;
+  logic [1:0] clear_target;
+  logic [$clog2(CFG.tile_size)-2:0] clear_row;
+  logic [CFG.tile_size/2-1:0] clear_flags;
   fsn_cbuf_rsp_t cbuf_rsp;
   logic tile_ready_valid;
   fsn_tile_done_t tile_ready;
@@ -484,6 +488,10 @@ module fsn_top
       .cbuf_req_ready_o(cbuf_req_ready),
       .cbuf_rsp_valid_o(cbuf_rsp_valid),
       .cbuf_rsp_o(cbuf_rsp),
+      .clear_buffer_i(clear_buffer),
+      .clear_target_i(clear_target),
+      .clear_row_i(clear_row),
+      .clear_flags_o(clear_flags),
       .tile_ready_valid_o(tile_ready_valid),
       .tile_ready_o(tile_ready),
       .tile_ready_ready_i(tile_ready_ready),
@@ -510,6 +518,10 @@ module fsn_top
       .cbuf_req_ready_i(cbuf_req_ready),
       .cbuf_rsp_valid_i(cbuf_rsp_valid),
       .cbuf_rsp_i(cbuf_rsp),
+      .clear_buffer_o(clear_buffer),
+      .clear_target_o(clear_target),
+      .clear_row_o(clear_row),
+      .clear_flags_i(clear_flags),
       .zbuf_req_valid_o(zbuf_req_valid),
       .zbuf_req_o(zbuf_req),
       .zbuf_req_ready_i(zbuf_req_ready),

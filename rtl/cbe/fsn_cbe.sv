@@ -24,6 +24,10 @@ module fsn_cbe
     output logic cbuf_req_ready_o,
     output logic cbuf_rsp_valid_o,
     output fsn_cbuf_rsp_t cbuf_rsp_o,
+    input logic clear_buffer_i,
+    input logic [1:0] clear_target_i,
+    input logic [TILE_W-2:0] clear_row_i,
+    output logic [CFG.tile_size/2-1:0] clear_flags_o,
     output logic tile_ready_valid_o,
     output fsn_tile_done_t tile_ready_o,
     input logic tile_ready_ready_i,
@@ -231,8 +235,18 @@ module fsn_cbe
     end
   end
 
+  // clear flags of one quad row, for write-out to skip the reads of untouched quads
+  logic [TILE_QUADS-1:0] clear_target_flags;
+
+  assign clear_target_flags = cleared_q[clear_buffer_i][clear_target_i[TargetWidth-1:0]];
+  assign clear_flags_o = clear_target_flags[clear_row_i*(CFG.tile_size/2)+:CFG.tile_size/2];
+
+  // the request carries two target bits whatever the build
+  logic unused_clear_target;
+  assign unused_clear_target = ^clear_target_i;
+
   // a tile goes to write-out once every update of its buffer has landed
-  assign tile_done_ready_o = !tile_pending_q;
+  assign tile_done_ready_o   = !tile_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,7 +1,9 @@
 module fsn_wout
   import fsn_pkg::*;
 #(
-    parameter fsn_cfg_t CFG = FSN_CFG_LARGE
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    localparam int unsigned RowQuads = CFG.tile_size / 2,
+    localparam int unsigned QuadWidth = $clog2(CFG.tile_size) - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +20,10 @@ module fsn_wout
     input logic cbuf_req_ready_i,
     input logic cbuf_rsp_valid_i,
     input fsn_cbuf_rsp_t cbuf_rsp_i,
+    output logic clear_buffer_o,
+    output logic [1:0] clear_target_o,
+    output logic [QuadWidth-1:0] clear_row_o,
+    input logic [RowQuads-1:0] clear_flags_i,
     output logic zbuf_req_valid_o,
     output fsn_zbuf_req_t zbuf_req_o,
     input logic zbuf_req_ready_i,
@@ -52,22 +58,24 @@ module fsn_wout
   localparam int unsigned Tile = CFG.tile_size;
   localparam int unsigned TileWidth = $clog2(Tile);
   localparam int unsigned Targets = CFG.render_targets;
-  localparam int unsigned QuadWidth = TileWidth - 1;
-  localparam int unsigned RowQuads = Tile / 2;
   localparam int unsigned TargetWidth = (Targets > 1) ? $clog2(Targets) : 1;
-  localparam int unsigned BeatsMax = Tile;
-  localparam int unsigned BeatWidth = $clog2(BeatsMax + 1);
+  localparam int unsigned EntryWidth = $clog2(4 * Tile);
   localparam int unsigned PendingWidth = 10;
   localparam int unsigned IndexWidth = 2 * TILE_POS_W;
-  localparam int unsigned SpillShift = 2 * TileWidth + 4;
   localparam int unsigned SpilledByte = 11;
+  localparam int unsigned OwnerDepth = 16;
 
   typedef enum logic [3:0] {
     WOUT_IDLE,
-    WOUT_TARGET,
-    WOUT_READ,
-    WOUT_REQUEST,
-    WOUT_DATA,
+    WOUT_INDEX,
+    WOUT_SETUP,
+    WOUT_ADDRESS,
+    WOUT_PASS,
+    WOUT_WAIT,
+    WOUT_DECIDE,
+    WOUT_SIGNATURE,
+    WOUT_SIGNATURE_DATA,
+    WOUT_NEXT,
     WOUT_HEADER,
     WOUT_HEADER_DATA,
     WOUT_DRAIN,
@@ -75,65 +83,32 @@ module fsn_wout
   } wout_state_e;
 
   wout_state_e state_q;
+  logic live_q;
   fsn_tile_t tile_q;
   logic [TargetWidth-1:0] target_q;
   logic depth_q;
-  logic [QuadWidth-1:0] quad_row_q;
-  logic [QuadWidth:0] read_count_q;
-  logic [QuadWidth:0] rsp_count_q;
-  logic read_valid;
-  logic read_ready;
-  logic depth_read_valid;
-  logic depth_read_ready;
-  logic rsp_valid;
-  logic [3:0][SAMPLES-1:0][31:0] rsp_pixels;
+  logic compare_q;
+  logic written_q;
   logic [IndexWidth-1:0] tile_index_q;
-  addr_t spill_tile_base_q;
-  addr_t header_addr_q;
-  logic [TILE_POS_W-1:0] tiles_x;
-  logic unused_reload;
-  logic spill;
-  logic last_surface;
-  logic row_q;
-  logic second_q;
-  logic [BeatWidth-1:0] beat_q;
-
-  // two pixel rows of the quad row, a 16-byte beat per pixel for per-sample targets
-  logic [1:0][Tile-1:0][127:0] samples_q;
-  logic [1:0][Tile-1:0][31:0] resolved_q;
-
-  logic [PIXEL_W:0] pixel_x0;
-  logic [PIXEL_W:0] pixel_y;
-  logic [PIXEL_W:0] columns;
-  logic row_inside;
-  logic per_sample;
-  logic narrow;
-  logic narrow_q;
-  logic [BeatWidth-1:0] beats;
-  addr_t row_addr;
-  addr_t beat_addr;
-  logic [12:0] first_part_bytes;
-  logic [BeatWidth-1:0] first_part_beats;
-  logic split;
-  logic [BeatWidth-1:0] part_first_beat;
-  logic [BeatWidth-1:0] part_beats;
-  logic [PendingWidth-1:0] pending_q;
-  logic last_tile_q;
-  logic render_done_q;
   logic [Targets-1:0] targets;
   logic next_target_found;
   logic [TargetWidth-1:0] next_target;
-  logic geometry_valid_q;
-  logic row_inside_q;
-  logic per_sample_q;
-  logic split_q;
-  logic [PIXEL_W:0] columns_q;
-  logic [BeatWidth-1:0] part_first_beat_q;
-  logic [BeatWidth-1:0] part_beats_q;
-  addr_t beat_addr_q;
+  logic spill;
+  logic [TILE_POS_W-1:0] tiles_x;
+  logic pass_done;
+  logic [31:0] pass_crc;
+  logic [31:0] crc_q;
+  logic [Targets-1:0] stored_valid_q;
+  logic [Targets-1:0][31:0] stored_q;
+  logic [PendingWidth-1:0] pending_q;
+  logic last_tile_q;
+  logic render_done_q;
+  logic match;
 
   assign targets = pass_i.target_enable[Targets-1:0];
   assign spill   = tile_q.partial;
+  assign tiles_x = TILE_POS_W'((pass_i.width + (PIXEL_W + 1)'(Tile - 1)) >> TileWidth);
+  assign match   = stored_valid_q[target_q] && (stored_q[target_q] == crc_q);
 
   // first enabled target above the current one
   always_comb begin
@@ -147,75 +122,85 @@ module fsn_wout
     end
   end
 
-  // after the last color target a spill takes depth, then the header
-  assign last_surface = !next_target_found && (!spill || depth_q);
-
-  // spill surfaces and header entry of the tile
-  assign tiles_x = TILE_POS_W'((pass_i.width + (PIXEL_W + 1)'(Tile - 1)) >> TileWidth);
-  assign unused_reload = tile_q.reload;
-
-  always_ff @(posedge clk_i) begin
-    tile_index_q <= IndexWidth'(tiles_x) * IndexWidth'(tile_q.tile_y) + IndexWidth'(tile_q.tile_x);
-    spill_tile_base_q <= (depth_q ? pass_i.depth_spill_base : pass_i.target[target_q].spill_base)
-        + (narrow ? (addr_t'(tile_index_q) << (SpillShift - 1)) : (addr_t'(tile_index_q) << SpillShift));
-    header_addr_q <= pass_i.header_base + (addr_t'(tile_index_q) << 4);
-  end
-
-  // row geometry, a spill row is a full per-sample row of the tile
-  assign pixel_x0 = (PIXEL_W + 1)'(tile_q.tile_x) << TileWidth;
-  assign pixel_y = ((PIXEL_W + 1)'(tile_q.tile_y) << TileWidth) + (PIXEL_W + 1)'({quad_row_q, row_q});
-  assign columns = (!spill && ((pass_i.width - pixel_x0) < (PIXEL_W + 1)'(Tile))) ?
-      (pass_i.width - pixel_x0) : (PIXEL_W + 1)'(Tile);
-  assign row_inside = spill || (pixel_y < pass_i.height);
-  assign per_sample = spill || pass_i.target[target_q].per_sample;
-  assign narrow = !depth_q && (pass_i.target[target_q].format == FMT_RGB565);
-
-  // RGB565 takes 2 bytes a sample, so a beat holds 8 resolved pixels or 2 per-sample pixels
-  always_comb begin
-    unique case ({
-      per_sample, narrow
-    })
-      2'b00:   beats = BeatWidth'((columns + (PIXEL_W + 1)'(3)) >> 2);
-      2'b01:   beats = BeatWidth'((columns + (PIXEL_W + 1)'(7)) >> 3);
-      2'b10:   beats = BeatWidth'(columns);
-      default: beats = BeatWidth'((columns + (PIXEL_W + 1)'(1)) >> 1);
-    endcase
-  end
-
-  assign row_addr = spill ?
-      spill_tile_base_q + (addr_t'({quad_row_q, row_q}) << (narrow ? TileWidth + 3 : TileWidth + 4))
-      : pass_i.target[target_q].base + addr_t'(pixel_y) * addr_t'(pass_i.target[target_q].pitch)
-      + (addr_t'(pixel_x0) << ({1'b0, per_sample, !narrow} + 3'd1));
-
-  // a row that crosses 4 KB goes out as two bursts
-  assign first_part_bytes = 13'd4096 - 13'(row_addr[11:0]);
-  assign first_part_beats = BeatWidth'(first_part_bytes >> 4);
-  assign split = (13'(beats) << 4) > first_part_bytes;
-  assign part_first_beat = second_q ? first_part_beats : '0;
-  assign part_beats = split ? (second_q ? beats - first_part_beats : first_part_beats) : beats;
-  assign beat_addr = row_addr + (addr_t'(part_first_beat) << 4);
-
-  // The row geometry is registered, so a burst is offered from the second
-  // cycle of WOUT_REQUEST on. The pitch product and the 4 KB split took too
-  // long to reach the write ports in the same cycle.
+  // no transfer is taken in reset or in the first cycle after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      geometry_valid_q <= 1'b0;
+      live_q <= 1'b0;
     end else begin
-      geometry_valid_q <= (state_q == WOUT_REQUEST) && !(geometry_valid_q && !row_inside_q)
-          && !(wr_req_valid_o && wr_req_ready_i);
+      live_q <= 1'b1;
+    end
+  end
+
+  // surface geometry, over two cycles for the pitch product and the address sum
+  fsn_target_desc_t desc;
+  fsn_wout_pass_t pass_q;
+  logic [PIXEL_W:0] pixel_x0;
+  logic [PIXEL_W:0] pixel_y0;
+  logic [PIXEL_W:0] columns_left;
+  logic [PIXEL_W:0] rows_left;
+  logic [1:0] bpp_shift;
+  logic per_sample;
+  logic [2:0] pixel_shift;
+  logic [5:0] columns;
+  logic [11:0] row_bytes;
+  addr_t surface_base_q;
+  addr_t surface_offset_q;
+  addr_t signature_addr_q;
+
+  assign desc = pass_i.target[target_q];
+  assign pixel_x0 = (PIXEL_W + 1)'(tile_q.tile_x) << TileWidth;
+  assign pixel_y0 = (PIXEL_W + 1)'(tile_q.tile_y) << TileWidth;
+  assign columns_left = pass_i.width - pixel_x0;
+  assign rows_left = pass_i.height - pixel_y0;
+  assign per_sample = spill || depth_q || desc.per_sample;
+
+  always_comb begin
+    bpp_shift = 2'd2;
+    if (!depth_q && (desc.format == FMT_RGB565)) bpp_shift = 2'd1;
+    if (!depth_q && (desc.format == FMT_RGBA16F)) bpp_shift = 2'd3;
+  end
+
+  assign pixel_shift = 3'(bpp_shift) + (per_sample ? 3'd2 : 3'd0);
+  assign columns = (spill || (columns_left >= (PIXEL_W + 1)'(Tile))) ? 6'(Tile) : 6'(columns_left);
+  assign row_bytes = 12'(columns) << pixel_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= '0;
+    end else if (state_q == WOUT_SETUP) begin
+      pass_q.crc <= !spill;
+      pass_q.write <= !compare_q;
+      pass_q.depth <= depth_q;
+      pass_q.target <= 2'(target_q);
+      pass_q.buffer <= tile_q.buffer;
+      pass_q.format <= depth_q ? FMT_RGBA8 : desc.format;
+      pass_q.per_sample <= per_sample;
+      pass_q.pixel_shift <= pixel_shift;
+      pass_q.columns <= columns;
+      pass_q.rows <= (spill || (rows_left >= (PIXEL_W + 1)'(Tile))) ? 6'(Tile) : 6'(rows_left);
+      pass_q.row_beats <= 7'((row_bytes + 12'd15) >> 4);
+      pass_q.last_bytes <= 5'(row_bytes[3:0] == '0 ? 5'd16 : 5'(row_bytes[3:0]));
+      pass_q.row_step <= spill ? 20'(1 << (TileWidth + 2 + int'(bpp_shift))) : desc.pitch;
+      pass_q.clear_value <= desc.clear_value;
+    end else if (state_q == WOUT_ADDRESS) begin
+      pass_q.row_addr <= surface_base_q + surface_offset_q;
+    end else if ((state_q == WOUT_DECIDE) && stored_valid_q[target_q] && !match) begin
+      pass_q.crc   <= 1'b0;
+      pass_q.write <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    row_inside_q <= row_inside;
-    per_sample_q <= per_sample;
-    narrow_q <= narrow;
-    split_q <= split;
-    columns_q <= columns;
-    part_first_beat_q <= part_first_beat;
-    part_beats_q <= part_beats;
-    beat_addr_q <= beat_addr;
+    if (state_q == WOUT_SETUP) begin
+      if (spill) begin
+        surface_base_q   <= depth_q ? pass_i.depth_spill_base : desc.spill_base;
+        surface_offset_q <= addr_t'(tile_index_q) << (2 * TileWidth + 2 + int'(bpp_shift));
+      end else begin
+        surface_base_q   <= desc.base + (addr_t'(pixel_x0) << pixel_shift);
+        surface_offset_q <= addr_t'(pixel_y0) * addr_t'(desc.pitch);
+      end
+      signature_addr_q <= desc.signature_base + (addr_t'(tile_index_q) << 2);
+    end
   end
 
   // sequencing
@@ -225,69 +210,59 @@ module fsn_wout
       tile_q <= '0;
       target_q <= '0;
       depth_q <= 1'b0;
-      quad_row_q <= '0;
-      read_count_q <= '0;
-      row_q <= 1'b0;
-      second_q <= 1'b0;
-      beat_q <= '0;
+      compare_q <= 1'b0;
+      written_q <= 1'b0;
+      tile_index_q <= '0;
+      crc_q <= '0;
     end else begin
       unique case (state_q)
         WOUT_IDLE: begin
-          if (tile_ready_valid_i) begin
-            tile_q   <= tile_ready_i.tile;
-            depth_q  <= !next_target_found;
-            state_q  <= (next_target_found || tile_ready_i.tile.partial) ? WOUT_TARGET : WOUT_FREE;
+          if (tile_ready_valid_i && tile_ready_ready_o) begin
+            tile_q <= tile_ready_i.tile;
             target_q <= next_target;
+            depth_q <= !next_target_found;
+            compare_q <= !tile_ready_i.tile.partial && !pass_i.write_all;
+            written_q <= 1'b0;
+            state_q <= (next_target_found || tile_ready_i.tile.partial) ? WOUT_INDEX : WOUT_FREE;
           end
         end
-        WOUT_TARGET: begin
-          quad_row_q <= '0;
-          read_count_q <= '0;
-          state_q <= WOUT_READ;
+        WOUT_INDEX: begin
+          tile_index_q <= IndexWidth'(tiles_x) * IndexWidth'(tile_q.tile_y)
+              + IndexWidth'(tile_q.tile_x);
+          state_q <= WOUT_SETUP;
         end
-        WOUT_READ: begin
-          if ((read_valid && read_ready) || (depth_read_valid && depth_read_ready)) begin
-            read_count_q <= read_count_q + 1'b1;
-          end
-          if ((rsp_count_q == (QuadWidth + 1)'(RowQuads - 1)) && rsp_valid) begin
-            row_q <= 1'b0;
-            second_q <= 1'b0;
-            state_q <= WOUT_REQUEST;
-          end
-        end
-        WOUT_REQUEST: begin
-          if (geometry_valid_q && !row_inside_q) begin
-            state_q <= WOUT_FREE;
-          end else if (wr_req_valid_o && wr_req_ready_i) begin
-            beat_q  <= '0;
-            state_q <= WOUT_DATA;
+        WOUT_SETUP: state_q <= WOUT_ADDRESS;
+        WOUT_ADDRESS: state_q <= WOUT_PASS;
+        WOUT_PASS: state_q <= WOUT_WAIT;
+        WOUT_WAIT: begin
+          if (pass_done) begin
+            crc_q <= pass_crc;
+            if (!pass_q.write) state_q <= WOUT_DECIDE;
+            else if (spill) state_q <= WOUT_NEXT;
+            else state_q <= WOUT_SIGNATURE;
           end
         end
-        WOUT_DATA: begin
-          if (wr_data_valid_o && wr_data_ready_i) begin
-            beat_q <= beat_q + 1'b1;
-            if (wr_data_o.last) begin
-              if (split_q && !second_q) begin
-                second_q <= 1'b1;
-                state_q  <= WOUT_REQUEST;
-              end else if (!row_q) begin
-                row_q <= 1'b1;
-                second_q <= 1'b0;
-                state_q <= WOUT_REQUEST;
-              end else if (quad_row_q != QuadWidth'(RowQuads - 1)) begin
-                quad_row_q <= quad_row_q + 1'b1;
-                read_count_q <= '0;
-                state_q <= WOUT_READ;
-              end else if (next_target_found) begin
-                target_q <= next_target;
-                state_q  <= WOUT_TARGET;
-              end else if (!last_surface) begin
-                depth_q <= 1'b1;
-                state_q <= WOUT_TARGET;
-              end else begin
-                state_q <= spill ? WOUT_HEADER : WOUT_FREE;
-              end
-            end
+        WOUT_DECIDE: begin
+          if (stored_valid_q[target_q]) state_q <= match ? WOUT_NEXT : WOUT_PASS;
+        end
+        WOUT_SIGNATURE: begin
+          if (wr_req_ready_i) state_q <= WOUT_SIGNATURE_DATA;
+        end
+        WOUT_SIGNATURE_DATA: begin
+          if (wr_data_ready_i) begin
+            written_q <= 1'b1;
+            state_q   <= WOUT_NEXT;
+          end
+        end
+        WOUT_NEXT: begin
+          if (next_target_found && !depth_q) begin
+            target_q <= next_target;
+            state_q  <= WOUT_SETUP;
+          end else if (spill && !depth_q) begin
+            depth_q <= 1'b1;
+            state_q <= WOUT_SETUP;
+          end else begin
+            state_q <= spill ? WOUT_HEADER : WOUT_FREE;
           end
         end
         WOUT_HEADER: begin
@@ -304,111 +279,149 @@ module fsn_wout
         end
         default: state_q <= WOUT_IDLE;
       endcase
-
-      // rows below the target end the target early
-      if ((state_q == WOUT_REQUEST) && geometry_valid_q && !row_inside_q) begin
-        if (next_target_found) begin
-          target_q <= next_target;
-          state_q  <= WOUT_TARGET;
-        end else begin
-          state_q <= WOUT_FREE;
-        end
-      end
     end
   end
 
-  assign tile_ready_ready_o = (state_q == WOUT_IDLE);
+  assign tile_ready_ready_o = live_q && (state_q == WOUT_IDLE);
 
-  // tile buffer reads, one quad a cycle, answered in order
-  assign read_valid = (state_q == WOUT_READ) && !depth_q && (read_count_q < (QuadWidth + 1)'(RowQuads));
-  assign depth_read_valid = (state_q == WOUT_READ) && depth_q
-      && (read_count_q < (QuadWidth + 1)'(RowQuads));
-  assign rsp_valid = depth_q ? zbuf_rsp_valid_i : cbuf_rsp_valid_i;
+  // passes over a surface, tile buffer to row store to memory
+  logic pass_start;
+  logic [1:0] slot_full;
+  logic [1:0] slot_free;
+  logic store_we;
+  logic [EntryWidth-1:0] store_waddr;
+  logic [255:0] store_wdata;
+  logic store_re;
+  logic [EntryWidth-1:0] store_raddr;
+  logic [255:0] store_rdata;
+  logic fill_idle;
+  logic drain_idle;
+  logic fill_cbuf_valid;
+  fsn_cbuf_req_t fill_cbuf;
+  logic fill_cbuf_ready;
+  logic fill_zbuf_valid;
+  fsn_zbuf_req_t fill_zbuf;
+  logic fill_zbuf_ready;
+  logic drain_req_valid;
+  fsn_mem_req_t drain_req;
+  logic drain_data_valid;
+  fsn_mem_wdata_t drain_data;
 
-  // depth samples spill as D24S8 or D32F words
+  assign pass_start = (state_q == WOUT_PASS);
+
+  fsn_wout_fill #(
+      .CFG(CFG)
+  ) u_fill (
+      .clk_i,
+      .rst_ni,
+      .start_i(pass_start),
+      .pass_i(pass_q),
+      .d32f_i(pass_i.depth_format == DEPTH_D32F),
+      .cbuf_req_valid_o(fill_cbuf_valid),
+      .cbuf_req_o(fill_cbuf),
+      .cbuf_req_ready_i(fill_cbuf_ready),
+      .cbuf_rsp_valid_i,
+      .cbuf_rsp_i,
+      .zbuf_req_valid_o(fill_zbuf_valid),
+      .zbuf_req_o(fill_zbuf),
+      .zbuf_req_ready_i(fill_zbuf_ready),
+      .zbuf_rsp_valid_i,
+      .zbuf_rsp_i,
+      .clear_row_o,
+      .clear_flags_i,
+      .slot_full_o(slot_full),
+      .slot_free_i(slot_free),
+      .ram_we_o(store_we),
+      .ram_waddr_o(store_waddr),
+      .ram_wdata_o(store_wdata),
+      .idle_o(fill_idle)
+  );
+
+  assign clear_buffer_o = pass_q.buffer;
+  assign clear_target_o = pass_q.target;
+
+  // two quad rows of the surface as 16-byte beats, both pixel rows of a beat in one entry
+  fsn_ram_1r1w #(
+      .WIDTH(256),
+      .DEPTH(4 * Tile)
+  ) u_store (
+      .clk_i,
+      .rst_ni,
+      .we_i(store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(store_wdata),
+      .wmask_i(1'b1),
+      .re_i(store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
+  );
+
+  fsn_wout_drain #(
+      .CFG(CFG)
+  ) u_drain (
+      .clk_i,
+      .rst_ni,
+      .start_i(pass_start),
+      .pass_i(pass_q),
+      .slot_full_i(slot_full),
+      .slot_free_o(slot_free),
+      .ram_re_o(store_re),
+      .ram_raddr_o(store_raddr),
+      .ram_rdata_i(store_rdata),
+      .wr_req_valid_o(drain_req_valid),
+      .wr_req_o(drain_req),
+      .wr_req_ready_i(wr_req_ready_i && (state_q == WOUT_WAIT)),
+      .wr_data_valid_o(drain_data_valid),
+      .wr_data_o(drain_data),
+      .wr_data_ready_i(wr_data_ready_i && (state_q == WOUT_WAIT)),
+      .done_o(pass_done),
+      .crc_o(pass_crc),
+      .idle_o(drain_idle)
+  );
+
+  // pixel bursts, then the signature of a written target, and the header of a spill
+  logic [1:0] signature_lane;
+
+  assign signature_lane = signature_addr_q[3:2];
+
   always_comb begin
-    for (int p = 0; p < 4; p++) begin
-      for (int s = 0; s < SAMPLES; s++) begin
-        automatic logic [39:0] stored = zbuf_rsp_i.data[40*(4*p+s)+:40];
-        if (!depth_q) rsp_pixels[p][s] = cbuf_rsp_i.data[128*p+32*s+:32];
-        else if (pass_i.depth_format == DEPTH_D32F) rsp_pixels[p][s] = stored[31:0];
-        else rsp_pixels[p][s] = {stored[39:32], stored[23:0]};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_count_q <= '0;
-      samples_q   <= '0;
-      resolved_q  <= '0;
-    end else begin
-      if (state_q != WOUT_READ) begin
-        rsp_count_q <= '0;
-      end else if (rsp_valid) begin
-        rsp_count_q <= rsp_count_q + 1'b1;
-      end
-      if ((state_q == WOUT_READ) && rsp_valid) begin
-        for (int dy = 0; dy < 2; dy++) begin
-          for (int dx = 0; dx < 2; dx++) begin
-            samples_q[dy][2*rsp_count_q[QuadWidth-1:0]+dx] <= rsp_pixels[2*dy+dx];
-            resolved_q[dy][2*rsp_count_q[QuadWidth-1:0]+dx] <= resolve(
-                pass_i.target[target_q].format, rsp_pixels[2*dy+dx]
-            );
-          end
-        end
-      end
-    end
-  end
-
-  // write bursts, and the one-beat header write of a spill
-  assign wr_req_valid_o = ((state_q == WOUT_REQUEST) && geometry_valid_q && row_inside_q)
-      || (state_q == WOUT_HEADER);
-  assign wr_req_o = (state_q == WOUT_HEADER) ?
-      '{addr: header_addr_q, len: '0}
-      : '{addr: beat_addr_q, len: BURST_LEN_W'(part_beats_q - 1'b1)};
-
-  logic [BeatWidth-1:0] beat_index;
-
-  assign beat_index = part_first_beat_q + beat_q;
-
-  always_comb begin
+    wr_req_valid_o = 1'b0;
+    wr_req_o = '0;
+    wr_data_valid_o = 1'b0;
     wr_data_o = '0;
-    wr_data_o.last = (beat_q == part_beats_q - 1'b1);
-    if (state_q == WOUT_HEADER_DATA) begin
-      wr_data_o.data[8*SpilledByte+:8] = 8'h01;
-      wr_data_o.strb[SpilledByte] = 1'b1;
-      wr_data_o.last = 1'b1;
-    end else if (per_sample_q && narrow_q) begin
-      for (int k = 0; k < 2; k++) begin
-        automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(2 * int'(beat_index) + k);
-        for (int s = 0; s < SAMPLES; s++) begin
-          wr_data_o.data[64*k+16*s+:16] = samples_q[row_q][column[TileWidth-1:0]][32*s+:16];
-        end
-        wr_data_o.strb[8*k+:8] = (column < columns_q) ? 8'hff : 8'h00;
+    unique case (state_q)
+      WOUT_WAIT: begin
+        wr_req_valid_o = drain_req_valid;
+        wr_req_o = drain_req;
+        wr_data_valid_o = drain_data_valid;
+        wr_data_o = drain_data;
       end
-    end else if (per_sample_q) begin
-      wr_data_o.data = samples_q[row_q][beat_index[TileWidth-1:0]];
-      wr_data_o.strb = '1;
-    end else if (narrow_q) begin
-      for (int k = 0; k < 8; k++) begin
-        automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(8 * int'(beat_index) + k);
-        wr_data_o.data[16*k+:16] = resolved_q[row_q][column[TileWidth-1:0]][15:0];
-        wr_data_o.strb[2*k+:2]   = (column < columns_q) ? 2'b11 : 2'b00;
+      WOUT_SIGNATURE: begin
+        wr_req_valid_o = 1'b1;
+        wr_req_o = '{addr: {signature_addr_q[ADDR_W-1:4], 4'h0}, len: '0};
       end
-    end else begin
-      for (int k = 0; k < 4; k++) begin
-        automatic logic [PIXEL_W:0] column = (PIXEL_W + 1)'(4 * int'(beat_index) + k);
-        wr_data_o.data[32*k+:32] = resolved_q[row_q][column[TileWidth-1:0]];
-        wr_data_o.strb[4*k+:4]   = (column < columns_q) ? 4'hf : 4'h0;
+      WOUT_SIGNATURE_DATA: begin
+        wr_data_valid_o = 1'b1;
+        wr_data_o.data = {4{crc_q}};
+        wr_data_o.strb[4*signature_lane+:4] = 4'hf;
+        wr_data_o.last = 1'b1;
       end
-    end
+      WOUT_HEADER: begin
+        wr_req_valid_o = 1'b1;
+        wr_req_o = '{addr: pass_i.header_base + (addr_t'(tile_index_q) << 4), len: '0};
+      end
+      WOUT_HEADER_DATA: begin
+        wr_data_valid_o = 1'b1;
+        wr_data_o.data[8*SpilledByte+:8] = 8'h01;
+        wr_data_o.strb[SpilledByte] = 1'b1;
+        wr_data_o.last = 1'b1;
+      end
+      default: ;
+    endcase
   end
-
-  assign wr_data_valid_o = (state_q == WOUT_DATA) || (state_q == WOUT_HEADER_DATA);
 
   // responses and the end of the render
-  assign wr_rsp_ready_o  = 1'b1;
+  assign wr_rsp_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,6 +443,109 @@ module fsn_wout
   assign buffer_free_valid_o = (state_q == WOUT_FREE);
   assign buffer_free_o = tile_q.buffer;
 
+  // stored signatures, one read a target at the start of a tile that compares
+  logic [Targets-1:0] fetch_q;
+  logic [TargetWidth-1:0] fetch_target;
+  logic fetch_valid_q;
+  logic [TargetWidth-1:0] fetch_target_q;
+  addr_t fetch_addr_q;
+  logic fetch_ready;
+
+  always_comb begin
+    fetch_target = '0;
+    for (int t = Targets - 1; t >= 0; t--) begin
+      if (fetch_q[t]) fetch_target = TargetWidth'(t);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= '0;
+      fetch_valid_q <= 1'b0;
+      fetch_target_q <= '0;
+      fetch_addr_q <= '0;
+    end else begin
+      if ((state_q == WOUT_INDEX) && compare_q) begin
+        fetch_q <= targets;
+      end else if (!fetch_valid_q || fetch_ready) begin
+        fetch_valid_q <= (fetch_q != '0) && (state_q != WOUT_INDEX);
+        if ((fetch_q != '0) && (state_q != WOUT_INDEX)) begin
+          fetch_q[fetch_target] <= 1'b0;
+          fetch_target_q <= fetch_target;
+          fetch_addr_q <= pass_i.target[fetch_target].signature_base + (addr_t'(tile_index_q) << 2);
+        end
+      end
+    end
+  end
+
+  // the load engine and the signature reads share the read client, and data returns in order
+  typedef struct packed {
+    logic signature;
+    logic [TargetWidth-1:0] target;
+    logic [1:0] lane;
+  } owner_t;
+
+  logic load_rd_valid;
+  fsn_mem_req_t load_rd;
+  logic load_rd_ready;
+  logic load_data_ready;
+  logic owner_ready;
+  logic owner_valid;
+  owner_t owner;
+  owner_t owner_in;
+  logic rd_hold_q;
+  logic rd_hold_fetch_q;
+  logic pick_fetch;
+
+  assign pick_fetch = rd_hold_q ? rd_hold_fetch_q : fetch_valid_q;
+  assign rd_req_valid_o = owner_ready && (pick_fetch ? fetch_valid_q : load_rd_valid);
+  assign rd_req_o = pick_fetch ? '{addr: {fetch_addr_q[ADDR_W-1:4], 4'h0}, len: '0} : load_rd;
+  assign fetch_ready = pick_fetch && owner_ready && rd_req_ready_i;
+  assign load_rd_ready = !pick_fetch && owner_ready && rd_req_ready_i;
+  assign owner_in = '{signature: pick_fetch, target: fetch_target_q, lane: fetch_addr_q[3:2]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_hold_q <= 1'b0;
+      rd_hold_fetch_q <= 1'b0;
+    end else begin
+      rd_hold_q <= rd_req_valid_o && !rd_req_ready_i;
+      rd_hold_fetch_q <= pick_fetch;
+    end
+  end
+
+  fsn_fifo #(
+      .data_t(owner_t),
+      .DEPTH (OwnerDepth)
+  ) u_owner (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (rd_req_valid_o && rd_req_ready_i),
+      .in_ready_o (owner_ready),
+      .in_data_i  (owner_in),
+      .out_valid_o(owner_valid),
+      .out_ready_i(rd_data_valid_i && rd_data_ready_o && rd_data_i.last),
+      .out_data_o (owner),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  assign rd_data_ready_o = owner_valid && (owner.signature || load_data_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_valid_q <= '0;
+      stored_q <= '0;
+    end else begin
+      if ((state_q == WOUT_IDLE) && tile_ready_valid_i && tile_ready_ready_o) stored_valid_q <= '0;
+      if (rd_data_valid_i && owner_valid && owner.signature) begin
+        stored_valid_q[owner.target] <= 1'b1;
+        stored_q[owner.target] <= rd_data_i.data[32*owner.lane+:32];
+      end
+    end
+  end
+
   // reload and load
   logic load_cbuf_valid;
   fsn_cbuf_req_t load_cbuf;
@@ -449,12 +565,12 @@ module fsn_wout
       .reload_ready_o,
       .reload_done_o,
       .pass_i,
-      .rd_req_valid_o,
-      .rd_req_o,
-      .rd_req_ready_i,
-      .rd_data_valid_i,
+      .rd_req_valid_o(load_rd_valid),
+      .rd_req_o(load_rd),
+      .rd_req_ready_i(load_rd_ready),
+      .rd_data_valid_i(rd_data_valid_i && owner_valid && !owner.signature),
       .rd_data_i,
-      .rd_data_ready_o,
+      .rd_data_ready_o(load_data_ready),
       .cbuf_valid_o(load_cbuf_valid),
       .cbuf_o(load_cbuf),
       .cbuf_ready_i(load_cbuf_ready),
@@ -476,30 +592,18 @@ module fsn_wout
   logic zbuf_pick_load;
 
   assign cbuf_pick_load = cbuf_hold_q ? cbuf_hold_load_q
-      : (load_cbuf_valid && (!read_valid || !cbuf_last_load_q));
-  assign cbuf_req_valid_o = cbuf_pick_load ? load_cbuf_valid : read_valid;
-  assign cbuf_req_o = cbuf_pick_load ? load_cbuf : '{
-          write: 1'b0,
-          buffer: tile_q.buffer,
-          target: 2'(target_q),
-          upper: 1'b0,
-          word: 8'({quad_row_q, read_count_q[QuadWidth-1:0]}),
-          data: '0
-      };
+      : (load_cbuf_valid && (!fill_cbuf_valid || !cbuf_last_load_q));
+  assign cbuf_req_valid_o = cbuf_pick_load ? load_cbuf_valid : fill_cbuf_valid;
+  assign cbuf_req_o = cbuf_pick_load ? load_cbuf : fill_cbuf;
   assign load_cbuf_ready = cbuf_pick_load && cbuf_req_ready_i;
-  assign read_ready = !cbuf_pick_load && cbuf_req_ready_i;
+  assign fill_cbuf_ready = !cbuf_pick_load && cbuf_req_ready_i;
 
   assign zbuf_pick_load = zbuf_hold_q ? zbuf_hold_load_q
-      : (load_zbuf_valid && (!depth_read_valid || !zbuf_last_load_q));
-  assign zbuf_req_valid_o = zbuf_pick_load ? load_zbuf_valid : depth_read_valid;
-  assign zbuf_req_o = zbuf_pick_load ? load_zbuf : '{
-          write: 1'b0,
-          buffer: tile_q.buffer,
-          word: 8'({quad_row_q, read_count_q[QuadWidth-1:0]}),
-          data: '0
-      };
+      : (load_zbuf_valid && (!fill_zbuf_valid || !zbuf_last_load_q));
+  assign zbuf_req_valid_o = zbuf_pick_load ? load_zbuf_valid : fill_zbuf_valid;
+  assign zbuf_req_o = zbuf_pick_load ? load_zbuf : fill_zbuf;
   assign load_zbuf_ready = zbuf_pick_load && zbuf_req_ready_i;
-  assign depth_read_ready = !zbuf_pick_load && zbuf_req_ready_i;
+  assign fill_zbuf_ready = !zbuf_pick_load && zbuf_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,49 +628,33 @@ module fsn_wout
 
   always_comb begin
     events_o = '0;
-    events_o.tile_written = (state_q == WOUT_FREE) && !spill;
+    events_o.tile_written = (state_q == WOUT_FREE) && !spill && written_q;
+    events_o.tile_skipped = (state_q == WOUT_DECIDE) && match;
   end
 
+  // the reload flag and the load bit belong to the load engine, and entries are word aligned
+  logic unused_fields;
+  assign unused_fields = ^{tile_q.reload, desc.load, signature_addr_q[1:0], fetch_addr_q[1:0]};
+
   assign status_o = '{
-          idle: (state_q == WOUT_IDLE) && (pending_q == '0) && !last_tile_q && load_idle,
+          idle:
+          (
+          state_q == WOUT_IDLE
+          ) && (
+          pending_q == '0
+          ) && !
+          last_tile_q
+          &&
+          load_idle
+          && !
+          owner_valid
+          &&
+          fill_idle
+          &&
+          drain_idle,
           render_done: render_done_q,
           default: '0
       };
-
-  // rounded mean of one channel over four samples
-  function automatic logic [9:0] channel_mean(logic [127:0] pixel, int unsigned lsb,
-                                              int unsigned bits);
-    logic [11:0] sum;
-    logic [ 9:0] field_mask;
-    field_mask = 10'((1 << bits) - 1);
-    sum = 12'd2;
-    for (int s = 0; s < SAMPLES; s++) sum += 12'(10'(pixel[32*s+:32] >> lsb) & field_mask);
-    return 10'(sum >> 2);
-  endfunction
-
-  function automatic logic [31:0] resolve(fsn_color_format_e format, logic [127:0] pixel);
-    logic [31:0] rgba8;
-    logic [31:0] rgb10a2;
-    logic [31:0] rgb565;
-    for (int c = 0; c < 4; c++) rgba8[8*c+:8] = 8'(channel_mean(pixel, 8 * c, 8));
-    rgb10a2 = {
-      2'(channel_mean(pixel, 30, 2)),
-      channel_mean(pixel, 20, 10),
-      channel_mean(pixel, 10, 10),
-      channel_mean(pixel, 0, 10)
-    };
-    rgb565 = {
-      16'h0000,
-      5'(channel_mean(pixel, 11, 5)),
-      6'(channel_mean(pixel, 5, 6)),
-      5'(channel_mean(pixel, 0, 5))
-    };
-    unique case (format)
-      FMT_RGB10A2: return rgb10a2;
-      FMT_RGB565: return rgb565;
-      default: return rgba8;
-    endcase
-  endfunction
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -580,6 +668,15 @@ module fsn_wout
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_req_valid_o |-> (13'(wr_req_o.addr[11:0]) + ((13'(wr_req_o.len) + 13'd1) << 4) <= 13'd4096));
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> (pending_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> owner_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_data_valid_i && owner.signature |-> rd_data_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == WOUT_WAIT) || (state_q == WOUT_PASS) || (fill_idle && drain_idle));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cbuf_req_valid_o && !cbuf_req_ready_i |=> cbuf_req_valid_o && $stable(
       cbuf_req_o

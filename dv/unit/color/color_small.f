@@ -6,5 +6,9 @@ rtl/cbe/fsn_cbe.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/wout/fsn_wout_load.sv
+rtl/wout/fsn_wout_crc.sv
+rtl/wout/fsn_wout_resolve.sv
+rtl/wout/fsn_wout_fill.sv
+rtl/wout/fsn_wout_drain.sv
 rtl/wout/fsn_wout.sv
 dv/unit/color/tb_color.sv

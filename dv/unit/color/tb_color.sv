@@ -39,6 +39,10 @@ module tb_color;
   fsn_cbuf_req_t cbuf_req;
   logic cbuf_req_ready;
   logic cbuf_rsp_valid;
+  logic clear_buffer;
+  logic [1:0] clear_target;
+  logic [$clog2(CFG.tile_size)-2:0] clear_row;
+  logic [CFG.tile_size/2-1:0] clear_flags;
   fsn_cbuf_rsp_t cbuf_rsp;
   logic tile_ready_valid;
   fsn_tile_done_t tile_ready;
@@ -100,6 +104,10 @@ module tb_color;
       .cbuf_req_ready_o(cbuf_req_ready),
       .cbuf_rsp_valid_o(cbuf_rsp_valid),
       .cbuf_rsp_o(cbuf_rsp),
+      .clear_buffer_i(clear_buffer),
+      .clear_target_i(clear_target),
+      .clear_row_i(clear_row),
+      .clear_flags_o(clear_flags),
       .tile_ready_valid_o(tile_ready_valid),
       .tile_ready_o(tile_ready),
       .tile_ready_ready_i(tile_ready_ready),
@@ -150,6 +158,10 @@ module tb_color;
       .cbuf_req_ready_i(cbuf_req_ready),
       .cbuf_rsp_valid_i(cbuf_rsp_valid),
       .cbuf_rsp_i(cbuf_rsp),
+      .clear_buffer_o(clear_buffer),
+      .clear_target_o(clear_target),
+      .clear_row_o(clear_row),
+      .clear_flags_i(clear_flags),
       .zbuf_req_valid_o(zbuf_req_valid),
       .zbuf_req_o(zbuf_req),
       .zbuf_req_ready_i(zbuf_req_ready),
@@ -386,6 +398,7 @@ module tb_color;
     pass.width = 14'(w);
     pass.height = 14'(h);
     pass.target_enable = 4'(targets);
+    pass.write_all = 1'b1;
     pass.depth_format = fsn_depth_format_e'(passes_set_up % 2);
     passes_set_up++;
     pass.depth_clear = $urandom;
@@ -400,7 +413,7 @@ module tb_color;
       ) * w + 15) / 16 * 16 + 16 * $urandom_range(
           0, 3
       );
-      if (pitch * h > TargetRegion - 256) $fatal(1, "target too large for its region");
+      if (pitch * h > TargetRegion - 512) $fatal(1, "target too large for its region");
       pass.target[t].base = addr_t'(t * TargetRegion + 16 * $urandom_range(0, 15));
       pass.target[t].pitch = 20'(pitch);
       pass.target[t].format = target_format[t];
@@ -409,6 +422,7 @@ module tb_color;
       pass.target[t].clear_value = {32'($urandom), 32'($urandom)} & ((64'(1) << (8 * bpp(t))) - 1);
       pass.target[t].spill_base =
           addr_t'(SpillArea + t * SpillRegion + 16 * $urandom_range(0, 255));
+      pass.target[t].signature_base = addr_t'((t + 1) * TargetRegion - 256);
     end
     for (int s = 0; s < STATE_SETS; s++) begin
       rstate[s] = '0;
@@ -600,6 +614,34 @@ module tb_color;
     end
   endtask
 
+  // reflected CRC-32 of zlib, one byte at a time
+  function automatic logic [31:0] crc_byte(logic [31:0] crc, logic [7:0] value);
+    crc ^= 32'(value);
+    for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hedb88320 : crc >> 1;
+    return crc;
+  endfunction
+
+  // signatures of the written tiles over the expected bytes, in address order
+  task automatic expect_signatures();
+    for (int t = 0; t < Targets; t++) begin
+      automatic int unsigned size = bpp(t) * (pass.target[t].per_sample ? 4 : 1);
+      if (!enabled[t]) continue;
+      for (int ty = 0; ty < tiles_y; ty++) begin
+        for (int tx = 0; tx < tiles_x; tx++) begin
+          automatic logic [31:0] crc = '1;
+          automatic addr_t entry = pass.target[t].signature_base + addr_t'(4 * (tiles_x * ty + tx));
+          for (int y = ty * Tile; y < (ty + 1) * Tile && y < height; y++) begin
+            automatic addr_t row = pass.target[t].base + addr_t'(y) * pass.target[t].pitch;
+            for (int x = tx * Tile; x < (tx + 1) * Tile && x < width; x++)
+            for (int k = 0; k < size; k++) crc = crc_byte(crc, expect_mem[row+size*x+k]);
+          end
+          crc = ~crc;
+          for (int k = 0; k < 4; k++) expect_mem[entry+k] = crc[8*k+:8];
+        end
+      end
+    end
+  endtask
+
   // expected spill bytes, headers with the spilled flag, and depth as the model holds it
   task automatic expect_spill();
     for (int ty = 0; ty < tiles_y; ty++) begin
@@ -642,6 +684,7 @@ module tb_color;
     beats_written = 0;
     render(1'b0, 1'b0, 1'b0, quads);
     expect_targets();
+    expect_signatures();
     compare("write");
     $display("%0dx%0d %s, %0d tiles written, %0d beats in %0d write-out cycles", w, h,
              layout[0] ? "per sample" : "resolved", tiles_x * tiles_y, beats_written, busy_cycles);
@@ -681,6 +724,7 @@ module tb_color;
 
     render(1'b1, 1'b0, 1'b0, quads / 2);
     expect_targets();
+    expect_signatures();
     compare("final write");
     $display("%0dx%0d targets %b layout %b depth %s, %0d tiles spilled twice and written", w, h,
              targets, layout, pass.depth_format == DEPTH_D32F ? "D32F" : "D24S8",
@@ -708,6 +752,7 @@ module tb_color;
     end
     render(1'b0, 1'b1, 1'b0, quads);
     expect_targets();
+    expect_signatures();
     compare("load and write");
     $display("%0dx%0d targets %b layout %b load %b, %0d tiles loaded and written", w, h, targets,
              layout, load, tiles_x * tiles_y);

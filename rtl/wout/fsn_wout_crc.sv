@@ -1,0 +1,101 @@
+module fsn_wout_crc (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         start_i,
+    input  logic         valid_i,
+    input  logic [127:0] data_i,
+    input  logic [  4:0] bytes_i,
+    input  logic         last_i,
+    output logic         done_o,
+    output logic [ 31:0] crc_o
+);
+
+  localparam logic [31:0] Polynomial = 32'hedb8_8320;
+  localparam int unsigned Counts = 8;
+
+  // The register is linear, so a beat of n bytes is the state advanced over n
+  // zero bytes plus the beat's own contribution from a zero state. That
+  // contribution is the same for the n bytes moved to the top of the beat,
+  // because leading zero bytes leave a zero state unchanged.
+  function automatic logic [31:0] advance(logic [31:0] state, logic [127:0] data,
+                                          int unsigned bytes);
+    for (int b = 0; b < bytes; b++) begin
+      state ^= 32'(data[8*b+:8]);
+      for (int k = 0; k < 8; k++) state = (state >> 1) ^ (Polynomial & {32{state[0]}});
+    end
+    return state;
+  endfunction
+
+  // align
+  logic align_valid_q;
+  logic align_last_q;
+  logic [2:0] align_count_q;
+  logic [127:0] align_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_valid_q <= 1'b0;
+      align_last_q  <= 1'b0;
+    end else begin
+      align_valid_q <= valid_i && !start_i;
+      align_last_q  <= valid_i && last_i && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      align_count_q <= 3'((bytes_i >> 1) - 5'd1);
+      align_data_q  <= data_i << (8 * (16 - int'(bytes_i)));
+    end
+  end
+
+  // data term
+  logic term_valid_q;
+  logic term_last_q;
+  logic [2:0] term_count_q;
+  logic [31:0] term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q <= 1'b0;
+      term_last_q  <= 1'b0;
+    end else begin
+      term_valid_q <= align_valid_q && !start_i;
+      term_last_q  <= align_last_q && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (align_valid_q) begin
+      term_count_q <= align_count_q;
+      term_q <= advance('0, align_data_q, 16);
+    end
+  end
+
+  // state, one beat a clock
+  logic [31:0] state_q;
+  logic [Counts-1:0][31:0] shifted;
+
+  for (genvar c = 0; c < Counts; c++) begin : g_count
+    assign shifted[c] = advance(state_q, '0, 2 * (c + 1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '1;
+      done_o  <= 1'b0;
+    end else begin
+      done_o <= term_valid_q && term_last_q && !start_i;
+      if (start_i) state_q <= '1;
+      else if (term_valid_q) state_q <= shifted[term_count_q] ^ term_q;
+    end
+  end
+
+  assign crc_o = ~state_q;
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> (bytes_i != '0) && (bytes_i <= 5'd16) && !bytes_i[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(data_i));
+
+endmodule
