@@ -236,7 +236,7 @@ module fsn_wout
         WOUT_PASS: state_q <= WOUT_WAIT;
         WOUT_WAIT: begin
           if (pass_done) begin
-            crc_q <= pass_crc;
+            if (pass_q.crc) crc_q <= pass_crc;
             if (!pass_q.write) state_q <= WOUT_DECIDE;
             else if (spill) state_q <= WOUT_NEXT;
             else state_q <= WOUT_SIGNATURE;
@@ -286,7 +286,7 @@ module fsn_wout
 
   // passes over a surface, tile buffer to row store to memory
   logic pass_start;
-  logic [1:0] slot_full;
+  logic [1:0][2*Tile-1:0] entry_written;
   logic [1:0] slot_free;
   logic store_we;
   logic [EntryWidth-1:0] store_waddr;
@@ -329,7 +329,7 @@ module fsn_wout
       .zbuf_rsp_i,
       .clear_row_o,
       .clear_flags_i,
-      .slot_full_o(slot_full),
+      .entry_written_o(entry_written),
       .slot_free_i(slot_free),
       .ram_we_o(store_we),
       .ram_waddr_o(store_waddr),
@@ -363,7 +363,7 @@ module fsn_wout
       .rst_ni,
       .start_i(pass_start),
       .pass_i(pass_q),
-      .slot_full_i(slot_full),
+      .entry_written_i(entry_written),
       .slot_free_o(slot_free),
       .ram_re_o(store_re),
       .ram_raddr_o(store_raddr),

@@ -10,8 +10,8 @@ module fsn_wout_drain
     input logic           start_i,
     input fsn_wout_pass_t pass_i,
 
-    input  logic [1:0] slot_full_i,
-    output logic [1:0] slot_free_o,
+    input  logic [1:0][2*CFG.tile_size-1:0] entry_written_i,
+    output logic [1:0]                      slot_free_o,
 
     output logic                  ram_re_o,
     output logic [EntryWidth-1:0] ram_raddr_o,
@@ -175,7 +175,8 @@ module fsn_wout_drain
 
   assign read_slot = issued.row[1];
   assign last_beat = (beat_q == issued.beats - 1'b1);
-  assign read = issued_valid && slot_full_i[read_slot]
+  // a beat is read once the fill has written it, so a row streams right behind its fill
+  assign read = issued_valid && entry_written_i[read_slot][BeatWidth'(issued.first_beat + beat_q)]
       && ((32'(out_count) + 32'(read_valid_q)) < OutDepth);
   assign issued_pop = read && last_beat;
   assign ram_re_o = read;

@@ -28,8 +28,8 @@ module fsn_wout_fill
     output logic [QuadWidth-1:0] clear_row_o,
     input  logic [ RowQuads-1:0] clear_flags_i,
 
-    output logic [1:0] slot_full_o,
-    input  logic [1:0] slot_free_i,
+    output logic [1:0][2*Tile-1:0] entry_written_o,
+    input  logic [1:0]             slot_free_i,
 
     output logic                  ram_we_o,
     output logic [EntryWidth-1:0] ram_waddr_o,
@@ -82,7 +82,7 @@ module fsn_wout_fill
   logic started_q;
   logic [RowQuads-1:0] flags_q;
   logic [1:0] owned_q;
-  logic [1:0] full_q;
+  logic [1:0][2*Tile-1:0] written_q;
   logic slot;
   logic next_slot;
   logic last_word;
@@ -178,6 +178,14 @@ module fsn_wout_fill
   meta_t issued;
   meta_t [MetaDepth-1:0] meta_q;
   meta_t response_meta;
+  int unsigned meta_used;
+
+  // an entry is dropped past the tap that the pass uses
+  always_comb begin
+    meta_used = ColorLatency;
+    if (pass_i.depth) meta_used = DepthLatency;
+    if (resolve_float) meta_used = ColorLatency + ResolveLatency;
+  end
 
   assign issued = '{
           valid: issue,
@@ -193,6 +201,7 @@ module fsn_wout_fill
       meta_q <= '0;
     end else begin
       meta_q <= {meta_q[MetaDepth-2:0], issued};
+      for (int k = 0; k < MetaDepth; k++) if (k >= meta_used) meta_q[k].valid <= 1'b0;
     end
   end
 
@@ -311,13 +320,10 @@ module fsn_wout_fill
   logic [1:0] spread_part_q;
   logic [BeatWidth-1:0] spread_beat_q;
   logic spread_slot_q;
-  logic spread_end_q;
   logic [2:0] per_entry_shift;
   logic [1:0] quad_in_entry;
   logic [2:0] entry_shift;
   logic gather_write;
-  logic full_set_valid;
-  logic full_set_slot;
 
   assign per_entry_shift = 3'd3 - pass_i.pixel_shift;
   assign quad_in_entry = 2'(converted_meta.quad & QuadWidth'((1 << per_entry_shift) - 1));
@@ -340,11 +346,10 @@ module fsn_wout_fill
       spread_part_q <= '0;
       spread_beat_q <= '0;
       spread_slot_q <= 1'b0;
-      spread_end_q <= 1'b0;
-      full_q <= '0;
+      written_q <= '0;
     end else begin
-      full_q <= full_q & ~slot_free_i;
-      if (full_set_valid) full_q[full_set_slot] <= 1'b1;
+      for (int s = 0; s < 2; s++) if (slot_free_i[s]) written_q[s] <= '0;
+      if (ram_we_o) written_q[ram_waddr_o[EntryWidth-1]][ram_waddr_o[BeatWidth-1:0]] <= 1'b1;
 
       if (quad_valid && (pass_i.pixel_shift < 3'd3)) gather_q <= gather_write ? '0 : gathered;
 
@@ -353,7 +358,6 @@ module fsn_wout_fill
         spread_part_q <= 2'd1;
         spread_beat_q <= BeatWidth'(converted_meta.quad) << entry_shift;
         spread_slot_q <= converted_meta.slot;
-        spread_end_q  <= converted_meta.row_end;
       end else if (spread_left_q != '0) begin
         spread_left_q <= spread_left_q - 1'b1;
         spread_part_q <= spread_part_q + 1'b1;
@@ -369,40 +373,26 @@ module fsn_wout_fill
     ram_we_o = 1'b0;
     ram_waddr_o = '0;
     ram_wdata_o = '0;
-    full_set_valid = 1'b0;
-    full_set_slot = converted_meta.slot;
     if (spread_left_q != '0) begin
       ram_we_o = 1'b1;
       ram_waddr_o = {spread_slot_q, spread_beat_q + BeatWidth'(spread_part_q)};
       ram_wdata_o = {spread_q[1][128*spread_part_q+:128], spread_q[0][128*spread_part_q+:128]};
-      full_set_valid = spread_end_q && (spread_left_q == 2'd1);
-      full_set_slot = spread_slot_q;
     end else if (gather_write) begin
       ram_we_o = 1'b1;
       ram_waddr_o = {converted_meta.slot, BeatWidth'(converted_meta.quad >> per_entry_shift)};
       ram_wdata_o = {gathered[1], gathered[0]};
-      full_set_valid = converted_meta.row_end;
     end else if (quad_valid && (pass_i.pixel_shift >= 3'd3)) begin
       ram_we_o = 1'b1;
       ram_waddr_o = {converted_meta.slot, BeatWidth'(converted_meta.quad) << entry_shift};
       ram_wdata_o = {row_bytes[1][127:0], row_bytes[0][127:0]};
-      full_set_valid = converted_meta.row_end && (pass_i.pixel_shift == 3'd3);
     end
   end
 
-  assign slot_full_o = full_q;
-  // entries past the tap in use are stale
+  assign entry_written_o = written_q;
   logic [MetaDepth-1:0] meta_valid;
-  int unsigned meta_used;
 
   for (genvar k = 0; k < MetaDepth; k++) begin : g_meta_valid
-    assign meta_valid[k] = meta_q[k].valid && (k < meta_used);
-  end
-
-  always_comb begin
-    meta_used = ColorLatency;
-    if (pass_i.depth) meta_used = DepthLatency;
-    if (resolve_float) meta_used = ColorLatency + ResolveLatency;
+    assign meta_valid[k] = meta_q[k].valid;
   end
 
   assign idle_o = !active_q && (meta_valid == '0) && !fixed_valid_q && (spread_left_q == '0);
