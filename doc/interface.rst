@@ -618,6 +618,14 @@ must set ``write_all`` for the first pass on a target, and for the next pass
 after any abort or reset, because an aborted pass can leave signatures that do
 not match the target's contents.
 
+The comparison is made for each tile and render target on its own, so one
+target of a tile can be skipped while another is written. A skipped target
+leaves its pixels and its signature entry unwritten, and counts once in
+``tile_skipped`` (:doc:`registers`). Under ``write_all`` the stored signatures
+are never read, so no value left in the array can skip a tile. Spills of a
+partial render have no signature and never skip. How write-out orders the CRC
+and the writes is described in :doc:`memory`.
+
 Errors
 ------
 

@@ -134,15 +134,110 @@ on different buffers, and they share the color and depth buffer ports of the
 tile (the color back end and the depth unit) with turns taken per request.
 
 The write engine takes a tile from the color back end once every update of its
-buffer has landed. It reads the tile one quad row at a time, 512 bits per
-color quad and 640 bits per depth quad, and sends each pixel row of each
-enabled target as one burst, or as two where the row crosses a 4 KB boundary.
+buffer has landed. It works through the tile one surface at a time, a surface
+being an enabled color target in index order and, for a spill, depth after
+them. A pass over a surface reads the tile buffer one quad word a clock, 512
+bits per color quad and 640 bits per depth quad, and an RGBA16F quad as two
+words (``upper`` clear, then set). Each quad is resolved or copied per sample
+and packed into a row store that holds two quad rows, so the reads of one quad
+row overlap the writes of the one before. Every pixel row of the surface goes
+out as one burst, or as two where the row crosses a 4 KB boundary, and a beat
+is sent as soon as the row store holds it.
+
+The row store sits in ``fsn_ram_1r1w`` with ``4 * T`` entries of 256 bits (32
+Kbit in the large build and 16 Kbit in the small one). An entry holds the beat
+at one column of both pixel rows of a quad row. A quad takes one read cycle,
+two for RGBA16F, and one cycle for each entry it fills, so a per-sample
+4-byte target takes two cycles a quad and a per-sample RGBA16F target four. A
+resolved RGBA8 target then moves one beat a clock once the first quad row of
+a tile is in the store.
+
+.. list-table:: Write-out rate on whole tiles of one resolved RGBA8 target,
+   without stalls (``make test TESTS="wout_large wout_small"``)
+   :header-rows: 1
+
+   * - figure
+     - large
+     - small
+   * - beats a clock after the first quad row of each tile
+     - 1.000
+     - 1.000
+   * - beats a clock from the first to the last beat of each tile
+     - 0.973
+     - 0.955
+   * - cycles a tile with ``write_all`` (256 and 64 beats)
+     - 281
+     - 85
+   * - cycles a tile that is written after its CRC pass
+     - 553
+     - 161
+   * - cycles a tile that is skipped on its signature
+     - 280
+     - 84
+
 A tile end without ``partial`` writes the enabled targets, resolved or per
-sample and clipped at the target's edges. A tile end with ``partial`` spills
-instead, as described under Spill surfaces, in the order of the targets and
-then depth. Each spill row of a 4-byte format is ``T`` beats of one pixel
-each. The buffer is released when the last burst has left, or for a spill when
-the last response has come back.
+sample and clipped at the target's edges, with the signatures described below.
+A tile end with ``partial`` spills instead, as described under Spill surfaces.
+The buffer is released when the last beat of the tile has been sent, or for a
+spill when the last response has come back.
+
+Signatures and skipped tiles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The signature of a tile is known only after all its bytes have been seen, and
+holding a tile's writes until then would take up to 32 KB a target. Write-out
+therefore reads the tile buffer twice when it compares. Without ``write_all``,
+a target's first pass computes the CRC of the bytes that a write would send
+and sends nothing. Its stored signature is read at the start of the tile, one
+16-byte read a target, while the CRC pass runs. When the two are equal the
+target is skipped: neither its pixels nor its signature entry are written, and
+``tile_skipped`` counts it. Otherwise a second pass writes the pixels and then
+the new signature. With ``write_all`` the stored signatures are not read at
+all, the one write pass also computes the CRC, and the signature is written
+after the pixels. A stored signature, whatever it holds, can therefore never
+skip a tile under ``write_all``.
+
+The CRC pass moves one beat a clock like a write, so a changed tile takes about
+twice the cycles of a written one (see the table above), and a skipped tile
+about as many. Spills compute no signature.
+
+The signature entry is written with one beat whose strobes cover only its 4
+bytes. It is written on the same client after the target's last pixel burst,
+and in the final render only.
+
+Clear elision
+~~~~~~~~~~~~~
+
+The color back end keeps one clear flag per quad (2 x 2 pixels, all four
+samples) and target in each buffer. The flag is set when the buffer is freed
+and cleared by the first retirement or reload write of the quad. Write-out
+reads the flags of the quad row that it is about to read, and does not read a
+quad whose flag is still set. It produces the target's clear value for it
+instead, bits 31:0 of ``clear_value`` for the low word of every sample and bits
+63:32 for the high word of an RGBA16F sample. Depth is always read.
+
+.. list-table:: Clear flag port of ``fsn_cbe``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``clear_buffer_i``
+     - in
+     - buffer of the flags
+   * - ``clear_target_i``
+     - in
+     - target of the flags
+   * - ``clear_row_i``
+     - in
+     - quad row, ``log2(T) - 1`` bits
+   * - ``clear_flags_o``
+     - out
+     - ``T / 2`` flags of that quad row, bit ``i`` for the quad at column ``i``,
+       set while the quad has not been written in this tile (combinational)
+
+Load engine
+~~~~~~~~~~~
 
 The load engine takes one request at a time on the reload channel. A request
 with ``reload`` set reads the spill of every enabled target and of depth. A
@@ -186,21 +281,30 @@ field and an 8-bit stencil) and the 4-byte spill samples. A D24S8 sample keeps
 depth bits 23:0 and stencil, and a D32F sample keeps its 32 bits and reloads
 with a stencil of zero.
 
+Errors
+~~~~~~
+
 Read and write errors (``SLVERR``, ``DECERR``) are logged by the AXI master.
 Write-out counts the response of an errored write as any other, and writes the
 data of an errored read beat into the buffer as it came, so the tile completes
-and the pass is aborted through the error log. The ``tile_written`` event counts
-tiles written to their targets and not spills.
+and the pass is aborted through the error log. A signature read that returns an
+error is compared as it came, and a pass after an abort sets ``write_all``
+(see Signatures in :doc:`interface`). The ``tile_written`` event counts tiles
+of a final render with at least one target written, and ``tile_skipped`` each
+target of a tile that was skipped.
+
+Tile buffer formats
+~~~~~~~~~~~~~~~~~~~
 
 The tile buffers hold ``FMT_RGBA8``, ``FMT_RGB10A2`` and ``FMT_RGB565`` in one
-32-bit slot a sample, with RGB565 in the low 16 bits. A resolved RGB565 beat
-carries 8 pixels and a per-sample one 2 pixels, and an RGB565 spill row is
-``T / 2`` beats. ``FMT_RGBA16F`` is not built, and the front end refuses it
-together with the other formats and the load operation.
-
-The scheduler's side of the reload channel is not connected at
-the top level yet, so partial renders and the load operation do not reach these
-engines in a full pass.
+32-bit slot a sample, with RGB565 in the low 16 bits. An ``FMT_RGBA16F`` quad
+takes two words of the buffer: the word with ``upper`` clear holds bits 31:0 of
+every sample (red and green), and the word with ``upper`` set holds bits 63:32
+(blue and alpha). A resolved RGB565 beat carries 8 pixels and a per-sample one
+2 pixels, a resolved RGBA16F beat 2 pixels and a per-sample one half a pixel.
+An RGBA16F spill row is ``2 * T`` beats. The load engine writes only the
+low word of each quad, so the reload of an RGBA16F spill and the load of an
+RGBA16F target are not built yet.
 
 Signature array
 ---------------

@@ -356,10 +356,11 @@ setup phase (four clocks for the access time).
      - quads emitted by the rasterizer
    * - 0x110
      - ``tile_skipped``
-     - tiles not written because their signature matched
+     - render targets of a tile left unwritten because their signature matched,
+       one count for each target
    * - 0x114
      - ``tile_written``
-     - tiles written out
+     - tiles of a final render with at least one render target written
    * - 0x118
      - ``tile_rendered``
      - tiles rendered

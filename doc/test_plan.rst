@@ -179,7 +179,9 @@ Color and write-out unit test
 
 ``color_large`` and ``color_small`` connect the color back end, the depth unit and write-out
 to a memory model with random stalls, late write responses and in-order read data, and check
-every byte of memory after each render against a per-sample model.
+every byte of memory after each render against a per-sample model. Every render of the targets
+sets ``write_all``, and the signature entry of every tile is checked against a CRC-32 that the
+testbench computes from the expected bytes.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +210,47 @@ every byte of memory after each render against a per-sample model.
    * - reset
      - A reload offered in the first cycle after reset, and a reset in the middle of a load and
        of a spill, followed by exact passes
+
+Write-out unit test
+-------------------
+
+``wout_large`` and ``wout_small`` drive write-out alone. A model of the tile buffers holds both
+words of every RGBA16F quad and a clear flag for every quad, answers reads a cycle later, and
+counts any read of a quad whose flag is set. The expected bytes come from a per-sample model,
+with the RGBA16F resolve computed by the binary32 functions of the reference model, and every
+byte of memory is compared after each render.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Stimulus and check
+   * - CRC
+     - 300 messages of 1 to 12 beats, with partial beats of 2 to 14 bytes anywhere, whose
+       CRC-32 ``dv/scripts/gen_crc_vectors.py`` takes from Python's ``zlib.crc32``. Both the
+       testbench's CRC and the signature unit must match every vector.
+   * - rate
+     - Whole tiles of one resolved RGBA8 target without stalls. The beats after the first quad row
+       of each tile must move at one a clock, and a tile must take at most 512 cycles. The same
+       tiles are then rendered with signatures compared, every tile changed and then none.
+   * - RGBA16F
+     - Resolved and per-sample RGBA16F targets clipped at the right and bottom edges and a
+       one-pixel column, with infinities, NaNs, subnormals and negative values, 20% of the quads
+       cleared, and stalls on every port
+   * - formats
+     - RGB565 and RGB10A2 beside each other, resolved and per sample, with cleared quads
+   * - all clear
+     - Every quad of every target cleared, so the tile buffer is never read
+   * - spill
+     - A partial render of an RGBA16F target beside RGBA8 targets and depth, at 8 bytes a
+       sample, with the headers' spilled flags
+   * - signatures
+     - A scene written with ``write_all``, the same scene without it (no write burst, every
+       target counted in ``tile_skipped``), one sample changed (that tile written, the rest
+       skipped), a signature array overwritten with random values (every tile written), and
+       the target overwritten while the array still matches, with ``write_all`` (every tile
+       written)
 
 Clipper unit tests
 ------------------

@@ -1,6 +1,5 @@
 # each name here has a line in the README's known issues
-# tile signatures, their compare and clear elision are not built
-KNOWN_FAILURES := tb_signature_large tb_signature_small
+KNOWN_FAILURES :=
 # passed on seed 1 in about 5.5 minutes once the monitors were cleared per stream, and stays listed until a second seed passes
 KNOWN_FAILURES += tb_partial_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
@@ -15,8 +14,7 @@ KNOWN_FAILURES += geom_clip_nofan
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_$(format)_$(build) tb_blend_advanced_$(format)_$(build)))
 KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large tb_rgba16f_small
-# tile signatures, their compare and skip are not built
-KNOWN_FAILURES += tb_signature_frames_large tb_signature_frames_small
+# the pass after the aborted frame dispatches quads of a draw that the model does not hold, and the cause is not found
 KNOWN_FAILURES += tb_signature_abort_large tb_signature_abort_small
 # hierarchical Z is not built, so no block is rejected
 KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small

@@ -563,7 +563,7 @@ module tb_wout;
     compare("unchanged scene");
     expect_counts("unchanged scene", 0, tiles * targets, tiles * targets, 0);
 
-    model[0][model_index(width-1, height-1)][2] ^= 64'h1;
+    model[0][model_index(width-1, height-1)][2] ^= 64'h80;
     clear_counts();
     render(1'b0);
     expect_targets();
@@ -713,6 +713,21 @@ module tb_wout;
              (last_free_at - first_tile_at) / tiles_taken);
     if (steady_beats < steady_cycles) $error("write-out moved less than one beat a clock");
     if ((last_free_at - first_tile_at) / tiles_taken > 512) $error("a tile took over 512 cycles");
+
+    // the same target with signatures compared, every tile changed and then none
+    pass.write_all = 1'b0;
+    randomize_model();
+    tiles_taken = 0;
+    render(1'b0);
+    expect_targets();
+    compare("rate, every tile changed");
+    $display("rate: %0d cycles a tile with a CRC pass before the write",
+             (last_free_at - first_tile_at) / tiles_taken);
+    tiles_taken = 0;
+    render(1'b0);
+    compare("rate, no tile changed");
+    $display("rate: %0d cycles a tile skipped on its signature",
+             (last_free_at - first_tile_at) / tiles_taken);
 
     // RGBA16F, resolved and per sample, clipped, with clears and stalls
     format[0] = FMT_RGBA16F;
