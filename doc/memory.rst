@@ -302,9 +302,9 @@ takes two words of the buffer: the word with ``upper`` clear holds bits 31:0 of
 every sample (red and green), and the word with ``upper`` set holds bits 63:32
 (blue and alpha). A resolved RGB565 beat carries 8 pixels and a per-sample one
 2 pixels, a resolved RGBA16F beat 2 pixels and a per-sample one half a pixel.
-An RGBA16F spill row is ``2 * T`` beats. The load engine writes only the
-low word of each quad, so the reload of an RGBA16F spill and the load of an
-RGBA16F target are not built yet.
+An RGBA16F spill row is ``2 * T`` beats. The load engine reads an RGBA16F
+surface twice, once for the low word of every quad and once for the high word,
+so its reads of such a surface are twice its size.
 
 Signature array
 ---------------

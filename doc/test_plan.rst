@@ -245,6 +245,9 @@ byte of memory is compared after each render.
    * - spill
      - A partial render of an RGBA16F target beside RGBA8 targets and depth, at 8 bytes a
        sample, with the headers' spilled flags
+   * - reload and load
+     - RGBA16F targets, resolved and per sample, beside RGB565, filled by the load engine from
+       their spills and from the targets (clipped at the edges), then written out and compared
    * - signatures
      - A scene written with ``write_all``, the same scene without it (no write burst, every
        target counted in ``tile_skipped``), one sample changed (that tile written, the rest

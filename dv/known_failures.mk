@@ -15,6 +15,6 @@ KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_$(format)_$(build) tb_blend_advanced_$(format)_$(build)))
 KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large tb_rgba16f_small
 # the pass after the aborted frame dispatches quads of a draw that the model does not hold, and the cause is not found
-KNOWN_FAILURES += tb_signature_abort_large tb_signature_abort_small
+KNOWN_FAILURES += tb_signature_abort_small
 # hierarchical Z is not built, so no block is rejected
 KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small

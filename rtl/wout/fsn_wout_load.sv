@@ -38,7 +38,7 @@ module fsn_wout_load
   localparam int unsigned SurfaceWidth = $clog2(Surfaces);
   localparam int unsigned TargetWidth = (Targets > 1) ? $clog2(Targets) : 1;
   localparam int unsigned RowWidth = TileWidth + 1;
-  localparam int unsigned BeatWidth = TileWidth + 1;
+  localparam int unsigned BeatWidth = TileWidth + 2;
   localparam int unsigned SpillShift = 2 * TileWidth + 4;
   localparam int unsigned IndexWidth = 2 * TILE_POS_W;
   localparam int unsigned Depth = Targets;
@@ -119,15 +119,23 @@ module fsn_wout_load
   logic [(1 << SurfaceWidth)-1:0] resolved;
   logic [(1 << SurfaceWidth)-1:0] narrow;
   logic [(1 << SurfaceWidth)-1:0][1:0] pixel_shift;
+  logic [(1 << SurfaceWidth)-1:0] float;
 
   always_comb begin
     resolved = '0;
     narrow   = '0;
+    float    = '0;
     for (int t = 0; t < Targets; t++) begin
       resolved[t] = !tile_q.reload && !pass_i.target[t].per_sample;
       narrow[t]   = (pass_i.target[t].format == FMT_RGB565);
+      float[t]    = (pass_i.target[t].format == FMT_RGBA16F);
     end
-    for (int t = 0; t < (1 << SurfaceWidth); t++) pixel_shift[t] = {resolved[t], narrow[t]};
+
+    // An RGBA16F surface is read twice, once for each word of its quads. A
+    // resolved beat then holds 2 pixels, and two per-sample beats make one.
+    for (int t = 0; t < (1 << SurfaceWidth); t++) begin
+      pixel_shift[t] = float[t] ? {1'b0, resolved[t]} : {resolved[t], narrow[t]};
+    end
   end
 
   function automatic logic [SurfaceWidth-1:0] next_surface(
@@ -153,6 +161,7 @@ module fsn_wout_load
   // read requests, a row at a time, split where a row crosses 4 KB
   gen_state_e gen_state_q;
   logic [SurfaceWidth-1:0] gen_surface_q;
+  logic gen_half_q;
   logic [RowWidth-1:0] gen_row_q;
   addr_t gen_surface_base_q;
   addr_t gen_offset_q;
@@ -169,8 +178,8 @@ module fsn_wout_load
   logic [TILE_POS_W-1:0] tiles_x;
 
   assign tiles_x = TILE_POS_W'((pass_i.width + (PIXEL_W + 1)'(Tile - 1)) >> TileWidth);
-  assign gen_row_beats = (columns_q + BeatWidth'((1 << pixel_shift[gen_surface_q]) - 1))
-      >> pixel_shift[gen_surface_q];
+  assign gen_row_beats = (float[gen_surface_q] && !resolved[gen_surface_q]) ? columns_q << 1
+      : (columns_q + BeatWidth'((1 << pixel_shift[gen_surface_q]) - 1)) >> pixel_shift[gen_surface_q];
   assign gen_room = 13'd4096 - 13'(gen_row_addr_q[11:0]);
   assign gen_more = more_surfaces(todo_q, gen_surface_q);
   assign gen_next = next_surface(todo_q, gen_surface_q, 1'b0);
@@ -179,6 +188,7 @@ module fsn_wout_load
     if (!rst_ni) begin
       gen_state_q <= GEN_IDLE;
       gen_surface_q <= '0;
+      gen_half_q <= 1'b0;
       gen_row_q <= '0;
       gen_second_q <= 1'b0;
       tile_index_q <= '0;
@@ -191,6 +201,7 @@ module fsn_wout_load
           tile_index_q <= IndexWidth'(tiles_x) * IndexWidth'(tile_q.tile_y)
               + IndexWidth'(tile_q.tile_x);
           gen_surface_q <= next_surface(todo_q, '0, 1'b1);
+          gen_half_q <= 1'b0;
           gen_state_q <= GEN_BASE;
         end
         GEN_BASE: begin
@@ -204,9 +215,13 @@ module fsn_wout_load
           gen_second_q <= 1'b0;
           if (gen_row_q < rows_q) begin
             gen_state_q <= GEN_ISSUE;
+          end else if (float[gen_surface_q] && !gen_half_q) begin
+            gen_half_q  <= 1'b1;
+            gen_state_q <= GEN_BASE;
           end else if (gen_more) begin
             gen_surface_q <= gen_next;
-            gen_state_q   <= GEN_BASE;
+            gen_half_q <= 1'b0;
+            gen_state_q <= GEN_BASE;
           end else begin
             gen_state_q <= GEN_IDLE;
           end
@@ -233,13 +248,14 @@ module fsn_wout_load
       if (tile_q.reload) begin
         gen_surface_base_q <= (int'(gen_surface_q) >= Targets) ? pass_i.depth_spill_base
             : pass_i.target[TargetWidth'(gen_surface_q)].spill_base;
-        gen_offset_q <= narrow[gen_surface_q] ? addr_t'(tile_index_q) << (SpillShift - 1)
-            : addr_t'(tile_index_q) << SpillShift;
-        gen_step_q <= narrow[gen_surface_q] ? addr_t'(Tile * 8) : addr_t'(Tile * 16);
+        gen_offset_q <= addr_t'(tile_index_q) << (SpillShift - (narrow[gen_surface_q] ? 1 : 0)
+                                                  + (float[gen_surface_q] ? 1 : 0));
+        gen_step_q <= addr_t'(Tile * 16) >> narrow[gen_surface_q] << float[gen_surface_q];
       end else begin
         gen_surface_base_q <= pass_i.target[TargetWidth'(gen_surface_q)].base
             + (addr_t'(tile_q.tile_x) << (TileWidth + (resolved[gen_surface_q] ? 2 : 4)
-                                           - (narrow[gen_surface_q] ? 1 : 0)));
+                                           - (narrow[gen_surface_q] ? 1 : 0)
+                                           + (float[gen_surface_q] ? 1 : 0)));
         gen_offset_q <= addr_t'(ProductWidth'((PIXEL_W + 1)'(tile_q.tile_y) << TileWidth)
             * ProductWidth'(pass_i.target[TargetWidth'(gen_surface_q)].pitch));
         gen_step_q <= addr_t'(pass_i.target[TargetWidth'(gen_surface_q)].pitch);
@@ -276,6 +292,7 @@ module fsn_wout_load
   // data, a beat is one pixel's samples or four resolved pixels
   logic con_active_q;
   logic [SurfaceWidth-1:0] con_surface_q;
+  logic con_half_q;
   logic [RowWidth-1:0] con_row_q;
   logic [BeatWidth-1:0] con_beat_q;
   logic [1:0] con_part_q;
@@ -305,15 +322,55 @@ module fsn_wout_load
   logic [7:0] out_word_q;
   quad_samples_t out_samples_q;
   logic out_last_q;
+  logic out_half_q;
+  logic con_float;
+  logic con_split;
+  logic con_last_half;
+  logic pair_valid_q;
+  logic [127:0] pair_q;
+  logic pair_take;
+  logic [127:0] beat_data;
 
   assign con_shift = pixel_shift[con_surface_q];
   assign con_row_beats = BeatWidth'(Tile) >> con_shift;
   assign con_from_memory = (con_row_q < rows_q)
       && (con_beat_q < ((columns_q + BeatWidth'((1 << con_shift) - 1)) >> con_shift));
-  assign con_available = !con_from_memory || rd_data_valid_i;
+  assign con_float = float[con_surface_q];
+  assign con_split = con_float && !resolved[con_surface_q];
+  assign con_last_half = !con_float || con_half_q;
+
+  // the first beat of a per-sample RGBA16F pixel waits for the second
+  assign pair_take = con_active_q && con_split && con_from_memory && !pair_valid_q
+      && rd_data_valid_i;
+
+  always_comb begin
+    beat_data = rd_data_i.data;
+    if (con_split) begin
+      for (int s = 0; s < 2; s++) begin
+        beat_data[32*s+:32] = pair_q[64*s+32*con_half_q+:32];
+        beat_data[32*(s+2)+:32] = rd_data_i.data[64*s+32*con_half_q+:32];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+    end else if (pair_take) begin
+      pair_valid_q <= 1'b1;
+    end else if (rd_data_ready_o && rd_data_valid_i) begin
+      pair_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_take) pair_q <= rd_data_i.data;
+  end
+
+  assign con_available = !con_from_memory || (rd_data_valid_i && (!con_split || pair_valid_q));
   assign con_odd_row = con_row_q[0];
   assign con_clear = (int'(con_surface_q) >= Targets) ? 32'h0 :
-      pass_i.target[TargetWidth'(con_surface_q)].clear_value[31:0];
+      pass_i.target[TargetWidth'(con_surface_q)].clear_value[32*con_half_q+:32];
   assign pixel_first = con_beat_q << con_shift;
 
   // pixels of the beat, clear where they fall outside the target
@@ -325,8 +382,10 @@ module fsn_wout_load
       for (int s = 0; s < SAMPLES; s++) begin
         automatic logic [31:0] value;
         unique case (con_shift)
-          2'd0: value = rd_data_i.data[32*s+:32];
-          2'd1: value = 32'(rd_data_i.data[64*(k%2)+16*s+:16]);
+          2'd0: value = beat_data[32*s+:32];
+          2'd1:
+          value = con_float ? rd_data_i.data[64*(k%2)+32*con_half_q+:32]
+              : 32'(rd_data_i.data[64*(k%2)+16*s+:16]);
           2'd2: value = rd_data_i.data[32*(k%4)+:32];
           default: value = 32'(rd_data_i.data[16*k+:16]);
         endcase
@@ -360,7 +419,7 @@ module fsn_wout_load
   assign con_step = con_active_q && con_available && (!con_emit || out_ready);
   assign con_beat_done = con_step && (!con_odd_row || con_last_part);
   assign con_row_done = con_beat_done && (con_beat_q == con_row_beats - 1'b1);
-  assign rd_data_ready_o = con_beat_done && con_from_memory;
+  assign rd_data_ready_o = pair_take || (con_beat_done && con_from_memory);
 
   // read errors reach the log through the AXI master, and the data is written as it came
   logic unused_data;
@@ -370,6 +429,7 @@ module fsn_wout_load
     if (!rst_ni) begin
       con_active_q <= 1'b0;
       con_surface_q <= '0;
+      con_half_q <= 1'b0;
       con_row_q <= '0;
       con_beat_q <= '0;
       con_part_q <= '0;
@@ -377,6 +437,7 @@ module fsn_wout_load
       if (accept && (todo != '0)) begin
         con_active_q <= 1'b1;
         con_surface_q <= next_surface(todo, '0, 1'b1);
+        con_half_q <= 1'b0;
         con_row_q <= '0;
         con_beat_q <= '0;
         con_part_q <= '0;
@@ -386,8 +447,12 @@ module fsn_wout_load
           con_beat_q <= '0;
           if (con_row_q != RowWidth'(Tile - 1)) begin
             con_row_q <= con_row_q + 1'b1;
+          end else if (!con_last_half) begin
+            con_row_q  <= '0;
+            con_half_q <= 1'b1;
           end else if (more_surfaces(todo_q, con_surface_q)) begin
             con_row_q <= '0;
+            con_half_q <= 1'b0;
             con_surface_q <= next_surface(todo_q, con_surface_q, 1'b0);
           end else begin
             con_active_q <= 1'b0;
@@ -417,13 +482,16 @@ module fsn_wout_load
       out_target_q <= '0;
       out_word_q   <= '0;
       out_last_q   <= 1'b0;
+      out_half_q   <= 1'b0;
     end else if (out_ready) begin
       out_valid_q <= con_step && con_emit;
       if (con_step && con_emit) begin
         out_depth_q <= (int'(con_surface_q) >= Targets);
         out_target_q <= TargetWidth'(con_surface_q);
         out_word_q <= 8'({QuadWidth'(con_row_q >> 1), word_x});
-        out_last_q <= con_row_done && (con_row_q == RowWidth'(Tile - 1)) && !more_surfaces(
+        out_half_q <= con_half_q;
+        out_last_q <= con_row_done && (con_row_q == RowWidth'(Tile - 1)) && con_last_half
+            && !more_surfaces(
             todo_q, con_surface_q
         );
       end
@@ -439,7 +507,7 @@ module fsn_wout_load
           write: 1'b1,
           buffer: tile_q.buffer,
           target: 2'(out_target_q),
-          upper: 1'b0,
+          upper: out_half_q,
           word: out_word_q,
           data: out_samples_q
       };

@@ -57,6 +57,11 @@ module tb_wout;
   logic wr_rsp_valid;
   fsn_events_t events;
   fsn_status_t status;
+  logic reload_valid;
+  fsn_tile_t reload;
+  logic reload_ready;
+  logic reload_done;
+  logic zbuf_req_ready;
 
   fsn_wout #(
       .CFG(CFG)
@@ -67,10 +72,10 @@ module tb_wout;
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
-      .reload_valid_i(1'b0),
-      .reload_i('0),
-      .reload_ready_o(),
-      .reload_done_o(),
+      .reload_valid_i(reload_valid),
+      .reload_i(reload),
+      .reload_ready_o(reload_ready),
+      .reload_done_o(reload_done),
       .cbuf_req_valid_o(cbuf_req_valid),
       .cbuf_req_o(cbuf_req),
       .cbuf_req_ready_i(cbuf_req_ready),
@@ -82,7 +87,7 @@ module tb_wout;
       .clear_flags_i(clear_flags),
       .zbuf_req_valid_o(zbuf_req_valid),
       .zbuf_req_o(zbuf_req),
-      .zbuf_req_ready_i(1'b1),
+      .zbuf_req_ready_i(zbuf_req_ready),
       .zbuf_rsp_valid_i(zbuf_rsp_valid),
       .zbuf_rsp_i(zbuf_rsp),
       .buffer_free_valid_o(buffer_free_valid),
@@ -127,14 +132,21 @@ module tb_wout;
   always @(posedge clk) begin
     cbuf_req_ready <= rst_n && ($urandom_range(0, 99) >= stall);
     cbuf_rsp_valid <= 1'b0;
-    if (rst_n && cbuf_req_valid && cbuf_req_ready) begin
-      if (cbuf_req.write) $error("write-out wrote the color buffer");
+    if (rst_n && cbuf_req_valid && cbuf_req_ready && cbuf_req.write) begin
+      tbuf[cbuf_req.buffer][cbuf_req.target][cbuf_req.word][cbuf_req.upper] = cbuf_req.data;
+      cleared[cbuf_req.buffer][cbuf_req.target][cbuf_req.word] = 1'b0;
+    end else if (rst_n && cbuf_req_valid && cbuf_req_ready) begin
       if (cleared[cbuf_req.buffer][cbuf_req.target][cbuf_req.word]) cleared_reads++;
       cbuf_rsp_valid <= 1'b1;
       cbuf_rsp.data  <= tbuf[cbuf_req.buffer][cbuf_req.target][cbuf_req.word][cbuf_req.upper];
     end
-    zbuf_valid_q <= {zbuf_valid_q[1:0], rst_n && zbuf_req_valid && !zbuf_req.write};
-    zbuf_data_q  <= {zbuf_data_q[1:0], zbuf[zbuf_req.buffer][zbuf_req.word]};
+    zbuf_req_ready <= rst_n;
+    if (rst_n && zbuf_req_valid && zbuf_req_ready && zbuf_req.write)
+      zbuf[zbuf_req.buffer][zbuf_req.word] = zbuf_req.data;
+    zbuf_valid_q <= {
+      zbuf_valid_q[1:0], rst_n && zbuf_req_valid && zbuf_req_ready && !zbuf_req.write
+    };
+    zbuf_data_q <= {zbuf_data_q[1:0], zbuf[zbuf_req.buffer][zbuf_req.word]};
   end
 
   assign zbuf_rsp_valid = zbuf_valid_q[2];
@@ -146,6 +158,8 @@ module tb_wout;
   fsn_mem_req_t bursts[$];
   fsn_mem_req_t read_bursts[$];
   int unsigned beat_in_burst;
+  int unsigned read_beat;
+  int unsigned reload_done_count;
   int unsigned responses_due[$];
   int unsigned now;
   int unsigned write_bursts;
@@ -214,24 +228,34 @@ module tb_wout;
       wr_rsp_valid <= 1'b1;
     end
 
-    // signature reads, one beat each, in order
+    // reads in order, signature reads being single beats
     if (rst_n && rd_req_valid && rd_req_ready) begin
-      if (rd_req.len != 0) $error("signature read of %0d beats", rd_req.len + 1);
-      if (!signature_area(rd_req.addr))
-        $error("read outside the signature arrays at %h", rd_req.addr);
+      if (13'(rd_req.addr[11:0]) + ((13'(rd_req.len) + 1) << 4) > 13'd4096)
+        $error("read burst crosses 4 KB");
+      if (rd_req.addr >= MemBytes) $error("read outside memory at %h", rd_req.addr);
+      if (signature_area(rd_req.addr)) begin
+        if (rd_req.len != 0) $error("signature read of %0d beats", rd_req.len + 1);
+        signature_reads++;
+      end
       read_bursts.push_back(rd_req);
-      signature_reads++;
     end
     if (!rd_data_valid || rd_data_ready) begin
       rd_data_valid <= 1'b0;
       if (read_bursts.size() > 0 && $urandom_range(0, 99) >= stall) begin
-        automatic fsn_mem_req_t head = read_bursts.pop_front();
+        automatic fsn_mem_req_t head = read_bursts[0];
         rd_data_valid <= 1'b1;
-        for (int k = 0; k < 16; k++) rd_data.data[8*k+:8] <= mem[head.addr+k];
-        rd_data.last  <= 1'b1;
+        for (int k = 0; k < 16; k++) rd_data.data[8*k+:8] <= mem[head.addr+16*read_beat+k];
+        rd_data.last  <= (read_beat == int'(head.len));
         rd_data.error <= 1'b0;
+        if (read_beat == int'(head.len)) begin
+          void'(read_bursts.pop_front());
+          read_beat = 0;
+        end else begin
+          read_beat++;
+        end
       end
     end
+    if (reload_done) reload_done_count++;
 
     if (status.render_done) render_done_count++;
     if (events.tile_skipped) skipped++;
@@ -405,12 +429,43 @@ module tb_wout;
     end
   endtask
 
-  task automatic render(logic partial);
+  // the load engine fills the buffer from a spill or from the targets
+  task automatic fill_tile(int unsigned tx, int unsigned ty, logic buffer, logic from_spill);
+    automatic int unsigned done_before = reload_done_count;
+    for (int w = 0; w < Words; w++) begin
+      for (int t = 0; t < Targets; t++) begin
+        cleared[buffer][t][w] = 1'b1;
+        for (int p = 0; p < 4; p++) begin
+          for (int s = 0; s < 4; s++) begin
+            tbuf[buffer][t][w][0][128*p+32*s+:32] = pass.target[t].clear_value[31:0];
+            tbuf[buffer][t][w][1][128*p+32*s+:32] = pass.target[t].clear_value[63:32];
+          end
+        end
+      end
+    end
+    @(posedge clk);
+    reload_valid <= 1'b1;
+    reload <= '{
+        tile_x: TILE_POS_W'(tx),
+        tile_y: TILE_POS_W'(ty),
+        buffer: buffer,
+        reload: from_spill,
+        last: 1'b0,
+        partial: 1'b0
+    };
+    do @(posedge clk); while (!reload_ready);
+    reload_valid <= 1'b0;
+    for (int i = 0; i < 100000 && reload_done_count == done_before; i++) @(posedge clk);
+    if (reload_done_count != done_before + 1) $fatal(1, "reload of tile %0d,%0d not done", tx, ty);
+  endtask
+
+  task automatic render(logic partial, int fill = 0);
     for (int ty = 0; ty < tiles_y; ty++) begin
       for (int tx = 0; tx < tiles_x; tx++) begin
         automatic logic buffer = 1'((ty * tiles_x + tx) % 2);
         while (buffer_busy[buffer]) @(posedge clk);
-        load_tile(tx, ty, buffer);
+        if (fill == 0) load_tile(tx, ty, buffer);
+        else fill_tile(tx, ty, buffer, fill == 1);
         buffer_busy[buffer] = 1'b1;
         tile_ready_valid <= 1'b1;
         tile_ready.tile <= '{
@@ -604,6 +659,52 @@ module tb_wout;
     $display("spill: %0dx%0d, %0d tiles", w, h, tiles_x * tiles_y);
   endtask
 
+  // RGBA16F beside the other formats, reloaded from a spill and loaded from
+  // the targets, then written out and compared
+  task automatic run_reload(int unsigned w, int unsigned h, logic [Targets-1:0] layout);
+    setup_pass(w, h, '1, layout, 1'b1);
+    randomize_model();
+    expect_spill();
+    foreach (expect_mem[i]) mem[i] = expect_mem[i];
+    render(1'b0, 1);
+    expect_targets();
+    compare("reload");
+    $display("reload: %0dx%0d layout %b, %0d tiles", w, h, layout, tiles_x * tiles_y);
+  endtask
+
+  task automatic run_load(int unsigned w, int unsigned h, logic [Targets-1:0] layout);
+    setup_pass(w, h, '1, layout, 1'b1);
+    for (int t = 0; t < Targets; t++) pass.target[t].load = 1'b1;
+    randomize_model();
+    for (int t = 0; t < Targets; t++) begin
+      automatic int unsigned size = bpp(t) * (layout[t] ? 4 : 1);
+      for (int y = 0; y < tiles_y * Tile; y++) begin
+        for (int x = 0; x < tiles_x * Tile; x++) begin
+          automatic
+          addr_t
+          a = pass.target[t].base + addr_t'(y) * pass.target[t].pitch + addr_t'(x * size);
+          for (int s = 0; s < 4; s++) begin
+            if (x >= width || y >= height) begin
+              model[t][model_index(x, y)][s] = pass.target[t].clear_value;
+            end else if (!layout[t]) begin
+              model[t][model_index(x, y)][s] = model[t][model_index(x, y)][0];
+            end
+            if (x < width && y < height && (layout[t] || s == 0)) begin
+              for (int b = 0; b < bpp(t); b++) begin
+                mem[a+(layout[t]?s*bpp(t) : 0)+b] = model[t][model_index(x, y)][s][8*b+:8];
+                expect_mem[a+(layout[t]?s*bpp(t) : 0)+b] = model[t][model_index(x, y)][s][8*b+:8];
+              end
+            end
+          end
+        end
+      end
+    end
+    render(1'b0, 2);
+    expect_targets();
+    compare("load");
+    $display("load: %0dx%0d layout %b, %0d tiles", w, h, layout, tiles_x * tiles_y);
+  endtask
+
   // zlib vectors through the testbench CRC and through the signature unit
   logic crc_start;
   logic crc_valid;
@@ -685,6 +786,10 @@ module tb_wout;
     crc_last = 1'b0;
     rd_data_valid = 1'b0;
     rd_data = '0;
+    read_beat = 0;
+    reload_done_count = 0;
+    reload_valid = 1'b0;
+    reload = '0;
     foreach (mem[i]) begin
       mem[i] = 8'h00;
       expect_mem[i] = 8'h00;
@@ -748,6 +853,14 @@ module tb_wout;
     format[0] = FMT_RGBA16F;
     clear_percent = 10;
     run_spill(2 * Tile + 1, Tile - 2, '0);
+
+    // reload and load with RGBA16F
+    format[0] = FMT_RGBA16F;
+    if (Targets > 1) format[1] = FMT_RGBA16F;
+    if (Targets > 2) format[2] = FMT_RGB565;
+    run_reload(2 * Tile + 1, Tile + 3, Targets'(2));
+    run_load(2 * Tile - 3, Tile + 5, Targets'(2));
+    run_load(Tile + 1, 3, '1);
 
     // signature compare and skip
     foreach (format[t]) format[t] = FMT_RGBA8;
