@@ -261,7 +261,11 @@ Six further cases are fixed in this specification.
      - high
      - The ``write_all`` bit of the pass descriptor, which the driver sets for
        the first pass on a target and after any abort or reset.
-     - ``tb_signature_abort_*`` (known issue until signatures are built).
+     - ``tb_signature_abort_*``, which passes in the large build and is a known
+       issue in the small one, where the frame after the abort renders the
+       wrong quads. ``wout_large`` and ``wout_small`` (case signatures) write
+       a target that no longer matches its still-matching signatures with
+       ``write_all`` set, and every tile is written.
    * - 3
      - After snapping, one fan sub-triangle of a clipped polygon reverses.
        Culling it on its own sign leaves the neighbouring sub-triangles
