@@ -18,5 +18,3 @@ KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large tb_rg
 KNOWN_FAILURES += tb_signature_abort_small
 # hierarchical Z is not built, so no block is rejected
 KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small
-# near cycle 30,400 the tile scheduler's span unit gets a block beat of unknown data with nine indices marked valid, so its assertion fails while every image matches; it appeared with the new write-out timing and the cause is not found
-KNOWN_FAILURES += tb_clear_elision_small

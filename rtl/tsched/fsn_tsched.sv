@@ -457,7 +457,7 @@ module fsn_tsched
     for (int k = 0; k < 4; k++) begin
       for (int v = 0; v < 3; v++) begin
         span_index[3*k+v] = block_beat.data[32*k+8*v+:VertexWidth];
-        span_valid[3*k+v] = block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32];
+        span_valid[3*k+v] = block_beat_valid && block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32];
       end
     end
   end
