@@ -52,6 +52,45 @@ it instantiates, so the RTL is compiled without any define.
        and wrong-lane tags
    * - ``signature``
      - The smoke scene with the tile signatures checked
+   * - ``signature_frames``
+     - Four frames on one target: the first with ``write_all``, the same frame without it
+       (every tile skipped), the frame with two tiles changed (exactly those written) and the
+       same with ``write_all`` (every tile written). Before each later frame the target bytes
+       are inverted in memory, so a skipped tile must keep them and a written one must not.
+       ``tile_written`` and ``tile_skipped`` must equal the model's counts.
+   * - ``signature_abort``
+     - A frame, then one whose final render takes an AXI error on a target write, then the
+       first frame with ``write_all`` (the model's image) and again without it (every tile
+       skipped)
+   * - ``blend_<format>``
+     - For each format in both layouts, 15 draws of overlapping strips in which every factor
+       meets every equation across the targets, with per-target enables, write masks, the
+       constant color and dither on RGB565, then 12 translucent layers over every sample
+   * - ``blend_advanced_<format>``
+     - Each advanced equation with one target in both layouts, and two targets with an
+       advanced equation, which are refused
+   * - ``blend_rate``
+     - The quad-rate workload with blending and no depth test, the shader returning after
+       50 to 60 cycles. Retirement must reach 1.46 quads per clock (large) and 0.37 (small).
+   * - ``rgba16f``
+     - RGBA16F in both layouts with clear and load, blended draws, a sparse pass, and the
+       filler stream on a pool of 4 chunks, whose tiles spill and reload
+   * - ``clear_elision``
+     - Each fixed-point format in both layouts with most 8x8 blocks never written, over
+       targets that hold a pattern, one of them loading, and a pass without draws
+   * - ``hiz_stall``
+     - A LESS writer over more quads than there are tags with a slow shader, then a GREATER
+       draw behind it, with hierarchical Z on and off
+   * - ``hiz_late``
+     - Discarding draws and shader depth over overlapping depth, with two-sided stencil, in
+       both depth formats, with hierarchical Z on and off
+   * - ``hiz_reject``
+     - A near occluder and eight layers behind it. With hierarchical Z off ``quads_rasterized``
+       must equal the model's quads, and with it on it must be lower.
+   * - ``<name>_hiz``
+     - The directed scenes above with hierarchical Z forced on in every ``DEPTH`` packet
+       (``+HIZ=1``), each compared with the model. ``partial``, ``partial_midway``,
+       ``random`` and ``fuzz`` run this way in ``make regress``.
    * - ``partial``
      - One stream of 336 independent triangles on a 64 x 32 target and a queued second pass,
        run on pools of 3 to 8 chunks and of 4,096 chunks. Every run is compared with the
@@ -120,6 +159,10 @@ early, divided by the cycles from the first read of the pool to the last AXI res
 pass. The targets are 3.6 quads per clock (large) and 0.9 (small). A rate below its target is
 printed and fails the test.
 
+Tile signatures are checked twice. The testbench compares each stored signature with the
+model's CRC-32, and after the run ``dv/scripts/check_signatures.py`` recomputes every one with
+``zlib.crc32`` over the bytes that the model expects the tile to write.
+
 Malformed streams
 -----------------
 
@@ -136,7 +179,9 @@ Color and write-out unit test
 
 ``color_large`` and ``color_small`` connect the color back end, the depth unit and write-out
 to a memory model with random stalls, late write responses and in-order read data, and check
-every byte of memory after each render against a per-sample model.
+every byte of memory after each render against a per-sample model. Every render of the targets
+sets ``write_all``, and the signature entry of every tile is checked against a CRC-32 that the
+testbench computes from the expected bytes.
 
 .. list-table::
    :header-rows: 1
@@ -165,6 +210,50 @@ every byte of memory after each render against a per-sample model.
    * - reset
      - A reload offered in the first cycle after reset, and a reset in the middle of a load and
        of a spill, followed by exact passes
+
+Write-out unit test
+-------------------
+
+``wout_large`` and ``wout_small`` drive write-out alone. A model of the tile buffers holds both
+words of every RGBA16F quad and a clear flag for every quad, answers reads a cycle later, and
+counts any read of a quad whose flag is set. The expected bytes come from a per-sample model,
+with the RGBA16F resolve computed by the binary32 functions of the reference model, and every
+byte of memory is compared after each render.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Stimulus and check
+   * - CRC
+     - 300 messages of 1 to 12 beats, with partial beats of 2 to 14 bytes anywhere, whose
+       CRC-32 ``dv/scripts/gen_crc_vectors.py`` takes from Python's ``zlib.crc32``. Both the
+       testbench's CRC and the signature unit must match every vector.
+   * - rate
+     - Whole tiles of one resolved RGBA8 target without stalls. The beats after the first quad row
+       of each tile must move at one a clock, and a tile must take at most 512 cycles. The same
+       tiles are then rendered with signatures compared, every tile changed and then none.
+   * - RGBA16F
+     - Resolved and per-sample RGBA16F targets clipped at the right and bottom edges and a
+       one-pixel column, with infinities, NaNs, subnormals and negative values, 20% of the quads
+       cleared, and stalls on every port
+   * - formats
+     - RGB565 and RGB10A2 beside each other, resolved and per sample, with cleared quads
+   * - all clear
+     - Every quad of every target cleared, so the tile buffer is never read
+   * - spill
+     - A partial render of an RGBA16F target beside RGBA8 targets and depth, at 8 bytes a
+       sample, with the headers' spilled flags
+   * - reload and load
+     - RGBA16F targets, resolved and per sample, beside RGB565, filled by the load engine from
+       their spills and from the targets (clipped at the edges), then written out and compared
+   * - signatures
+     - A scene written with ``write_all``, the same scene without it (no write burst, every
+       target counted in ``tile_skipped``), one sample changed (that tile written, the rest
+       skipped), a signature array overwritten with random values (every tile written), and
+       the target overwritten while the array still matches, with ``write_all`` (every tile
+       written)
 
 Clipper unit tests
 ------------------
@@ -204,6 +293,3 @@ These tests belong to features that are not built yet. Each is named by the case
    * - ``qord_hiz_tighten``
      - A late tightening of a block's hierarchical Z bound, computed before a newer loosening, is
        dropped, and a later visible draw is not rejected (:doc:`quad_ordering`)
-   * - ``tb_signature_abort``
-     - A pass aborted during write-out, followed by passes with and without ``write_all``, never
-       skips a tile whose memory differs from its stored signature
