@@ -5,6 +5,7 @@ rtl/cbe/fsn_cbe_fixed.sv
 rtl/cbe/fsn_cbe_float.sv
 rtl/cbe/fsn_cbe_serial.sv
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced_pkg.sv
 rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 dv/tb/fsn_tb_cfg_pkg.sv
