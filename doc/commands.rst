@@ -606,7 +606,7 @@ the errors rank as follows, first reported first.
    * - ``ERR_RANGE``
      - a field outside its legal values, or epochs used up
    * - ``ERR_COMBINATION``
-     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw; and, until write-out moves both words of an RGBA16F quad, an enabled target whose format is RGBA16F
+     - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw
    * - ``ERR_POOL_TOO_SMALL``
      - pool below 3 chunks at pass start
 

@@ -8,11 +8,10 @@ class fsn_ref_stream;
   int epochs;
   string notes[$];
 
-  // The error table refuses RGBA16F targets until write-out moves both words
-  // of a quad, and no longer refuses blending or the advanced equations with
-  // one target. Tests of RGBA16F clear the first, so that the model renders it
-  // as the numerics chapter specifies.
-  static bit refuse_rgba16f = 1;
+  // The error table no longer refuses RGBA16F targets, blending or the
+  // advanced equations with one target. A test may set these to model a build
+  // that refuses them.
+  static bit refuse_rgba16f = 0;
   static bit refuse_blend = 0;
   static bit refuse_advanced = 0;
 

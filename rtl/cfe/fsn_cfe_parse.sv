@@ -255,8 +255,6 @@ module fsn_cfe_parse
                 case (target_word)
                   2'd0: begin
                     error_range = (data[3:0] != '0) || (data[43:40] != '0) || (data[59:40] < row_bytes);
-                    // write-out does not move the upper word of an RGBA16F quad yet
-                    error_combination = (data[61:60] == FMT_RGBA16F);
                   end
                   2'd1: begin
                     if (!pass_q.target[target].load) begin

@@ -515,7 +515,6 @@ package tb_cfe_pkg;
                   desc.load[t] = d[63];
                   row = int'(desc.width) << (bytes_log2(d[61:60]) + (d[62] ? 2 : 0));
                   if (d[3:0] != 0 || d[43:40] != 0 || int'(d[59:40]) < row) range_error = 1;
-                  if (d[61:60] == FMT_RGBA16F) combination_error = 1;
                 end else if (part == 1) begin
                   if (!desc.load[t]) begin
                     case (desc.format[t])
