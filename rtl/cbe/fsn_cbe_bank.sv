@@ -205,7 +205,9 @@ module fsn_cbe_bank
   end
 
   assign forward = float_path ? (match == Slots'(3'b110)) : (match == Slots'(2'b10));
-  assign hazard = needs_dest && (match != '0) && !forward;
+  // An RGBA16F write without a destination skips the float pipeline, so it must also wait for
+  // any earlier write to its quad that would land after its own.
+  assign hazard = needs_dest ? ((match != '0) && !forward) : ((match >> FixedWrite) != '0);
   assign needs_read = needs_dest && !cleared && !forward;
 
   always_comb begin

@@ -386,11 +386,20 @@ module tb_cbe_blend;
     end
     stall = 0;
     r = random_retire(1'b0, 1, 1'b1);
+    r.slot = slot_t'(1);
     for (int n = 0; n < 12; n++) begin
       for (int p = 0; p < 4; p++) for (int c = 0; c < 4; c++) r.color[0][p][c] = 16'h2e66;
       r.mask = (n % 3 == 2) ? coverage_t'($urandom) : '1;
       queue[0].push_back(r);
     end
+    // opaque updates between blended ones take the short path, and must not pass them
+    for (int n = 0; n < 12; n++) begin
+      for (int p = 0; p < 4; p++) for (int c = 0; c < 4; c++) r.color[0][p][c] = random_half();
+      r.mask = (n % 2 == 0) ? '1 : coverage_t'($urandom);
+      r.slot = slot_t'(n % 2);
+      queue[0].push_back(r);
+    end
+    rstate[0].blend.target[0].enable = 1'b0;
     finish_tile(1'b0, $sformatf("forwarding %s", format.name()));
     if (forwards == earlier) begin
       $error("forwarding %s: no retirement took its destination from the write port",

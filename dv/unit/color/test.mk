@@ -8,3 +8,5 @@ color_blend_large_F := dv/unit/color/color_blend_large.f
 color_blend_large_TOP := tb_cbe_blend
 color_blend_small_F := dv/unit/color/color_blend_small.f
 color_blend_small_TOP := tb_cbe_blend
+# the float pipelines of four banks make the large build slow to simulate
+color_blend_large_TIMEOUT := 900
