@@ -548,6 +548,7 @@ package fsn_pkg;
     logic tri_needs_clip;
     logic tri_assembled;
     logic partial_render;
+    logic [2:0] hiz_reject;
   } fsn_events_t;
 
   // field-wise sum, no unit raises one field above its width
@@ -569,6 +570,7 @@ package fsn_pkg;
     sum.tri_needs_clip = a.tri_needs_clip | b.tri_needs_clip;
     sum.tri_assembled = a.tri_assembled | b.tri_assembled;
     sum.partial_render = a.partial_render | b.partial_render;
+    sum.hiz_reject = a.hiz_reject + b.hiz_reject;
     return sum;
   endfunction
 
@@ -651,6 +653,9 @@ package fsn_pkg;
   localparam int unsigned INTERP_PLANE_W = 100;
   localparam int unsigned INTERP_COEF_W = 76;
 
+  // hierarchical Z, loosening counts are modular
+  localparam int unsigned HIZ_COUNT_W = 12;
+
   // ordering unit and depth unit, in order per lane and bank
   typedef enum logic [1:0] {
     ZS_EARLY  = 2'd0,
@@ -692,6 +697,7 @@ package fsn_pkg;
     localparam int unsigned RTS = CFG.render_targets;
     localparam int unsigned TILE_W = $clog2(CFG.tile_size);
     localparam int unsigned TAG_IDX_W = $clog2(CFG.tags);
+    localparam int unsigned HIZ_BLOCK_W = 2 * (TILE_W - 3);
 
     // shader tags
     typedef struct packed {
@@ -801,6 +807,8 @@ package fsn_pkg;
       logic shader_depth_valid;
       logic front_facing;
       slot_t slot;
+      logic hiz_loosen;
+      logic reload;
     } zs_req_t;
 
     typedef struct packed {
@@ -808,6 +816,16 @@ package fsn_pkg;
       tag_t tag;
       coverage_t pass;
     } zs_rsp_t;
+
+    // depth range of one block in one bank, depth unit to rasterizer
+    typedef struct packed {
+      logic buffer;
+      logic parity;
+      logic [HIZ_BLOCK_W-1:0] block;
+      logic [HIZ_COUNT_W-1:0] count;
+      zfix_t low;
+      zfix_t high;
+    } hiz_tighten_t;
   endclass
 
 endpackage

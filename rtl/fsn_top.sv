@@ -52,6 +52,7 @@ module fsn_top
   typedef fsn_types#(CFG)::setup_t setup_t;
   typedef fsn_types#(CFG)::zs_req_t zs_req_t;
   typedef fsn_types#(CFG)::zs_rsp_t zs_rsp_t;
+  typedef fsn_types#(CFG)::hiz_tighten_t hiz_tighten_t;
 
   logic rst_n;
   logic render_drained;
@@ -124,6 +125,8 @@ module fsn_top
   logic [CFG.lanes-1:0] zs_rsp_valid;
   zs_rsp_t [CFG.lanes-1:0] zs_rsp;
   logic [CFG.lanes-1:0] zs_rsp_ready;
+  logic [CFG.lanes-1:0] tighten_valid;
+  hiz_tighten_t [CFG.lanes-1:0] tighten;
   logic [CFG.lanes-1:0] early_valid;
   early_quad_t [CFG.lanes-1:0] early;
   logic [CFG.lanes-1:0] early_ready;
@@ -359,7 +362,8 @@ module fsn_top
       .CFG(CFG),
       .quad_t(quad_t),
       .raster_beat_t(raster_beat_t),
-      .setup_t(setup_t)
+      .setup_t(setup_t),
+      .hiz_tighten_t(hiz_tighten_t)
   ) u_rast (
       .clk_i,
       .rst_ni(rst_n),
@@ -372,6 +376,8 @@ module fsn_top
       .beat_valid_o(beat_valid),
       .beat_o(beat),
       .beat_ready_i(beat_ready),
+      .tighten_valid_i(tighten_valid),
+      .tighten_i(tighten),
       .events_o(events_rast),
       .status_o(status[UNIT_RAST])
   );
@@ -423,7 +429,8 @@ module fsn_top
       .CFG(CFG),
       .zs_req_t(zs_req_t),
       .zs_rsp_t(zs_rsp_t),
-      .tag_t(tag_t)
+      .tag_t(tag_t),
+      .hiz_tighten_t(hiz_tighten_t)
   ) u_zs (
       .clk_i,
       .rst_ni(rst_n),
@@ -441,6 +448,8 @@ module fsn_top
       .zbuf_req_ready_o(zbuf_req_ready),
       .zbuf_rsp_valid_o(zbuf_rsp_valid),
       .zbuf_rsp_o(zbuf_rsp),
+      .tighten_valid_o(tighten_valid),
+      .tighten_o(tighten),
       .status_o(status[UNIT_ZS])
   );
 

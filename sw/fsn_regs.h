@@ -126,6 +126,7 @@
 #define FSN_EVENT_TRI_NEEDS_CLIP         13u
 #define FSN_EVENT_TRI_ASSEMBLED          14u
 #define FSN_EVENT_PARTIAL_RENDER         15u
+#define FSN_EVENT_HIZ_REJECT             16u
 
 /* command packets: opcode in bits 7:0, length in words in bits 15:8 */
 #define FSN_OP_PASS_BEGIN       0x01u

@@ -35,7 +35,7 @@ module fsn_cfe
   localparam int unsigned LogSources = ERR_SOURCES + 2;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
-  localparam int unsigned Events = 16;
+  localparam int unsigned Events = 17;
   localparam int unsigned WideWidth = 48;
 
   logic active_q;

@@ -1,7 +1,7 @@
 module fsn_cfe_counters
   import fsn_pkg::*;
 #(
-    localparam int unsigned Events = 16,
+    localparam int unsigned Events = 17,
     localparam int unsigned WideWidth = 48,
     localparam int unsigned BurstWidth = BURST_LEN_W + 1 + 16 + 3,
     localparam int unsigned FixedWidth = 16 + 3
@@ -65,6 +65,7 @@ module fsn_cfe_counters
     increment[13] = 3'(events_q.tri_needs_clip);
     increment[14] = 3'(events_q.tri_assembled);
     increment[15] = 3'(events_q.partial_render);
+    increment[16] = events_q.hiz_reject;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

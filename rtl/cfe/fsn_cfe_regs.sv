@@ -5,7 +5,7 @@ module fsn_cfe_regs
     parameter type apb_req_t = fsn_apb_req_t,
     parameter type apb_rsp_t = fsn_apb_rsp_t,
     localparam int unsigned Slots = STATE_SETS,
-    localparam int unsigned Events = 16,
+    localparam int unsigned Events = 17,
     localparam int unsigned WideWidth = 48,
     localparam int unsigned LogCountWidth = 5
 ) (
@@ -258,7 +258,7 @@ module fsn_cfe_regs
       RegDramWidth: read_data = 32'(width_log2_q);
       default: begin
         if (address >= RegEventBase && address < RegEventBase + 12'(4 * Events)) begin
-          read_data   = event_count_i[address[5:2]];
+          read_data   = event_count_i[address[6:2]];
           write_error = 1'b1;
         end else begin
           read_error = 1'b1;

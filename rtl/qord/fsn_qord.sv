@@ -116,7 +116,7 @@ module fsn_qord
   assign early_ok = beat_state.depth.early_enable && !beat_state.flags.shader_depth &&
       !beat_state.flags.may_discard;
   assign is_quads = (beat.kind == RITEM_TRIANGLE);
-  assign is_start = (beat.kind == RITEM_TILE_START) && !beat.tile.reload;
+  assign is_start = (beat.kind == RITEM_TILE_START);
   assign is_end = (beat.kind == RITEM_TILE_END);
 
   always_comb begin

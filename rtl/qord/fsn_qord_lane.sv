@@ -106,6 +106,7 @@ module fsn_qord_lane
     draw_id_t draw_id;
     slot_t slot;
     fsn_draw_flags_t flags;
+    logic loosen;
   } pending_t;
 
   typedef struct packed {
@@ -115,6 +116,7 @@ module fsn_qord_lane
     fsn_draw_flags_t flags;
     logic [TILE_W-2:0] quad_x;
     logic [TILE_W-2:0] quad_y;
+    logic loosen;
   } context_t;
 
   typedef struct packed {
@@ -320,6 +322,7 @@ module fsn_qord_lane
     pend_in.draw_id = alloc_beat_i.draw_id;
     pend_in.slot = alloc_beat_i.slot;
     pend_in.flags = alloc_flags_i;
+    pend_in.loosen = alloc_beat_i.hiz_loosen;
   end
 
   // deep enough for the round trip through the depth unit at one quad per cycle
@@ -356,10 +359,12 @@ module fsn_qord_lane
       op_next.shader_depth_valid = issue.ctx.flags.shader_depth && issue.payload.depth_valid;
       op_next.front_facing = issue.ctx.front_facing;
       op_next.slot = issue.ctx.slot;
+      op_next.hiz_loosen = issue.ctx.loosen;
     end else if (clear_fire) begin
       op_load = 1'b1;
       op_next.op = ZS_CLEAR;
       op_next.buffer = alloc_beat_i.tile.buffer;
+      op_next.reload = alloc_beat_i.tile.reload;
     end else if (alloc_fire) begin
       op_load = 1'b1;
       op_next.op = alloc_late ? ZS_STORE : ZS_EARLY;
@@ -371,6 +376,7 @@ module fsn_qord_lane
       op_next.depth = alloc_quad_i.depth;
       op_next.front_facing = alloc_beat_i.front_facing;
       op_next.slot = alloc_beat_i.slot;
+      op_next.hiz_loosen = !alloc_late && alloc_beat_i.hiz_loosen;
     end
   end
 
@@ -432,7 +438,8 @@ module fsn_qord_lane
           front_facing: pend.front_facing,
           flags: pend.flags,
           quad_x: pend.quad_x,
-          quad_y: pend.quad_y
+          quad_y: pend.quad_y,
+          loosen: pend.loosen
       };
 
   // quads join their position's chain at dispatch, in rasterization order
@@ -883,6 +890,9 @@ module fsn_qord_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire |-> alloc_quad_i.coverage != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   zs_req_valid_o && (zs_req_o.op inside {ZS_STORE, ZS_CLEAR}) |->
+                   !zs_req_o.hiz_loosen);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    early_valid_o && !early_ready_i |=> early_valid_o && $stable(
       early_o

@@ -4,7 +4,8 @@ module fsn_rast
     parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type quad_t = logic,
     parameter type raster_beat_t = logic,
-    parameter type setup_t = logic
+    parameter type setup_t = logic,
+    parameter type hiz_tighten_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,6 +18,8 @@ module fsn_rast
     output logic beat_valid_o,
     output raster_beat_t beat_o,
     input logic beat_ready_i,
+    input logic [CFG.lanes-1:0] tighten_valid_i,
+    input hiz_tighten_t [CFG.lanes-1:0] tighten_i,
     output fsn_events_t events_o,
     output fsn_status_t status_o
 );
@@ -38,6 +41,11 @@ module fsn_rast
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned RectW = PIXEL_W + 3;
   localparam int unsigned Stages = 6;
+  localparam int unsigned BlockSideW = TileW - 3;
+  localparam int unsigned BlockIdxW = 2 * BlockSideW;
+  localparam int unsigned Entries = 2 << BlockIdxW;
+  localparam zfix_t DepthTop = zfix_t'(1) << 48;
+  localparam zfix_t DepthMargin = zfix_t'(1) << 25;
 
   typedef logic signed [RectW-1:0] rect_t;
 
@@ -275,6 +283,8 @@ module fsn_rast
   raster_beat_t [Stages:2] stage_beat_q;
   quad_t [Lanes-1:0] lane_quad;
   logic [Lanes-1:0] lane_covered;
+  zfix_t [Lanes-1:0] lane_depth_low;
+  zfix_t [Lanes-1:0] lane_depth_high;
 
   assign beat_valid_o = stage_valid_q[Stages-1] && (stage_marker_q[Stages-1] || (lane_covered != '0));
   assign adv = !beat_valid_o || beat_ready_i;
@@ -451,52 +461,249 @@ module fsn_rast
         .CFG(CFG),
         .quad_t(quad_t)
     ) u_lane (
-        .clk_i      (clk_i),
-        .en_i       (adv),
-        .quad_x_i   (quad_x),
-        .quad_y_i   (quad_y),
-        .edge_a_i   (issue_tri_q.edge_a),
-        .edge_b_i   (issue_tri_q.edge_b),
-        .depth_x_i  (issue_tri_q.depth_x),
-        .depth_y_i  (issue_tri_q.depth_y),
-        .interp_x_i (issue_tri_q.interp_x),
-        .interp_y_i (issue_tri_q.interp_y),
-        .edge_c_i   (stage1_tri_q.edge_c),
-        .depth_c_i  (stage1_tri_q.depth_c),
-        .interp_c_i (stage1_tri_q.interp_c),
-        .edge_dx_i  (stage2_edge_dx_q),
-        .edge_dy_i  (stage2_edge_dy_q),
-        .depth_dx_i (stage2_depth_dx_q),
-        .depth_dy_i (stage2_depth_dy_q),
-        .interp_dx_i(stage2_interp_dx_q),
-        .interp_dy_i(stage2_interp_dy_q),
-        .lo_x_i     (stage2_lo_x_q),
-        .lo_y_i     (stage2_lo_y_q),
-        .hi_x_i     (stage2_hi_x_q),
-        .hi_y_i     (stage2_hi_y_q),
-        .quad_o     (lane_quad[l]),
-        .covered_o  (lane_covered[l])
+        .clk_i       (clk_i),
+        .en_i        (adv),
+        .quad_x_i    (quad_x),
+        .quad_y_i    (quad_y),
+        .edge_a_i    (issue_tri_q.edge_a),
+        .edge_b_i    (issue_tri_q.edge_b),
+        .depth_x_i   (issue_tri_q.depth_x),
+        .depth_y_i   (issue_tri_q.depth_y),
+        .interp_x_i  (issue_tri_q.interp_x),
+        .interp_y_i  (issue_tri_q.interp_y),
+        .edge_c_i    (stage1_tri_q.edge_c),
+        .depth_c_i   (stage1_tri_q.depth_c),
+        .interp_c_i  (stage1_tri_q.interp_c),
+        .edge_dx_i   (stage2_edge_dx_q),
+        .edge_dy_i   (stage2_edge_dy_q),
+        .depth_dx_i  (stage2_depth_dx_q),
+        .depth_dy_i  (stage2_depth_dy_q),
+        .interp_dx_i (stage2_interp_dx_q),
+        .interp_dy_i (stage2_interp_dy_q),
+        .lo_x_i      (stage2_lo_x_q),
+        .lo_y_i      (stage2_lo_y_q),
+        .hi_x_i      (stage2_hi_x_q),
+        .hi_y_i      (stage2_hi_y_q),
+        .quad_o      (lane_quad[l]),
+        .covered_o   (lane_covered[l]),
+        .depth_low_o (lane_depth_low[l]),
+        .depth_high_o(lane_depth_high[l])
     );
+  end
+
+  // hierarchical Z, one bound per lane, tile buffer and 8x8 block
+  typedef struct packed {
+    zfix_t low;
+    zfix_t high;
+    logic [HIZ_COUNT_W-1:0] count;
+  } bound_t;
+
+  localparam bound_t Unbounded = '{low: '0, high: DepthTop, count: '0};
+
+  logic [1:0] parity_q;
+  zfix_t clear_low;
+  zfix_t clear_high;
+  zfix_t clear_low_q;
+  zfix_t clear_high_q;
+  logic d32f;
+  fsn_render_state_t out_state;
+  fsn_stencil_face_t out_face;
+  logic out_marker;
+  logic out_fire;
+  logic out_start;
+  logic hiz_test;
+  logic hiz_loosen;
+  logic may_lower;
+  logic may_raise;
+  zfix_t [Lanes-1:0] lane_low;
+  zfix_t [Lanes-1:0] lane_high;
+  logic [Lanes-1:0] keep;
+  logic [Lanes-1:0] keep_now;
+  logic [Lanes-1:0] keep_q;
+  logic held_q;
+
+  assign d32f = (pass_i.depth_format == DEPTH_D32F);
+
+  fsn_zs_bound u_clear_bound (
+      .value_i(d32f ? pass_i.depth_clear : {8'h00, pass_i.depth_clear[23:0]}),
+      .d32f_i (d32f),
+      .low_o  (clear_low),
+      .high_o (clear_high)
+  );
+
+  always_ff @(posedge clk_i) begin
+    clear_low_q  <= clear_low;
+    clear_high_q <= clear_high;
+  end
+
+  // draw state of the beat at the output
+  assign out_marker = stage_marker_q[Stages-1];
+  assign out_fire = beat_valid_o && beat_ready_i && !abort;
+  assign out_start = out_fire && (stage_beat_q[Stages].kind == RITEM_TILE_START);
+  assign out_state = rstate_i[stage_beat_q[Stages].slot];
+  assign out_face = stage_beat_q[Stages].front_facing ? out_state.stencil.front :
+      out_state.stencil.back;
+
+  // Stencil updates of a failing quad would be lost with it, so a quad is tested only
+  // when a depth failure leaves its stencil alone.
+  assign hiz_test = out_state.depth.hiz_enable && out_state.depth.enable &&
+      !out_state.flags.shader_depth && (!out_state.stencil.enable || d32f ||
+      (out_face.write_mask == '0) ||
+      ((out_face.fail_op == STENCIL_KEEP) && (out_face.depth_fail_op == STENCIL_KEEP)));
+
+  // directions in which a quad of the draw can move a stored depth
+  always_comb begin
+    may_lower = 1'b0;
+    may_raise = 1'b0;
+    if (out_state.depth.enable && out_state.depth.write) begin
+      unique case (out_state.depth.func)
+        CMP_LESS, CMP_LEQUAL: may_lower = 1'b1;
+        CMP_GREATER, CMP_GEQUAL: may_raise = 1'b1;
+        CMP_NOTEQUAL, CMP_ALWAYS: begin
+          may_lower = 1'b1;
+          may_raise = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign hiz_loosen = may_lower || may_raise;
+
+  // the range a written sample can take, widened by the rounding of the conversion
+  for (genvar l = 0; l < Lanes; l++) begin : g_range
+    assign lane_low[l] = out_state.flags.shader_depth ? '0 :
+        (lane_depth_low[l] < DepthMargin) ? '0 : lane_depth_low[l] - DepthMargin;
+    assign lane_high[l] = out_state.flags.shader_depth ? DepthTop :
+        (lane_depth_high[l] > DepthTop - DepthMargin) ? DepthTop : lane_depth_high[l] + DepthMargin;
+  end
+
+
+  // a beat held by backpressure keeps its decision, so the offer does not change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      keep_q <= '0;
+    end else begin
+      held_q <= beat_valid_o && !beat_ready_i && !abort;
+      keep_q <= keep;
+    end
+  end
+
+  assign keep = held_q ? keep_q : keep_now;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_bound
+    bound_t [Entries-1:0] bound_q;
+    logic [BlockIdxW:0] index;
+    logic [BlockIdxW:0] tight_index;
+    logic tight_ok;
+    logic loose_fire;
+    logic over;
+    logic under;
+    logic fails;
+    bound_t tight_entry;
+    bound_t loose_entry;
+
+    assign index = {
+      stage_beat_q[Stages].tile.buffer,
+      lane_quad[l].quad_y[QuadW-1-:BlockSideW],
+      lane_quad[l].quad_x[QuadW-1-:BlockSideW]
+    };
+
+    // test against the bound as it is when the beat is first offered
+    assign over = lane_depth_low[l] > bound_q[index].high;
+    assign under = lane_depth_high[l] < bound_q[index].low;
+
+    always_comb begin
+      unique case (out_state.depth.func)
+        CMP_NEVER: fails = 1'b1;
+        CMP_LESS, CMP_LEQUAL: fails = over;
+        CMP_GREATER, CMP_GEQUAL: fails = under;
+        CMP_EQUAL: fails = over || under;
+        default: fails = 1'b0;
+      endcase
+    end
+
+    assign keep_now[l] = !(hiz_test && fails);
+
+    // Tightenings apply only when the depth unit had seen every loosening quad of the
+    // block. A loosening beat in the same cycle widens the tightened entry.
+    assign tight_index = {tighten_i[l].buffer, tighten_i[l].block};
+    assign tight_ok = tighten_valid_i[l] && !abort &&
+        (tighten_i[l].parity == parity_q[tighten_i[l].buffer]) &&
+        (tighten_i[l].count == bound_q[tight_index].count);
+    assign loose_fire = out_fire && !out_marker && lane_covered[l] && keep[l] && hiz_loosen;
+
+    always_comb begin
+      tight_entry = bound_q[tight_index];
+      if (tighten_i[l].low > tight_entry.low) tight_entry.low = tighten_i[l].low;
+      if (tighten_i[l].high < tight_entry.high) tight_entry.high = tighten_i[l].high;
+
+      loose_entry = (tight_ok && (tight_index == index)) ? tight_entry : bound_q[index];
+      if (may_lower && (lane_low[l] < loose_entry.low)) loose_entry.low = lane_low[l];
+      if (may_raise && (lane_high[l] > loose_entry.high)) loose_entry.high = lane_high[l];
+      loose_entry.count = loose_entry.count + 1'b1;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int e = 0; e < Entries; e++) begin
+          bound_q[e] <= Unbounded;
+        end
+      end else if (abort) begin
+        for (int e = 0; e < Entries; e++) begin
+          bound_q[e] <= Unbounded;
+        end
+      end else if (out_start) begin
+        for (int e = 0; e < Entries / 2; e++) begin
+          bound_q[{
+            stage_beat_q[Stages].tile.buffer, BlockIdxW'(e)
+          }] <= stage_beat_q[Stages].tile.reload ? Unbounded :
+          '{low: clear_low_q, high: clear_high_q, count: '0};
+        end
+      end else begin
+        if (tight_ok) begin
+          bound_q[tight_index] <= tight_entry;
+        end
+        if (loose_fire) begin
+          bound_q[index] <= loose_entry;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_q <= '0;
+    end else if (abort) begin
+      parity_q <= '0;
+    end else if (out_start) begin
+      parity_q[stage_beat_q[Stages].tile.buffer] <= !parity_q[stage_beat_q[Stages].tile.buffer];
+    end
   end
 
   // output beat
   logic [2:0] quad_count;
+  logic [2:0] reject_count;
 
   always_comb begin
     beat_o = stage_beat_q[Stages];
     beat_o.quad = lane_quad;
-    beat_o.lane_valid = stage_marker_q[Stages-1] ? '0 : lane_covered;
-    beat_o.hiz_loosen = 1'b0;
+    beat_o.lane_valid = out_marker ? '0 : (lane_covered & keep);
+    beat_o.hiz_loosen = !out_marker && hiz_loosen;
     quad_count = '0;
+    reject_count = '0;
     for (int l = 0; l < Lanes; l++) begin
-      quad_count = quad_count + 3'(beat_o.lane_valid[l]);
+      quad_count   = quad_count + 3'(beat_o.lane_valid[l]);
+      reject_count = reject_count + 3'(lane_covered[l] && !keep[l]);
     end
   end
 
   always_comb begin
     events_o = '0;
-    if (beat_valid_o && beat_ready_i && !stage_marker_q[Stages-1]) begin
+    if (beat_valid_o && beat_ready_i && !out_marker) begin
       events_o.quads_rasterized = quad_count;
+      events_o.hiz_reject = reject_count;
     end
   end
 
@@ -517,7 +724,7 @@ module fsn_rast
       };
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, pass_i, group_tri_q.kind};
+  assign unused_inputs = ^{ctrl_i, pass_i, group_tri_q.kind, out_state, out_face};
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o && !beat_ready_i && !ctrl_i.abort
                    |=> beat_valid_o && $stable(
@@ -525,6 +732,16 @@ module fsn_rast
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !setup_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_mask_q != '0);
+
+  // A conservative bound holds every stored value, so low can pass high by one step at most.
+  for (genvar l = 0; l < Lanes; l++) begin : g_hiz_check
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       g_bound[l].bound_q[e].low <= g_bound[l].bound_q[e].high + 1'b1);
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     beat_valid_o && lane_covered[l] && !keep[l] |-> hiz_test && !out_marker);
+  end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_check
     if (Lanes == 4) begin : g_bank

@@ -39,17 +39,28 @@ module fsn_rast_lane
     input logic [TileW-1:0] hi_y_i,
 
     output quad_t quad_o,
-    output logic  covered_o
+    output logic  covered_o,
+    output zfix_t depth_low_o,
+    output zfix_t depth_high_o
 );
 
   localparam int unsigned QuadShift = SUBPIXEL_BITS + 1;
   localparam int unsigned ZeroCountW = $clog2(INTERP_PLANE_W + 1);
+  localparam zfix_t DepthTop = zfix_t'(1) << 48;
 
   // sample s of a pixel sits at index XPos[s], YPos[s] of the 64-unit grid
   localparam logic [3:0][1:0] XPos = {2'd2, 2'd0, 2'd3, 2'd1};
   localparam logic [3:0][1:0] YPos = {2'd3, 2'd2, 2'd1, 2'd0};
 
   typedef logic [INTERP_PLANE_W-1:0] interp_t;
+
+  function automatic zfix_t lower(zfix_t a, zfix_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic zfix_t higher(zfix_t a, zfix_t b);
+    return (a > b) ? a : b;
+  endfunction
 
   // stage 1: quad position times the gradients
   logic [QuadW-1:0] s1_x_q;
@@ -196,6 +207,24 @@ module fsn_rast_lane
   logic [3:0][2:0][23:0] s5_man_q;
   logic [3:0][2:0] s5_guard_q;
   logic [3:0][2:0] s5_sticky_q;
+  zfix_t [3:0] s5_low_q;
+  zfix_t [3:0] s5_high_q;
+
+  // depth range of the covered samples, per pixel
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      for (int p = 0; p < 4; p++) begin
+        zfix_t [3:0] low;
+        zfix_t [3:0] high;
+        for (int s = 0; s < SAMPLES; s++) begin
+          low[s]  = s4_cover_q[4*p+s] ? s4_depth_q[4*p+s] : DepthTop;
+          high[s] = s4_cover_q[4*p+s] ? s4_depth_q[4*p+s] : '0;
+        end
+        s5_low_q[p]  <= lower(lower(low[0], low[1]), lower(low[2], low[3]));
+        s5_high_q[p] <= higher(higher(high[0], high[1]), higher(high[2], high[3]));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -225,6 +254,15 @@ module fsn_rast_lane
 
   // stage 6: round to binary32
   quad_t quad_q;
+  zfix_t low_q;
+  zfix_t high_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      low_q  <= lower(lower(s5_low_q[0], s5_low_q[1]), lower(s5_low_q[2], s5_low_q[3]));
+      high_q <= higher(higher(s5_high_q[0], s5_high_q[1]), higher(s5_high_q[2], s5_high_q[3]));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
@@ -250,5 +288,7 @@ module fsn_rast_lane
 
   assign quad_o = quad_q;
   assign covered_o = |quad_q.coverage;
+  assign depth_low_o = low_q;
+  assign depth_high_o = high_q;
 
 endmodule

@@ -5,6 +5,7 @@ module fsn_zs
     parameter type zs_req_t = logic,
     parameter type zs_rsp_t = logic,
     parameter type tag_t = logic,
+    parameter type hiz_tighten_t = logic,
     localparam int unsigned TILE_W = $clog2(CFG.tile_size)
 ) (
     input logic clk_i,
@@ -23,6 +24,8 @@ module fsn_zs
     output logic zbuf_req_ready_o,
     output logic zbuf_rsp_valid_o,
     output fsn_zbuf_rsp_t zbuf_rsp_o,
+    output logic [CFG.lanes-1:0] tighten_valid_o,
+    output hiz_tighten_t [CFG.lanes-1:0] tighten_o,
     output fsn_status_t status_o
 );
 
@@ -45,7 +48,9 @@ module fsn_zs
   logic [1:0] read_valid_q;
   logic [1:0][BankWidth-1:0] read_bank_q;
 
-  assign unused_ctrl = ^ctrl_i;
+  assign unused_ctrl = ^{ctrl_i.phase, ctrl_i.epoch, ctrl_i.first_epoch, ctrl_i.pool_base,
+                        ctrl_i.pool_chunks, ctrl_i.flush, ctrl_i.pool_release, ctrl_i.render_start,
+                        ctrl_i.render_partial, ctrl_i.age_limit};
 
   // write-out port, word = {quad_y, quad_x} of the tile
   logic [TILE_W-2:0] slot_x;
@@ -97,7 +102,8 @@ module fsn_zs
         .CFG(CFG),
         .zs_req_t(zs_req_t),
         .zs_rsp_t(zs_rsp_t),
-        .tag_t(tag_t)
+        .tag_t(tag_t),
+        .hiz_tighten_t(hiz_tighten_t)
     ) u_lane (
         .clk_i,
         .rst_ni,
@@ -109,6 +115,7 @@ module fsn_zs
         .rsp_ready_i(zs_rsp_ready_i[lane]),
         .rstate_i,
         .pass_i,
+        .abort_i(ctrl_i.abort),
         .hold_i(hold),
         .port_read_i(hold && slot_go && !slot_q.write),
         .port_write_i(hold && slot_go && slot_q.write),
@@ -116,6 +123,8 @@ module fsn_zs
         .port_wdata_i(slot_q.data),
         .port_rdata_o(port_rdata[lane]),
         .port_write_free_o(write_free[lane]),
+        .tighten_valid_o(tighten_valid_o[lane]),
+        .tighten_o(tighten_o[lane]),
         .idle_o(lane_idle[lane])
     );
   end

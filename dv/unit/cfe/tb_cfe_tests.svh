@@ -576,7 +576,7 @@ endtask
 
 // counters and access time
 task automatic test_counters();
-  longint unsigned expected_events[16];
+  longint unsigned expected_events[17];
   longint unsigned read_bytes = 0;
   longint unsigned write_bytes = 0;
   longint unsigned access_time = 0;
@@ -599,9 +599,9 @@ task automatic test_counters();
   for (int n = 0; n < 2000; n++) begin
     fsn_events_t e;
     fsn_mem_stats_t m;
-    int unsigned fields[16];
+    int unsigned fields[17];
     @(posedge clk);
-    e = fsn_events_t'({$urandom, $urandom});
+    e = fsn_events_t'({$urandom, $urandom, $urandom});
     m = '0;
     m.read_bytes = 17'($urandom_range(0, 16));
     m.write_bytes = 17'($urandom_range(0, 16));
@@ -625,7 +625,8 @@ task automatic test_counters();
         e.tri_culled_nonfinite,
         e.tri_needs_clip,
         e.tri_assembled,
-        e.partial_render
+        e.partial_render,
+        e.hiz_reject
     };
     foreach (fields[f]) expected_events[f] += fields[f];
     read_bytes += m.read_bytes;
@@ -646,7 +647,7 @@ task automatic test_counters();
   events <= '0;
   mem_stats <= '0;
   repeat (10) @(posedge clk);
-  for (int f = 0; f < 16; f++) reg_check(RegEventBase + 12'(4 * f), 32'(expected_events[f]));
+  for (int f = 0; f < 17; f++) reg_check(RegEventBase + 12'(4 * f), 32'(expected_events[f]));
   reg_read(RegReadBytesLo, low);
   reg_read(RegReadBytesLo + 12'h4, high);
   if ({high, low} != 64'(read_bytes))
@@ -663,7 +664,7 @@ task automatic test_counters();
   reg_check(RegReadBursts + 12'h4, write_bursts);
   reg_write(RegControl, 32'h5);
   repeat (5) @(posedge clk);
-  for (int f = 0; f < 16; f++) reg_check(RegEventBase + 12'(4 * f), 32'h0);
+  for (int f = 0; f < 17; f++) reg_check(RegEventBase + 12'(4 * f), 32'h0);
   reg_check(RegTimeLo, 32'h0);
   reg_check(RegReadBytesLo, 32'h0);
   counters_extreme();

@@ -3,6 +3,7 @@ rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe.sv
+rtl/zs/fsn_zs_bound.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/wout/fsn_wout_load.sv

@@ -9,6 +9,7 @@ module tb_color;
   typedef fsn_types#(CFG)::tag_t fsn_tag_t;
   typedef fsn_types#(CFG)::retire_t fsn_retire_t;
   typedef fsn_types#(CFG)::zs_req_t fsn_zs_req_t;
+  typedef fsn_types#(CFG)::hiz_tighten_t fsn_hiz_tighten_t;
   typedef fsn_types#(CFG)::zs_rsp_t fsn_zs_rsp_t;
   localparam int unsigned Lanes = CFG.lanes;
   localparam int unsigned Targets = CFG.render_targets;
@@ -107,11 +108,15 @@ module tb_color;
       .status_o(cbe_status)
   );
 
+  logic [CFG.lanes-1:0] tighten_valid;
+  fsn_hiz_tighten_t [CFG.lanes-1:0] tighten;
+
   fsn_zs #(
       .CFG(CFG),
       .zs_req_t(fsn_zs_req_t),
       .zs_rsp_t(fsn_zs_rsp_t),
-      .tag_t(fsn_tag_t)
+      .tag_t(fsn_tag_t),
+      .hiz_tighten_t(fsn_hiz_tighten_t)
   ) u_zs (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -129,6 +134,8 @@ module tb_color;
       .zbuf_req_ready_o(zbuf_req_ready),
       .zbuf_rsp_valid_o(zbuf_rsp_valid),
       .zbuf_rsp_o(zbuf_rsp),
+      .tighten_valid_o(tighten_valid),
+      .tighten_o(tighten),
       .status_o(zs_status)
   );
 

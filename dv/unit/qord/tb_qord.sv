@@ -17,6 +17,7 @@ module tb_qord;
   typedef fsn_types#(CFG)::early_quad_t fsn_early_quad_t;
   typedef fsn_types#(CFG)::retire_t fsn_retire_t;
   typedef fsn_types#(CFG)::zs_req_t fsn_zs_req_t;
+  typedef fsn_types#(CFG)::hiz_tighten_t fsn_hiz_tighten_t;
   typedef fsn_types#(CFG)::zs_rsp_t fsn_zs_rsp_t;
 
 `ifndef QORD_MODE
@@ -115,11 +116,15 @@ module tb_qord;
       .status_o(qord_status)
   );
 
+  logic [CFG.lanes-1:0] tighten_valid;
+  fsn_hiz_tighten_t [CFG.lanes-1:0] tighten;
+
   fsn_zs #(
       .CFG(CFG),
       .zs_req_t(fsn_zs_req_t),
       .zs_rsp_t(fsn_zs_rsp_t),
-      .tag_t(fsn_tag_t)
+      .tag_t(fsn_tag_t),
+      .hiz_tighten_t(fsn_hiz_tighten_t)
   ) dut_zs (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -137,6 +142,8 @@ module tb_qord;
       .zbuf_req_ready_o(zbuf_req_ready),
       .zbuf_rsp_valid_o(zbuf_rsp_valid),
       .zbuf_rsp_o(zbuf_rsp),
+      .tighten_valid_o(tighten_valid),
+      .tighten_o(tighten),
       .status_o(zs_status)
   );
 

@@ -10,6 +10,7 @@ module tb_raster;
   typedef fsn_types#(CFG)::quad_t fsn_quad_t;
   typedef fsn_types#(CFG)::raster_beat_t fsn_raster_beat_t;
   typedef fsn_types#(CFG)::setup_t fsn_setup_t;
+  typedef fsn_types#(CFG)::hiz_tighten_t fsn_hiz_tighten_t;
 
   localparam int unsigned Watchdog = 20000;
 
@@ -32,6 +33,8 @@ module tb_raster;
   fsn_events_t events;
   fsn_status_t setup_status;
   fsn_status_t rast_status;
+  logic [LANES-1:0] tighten_valid;
+  fsn_hiz_tighten_t [LANES-1:0] tighten;
 
   fsn_setup #(
       .CFG(CFG),
@@ -54,7 +57,8 @@ module tb_raster;
       .CFG(CFG),
       .quad_t(fsn_quad_t),
       .raster_beat_t(fsn_raster_beat_t),
-      .setup_t(fsn_setup_t)
+      .setup_t(fsn_setup_t),
+      .hiz_tighten_t(fsn_hiz_tighten_t)
   ) u_rast (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -67,6 +71,8 @@ module tb_raster;
       .beat_valid_o(beat_valid),
       .beat_o(beat),
       .beat_ready_i(beat_ready),
+      .tighten_valid_i(tighten_valid),
+      .tighten_i(tighten),
       .events_o(events),
       .status_o(rast_status)
   );
@@ -126,6 +132,152 @@ module tb_raster;
     errors++;
     if (errors < 20) $display("ERROR %s (cycle %0d)", what, cycle);
   endtask
+
+  // hierarchical Z: conversions of the depth chapter and the rasterizer's bound rule
+  localparam zfix_t DepthTop = zfix_t'(1) << 48;
+  localparam zfix_t DepthMargin = zfix_t'(1) << 25;
+  localparam int unsigned BlockSideW = $clog2(CFG.tile_size) - 3;
+  localparam int unsigned Blocks = 4 ** BlockSideW;
+
+  string hiz_format;
+  logic [31:0] hiz_clear;
+  int hiz_expected;
+  int hiz_counted;
+  int hiz_by_func[8];
+
+  function automatic logic [31:0] to_depth(zfix_t z, bit float_format);
+    logic [Z_W+23:0] product;
+    int lead;
+    logic [Z_W-1:0] kept;
+    logic [Z_W-1:0] rest;
+    logic [Z_W-1:0] half;
+    logic [31:0] bits;
+    if (!float_format) begin
+      product = (Z_W + 24)'(z) * ((Z_W + 24)'(1 << 24) - 1) + ((Z_W + 24)'(1) << 47);
+      return 32'(product >> 48);
+    end
+    if (z == 0) return 0;
+    lead = 0;
+    for (int i = 0; i < Z_W; i++) if (z[i]) lead = i;
+    if (lead <= 23) return {1'b0, 8'(lead + 79), 23'((z << (23 - lead)) & 'h7fffff)};
+    kept = z >> (lead - 23);
+    rest = z & ((Z_W'(1) << (lead - 23)) - 1);
+    half = Z_W'(1) << (lead - 24);
+    bits = {1'b0, 8'(lead + 79), 23'(kept & 'h7fffff)};
+    if (rest > half || (rest == half && kept[0])) bits = bits + 1;
+    return bits;
+  endfunction
+
+  function automatic bit depth_test(fsn_cmp_e func, logic [31:0] incoming, logic [31:0] stored);
+    case (func)
+      CMP_NEVER: return 0;
+      CMP_LESS: return incoming < stored;
+      CMP_EQUAL: return incoming == stored;
+      CMP_LEQUAL: return incoming <= stored;
+      CMP_GREATER: return incoming > stored;
+      CMP_NOTEQUAL: return incoming != stored;
+      CMP_GEQUAL: return incoming >= stored;
+      default: return 1;
+    endcase
+  endfunction
+
+  // bound of one stored value: its fixed-point center, widened by the margin
+  function automatic void value_bound(logic [31:0] value, bit float_format, output zfix_t low,
+                                      output zfix_t high);
+    zfix_t center;
+    int exponent;
+    if (float_format ? (value > 32'h3f80_0000) : (value > 32'h00ff_ffff)) begin
+      low  = DepthTop;
+      high = DepthTop;
+      return;
+    end
+    exponent = value[30:23];
+    if (!float_format) center = zfix_t'(value) * ((zfix_t'(1) << 24) + 1);
+    else if (exponent < 102) center = 0;
+    else center = zfix_t'({1'b1, value[22:0]}) << (exponent - 102);
+    low  = (center < DepthMargin) ? 0 : center - DepthMargin;
+    high = (center + DepthMargin > DepthTop) ? DepthTop : center + DepthMargin;
+  endfunction
+
+  // drops the quads that the rule rejects against the clear value, and checks that
+  // none of them would pass the depth test
+  task automatic hiz_filter(int p);
+    bit float_format;
+    zfix_t low;
+    zfix_t high;
+    float_format = (hiz_format == "d32f");
+    value_bound(hiz_clear, float_format, low, high);
+    foreach (pass_expect[p][k]) begin
+      expected_tri record;
+      fsn_cmp_e func;
+      int keys[$];
+      if (pass_expect[p][k].kind != EXP_TRI) continue;
+      record = pass_expect[p][k].record;
+      func   = fsn_cmp_e'(record.slot);
+      foreach (record.coverage[key]) keys.push_back(key);
+      foreach (keys[n]) begin
+        zfix_t zmin;
+        zfix_t zmax;
+        bit visible;
+        bit reject;
+        zmin = DepthTop;
+        zmax = 0;
+        visible = 0;
+        for (int b = 0; b < QUAD_SAMPLES; b++) begin
+          if (record.coverage[keys[n]][b]) begin
+            zfix_t z;
+            z = record.depth[keys[n]][b];
+            if (z < zmin) zmin = z;
+            if (z > zmax) zmax = z;
+            if (depth_test(func, to_depth(z, float_format), hiz_clear)) visible = 1;
+          end
+        end
+        case (func)
+          CMP_NEVER: reject = 1;
+          CMP_LESS, CMP_LEQUAL: reject = zmin > high;
+          CMP_GREATER, CMP_GEQUAL: reject = zmax < low;
+          CMP_EQUAL: reject = (zmin > high) || (zmax < low);
+          default: reject = 0;
+        endcase
+        if (!float_format && !record.front_facing) reject = 0;
+        if (reject) begin
+          if (visible)
+            fail($sformatf("the rule rejects a visible quad of draw %0d", record.draw_id));
+          record.coverage.delete(keys[n]);
+          hiz_expected++;
+          hiz_by_func[func]++;
+        end
+      end
+    end
+    for (int k = pass_expect[p].size() - 1; k >= 0; k--) begin
+      if (pass_expect[p][k].kind == EXP_TRI && pass_expect[p][k].record.coverage.size() == 0) begin
+        pass_expect[p].delete(k);
+      end
+    end
+  endtask
+
+  // every slot tests with the compare function of its number, writes nothing, and keeps
+  // stencil on back faces, so only front faces can be rejected in D24S8
+  function automatic fsn_render_state_t [STATE_SETS-1:0] hiz_states(
+      fsn_render_state_t [STATE_SETS-1:0] states);
+    for (int k = 0; k < STATE_SETS; k++) begin
+      states[k].depth = '{
+          enable: 1'b1,
+          write: 1'b0,
+          func: fsn_cmp_e'(k),
+          early_enable: 1'b1,
+          hiz_enable: 1'b1
+      };
+      states[k].stencil = '0;
+      states[k].stencil.enable = 1'b1;
+      states[k].stencil.front.func = CMP_ALWAYS;
+      states[k].stencil.back.func = CMP_ALWAYS;
+      states[k].stencil.back.depth_fail_op = STENCIL_INCR;
+      states[k].stencil.front.write_mask = 8'hff;
+      states[k].stencil.back.write_mask = 8'hff;
+    end
+    return states;
+  endfunction
 
   // vector file
   task automatic read_vectors();
@@ -379,6 +531,7 @@ module tb_raster;
     cycle <= cycle + 1;
     if (rst_n && !ignore_beats && events.quads_rasterized != 0)
       events_quads += events.quads_rasterized;
+    if (rst_n && (!ignore_beats || direct)) hiz_counted += events.hiz_reject;
     if (rst_n && beat_valid && beat_ready && ignore_beats) begin
       last_progress <= cycle;
     end else if (rst_n && beat_valid && beat_ready) begin
@@ -430,6 +583,8 @@ module tb_raster;
           end
         end
         void'(expect_q.pop_front());
+      end else if (hiz_format != "" && beat.lane_valid == '0) begin
+        tri_beats++;
       end else begin
         expected_tri record;
         tri_beats++;
@@ -522,10 +677,171 @@ module tb_raster;
     end
   end
 
+  // directed tightening case: the test plays the depth unit
+  string direct_case;
+  bit direct;
+  int direct_emitted[int];
+  int direct_count[LANES][2*Blocks];
+
+  always @(posedge clk) begin
+    if (rst_n && direct && beat_valid && beat_ready && beat.kind == RITEM_TRIANGLE) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (beat.lane_valid[l]) begin
+          int block;
+          block = {
+            beat.tile.buffer,
+            beat.quad[l].quad_y[$bits(beat.quad[l].quad_y)-1-:BlockSideW],
+            beat.quad[l].quad_x[$bits(beat.quad[l].quad_x)-1-:BlockSideW]
+          };
+          direct_emitted[beat.draw_id] = direct_emitted.exists(beat.draw_id) ?
+              direct_emitted[beat.draw_id] + 1 : 1;
+          if (beat.hiz_loosen) direct_count[l][block]++;
+        end
+      end
+    end
+  end
+
+  function automatic fsn_render_item_t full_tile(fsn_tile_t tile, logic [31:0] z, int slot,
+                                                 int draw);
+    fsn_render_item_t it;
+    int reach;
+    reach = 3 * CFG.tile_size * 256;
+    it = '0;
+    it.kind = RITEM_TRIANGLE;
+    it.tile = tile;
+    it.triangle.kind = ITEM_TRIANGLE;
+    it.triangle.vertex[1].x = fix_t'(reach);
+    it.triangle.vertex[2].y = fix_t'(reach);
+    for (int v = 0; v < 3; v++) begin
+      it.triangle.vertex[v].z = z;
+      it.triangle.vertex[v].inv_w = 32'h3f80_0000;
+      it.triangle.handle[v] = 32'(v);
+    end
+    it.triangle.front_facing = 1'b1;
+    it.triangle.slot = slot_t'(slot);
+    it.triangle.draw_id = draw_id_t'(draw);
+    return it;
+  endfunction
+
+  // fixed-point value of a binary32 depth in [2^-25, 1]
+  function automatic zfix_t f32_fix(logic [31:0] value);
+    return zfix_t'({1'b1, value[22:0]}) << (value[30:23] - 102);
+  endfunction
+
+  task automatic send_item(fsn_render_item_t it);
+    item_valid <= 1'b1;
+    item <= it;
+    @(posedge clk);
+    while (!item_ready) @(posedge clk);
+    item_valid <= 1'b0;
+  endtask
+
+  task automatic settle();
+    int held;
+    held = 0;
+    do begin
+      @(posedge clk);
+      held++;
+      if (held > Watchdog) $fatal(1, "watchdog: rasterizer not idle");
+    end while (!(setup_status.idle && rast_status.idle && !beat_valid));
+  endtask
+
+  // one tightening per lane and block, with the given counts and stored value
+  task automatic send_tightening(int counts[LANES][2*Blocks], logic [31:0] value, bit float_format);
+    zfix_t low;
+    zfix_t high;
+    value_bound(value, float_format, low, high);
+    for (int b = 0; b < Blocks; b++) begin
+      for (int l = 0; l < LANES; l++) begin
+        tighten_valid[l] <= 1'b1;
+        tighten[l] <= '{
+            buffer: 1'b0,
+            parity: 1'b1,
+            block: b[2*BlockSideW-1:0],
+            count: HIZ_COUNT_W'(counts[l][b]),
+            low: low,
+            high: high
+        };
+      end
+      @(posedge clk);
+    end
+    tighten_valid <= '0;
+  endtask
+
+  // Draw 1 (LESS, 0.5) and draw 2 (ALWAYS, 0.9) cover the tile. The tightening to 0.5 is
+  // numbered before draw 2 and must be dropped, so draw 3 (LESS, 0.7) stays visible. A
+  // tightening to 0.7 numbered after draw 3 must apply, so draw 4 (LESS, 0.8) is rejected.
+  task automatic run_tighten();
+    bit float_format;
+    fsn_tile_t tile;
+    fsn_render_item_t marker;
+    int quads;
+    int earlier[LANES][2*Blocks];
+    int rejected;
+    float_format = (hiz_format == "d32f");
+    quads = (CFG.tile_size / 2) * (CFG.tile_size / 2);
+    direct = 1'b1;
+    ignore_beats = 1'b1;
+    stall_percent = seed_stall_percent;
+    pass.width = (PIXEL_W + 1)'(CFG.tile_size);
+    pass.height = (PIXEL_W + 1)'(CFG.tile_size);
+    pass.depth_format = float_format ? DEPTH_D32F : DEPTH_D24S8;
+    pass.depth_clear = float_format ? 32'h3f80_0000 : 32'h00ff_ffff;
+    for (int k = 0; k < STATE_SETS; k++) begin
+      rstate[k].viewport_rect = '{x0: 0, y0: 0, x1: CFG.tile_size, y1: CFG.tile_size};
+      rstate[k].depth = '{
+          enable: 1'b1,
+          write: 1'b1,
+          func: (k == 1) ? CMP_ALWAYS : CMP_LESS,
+          early_enable: 1'b1,
+          hiz_enable: 1'b1
+      };
+    end
+    foreach (direct_count[l, b]) direct_count[l][b] = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    tile = '0;
+    marker = '0;
+    marker.kind = RITEM_TILE_START;
+    marker.tile = tile;
+    send_item(marker);
+    send_item(full_tile(tile, 32'h3f00_0000, 0, 1));
+    settle();
+    earlier = direct_count;
+    send_item(full_tile(tile, 32'h3f66_6666, 1, 2));
+    settle();
+    send_tightening(earlier, to_depth(zfix_t'(1) << 47, float_format), float_format);
+    send_item(full_tile(tile, 32'h3f33_3333, 0, 3));
+    settle();
+    send_tightening(direct_count, to_depth(f32_fix(32'h3f33_3333), float_format), float_format);
+    rejected = hiz_counted;
+    send_item(full_tile(tile, 32'h3f4c_cccd, 0, 4));
+    settle();
+    rejected = hiz_counted - rejected;
+    marker.kind = RITEM_TILE_END;
+    send_item(marker);
+    settle();
+
+    for (int d = 1; d <= 3; d++) begin
+      int got;
+      got = direct_emitted.exists(d) ? direct_emitted[d] : 0;
+      if (got != quads) fail($sformatf("draw %0d: %0d of %0d quads emitted", d, got, quads));
+    end
+    if (direct_emitted.exists(4)) fail($sformatf("draw 4: %0d quads emitted", direct_emitted[4]));
+    if (rejected != quads)
+      fail($sformatf("draw 4: hiz_reject counted %0d of %0d", rejected, quads));
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS %s", name);
+  endtask
+
   // output stalls
   always @(posedge clk) begin
     beat_ready <= ($urandom_range(99) >= stall_percent);
   end
+
+  int seed_stall_percent;
 
   initial begin
     int seed_stall;
@@ -541,8 +857,21 @@ module tb_raster;
     if (!$value$plusargs("name=%s", name)) name = "raster";
     if (!$value$plusargs("vectors=%s", path)) path = "vectors.txt";
     if (!$value$plusargs("stall=%d", seed_stall)) seed_stall = 30;
+    seed_stall_percent = seed_stall;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
     if (!$value$plusargs("disturb=%s", disturb)) disturb = "";
+    if (!$value$plusargs("hiz=%s", hiz_format)) hiz_format = "";
+    if (!$value$plusargs("hiz_clear=%h", hiz_clear)) hiz_clear = 32'h0080_0000;
+    tighten_valid = '0;
+    tighten = '0;
+    hiz_expected = 0;
+    hiz_counted = 0;
+    foreach (hiz_by_func[f]) hiz_by_func[f] = 0;
+    if (!$value$plusargs("case=%s", direct_case)) direct_case = "";
+    if (direct_case == "tighten") begin
+      run_tighten();
+      $finish;
+    end
     ignore_beats = 1'b0;
     read_vectors();
 
@@ -571,6 +900,12 @@ module tb_raster;
       pass.width = (PIXEL_W + 1)'(passes[p].width);
       pass.height = (PIXEL_W + 1)'(passes[p].height);
       rstate = passes[p].states;
+      if (hiz_format != "") begin
+        pass.depth_format = (hiz_format == "d32f") ? DEPTH_D32F : DEPTH_D24S8;
+        pass.depth_clear = hiz_clear;
+        rstate = hiz_states(passes[p].states);
+        hiz_filter(p);
+      end
       foreach (pass_expect[p][k]) expect_q.push_back(pass_expect[p][k]);
       first_tri_cycle = -1;
       tri_beats = 0;
@@ -605,6 +940,18 @@ module tb_raster;
                passes[p].height, passes[p].mode, pass_tris[p], quads_out);
     end
 
+    if (hiz_format != "") begin
+      if (hiz_counted != hiz_expected)
+        fail($sformatf(
+             "hiz_reject counted %0d, %0d quads rejected by the rule", hiz_counted, hiz_expected));
+      foreach (hiz_by_func[f]) begin
+        fsn_cmp_e func;
+        func = fsn_cmp_e'(f);
+        $display("HIZ %s %s rejected %0d", name, func.name(), hiz_by_func[f]);
+      end
+      if (hiz_by_func[CMP_LESS] == 0 || hiz_by_func[CMP_GREATER] == 0 || hiz_by_func[CMP_EQUAL] == 0)
+        fail("a compare function had no rejected quad");
+    end
     if (events_quads != checked_quads)
       fail($sformatf("quads_rasterized counted %0d, %0d quads checked", events_quads, checked_quads
            ));
