@@ -101,6 +101,9 @@ as type parameters, and no unit names the class itself.
    * - ``zs_req_t``, ``zs_rsp_t``
      - ordering unit to and from the depth unit
      - ``tags``, ``tile_size``
+   * - ``hiz_tighten_t``
+     - hierarchical Z tightening, depth unit to rasterizer
+     - ``tile_size``
    * - ``setup_t``
      - setup output with its tile-sized box
      - ``tile_size``
@@ -316,7 +319,8 @@ Quad dispatch
 Every pixel of the quad carries barycentrics, also a pixel without coverage.
 The coverage holds the covered samples that survived the early depth and
 stencil test (see :doc:`quad_ordering`), and a quad with none left is never
-dispatched. Quads of one triangle are dispatched in rasterization order on
+dispatched. A quad that hierarchical Z rejects is never dispatched either, and
+the image is the same with hierarchical Z on and off. Quads of one triangle are dispatched in rasterization order on
 each lane, and the lanes are independent, so a receiver must not assume any
 order between lanes.
 

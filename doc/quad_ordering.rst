@@ -197,33 +197,140 @@ reached.
 Hierarchical Z
 --------------
 
-The rasterizer keeps a minimum and maximum depth bound per 8x8 block and
-rejects a block whose quads would all fail the depth test against it. The bound
-must stay conservative against the depth that each later quad will be tested
-against in submission order.
+The rasterizer keeps a depth bound for every 8x8 block of each tile buffer and
+rejects the quads that would fail the depth test against every depth the block
+can hold. The bound is kept per bank, so a block has four bounds in the large
+build (one for the four quads of each bank) and one in the small build. Each
+rasterizer lane owns the bounds of its bank and tests its own quads, so the
+lanes never wait for each other and the rasterizer keeps its rate.
 
-The rasterizer applies every loosening when it accepts a block, in
-rasterization order. A loosening is a lower minimum, a higher maximum, or no
-bound at all for a draw that writes shader depth. Each block also keeps a
-loosening count, which the rasterizer increments for every quad it accepts that
-loosens the block, and each such quad carries a loosening bit. The depth unit
-counts, per block, the loosening quads whose depth update has landed: an early
-quad at the early stage (also when it is culled there), a late or demoted quad
-at retirement.
+Bounds and quad range
+~~~~~~~~~~~~~~~~~~~~~
 
-A tightening is computed by the depth unit from the depth buffer and carries
-the block, the bound and the block's resolved count at the time of the
-computation. The rasterizer applies it only if the resolved count equals its
-loosening count for the block, and then narrows the bound to the intersection
-of the current bound and the tightened one. Otherwise the tightening is dropped.
-A quad that does not loosen the block only moves depths inside the bound (a
-LESS writer lowers them), so the bound stays conservative while such quads are
-still in flight.
+A bound is a pair ``[low, high]`` of 49-bit fixed-point depths, on the scale of
+the interpolated depth (1.0 is ``2**48``). It is conservative when, for every
+depth value ``v`` that the block holds or that a quad in flight can still write
+there, ``low`` is at most the smallest interpolated depth that converts to
+``v`` or more, and ``high`` is at least the largest interpolated depth that
+converts to ``v`` or less. The conversion is the one of :doc:`numerics` for the
+pass's depth format, and depth values compare as unsigned 32-bit integers, as
+in the depth unit.
 
-The counts are modular and 12 bits wide in both builds. The rasterizer takes a
-tightening in the cycle it arrives, so the number of loosening quads of one
-block that are accepted and not resolved stays below the tags plus the quad
-queue between rasterizer and depth unit, which must stay below 4,096.
+A stored value ``v`` is turned into a bound by its center ``c`` and a margin of
+``2**25``, which exceeds the width of any rounding interval of either format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - format
+     - ``c``
+     - out of range
+   * - D24S8
+     - ``v * (2**24 + 1)``
+     - ``v`` above ``0x00FFFFFF``
+   * - D32F
+     - ``v * 2**48`` rounded down, 0 below an exponent of 102
+     - ``v`` above ``0x3F800000`` as an unsigned integer
+
+The bound of ``v`` is ``[max(c - 2**25, 0), min(c + 2**25, 2**48)]``, and
+``[2**48, 2**48]`` for a value out of range, which every incoming depth is
+below. The bound with no information is ``[0, 2**48]``.
+
+The rasterizer takes, for each quad, the smallest and largest interpolated
+depth of its covered samples (``zmin`` and ``zmax``), after the clamp to
+``[0, 2**48]``.
+
+Rejection
+~~~~~~~~~
+
+A quad is tested when its draw has ``hiz_enable`` and the depth test enabled,
+does not declare shader depth, and a failed depth test leaves its stencil
+alone. The last condition holds when stencil is disabled, the format is D32F,
+the face's write mask is zero, or the face's ``fail_op`` and
+``depth_fail_op`` are both ``KEEP``. A tested quad is rejected as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - compare function
+     - rejected when
+   * - ``NEVER``
+     - always
+   * - ``LESS``, ``LEQUAL``
+     - ``zmin > high``
+   * - ``GREATER``, ``GEQUAL``
+     - ``zmax < low``
+   * - ``EQUAL``
+     - ``zmin > high`` or ``zmax < low``
+   * - ``NOTEQUAL``, ``ALWAYS``
+     - never
+
+A rejected quad leaves the rasterizer with its lane's valid bit clear and is
+counted in ``hiz_reject``. A beat keeps its place in the output stream when all
+its quads are rejected, so rejection never stalls the rasterizer. The decision
+is taken against the bound as it is when the beat is first offered, and kept
+while the beat waits for ready, so a tightening that arrives meanwhile cannot
+change an offered beat.
+
+Loosening
+~~~~~~~~~
+
+Every loosening is applied when the beat that carries it leaves the
+rasterizer, in rasterization order, whether or not the draw has
+``hiz_enable``. A quad that is not rejected and whose draw writes depth (depth
+test enabled, writes enabled, compare function other than ``NEVER`` and
+``EQUAL``) loosens its bound:
+
+* ``LESS``, ``LEQUAL``, ``NOTEQUAL`` and ``ALWAYS`` lower ``low`` to
+  ``zmin - 2**25`` (at least 0) where that is below it,
+* ``GREATER``, ``GEQUAL``, ``NOTEQUAL`` and ``ALWAYS`` raise ``high`` to
+  ``zmax + 2**25`` (at most ``2**48``) where that is above it,
+* a draw with shader depth uses 0 and ``2**48`` in place of the two ends, so
+  it removes the bound in the directions its compare function can move.
+
+Each such quad also increments the bound's 12-bit loosening count and leaves
+with ``hiz_loosen`` set. The bit is the same for all quads of a beat, because
+it follows from the draw's state alone. A quad counts whether or not it moves
+the bound, because a quad that writes inside the bound can still write outside
+a tightening that the depth unit computed before it landed.
+
+Tightening
+~~~~~~~~~~
+
+Each bank of the depth unit folds every word it writes into a candidate for the
+word's block: the smallest and largest depth of all 16 samples of the word,
+and a bit per quad of the block in the bank. The same fold counts the written
+quads whose ``hiz_loosen`` is set (an early quad at the early stage, also when
+it is culled there, and a late or demoted quad at retirement). Once every quad
+of the block in the bank has been written since the candidate started, the
+bank sends the candidate's bound to the rasterizer lane with the count, the
+buffer, the block and the buffer's tile parity, and starts a new candidate.
+Reload writes are folded too, with no count.
+
+The rasterizer applies a tightening only when its count equals the bound's
+loosening count and its parity equals the buffer's, and then narrows the bound
+to the intersection of both. Otherwise the tightening is dropped. Equal counts
+mean that every quad that could write the block had landed when the candidate
+was sent, so the candidate covers all that the block can hold. The rasterizer
+takes a tightening in the cycle it arrives, so the number of loosening quads of
+one bound accepted and not yet folded stays below the lane's tags plus the
+queues between the units, far below 4,096.
+
+Tile start and abort
+~~~~~~~~~~~~~~~~~~~~
+
+A tile start marker sets every bound of its buffer to the bound of the pass's
+depth clear value, or to ``[0, 2**48]`` for a reloaded tile, clears the counts
+and toggles the buffer's parity. The ordering unit sends the depth unit a clear
+for every tile start, reloaded or not. The depth unit sets the clear flags only
+for a tile that is not reloaded, and in both cases it restarts the candidates,
+clears the counts and toggles the parity of the buffer. A tightening computed
+for the buffer's previous tile therefore never applies to the new one.
+
+An abort sets every bound to ``[0, 2**48]``, clears every count, candidate and
+parity, and drops the tightenings in flight.
 
 Watchdog and abort
 ------------------
@@ -352,7 +459,10 @@ The architecture left the following open, and the models were run with them.
 * An undeclared keep mask or depth is ignored and logged, and a declared depth
   without ``depth_valid`` falls back to the interpolated depth.
 * Loosening quads are numbered per block, and a tightening applies only when
-  every numbered quad had been resolved when it was computed.
+  every numbered quad had been resolved when it was computed. The RTL numbers
+  every quad whose draw can write depth, also one that does not move the
+  bound, because such a quad can land outside a tightening computed before
+  it. The models were not changed to this rule and were not run again.
 * A return with a live tag and its current generation is taken, and the
   surplus return that follows is logged.
 * An abort reclaims every tag with its generation advanced and clears the

@@ -94,8 +94,8 @@ Register map
      - RO, read pops
      - 0
      - Info bits 39:32 of the oldest entry in bits 7:0
-   * - 0x100 to 0x13C
-     - ``EVENT_0`` to ``EVENT_15``
+   * - 0x100 to 0x140
+     - ``EVENT_0`` to ``EVENT_16``
      - RO
      - 0
      - Event counters (see Counters)
@@ -353,7 +353,8 @@ setup phase (four clocks for the access time).
      - quads removed by the early depth test
    * - 0x10C
      - ``quads_rasterized``
-     - quads emitted by the rasterizer
+     - quads emitted by the rasterizer, not counting those rejected by
+       hierarchical Z
    * - 0x110
      - ``tile_skipped``
      - tiles not written because their signature matched
@@ -390,6 +391,9 @@ setup phase (four clocks for the access time).
    * - 0x13C
      - ``partial_render``
      - partial renders
+   * - 0x140
+     - ``hiz_reject``
+     - quads rejected by hierarchical Z
 
 DRAM accounting
 ---------------

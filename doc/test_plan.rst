@@ -190,6 +190,39 @@ model that computes every binary32 step with softfloatpy.
      - The same strips with the generator's check that no sample is covered twice, which fails
        on a polygon that crosses itself after snapping (a known issue)
 
+Hierarchical Z unit tests
+-------------------------
+
+These tests run setup and the rasterizer alone (``tb_raster``), with the testbench in the
+depth unit's place. Expected rejections follow the rule of :doc:`quad_ordering` (section
+Hierarchical Z), and every quad that the rule rejects is also checked to fail the depth test
+of the exact conversion of :doc:`numerics` against the clear value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``raster_hiz_d24_*``, ``raster_hiz_d32f_*``
+     - Random triangles over a clear value of 0.5 in D24S8 and D32F. State slot ``k`` tests
+       with compare function ``k`` and writes nothing, and back faces have a stencil
+       ``depth_fail_op`` of ``INCR``. The emitted quads must be exactly those that the rule
+       keeps (back faces are never rejected in D24S8), ``hiz_reject`` must count the others,
+       and ``LESS``, ``GREATER`` and ``EQUAL`` must each reject at least one quad.
+   * - ``qord_hiz_tighten_*``
+     - The tightening case of :doc:`quad_ordering` (section Counterexamples) on one tile. Draw
+       1 (``LESS``, 0.5) and draw 2 (``ALWAYS``, 0.9) cover the tile, then a tightening to
+       0.5 numbered before draw 2 arrives. Every quad of draw 3 (``LESS``, 0.7) must be
+       emitted. A tightening to 0.7 numbered after draw 3 must then apply, so that every quad
+       of draw 4 (``LESS``, 0.8) is rejected and counted. ``make hiz-numbering`` runs the
+       large case on a copy of the rasterizer whose tightenings ignore the count (a
+       deliberate test bug) and passes only if draw 3 fails.
+
+The large build of ``qord_hiz_tighten`` runs D24S8 and the small build D32F. The depth unit's
+side of the numbering (folding, counts and parity) is exercised only by top-level scenes with
+hierarchical Z on.
+
 Planned tests
 -------------
 
@@ -201,9 +234,6 @@ These tests belong to features that are not built yet. Each is named by the case
 
    * - Test
      - Case
-   * - ``qord_hiz_tighten``
-     - A late tightening of a block's hierarchical Z bound, computed before a newer loosening, is
-       dropped, and a later visible draw is not rejected (:doc:`quad_ordering`)
    * - ``tb_signature_abort``
      - A pass aborted during write-out, followed by passes with and without ``write_all``, never
        skips a tile whose memory differs from its stored signature
