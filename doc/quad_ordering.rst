@@ -309,14 +309,17 @@ bank sends the candidate's bound to the rasterizer lane with the count, the
 buffer, the block and the buffer's tile parity, and starts a new candidate.
 Reload writes are folded too, with no count.
 
-The rasterizer applies a tightening only when its count equals the bound's
-loosening count and its parity equals the buffer's, and then narrows the bound
-to the intersection of both. Otherwise the tightening is dropped. Equal counts
+The rasterizer registers a tightening as it arrives and applies it in the
+next cycle, only when its count equals the bound's loosening count and its
+parity equals the buffer's, and then narrows the bound to the intersection of
+both. Otherwise the tightening is dropped. It is also dropped when a loosening
+of the same bound leaves in that cycle, which is safe because dropping a
+tightening only keeps the bound wider. Equal counts
 mean that every quad that could write the block had landed when the candidate
-was sent, so the candidate covers all that the block can hold. The rasterizer
-takes a tightening in the cycle it arrives, so the number of loosening quads of
-one bound accepted and not yet folded stays below the lane's tags plus the
-queues between the units, far below 4,096.
+was sent, so the candidate covers all that the block can hold. The number of
+loosening quads of one bound accepted and not yet folded stays below the lane's
+tags plus the queues between the units, far below the 4,096 that the 12-bit
+count can tell apart.
 
 Tile start and abort
 ~~~~~~~~~~~~~~~~~~~~

@@ -333,7 +333,8 @@ Each event counter is 32 bits wide, adds the count of its ``fsn_events_t`` field
 every clock and wraps. The counters can only be read, and ``COUNTER_CLEAR``
 resets them all at once. The inputs are registered and the read data is taken
 at the setup phase, so a read returns every event up to two clocks before its
-setup phase (four clocks for the access time).
+setup phase (three clocks for ``quads_rasterized`` and ``hiz_reject``, whose
+counts the rasterizer registers, and four clocks for the access time).
 
 .. list-table::
    :header-rows: 1

@@ -603,6 +603,8 @@ module fsn_rast
     logic fails;
     bound_t tight_entry;
     bound_t loose_entry;
+    logic tight_valid_q;
+    hiz_tighten_t tight_q;
 
     assign index = {
       stage_beat_q[Stages].tile.buffer,
@@ -626,20 +628,34 @@ module fsn_rast
 
     assign keep_now[l] = !(hiz_test && fails);
 
-    // Tightenings apply only when the depth unit had seen every loosening quad of the
-    // block. A loosening beat in the same cycle widens the tightened entry.
-    assign tight_index = {tighten_i[l].buffer, tighten_i[l].block};
-    assign tight_ok = tighten_valid_i[l] && !abort &&
-        (tighten_i[l].parity == parity_q[tighten_i[l].buffer]) &&
-        (tighten_i[l].count == bound_q[tight_index].count);
+    // Tightenings are registered on entry and apply only when the depth unit had seen
+    // every loosening quad of the block. One that meets a loosening of the same bound is
+    // dropped, which keeps the two updates apart at no risk.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tight_valid_q <= 1'b0;
+      end else begin
+        tight_valid_q <= tighten_valid_i[l] && !abort;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (tighten_valid_i[l]) begin
+        tight_q <= tighten_i[l];
+      end
+    end
+
+    assign tight_index = {tight_q.buffer, tight_q.block};
     assign loose_fire = out_fire && !out_marker && lane_covered[l] && keep[l] && hiz_loosen;
+    assign tight_ok = tight_valid_q && !abort && (tight_q.parity == parity_q[tight_q.buffer]) &&
+        (tight_q.count == bound_q[tight_index].count) && !(loose_fire && (tight_index == index));
 
     always_comb begin
       tight_entry = bound_q[tight_index];
-      if (tighten_i[l].low > tight_entry.low) tight_entry.low = tighten_i[l].low;
-      if (tighten_i[l].high < tight_entry.high) tight_entry.high = tighten_i[l].high;
+      if (tight_q.low > tight_entry.low) tight_entry.low = tight_q.low;
+      if (tight_q.high < tight_entry.high) tight_entry.high = tight_q.high;
 
-      loose_entry = (tight_ok && (tight_index == index)) ? tight_entry : bound_q[index];
+      loose_entry = bound_q[index];
       if (may_lower && (lane_low[l] < loose_entry.low)) loose_entry.low = lane_low[l];
       if (may_raise && (lane_high[l] > loose_entry.high)) loose_entry.high = lane_high[l];
       loose_entry.count = loose_entry.count + 1'b1;
@@ -699,11 +715,16 @@ module fsn_rast
     end
   end
 
-  always_comb begin
-    events_o = '0;
-    if (beat_valid_o && beat_ready_i && !out_marker) begin
-      events_o.quads_rasterized = quad_count;
-      events_o.hiz_reject = reject_count;
+  // counts leave a cycle late, off the path through the bound test
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= '0;
+      if (beat_valid_o && beat_ready_i && !out_marker) begin
+        events_o.quads_rasterized <= quad_count;
+        events_o.hiz_reject <= reject_count;
+      end
     end
   end
 

@@ -744,6 +744,8 @@ module tb_raster;
       held++;
       if (held > Watchdog) $fatal(1, "watchdog: rasterizer not idle");
     end while (!(setup_status.idle && rast_status.idle && !beat_valid));
+    // event counts leave the rasterizer a cycle after their beat
+    repeat (2) @(posedge clk);
   endtask
 
   // one tightening per lane and block, with the given counts and stored value

@@ -83,7 +83,7 @@ qord_hiz_tighten_small_ARGS := +name=qord_hiz_tighten_small +case=tighten +hiz=d
 .PHONY: hiz-numbering
 hiz-numbering:
 	@dir=$(abspath $(BUILD))/hiz_numbering; rm -rf $$dir; mkdir -p $$dir; \
-	sed 's/(tighten_i\[l\]\.count == bound_q\[l\]\[tight_index\]\.count)/1'\''b1/' \
+	sed 's/(tight_q\.count == bound_q\[tight_index\]\.count)/1'\''b1/' \
 	  rtl/rast/fsn_rast.sv > $$dir/fsn_rast.sv; \
 	if cmp -s rtl/rast/fsn_rast.sv $$dir/fsn_rast.sv; then \
 	  echo "FAIL hiz-numbering (the copy is unchanged)"; exit 1; \
