@@ -314,12 +314,13 @@ next cycle, only when its count equals the bound's loosening count and its
 parity equals the buffer's, and then narrows the bound to the intersection of
 both. Otherwise the tightening is dropped. It is also dropped when a loosening
 of the same bound leaves in that cycle, which is safe because dropping a
-tightening only keeps the bound wider. Equal counts
-mean that every quad that could write the block had landed when the candidate
-was sent, so the candidate covers all that the block can hold. The number of
-loosening quads of one bound accepted and not yet folded stays below the lane's
-tags plus the queues between the units, far below the 4,096 that the 12-bit
-count can tell apart.
+tightening only keeps the bound wider.
+
+Equal counts mean that every quad that could write the block had landed when
+the candidate was sent, so the candidate covers all that the block can hold.
+The number of loosening quads of one bound accepted and not yet folded stays
+below the lane's tags plus the queues between the units, far below the 4,096
+that the 12-bit count can tell apart.
 
 Tile start and abort
 ~~~~~~~~~~~~~~~~~~~~
