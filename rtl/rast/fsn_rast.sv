@@ -42,8 +42,6 @@ module fsn_rast
   localparam int unsigned RectW = PIXEL_W + 3;
   localparam int unsigned Stages = 6;
   localparam int unsigned BlockSideW = TileW - 3;
-  localparam int unsigned BlockIdxW = 2 * BlockSideW;
-  localparam int unsigned Entries = 2 << BlockIdxW;
   localparam zfix_t DepthTop = zfix_t'(1) << 48;
   localparam zfix_t DepthMargin = zfix_t'(1) << 25;
 
@@ -492,14 +490,6 @@ module fsn_rast
   end
 
   // hierarchical Z, one bound per lane, tile buffer and 8x8 block
-  typedef struct packed {
-    zfix_t low;
-    zfix_t high;
-    logic [HIZ_COUNT_W-1:0] count;
-  } bound_t;
-
-  localparam bound_t Unbounded = '{low: '0, high: DepthTop, count: '0};
-
   logic [1:0] parity_q;
   zfix_t clear_low;
   zfix_t clear_high;
@@ -593,99 +583,42 @@ module fsn_rast
   assign keep = held_q ? keep_q : keep_now;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_bound
-    bound_t [Entries-1:0] bound_q;
-    logic [BlockIdxW:0] index;
-    logic [BlockIdxW:0] tight_index;
-    logic tight_ok;
     logic loose_fire;
-    logic over;
-    logic under;
-    logic fails;
-    bound_t tight_entry;
-    bound_t loose_entry;
-    logic tight_valid_q;
-    hiz_tighten_t tight_q;
 
-    assign index = {
-      stage_beat_q[Stages].tile.buffer,
-      lane_quad[l].quad_y[QuadW-1-:BlockSideW],
-      lane_quad[l].quad_x[QuadW-1-:BlockSideW]
-    };
-
-    // test against the bound as it is when the beat is first offered
-    assign over = lane_depth_low[l] > bound_q[index].high;
-    assign under = lane_depth_high[l] < bound_q[index].low;
-
-    always_comb begin
-      unique case (out_state.depth.func)
-        CMP_NEVER: fails = 1'b1;
-        CMP_LESS, CMP_LEQUAL: fails = over;
-        CMP_GREATER, CMP_GEQUAL: fails = under;
-        CMP_EQUAL: fails = over || under;
-        default: fails = 1'b0;
-      endcase
-    end
-
-    assign keep_now[l] = !(hiz_test && fails);
-
-    // Tightenings are registered on entry and apply only when the depth unit had seen
-    // every loosening quad of the block. One that meets a loosening of the same bound is
-    // dropped, which keeps the two updates apart at no risk.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tight_valid_q <= 1'b0;
-      end else begin
-        tight_valid_q <= tighten_valid_i[l] && !abort;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (tighten_valid_i[l]) begin
-        tight_q <= tighten_i[l];
-      end
-    end
-
-    assign tight_index = {tight_q.buffer, tight_q.block};
     assign loose_fire = out_fire && !out_marker && lane_covered[l] && keep[l] && hiz_loosen;
-    assign tight_ok = tight_valid_q && !abort && (tight_q.parity == parity_q[tight_q.buffer]) &&
-        (tight_q.count == bound_q[tight_index].count) && !(loose_fire && (tight_index == index));
 
-    always_comb begin
-      tight_entry = bound_q[tight_index];
-      if (tight_q.low > tight_entry.low) tight_entry.low = tight_q.low;
-      if (tight_q.high < tight_entry.high) tight_entry.high = tight_q.high;
-
-      loose_entry = bound_q[index];
-      if (may_lower && (lane_low[l] < loose_entry.low)) loose_entry.low = lane_low[l];
-      if (may_raise && (lane_high[l] > loose_entry.high)) loose_entry.high = lane_high[l];
-      loose_entry.count = loose_entry.count + 1'b1;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        for (int e = 0; e < Entries; e++) begin
-          bound_q[e] <= Unbounded;
-        end
-      end else if (abort) begin
-        for (int e = 0; e < Entries; e++) begin
-          bound_q[e] <= Unbounded;
-        end
-      end else if (out_start) begin
-        for (int e = 0; e < Entries / 2; e++) begin
-          bound_q[{
-            stage_beat_q[Stages].tile.buffer, BlockIdxW'(e)
-          }] <= stage_beat_q[Stages].tile.reload ? Unbounded :
-          '{low: clear_low_q, high: clear_high_q, count: '0};
-        end
-      end else begin
-        if (tight_ok) begin
-          bound_q[tight_index] <= tight_entry;
-        end
-        if (loose_fire) begin
-          bound_q[index] <= loose_entry;
-        end
-      end
-    end
+    fsn_rast_hiz #(
+        .CFG(CFG),
+        .hiz_tighten_t(hiz_tighten_t)
+    ) u_hiz (
+        .clk_i,
+        .rst_ni,
+        .abort_i(abort),
+        .started_i(started_q),
+        .index_i({
+          stage_beat_q[Stages].tile.buffer,
+          lane_quad[l].quad_y[QuadW-1-:BlockSideW],
+          lane_quad[l].quad_x[QuadW-1-:BlockSideW]
+        }),
+        .depth_low_i(lane_depth_low[l]),
+        .depth_high_i(lane_depth_high[l]),
+        .write_low_i(lane_low[l]),
+        .write_high_i(lane_high[l]),
+        .func_i(out_state.depth.func),
+        .test_i(hiz_test),
+        .may_lower_i(may_lower),
+        .may_raise_i(may_raise),
+        .loosen_i(loose_fire),
+        .keep_o(keep_now[l]),
+        .start_i(out_start),
+        .start_buffer_i(stage_beat_q[Stages].tile.buffer),
+        .start_reload_i(stage_beat_q[Stages].tile.reload),
+        .clear_low_i(clear_low_q),
+        .clear_high_i(clear_high_q),
+        .parity_i(parity_q),
+        .tighten_valid_i(tighten_valid_i[l]),
+        .tighten_i(tighten_i[l])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -754,12 +687,7 @@ module fsn_rast
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !setup_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_mask_q != '0);
 
-  // A conservative bound holds every stored value, so low can pass high by one step at most.
   for (genvar l = 0; l < Lanes; l++) begin : g_hiz_check
-    for (genvar e = 0; e < Entries; e++) begin : g_entry
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       g_bound[l].bound_q[e].low <= g_bound[l].bound_q[e].high + 1'b1);
-    end
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      beat_valid_o && lane_covered[l] && !keep[l] |-> hiz_test && !out_marker);
   end

@@ -84,12 +84,12 @@ qord_hiz_tighten_small_ARGS := +name=qord_hiz_tighten_small +case=tighten +hiz=d
 hiz-numbering:
 	@dir=$(abspath $(BUILD))/hiz_numbering; rm -rf $$dir; mkdir -p $$dir; \
 	sed 's/(tight_q\.count == bound_q\[tight_index\]\.count)/1'\''b1/' \
-	  rtl/rast/fsn_rast.sv > $$dir/fsn_rast.sv; \
-	if cmp -s rtl/rast/fsn_rast.sv $$dir/fsn_rast.sv; then \
+	  rtl/rast/fsn_rast_hiz.sv > $$dir/fsn_rast_hiz.sv; \
+	if cmp -s rtl/rast/fsn_rast_hiz.sv $$dir/fsn_rast_hiz.sv; then \
 	  echo "FAIL hiz-numbering (the copy is unchanged)"; exit 1; \
 	fi; \
 	awk -v root=$(ROOT) -v list=dv/unit/raster/raster_large.f "$$FLATTEN_AWK" | \
-	  sed "s#^.*rtl/rast/fsn_rast.sv\$$#$$dir/fsn_rast.sv#" > $$dir/files.f; \
+	  sed "s#^.*rtl/rast/fsn_rast_hiz.sv\$$#$$dir/fsn_rast_hiz.sv#" > $$dir/files.f; \
 	(cd $$dir && $(call sim_cmd,files.f,tb_raster,1,+name=hiz_numbering +case=tighten +hiz=d24)) \
 	  > $$dir/run.log 2>&1; \
 	if grep -q 'ERROR draw 3:' $$dir/run.log; then \
