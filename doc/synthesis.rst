@@ -221,8 +221,15 @@ Two changes followed these runs, and the whole builds have not been synthesized 
   (slack 4) to 163,821 cells and 36,828 registers (slack 5).
 * The two worst paths were shortened in the RTL (below). ``make synth-fsn_tsched`` still misses
   by 195 ps, on paths that start at its input ports with their 660 ps budget, and
-  ``make synth-fsn_rast`` misses by 14 ps in the large build (a three-input 68-bit add of the
-  lane) and meets the clock with 56 ps in the small one.
+  ``make synth-fsn_rast`` missed by 14 ps in the large build (a three-input 68-bit add of the
+  lane) and met the clock with 56 ps in the small one.
+* Hierarchical Z was added to the rasterizer and the depth unit. ``make synth-unit
+  UNIT=fsn_rast`` (large build) then met the clock with 7 ps, at 331,333 cells, 57,472
+  registers and an area of 47,497. Its worst paths are the beat output and the same lane add
+  (9 ps). A first run, with tightenings taken from the port straight into the bound update and
+  the event counts left combinational, missed by 548 ps on the tightening path (ideal clocks)
+  and by 107 ps on the event port, so both are now registered. The small build and the depth
+  unit were not synthesized again.
 
 Timing changes in the RTL
 -------------------------
@@ -269,7 +276,8 @@ Units that miss the clock
 Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
 list reader path that has since been shortened. The whole builds must be synthesized again to
 confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` misses by 195 ps
-from its input ports and ``fsn_rast`` by 14 ps in the large build.
+from its input ports. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the
+spread of the estimate, since its lane add missed by 14 ps in the run before.
 
 Timing exceptions
 -----------------
