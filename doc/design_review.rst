@@ -253,8 +253,8 @@ Six further cases are fixed in this specification.
      - high
      - The hierarchical Z update rule of :doc:`quad_ordering`.
      - ``qord_hiz_tighten_large`` and ``qord_hiz_tighten_small`` (rasterizer
-       with the testbench as depth unit), which fail on a copy without the
-       numbering (``make hiz-numbering``).
+       with the testbench as depth unit). The large case fails on a copy
+       without the numbering (``make hiz-numbering``).
    * - 2
      - A pass is aborted during its final render after some tiles and their
        signatures were written. In the next frame a tile whose new signature
