@@ -94,8 +94,8 @@ Register map
      - RO, read pops
      - 0
      - Info bits 39:32 of the oldest entry in bits 7:0
-   * - 0x100 to 0x13C
-     - ``EVENT_0`` to ``EVENT_15``
+   * - 0x100 to 0x140
+     - ``EVENT_0`` to ``EVENT_16``
      - RO
      - 0
      - Event counters (see Counters)
@@ -333,7 +333,8 @@ Each event counter is 32 bits wide, adds the count of its ``fsn_events_t`` field
 every clock and wraps. The counters can only be read, and ``COUNTER_CLEAR``
 resets them all at once. The inputs are registered and the read data is taken
 at the setup phase, so a read returns every event up to two clocks before its
-setup phase (four clocks for the access time).
+setup phase (three clocks for ``quads_rasterized`` and ``hiz_reject``, whose
+counts the rasterizer registers, and four clocks for the access time).
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +354,8 @@ setup phase (four clocks for the access time).
      - quads removed by the early depth test
    * - 0x10C
      - ``quads_rasterized``
-     - quads emitted by the rasterizer
+     - quads emitted by the rasterizer, not counting those rejected by
+       hierarchical Z
    * - 0x110
      - ``tile_skipped``
      - render targets of a tile left unwritten because their signature matched,
@@ -391,6 +393,9 @@ setup phase (four clocks for the access time).
    * - 0x13C
      - ``partial_render``
      - partial renders
+   * - 0x140
+     - ``hiz_reject``
+     - quads rejected by hierarchical Z
 
 DRAM accounting
 ---------------
