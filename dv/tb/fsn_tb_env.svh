@@ -534,6 +534,8 @@ class fsn_tb_env;
   // every dispatch is a quad of the model, once, with its coverage and barycentrics
   task check_dispatches();
     bit aborted_draws[int];
+    // keys of an earlier stream would name another dispatch at the same index
+    dispatch_keys.delete();
     foreach (model.passes[p])
       if (model.passes[p].aborted)
         foreach (model.passes[p].draws[d]) aborted_draws[model.passes[p].draws[d].draw_id] = 1;

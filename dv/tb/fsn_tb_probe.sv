@@ -105,3 +105,22 @@ module fsn_tb_zs_probe
   end
 
 endmodule
+
+module fsn_tb_abort_probe
+  import fsn_tb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i
+);
+
+  longint unsigned cycle = 0;
+  logic abort_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    cycle   <= cycle + 1;
+    abort_q <= rst_ni === 1'b1 && abort_i === 1'b1;
+    if (rst_ni === 1'b1 && abort_i === 1'b1 && !abort_q) fsn_tb_updates::aborts.push_back(cycle);
+  end
+
+endmodule

@@ -44,11 +44,13 @@ typedef tb_sample_update_t tb_update_list_t[$];
 
 // Per-sample update sequences of the design, compared with the model's log.
 // Retirements are tied to their dispatch by position and returned colors,
-// depth results by tag, and both to a tile by the next tile end on their buffer.
+// depth results by tag, and both to a tile by the next tile end on their buffer
+// with no abort in between.
 class fsn_tb_updates;
   static tb_retire_event_t retires[$];
   static tb_tile_event_t tiles[$];
   static tb_zs_event_t depth_events[$];
+  static longint unsigned aborts[$];
 
   fsn_ref_model model;
   fsn_tb_shader shader;
@@ -81,6 +83,7 @@ class fsn_tb_updates;
     retires.delete();
     tiles.delete();
     depth_events.delete();
+    aborts.delete();
   endfunction
 
   local function void problem(string what);
@@ -109,9 +112,18 @@ class fsn_tb_updates;
     end
   endfunction
 
-  // the tile end on the buffer at or after the cycle
+  // an abort starts after the first cycle and before the second
+  local function bit abort_between(longint unsigned first, longint unsigned second);
+    foreach (aborts[i]) if (aborts[i] > first && aborts[i] < second) return 1;
+    return 0;
+  endfunction
+
+  // The tile end on the buffer at or after the cycle. An abort drops the tiles
+  // in flight, so an update before it never belongs to a tile that ends after it.
   local function int tile_of(bit buffer, longint unsigned cycle);
-    foreach (tiles[i]) if (tiles[i].buffer == buffer && tiles[i].cycle >= cycle) return i;
+    foreach (tiles[i])
+    if (tiles[i].buffer == buffer && tiles[i].cycle >= cycle)
+      return abort_between(cycle, tiles[i].cycle) ? -1 : i;
     return -1;
   endfunction
 
@@ -205,8 +217,8 @@ class fsn_tb_updates;
 
   // A tile whose quads all failed the early test has no retirement to name its
   // pass. Passes render one after another and a pass ends with the last tile of
-  // its final render, so such a tile takes the pass of a placed tile on its side
-  // of that boundary.
+  // its final render or with an abort, so such a tile takes the pass of a placed
+  // tile on its side of that boundary.
   local function void fill_tile_passes();
     int known[$];
     foreach (tile_pass[i]) if (tile_pass[i] >= 0) known.push_back(i);
@@ -222,6 +234,8 @@ class fsn_tb_updates;
       if (tiles[t].last && !tiles[t].partial) boundary_before = 1;
       for (int t = i; later >= 0 && t < later; t++)
       if (tiles[t].last && !tiles[t].partial) boundary_after = 1;
+      if (earlier >= 0 && abort_between(tiles[earlier].cycle, tiles[i].cycle)) boundary_before = 1;
+      if (later >= 0 && abort_between(tiles[i].cycle, tiles[later].cycle)) boundary_after = 1;
       if (earlier >= 0 && !boundary_before && !(tiles[earlier].last && !tiles[earlier].partial))
         tile_pass[i] = tile_pass[earlier];
       else if (later >= 0 && !boundary_after) tile_pass[i] = tile_pass[later];

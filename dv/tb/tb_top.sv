@@ -50,6 +50,11 @@ module tb_top;
       .zs_req_t(zs_req_t),
       .zs_rsp_t(zs_rsp_t)
   ) update_probe (.*);
+  bind fsn_top fsn_tb_abort_probe abort_probe (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .abort_i(ctrl.abort)
+  );
 
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
