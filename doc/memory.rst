@@ -162,6 +162,13 @@ flag for its quad. Because a reload writes every word of every enabled surface,
 a tile whose ``RITEM_TILE_START`` carries ``reload`` needs no clear flag, and the
 ordering unit sends no depth clear for it.
 
+An abort drops the tiles in flight, and a buffer whose tile is never written
+out is never released. While ``ctrl.abort`` is asserted, the color back end
+therefore marks every quad of both buffers as cleared, which also undoes the
+words that a load cut short by the abort has written. The next pass then finds
+both buffers as a release would leave them. The depth unit needs no such step,
+because every tile that is not reloaded starts with a depth clear.
+
 .. list-table:: Reload channel of ``fsn_wout``
    :header-rows: 1
 

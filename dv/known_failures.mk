@@ -5,8 +5,6 @@ KNOWN_FAILURES := tb_signature_large tb_signature_small
 KNOWN_FAILURES += tb_partial_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
 KNOWN_FAILURES += tb_partial_span_large
-# an AXI DECERR on a reload read of a partial render leaves the abort draining with nothing outstanding
-KNOWN_FAILURES += tb_partial_error_large tb_partial_error_small
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear

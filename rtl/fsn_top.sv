@@ -477,6 +477,7 @@ module fsn_top
       .tile_done_ready_o(tile_done_ready),
       .rstate_i(rstate),
       .pass_i(pass),
+      .abort_i(ctrl.abort),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
       .cbuf_req_valid_i(cbuf_req_valid),

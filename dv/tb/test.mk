@@ -34,6 +34,10 @@ tb_partial_small_TIMEOUT := 600
 tb_partial_large_TIMEOUT := 900
 tb_partial_midway_large_TIMEOUT := 600
 
+# errors on a spill write and a reload read, each about a minute a seed
+tb_partial_error_large_SEEDS := 1 2
+tb_partial_error_small_SEEDS := 1 2
+
 # the rejected pass has no work, so a hang is caught after 30,000 cycles
 tb_pool_large_ARGS += +WATCHDOG=30000
 tb_pool_small_ARGS += +WATCHDOG=30000

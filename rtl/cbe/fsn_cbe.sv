@@ -17,6 +17,7 @@ module fsn_cbe
     output logic tile_done_ready_o,
     input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_pass_t pass_i,
+    input logic abort_i,
     input logic buffer_free_valid_i,
     input logic buffer_free_i,
     input logic cbuf_req_valid_i,
@@ -228,6 +229,10 @@ module fsn_cbe
       if (read_accept && cbuf_req_i.write) begin
         cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]] <= 1'b0;
       end
+
+      // An abort drops tiles that write-out never frees, so both buffers are
+      // marked clear until it ends, including words that a cut reload writes.
+      if (abort_i) cleared_q <= '1;
     end
   end
 
