@@ -1,8 +1,6 @@
 # each name here has a line in the README's known issues
 # tile signatures, their compare and clear elision are not built
 KNOWN_FAILURES := tb_signature_large tb_signature_small
-# passed on seed 1 in about 5.5 minutes once the monitors were cleared per stream, and stays listed until a second seed passes
-KNOWN_FAILURES += tb_partial_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
 KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload

@@ -50,6 +50,15 @@ tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_large_TIMEOUT := 900
 tb_random_small_TIMEOUT := 900
 
+# The large build's partial scene on a second seed took about 7.5 minutes on a loaded machine, so
+# CI runs seed 1 and the regression runs seed 2.
+LONG_TESTS += tb_partial_seed2_large
+tb_partial_seed2_large_F := dv/tb/tb_large.f
+tb_partial_seed2_large_TOP := tb_top
+tb_partial_seed2_large_ARGS := +TEST=partial +NAME=tb_partial_seed2_large
+tb_partial_seed2_large_SEEDS := 2
+tb_partial_seed2_large_TIMEOUT := 900
+
 # A triangle over more tiles than a 3-chunk pool holds. The small build takes
 # about 4 minutes on a loaded machine, the large build's spills take longer than
 # CI allows, so it runs in the regression and partial_midway stands in for it.
