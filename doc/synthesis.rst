@@ -213,16 +213,19 @@ were these. All but the write-out store were the flop rings of ``fsn_fifo``.
      - ``fsn_qord``
      - quad context of each lane (``u_context``)
 
-Two changes followed these runs, and the whole builds have not been synthesized again since:
+Three changes followed these runs, and the whole builds have not been synthesized again since:
 
 * ``fsn_fifo`` now keeps a ring of more than 4,096 bits in ``fsn_ram_1r1w``, which maps it to
   the PDK's register-file macros, so eight of the ten groups above left the flops. For
   ``fsn_bary`` alone, ``make synth-fsn_bary`` went from 445,898 cells and 117,756 registers
   (slack 4) to 163,821 cells and 36,828 registers (slack 5).
-* The two worst paths were shortened in the RTL (below). ``make synth-fsn_tsched`` still misses
-  by 195 ps, on paths that start at its input ports with their 660 ps budget, and
-  ``make synth-fsn_rast`` misses by 14 ps in the large build (a three-input 68-bit add of the
-  lane) and meets the clock with 56 ps in the small one.
+* The two worst paths were shortened in the RTL (below). ``make synth-fsn_rast`` then missed by
+  14 ps in the large build (a three-input 68-bit add of the lane) and met the clock with 56 ps
+  in the small one.
+* The list reader's paths from its input ports, which missed by 174 ps alone, were shortened
+  (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 3 ps to spare by the
+  layout estimate, on the add of the pool base to a segment pointer. Its slack with an ideal
+  clock is -105 ps, which does not decide a run.
 
 Timing changes in the RTL
 -------------------------
@@ -258,6 +261,13 @@ change.
        12 compare-and-select steps, 123 ps late in the large build
      - ``fsn_tsched_span`` compares every pair at once and selects directly. The cycle timing
        is unchanged.
+   * - ``fsn_tsched``
+     - ``pass_i`` and ``ctrl_i`` through the header address product, the pool address adds and
+       the pointer compares to ``rd_req_o`` and the block queue, 174 ps late alone
+     - The pass and pool figures are registered at the unit's inputs, as they hold still
+       through a render. The walk registers its header request, so a header read leaves a
+       cycle later. Segment and state record addresses are added a cycle before their reads,
+       and a segment shifts down one entry at a time instead of being read through a mux.
    * - ``fsn_rast``
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
        stage, 211 ps late in the small build
@@ -268,8 +278,8 @@ Units that miss the clock
 
 Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
 list reader path that has since been shortened. The whole builds must be synthesized again to
-confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` misses by 195 ps
-from its input ports and ``fsn_rast`` by 14 ps in the large build.
+confirm it. Of the units synthesized alone after the changes, ``fsn_rast`` misses by 14 ps in the
+large build, and ``fsn_tsched`` meets the clock with 3 ps to spare.
 
 Timing exceptions
 -----------------

@@ -35,13 +35,11 @@ module fsn_tsched
   localparam int unsigned Slots = STATE_SETS;
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned Reads = CFG.list_reads;
-  localparam int unsigned TagDepth = Reads;
   localparam int unsigned BlockBeats = 128;
   localparam int unsigned VertexBeats = 256;
   localparam int unsigned VertexMax = 96;
   localparam int unsigned VertexWidth = 7;
   localparam int unsigned RecordWidth = 224;
-  localparam int unsigned SpanIndices = 12;
 
   typedef enum logic [4:0] {
     LIST_IDLE,
@@ -81,15 +79,6 @@ module fsn_tsched
   logic walk_busy;
   logic fetch_busy;
 
-  // reads in flight and where their data goes
-  typedef enum logic [2:0] {
-    TAG_HEADER,
-    TAG_SEGMENT,
-    TAG_BLOCK,
-    TAG_VERTEX,
-    TAG_STATE
-  } tag_e;
-
   localparam logic [1:0] RecTile = 2'd0;
   localparam logic [1:0] RecEntry = 2'd1;
   localparam logic [1:0] RecEnd = 2'd2;
@@ -113,36 +102,40 @@ module fsn_tsched
   fsn_mem_rdata_t block_beat;
   logic block_pop;
   logic vertex_beat_valid;
-  // vertex data is cut by its span, and a read error aborts the pass through the AXI unit
-  // verilator lint_off UNUSEDSIGNAL
   fsn_mem_rdata_t vertex_beat;
-  // verilator lint_on UNUSEDSIGNAL
   logic vertex_pop;
+  logic vertex_done;
+  logic span_valid;
+  logic [VertexWidth-1:0] span_low;
+  logic [VertexWidth-1:0] span_high;
+  logic span_pop;
   logic state_req_valid;
   logic state_req_accept;
-  tag_e tag_kind;
+  addr_t state_addr_q;
+  logic port_busy;
+  logic rsp_header;
   logic rsp_segment;
   logic rsp_block;
   logic rsp_vertex;
   logic rsp_state;
-  logic [TILE_POS_W:0] tiles_x;
-  logic [TILE_POS_W:0] tiles_y;
+  logic [TILE_POS_W:0] tiles_x_q;
+  logic [TILE_POS_W:0] tiles_y_q;
+  addr_t header_base_q;
+  addr_t pool_base_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [EPOCH_W-1:0] first_epoch_q;
   logic [EPOCH_W-1:0] head_epoch;
   logic head_spilled;
-  logic load_any;
+  logic load_any_q;
   logic partial_q;
   logic reload_pending_q;
   logic render_done_q;
-
-  logic tag_valid;
-  logic [$clog2(TagDepth+1)-1:0] tag_count;
 
   // list state
   fsn_tile_t tile_q;
   // headers and block headers are kept whole, though not every field is read yet
   // verilator lint_off UNUSEDSIGNAL
   logic [127:0] header_q;
-  logic [1:0] beat_q;
   logic [31:0] block_q;
   logic [31:0] mask_q;
   logic [31:0] emit_mask_q;
@@ -153,68 +146,62 @@ module fsn_tsched
   logic [1:0] buffer_busy_q;
   logic next_buffer_q;
   logic [SlotWidth-1:0] slot_q;
-  logic [Slots-1:0] slot_valid_q;
-  logic [Slots-1:0][31:0] slot_pointer_q;
-  logic [Slots-1:0][EPOCH_W-1:0] slot_epoch_q;
-  logic [Slots-1:0][15:0] slot_tile_q;
   logic [15:0] tiles_started_q;
   logic [15:0] tiles_done_q;
   logic [SlotWidth-1:0] victim;
   logic victim_found;
   logic [SlotWidth-1:0] hit_slot;
   logic hit;
-  logic [383:0] record_q;
-  logic [6:0] vmin;
-  logic [6:0] vmax;
-  logic [6:0] vmin_q;
-  logic [6:0] vmax_q;
-  logic [6:0] beat_vmin;
-  logic [6:0] beat_vmax;
-  logic [11:0] span_first_q;
-  logic [11:0] span_last_q;
+  logic [VertexWidth-1:0] vmin_q;
+  logic [VertexWidth-1:0] vmax_q;
   logic [4:0] emit_index;
   logic [1:0] emit_vertex_q;
   logic [2:0][RecordWidth-1:0] emit_record_q;
   logic fault_q;
+  logic state_fault;
   fsn_err_code_e fault_code_q;
 
-  // vertex stream parse
-  logic [5:0] stride;
-  logic [11:0] span_first_byte;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [11:0] span_last_byte;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [7:0] span_last_beat;
-  logic [7:0] span_first_beat;
-  logic [4:0] skip_q;
-  logic [7:0] span_beats_q;
-  logic [7:0] span_beat_q;
-  logic [6:0] vertex_next_q;
-  logic [6:0] vertex_left_q;
-  logic [63:0][7:0] parse_q;
-  logic [6:0] parse_count_q;
-  logic vertex_write;
-  logic [VertexWidth-1:0] vertex_write_index;
-  logic [RecordWidth-1:0] vertex_write_record;
+  // vertex table
+  logic wide;
   logic vertex_read;
   logic [VertexWidth-1:0] vertex_read_index;
   logic [RecordWidth-1:0] vertex_read_record;
 
-  logic [31:0] pool_limit;
-  logic [31:0] chain_limit;
+  logic [31:0] pool_limit_q;
+  logic [31:0] chain_limit_q;
 
-  assign tiles_x = (TILE_POS_W + 1)'((pass_i.width + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
-  assign tiles_y = (TILE_POS_W + 1)'((pass_i.height + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
+  // The pass and pool figures hold still from the pass start to the end of its
+  // renders, so they are taken a cycle late to keep the input ports off the
+  // address adders and compares.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tiles_x_q <= '0;
+      tiles_y_q <= '0;
+      header_base_q <= '0;
+      load_any_q <= 1'b0;
+      pool_base_q <= '0;
+      pool_limit_q <= '0;
+      chain_limit_q <= '0;
+      epoch_q <= '0;
+      first_epoch_q <= '0;
+    end else begin
+      tiles_x_q <= (TILE_POS_W + 1)'((pass_i.width + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
+      tiles_y_q <= (TILE_POS_W + 1)'((pass_i.height + (PIXEL_W + 1)'(TILE - 1)) >> TILE_W);
+      header_base_q <= pass_i.header_base;
+      load_any_q <= |(pass_i.target_enable & {
+        pass_i.target[3].load, pass_i.target[2].load, pass_i.target[1].load, pass_i.target[0].load
+      });
+      pool_base_q <= ctrl_i.pool_base;
+      pool_limit_q <= 32'(ctrl_i.pool_chunks) << 8;
+      chain_limit_q <= 32'(ctrl_i.pool_chunks) << 6;
+      epoch_q <= ctrl_i.epoch;
+      first_epoch_q <= ctrl_i.first_epoch;
+    end
+  end
+
   // a spilled flag counts from the pass's first epoch up to the current one
-  assign head_epoch = rec_header[79:64];
-  assign head_spilled = rec_header[88] && (head_epoch >= ctrl_i.first_epoch) &&
-      (head_epoch <= ctrl_i.epoch);
-  assign load_any = |(pass_i.target_enable & {
-    pass_i.target[3].load, pass_i.target[2].load, pass_i.target[1].load, pass_i.target[0].load
-  });
-
-  assign pool_limit = 32'(ctrl_i.pool_chunks) << 8;
-  assign chain_limit = 32'(ctrl_i.pool_chunks) << 6;
+  assign head_epoch   = rec_header[79:64];
+  assign head_spilled = rec_header[88] && (head_epoch >= first_epoch_q) && (head_epoch <= epoch_q);
 
   fsn_tsched_walk #(
       .AHEAD(CFG.tiles_ahead)
@@ -223,9 +210,9 @@ module fsn_tsched
       .rst_ni,
       .start_i(ctrl_i.render_start),
       .stop_i(ctrl_i.abort),
-      .tiles_x_i(tiles_x),
-      .tiles_y_i(tiles_y),
-      .header_base_i(pass_i.header_base),
+      .tiles_x_i(tiles_x_q),
+      .tiles_y_i(tiles_y_q),
+      .header_base_i(header_base_q),
       .req_valid_o(walk_req_valid),
       .req_o(walk_req),
       .req_ready_i(walk_req_ready),
@@ -254,10 +241,10 @@ module fsn_tsched
       .start_i(ctrl_i.render_start),
       .stop_i(ctrl_i.abort || state_q == LIST_DRAIN),
       .partial_i(partial_q),
-      .epoch_i(ctrl_i.epoch),
-      .pool_base_i(ctrl_i.pool_base),
-      .pool_limit_i(pool_limit),
-      .chain_limit_i(chain_limit),
+      .epoch_i(epoch_q),
+      .pool_base_i(pool_base_q),
+      .pool_limit_i(pool_limit_q),
+      .chain_limit_i(chain_limit_q),
       .tile_valid_i(tile_valid),
       .tile_x_i(tile_x),
       .tile_y_i(tile_y),
@@ -274,6 +261,10 @@ module fsn_tsched
       .rsp_i(rd_data_i),
       .block_pop_i(block_pop),
       .vertex_pop_i(vertex_pop),
+      .span_valid_o(span_valid),
+      .span_low_o(span_low),
+      .span_high_o(span_high),
+      .span_ready_i(span_pop),
       .rec_valid_o(rec_valid),
       .rec_kind_o(rec_kind),
       .rec_tile_o(rec_tile),
@@ -285,84 +276,38 @@ module fsn_tsched
       .busy_o(fetch_busy)
   );
 
-  // one read port: state reads first, then header reads, then the fetch, and an offer is kept
-  typedef enum logic [1:0] {
-    OWNER_STATE,
-    OWNER_WALK,
-    OWNER_FETCH
-  } owner_e;
-
-  owner_e owner;
-  owner_e owner_q;
-  logic   owner_lock_q;
-  logic   tags_free;
-  tag_e   request_tag;
-
-  assign tags_free = tag_count < ($bits(tag_count))'(TagDepth);
+  // one read port for state records, headers and the fetch
   assign state_req_valid = (state_q == LIST_STATE_READ);
 
-  always_comb begin
-    if (owner_lock_q) owner = owner_q;
-    else if (state_req_valid) owner = OWNER_STATE;
-    else if (walk_req_valid) owner = OWNER_WALK;
-    else owner = OWNER_FETCH;
-    unique case (owner)
-      OWNER_STATE: begin
-        rd_req_valid_o = state_req_valid && tags_free;
-        rd_req_o = '{addr: ctrl_i.pool_base + (addr_t'(block_header_q[31:0]) << 4), len: 8'd3};
-        request_tag = TAG_STATE;
-      end
-      OWNER_WALK: begin
-        rd_req_valid_o = walk_req_valid && tags_free;
-        rd_req_o = walk_req;
-        request_tag = TAG_HEADER;
-      end
-      default: begin
-        rd_req_valid_o = fetch_req_valid && tags_free;
-        rd_req_o = fetch_req;
-        request_tag = (fetch_req_kind == 2'd2) ? TAG_VERTEX :
-            (fetch_req_kind == 2'd1) ? TAG_BLOCK : TAG_SEGMENT;
-      end
-    endcase
-  end
-
-  assign state_req_accept = (owner == OWNER_STATE) && rd_req_valid_o && rd_req_ready_i;
-  assign walk_req_ready   = (owner == OWNER_WALK) && rd_req_ready_i && tags_free;
-  assign fetch_req_ready  = (owner == OWNER_FETCH) && rd_req_ready_i && tags_free;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_lock_q <= 1'b0;
-      owner_q <= OWNER_STATE;
-    end else begin
-      owner_lock_q <= rd_req_valid_o && !rd_req_ready_i;
-      owner_q <= owner;
-    end
-  end
-
-  // responses come back in request order
-  fsn_fifo #(
-      .data_t(tag_e),
-      .DEPTH (TagDepth)
-  ) u_tag_fifo (
+  fsn_tsched_port #(
+      .READS(Reads)
+  ) u_port (
       .clk_i,
       .rst_ni,
-      .in_valid_i (rd_req_valid_o && rd_req_ready_i),
-      .in_ready_o (),
-      .in_data_i  (request_tag),
-      .out_valid_o(tag_valid),
-      .out_ready_i(rd_data_valid_i && rd_data_ready_o && rd_data_i.last),
-      .out_data_o (tag_kind),
-      .count_o    (tag_count),
-      .full_o     (),
-      .empty_o    ()
+      .state_req_valid_i(state_req_valid),
+      .state_req_addr_i(state_addr_q),
+      .state_req_accept_o(state_req_accept),
+      .walk_req_valid_i(walk_req_valid),
+      .walk_req_i(walk_req),
+      .walk_req_ready_o(walk_req_ready),
+      .fetch_req_valid_i(fetch_req_valid),
+      .fetch_req_i(fetch_req),
+      .fetch_req_kind_i(fetch_req_kind),
+      .fetch_req_ready_o(fetch_req_ready),
+      .rd_req_valid_o,
+      .rd_req_o,
+      .rd_req_ready_i,
+      .rd_data_valid_i,
+      .rd_data_last_i(rd_data_i.last),
+      .rsp_header_o(rsp_header),
+      .rsp_segment_o(rsp_segment),
+      .rsp_block_o(rsp_block),
+      .rsp_vertex_o(rsp_vertex),
+      .rsp_state_o(rsp_state),
+      .busy_o(port_busy)
   );
 
-  assign walk_rsp_valid = rd_data_valid_i && tag_valid && tag_kind == TAG_HEADER;
-  assign rsp_segment = rd_data_valid_i && tag_valid && tag_kind == TAG_SEGMENT;
-  assign rsp_block = rd_data_valid_i && tag_valid && tag_kind == TAG_BLOCK;
-  assign rsp_vertex = rd_data_valid_i && tag_valid && tag_kind == TAG_VERTEX;
-  assign rsp_state = rd_data_valid_i && tag_valid && tag_kind == TAG_STATE;
+  assign walk_rsp_valid  = rsp_header;
   assign rd_data_ready_o = 1'b1;
 
   // block and vertex data wait in their own buffers, whose room the fetch reserves
@@ -393,97 +338,61 @@ module fsn_tsched
   );
 
   assign block_pop = block_beat_valid && (state_q == LIST_BLOCK_DATA || state_q == LIST_DRAIN);
-  assign vertex_pop = vertex_beat_valid &&
-      ((state_q == LIST_VERTEX_DATA && span_beat_q != span_beats_q) || state_q == LIST_DRAIN);
+  assign span_pop = block_pop && block_beat.last;
 
-  // state cache: a slot is reused once every tile that used it has left, or the pipeline is empty
-  always_comb begin
-    hit = 1'b0;
-    hit_slot = '0;
-    victim_found = 1'b0;
-    victim = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (slot_valid_q[s] && slot_pointer_q[s] == block_header_q[31:0] && slot_epoch_q[s] == ctrl_i.epoch) begin
-        hit = 1'b1;
-        hit_slot = SlotWidth'(s);
-      end
-      if (!slot_valid_q[s] || (16'(tiles_done_q - slot_tile_q[s]) < 16'h8000)) begin
-        victim_found = 1'b1;
-        victim = SlotWidth'(s);
-      end
-    end
-  end
+  // a block header that does not fit the pool or its own counts
+  assign state_fault = block_header_q[31:0] >= pool_limit_q || block_header_q[39:32] > 8'd32 ||
+      8'(highest(
+      mask_q
+  )) >= block_header_q[39:32] || block_header_q[47:40] > 8'(VertexMax) ||
+      8'(vmax_q) >= block_header_q[47:40];
 
-  logic [$bits(fsn_render_state_t)-1:0] record_bits;
+  // render-side state cache
+  fsn_tsched_slots u_slots (
+      .clk_i,
+      .rst_ni,
+      .pointer_i(block_header_q[31:0]),
+      .epoch_i(epoch_q),
+      .tiles_started_i(tiles_started_q),
+      .tiles_done_i(tiles_done_q),
+      .slot_i(slot_q),
+      .hit_o(hit),
+      .hit_slot_o(hit_slot),
+      .victim_found_o(victim_found),
+      .victim_o(victim),
+      .use_i(state_q == LIST_STATE && !state_fault && hit),
+      .evict_i(state_q == LIST_STATE && !state_fault && !hit && victim_found),
+      .read_start_i(state_req_accept),
+      .beat_valid_i(state_q == LIST_STATE_DATA && rsp_state),
+      .beat_i(rd_data_i),
+      .flush_i((state_q == LIST_STATE_DRAIN && drained_i && !item_valid_o) || ctrl_i.pool_release),
+      .rstate_o
+  );
 
-  assign record_bits = $bits(fsn_render_state_t)'({rd_data_i.data, record_q});
+  // vertex table, filled from the span of the block's masked triangles
+  assign wide = block_header_q[48];
 
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    fsn_render_state_t slot_state_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_state_q <= '0;
-      end else if (state_q == LIST_STATE_DATA && rsp_state && rd_data_i.last
-                   && slot_q == SlotWidth'(s)) begin
-        slot_state_q <= record_bits[$bits(fsn_render_state_t)-1:0];
-      end
-    end
-
-    assign rstate_o[s] = slot_state_q;
-  end
-
-  // vertex table
-  fsn_ram_1r1w #(
-      .WIDTH(RecordWidth),
+  fsn_tsched_vertex #(
+      .RECORD_WIDTH(RecordWidth),
       .DEPTH(VertexMax + 32)
-  ) u_vertices (
+  ) u_vertex (
       .clk_i,
       .rst_ni,
-      .we_i(vertex_write),
-      .waddr_i(vertex_write_index),
-      .wdata_i(vertex_write_record),
-      .wmask_i(1'b1),
-      .re_i(vertex_read),
-      .raddr_i(vertex_read_index),
-      .rdata_o(vertex_read_record)
+      .prepare_i(state_q == LIST_STATE),
+      .start_i(state_q == LIST_VERTEX),
+      .active_i(state_q == LIST_VERTEX_DATA),
+      .drain_i(state_q == LIST_DRAIN),
+      .wide_i(wide),
+      .low_i(vmin_q),
+      .high_i(vmax_q),
+      .beat_valid_i(vertex_beat_valid),
+      .beat_i(vertex_beat),
+      .beat_pop_o(vertex_pop),
+      .done_o(vertex_done),
+      .read_i(vertex_read),
+      .read_index_i(vertex_read_index),
+      .read_record_o(vertex_read_record)
   );
-
-  // vertex span of the masked triangles, gathered as the index records arrive
-  logic [SpanIndices-1:0][VertexWidth-1:0] span_index;
-  logic [SpanIndices-1:0] span_valid;
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int v = 0; v < 3; v++) begin
-        span_index[3*k+v] = block_beat.data[32*k+8*v+:VertexWidth];
-        span_valid[3*k+v] = block_beat_q != '0 && mask_q[(4*(int'(block_beat_q)-1)+k)%32];
-      end
-    end
-  end
-
-  fsn_tsched_span #(
-      .COUNT(SpanIndices),
-      .WIDTH(VertexWidth)
-  ) u_block_span (
-      .clk_i,
-      .rst_ni,
-      .value_i(span_index),
-      .valid_i(span_valid),
-      .low_i  (vmin_q),
-      .high_i (vmax_q),
-      .low_o  (beat_vmin),
-      .high_o (beat_vmax)
-  );
-
-  assign vmin = vmin_q;
-  assign vmax = vmax_q;
-
-  assign stride = block_header_q[48] ? 6'd28 : 6'd20;
-  assign span_first_byte = span_first_q;
-  assign span_last_byte = span_last_q;
-  assign span_last_beat = span_last_byte[11:4];
-  assign span_first_beat = span_first_byte[11:4];
 
   // lowest triangle still to emit
   always_comb begin
@@ -494,7 +403,15 @@ module fsn_tsched
   end
 
   assign vertex_read = (state_q == LIST_EMIT) && (emit_vertex_q != 2'd3);
-  assign vertex_read_index = vertex_read ? VertexWidth'(index_q[emit_index][8*emit_vertex_q+:7]) : '0;
+
+  always_comb begin
+    unique case (emit_vertex_q)
+      2'd0: vertex_read_index = index_q[emit_index][VertexWidth-1:0];
+      2'd1: vertex_read_index = index_q[emit_index][8+:VertexWidth];
+      2'd2: vertex_read_index = index_q[emit_index][16+:VertexWidth];
+      default: vertex_read_index = '0;
+    endcase
+  end
 
   // list reader, taking the fetch's records in order
   always_comb begin
@@ -516,7 +433,6 @@ module fsn_tsched
       state_q <= LIST_IDLE;
       tile_q <= '0;
       header_q <= '0;
-      beat_q <= '0;
       block_q <= '0;
       mask_q <= '0;
       emit_mask_q <= '0;
@@ -525,16 +441,10 @@ module fsn_tsched
       block_beat_q <= '0;
       next_buffer_q <= 1'b0;
       slot_q <= '0;
-      slot_valid_q <= '0;
-      slot_pointer_q <= '0;
-      slot_epoch_q <= '0;
-      slot_tile_q <= '0;
+      state_addr_q <= '0;
       tiles_started_q <= '0;
-      record_q <= '0;
-      vmin_q <= 7'h7f;
+      vmin_q <= '0;
       vmax_q <= '0;
-      span_first_q <= '0;
-      span_last_q <= '0;
       emit_vertex_q <= '0;
       emit_record_q <= '0;
       fault_q <= 1'b0;
@@ -570,7 +480,7 @@ module fsn_tsched
                   partial: partial_q
               };
               header_q <= rec_header;
-              state_q <= (head_spilled || load_any) ? LIST_RELOAD : LIST_START;
+              state_q <= (head_spilled || load_any_q) ? LIST_RELOAD : LIST_START;
             end else if (rec_kind == RecEnd) begin
               render_done_q <= 1'b1;
               state_q <= LIST_IDLE;
@@ -605,8 +515,6 @@ module fsn_tsched
               RecEntry: begin
                 block_q <= rec_header[31:0];
                 mask_q <= rec_header[63:32];
-                vmin_q <= 7'h7f;
-                vmax_q <= '0;
                 block_beat_q <= '0;
                 state_q <= LIST_BLOCK_DATA;
               end
@@ -630,32 +538,29 @@ module fsn_tsched
               block_header_q <= block_beat.data;
             end else begin
               for (int k = 0; k < 4; k++) begin
-                index_q[4*(int'(block_beat_q)-1)+k] <= block_beat.data[32*k+:26];
+                index_q[{3'(block_beat_q-1'b1), 2'(k)}] <= block_beat.data[32*k+:26];
               end
-              vmin_q <= beat_vmin;
-              vmax_q <= beat_vmax;
             end
-            if (block_beat.last) state_q <= block_beat.error ? LIST_DRAIN : LIST_STATE;
+            if (block_beat.last) begin
+              vmin_q  <= span_low;
+              vmax_q  <= span_high;
+              state_q <= block_beat.error ? LIST_DRAIN : LIST_STATE;
+            end
           end
         end
 
+        // the state record's address is taken here, a cycle before its read
         LIST_STATE: begin
-          span_first_q <= 12'd144 + 12'(stride) * 12'(vmin_q);
-          span_last_q  <= 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
-          if (block_header_q[31:0] >= pool_limit || block_header_q[39:32] > 8'd32 || 8'(highest(
-                  mask_q
-              )) >= block_header_q[39:32] || block_header_q[47:40] > 8'(VertexMax) ||
-                  8'(vmax) >= block_header_q[47:40]) begin
+          state_addr_q <= pool_base_q + (addr_t'(block_header_q[31:0]) << 4);
+          if (state_fault) begin
             fault_q <= 1'b1;
             fault_code_q <= ERR_POINTER;
             state_q <= LIST_FAULT;
           end else if (hit) begin
-            slot_q <= hit_slot;
-            slot_tile_q[hit_slot] <= tiles_started_q;
+            slot_q  <= hit_slot;
             state_q <= LIST_VERTEX;
           end else if (victim_found) begin
-            slot_q <= victim;
-            slot_valid_q[victim] <= 1'b0;
+            slot_q  <= victim;
             state_q <= LIST_STATE_READ;
           end else begin
             state_q <= LIST_STATE_DRAIN;
@@ -664,37 +569,21 @@ module fsn_tsched
 
         // every slot is held by a tile in flight, so wait for the pipeline to empty
         LIST_STATE_DRAIN: begin
-          if (drained_i && !item_valid_o) begin
-            slot_valid_q <= '0;
-            state_q <= LIST_STATE;
-          end
+          if (drained_i && !item_valid_o) state_q <= LIST_STATE;
         end
 
         LIST_STATE_READ: begin
-          if (state_req_accept) begin
-            beat_q  <= '0;
-            state_q <= LIST_STATE_DATA;
-          end
+          if (state_req_accept) state_q <= LIST_STATE_DATA;
         end
 
         LIST_STATE_DATA: begin
-          if (rsp_state) begin
-            if (beat_q != 2'd3) record_q[128*beat_q+:128] <= rd_data_i.data;
-            beat_q <= beat_q + 1'b1;
-            if (rd_data_i.last) begin
-              slot_valid_q[slot_q] <= !rd_data_i.error;
-              slot_pointer_q[slot_q] <= block_header_q[31:0];
-              slot_epoch_q[slot_q] <= ctrl_i.epoch;
-              slot_tile_q[slot_q] <= tiles_started_q;
-              state_q <= rd_data_i.error ? LIST_DRAIN : LIST_VERTEX;
-            end
-          end
+          if (rsp_state && rd_data_i.last) state_q <= rd_data_i.error ? LIST_DRAIN : LIST_VERTEX;
         end
 
         LIST_VERTEX: state_q <= LIST_VERTEX_DATA;
 
         LIST_VERTEX_DATA: begin
-          if (vertex_left_q == '0 && span_beat_q == span_beats_q && span_beats_q != '0) begin
+          if (vertex_done) begin
             emit_mask_q <= mask_q;
             emit_vertex_q <= '0;
             state_q <= LIST_EMIT;
@@ -732,7 +621,7 @@ module fsn_tsched
 
         // an abort or a fault drops the rest of the render
         LIST_DRAIN: begin
-          if (!walk_busy && !fetch_busy && !tag_valid && !reload_pending_q && !block_beat_valid &&
+          if (!walk_busy && !fetch_busy && !port_busy && !reload_pending_q && !block_beat_valid &&
               !vertex_beat_valid && !ctrl_i.render_start) begin
             state_q <= LIST_IDLE;
           end
@@ -746,9 +635,6 @@ module fsn_tsched
         state_q <= LIST_DRAIN;
       end
       if (ctrl_i.abort && state_q == LIST_RELOAD && reload_ready_i) state_q <= LIST_DRAIN;
-
-      // the state records of a released pool are gone
-      if (ctrl_i.pool_release) slot_valid_q <= '0;
     end
   end
 
@@ -769,50 +655,6 @@ module fsn_tsched
       reload_pending_q <= 1'b0;
     end
   end
-
-  // vertex records arrive as a byte stream and are cut at the stride
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_q <= '0;
-      span_beats_q <= '0;
-      span_beat_q <= '0;
-      vertex_next_q <= '0;
-      vertex_left_q <= '0;
-      parse_q <= '0;
-      parse_count_q <= '0;
-    end else if (state_q == LIST_VERTEX) begin
-      skip_q <= 5'(span_first_byte[3:0]);
-      span_beats_q <= 8'(span_last_beat - span_first_beat) + 8'd1;
-      span_beat_q <= '0;
-      vertex_next_q <= vmin;
-      vertex_left_q <= vmax - vmin + 7'd1;
-      parse_count_q <= '0;
-    end else if (state_q == LIST_VERTEX_DATA) begin
-      automatic logic [63:0][7:0] bytes = parse_q;
-      automatic int count = int'(parse_count_q);
-      if (vertex_write) begin
-        for (int k = 0; k < 36; k++) bytes[k] = bytes[k+int'(stride)];
-        count -= int'(stride);
-        vertex_next_q <= vertex_next_q + 1'b1;
-        vertex_left_q <= vertex_left_q - 1'b1;
-      end
-      if (vertex_pop) begin
-        span_beat_q <= span_beat_q + 1'b1;
-        for (int k = 0; k < 16; k++) begin
-          if (k >= int'(skip_q) || span_beat_q != '0) begin
-            bytes[count] = vertex_beat.data[8*k+:8];
-            count++;
-          end
-        end
-      end
-      parse_q <= bytes;
-      parse_count_q <= 7'(count);
-    end
-  end
-
-  assign vertex_write = (state_q == LIST_VERTEX_DATA) && (int'(parse_count_q) >= int'(stride)) && (vertex_left_q != '0);
-  assign vertex_write_index = vertex_next_q;
-  assign vertex_write_record = stride == 6'd28 ? RecordWidth'({parse_q[27:0]}) : RecordWidth'({parse_q[19:0]});
 
   // render items
   always_comb begin
@@ -838,7 +680,7 @@ module fsn_tsched
           item_o.triangle.vertex[v].z = emit_record_q[v][95:64];
           item_o.triangle.vertex[v].inv_w = emit_record_q[v][127:96];
           item_o.triangle.handle[v] = emit_record_q[v][159:128];
-          if (stride == 6'd28) begin
+          if (wide) begin
             item_o.triangle.vertex[v].bary[0] = emit_record_q[v][191:160];
             item_o.triangle.vertex[v].bary[1] = emit_record_q[v][223:192];
           end else begin
@@ -894,7 +736,7 @@ module fsn_tsched
           && !
           fetch_busy
           && !
-          tag_valid
+          port_busy
           && !
           reload_pending_q,
           render_done: render_done_q,
@@ -917,7 +759,10 @@ module fsn_tsched
       rd_req_valid_o && !rd_req_ready_i && !ctrl_i.abort && state_q != LIST_DRAIN |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> tag_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> span_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.render_start |-> epoch_q == ctrl_i.epoch && pool_base_q == ctrl_i.pool_base &&
+      header_base_q == pass_i.header_base);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == LIST_START) |-> !buffer_busy_q[tile_q.buffer]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

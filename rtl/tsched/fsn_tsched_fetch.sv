@@ -38,6 +38,11 @@ module fsn_tsched_fetch
     input logic           block_pop_i,
     input logic           vertex_pop_i,
 
+    output logic       span_valid_o,
+    output logic [6:0] span_low_o,
+    output logic [6:0] span_high_o,
+    input  logic       span_ready_i,
+
     output logic                  rec_valid_o,
     output logic          [  1:0] rec_kind_o,
     output fsn_tile_t             rec_tile_o,
@@ -98,10 +103,17 @@ module fsn_tsched_fetch
     logic [BURST_LEN_W-1:0] len;
   } span_t;
 
+  typedef struct packed {
+    logic [VertexWidth-1:0] low;
+    logic [VertexWidth-1:0] high;
+  } range_t;
+
   fetch_state_e state_q;
   logic [31:0] segment_q;
+  addr_t segment_addr_q;
   logic [31:0] chain_q;
   logic [511:0] segment_data_q;
+  logic [31:0] link_q;
   logic [1:0] beat_q;
   logic [2:0] entry_q;
   logic [2:0] entry_limit_q;
@@ -147,7 +159,6 @@ module fsn_tsched_fetch
   logic segment_request;
 
   logic head_work;
-  logic [2:0] entry_index;
   logic [31:0] entry_block;
   logic [31:0] entry_mask;
   logic entry_bad;
@@ -173,9 +184,9 @@ module fsn_tsched_fetch
   logic halted_q;
 
   assign head_work   = (tile_header_i[79:64] == epoch_i);
-  assign entry_index = entry_q;
-  assign entry_block = segment_data_q[64*entry_index+:32];
-  assign entry_mask  = segment_data_q[64*entry_index+32+:32];
+  // the segment shifts down an entry at a time, so the entry read needs no mux
+  assign entry_block = segment_data_q[31:0];
+  assign entry_mask  = segment_data_q[63:32];
   assign entry_bad   = (entry_block >= pool_limit_i);
 
   // tiles from the walker
@@ -254,8 +265,10 @@ module fsn_tsched_fetch
     if (!rst_ni) begin
       state_q <= FETCH_IDLE;
       segment_q <= '0;
+      segment_addr_q <= '0;
       chain_q <= '0;
       segment_data_q <= '0;
+      link_q <= '0;
       beat_q <= '0;
       entry_q <= '0;
       entry_limit_q <= '0;
@@ -291,8 +304,9 @@ module fsn_tsched_fetch
             tail_count_q <= tile_header_i[82:80];
             if (head_work) begin
               segment_q <= tile_header_i[31:0];
-              chain_q   <= '0;
-              state_q   <= FETCH_SEGMENT;
+              segment_addr_q <= pool_base_i + (addr_t'(tile_header_i[31:0]) << 4);
+              chain_q <= '0;
+              state_q <= FETCH_SEGMENT;
             end else begin
               state_q <= FETCH_END;
             end
@@ -320,6 +334,7 @@ module fsn_tsched_fetch
         FETCH_SEGMENT_DATA: begin
           if (segment_valid_i) begin
             segment_data_q[128*beat_q+:128] <= rsp_i.data;
+            if (beat_q == 2'd3) link_q <= rsp_i.data[95:64];
             beat_q <= beat_q + 1'b1;
             if (rsp_i.last) begin
               entry_q <= '0;
@@ -333,8 +348,9 @@ module fsn_tsched_fetch
         FETCH_ENTRY: begin
           if (entry_q == entry_limit_q) begin
             if (segment_q != tail_q) begin
-              segment_q <= segment_data_q[479:448];
-              state_q   <= FETCH_SEGMENT;
+              segment_q <= link_q;
+              segment_addr_q <= pool_base_i + (addr_t'(link_q) << 4);
+              state_q <= FETCH_SEGMENT;
             end else if (partial_i && !tile_q.last) begin
               pending_q <= 1'b1;
               state_q   <= FETCH_TILE;
@@ -343,11 +359,13 @@ module fsn_tsched_fetch
             end
           end else if (entry_mask == '0) begin
             entry_q <= entry_q + 1'b1;
+            segment_data_q <= segment_data_q >> 64;
           end else if (entry_bad) begin
             code_q  <= ERR_POINTER;
             state_q <= FETCH_FAULT;
           end else if (entry_push) begin
             entry_q <= entry_q + 1'b1;
+            segment_data_q <= segment_data_q >> 64;
           end
         end
 
@@ -487,7 +505,7 @@ module fsn_tsched_fetch
       end
       default: begin
         req_valid_o = segment_ok;
-        req_o = '{addr: pool_base_i + (addr_t'(segment_q) << 4), len: 8'd3};
+        req_o = '{addr: segment_addr_q, len: 8'd3};
       end
     endcase
   end
@@ -528,7 +546,7 @@ module fsn_tsched_fetch
     for (int k = 0; k < 4; k++) begin
       for (int v = 0; v < 3; v++) begin
         span_index[3*k+v] = rsp_i.data[32*k+8*v+:VertexWidth];
-        span_valid[3*k+v] = snoop_beat_q != '0 && span_head.mask[(4*(int'(snoop_beat_q)-1)+k)%32];
+        span_valid[3*k+v] = snoop_beat_q != '0 && span_head.mask[{3'(snoop_beat_q-1'b1), 2'(k)}];
       end
     end
   end
@@ -548,6 +566,31 @@ module fsn_tsched_fetch
   );
 
   assign span_pop = block_valid_i && rsp_i.last;
+
+  // The reader takes each block's span from here with the block's last beat,
+  // so the compare is made once. Every block has at least two beats.
+  range_t range_head;
+  logic   range_room;
+
+  fsn_fifo #(
+      .data_t(range_t),
+      .DEPTH (BLOCK_BEATS / 2)
+  ) u_ranges (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (span_pop),
+      .in_ready_o (range_room),
+      .in_data_i  ('{low: beat_vmin, high: beat_vmax}),
+      .out_valid_o(span_valid_o),
+      .out_ready_i(span_ready_i),
+      .out_data_o (range_head),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  assign span_low_o = range_head.low;
+  assign span_high_o = range_head.high;
   assign stride = snoop_header_q[48] ? 6'd28 : 6'd20;
   assign first_byte = 12'd144 + 12'(stride) * 12'(vmin_q);
   assign last_byte = 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
@@ -612,6 +655,7 @@ module fsn_tsched_fetch
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_i |-> span_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> range_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_issue |-> !halted_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(block_reserved_q) <= BLOCK_BEATS && 32'(vertex_reserved_q) <= VERTEX_BEATS);

@@ -55,6 +55,10 @@ module fsn_tsched_walk
   logic in_grid;
   logic [2*TILE_POS_W+1:0] remaining_q;
   logic [CountWidth-1:0] credits_q;
+  logic req_valid_q;
+  fsn_mem_req_t req_q;
+  tile_t req_tile_q;
+  logic load;
   logic issue;
   logic tile_fifo_valid;
   tile_t tile_head;
@@ -75,8 +79,10 @@ module fsn_tsched_walk
   assign bits_y   = ceil_log2(tiles_y_i);
   assign code_end = (CodeWidth + 1)'(1) << (bits_x + bits_y);
 
+  // the longer side's own bits sit above the shared ones, shifted down to bit k
   always_comb begin
     automatic int unsigned shared = (bits_x < bits_y) ? int'(bits_x) : int'(bits_y);
+    automatic logic [CodeWidth:0] rest = code_q >> shared;
     decode_x = '0;
     decode_y = '0;
     for (int k = 0; k < TILE_POS_W; k++) begin
@@ -84,26 +90,46 @@ module fsn_tsched_walk
         decode_x[k] = code_q[2*k];
         decode_y[k] = code_q[2*k+1];
       end else if (bits_x > bits_y) begin
-        if (k < int'(bits_x)) decode_x[k] = code_q[shared+k];
+        if (k < int'(bits_x)) decode_x[k] = rest[k];
       end else begin
-        if (k < int'(bits_y)) decode_y[k] = code_q[shared+k];
+        if (k < int'(bits_y)) decode_y[k] = rest[k];
       end
     end
   end
 
   assign in_grid = ((TILE_POS_W + 1)'(decode_x) < tiles_x_i) && ((TILE_POS_W + 1)'(decode_y) < tiles_y_i);
 
-  // header reads, a few tiles ahead of the list reader
-  assign issue = active_q && in_grid && (credits_q != '0) && req_ready_i;
-  assign req_valid_o = active_q && in_grid && (credits_q != '0);
-  assign req_o = '{
-          addr:
-          header_base_i
-          + (
-          (addr_t'(decode_y) * addr_t'(tiles_x_i) + addr_t'(decode_x)) << 4
-          ),
-          len: '0
-      };
+  // Header reads, a few tiles ahead of the list reader. The request is
+  // registered, because the decode, multiply and add leave no time for the
+  // read port's arbitration behind them.
+  assign load = active_q && in_grid && (credits_q != CountWidth'(req_valid_q)) &&
+      (!req_valid_q || req_ready_i);
+  assign issue = req_valid_q && req_ready_i;
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q <= '0;
+      req_tile_q <= '0;
+    end else begin
+      if (issue) req_valid_q <= 1'b0;
+      if (load) begin
+        req_valid_q <= 1'b1;
+        req_q <= '{
+            addr:
+            header_base_i
+            + (
+            (addr_t'(decode_y) * addr_t'(tiles_x_i) + addr_t'(decode_x)) << 4
+            ),
+            len: '0
+        };
+        req_tile_q <= '{x: decode_x, y: decode_y, last: (remaining_q == 1)};
+      end
+      if (start_i || stop_i) req_valid_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,10 +144,10 @@ module fsn_tsched_walk
         remaining_q <= (2 * TILE_POS_W + 2)'(tiles_x_i) * (2 * TILE_POS_W + 2)'(tiles_y_i);
       end else if (stop_i) begin
         active_q <= 1'b0;
-      end else if (active_q && (!in_grid || issue)) begin
+      end else if (active_q && (!in_grid || load)) begin
         code_q <= code_q + 1'b1;
-        if (issue) remaining_q <= remaining_q - 1'b1;
-        if (issue && remaining_q == 1) active_q <= 1'b0;
+        if (load) remaining_q <= remaining_q - 1'b1;
+        if (load && remaining_q == 1) active_q <= 1'b0;
         if (code_q + 1'b1 == code_end) active_q <= 1'b0;
       end
       credits_q <= credits_q - CountWidth'(issue) + CountWidth'(take);
@@ -137,7 +163,7 @@ module fsn_tsched_walk
       .rst_ni,
       .in_valid_i (issue),
       .in_ready_o (),
-      .in_data_i  ('{x: decode_x, y: decode_y, last: (remaining_q == 1)}),
+      .in_data_i  (req_tile_q),
       .out_valid_o(tile_fifo_valid),
       .out_ready_i(take),
       .out_data_o (tile_head),
@@ -170,10 +196,14 @@ module fsn_tsched_walk
   assign tile_last_o = tile_head.last;
   assign tile_header_o = header_head.header;
   assign tile_error_o = header_head.error;
-  assign busy_o = active_q || tile_fifo_valid || (credits_q != CountWidth'(AHEAD));
+  assign busy_o = active_q || req_valid_q || tile_fifo_valid || (credits_q != CountWidth'(AHEAD));
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) header_fifo_valid |-> tile_fifo_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) credits_q <= CountWidth'(AHEAD));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_q && !req_ready_i && !stop_i |=> req_valid_q && $stable(
+      req_q
+  ));
 
 endmodule

@@ -1,0 +1,126 @@
+module fsn_tsched_vertex
+  import fsn_pkg::*;
+#(
+    parameter int unsigned RECORD_WIDTH = 224,
+    parameter int unsigned DEPTH = 128,
+    localparam int unsigned IndexWidth = $clog2(DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                  prepare_i,
+    input logic                  start_i,
+    input logic                  active_i,
+    input logic                  drain_i,
+    input logic                  wide_i,
+    input logic [IndexWidth-1:0] low_i,
+    input logic [IndexWidth-1:0] high_i,
+
+    input  logic           beat_valid_i,
+    // vertex data is cut by its span, and a read error aborts the pass through the AXI unit
+    // verilator lint_off UNUSEDSIGNAL
+    input  fsn_mem_rdata_t beat_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           beat_pop_o,
+    output logic           done_o,
+
+    input  logic                    read_i,
+    input  logic [  IndexWidth-1:0] read_index_i,
+    output logic [RECORD_WIDTH-1:0] read_record_o
+);
+
+  localparam int unsigned ParseBytes = 64;
+  localparam int unsigned CountWidth = $clog2(ParseBytes);
+
+  logic [5:0] stride;
+  logic [11:0] first_byte_q;
+  logic [7:0] last_beat_q;
+  logic [4:0] skip_q;
+  logic [7:0] span_beats_q;
+  logic [7:0] span_beat_q;
+  logic [IndexWidth-1:0] next_q;
+  logic [IndexWidth-1:0] left_q;
+  logic [ParseBytes-1:0][7:0] parse_q;
+  logic [CountWidth-1:0] count_q;
+  logic write;
+  logic [RECORD_WIDTH-1:0] write_record;
+
+  assign stride = wide_i ? 6'd28 : 6'd20;
+
+  // byte range of the span, a cycle ahead of its reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_byte_q <= '0;
+      last_beat_q  <= '0;
+    end else if (prepare_i) begin
+      first_byte_q <= 12'd144 + 12'(stride) * 12'(low_i);
+      last_beat_q  <= 8'((12'd144 + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
+    end
+  end
+
+  assign beat_pop_o = beat_valid_i && ((active_i && span_beat_q != span_beats_q) || drain_i);
+  assign write = active_i && (32'(count_q) >= 32'(stride)) && (left_q != '0);
+  assign done_o = (left_q == '0) && (span_beat_q == span_beats_q) && (span_beats_q != '0);
+
+  // records arrive as a byte stream and are cut at the stride
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+      span_beats_q <= '0;
+      span_beat_q <= '0;
+      next_q <= '0;
+      left_q <= '0;
+      parse_q <= '0;
+      count_q <= '0;
+    end else if (start_i) begin
+      skip_q <= 5'(first_byte_q[3:0]);
+      span_beats_q <= last_beat_q - first_byte_q[11:4] + 8'd1;
+      span_beat_q <= '0;
+      next_q <= low_i;
+      left_q <= high_i - low_i + 1'b1;
+      count_q <= '0;
+    end else if (active_i) begin
+      automatic logic [ParseBytes-1:0][7:0] bytes = parse_q;
+      automatic logic [CountWidth-1:0] count = count_q;
+      if (write) begin
+        for (int k = 0; k < 36; k++) bytes[k] = wide_i ? bytes[k+28] : bytes[k+20];
+        count -= CountWidth'(stride);
+        next_q <= next_q + 1'b1;
+        left_q <= left_q - 1'b1;
+      end
+      if (beat_pop_o) begin
+        span_beat_q <= span_beat_q + 1'b1;
+        for (int k = 0; k < 16; k++) begin
+          if (k >= int'(skip_q) || span_beat_q != '0) begin
+            bytes[count] = beat_i.data[8*k+:8];
+            count++;
+          end
+        end
+      end
+      parse_q <= bytes;
+      count_q <= count;
+    end
+  end
+
+  assign write_record = wide_i ? RECORD_WIDTH'({parse_q[27:0]}) : RECORD_WIDTH'({parse_q[19:0]});
+
+  fsn_ram_1r1w #(
+      .WIDTH(RECORD_WIDTH),
+      .DEPTH(DEPTH)
+  ) u_table (
+      .clk_i,
+      .rst_ni,
+      .we_i(write),
+      .waddr_i(next_q),
+      .wdata_i(write_record),
+      .wmask_i(1'b1),
+      .re_i(read_i),
+      .raddr_i(read_index_i),
+      .rdata_o(read_record_o)
+  );
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_i && beat_pop_o |-> 32'(count_q) + 16 < ParseBytes);
+
+endmodule
