@@ -102,6 +102,8 @@ module fsn_tsched
   fsn_mem_rdata_t block_beat;
   logic block_pop;
   logic vertex_beat_valid;
+  logic [$clog2(BlockBeats+1)-1:0] block_beats;
+  logic [$clog2(VertexBeats+1)-1:0] vertex_beats;
   fsn_mem_rdata_t vertex_beat;
   logic vertex_pop;
   logic vertex_done;
@@ -321,7 +323,7 @@ module fsn_tsched
       .out_valid_o(block_beat_valid),
       .out_data_o(block_beat),
       .out_ready_i(block_pop),
-      .count_o()
+      .count_o(block_beats)
   );
 
   fsn_tsched_beats #(
@@ -334,7 +336,7 @@ module fsn_tsched
       .out_valid_o(vertex_beat_valid),
       .out_data_o(vertex_beat),
       .out_ready_i(vertex_pop),
-      .count_o()
+      .count_o(vertex_beats)
   );
 
   assign block_pop = block_beat_valid && (state_q == LIST_BLOCK_DATA || state_q == LIST_DRAIN);
@@ -620,9 +622,11 @@ module fsn_tsched
         end
 
         // an abort or a fault drops the rest of the render
+        // A beat reaches the output of its buffer a few cycles after its read has
+        // ended, so the buffers' counts, not their outputs, show that they are empty.
         LIST_DRAIN: begin
-          if (!walk_busy && !fetch_busy && !port_busy && !reload_pending_q && !block_beat_valid &&
-              !vertex_beat_valid && !ctrl_i.render_start) begin
+          if (!walk_busy && !fetch_busy && !port_busy && !reload_pending_q && block_beats == '0 &&
+              vertex_beats == '0 && !span_valid && !ctrl_i.render_start) begin
             state_q <= LIST_IDLE;
           end
         end
@@ -760,6 +764,8 @@ module fsn_tsched
       rd_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> span_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.render_start |-> block_beats == '0 && vertex_beats == '0 && !span_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_i.render_start |-> epoch_q == ctrl_i.epoch && pool_base_q == ctrl_i.pool_base &&
       header_base_q == pass_i.header_base);

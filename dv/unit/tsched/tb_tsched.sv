@@ -740,6 +740,32 @@ module tb_tsched;
       stale_percent = 17;
       build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
       render("after the abort during a reload");
+      release_pool();
+
+      // aborts at several points of a list read with reads in flight, each followed by a
+      // checked render, so that no beat of the aborted render is taken by the next one
+      latency_min = 20;
+      latency_max = 80;
+      for (int cut = 0; cut < 12; cut++) begin
+        build_pass(4 * TILE, 4 * TILE, 40, 1'b0);
+        tiles_seen = 0;
+        @(posedge clk);
+        ctrl.render_start <= 1'b1;
+        @(posedge clk);
+        ctrl.render_start <= 1'b0;
+        repeat (150 + 61 * cut) @(posedge clk);
+        ctrl.abort <= 1'b1;
+        for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
+        if (!status.idle)
+          $fatal(1, "not idle after an abort at cycle %0d of a list read", 150 + 61 * cut);
+        ctrl.abort <= 1'b0;
+        while (tiles_in_flight.size() > 0) @(posedge clk);
+        buffer_open = '0;
+        release_pool();
+        build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
+        render($sformatf("after an abort at cycle %0d of a list read", 150 + 61 * cut));
+        release_pool();
+      end
     end
     if (!$value$plusargs("name=%s", test_name))
       test_name = LANES == 1 ? "tsched_small" : "tsched_large";
