@@ -754,6 +754,15 @@ module tb_tsched;
         @(posedge clk);
         ctrl.render_start <= 1'b0;
         repeat (150 + 61 * cut) @(posedge clk);
+        // on odd cuts the abort follows a vertex read at once, so that read is the last in flight
+        if (cut % 2 == 1) begin
+          for (
+              int i = 0;
+              i < 5000 && !(dut.fetch_req_valid && dut.fetch_req_ready && dut.fetch_req_kind == 2'd2);
+              i++
+          )
+          @(posedge clk);
+        end
         ctrl.abort <= 1'b1;
         for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
         if (!status.idle)
