@@ -223,9 +223,9 @@ Three changes followed these runs, and the whole builds have not been synthesize
   14 ps in the large build (a three-input 68-bit add of the lane) and met the clock with 56 ps
   in the small one.
 * The list reader's paths from its input ports, which missed by 174 ps alone, were shortened
-  (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 3 ps to spare by the
-  layout estimate, on the add of the pool base to a segment pointer. Its slack with an ideal
-  clock is -105 ps, which does not decide a run.
+  (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 14 ps to spare by the
+  layout estimate, on the walk's header address (``tiles_x_q`` to ``u_walk.req_q``). Its slack
+  with an ideal clock is -106 ps, which does not decide a run.
 
 Timing changes in the RTL
 -------------------------
@@ -268,6 +268,7 @@ change.
        through a render. The walk registers its header request, so a header read leaves a
        cycle later. Segment and state record addresses are added a cycle before their reads,
        and a segment shifts down one entry at a time instead of being read through a mux.
+       The pool base is 4 KB aligned, so only its bits above 11 take part in a pool address.
    * - ``fsn_rast``
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
        stage, 211 ps late in the small build
@@ -279,7 +280,7 @@ Units that miss the clock
 Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
 list reader path that has since been shortened. The whole builds must be synthesized again to
 confirm it. Of the units synthesized alone after the changes, ``fsn_rast`` misses by 14 ps in the
-large build, and ``fsn_tsched`` meets the clock with 3 ps to spare.
+large build, and ``fsn_tsched`` meets the clock with 14 ps to spare.
 
 Timing exceptions
 -----------------

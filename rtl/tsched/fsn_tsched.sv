@@ -123,7 +123,7 @@ module fsn_tsched
   logic [TILE_POS_W:0] tiles_x_q;
   logic [TILE_POS_W:0] tiles_y_q;
   addr_t header_base_q;
-  addr_t pool_base_q;
+  logic [ADDR_W-1:12] pool_base_q;
   logic [EPOCH_W-1:0] epoch_q;
   logic [EPOCH_W-1:0] first_epoch_q;
   logic [EPOCH_W-1:0] head_epoch;
@@ -193,7 +193,7 @@ module fsn_tsched
       load_any_q <= |(pass_i.target_enable & {
         pass_i.target[3].load, pass_i.target[2].load, pass_i.target[1].load, pass_i.target[0].load
       });
-      pool_base_q <= ctrl_i.pool_base;
+      pool_base_q <= ctrl_i.pool_base[ADDR_W-1:12];
       pool_limit_q <= 32'(ctrl_i.pool_chunks) << 8;
       chain_limit_q <= 32'(ctrl_i.pool_chunks) << 6;
       epoch_q <= ctrl_i.epoch;
@@ -553,7 +553,9 @@ module fsn_tsched
 
         // the state record's address is taken here, a cycle before its read
         LIST_STATE: begin
-          state_addr_q <= pool_base_q + (addr_t'(block_header_q[31:0]) << 4);
+          state_addr_q <= {
+            pool_base_q + (ADDR_W - 12)'(block_header_q[31:8]), block_header_q[7:0], 4'h0
+          };
           if (state_fault) begin
             fault_q <= 1'b1;
             fault_code_q <= ERR_POINTER;
@@ -764,10 +766,11 @@ module fsn_tsched
       rd_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> span_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.pool_base[11:0] == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_i.render_start |-> block_beats == '0 && vertex_beats == '0 && !span_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctrl_i.render_start |-> epoch_q == ctrl_i.epoch && pool_base_q == ctrl_i.pool_base &&
+      ctrl_i.render_start |-> epoch_q == ctrl_i.epoch && pool_base_q == ctrl_i.pool_base[ADDR_W-1:12] &&
       header_base_q == pass_i.header_base);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == LIST_START) |-> !buffer_busy_q[tile_q.buffer]);

@@ -15,7 +15,7 @@ module fsn_tsched_fetch
     input logic stop_i,
     input logic partial_i,
     input logic [EPOCH_W-1:0] epoch_i,
-    input addr_t pool_base_i,
+    input logic [ADDR_W-1:12] pool_base_i,
     input logic [31:0] pool_limit_i,
     input logic [31:0] chain_limit_i,
 
@@ -304,7 +304,7 @@ module fsn_tsched_fetch
             tail_count_q <= tile_header_i[82:80];
             if (head_work) begin
               segment_q <= tile_header_i[31:0];
-              segment_addr_q <= pool_base_i + (addr_t'(tile_header_i[31:0]) << 4);
+              segment_addr_q <= pool_address(pool_base_i, tile_header_i[31:0]);
               chain_q <= '0;
               state_q <= FETCH_SEGMENT;
             end else begin
@@ -349,7 +349,7 @@ module fsn_tsched_fetch
           if (entry_q == entry_limit_q) begin
             if (segment_q != tail_q) begin
               segment_q <= link_q;
-              segment_addr_q <= pool_base_i + (addr_t'(link_q) << 4);
+              segment_addr_q <= pool_address(pool_base_i, link_q);
               state_q <= FETCH_SEGMENT;
             end else if (partial_i && !tile_q.last) begin
               pending_q <= 1'b1;
@@ -412,7 +412,7 @@ module fsn_tsched_fetch
 
   // block reads, with room kept for their beats and their spans
   always_comb begin
-    block_in.addr = pool_base_i + (addr_t'(entry_block) << 4);
+    block_in.addr = pool_address(pool_base_i, entry_block);
     block_in.len  = BURST_LEN_W'(1) + BURST_LEN_W'(highest(entry_mask) >> 2);
     block_in.mask = entry_mask;
   end
@@ -646,6 +646,11 @@ module fsn_tsched_fetch
 
   assign busy_o = (state_q != FETCH_IDLE && state_q != FETCH_STOP) || rec_valid_o ||
       block_head_valid || span_head_valid || vertex_head_valid || span_stage_q;
+
+  // the pool base is 4 KB aligned, so only its bits above 11 take part in the add
+  function automatic addr_t pool_address(logic [ADDR_W-1:12] base, logic [31:0] offset);
+    return {base + (ADDR_W - 12)'(offset[31:8]), offset[7:0], 4'h0};
+  endfunction
 
   function automatic logic [4:0] highest(logic [31:0] mask);
     logic [4:0] result = '0;
