@@ -101,6 +101,9 @@ as type parameters, and no unit names the class itself.
    * - ``zs_req_t``, ``zs_rsp_t``
      - ordering unit to and from the depth unit
      - ``tags``, ``tile_size``
+   * - ``hiz_tighten_t``
+     - hierarchical Z tightening, depth unit to rasterizer
+     - ``tile_size``
    * - ``setup_t``
      - setup output with its tile-sized box
      - ``tile_size``
@@ -316,7 +319,8 @@ Quad dispatch
 Every pixel of the quad carries barycentrics, also a pixel without coverage.
 The coverage holds the covered samples that survived the early depth and
 stencil test (see :doc:`quad_ordering`), and a quad with none left is never
-dispatched. Quads of one triangle are dispatched in rasterization order on
+dispatched. A quad that hierarchical Z rejects is never dispatched either, and
+the image is the same with hierarchical Z on and off. Quads of one triangle are dispatched in rasterization order on
 each lane, and the lanes are independent, so a receiver must not assume any
 order between lanes.
 
@@ -619,6 +623,14 @@ tile is written, and fresh signatures are stored for all of them. The driver
 must set ``write_all`` for the first pass on a target, and for the next pass
 after any abort or reset, because an aborted pass can leave signatures that do
 not match the target's contents.
+
+The comparison is made for each tile and render target on its own, so one
+target of a tile can be skipped while another is written. A skipped target
+leaves its pixels and its signature entry unwritten, and counts once in
+``tile_skipped`` (:doc:`registers`). Under ``write_all`` the stored signatures
+are never read, so no value left in the array can skip a tile. Spills of a
+partial render have no signature and never skip. How write-out orders the CRC
+and the writes is described in :doc:`memory`.
 
 Errors
 ------

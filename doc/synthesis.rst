@@ -213,7 +213,7 @@ were these. All but the write-out store were the flop rings of ``fsn_fifo``.
      - ``fsn_qord``
      - quad context of each lane (``u_context``)
 
-Three changes followed these runs, and the whole builds have not been synthesized again since:
+Four changes followed these runs, and the whole builds have not been synthesized again since:
 
 * ``fsn_fifo`` now keeps a ring of more than 4,096 bits in ``fsn_ram_1r1w``, which maps it to
   the PDK's register-file macros, so eight of the ten groups above left the flops. For
@@ -222,6 +222,13 @@ Three changes followed these runs, and the whole builds have not been synthesize
 * The two worst paths were shortened in the RTL (below). ``make synth-fsn_rast`` then missed by
   14 ps in the large build (a three-input 68-bit add of the lane) and met the clock with 56 ps
   in the small one.
+* Hierarchical Z was added to the rasterizer and the depth unit. ``make synth-unit
+  UNIT=fsn_rast`` (large build) then met the clock with 7 ps, at 331,333 cells, 57,472
+  registers and an area of 47,497. Its worst paths are the beat output and the same lane add
+  (9 ps). A first run, with tightenings taken from the port straight into the bound update and
+  the event counts left combinational, missed by 548 ps on the tightening path (ideal clocks)
+  and by 107 ps on the event port, so both are now registered. The small build and the depth
+  unit were not synthesized again.
 * The list reader's paths from its input ports, which missed by 174 ps alone, were shortened
   (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 14 ps to spare by the
   layout estimate, on the walk's header address (``tiles_x_q`` to ``u_walk.req_q``). Its slack
@@ -279,8 +286,9 @@ Units that miss the clock
 
 Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
 list reader path that has since been shortened. The whole builds must be synthesized again to
-confirm it. Of the units synthesized alone after the changes, ``fsn_rast`` misses by 14 ps in the
-large build, and ``fsn_tsched`` meets the clock with 14 ps to spare.
+confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` meets the clock with
+14 ps to spare. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the spread of
+the estimate, since its lane add missed by 14 ps in the run before.
 
 Timing exceptions
 -----------------

@@ -546,7 +546,8 @@ module fsn_tsched_fetch
     for (int k = 0; k < 4; k++) begin
       for (int v = 0; v < 3; v++) begin
         span_index[3*k+v] = rsp_i.data[32*k+8*v+:VertexWidth];
-        span_valid[3*k+v] = snoop_beat_q != '0 && span_head.mask[{3'(snoop_beat_q-1'b1), 2'(k)}];
+        span_valid[3*k+v] = block_valid_i && snoop_beat_q != '0 &&
+            span_head.mask[{3'(snoop_beat_q-1'b1), 2'(k)}];
       end
     end
   end
