@@ -10,8 +10,6 @@ KNOWN_FAILURES += geom_clip_nofan
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_$(format)_$(build) tb_blend_advanced_$(format)_$(build)))
 KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large tb_rgba16f_small
-# the frame after the aborted one dispatches 8 of its 465 quads, some of a draw that the model does not hold, while write-out takes and writes all its tiles; with main's write-out that frame renders correctly, and the cause is not found
-KNOWN_FAILURES += tb_signature_abort_small
 # the update log and dispatch checks expect a depth test and a dispatch of every quad that
 # hierarchical Z rejects, which the specification leaves out. Memory matches the model.
 KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small tb_hiz_late_large tb_hiz_late_small
