@@ -213,16 +213,15 @@ were these. All but the write-out store were the flop rings of ``fsn_fifo``.
      - ``fsn_qord``
      - quad context of each lane (``u_context``)
 
-Two changes followed these runs, and the whole builds have not been synthesized again since:
+Four changes followed these runs, and the whole builds have not been synthesized again since:
 
 * ``fsn_fifo`` now keeps a ring of more than 4,096 bits in ``fsn_ram_1r1w``, which maps it to
   the PDK's register-file macros, so eight of the ten groups above left the flops. For
   ``fsn_bary`` alone, ``make synth-fsn_bary`` went from 445,898 cells and 117,756 registers
   (slack 4) to 163,821 cells and 36,828 registers (slack 5).
-* The two worst paths were shortened in the RTL (below). ``make synth-fsn_tsched`` still misses
-  by 195 ps, on paths that start at its input ports with their 660 ps budget, and
-  ``make synth-fsn_rast`` missed by 14 ps in the large build (a three-input 68-bit add of the
-  lane) and met the clock with 56 ps in the small one.
+* The two worst paths were shortened in the RTL (below). ``make synth-fsn_rast`` then missed by
+  14 ps in the large build (a three-input 68-bit add of the lane) and met the clock with 56 ps
+  in the small one.
 * Hierarchical Z was added to the rasterizer and the depth unit. ``make synth-unit
   UNIT=fsn_rast`` (large build) then met the clock with 7 ps, at 331,333 cells, 57,472
   registers and an area of 47,497. Its worst paths are the beat output and the same lane add
@@ -230,6 +229,10 @@ Two changes followed these runs, and the whole builds have not been synthesized 
   the event counts left combinational, missed by 548 ps on the tightening path (ideal clocks)
   and by 107 ps on the event port, so both are now registered. The small build and the depth
   unit were not synthesized again.
+* The list reader's paths from its input ports, which missed by 174 ps alone, were shortened
+  (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 14 ps to spare by the
+  layout estimate, on the walk's header address (``tiles_x_q`` to ``u_walk.req_q``). Its slack
+  with an ideal clock is -106 ps, which does not decide a run.
 
 Timing changes in the RTL
 -------------------------
@@ -265,6 +268,14 @@ change.
        12 compare-and-select steps, 123 ps late in the large build
      - ``fsn_tsched_span`` compares every pair at once and selects directly. The cycle timing
        is unchanged.
+   * - ``fsn_tsched``
+     - ``pass_i`` and ``ctrl_i`` through the header address product, the pool address adds and
+       the pointer compares to ``rd_req_o`` and the block queue, 174 ps late alone
+     - The pass and pool figures are registered at the unit's inputs, as they hold still
+       through a render. The walk registers its header request, so a header read leaves a
+       cycle later. Segment and state record addresses are added a cycle before their reads,
+       and a segment shifts down one entry at a time instead of being read through a mux.
+       The pool base is 4 KB aligned, so only its bits above 11 take part in a pool address.
    * - ``fsn_rast``
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
        stage, 211 ps late in the small build
@@ -275,9 +286,9 @@ Units that miss the clock
 
 Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
 list reader path that has since been shortened. The whole builds must be synthesized again to
-confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` misses by 195 ps
-from its input ports. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the
-spread of the estimate, since its lane add missed by 14 ps in the run before.
+confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` meets the clock with
+14 ps to spare. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the spread of
+the estimate, since its lane add missed by 14 ps in the run before.
 
 Timing exceptions
 -----------------

@@ -1,11 +1,7 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
-# passed on seed 1 in about 5.5 minutes once the monitors were cleared per stream, and stays listed until a second seed passes
-KNOWN_FAILURES += tb_partial_large
 # the large build's spills of a triangle over 129 tiles outlast the time limit
 KNOWN_FAILURES += tb_partial_span_large
-# an AXI DECERR on a reload read of a partial render leaves the abort draining with nothing outstanding
-KNOWN_FAILURES += tb_partial_error_large tb_partial_error_small
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
@@ -18,8 +14,6 @@ KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large
 # the advanced scene needs more than the testbench's 300,000 cycles at the advanced equations' reduced rate (about 1,000 clocks a quad in the small build, still retiring at the watchdog)
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_advanced_$(format)_$(build)))
-# the frame after the aborted one dispatches 8 of its 465 quads, some of a draw that the model does not hold, while write-out takes and writes all its tiles; with main's write-out that frame renders correctly, and the cause is not found
-KNOWN_FAILURES += tb_signature_abort_small
 # the update log and dispatch checks expect a depth test and a dispatch of every quad that
 # hierarchical Z rejects, which the specification leaves out. Memory matches the model.
 KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small tb_hiz_late_large tb_hiz_late_small
