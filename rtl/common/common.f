@@ -8,6 +8,7 @@ rtl/common/fsn_ram_1rw.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_f32_recip.sv
 rtl/common/fsn_f32_add.sv
+rtl/common/fsn_mul_tree.sv
 rtl/common/fsn_f32_mul.sv
 rtl/common/fsn_i2f.sv
 rtl/common/fsn_f32_to_fixed.sv

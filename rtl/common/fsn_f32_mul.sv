@@ -79,21 +79,34 @@ module fsn_f32_mul (
     s1_exp <= exponent(a_i[30:0]) + exponent(b_i[30:0]) - exp_t'(127);
   end
 
-  // partial products
+  // partial products, reduced to carry-save form
+  logic [47:0] s1_sum;
+  logic [47:0] s1_carry;
+
+  fsn_mul_tree #(
+      .AW(24),
+      .BW(24),
+      .PW(48),
+      .Signed(1'b0)
+  ) u_tree (
+      .a_i(s1_a),
+      .b_i(s1_b),
+      .sum_o(s1_sum),
+      .carry_o(s1_carry)
+  );
+
   logic s2_sign;
   special_t s2_special;
   exp_t s2_exp;
-  logic [31:0] s2_low;
-  logic [31:0] s2_mid;
-  logic [31:0] s2_high;
+  logic [47:0] s2_sum;
+  logic [47:0] s2_carry;
 
   always_ff @(posedge clk_i) begin
     s2_sign <= s1_sign;
     s2_special <= s1_special;
     s2_exp <= s1_exp;
-    s2_low <= s1_a * s1_b[7:0];
-    s2_mid <= s1_a * s1_b[15:8];
-    s2_high <= s1_a * s1_b[23:16];
+    s2_sum <= s1_sum;
+    s2_carry <= s1_carry;
   end
 
   // product sum
@@ -106,7 +119,7 @@ module fsn_f32_mul (
     s3_sign <= s2_sign;
     s3_special <= s2_special;
     s3_exp <= s2_exp;
-    s3_product <= {s2_high, 16'd0} + {8'd0, s2_mid, 8'd0} + 48'(s2_low);
+    s3_product <= s2_sum + s2_carry;
   end
 
   // normalize and denormalize

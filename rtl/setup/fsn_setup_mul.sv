@@ -1,10 +1,7 @@
 module fsn_setup_mul #(
     parameter int unsigned AW = 25,
     parameter int unsigned BW = 25,
-    parameter int unsigned PW = 50,
-    localparam int unsigned Chunk = 10,
-    localparam int unsigned Chunks = (BW + Chunk - 1) / Chunk,
-    localparam int unsigned PartW = AW + Chunk + 1
+    parameter int unsigned PW = 50
 ) (
     input  logic          clk_i,
     input  logic          en_i,
@@ -13,33 +10,31 @@ module fsn_setup_mul #(
     output logic [PW-1:0] p_o
 );
 
-  // signed a times signed b in 10-bit slices of b, so that each stage holds one narrow multiply
-  logic [Chunks-1:0][PartW-1:0] part_q;
-  logic [Chunks-1:0][PartW-1:0] part;
+  // Signed a times signed b. The partial products are reduced to carry-save form in the
+  // first stage and added in the second, so that both stages hold about half the delay.
   logic [PW-1:0] sum;
+  logic [PW-1:0] carry;
+  logic [PW-1:0] sum_q;
+  logic [PW-1:0] carry_q;
   logic [PW-1:0] p_q;
 
-  for (genvar k = 0; k < Chunks; k++) begin : g_part
-    logic signed [Chunk:0] slice;
-    if (k == Chunks - 1) begin : g_top
-      assign slice = (Chunk + 1)'($signed(b_i[BW-1:k*Chunk]));
-    end else begin : g_low
-      assign slice = {1'b0, b_i[k*Chunk+:Chunk]};
-    end
-    assign part[k] = PartW'($signed(a_i) * slice);
-  end
-
-  always_comb begin
-    sum = '0;
-    for (int k = 0; k < Chunks; k++) begin
-      sum = sum + (PW'($signed(part_q[k])) << (k * Chunk));
-    end
-  end
+  fsn_mul_tree #(
+      .AW(AW),
+      .BW(BW),
+      .PW(PW),
+      .Signed(1'b1)
+  ) u_tree (
+      .a_i(a_i),
+      .b_i(b_i),
+      .sum_o(sum),
+      .carry_o(carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      part_q <= part;
-      p_q <= sum;
+      sum_q <= sum;
+      carry_q <= carry;
+      p_q <= sum_q + carry_q;
     end
   end
 

@@ -1,7 +1,7 @@
 # common library tests
 
 TESTS += common_fifo common_arb common_rst_sync common_ram
-TESTS += common_f32_recip common_f32_recip_full common_f32_add common_f32_mul
+TESTS += common_f32_recip common_f32_recip_full common_f32_add common_f32_mul common_mul_tree
 TESTS += common_i2f common_f32_to_fixed common_f16
 
 common_fifo_F := dv/unit/common/common_fifo.f
@@ -15,6 +15,10 @@ common_rst_sync_TOP := tb_fsn_rst_sync
 
 common_ram_F := dv/unit/common/common_ram.f
 common_ram_TOP := tb_fsn_ram
+
+# carry-save multiplier against the simulator's own product
+common_mul_tree_F := dv/unit/common/common_mul_tree.f
+common_mul_tree_TOP := tb_fsn_mul_tree
 
 # float units share one testbench, +unit picks the unit and its vector files
 common_f32_recip_F := dv/unit/common/common_float.f

@@ -1,6 +1,7 @@
 rtl/fsn_pkg.sv
 rtl/common/fsn_fp_pkg.sv
 rtl/common/fsn_f32_add.sv
+rtl/common/fsn_mul_tree.sv
 rtl/common/fsn_f32_mul.sv
 rtl/common/fsn_f32_recip.sv
 rtl/common/fsn_ram_pkg.sv

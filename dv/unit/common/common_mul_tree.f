@@ -1,0 +1,2 @@
+rtl/common/fsn_mul_tree.sv
+dv/unit/common/tb_fsn_mul_tree.sv
