@@ -29,6 +29,19 @@ The synthesis tool builds every path only as fast as the clock needs and spends 
 the time on area. A slack of a few picoseconds is therefore the normal result and is no
 measure of margin.
 
+Margin check
+------------
+
+Because every path is built only as fast as the clock needs, a unit run under ``syn/fsn.sdc``
+does not show how much time a path has to spare. ``syn/fsn_margin.sdc`` holds the same
+constraints with 50 ps of setup uncertainty added. A unit that passes under it
+(``make synth-unit UNIT=fsn_setup SYNTH_SDC=syn/fsn_margin.sdc``) keeps 50 ps on every path
+of the unit run. The 50 ps are room for the fan-out and wires that the whole builds add to a
+path. They are no bound, so the whole builds must still be run.
+
+Units in the whole builds
+-------------------------
+
 The whole builds keep each unit as a module of its own, so that the cells, registers and area
 of every unit can be read from the same netlist. The unit runs time the unit's ports against
 the 660 ps budgets, which leave 902 ps for a path from an input to an output. In the whole
@@ -238,9 +251,18 @@ change.
      - Change
    * - ``fsn_f32_mul``
      - 24x12-bit partial products, 183 ps late in ``fsn_bary``, where the wires of a large die
-       are counted
-     - Three 24x8-bit partial products, added in the following stage. The latency is
-       unchanged.
+       are counted. Later, with three 24x8-bit partial products, 141 ps late in a synthesis of
+       the advanced blend unit alone, between the first and the second stage.
+     - The partial products are reduced to carry-save form in the second stage
+       (``fsn_mul_tree``) and added once in the third. The latency is unchanged.
+   * - ``fsn_setup_mul``
+     - In the large build, ``back1_f_q`` of ``fsn_setup_plane`` through a fan-out tree of about
+       130 ps and a 50x11-bit slice product to ``part_q`` of ``u_c`` (97 ps late). In the small
+       build, the sum of the shifted slice products (``part_q`` to ``p_q`` of ``u_ey_dx`` in
+       ``fsn_setup_edge``, 71 ps late).
+     - ``fsn_mul_tree`` forms radix-4 partial products and reduces them with 3:2 counters to a
+       sum and a carry word, which are registered. The second stage is one carry-propagate add.
+       The latency is unchanged.
    * - ``fsn_bin_walk``
      - 56-bit edge step from ``step_x_q`` to ``edge_q``, 103 ps late
      - Carry-select sum of two 28-bit halves. The walk still steps one tile per cycle.
@@ -262,6 +284,37 @@ change.
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
        stage, 211 ps late in the small build
      - Three times each coefficient is registered a stage earlier, so each step is one add.
+
+The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
+micrometres, and slacks in picoseconds by the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack
+   * - ``make synth-unit UNIT=fsn_setup``, slice products
+     - 249,526
+     - 31,418
+     - 37,694
+     - -0.4
+   * - ``make synth-unit UNIT=fsn_setup``, carry-save products
+     - 243,429
+     - 29,468
+     - 37,859
+     - 12
+   * - The same with ``SYNTH_SDC=syn/fsn_margin.sdc``
+     - 243,320
+     - 29,468
+     - 37,851
+     - 1, so 51 against the clock
+
+With the carry-save products, the latest paths of the unit are the carry-propagate adds of the
+second stage (``sum_q`` and ``carry_q`` to ``p_q``), which start at registers with a fan-out of
+one or two.
 
 Units that miss the clock
 -------------------------
