@@ -49,7 +49,7 @@ module fsn_setup
   } context_t;
 
   localparam int unsigned FrontStages = 6;
-  localparam int unsigned BackStages = 9;
+  localparam int unsigned BackStages = 8;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingW = $clog2(RingDepth);
 
@@ -158,7 +158,6 @@ module fsn_setup
 
   // reciprocal-based depth and perspective planes
   setup_t back6_out;
-  setup_t out_q;
 
   fsn_setup_plane #(
       .context_t(context_t),
@@ -171,15 +170,10 @@ module fsn_setup
       .setup_o  (back6_out)
   );
 
-  // back 7: output register
-  always_ff @(posedge clk_i) begin
-    if (adv) begin
-      out_q <= back6_out;
-    end
-  end
-
   assign setup_valid_o = back_valid_q[BackStages-1];
-  assign setup_o = out_q;
+  // The depth-plane sum leaves unregistered, because the rasterizer registers the
+  // item on arrival.
+  assign setup_o = back6_out;
   assign status_o = '{idle: !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q), default: '0};
 
   logic unused_inputs;
