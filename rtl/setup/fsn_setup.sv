@@ -49,7 +49,7 @@ module fsn_setup
   } context_t;
 
   localparam int unsigned FrontStages = 6;
-  localparam int unsigned BackStages = 8;
+  localparam int unsigned BackStages = 7;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingW = $clog2(RingDepth);
 
@@ -157,7 +157,7 @@ module fsn_setup
   );
 
   // reciprocal-based depth and perspective planes
-  setup_t back6_out;
+  setup_t back5_out;
 
   fsn_setup_plane #(
       .context_t(context_t),
@@ -167,13 +167,13 @@ module fsn_setup
       .en_i     (adv),
       .context_i(ring_rdata),
       .recip_i  (recip),
-      .setup_o  (back6_out)
+      .setup_o  (back5_out)
   );
 
   assign setup_valid_o = back_valid_q[BackStages-1];
   // The depth-plane sum leaves unregistered, because the rasterizer registers the
   // item on arrival.
-  assign setup_o = back6_out;
+  assign setup_o = back5_out;
   assign status_o = '{idle: !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q), default: '0};
 
   logic unused_inputs;

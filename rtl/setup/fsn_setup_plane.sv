@@ -220,26 +220,10 @@ module fsn_setup_plane
     end
   end
 
-  // back 4: depth coefficients times the corner offset
-  context_t back4_ctx_q;
-  logic [DEPTH_COEF_W-1:0] back4_depth_x_q;
-  logic [DEPTH_COEF_W-1:0] back4_depth_y_q;
-  logic [2:0][INTERP_COEF_W-1:0] back4_plane_x_q;
-  logic [2:0][INTERP_COEF_W-1:0] back4_plane_y_q;
-  logic [2:0][INTERP_PLANE_W-1:0] back4_plane_c_q;
+  // The corner products take the rounded coefficients before they are registered, so that
+  // the products are ready one stage earlier and no stage only waits for them.
   logic [DEPTH_PLANE_W-1:0] corner_zx;
   logic [DEPTH_PLANE_W-1:0] corner_zy;
-
-  always_ff @(posedge clk_i) begin
-    if (adv) begin
-      back4_ctx_q <= back3_ctx_q;
-      back4_depth_x_q <= back3_depth_x;
-      back4_depth_y_q <= back3_depth_y;
-      back4_plane_x_q <= back3_plane_x;
-      back4_plane_y_q <= back3_plane_y;
-      back4_plane_c_q <= back3_plane_c;
-    end
-  end
 
   fsn_setup_mul #(
       .AW(DEPTH_COEF_W),
@@ -248,8 +232,8 @@ module fsn_setup_plane
   ) u_corner_zx (
       .clk_i(clk_i),
       .en_i (adv),
-      .a_i  (back4_depth_x_q),
-      .b_i  (back4_ctx_q.corner_dx),
+      .a_i  (back3_depth_x),
+      .b_i  (back3_ctx_q.corner_dx),
       .p_o  (corner_zx)
   );
 
@@ -260,72 +244,71 @@ module fsn_setup_plane
   ) u_corner_zy (
       .clk_i(clk_i),
       .en_i (adv),
-      .a_i  (back4_depth_y_q),
-      .b_i  (back4_ctx_q.corner_dy),
+      .a_i  (back3_depth_y),
+      .b_i  (back3_ctx_q.corner_dy),
       .p_o  (corner_zy)
   );
 
-  // back 5 and 6: wait for the corner products, then the depth plane at the corner
+  // back 4 and 5: wait for the corner products, then the depth plane at the corner
+  context_t back4_ctx_q;
   context_t back5_ctx_q;
-  context_t back6_ctx_q;
+  logic [DEPTH_COEF_W-1:0] back4_depth_x_q;
+  logic [DEPTH_COEF_W-1:0] back4_depth_y_q;
   logic [DEPTH_COEF_W-1:0] back5_depth_x_q;
   logic [DEPTH_COEF_W-1:0] back5_depth_y_q;
-  logic [DEPTH_COEF_W-1:0] back6_depth_x_q;
-  logic [DEPTH_COEF_W-1:0] back6_depth_y_q;
+  logic [2:0][INTERP_COEF_W-1:0] back4_plane_x_q;
+  logic [2:0][INTERP_COEF_W-1:0] back4_plane_y_q;
+  logic [2:0][INTERP_PLANE_W-1:0] back4_plane_c_q;
   logic [2:0][INTERP_COEF_W-1:0] back5_plane_x_q;
   logic [2:0][INTERP_COEF_W-1:0] back5_plane_y_q;
   logic [2:0][INTERP_PLANE_W-1:0] back5_plane_c_q;
-  logic [2:0][INTERP_COEF_W-1:0] back6_plane_x_q;
-  logic [2:0][INTERP_COEF_W-1:0] back6_plane_y_q;
-  logic [2:0][INTERP_PLANE_W-1:0] back6_plane_c_q;
-  setup_t back6_out;
+  setup_t back5_out;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
+      back4_ctx_q <= back3_ctx_q;
+      back4_depth_x_q <= back3_depth_x;
+      back4_depth_y_q <= back3_depth_y;
+      back4_plane_x_q <= back3_plane_x;
+      back4_plane_y_q <= back3_plane_y;
+      back4_plane_c_q <= back3_plane_c;
       back5_ctx_q <= back4_ctx_q;
       back5_depth_x_q <= back4_depth_x_q;
       back5_depth_y_q <= back4_depth_y_q;
       back5_plane_x_q <= back4_plane_x_q;
       back5_plane_y_q <= back4_plane_y_q;
       back5_plane_c_q <= back4_plane_c_q;
-      back6_ctx_q <= back5_ctx_q;
-      back6_depth_x_q <= back5_depth_x_q;
-      back6_depth_y_q <= back5_depth_y_q;
-      back6_plane_x_q <= back5_plane_x_q;
-      back6_plane_y_q <= back5_plane_y_q;
-      back6_plane_c_q <= back5_plane_c_q;
     end
   end
 
   always_comb begin
-    back6_out = '0;
-    back6_out.kind = back6_ctx_q.kind;
-    back6_out.tile = back6_ctx_q.tile;
-    back6_out.empty = back6_ctx_q.empty;
-    back6_out.edge_a = back6_ctx_q.edge_a;
-    back6_out.edge_b = back6_ctx_q.edge_b;
-    back6_out.edge_c = back6_ctx_q.edge_c;
-    back6_out.box_x0 = back6_ctx_q.box_x0;
-    back6_out.box_y0 = back6_ctx_q.box_y0;
-    back6_out.box_x1 = back6_ctx_q.box_x1;
-    back6_out.box_y1 = back6_ctx_q.box_y1;
-    back6_out.depth_c = (DEPTH_PLANE_W'(back6_ctx_q.depth0) << 16) + DEPTH_PLANE_W'(1 << 15) + corner_zx +
+    back5_out = '0;
+    back5_out.kind = back5_ctx_q.kind;
+    back5_out.tile = back5_ctx_q.tile;
+    back5_out.empty = back5_ctx_q.empty;
+    back5_out.edge_a = back5_ctx_q.edge_a;
+    back5_out.edge_b = back5_ctx_q.edge_b;
+    back5_out.edge_c = back5_ctx_q.edge_c;
+    back5_out.box_x0 = back5_ctx_q.box_x0;
+    back5_out.box_y0 = back5_ctx_q.box_y0;
+    back5_out.box_x1 = back5_ctx_q.box_x1;
+    back5_out.box_y1 = back5_ctx_q.box_y1;
+    back5_out.depth_c = (DEPTH_PLANE_W'(back5_ctx_q.depth0) << 16) + DEPTH_PLANE_W'(1 << 15) + corner_zx +
         corner_zy;
-    back6_out.depth_x = back6_depth_x_q;
-    back6_out.depth_y = back6_depth_y_q;
-    back6_out.interp_c = back6_plane_c_q;
-    back6_out.interp_x = back6_plane_x_q;
-    back6_out.interp_y = back6_plane_y_q;
-    back6_out.handle = back6_ctx_q.handle;
-    back6_out.front_facing = back6_ctx_q.front_facing;
-    back6_out.slot = back6_ctx_q.slot;
-    back6_out.draw_id = back6_ctx_q.draw_id;
+    back5_out.depth_x = back5_depth_x_q;
+    back5_out.depth_y = back5_depth_y_q;
+    back5_out.interp_c = back5_plane_c_q;
+    back5_out.interp_x = back5_plane_x_q;
+    back5_out.interp_y = back5_plane_y_q;
+    back5_out.handle = back5_ctx_q.handle;
+    back5_out.front_facing = back5_ctx_q.front_facing;
+    back5_out.slot = back5_ctx_q.slot;
+    back5_out.draw_id = back5_ctx_q.draw_id;
   end
 
-
-  assign setup_o = back6_out;
+  assign setup_o = back5_out;
 
   logic unused_context;
-  assign unused_context = ^back6_ctx_q;
+  assign unused_context = ^back5_ctx_q;
 
 endmodule
