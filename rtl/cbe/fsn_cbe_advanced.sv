@@ -1,0 +1,448 @@
+module fsn_cbe_advanced
+  import fsn_pkg::*;
+  import fsn_cbe_advanced_pkg::*;
+#(
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      req_valid_i,
+    output logic                      req_ready_o,
+    input  fsn_blend_eq_e             req_equation_i,
+    input  logic          [3:0][31:0] req_source_i,
+    input  logic          [3:0][31:0] req_destination_i,
+    output logic                      rsp_valid_o,
+    input  logic                      rsp_ready_i,
+    output logic          [3:0][31:0] rsp_color_o
+);
+
+  localparam int unsigned RegCount = 2 ** RegWidth;
+  localparam int unsigned AddLatency = 6;
+  localparam int unsigned MulLatency = 5;
+  localparam int unsigned RecipLatency = 16;
+  localparam int unsigned SqrtLatency = 27;
+
+  // start-up
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // contexts
+  // each context holds one sample. Samples are loaded into the contexts in
+  // turn and leave in the same turn, and the context that is next to load
+  // holds the oldest sample, so it issues first.
+  localparam int unsigned Contexts = (CFG.lanes > 1) ? 2 : 1;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned IndexWidth = RegWidth + 1;
+  localparam int unsigned IndexCount = 2 ** IndexWidth;
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  segment_e segment_q[Contexts];
+  offset_t offset_q[Contexts];
+  logic [1:0] lane_q[Contexts];
+  fsn_blend_eq_e equation_q[Contexts];
+  instr_t fetched[Slots];
+  index_t dst_index[Slots];
+  index_t a_index[Slots];
+  index_t b_index[Slots];
+  index_t c_index[Slots];
+  f32_t operand_a[Slots];
+  f32_t operand_b[Slots];
+  f32_t operand_c[Slots];
+  f32_t regs[IndexCount];
+  logic [Slots-1:0] at_load;
+  logic [Slots-1:0] load_blocked;
+  logic [Slots-1:0] ready;
+  logic [Slots-1:0] capture_pending_q;
+  logic [IndexCount-1:0] pending_q;
+  logic load_context_q;
+  logic capture_context_q;
+  logic chosen;
+  logic issue;
+  logic load;
+  logic capture;
+  op_e current_op;
+  index_t current_dst;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_context
+    reg_t dst_register;
+    logic [RegCount-1:0] context_pending;
+    logic writes_result;
+    logic result_blocked;
+    logic hazard;
+    logic granted;
+    logic advance;
+    segment_e following_segment;
+    offset_t following_offset;
+
+    assign dst_register = lane_register(fetched[c].dst, fetched[c].vector, lane_q[c]);
+    assign dst_index[c] = {1'(c), dst_register};
+    assign a_index[c] = {1'(c), lane_register(fetched[c].a, fetched[c].vector, lane_q[c])};
+    assign b_index[c] = {1'(c), lane_register(fetched[c].b, fetched[c].vector, lane_q[c])};
+    assign c_index[c] = {1'(c), lane_register(fetched[c].c, fetched[c].vector, lane_q[c])};
+    assign operand_a[c] = regs[a_index[c]];
+    assign operand_b[c] = regs[b_index[c]];
+    assign operand_c[c] = regs[c_index[c]];
+
+    // scoreboard
+    assign context_pending = pending_q[c*RegCount+:RegCount];
+    assign at_load[c] = (segment_q[c] == SEG_PROLOGUE) && (offset_q[c] == '0);
+    assign load_blocked[c] = context_pending[RegSrcAlpha] || context_pending[RegDstAlpha] ||
+        (context_pending[RegSrc+:3] != '0) || (context_pending[RegDst+:3] != '0);
+    assign writes_result = (dst_register >= RegRes && dst_register < RegRes + 7'd3) ||
+        (dst_register == RegResAlpha);
+    assign result_blocked = capture_pending_q[c] && (writes_result || fetched[c].op == OP_OUT);
+    assign hazard = pending_q[a_index[c]] || pending_q[b_index[c]] || pending_q[c_index[c]] ||
+        pending_q[dst_index[c]];
+    assign ready[c] = at_load[c] ? (load_context_q == 1'(c)) && req_valid_i && req_ready_o :
+        started_q && !hazard && !result_blocked;
+
+    // sequencer
+    // the fetched step is registered, and the step after it is fetched in
+    // parallel with the hazard check so that the program table stays off the
+    // operand read path.
+    assign granted = issue && (chosen == 1'(c));
+    assign advance = granted && (!fetched[c].vector || lane_q[c] == 2'd2);
+    assign following_segment = fetched[c].last ? next_segment(
+        segment_q[c], equation_q[c]
+    ) : segment_q[c];
+    assign following_offset = fetched[c].last ? '0 : offset_q[c] + 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        segment_q[c] <= SEG_PROLOGUE;
+        offset_q[c] <= '0;
+        fetched[c] <= fetch(SEG_PROLOGUE, '0);
+        lane_q[c] <= '0;
+        equation_q[c] <= BLEND_MULTIPLY;
+        capture_pending_q[c] <= 1'b0;
+      end else begin
+        if (granted && at_load[c]) begin
+          equation_q[c] <= req_equation_i;
+        end
+        if (granted && fetched[c].vector) begin
+          lane_q[c] <= (lane_q[c] == 2'd2) ? 2'd0 : lane_q[c] + 2'd1;
+        end
+        if (advance) begin
+          segment_q[c] <= following_segment;
+          offset_q[c]  <= following_offset;
+          fetched[c]   <= fetch(following_segment, following_offset);
+        end
+        if (granted && fetched[c].op == OP_OUT) begin
+          capture_pending_q[c] <= 1'b1;
+        end else if (capture && capture_context_q == 1'(c)) begin
+          capture_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) at_load[c] == (fetched[c].op == OP_LOAD));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fetched[c].op != OP_NONE);
+  end
+
+  // the context select is one bit wide, and a build with one context ties off the second slot
+  for (genvar c = Contexts; c < Slots; c++) begin : g_unused
+    assign fetched[c] = '0;
+    assign dst_index[c] = '0;
+    assign a_index[c] = '0;
+    assign b_index[c] = '0;
+    assign c_index[c] = '0;
+    assign operand_a[c] = '0;
+    assign operand_b[c] = '0;
+    assign operand_c[c] = '0;
+    assign at_load[c] = 1'b0;
+    assign load_blocked[c] = 1'b1;
+    assign ready[c] = 1'b0;
+    assign capture_pending_q[c] = 1'b0;
+  end
+
+  // issue choice, the oldest sample first
+  // the load step reads no register, so its readiness skips the program fetch
+  // and the hazard check to keep req_ready_o early in the cycle.
+  assign req_ready_o = started_q && at_load[load_context_q] && !load_blocked[load_context_q];
+
+  assign chosen = ready[load_context_q] ? load_context_q : !load_context_q;
+  assign issue = ready != '0;
+
+  assign load = issue && at_load[chosen];
+  assign current_op = fetched[chosen].op;
+  assign current_dst = dst_index[chosen];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_context_q <= 1'b0;
+      capture_context_q <= 1'b0;
+    end else begin
+      if (load && Contexts > 1) begin
+        load_context_q <= !load_context_q;
+      end
+      if (capture && Contexts > 1) begin
+        capture_context_q <= !capture_context_q;
+      end
+    end
+  end
+
+  // issue to the units
+  logic add_valid_q;
+  logic mul_valid_q;
+  logic recip_valid_q;
+  logic sqrt_valid_q;
+  logic logic_valid_q;
+  op_e op_q;
+  index_t dst_q;
+  f32_t operand_a_q;
+  f32_t operand_b_q;
+  f32_t operand_c_q;
+  logic writes_register;
+
+  assign writes_register = !(current_op inside {OP_NONE, OP_LOAD, OP_OUT});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_valid_q   <= 1'b0;
+      mul_valid_q   <= 1'b0;
+      recip_valid_q <= 1'b0;
+      sqrt_valid_q  <= 1'b0;
+      logic_valid_q <= 1'b0;
+    end else begin
+      add_valid_q   <= issue && (current_op inside {OP_ADD, OP_SUB});
+      mul_valid_q   <= issue && (current_op == OP_MUL);
+      recip_valid_q <= issue && (current_op == OP_RCP);
+      sqrt_valid_q  <= issue && (current_op == OP_SQRT);
+      logic_valid_q <= issue && (current_op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_q <= current_op;
+    dst_q <= current_dst;
+    operand_a_q <= operand_a[chosen];
+    operand_b_q <= operand_b[chosen];
+    operand_c_q <= operand_c[chosen];
+  end
+
+  // compare and select unit, written back in the cycle after issue
+  f32_t logic_result;
+
+  always_comb begin
+    unique case (op_q)
+      OP_MIN: logic_result = less(operand_b_q, operand_a_q) ? operand_b_q : operand_a_q;
+      OP_MAX: logic_result = less(operand_a_q, operand_b_q) ? operand_b_q : operand_a_q;
+      OP_LT: logic_result = f32_t'(less(operand_a_q, operand_b_q));
+      OP_LE:
+      logic_result = f32_t'(!is_nan(operand_a_q[30:0]) && !is_nan(operand_b_q[30:0]) &&
+                            !less(operand_b_q, operand_a_q));
+      OP_SEL: logic_result = (operand_c_q != '0) ? operand_a_q : operand_b_q;
+      default: logic_result = {1'b0, operand_a_q[30:0]};
+    endcase
+  end
+
+  // arithmetic units and their destination pipes
+  logic add_valid;
+  logic mul_valid;
+  logic recip_valid;
+  logic sqrt_valid;
+  f32_t add_result;
+  f32_t mul_result;
+  f32_t recip_result;
+  f32_t sqrt_result;
+  index_t add_dst[AddLatency];
+  index_t mul_dst[MulLatency];
+  index_t recip_dst[RecipLatency];
+  index_t sqrt_dst[SqrtLatency];
+
+  fsn_f32_add u_add (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (add_valid_q),
+      .a_i     (operand_a_q),
+      .b_i     (operand_b_q),
+      .sub_i   (op_q == OP_SUB),
+      .valid_o (add_valid),
+      .result_o(add_result)
+  );
+
+  fsn_f32_mul u_mul (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (mul_valid_q),
+      .a_i     (operand_a_q),
+      .b_i     (operand_b_q),
+      .valid_o (mul_valid),
+      .result_o(mul_result)
+  );
+
+  fsn_f32_recip u_recip (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (recip_valid_q),
+      .x_i     (operand_a_q),
+      .valid_o (recip_valid),
+      .result_o(recip_result)
+  );
+
+  fsn_f32_sqrt u_sqrt (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (sqrt_valid_q),
+      .x_i     (operand_a_q),
+      .valid_o (sqrt_valid),
+      .result_o(sqrt_result)
+  );
+
+  always_ff @(posedge clk_i) begin
+    add_dst[0]   <= dst_q;
+    mul_dst[0]   <= dst_q;
+    recip_dst[0] <= dst_q;
+    sqrt_dst[0]  <= dst_q;
+    for (int i = 1; i < AddLatency; i++) begin
+      add_dst[i] <= add_dst[i-1];
+    end
+    for (int i = 1; i < MulLatency; i++) begin
+      mul_dst[i] <= mul_dst[i-1];
+    end
+    for (int i = 1; i < RecipLatency; i++) begin
+      recip_dst[i] <= recip_dst[i-1];
+    end
+    for (int i = 1; i < SqrtLatency; i++) begin
+      sqrt_dst[i] <= sqrt_dst[i-1];
+    end
+  end
+
+  // register file
+  for (genvar i = 0; i < IndexCount; i++) begin : g_reg
+    localparam int unsigned Context = i / RegCount;
+    localparam int unsigned Register = i % RegCount;
+
+    if (Context < Contexts && writable(Register)) begin : g_writable
+      logic [5:0] write;
+      f32_t load_value;
+      logic pending_set;
+      logic pending_clear;
+
+      if (Register == int'(RegSrcAlpha)) begin : g_src_alpha
+        assign load_value = clamp(req_source_i[3]);
+      end else if (Register == int'(RegDstAlpha)) begin : g_dst_alpha
+        assign load_value = clamp(req_destination_i[3]);
+      end else if (Register >= int'(RegSrc) && Register < int'(RegSrc) + 3) begin : g_src
+        assign load_value = clamp(req_source_i[Register-int'(RegSrc)]);
+      end else if (Register >= int'(RegDst) && Register < int'(RegDst) + 3) begin : g_dst
+        assign load_value = clamp(req_destination_i[Register-int'(RegDst)]);
+      end else begin : g_no_load
+        assign load_value = '0;
+      end
+
+      assign write[0] = load && (chosen == 1'(Context)) &&
+          (Register == int'(RegSrcAlpha) || Register == int'(RegDstAlpha) ||
+           (Register >= int'(RegSrc) && Register < int'(RegDst) + 3));
+      assign write[1] = logic_valid_q && (dst_q == index_t'(i));
+      assign write[2] = add_valid && (add_dst[AddLatency-1] == index_t'(i));
+      assign write[3] = mul_valid && (mul_dst[MulLatency-1] == index_t'(i));
+      assign write[4] = recip_valid && (recip_dst[RecipLatency-1] == index_t'(i));
+      assign write[5] = sqrt_valid && (sqrt_dst[SqrtLatency-1] == index_t'(i));
+
+      always_ff @(posedge clk_i) begin
+        unique case (1'b1)
+          write[0]: regs[i] <= load_value;
+          write[1]: regs[i] <= logic_result;
+          write[2]: regs[i] <= add_result;
+          write[3]: regs[i] <= mul_result;
+          write[4]: regs[i] <= recip_result;
+          write[5]: regs[i] <= sqrt_result;
+          default:  ;
+        endcase
+      end
+
+      assign pending_set   = issue && writes_register && (current_dst == index_t'(i));
+      assign pending_clear = write[5:1] != '0;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pending_q[i] <= 1'b0;
+        end else if (pending_set) begin
+          pending_q[i] <= 1'b1;
+        end else if (pending_clear) begin
+          pending_q[i] <= 1'b0;
+        end
+      end
+
+      // one writer per register and cycle, and only to a register that waits for it
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       pending_clear |-> pending_q[i] && !pending_set);
+    end else begin : g_constant
+      assign regs[i] = constant_value(Register);
+      assign pending_q[i] = 1'b0;
+    end
+  end
+
+  // response capture once all four result registers of the context are written
+  typedef logic [3:0][31:0] color_t;
+
+  logic   fifo_ready;
+  color_t capture_color;
+  index_t capture_base;
+  index_t capture_alpha;
+
+  assign capture_base = {capture_context_q, RegRes};
+  assign capture_alpha = {capture_context_q, RegResAlpha};
+  assign capture = capture_pending_q[capture_context_q] && fifo_ready && !pending_q[capture_alpha] &&
+      !pending_q[capture_base] && !pending_q[capture_base+index_t'(1)] &&
+      !pending_q[capture_base+index_t'(2)];
+  assign capture_color = {
+    regs[capture_alpha],
+    regs[capture_base+index_t'(2)],
+    regs[capture_base+index_t'(1)],
+    regs[capture_base]
+  };
+
+  fsn_fifo #(
+      .data_t(color_t),
+      .DEPTH (2)
+  ) u_response (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (capture),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (capture_color),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_color_o),
+      .count_o    (),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  // assertions
+  logic request_waits;
+  logic response_waits;
+
+  assign request_waits  = req_valid_i && !req_ready_o;
+  assign response_waits = rsp_valid_o && !rsp_ready_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load |-> req_equation_i inside {[BLEND_MULTIPLY : BLEND_HSL_LUMINOSITY]});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !$isunknown(
+      {req_source_i, req_destination_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_waits |=> req_valid_i && $stable(
+      req_equation_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) request_waits |=> $stable(
+      {req_source_i, req_destination_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) response_waits |=> rsp_valid_o && $stable(
+      rsp_color_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> req_valid_i && req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> !$isunknown(capture_color));
+
+endmodule
