@@ -138,7 +138,9 @@ module fsn_setup
     end
   end
 
-  assign ring_raddr = ring_wptr_q + RingW'(adv) - RingW'(Digits);
+  // The context is written a stage ahead of the area's entry into the divider, so it is
+  // read one entry further back.
+  assign ring_raddr = ring_wptr_q + RingW'(adv) - RingW'(Digits + 1);
 
   fsn_ram_1r1w #(
       .WIDTH($bits(context_t)),

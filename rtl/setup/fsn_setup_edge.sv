@@ -348,68 +348,60 @@ module fsn_setup_edge
     front4_norm = NormW'(front4_area_q << (6'(NormW) - front4_bits));
   end
 
-  // front 5: flat rule, context into the ring, area into the divider
-  context_t front5_ctx_q;
-  logic [AreaW-1:0] front5_area_q;
-  logic [GradW-1:0] front5_abs_nx_q;
-  logic [GradW-1:0] front5_abs_ny_q;
-  logic [NormW-1:0] front5_norm_q;
-  context_t front5_ctx;
+  // front 4: flat rule and context into the ring
+  context_t front4_ctx;
   logic [AreaW+48-1:0] flat_limit;
+
+  assign flat_limit = {front4_area_q, 48'd0};
+
+  always_comb begin
+    front4_ctx.kind = front4_item_q.kind;
+    front4_ctx.tile = front4_item_q.tile;
+    front4_ctx.empty = !front4_valid_tri_q;
+    front4_ctx.edge_a = front4_a_q;
+    front4_ctx.edge_b = front4_b_q;
+    front4_ctx.edge_c = front4_c_q;
+    front4_ctx.center = front4_center_q;
+    front4_ctx.box_x0 = front4_box_x0_q;
+    front4_ctx.box_y0 = front4_box_y0_q;
+    front4_ctx.box_x1 = front4_box_x1_q;
+    front4_ctx.box_y1 = front4_box_y1_q;
+    front4_ctx.corner_dx = front4_dxt_q;
+    front4_ctx.corner_dy = front4_dyt_q;
+    front4_ctx.depth0 = front4_depth0_q;
+    front4_ctx.depth_nx = front4_snx;
+    front4_ctx.depth_ny = front4_sny;
+    front4_ctx.flat = ((AreaW + 48)'(front4_abs_nx) >= flat_limit) || ((AreaW + 48)'(front4_abs_ny) >= flat_limit);
+    front4_ctx.area_bits = front4_bits;
+    front4_ctx.inv_w = {
+      front4_item_q.triangle.vertex[2].inv_w,
+      front4_item_q.triangle.vertex[1].inv_w,
+      front4_item_q.triangle.vertex[0].inv_w
+    };
+    front4_ctx.bary = {
+      front4_item_q.triangle.vertex[2].bary,
+      front4_item_q.triangle.vertex[1].bary,
+      front4_item_q.triangle.vertex[0].bary
+    };
+    front4_ctx.handle = front4_item_q.triangle.handle;
+    front4_ctx.front_facing = front4_item_q.triangle.front_facing;
+    front4_ctx.slot = front4_item_q.triangle.slot;
+    front4_ctx.draw_id = front4_item_q.triangle.draw_id;
+  end
+
+  // front 5: area into the divider
+  logic [NormW-1:0] front5_norm_q;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      front5_ctx_q.kind <= front4_item_q.kind;
-      front5_ctx_q.tile <= front4_item_q.tile;
-      front5_ctx_q.empty <= !front4_valid_tri_q;
-      front5_ctx_q.edge_a <= front4_a_q;
-      front5_ctx_q.edge_b <= front4_b_q;
-      front5_ctx_q.edge_c <= front4_c_q;
-      front5_ctx_q.center <= front4_center_q;
-      front5_ctx_q.box_x0 <= front4_box_x0_q;
-      front5_ctx_q.box_y0 <= front4_box_y0_q;
-      front5_ctx_q.box_x1 <= front4_box_x1_q;
-      front5_ctx_q.box_y1 <= front4_box_y1_q;
-      front5_ctx_q.corner_dx <= front4_dxt_q;
-      front5_ctx_q.corner_dy <= front4_dyt_q;
-      front5_ctx_q.depth0 <= front4_depth0_q;
-      front5_ctx_q.depth_nx <= front4_snx;
-      front5_ctx_q.depth_ny <= front4_sny;
-      front5_ctx_q.flat <= 1'b0;
-      front5_ctx_q.area_bits <= front4_bits;
-      front5_ctx_q.inv_w <= {
-        front4_item_q.triangle.vertex[2].inv_w,
-        front4_item_q.triangle.vertex[1].inv_w,
-        front4_item_q.triangle.vertex[0].inv_w
-      };
-      front5_ctx_q.bary <= {
-        front4_item_q.triangle.vertex[2].bary,
-        front4_item_q.triangle.vertex[1].bary,
-        front4_item_q.triangle.vertex[0].bary
-      };
-      front5_ctx_q.handle <= front4_item_q.triangle.handle;
-      front5_ctx_q.front_facing <= front4_item_q.triangle.front_facing;
-      front5_ctx_q.slot <= front4_item_q.triangle.slot;
-      front5_ctx_q.draw_id <= front4_item_q.triangle.draw_id;
-      front5_area_q <= front4_area_q;
-      front5_abs_nx_q <= front4_abs_nx;
-      front5_abs_ny_q <= front4_abs_ny;
       front5_norm_q <= front4_norm;
     end
   end
 
-  assign flat_limit = {front5_area_q, 48'd0};
-
-  always_comb begin
-    front5_ctx = front5_ctx_q;
-    front5_ctx.flat = ((AreaW + 48)'(front5_abs_nx_q) >= flat_limit) || ((AreaW + 48)'(front5_abs_ny_q) >= flat_limit);
-  end
-
-
   logic unused_item;
   assign unused_item = ^front4_item_q;
 
-  assign context_o = front5_ctx;
+  assign context_o = front4_ctx;
   assign area_o = front5_norm_q;
 
 endmodule
