@@ -311,6 +311,11 @@ micrometres, and slacks in picoseconds by the layout estimate.
      - 29,468
      - 37,851
      - 1, so 51 against the clock
+   * - With three stage groups removed (below), ``SYNTH_SDC=syn/fsn_margin.sdc``
+     - 231,722
+     - 25,352
+     - 35,886
+     - 31, so 81 against the clock
 
 With the carry-save products, the latest paths of the unit are the carry-propagate adds of the
 second stage (``sum_q`` and ``carry_q`` to ``p_q``), which start at registers with a fan-out of
@@ -323,6 +328,78 @@ Neither whole build meets the clock in the runs above (-123 ps large, -191 ps sm
 list reader path that has since been shortened. The whole builds must be synthesized again to
 confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` misses by 195 ps
 from its input ports and ``fsn_rast`` by 14 ps in the large build.
+
+Pipeline registers and storage
+------------------------------
+
+A pipeline register is kept only where the logic on its two sides would not fit in one cycle
+together, and every storage array over 4,096 bits sits behind ``fsn_ram_1r1w`` or
+``fsn_ram_1rw``. The register counts below are taken by register name from the netlist of
+``make synth-unit UNIT=fsn_setup`` (large build), with the carry-save multipliers and before
+any stage was removed.
+
+.. list-table:: Register groups of ``fsn_setup``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Input item and its copies beside the edge arithmetic (``front0_item_q`` to
+       ``front4_item_q``)
+     - 2,380
+     - As a delay of five stages. The fields that only pass through could be written to the
+       context ring from the first stage instead.
+   * - Edge, area and gradient arithmetic, with its multipliers (``fsn_setup_edge``)
+     - 4,199
+     - Yes. Every stage holds a product, a wide sum or a compare, beside small copies such as
+       ``depth0``.
+   * - Context before the ring (``front5_ctx_q``)
+     - 1,151
+     - No. It was mostly a copy of the fourth stage, with only the flat rule computed behind
+       it, and was removed (below).
+   * - Area reciprocal (``fsn_setup_div``, 21 digit stages)
+     - 3,323
+     - Yes, one radix-4 digit per stage. The divisor and its triple are copied through every
+       stage (2,000 registers).
+   * - Context ring (32 entries)
+     - none, in ``fsn_ram_1r1w``
+     - Yes
+   * - Ring read data (``read_ctx_q``, ``read_recip_q``)
+     - 1,196
+     - Yes, the read data of the macros.
+   * - Vertex values (``ring_rdata``, ``q_man_q``, ``bary_q_q`` and their shifts)
+     - 1,346
+     - The products are needed. ``ring_rdata`` (866) only waits beside them.
+   * - Plane multipliers (``sum_q``, ``carry_q``, ``p_q``)
+     - 7,763
+     - Yes, one half of a product per stage.
+   * - Context copies beside the plane stages (``back1_ctx_q`` to ``back6_ctx_q``)
+     - 3,415
+     - As a delay. They could be read from the ring later instead.
+   * - Plane sums, depth coefficients and their copies (``back1_f_q`` to ``back6_*``)
+     - 3,239
+     - The sums are needed. The copies of the last stage (888) only waited for the corner
+       products, and were removed (below).
+   * - Output register (``out_q``)
+     - 1,414
+     - No, removed (below).
+
+Two stages of ``fsn_setup`` were removed, and its latency fell from 36 to 34 cycles with one
+triangle per clock as before. The output register is gone, so the depth-plane sum at the end
+feeds the rasterizer's load register directly. The corner products of the depth plane now
+start from the rounded coefficients before they are registered, so the stage that only waited
+for them is gone as well. The context ring is written from the fourth front stage, flat rule
+included, and read one entry further back, so the context copy in front of it is gone too.
+The area still enters the divider from its own register.
+
+The unit then holds 25,352 registers (``make synth-unit UNIT=fsn_setup
+SYNTH_SDC=syn/fsn_margin.sdc``), 6,066 fewer than before the multiplier change. Its latest
+path to an output, from the corner products through the depth-plane sum to ``setup_o``, has
+128 ps to spare in that run against the 660 ps output budget.
+
+The delays that the table marks as movable to the context ring (up to about 5,500 registers)
+are still in flops. The stage groups of ``fsn_bary``, ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``,
+``fsn_pa`` and ``fsn_axi`` have not been assessed or changed yet.
 
 Timing exceptions
 -----------------
