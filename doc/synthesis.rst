@@ -321,6 +321,12 @@ With the carry-save products, the latest paths of the unit are the carry-propaga
 second stage (``sum_q`` and ``carry_q`` to ``p_q``), which start at registers with a fan-out of
 one or two.
 
+The float multiplier was checked through ``fsn_pa``, which holds four of them.
+``make synth-unit UNIT=fsn_pa SYNTH_SDC=syn/fsn_margin.sdc`` gave 53,565 cells, 9,922 registers
+and an area of 9,506, and met the clock with 1 ps to spare, so 51 ps against the clock. Its
+latest path is the carry-propagate add of a float multiplier (``s2_carry`` to ``s3_product``).
+The advanced blend unit, where the miss was seen, has not been synthesized alone since.
+
 Units that miss the clock
 -------------------------
 
