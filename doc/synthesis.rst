@@ -335,6 +335,11 @@ list reader path that has since been shortened. The whole builds must be synthes
 confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` misses by 195 ps
 from its input ports and ``fsn_rast`` by 14 ps in the large build.
 
+A later synthesis of main (``make synth-large``, ``make synth-small``) missed in the large
+build by 97 ps on the setup multiplier path above and on two rasterizer paths, and in the
+small build by 71 ps on the setup sum. The whole builds have not been synthesized since the
+multiplier change, so that it removes these misses rests on the unit runs above.
+
 Pipeline registers and storage
 ------------------------------
 
