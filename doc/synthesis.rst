@@ -29,6 +29,19 @@ The synthesis tool builds every path only as fast as the clock needs and spends 
 the time on area. A slack of a few picoseconds is therefore the normal result and is no
 measure of margin.
 
+Margin check
+------------
+
+Because every path is built only as fast as the clock needs, a unit run under ``syn/fsn.sdc``
+does not show how much time a path has to spare. ``syn/fsn_margin.sdc`` holds the same
+constraints with 50 ps of setup uncertainty added. A unit that passes under it
+(``make synth-unit UNIT=fsn_setup SYNTH_SDC=syn/fsn_margin.sdc``) keeps 50 ps on every path
+of the unit run. The 50 ps are room for the fan-out and wires that the whole builds add to a
+path. They are no bound, so the whole builds must still be run.
+
+Units in the whole builds
+-------------------------
+
 The whole builds keep each unit as a module of its own, so that the cells, registers and area
 of every unit can be read from the same netlist. The unit runs time the unit's ports against
 the 660 ps budgets, which leave 902 ps for a path from an input to an output. In the whole
@@ -248,9 +261,18 @@ change.
      - Change
    * - ``fsn_f32_mul``
      - 24x12-bit partial products, 183 ps late in ``fsn_bary``, where the wires of a large die
-       are counted
-     - Three 24x8-bit partial products, added in the following stage. The latency is
-       unchanged.
+       are counted. Later, with three 24x8-bit partial products, 141 ps late in a synthesis of
+       the advanced blend unit alone, between the first and the second stage.
+     - The partial products are reduced to carry-save form in the second stage
+       (``fsn_mul_tree``) and added once in the third. The latency is unchanged.
+   * - ``fsn_setup_mul``
+     - In the large build, ``back1_f_q`` of ``fsn_setup_plane`` through a fan-out tree of about
+       130 ps and a 50x11-bit slice product to ``part_q`` of ``u_c`` (97 ps late). In the small
+       build, the sum of the shifted slice products (``part_q`` to ``p_q`` of ``u_ey_dx`` in
+       ``fsn_setup_edge``, 71 ps late).
+     - ``fsn_mul_tree`` forms radix-4 partial products and reduces them with 3:2 counters to a
+       sum and a carry word, which are registered. The second stage is one carry-propagate add.
+       The latency is unchanged.
    * - ``fsn_bin_walk``
      - 56-bit edge step from ``step_x_q`` to ``edge_q``, 103 ps late
      - Carry-select sum of two 28-bit halves. The walk still steps one tile per cycle.
@@ -281,6 +303,48 @@ change.
        stage, 211 ps late in the small build
      - Three times each coefficient is registered a stage earlier, so each step is one add.
 
+The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
+micrometres, and slacks in picoseconds by the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack
+   * - ``make synth-unit UNIT=fsn_setup``, slice products
+     - 249,526
+     - 31,418
+     - 37,694
+     - -0.4
+   * - ``make synth-unit UNIT=fsn_setup``, carry-save products
+     - 243,429
+     - 29,468
+     - 37,859
+     - 12
+   * - The same with ``SYNTH_SDC=syn/fsn_margin.sdc``
+     - 243,320
+     - 29,468
+     - 37,851
+     - 1, so 51 against the clock
+   * - With three stage groups removed (below), ``SYNTH_SDC=syn/fsn_margin.sdc``
+     - 231,722
+     - 25,352
+     - 35,886
+     - 31, so 81 against the clock
+
+With the carry-save products, the latest paths of the unit are the carry-propagate adds of the
+second stage (``sum_q`` and ``carry_q`` to ``p_q``), which start at registers with a fan-out of
+one or two.
+
+The float multiplier was checked through ``fsn_pa``, which holds four of them.
+``make synth-unit UNIT=fsn_pa SYNTH_SDC=syn/fsn_margin.sdc`` gave 53,565 cells, 9,922 registers
+and an area of 9,506, and met the clock with 1 ps to spare, so 51 ps against the clock. Its
+latest path is the carry-propagate add of a float multiplier (``s2_carry`` to ``s3_product``).
+The advanced blend unit, where the miss was seen, has not been synthesized alone since.
+
 Units that miss the clock
 -------------------------
 
@@ -289,6 +353,83 @@ list reader path that has since been shortened. The whole builds must be synthes
 confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` meets the clock with
 14 ps to spare. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the spread of
 the estimate, since its lane add missed by 14 ps in the run before.
+
+A later synthesis of main (``make synth-large``, ``make synth-small``) missed in the large
+build by 97 ps on the setup multiplier path above and on two rasterizer paths, and in the
+small build by 71 ps on the setup sum. The whole builds have not been synthesized since the
+multiplier change, so that it removes these misses rests on the unit runs above.
+
+Pipeline registers and storage
+------------------------------
+
+A pipeline register is kept only where the logic on its two sides would not fit in one cycle
+together, and every storage array over 4,096 bits sits behind ``fsn_ram_1r1w`` or
+``fsn_ram_1rw``. The register counts below are taken by register name from the netlist of
+``make synth-unit UNIT=fsn_setup`` (large build), with the carry-save multipliers and before
+any stage was removed.
+
+.. list-table:: Register groups of ``fsn_setup``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Input item and its copies beside the edge arithmetic (``front0_item_q`` to
+       ``front4_item_q``)
+     - 2,380
+     - As a delay of five stages. The fields that only pass through could be written to the
+       context ring from the first stage instead.
+   * - Edge, area and gradient arithmetic, with its multipliers (``fsn_setup_edge``)
+     - 4,199
+     - Yes. Every stage holds a product, a wide sum or a compare, beside small copies such as
+       ``depth0``.
+   * - Context before the ring (``front5_ctx_q``)
+     - 1,151
+     - No. It was mostly a copy of the fourth stage, with only the flat rule computed behind
+       it, and was removed (below).
+   * - Area reciprocal (``fsn_setup_div``, 21 digit stages)
+     - 3,323
+     - Yes, one radix-4 digit per stage. The divisor and its triple are copied through every
+       stage (2,000 registers).
+   * - Context ring (32 entries)
+     - none, in ``fsn_ram_1r1w``
+     - Yes
+   * - Ring read data (``read_ctx_q``, ``read_recip_q``)
+     - 1,196
+     - Yes, the read data of the macros.
+   * - Vertex values (``ring_rdata``, ``q_man_q``, ``bary_q_q`` and their shifts)
+     - 1,346
+     - The products are needed. ``ring_rdata`` (866) only waits beside them.
+   * - Plane multipliers (``sum_q``, ``carry_q``, ``p_q``)
+     - 7,763
+     - Yes, one half of a product per stage.
+   * - Context copies beside the plane stages (``back1_ctx_q`` to ``back6_ctx_q``)
+     - 3,415
+     - As a delay. They could be read from the ring later instead.
+   * - Plane sums, depth coefficients and their copies (``back1_f_q`` to ``back6_*``)
+     - 3,239
+     - The sums are needed. The copies of the last stage (888) only waited for the corner
+       products, and were removed (below).
+   * - Output register (``out_q``)
+     - 1,414
+     - No, removed (below).
+
+Two stages of ``fsn_setup`` were removed, and its latency fell from 36 to 34 cycles with one
+triangle per clock as before. The output register is gone, so the depth-plane sum at the end
+feeds the rasterizer's load register directly. The corner products of the depth plane now
+start from the rounded coefficients before they are registered, so the stage that only waited
+for them is gone as well. The context ring is written from the fourth front stage, flat rule
+included, and read one entry further back, so the context copy in front of it is gone too.
+The area still enters the divider from its own register.
+
+The unit then holds 25,352 registers (``make synth-unit UNIT=fsn_setup
+SYNTH_SDC=syn/fsn_margin.sdc``), 6,066 fewer than before the multiplier change. Its latest
+path to an output, from the corner products through the depth-plane sum to ``setup_o``, has
+128 ps to spare in that run against the 660 ps output budget.
+
+The delays that the table marks as movable to the context ring (up to about 5,500 registers)
+are still in flops. The stage groups of ``fsn_bary``, ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``,
+``fsn_pa`` and ``fsn_axi`` have not been assessed or changed yet.
 
 Timing exceptions
 -----------------

@@ -49,7 +49,7 @@ module fsn_setup
   } context_t;
 
   localparam int unsigned FrontStages = 6;
-  localparam int unsigned BackStages = 9;
+  localparam int unsigned BackStages = 7;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingW = $clog2(RingDepth);
 
@@ -138,7 +138,9 @@ module fsn_setup
     end
   end
 
-  assign ring_raddr = ring_wptr_q + RingW'(adv) - RingW'(Digits);
+  // The context is written a stage ahead of the area's entry into the divider, so it is
+  // read one entry further back.
+  assign ring_raddr = ring_wptr_q + RingW'(adv) - RingW'(Digits + 1);
 
   fsn_ram_1r1w #(
       .WIDTH($bits(context_t)),
@@ -157,8 +159,7 @@ module fsn_setup
   );
 
   // reciprocal-based depth and perspective planes
-  setup_t back6_out;
-  setup_t out_q;
+  setup_t back5_out;
 
   fsn_setup_plane #(
       .context_t(context_t),
@@ -168,18 +169,13 @@ module fsn_setup
       .en_i     (adv),
       .context_i(ring_rdata),
       .recip_i  (recip),
-      .setup_o  (back6_out)
+      .setup_o  (back5_out)
   );
 
-  // back 7: output register
-  always_ff @(posedge clk_i) begin
-    if (adv) begin
-      out_q <= back6_out;
-    end
-  end
-
   assign setup_valid_o = back_valid_q[BackStages-1];
-  assign setup_o = out_q;
+  // The depth-plane sum leaves unregistered, because the rasterizer registers the
+  // item on arrival.
+  assign setup_o = back5_out;
   assign status_o = '{idle: !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q), default: '0};
 
   logic unused_inputs;
