@@ -39,9 +39,9 @@ module fsn_mul_tree #(
   function automatic logic [PW-1:0] sign_offset();
     logic [PW-1:0] total;
     total = '0;
-    for (int unsigned k = 0; k < Digits; k++) begin
-      if (2 * k + MW < PW) begin
-        total = total - (PW'(1) << (2 * k + MW));
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      if (2 * digit + MW < PW) begin
+        total = total - (PW'(1) << (2 * digit + MW));
       end
     end
     return total;
