@@ -645,7 +645,9 @@ class fsn_ref_model extends fsn_ref_stream;
           pass.depth[sample_key] = new_depth;
           update.depth_write = 1;
         end
+        // a passing sample retires to the color back end even when every write mask is clear
         if (stencil_pass && depth_pass) begin
+          update.color_write = 1;
           for (int t = 0; t < MAX_RTS; t++) begin
             if (!pass.desc.target_enable[t]) continue;
             pass.color[t][sample_key] = masked_write(
@@ -660,7 +662,6 @@ class fsn_ref_model extends fsn_ref_stream;
                     pass.color[t][sample_key],
                     dither)
             );
-            if (rs.blend.target[t].write_mask != 0) update.color_write = 1;
           end
         end
         update.depth   = pass.depth[sample_key];
