@@ -129,10 +129,11 @@ SIGNATURE_TESTS := signature signature_frames signature_abort
 $(foreach test,$(SIGNATURE_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_$(build)_ARGS += +SIGNATURE_DUMP=signatures.txt)\
   $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_signatures.py signatures.txt)))
+# Two of the large runs passed the 300-second limit on a machine with a load
+# average of 40 to 50.
+$(foreach test,$(COLOR_TESTS),$(eval tb_$(test)_large_TIMEOUT := 600))
 tb_rgba16f_large_TIMEOUT := 900
 tb_rgba16f_small_TIMEOUT := 600
-tb_blend_rate_large_TIMEOUT := 600
-tb_clear_elision_large_TIMEOUT := 600
 
 # Every directed and random scene again with hierarchical Z forced on. Each is
 # compared with the model, which has no hierarchical Z, so the images with it on
