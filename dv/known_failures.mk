@@ -16,11 +16,11 @@ KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
 KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large tb_rgba16f_small
 # the frame after the aborted one dispatches 8 of its 465 quads, some of a draw that the model does not hold, while write-out takes and writes all its tiles; with main's write-out that frame renders correctly, and the cause is not found
 KNOWN_FAILURES += tb_signature_abort_small
-# the update log and dispatch checks expect a depth test and a dispatch of every quad that
-# hierarchical Z rejects, which the specification leaves out. Memory matches the model.
-KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small tb_hiz_late_large tb_hiz_late_small
-KNOWN_FAILURES += tb_depth_hiz_small tb_reverse_depth_hiz_small
+# The update log and dispatch checks expected a depth test and a dispatch of
+# every quad that hierarchical Z rejects. They now leave out the quads that the
+# rejection rule allows, and the runs below have not been repeated since.
+KNOWN_FAILURES += tb_hiz_late_large
 KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_list_hiz_large tb_fan_hiz_large
-KNOWN_FAILURES += tb_strip_hiz_large tb_strip_hiz_small tb_backpressure_hiz_large
-KNOWN_FAILURES += tb_backpressure_hiz_small tb_bogus_hiz_large tb_bogus_hiz_small tb_clip_hiz_large
-KNOWN_FAILURES += tb_identity_hiz_large tb_identity_hiz_small tb_sizes_hiz_large
+KNOWN_FAILURES += tb_strip_hiz_large tb_backpressure_hiz_large
+KNOWN_FAILURES += tb_bogus_hiz_large tb_clip_hiz_large
+KNOWN_FAILURES += tb_identity_hiz_large
