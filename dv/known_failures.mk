@@ -20,7 +20,7 @@ KNOWN_FAILURES += tb_signature_abort_small
 # every quad that hierarchical Z rejects. They now leave out the quads that the
 # rejection rule allows, and the runs below have not been repeated since.
 KNOWN_FAILURES += tb_hiz_late_large
-KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_list_hiz_large tb_fan_hiz_large
+KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_fan_hiz_large
 KNOWN_FAILURES += tb_strip_hiz_large tb_backpressure_hiz_large
 KNOWN_FAILURES += tb_bogus_hiz_large tb_clip_hiz_large
 KNOWN_FAILURES += tb_identity_hiz_large
