@@ -306,6 +306,12 @@ An RGBA16F spill row is ``2 * T`` beats. The load engine reads an RGBA16F
 surface twice, once for the low word of every quad and once for the high word,
 so its reads of such a surface are twice its size.
 
+Every target of the build can be RGBA16F, so each buffer holds two words per
+quad and target (1 Mbit in the large build, 128 Kbit in the small one). One
+clear flag per quad and target covers both words. A retirement writes both
+words, and a load engine write of either word clears the flag, since a reload
+writes every word of the tile.
+
 Signature array
 ---------------
 

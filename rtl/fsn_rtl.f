@@ -48,6 +48,9 @@ rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
+rtl/cbe/fsn_cbe_fixed.sv
+rtl/cbe/fsn_cbe_float.sv
+rtl/cbe/fsn_cbe_serial.sv
 rtl/cbe/fsn_cbe_bank.sv
 rtl/cbe/fsn_cbe_advanced_pkg.sv
 rtl/cbe/fsn_cbe_advanced.sv

@@ -8,11 +8,11 @@ class fsn_ref_stream;
   int epochs;
   string notes[$];
 
-  // The error table refuses RGBA16F targets, blending and the advanced
-  // equations until they are built. Tests of those features clear these, so
-  // that the model renders them as the numerics chapter specifies.
-  static bit refuse_rgba16f = 1;
-  static bit refuse_blend = 1;
+  // The error table no longer refuses RGBA16F targets, blending or the
+  // advanced equations with one target. A test may set these to model a build
+  // that refuses them.
+  static bit refuse_rgba16f = 0;
+  static bit refuse_blend = 0;
   static bit refuse_advanced = 0;
 
   // command front end
