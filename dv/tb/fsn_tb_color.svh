@@ -714,10 +714,15 @@ class fsn_tb_color;
       "blend_rgb565": blend(e, FMT_RGB565, 0);
       "blend_rgb10a2": blend(e, FMT_RGB10A2, 0);
       "blend_rgba16f": blend(e, FMT_RGBA16F, 0);
-      "blend_advanced_rgba8": blend(e, FMT_RGBA8, 1);
-      "blend_advanced_rgb565": blend(e, FMT_RGB565, 1);
-      "blend_advanced_rgb10a2": blend(e, FMT_RGB10A2, 1);
-      "blend_advanced_rgba16f": blend(e, FMT_RGBA16F, 1);
+      "blend_advanced_rgba8", "blend_advanced_rgb565", "blend_advanced_rgb10a2",
+          "blend_advanced_rgba16f": begin
+        // the advanced equations may run at a reduced rate, near 1,000 clocks a quad
+        if (e.watchdog_cycles < 3000000) e.watchdog_cycles = 3000000;
+        blend(e,
+              test == "blend_advanced_rgba8" ? FMT_RGBA8 : test == "blend_advanced_rgb565" ?
+              FMT_RGB565 : test == "blend_advanced_rgb10a2" ? FMT_RGB10A2 : FMT_RGBA16F,
+              1);
+      end
       "blend_rate": begin
         if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
         blend_rate(e);

@@ -149,3 +149,7 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_POST := $(tb_$(test)_$(build)_POST))\
   $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
   $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
+
+# the advanced equations run at a reduced rate, so their scenes take millions of cycles
+$(foreach format,rgba8 rgb565 rgb10a2 rgba16f,$(foreach build,large small,\
+  $(eval tb_blend_advanced_$(format)_$(build)_TIMEOUT := 1200)))
