@@ -6,19 +6,17 @@ KNOWN_FAILURES += tb_partial_span_large
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
-# the images match the model, but the update log counts retirements of draws whose enabled targets all have a write mask of zero, which the model logs as no color update
-KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,tb_blend_$(format)_small)
 # not run since blending was built
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,tb_blend_$(format)_large)
 KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large
-# the advanced scene needs more than the testbench's 300,000 cycles at the advanced equations' reduced rate (about 1,000 clocks a quad in the small build, still retiring at the watchdog)
+# the advanced scene needed more than the testbench's 300,000 cycles at the advanced equations' reduced rate (about 1,000 clocks a quad in the small build, still retiring at the watchdog); the watchdog is now 3,000,000 cycles for these scenes, and they have not been run since
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_advanced_$(format)_$(build)))
-# the update log and dispatch checks expect a depth test and a dispatch of every quad that
-# hierarchical Z rejects, which the specification leaves out. Memory matches the model.
-KNOWN_FAILURES += tb_hiz_reject_large tb_hiz_reject_small tb_hiz_late_large tb_hiz_late_small
-KNOWN_FAILURES += tb_depth_hiz_small tb_reverse_depth_hiz_small
-KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_list_hiz_large tb_fan_hiz_large
-KNOWN_FAILURES += tb_strip_hiz_large tb_strip_hiz_small tb_backpressure_hiz_large
-KNOWN_FAILURES += tb_backpressure_hiz_small tb_bogus_hiz_large tb_bogus_hiz_small tb_clip_hiz_large
-KNOWN_FAILURES += tb_identity_hiz_large tb_identity_hiz_small tb_sizes_hiz_large
+# The update log and dispatch checks expected a depth test and a dispatch of
+# every quad that hierarchical Z rejects. They now leave out the quads that the
+# rejection rule allows, and the runs below have not been repeated since.
+KNOWN_FAILURES += tb_hiz_late_large
+KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_fan_hiz_large
+KNOWN_FAILURES += tb_strip_hiz_large tb_backpressure_hiz_large
+KNOWN_FAILURES += tb_bogus_hiz_large tb_clip_hiz_large
+KNOWN_FAILURES += tb_identity_hiz_large

@@ -142,10 +142,11 @@ SIGNATURE_TESTS := signature signature_frames signature_abort
 $(foreach test,$(SIGNATURE_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_$(build)_ARGS += +SIGNATURE_DUMP=signatures.txt)\
   $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_signatures.py signatures.txt)))
+# Two of the large runs passed the 300-second limit on a machine with a load
+# average of 40 to 50.
+$(foreach test,$(COLOR_TESTS),$(eval tb_$(test)_large_TIMEOUT := 600))
 tb_rgba16f_large_TIMEOUT := 900
 tb_rgba16f_small_TIMEOUT := 600
-tb_blend_rate_large_TIMEOUT := 600
-tb_clear_elision_large_TIMEOUT := 600
 
 # Every directed and random scene again with hierarchical Z forced on. Each is
 # compared with the model, which has no hierarchical Z, so the images with it on
@@ -161,3 +162,7 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_POST := $(tb_$(test)_$(build)_POST))\
   $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
   $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
+
+# the advanced equations run at a reduced rate, so their scenes take millions of cycles
+$(foreach format,rgba8 rgb565 rgb10a2 rgba16f,$(foreach build,large small,\
+  $(eval tb_blend_advanced_$(format)_$(build)_TIMEOUT := 1200)))
