@@ -38,6 +38,23 @@ class fsn_ref_model extends fsn_ref_stream;
       // later vertices belong to later passes, as assembly restarts with no draw open
       if (passes[p].abort_vertex > next) next = passes[p].abort_vertex;
       predict_pool(passes[p]);
+      if (!predict_only) store_targets(p);
+    end
+  endfunction
+
+  // A later pass that loads a target reads what this pass wrote, so the written
+  // bytes go into the initial memory once any later pass has a load.
+  local function void store_targets(int p);
+    bit later_load = 0;
+    for (int q = p + 1; q < passes.size(); q++)
+    for (int t = 0; t < MAX_RTS; t++)
+    if (passes[q].desc.target_enable[t] && passes[q].desc.target[t].load) later_load = 1;
+    if (!later_load) return;
+    for (int t = 0; t < MAX_RTS; t++) begin
+      logic [7:0] bytes[longint];
+      if (!passes[p].desc.target_enable[t]) continue;
+      target_bytes(passes[p], t, bytes);
+      foreach (bytes[a]) memory[a] = bytes[a];
     end
   endfunction
 
@@ -82,13 +99,18 @@ class fsn_ref_model extends fsn_ref_stream;
     return 1;
   endfunction
 
-  // tiles that the binner's bounding-box and clamp tests let through
-  local function longint candidate_tiles(ref_pass pass, ref_triangle prim);
+  // tile range of the binner's bounding-box and clamp tests, empty when tx1 < tx0
+  local function void tile_range(ref_pass pass, ref_triangle prim, output longint tx0,
+                                 output longint tx1, output longint ty0, output longint ty1);
     fsn_render_state_t rs = prim.draw.state.render;
-    longint span = 256 * longint'(tile_size);
+    longint tile = longint'(tile_size);
+    longint span = 256 * tile;
     longint min_x = prim.x[0], max_x = prim.x[0], min_y = prim.y[0], max_y = prim.y[0];
     longint x0 = 0, y0 = 0, x1 = pass.desc.width, y1 = pass.desc.height;
-    longint tx0, tx1, ty0, ty1;
+    tx0 = 0;
+    tx1 = -1;
+    ty0 = 0;
+    ty1 = -1;
     for (int i = 1; i < 3; i++) begin
       if (prim.x[i] < min_x) min_x = prim.x[i];
       if (prim.x[i] > max_x) max_x = prim.x[i];
@@ -105,17 +127,56 @@ class fsn_ref_model extends fsn_ref_stream;
       if (rs.scissor.x1 < x1) x1 = rs.scissor.x1;
       if (rs.scissor.y1 < y1) y1 = rs.scissor.y1;
     end
-    if (x1 <= x0 || y1 <= y0) return 0;
+    if (x1 <= x0 || y1 <= y0) return;
     tx0 = longint'(floor_div(min_x + 31, span));
     tx1 = longint'(floor_div(max_x - 32, span));
     ty0 = longint'(floor_div(min_y + 31, span));
     ty1 = longint'(floor_div(max_y - 32, span));
-    if (x0 / tile_size > tx0) tx0 = x0 / tile_size;
-    if ((x1 - 1) / tile_size < tx1) tx1 = (x1 - 1) / tile_size;
-    if (y0 / tile_size > ty0) ty0 = y0 / tile_size;
-    if ((y1 - 1) / tile_size < ty1) ty1 = (y1 - 1) / tile_size;
-    if (tx1 < tx0 || ty1 < ty0) return 0;
+    if (x0 / tile > tx0) tx0 = x0 / tile;
+    if ((x1 - 1) / tile < tx1) tx1 = (x1 - 1) / tile;
+    if (y0 / tile > ty0) ty0 = y0 / tile;
+    if ((y1 - 1) / tile < ty1) ty1 = (y1 - 1) / tile;
+    if (ty1 < ty0) tx1 = tx0 - 1;
+  endfunction
+
+  // tiles that the binner's bounding-box and clamp tests let through
+  local function longint candidate_tiles(ref_pass pass, ref_triangle prim);
+    longint tx0, tx1, ty0, ty1;
+    tile_range(pass, prim, tx0, tx1, ty0, ty1);
+    if (tx1 < tx0) return 0;
     return (tx1 - tx0 + 1) * (ty1 - ty0 + 1);
+  endfunction
+
+  // Candidate tiles whose sample rectangle the closed triangle reaches: every edge
+  // function is zero or positive at the rectangle corner where it is largest.
+  local function void list_tiles(ref_pass pass, ref_triangle prim);
+    longint tile = longint'(tile_size);
+    longint span = 256 * tile;
+    longint tiles_x = (longint'(pass.desc.width) + tile - 1) / tile;
+    longint area = (prim.x[1] - prim.x[0]) * (prim.y[2] - prim.y[0]) -
+        (prim.x[2] - prim.x[0]) * (prim.y[1] - prim.y[0]);
+    longint tx0, tx1, ty0, ty1;
+    if (area == 0) return;
+    tile_range(pass, prim, tx0, tx1, ty0, ty1);
+    for (longint ty = ty0; ty <= ty1 && tx0 <= tx1; ty++) begin
+      for (longint tx = tx0; tx <= tx1; tx++) begin
+        bit touches = 1;
+        for (int i = 0; i < 3; i++) begin
+          int j = (i + 1) % 3;
+          longint ax = prim.y[i] - prim.y[j];
+          longint ay = prim.x[j] - prim.x[i];
+          longint cx, cy;
+          if (area < 0) begin
+            ax = -ax;
+            ay = -ay;
+          end
+          cx = ax > 0 ? span * tx + span - 32 : span * tx + 32;
+          cy = ay > 0 ? span * ty + span - 32 : span * ty + 32;
+          if (ax * (cx - prim.x[i]) + ay * (cy - prim.y[i]) < 0) touches = 0;
+        end
+        if (touches) pass.tile_triangles[int'(tiles_x * ty + tx)].push_back(prim);
+      end
+    end
   endfunction
 
   local function bit seq_dropped(logic [15:0] seq, ref logic [15:0] dropped[$]);
@@ -447,6 +508,7 @@ class fsn_ref_model extends fsn_ref_stream;
   // binning totals, also for a pass aborted by another unit, which bins until the abort
   local function void bin(ref_pass pass, ref_triangle prim);
     longint entries = candidate_tiles(pass, prim);
+    list_tiles(pass, prim);
     if (entries > 0) pass.binned_triangles++;
     pass.tile_entries += entries;
     if (entries > pass.largest_entries) pass.largest_entries = entries;

@@ -88,6 +88,8 @@ package fsn_ref_pkg;
     int pass_index;
   endclass
 
+  typedef class ref_triangle;
+
   class ref_pass;
     fsn_pass_t desc;
     ref_draw draws[$];
@@ -109,6 +111,8 @@ package fsn_ref_pkg;
     longint buffer_chunks;
     bit pool_may_overflow;
     bit pool_may_fail_primitive;
+    // triangles of each tile index by the exact binning rules, in submission order
+    ref_triangle tile_triangles[int][$];
     // the same records by sample key, in submission order
     ref_update_q sample_log[int];
   endclass
