@@ -46,9 +46,15 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        write's response.
      - Unit tests ``axi_random`` (read hold of the AXI unit), and
        ``bin_axi_hold`` with ``bin_axi_hold_small``: the binner through the
-       AXI unit with late writes, early reads and 96 tiles in rotation. Both
-       fail on a copy without the hold (``make bin-without``). Top-level
-       case: not yet written.
+       AXI unit with late writes, early reads and 96 tiles in rotation.
+       ``tb_axi_hold_small`` and ``tb_axi_hold_large`` (in ``make regress``):
+       the same at the top level, on a target of more than 1,024 tiles so
+       that tiles share a tail-cache entry. The unit tests and
+       ``tb_axi_hold_small`` fail on a copy without the hold
+       (``make bin-without``), the latter with wrong images and lost quads.
+       On the design ``tb_axi_hold_*`` still fails (known issue), because a
+       header read reaches the port in the same cycle as the address of an
+       overlapping header write.
    * - 4
      - A partial render spills a tile, and the binner then rewrites its header
        in the next epoch with the spilled flag clear. The final render clears
@@ -103,8 +109,7 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - The read hold of finding 3, and a spill or flush ends only when all its
        write responses are back.
      - The one-tile run of ``tb_partial_*``: a 3-chunk pool, write latency
-       300 to 400 and read latency 20 to 60 (known issue until partial
-       renders are built).
+       300 to 400 and read latency 20 to 60.
    * - 9
      - A full-screen pair on an 8,192 x 8,192 target with a 4 MB pool fits in
        the large build but not in the small one, because a primitive reserved
@@ -128,7 +133,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        (epochs as in case 4 of the second table).
      - Unit tests ``cfe_reset`` (epoch back to 0 after a reset in traffic)
        and ``bin_axi_cut`` (resets in mid-pass, then a new pass on the same
-       header array). Corrupted segment pointers in memory: not yet written.
+       header array). ``tb_bin_abort_*``: a reset in mid-pass, then a pass on
+       the same header array and pool. ``tb_bin_corrupt_*``: head, link and
+       block pointers past the pool and a segment linked to itself, written
+       into memory as the render starts.
    * - 11
      - Header, segment and block reads in series take 300 to 1,200 cycles
        against 512 cycles per tile, which caps the rate at 2.7 (large) and
@@ -196,8 +204,10 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - ``bin_axi_hold``: a tile evicted and missed again while its header
        write waits in the merge stage, with late write responses. It also
        has not been shown to fail on a copy without the merge-stage check
-       (known issue). Block buffers are not built, so no read is checked
-       against them.
+       (known issue). ``tb_axi_hold_*`` runs the same pattern at the top
+       level, and every ``tb_bin_*`` test checks that no render reads the pool
+       while a binning write is unanswered. Block buffers are not built, so
+       no read is checked against them.
    * - 18
      - A block opened 600 bytes before its chunk end and filled by a list of
        clipped triangles runs past the chunk into a chunk of the other
@@ -207,7 +217,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        the block's chunk. The two block buffers of the plan are not built.
      - The decoders of the ``bin_*`` tests check that no block crosses its
        chunk and that no chunk holds both streams. ``pbm_alloc-write`` proves
-       every block write inside a block chunk of the pool.
+       every block write inside a block chunk of the pool. At the top level,
+       ``tb_bin_decode_*`` decodes every epoch of independent and clipped
+       triangles on pools of 3 to 4,096 chunks with the same checks.
    * - 19
      - After a partial render the tail cache still points into a released
        chunk, and a later eviction overwrites the header that the spill wrote.
@@ -217,7 +229,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        stage.
      - ``bin_partial_strip`` (tiles in the tail cache at every overflow) and
        ``bin_partial_abort`` (aborts in each step, then a new pass on the same
-       header array).
+       header array). At the top level, ``tb_bin_tail_*`` (tiles in the tail
+       cache at every overflow) and ``tb_bin_abort_*`` (a soft abort, then a
+       new pass on the same header array).
    * - 20
      - A reset after 6 of 16 beats leaves the peer waiting for 10 beats, and an
        abort that empties the source leaves an issued burst without data.
@@ -226,7 +240,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        an abort completes every requested burst, and ``rst_ni`` resets the
        peer too.
      - ``bin_axi_cut`` and ``bin_axi_cut_small``: aborts and resets while a
-       write burst is half sent at the AXI port.
+       write burst is half sent at the AXI port. ``tb_bin_abort_*``: a soft
+       abort and a reset, each while a write burst is half sent at the top
+       level's AXI port.
 
 Six further cases are fixed in this specification.
 
@@ -276,9 +292,8 @@ Six further cases are fixed in this specification.
      - The block generates epochs itself, continuing from the last one used,
        and the descriptor has no epoch field.
      - Unit test ``cfe_epoch`` (epochs up to the last one, rejection, and a
-       restart), and ``tb_partial_*``, whose second pass is queued behind the
-       partial renders of the first (known issue until partial renders are
-       built).
+       restart), and ``tb_partial_*`` and ``tb_bin_decode_*``, whose second
+       pass is queued behind the partial renders of the first.
    * - 5
      - A draw that declares no discard returns a keep mask with cleared bits.
        As an early quad the mask cannot apply, but the same quad demoted to

@@ -101,13 +101,57 @@ it instantiates, so the RTL is compiled without any define.
        for the pools of ``partial``).
    * - ``fuzz``
      - Five seeded malformed streams, each on a freshly reset block (see Malformed streams)
+   * - ``bin_decode``
+     - Independent, near-clipped and sliver triangles and a strip on a 96 x 64 target, and a
+       second pass queued behind the first, on pools of 4,096, 6, 4 and 3 chunks. Some pool must
+       give exactly one partial render and some pool two or more. The parameter buffer is
+       checked as described under Parameter buffer.
+   * - ``axi_hold``
+     - Write responses 300 to 600 cycles late and read data after 5 to 20, on a target of 128 x 9
+       tiles. Tiles ``n`` and ``n + 1024`` share a line and a tail-cache entry, and 96 such tiles
+       take turns for three rounds, so that each visit reads a header whose write the previous
+       visit caused. A second pass then loads one tile of the first pass's target. Only the
+       small build runs in ``make test``, because the large build's target holds four times
+       the samples.
+   * - ``bin_tail``
+     - Tiles 0 to 3 and 64 to 67, which share lines in pairs, take turns on a 4-chunk pool, so
+       that one tile of each pair is in the tail cache at every overflow. Two or more partial
+       renders are required.
+   * - ``bin_abort``
+     - A soft abort while a write burst is half sent at the AXI port, then a pass on the same
+       header array with partial renders of its own. Then a reset while a burst is half sent,
+       and a pass on the same header array and pool, with the array zeroed as the driver must
+       do after a reset and the pool left as the reset found it.
+   * - ``bin_corrupt``
+     - As the final render starts, the head pointer of a tile, the link of its first segment
+       and the block pointer of its last entry are set past the pool, and in a fourth stream a
+       segment is linked to itself. ``ERR_POINTER`` (``ERR_CHAIN`` for the loop) must be logged
+       with the pass aborted.
 
 Tests of several streams reset the block before each stream and start the model, the
 monitors and their queues afresh, and the watchdog counts from the start of each stream.
 
 ``make regress`` adds ``tb_random_*`` on 10 seeds, ``tb_large_limit_*`` (targets of 8,192 x 16
 and 16 x 8,192 with a sliver along the whole target and vertices on the guard band),
-``tb_partial_span_large`` and ``tb_fuzz_long_*`` on 20 seeds.
+``tb_partial_span_large``, ``tb_axi_hold_large`` and ``tb_fuzz_long_*`` on 20 seeds.
+
+Parameter buffer
+----------------
+
+The tests ``bin_*`` and ``axi_hold`` decode the parameter buffer from the DRAM model at the
+start of every render, which is the first read of the pool after binning writes to it. At that
+point no write to the pool may be unanswered. The rendering pass is the one whose header array
+holds the newest epoch, and that epoch's lists are followed through headers, segments, index
+records, vertex records and state records as :doc:`parameter_buffer` describes. The decoder
+checks every pointer against the pool, chain lengths, segment and block epochs, that a block
+stays inside its chunk, and that no chunk holds both segments and blocks. After the run the
+triangles of each tile, summed over the epochs of its pass, must equal the exact overlap of the
+model in submission order, with vertices, handles, facing, draw id and state record. Each tile
+listed after a partial render must carry the spilled flag exactly when an earlier epoch of the
+pass listed it.
+
+``make bin-without`` also runs ``tb_axi_hold_*`` on a copy of the sources whose AXI unit never
+holds a read, a deliberate test bug, and passes only when the test fails there.
 
 Quad rate
 ---------

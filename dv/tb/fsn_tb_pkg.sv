@@ -12,6 +12,7 @@ package fsn_tb_pkg;
   `include "fsn_tb_dram.svh"
   `include "fsn_tb_updates.svh"
   `include "fsn_tb_env.svh"
+  `include "fsn_tb_pbuf.svh"
   `include "fsn_tb_tests.svh"
 
 endpackage

@@ -1291,6 +1291,363 @@ class fsn_tb_tests;
       e.fail($sformatf("only %0d of %0d malformed streams ended correctly", correct, streams));
   endtask
 
+  // parameter buffer
+
+  // the decoder follows every render of the streams after this
+  static fsn_tb_pbuf pbuf;
+
+  static task begin_decoded_stream(fsn_tb_env e, fsn_tb_scene s);
+    begin_stream(e, s);
+    if (pbuf == null) begin
+      pbuf = new(e);
+      fork
+        pbuf.run();
+      join_none
+    end
+    pbuf.restart();
+  endtask
+
+  static task finish_decoded_stream(fsn_tb_env e, output int partials,
+                                    output int primitive_entries);
+    finish_stream(e, partials, primitive_entries);
+    pbuf.compare();
+  endtask
+
+  // the pass being built takes the changed fields of s.desc in its begin packet
+  static function void rewrite_pass(fsn_tb_scene s);
+    foreach (s.packets[i]) begin
+      if (s.packets[i].pass_begin && s.packets[i].pass_index == s.segment) begin
+        fsn_packet p = pass_begin_packet(s.desc);
+        p.pass_index = s.segment;
+        s.packets[i] = p;
+      end
+    end
+  endfunction
+
+  // A triangle inside tile (tx, ty), two pixels or more on a side. In a row of tiles
+  // that the target cuts short, its first two vertices lie in the target's last pixel
+  // row, so that it is not culled against the frustum.
+  static function void tile_triangle(fsn_tb_scene s, ref ref_vertex_t list[$], input int tx,
+                                     input int ty, input int width, input int height);
+    int  tile = s.tile;
+    real x = tx * tile + $urandom_range(0, tile - 8) + $urandom_range(0, 7) / 8.0;
+    real y = ty * tile + $urandom_range(0, tile - 8) + $urandom_range(0, 7) / 8.0;
+    real z = $urandom_range(1, 999) / 1000.0;
+    if (y + 1.0 > height) y = height - 0.75;
+    list.push_back(s.pixel_vertex(x, y, z, width, height));
+    list.push_back(s.pixel_vertex(x + 2.0 + $urandom_range(0, 3), y + 0.5, z, width, height));
+    list.push_back(s.pixel_vertex(x + 0.25, y + 2.0 + $urandom_range(0, 3), z, width, height));
+  endfunction
+
+  // Independent and near-clipped triangles, slivers whose bounding boxes cover tiles
+  // that they miss, and a strip, then a pass queued behind the first one.
+  static function void decode_scene(fsn_tb_scene s, int width, int height);
+    ref_vertex_t list[$];
+    s.begin_pass(width, height);
+    process::self().srandom(21);
+    for (int d = 0; d < 6; d++) small_triangles(s, 32, 0, 0, width, height, width, height);
+    for (int i = 0; i < 16; i++) begin
+      real x0 = $urandom_range(0, width - 1), y0 = $urandom_range(0, height - 1);
+      real x1 = $urandom_range(0, width - 1), y1 = $urandom_range(0, height - 1);
+      real z = $urandom_range(1, 999) / 1000.0;
+      list.push_back(s.pixel_vertex(x0, y0, z, width, height));
+      list.push_back(s.pixel_vertex(x1, y1, z, width, height));
+      list.push_back(s.pixel_vertex(x1 + 0.75, y1 + 0.5, z, width, height));
+    end
+    void'(s.draw(TOPO_LIST, list));
+    list.delete();
+
+    // near-clipped triangles beside unclipped ones in one draw
+    for (int i = 0; i < 24; i++) begin
+      for (int k = 0; k < 3; k++) begin
+        real x = (real'($urandom_range(0, 2000)) / 1000.0 - 1.0) * 0.9;
+        real y = (real'($urandom_range(0, 2000)) / 1000.0 - 1.0) * 0.9;
+        real w = 0.5 + real'($urandom_range(0, 1000)) / 1000.0;
+        real z = (i % 2 == 0 && k == 0) ? -0.4 : real'($urandom_range(100, 900)) / 1000.0;
+        list.push_back(s.make_vertex(x, y, z, w));
+      end
+    end
+    void'(s.draw(TOPO_LIST, list));
+    list.delete();
+    random_draw(s, TOPO_STRIP, 14);
+    s.end_pass();
+    s.begin_pass(40, 24);
+    random_draw(s, TOPO_STRIP, 8);
+    s.end_pass();
+  endfunction
+
+  // One stream on pools that give no partial render, one, and several. Each epoch is
+  // decoded as its render starts and the lists of each pass, summed over its epochs,
+  // must equal the exact overlap of the model.
+  static task bin_decode(fsn_tb_env e);
+    int pools [$] = '{4096, 6, 4, 3};
+    int counts[$];
+    int exactly_one = 0, several = 0;
+    foreach (pools[i]) begin
+      fsn_tb_scene s = new();
+      int partials, primitive_entries;
+      s.pool_chunks = pools[i];
+      decode_scene(s, 96, 64);
+      begin_decoded_stream(e, s);
+      finish_decoded_stream(e, partials, primitive_entries);
+      $display("pool of %0d chunks: %0d partial renders, %0d renders decoded", pools[i], partials,
+               pbuf.epochs.size());
+      counts.push_back(partials);
+      if (pools[i] >= 1024 && partials != 0)
+        e.fail($sformatf("%0d partial renders on a pool of %0d chunks", partials, pools[i]));
+      if (partials == 1) exactly_one++;
+      if (partials >= 2) several++;
+    end
+    if (exactly_one == 0 || several == 0)
+      e.fail($sformatf(
+             "the pools %p gave %p partial renders, with none giving one or none several",
+             pools,
+             counts
+             ));
+  endtask
+
+  // Write responses 300 to 600 cycles late and read data after 5 to 20, on a target
+  // of more than 1,024 tiles. Tiles n and n + 1,024 share a line and a tail-cache
+  // entry, so each visit writes the other tile's header and reads its own, while
+  // the header write that the previous visit caused is still unanswered. 96 tiles
+  // are in rotation, three rounds. A second pass then loads the bottom right tile.
+  static task axi_hold(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int width = 128 * s.tile, height = 8 * s.tile + 1;
+    int tiles_x = 128;
+    int partials, primitive_entries;
+    fsn_target_desc_t first;
+    ref_vertex_t list[$];
+    s.begin_pass(width, height);
+    first = s.desc.target[0];
+    process::self().srandom(31);
+    for (int round = 0; round < 3; round++) begin
+      for (int n = 0; n < 48; n++) begin
+        tile_triangle(s, list, n % tiles_x, n / tiles_x, width, height);
+        tile_triangle(s, list, (n + 1024) % tiles_x, (n + 1024) / tiles_x, width, height);
+        tile_triangle(s, list, n % tiles_x, n / tiles_x, width, height);
+      end
+      void'(s.draw(TOPO_LIST, list));
+      list.delete();
+    end
+    s.end_pass();
+
+    s.begin_pass(s.tile, s.tile, 4'b0001, FMT_RGBA8, 0, 1);
+    s.desc.target[0].pitch = first.pitch;
+    s.desc.target[0].base  = first.base + longint'(7 * s.tile) * first.pitch + (width - s.tile) * 4;
+    rewrite_pass(s);
+    s.end_pass();
+
+    e.knobs.write_latency_min = 300;
+    e.knobs.write_latency_max = 600;
+    e.knobs.read_latency_min  = 5;
+    e.knobs.read_latency_max  = 20;
+    begin_decoded_stream(e, s);
+    finish_decoded_stream(e, partials, primitive_entries);
+    $display("96 tiles in rotation on %0d, %0d partial renders", tiles_x * 9, partials);
+    e.knobs.write_latency_min = 100;
+    e.knobs.write_latency_max = 400;
+    e.knobs.read_latency_min  = 100;
+    e.knobs.read_latency_max  = 400;
+  endtask
+
+  // Tiles that share a line alternate, so that one of each pair sits in the tail cache
+  // when a small pool overflows.
+  static task bin_tail(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int width = 288, height = 256;
+    int tiles_x = (width + s.tile - 1) / s.tile;
+    int partials, primitive_entries;
+    ref_vertex_t list[$];
+    s.pool_chunks = 4;
+    s.begin_pass(width, height);
+    process::self().srandom(41);
+    for (int d = 0; d < 24; d++) begin
+      for (int i = 0; i < 32; i++) begin
+        int n = (i % 2) * 64 + (i / 2) % 4;
+        tile_triangle(s, list, n % tiles_x, n / tiles_x, width, height);
+      end
+      void'(s.draw(TOPO_LIST, list));
+      list.delete();
+    end
+    s.end_pass();
+    begin_decoded_stream(e, s);
+    finish_decoded_stream(e, partials, primitive_entries);
+    $display("pool of 4 chunks: %0d partial renders", partials);
+    if (partials < 2) e.fail($sformatf("%0d partial renders, at least 2 expected", partials));
+  endtask
+
+  // until a write burst is half sent at the port, or the stream is done
+  static task wait_half_burst(fsn_tb_env e, ref bit done, output bit reached);
+    int beats = 0;
+    reached = 0;
+    while (!done) begin
+      @(posedge e.vif.clk);
+      if (e.vif.axi_req.w_valid === 1'b1 && e.vif.axi_rsp.w_ready === 1'b1) begin
+        if (e.vif.axi_req.w.last) beats = 0;
+        else beats++;
+      end
+      if (beats > 0) begin
+        reached = 1;
+        return;
+      end
+    end
+  endtask
+
+  // The stream runs until a write burst is half sent, where its threads are
+  // stopped for a reset, or until the block is idle.
+  static task run_until_half_burst(fsn_tb_env e, output bit reached);
+    bit done = 0;
+    fork
+      begin
+        fork
+          begin
+            e.run_streams();
+            e.wait_idle();
+            done = 1;
+          end
+          wait_half_burst(e, done, reached);
+        join_any
+        disable fork;
+      end
+    join
+    e.cmd.stop = 1;
+  endtask
+
+  static function void abort_scene(fsn_tb_scene s, int width, int height);
+    s.begin_pass(width, height);
+    process::self().srandom(51);
+    for (int d = 0; d < 6; d++) small_triangles(s, 32, 0, 0, width, height, width, height);
+    s.end_pass();
+  endfunction
+
+  // A soft abort while a write burst of the first pass is half sent, then a pass
+  // on the same header array with partial renders of its own. Then a reset while a
+  // burst is half sent, and a pass on the same header array and pool, with the
+  // array zeroed and the pool as the reset left it.
+  static task bin_abort(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    fsn_tb_scene after = new();
+    logic [39:0] header_base;
+    int partials, primitive_entries;
+    bit reached;
+    int tiles;
+
+    s.pool_chunks = 3;
+    abort_scene(s, 64, 32);
+    header_base = s.desc.header_base;
+    s.begin_pass(64, 32);
+    s.desc.header_base = header_base;
+    rewrite_pass(s);
+    process::self().srandom(52);
+    for (int d = 0; d < 4; d++) small_triangles(s, 32, 0, 0, 64, 32, 64, 32);
+    s.end_pass();
+    e.knobs.axi_stall = 60;
+    begin_decoded_stream(e, s);
+    begin
+      bit done = 0;
+      fork
+        begin
+          e.run_streams();
+          e.wait_idle();
+          done = 1;
+        end
+        begin
+          wait_half_burst(e, done, reached);
+          if (reached) begin
+            e.apb.write(REG_CONTROL, 32'h3);
+            $display("[%0d] soft abort written with a write burst half sent", e.vif.cycle);
+          end
+          e.knobs.axi_stall = 10;
+        end
+      join
+    end
+    if (!reached) e.fail("no write burst was half sent during the first pass");
+    expect_partials(e, partials, primitive_entries);
+    e.finish_checks();
+    pbuf.compare();
+    if (!e.model.passes[0].aborted) e.fail("the first pass was not aborted");
+    $display("after the abort: %0d partial renders", partials);
+
+    // reset in a half-sent burst
+    s = new();
+    s.pool_chunks = 3;
+    abort_scene(s, 64, 32);
+    e.knobs.axi_stall = 60;
+    begin_decoded_stream(e, s);
+    run_until_half_burst(e, reached);
+    e.knobs.axi_stall = 10;
+    if (!reached) e.fail("no write burst was half sent before the reset");
+    else $display("[%0d] reset with a write burst half sent", e.vif.cycle);
+
+    after.next_address = s.next_address + 40'h100_0000;
+    after.pool_base = s.pool_base;
+    after.pool_chunks = 3;
+    after.begin_pass(64, 32);
+    after.desc.header_base = s.desc.header_base;
+    rewrite_pass(after);
+    process::self().srandom(53);
+    for (int d = 0; d < 4; d++) small_triangles(after, 32, 0, 0, 64, 32, 64, 32);
+    after.end_pass();
+    foreach (e.dram.memory[a]) after.memory[a] = e.dram.memory[a];
+    tiles = 4 * ((64 + 31) / 32) * ((32 + 31) / 32);
+    for (longint a = 0; a < 16 * tiles; a++) after.memory.delete(longint'(s.desc.header_base) + a);
+    begin_decoded_stream(e, after);
+    finish_decoded_stream(e, partials, primitive_entries);
+    $display("after the reset: %0d partial renders", partials);
+  endtask
+
+  // Pointers in memory damaged as the final render starts: the head of the last
+  // tile's list, the link of its first segment, the block of its last entry, each
+  // past the pool, and a link of a segment to itself. A pair covers the target,
+  // and ten draws on the last tile give its list two segments.
+  static task bin_corrupt(fsn_tb_env e);
+    string kinds[$] = '{"head", "link", "block", "loop"};
+    int width = 256, height = 128;
+    foreach (kinds[k]) begin
+      fsn_tb_scene s = new();
+      ref_err_t expected;
+      int partials, primitive_entries;
+      real x0 = width - s.tile, y0 = height - s.tile;
+      ref_vertex_t list[$];
+      s.pool_chunks = 6;
+      s.begin_pass(width, height);
+      list.push_back(s.pixel_vertex(0, 0, 0.9, width, height));
+      list.push_back(s.pixel_vertex(width, 0, 0.9, width, height));
+      list.push_back(s.pixel_vertex(0, height, 0.9, width, height));
+      list.push_back(s.pixel_vertex(width, height, 0.9, width, height));
+      void'(s.draw(TOPO_STRIP, list));
+      for (int d = 0; d < 10; d++) begin
+        list.delete();
+        list.push_back(s.pixel_vertex(x0 + 1, y0 + 1, 0.8 - 0.05 * d, width, height));
+        list.push_back(s.pixel_vertex(width - 1, y0 + 2 + d, 0.8 - 0.05 * d, width, height));
+        list.push_back(s.pixel_vertex(x0 + 2 + d, height - 1, 0.8 - 0.05 * d, width, height));
+        s.add(depth_packet(1, 1, d % 2 == 0 ? CMP_LEQUAL : CMP_LESS, 1, 0));
+        void'(s.draw(TOPO_LIST, list));
+      end
+      s.end_pass();
+      begin_decoded_stream(e, s);
+      pbuf.corrupt_at = 1;
+      pbuf.corrupt_kind = kinds[k];
+      e.targets_defined_after_abort = 0;
+      e.tolerate_reclaimed_tags = 1;
+      e.expect_error_bound = 1;
+      expected.code = kinds[k] == "loop" ? ERR_CHAIN : ERR_POINTER;
+      expected.source = ANY_SOURCE;
+      expected.abort = 1;
+      expected.info = '0;
+      expected.info_mask = '0;
+      expected.optional = 0;
+      expected.repeats = 0;
+      e.injected.push_back(expected);
+      finish_decoded_stream(e, partials, primitive_entries);
+      pbuf.corrupt_at = 0;
+      if (!pbuf.corrupted) e.fail({"the ", kinds[k], " pointer was never damaged"});
+      if (!e.model.passes[0].aborted)
+        e.fail({"the pass with a damaged ", kinds[k], " pointer was not aborted"});
+    end
+  endtask
+
   // tests that run their own streams
 
   static function bit runs(string test);
@@ -1307,7 +1664,12 @@ class fsn_tb_tests;
         "rate",
         "identity",
         "fuzz",
-        "fuzz_long"
+        "fuzz_long",
+        "bin_decode",
+        "axi_hold",
+        "bin_tail",
+        "bin_abort",
+        "bin_corrupt"
     };
     foreach (names[i]) if (names[i] == test) return 1;
     return 0;
@@ -1343,6 +1705,20 @@ class fsn_tb_tests;
         rate(e);
       end
       "identity": identity(e);
+      "bin_decode": begin
+        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        bin_decode(e);
+      end
+      "axi_hold": begin
+        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        axi_hold(e);
+      end
+      "bin_tail": begin
+        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        bin_tail(e);
+      end
+      "bin_abort": bin_abort(e);
+      "bin_corrupt": bin_corrupt(e);
       default: fuzz_streams(e, streams);
     endcase
   endtask

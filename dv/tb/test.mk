@@ -118,3 +118,19 @@ tb_dram_extreme_small_ARGS := +TEST=list +NAME=tb_dram_extreme_small +DRAM_EXTRE
 $(eval $(call tb_test,malformed_shifted,TESTS))
 tb_malformed_shifted_large_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_large +STIMULUS_SHIFT=5
 tb_malformed_shifted_small_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_small +STIMULUS_SHIFT=5
+
+# the parameter buffer decoded at every render and compared with the exact overlap
+TB_BUFFER := bin_decode axi_hold bin_tail bin_abort bin_corrupt
+$(foreach test,$(TB_BUFFER),$(eval $(call tb_test,$(test),TESTS)))
+tb_bin_decode_large_TIMEOUT := 600
+tb_bin_decode_small_TIMEOUT := 600
+
+# More than 1,024 tiles, so that tiles share a tail-cache entry. The small build's
+# 2048 x 129 target took about 5 minutes, and the large build's 4096 x 257 target,
+# with four times the samples, runs in the regression.
+TESTS := $(filter-out tb_axi_hold_large,$(TESTS))
+LONG_TESTS += tb_axi_hold_large
+tb_axi_hold_small_TIMEOUT := 900
+tb_axi_hold_large_TIMEOUT := 3600
+tb_bin_tail_large_TIMEOUT := 600
+tb_bin_tail_small_TIMEOUT := 600

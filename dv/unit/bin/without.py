@@ -23,6 +23,12 @@ CASES = {
         "assign blocked[c] = 1'b0;",
         ["bin_axi_hold", "bin_axi_hold_small"],
     ),
+    "axi_read_hold_top": (
+        "rtl/axi/fsn_axi_rd.sv",
+        "assign blocked[c] = |overlap;",
+        "assign blocked[c] = 1'b0;",
+        ["tb_axi_hold_small"],
+    ),
 }
 
 
@@ -54,7 +60,9 @@ def run_case(name, timeout):
                        env=env)
         log = os.path.join(ROOT, out, "test", test, "seed1.log")
         text = open(log).read() if os.path.exists(log) else ""
-        failed = re.search(rf"^FATAL: .*FAIL {test}( with \d+ errors)?$", text, re.M) is not None
+        # unit testbenches end in a fatal line, the top-level one in its own summary
+        failed = re.search(rf"^(FATAL: .*FAIL {test}( with \d+ errors)?|FAIL {test}: \d+ failures)$",
+                           text, re.M) is not None
         if failed:
             first = next((line for line in text.splitlines() if line.startswith("ERROR:")), "")
             first = re.sub(r"^ERROR: \S*/tree/", "", first)
