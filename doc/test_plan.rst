@@ -118,8 +118,13 @@ it instantiates, so the RTL is compiled without any define.
        that one tile of each pair is in the tail cache at every overflow. Two or more partial
        renders are required.
    * - ``bin_abort``
-     - A soft abort while a write burst is half sent at the AXI port, then a pass on the same
-       header array with partial renders of its own. Then a reset while a burst is half sent,
+     - A soft abort while a write burst is half sent at the AXI port, in binning after a
+       partial render, then a pass on the same header array with partial renders of its own.
+       The abort is written as soon as the burst is seen half sent. Every draw of the first
+       pass changes state, so the command port keeps pace with binning and the second pass has
+       not begun at the abort. The per-sample update log is not checked in this stream,
+       because the model has no quads for the aborted pass whose partial render updated the
+       same tiles. Then a reset while a burst is half sent,
        and a pass on the same header array and pool, with the array zeroed as the driver must
        do after a reset and the pool left as the reset found it.
    * - ``bin_corrupt``

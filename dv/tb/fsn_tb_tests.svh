@@ -1514,15 +1514,21 @@ class fsn_tb_tests;
     e.cmd.stop = 1;
   endtask
 
+  // Each draw takes a state version of its own, so the command port keeps pace
+  // with binning and the next pass's begin packet is not taken early.
   static function void abort_scene(fsn_tb_scene s, int width, int height);
     s.begin_pass(width, height);
     process::self().srandom(51);
-    for (int d = 0; d < 6; d++) small_triangles(s, 32, 0, 0, width, height, width, height);
+    for (int d = 0; d < 40; d++) begin
+      s.add(depth_packet(1, 1, d % 2 == 0 ? CMP_LEQUAL : CMP_LESS, 1, 0));
+      small_triangles(s, 6, 0, 0, width, height, width, height);
+    end
     s.end_pass();
   endfunction
 
-  // A soft abort while a write burst of the first pass is half sent, then a pass
-  // on the same header array with partial renders of its own. Then a reset while a
+  // A soft abort while a write burst of the first pass is half sent, after a partial
+  // render has left spilled headers, then a pass on the same header array with
+  // partial renders of its own. Then a reset while a
   // burst is half sent, and a pass on the same header array and pool, with the
   // array zeroed and the pool as the reset left it.
   static task bin_abort(fsn_tb_env e);
@@ -1553,8 +1559,18 @@ class fsn_tb_tests;
           done = 1;
         end
         begin
-          wait_half_burst(e, done, reached);
+          int beats = 0;
+          reached = 0;
+
+          // binning of the second epoch: one render seen and the pool written since
+          while (!done && !reached) begin
+            @(posedge e.vif.clk);
+            if (e.vif.axi_req.w_valid === 1'b1 && e.vif.axi_rsp.w_ready === 1'b1)
+              beats = e.vif.axi_req.w.last ? 0 : beats + 1;
+            if (beats > 0 && pbuf.renders == 1 && pbuf.pool_written) reached = 1;
+          end
           if (reached) begin
+            if (e.cmd.begun_pass != 0) e.fail("the next pass had begun before the abort");
             e.apb.write(REG_CONTROL, 32'h3);
             $display("[%0d] soft abort written with a write burst half sent", e.vif.cycle);
           end
@@ -1562,11 +1578,18 @@ class fsn_tb_tests;
         end
       join
     end
-    if (!reached) e.fail("no write burst was half sent during the first pass");
+    if (!reached) e.fail("no write burst was half sent in binning after the first partial render");
     expect_partials(e, partials, primitive_entries);
+
+    // The model has no quads for the aborted pass, so the update log would charge the
+    // depth updates of its partial render to the next pass on the same tiles.
+    e.check_updates_enabled = 0;
     e.finish_checks();
+    e.check_updates_enabled = 1;
     pbuf.compare();
     if (!e.model.passes[0].aborted) e.fail("the first pass was not aborted");
+    if (e.model.passes.size() < 2 || !e.model.passes[1].ended || e.model.passes[1].aborted)
+      e.fail("the pass after the abort did not run to its end");
     $display("after the abort: %0d partial renders", partials);
 
     // reset in a half-sent burst
