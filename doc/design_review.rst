@@ -52,9 +52,9 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        that tiles share a tail-cache entry. The unit tests and
        ``tb_axi_hold_small`` fail on a copy without the hold
        (``make bin-without``), the latter with wrong images and lost quads.
-       On the design ``tb_axi_hold_*`` still fails (known issue), because a
-       header read reaches the port in the same cycle as the address of an
-       overlapping header write.
+       On the design ``tb_axi_hold_small`` still fails (known issue), because
+       a header read reaches the port in the same cycle as the address of an
+       overlapping header write. ``tb_axi_hold_large`` passed on seed 1.
    * - 4
      - A partial render spills a tile, and the binner then rewrites its header
        in the next epoch with the spilled flag clear. The final render clears

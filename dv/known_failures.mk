@@ -12,4 +12,4 @@ KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
 # a header read of the binner reaches the AXI port in the same cycle as the address of an overlapping header write, so the read is not held for its response
-KNOWN_FAILURES += tb_axi_hold_small tb_axi_hold_large
+KNOWN_FAILURES += tb_axi_hold_small

@@ -126,8 +126,8 @@ tb_bin_decode_large_TIMEOUT := 600
 tb_bin_decode_small_TIMEOUT := 600
 
 # More than 1,024 tiles, so that tiles share a tail-cache entry. The small build's
-# 2048 x 129 target took about 5 minutes, and the large build's 4096 x 257 target,
-# with four times the samples, runs in the regression.
+# 2048 x 129 target took about 3 minutes on a loaded machine, and the large build's
+# 4096 x 257 target, with four times the samples, about 16, so it runs in the regression.
 TESTS := $(filter-out tb_axi_hold_large,$(TESTS))
 LONG_TESTS += tb_axi_hold_large
 tb_axi_hold_small_TIMEOUT := 900
