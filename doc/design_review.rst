@@ -49,8 +49,8 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        AXI unit with late writes, early reads and 96 tiles in rotation.
        ``tb_axi_hold_small`` and ``tb_axi_hold_large`` (in ``make regress``):
        the same at the top level, on a target of more than 1,024 tiles so
-       that tiles share a tail-cache entry. The unit tests and
-       ``tb_axi_hold_small`` fail on a copy without the hold
+       that tiles share a tail-cache entry. The unit tests and both builds of
+       ``tb_axi_hold`` fail on a copy without the hold
        (``make bin-without``), the latter with wrong images and lost quads.
        On the design ``tb_axi_hold_small`` still fails (known issue), because
        a header read reaches the port in the same cycle as the address of an

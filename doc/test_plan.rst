@@ -156,7 +156,8 @@ listed after a partial render must carry the spilled flag exactly when an earlie
 pass listed it.
 
 ``make bin-without`` also runs ``tb_axi_hold_*`` on a copy of the sources whose AXI unit never
-holds a read, a deliberate test bug, and passes only when the test fails there.
+holds a read, a deliberate test bug, and passes only when the test fails there. Both builds
+fail there with wrong images, and the large build takes about 16 minutes.
 
 Quad rate
 ---------

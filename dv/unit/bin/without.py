@@ -27,7 +27,7 @@ CASES = {
         "rtl/axi/fsn_axi_rd.sv",
         "assign blocked[c] = |overlap;",
         "assign blocked[c] = 1'b0;",
-        ["tb_axi_hold_small"],
+        ["tb_axi_hold_small", "tb_axi_hold_large"],
     ),
 }
 
