@@ -166,3 +166,19 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
 # the advanced equations run at a reduced rate, so their scenes take millions of cycles
 $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,$(foreach build,large small,\
   $(eval tb_blend_advanced_$(format)_$(build)_TIMEOUT := 1200)))
+
+# the parameter buffer decoded at every render and compared with the exact overlap
+TB_BUFFER := bin_decode axi_hold bin_tail bin_abort bin_corrupt
+$(foreach test,$(TB_BUFFER),$(eval $(call tb_test,$(test),TESTS)))
+tb_bin_decode_large_TIMEOUT := 600
+tb_bin_decode_small_TIMEOUT := 600
+
+# More than 1,024 tiles, so that tiles share a tail-cache entry. The small build's
+# 2048 x 129 target took about 3 minutes on a loaded machine, and the large build's
+# 4096 x 257 target, with four times the samples, about 16, so it runs in the regression.
+TESTS := $(filter-out tb_axi_hold_large,$(TESTS))
+LONG_TESTS += tb_axi_hold_large
+tb_axi_hold_small_TIMEOUT := 900
+tb_axi_hold_large_TIMEOUT := 3600
+tb_bin_tail_large_TIMEOUT := 600
+tb_bin_tail_small_TIMEOUT := 600
