@@ -645,7 +645,15 @@ class fsn_ref_model extends fsn_ref_stream;
         for (int t = 0; t < MAX_RTS; t++)
         update.color[t] = pass.desc.target_enable[t] ? pass.color[t][sample_key] : 64'h0;
         pass.log.push_back(update);
-        pass.sample_log[sample_key].push_back(update);
+        begin
+          // The queue is copied out and back, because a push_back on an element
+          // of a class member's associative array gives C++ that does not
+          // compile in Verilator 5.052.
+          ref_update_q updates;
+          if (pass.sample_log.exists(sample_key)) updates = pass.sample_log[sample_key];
+          updates.push_back(update);
+          pass.sample_log[sample_key] = updates;
+        end
       end
     end
 

@@ -366,7 +366,7 @@ class fsn_tb_tests;
   // The stream runs until the given count of window bursts, where its threads
   // are stopped for a reset in traffic, or until the block is idle.
   static task run_until_window(fsn_tb_env e, int writes, int reads, output bit reached_window);
-    reached_window = 0;
+    bit reached = 0;
     fork
       begin
         fork
@@ -378,13 +378,14 @@ class fsn_tb_tests;
             while (!(writes > 0 && e.dram.window_writes >= writes) &&
                    !(reads > 0 && e.dram.window_reads >= reads))
             @(posedge e.vif.clk);
-            reached_window = 1;
+            reached = 1;
           end
         join_any
         disable fork;
       end
     join
     e.cmd.stop = 1;
+    reached_window = reached;
   endtask
 
   static task read_counter(fsn_tb_env e, logic [11:0] address, output int value);
