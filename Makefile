@@ -160,6 +160,9 @@ include dv/mutants/mutants.mk
 # proofs, outside CI for now
 include dv/formal/formal.mk
 
+# line and branch coverage
+include dv/coverage/coverage.mk
+
 # tools on PATH
 tools-check:
 	@for tool in verilator slang verible-verilog-format $(FLOW_TOOLS); do \

@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+
+import argparse
+import fnmatch
+import os
+import subprocess
+import sys
+import tempfile
+
+BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="latin-1") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.startswith("C '"):
+                if line.startswith("#") or not line.strip():
+                    continue
+                sys.exit(f"{path}:{number}: line not understood")
+            key, _, count = line.rstrip("\n").rpartition("' ")
+            fields = {}
+            for item in key[3:].split("\x01"):
+                if item:
+                    name, _, value = item.partition("\x02")
+                    fields[name] = value
+            if "f" not in fields or "l" not in fields or "page" not in fields:
+                sys.exit(f"{path}:{number}: point without file, line or page")
+            fields["count"] = int(count)
+            points.append(fields)
+    return points
+
+
+def read_info(path):
+    """Line counts per file from the lcov file that verilator_coverage writes."""
+    lines = {}
+    current = None
+    with open(path) as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("SF:"):
+                current = lines.setdefault(text[3:], {})
+            elif text.startswith("DA:"):
+                number, count = text[3:].split(",")[:2]
+                current[int(number)] = max(current.get(int(number), 0), int(count))
+    return lines
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            cells = text.rstrip("\n").split("\t")
+            if len(cells) != 3 or not cells[2].strip():
+                sys.exit(f"{path}:{number}: an exclusion needs a file, lines and a reason")
+            pattern, span, _ = cells
+            if span == "*":
+                first, last = 1, 10**9
+            else:
+                first, _, last = span.partition("-")
+                first, last = int(first), int(last or first)
+            rules.append((pattern, first, last, number))
+    return rules
+
+
+def excluded(rules, path, line, used):
+    for pattern, first, last, number in rules:
+        if fnmatch.fnmatch(path, pattern) and first <= line <= last:
+            used.add(number)
+            return True
+    return False
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--goal", type=float, required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", default="")
+    parser.add_argument("--uncovered", type=int, default=25)
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root) + "/"
+    known = set(args.known.split())
+    rules = read_exclusions(args.exclusions)
+    used = set()
+
+    def project_path(path):
+        path = os.path.normpath(path)
+        return path[len(root):] if path.startswith(root) else None
+
+    def in_scope(path):
+        return path is not None and path.startswith("rtl/") and not path.startswith(
+            ("rtl/macro/", "rtl/lint/"))
+
+    points = read_points(args.data)
+
+    # cover points are left out of the line figures
+    with tempfile.TemporaryDirectory() as folder:
+        code = os.path.join(folder, "code.dat")
+        with open(args.data, encoding="latin-1") as source, open(code, "w",
+                                                                  encoding="latin-1") as target:
+            for line in source:
+                if "\x01t\x02user\x01" not in line:
+                    target.write(line)
+        info = os.path.join(folder, "code.info")
+        done = subprocess.run(["verilator_coverage", "--write-info", info, code],
+                              capture_output=True, text=True)
+        if done.returncode != 0 or not os.path.exists(info):
+            sys.exit(f"verilator_coverage --write-info failed: {done.stderr.strip()}")
+        info_lines = read_info(info)
+
+    # lines
+    lines = {}
+    for path, counts in info_lines.items():
+        relative = project_path(path)
+        if not in_scope(relative):
+            continue
+        for number, count in counts.items():
+            if excluded(rules, relative, number, used):
+                continue
+            key = (relative, number)
+            lines[key] = max(lines.get(key, 0), count)
+
+    # branch arms, with the same arm of both builds counted once
+    arms = {}
+    for point in points:
+        relative = project_path(point["f"])
+        if not in_scope(relative) or point.get("o") not in BRANCH_ARMS:
+            continue
+        if not point["page"].startswith(("v_line/", "v_branch/")):
+            continue
+        number = int(point["l"])
+        if excluded(rules, relative, number, used):
+            continue
+        key = (relative, number, point.get("n", ""), point["o"], point.get("S", ""))
+        arms[key] = arms.get(key, 0) + point["count"]
+
+    if not lines or not arms:
+        sys.exit("no line or branch points of rtl/ in the data")
+
+    units = sorted({unit_of(path) for path, _ in lines} | {unit_of(key[0]) for key in arms})
+    rows = []
+    for unit in units + ["total"]:
+        mine = (lambda path: True) if unit == "total" else (lambda path, u=unit: unit_of(path) == u)
+        line_total = sum(1 for (path, _) in lines if mine(path))
+        line_hit = sum(1 for (path, _), count in lines.items() if mine(path) and count > 0)
+        arm_total = sum(1 for key in arms if mine(key[0]))
+        arm_hit = sum(1 for key, count in arms.items() if mine(key[0]) and count > 0)
+        rows.append((unit, line_hit, line_total, arm_hit, arm_total))
+
+    failed = 0
+    print(f"{'unit':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    for unit, line_hit, line_total, arm_hit, arm_total in rows:
+        line_share = percent(line_hit, line_total)
+        arm_share = percent(arm_hit, arm_total)
+        verdict = ""
+        if line_share < args.goal or arm_share < args.goal:
+            if unit in known:
+                verdict = "  KNOWN ISSUE below goal"
+            else:
+                verdict = "  FAIL below goal"
+                failed += 1
+        print(f"{unit:<8} {line_hit:>7}/{line_total:<7} {line_share:6.1f} "
+              f"{arm_hit:>7}/{arm_total:<7} {arm_share:6.1f}{verdict}")
+    print(f"goal {args.goal:.0f}% of lines and of branches")
+
+    for pattern, first, last, number in rules:
+        if number not in used:
+            print(f"FAIL exclusion on line {number} of {args.exclusions} matches no point")
+            failed += 1
+
+    # cover points, hit in either build
+    covers = {}
+    for point in points:
+        if point["page"].startswith("v_user/"):
+            name = point.get("o", "?")
+            covers[name] = covers.get(name, 0) + point["count"]
+    print()
+    if not covers:
+        print("FAIL no cover point in the data")
+        failed += 1
+    for name in sorted(covers):
+        if covers[name] > 0:
+            print(f"cover {name:<32} hit {covers[name]}")
+        elif name in known:
+            print(f"cover {name:<32} KNOWN ISSUE never hit")
+        else:
+            print(f"cover {name:<32} FAIL never hit")
+            failed += 1
+
+    # largest uncovered areas: runs of missed lines by file
+    missed = {}
+    for (path, number), count in lines.items():
+        if count == 0:
+            missed.setdefault(path, []).append(number)
+    runs = []
+    for path, numbers in missed.items():
+        numbers.sort()
+        start = previous = numbers[0]
+        for number in numbers[1:] + [None]:
+            if number is not None and number - previous <= 3:
+                previous = number
+                continue
+            runs.append((sum(1 for n in numbers if start <= n <= previous), path, start, previous))
+            if number is not None:
+                start = previous = number
+    runs.sort(key=lambda run: (-run[0], run[1], run[2]))
+    print()
+    print("largest runs of missed lines")
+    for size, path, start, end in runs[:args.uncovered]:
+        print(f"{size:>5} {path}:{start}-{end}")
+
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
