@@ -3,6 +3,7 @@
 import argparse
 import fnmatch
 import os
+import re
 import subprocess
 import sys
 import tempfile
@@ -56,7 +57,9 @@ def read_exclusions(path):
             if len(cells) != 3 or not cells[2].strip():
                 sys.exit(f"{path}:{number}: an exclusion needs a file, lines and a reason")
             pattern, span, _ = cells
-            if span == "*":
+            if span == "return":
+                first, last = "return", None
+            elif span == "*":
                 first, last = 1, 10**9
             else:
                 first, _, last = span.partition("-")
@@ -65,9 +68,19 @@ def read_exclusions(path):
     return rules
 
 
-def excluded(rules, path, line, used):
+RETURN = re.compile(r"^[^/]*\breturn\b")
+
+
+def excluded(rules, path, line, used, source):
     for pattern, first, last, number in rules:
-        if fnmatch.fnmatch(path, pattern) and first <= line <= last:
+        if not fnmatch.fnmatch(path, pattern):
+            continue
+        if first == "return":
+            text = source(path, line)
+            hit = RETURN.search(text) is not None
+        else:
+            hit = first <= line <= last
+        if hit:
             used.add(number)
             return True
     return False
@@ -107,12 +120,21 @@ def main():
 
     points = read_points(args.data)
 
+    texts = {}
+
+    def source(path, line):
+        if path not in texts:
+            with open(os.path.join(root, path), encoding="latin-1") as handle:
+                texts[path] = handle.read().split("\n")
+        lines_of_file = texts[path]
+        return lines_of_file[line - 1] if 0 < line <= len(lines_of_file) else ""
+
     # cover points are left out of the line figures
     with tempfile.TemporaryDirectory() as folder:
         code = os.path.join(folder, "code.dat")
-        with open(args.data, encoding="latin-1") as source, open(code, "w",
+        with open(args.data, encoding="latin-1") as data, open(code, "w",
                                                                   encoding="latin-1") as target:
-            for line in source:
+            for line in data:
                 if "\x01t\x02user\x01" not in line:
                     target.write(line)
         info = os.path.join(folder, "code.info")
@@ -129,7 +151,7 @@ def main():
         if not in_scope(relative):
             continue
         for number, count in counts.items():
-            if excluded(rules, relative, number, used):
+            if excluded(rules, relative, number, used, source):
                 continue
             key = (relative, number)
             lines[key] = max(lines.get(key, 0), count)
@@ -142,8 +164,8 @@ def main():
             continue
         if not point["page"].startswith(("v_line/", "v_branch/")):
             continue
-        number = int(point["l"])
-        if excluded(rules, relative, number, used):
+        number = int(point.get("S", point["l"]).split(",")[0].split("-")[0])
+        if excluded(rules, relative, number, used, source):
             continue
         key = (relative, number, point.get("n", ""), point["o"], point.get("S", ""))
         arms[key] = arms.get(key, 0) + point["count"]
@@ -178,7 +200,9 @@ def main():
     print(f"goal {args.goal:.0f}% of lines and of branches")
 
     for pattern, first, last, number in rules:
-        if number not in used:
+        if number in used:
+            print(f"exclusion on line {number} of {args.exclusions} applied")
+        else:
             print(f"FAIL exclusion on line {number} of {args.exclusions} matches no point")
             failed += 1
 
