@@ -69,6 +69,22 @@ def read_exclusions(path):
 
 
 RETURN = re.compile(r"^[^/]*\breturn\b")
+FUNCTION = re.compile(r"^\s*function\b")
+END_FUNCTION = re.compile(r"^\s*endfunction\b")
+
+
+def returning_functions(lines):
+    """Line numbers of every function that holds a return statement."""
+    numbers = set()
+    start = None
+    for number, text in enumerate(lines, 1):
+        if FUNCTION.search(text):
+            start = number
+        elif END_FUNCTION.search(text) and start is not None:
+            if any(RETURN.search(lines[k - 1]) for k in range(start, number)):
+                numbers.update(range(start, number + 1))
+            start = None
+    return numbers
 
 
 def excluded(rules, path, line, used, source):
@@ -76,8 +92,7 @@ def excluded(rules, path, line, used, source):
         if not fnmatch.fnmatch(path, pattern):
             continue
         if first == "return":
-            text = source(path, line)
-            hit = RETURN.search(text) is not None
+            hit = line in source(path)
         else:
             hit = first <= line <= last
         if hit:
@@ -120,14 +135,13 @@ def main():
 
     points = read_points(args.data)
 
-    texts = {}
+    functions = {}
 
-    def source(path, line):
-        if path not in texts:
+    def source(path):
+        if path not in functions:
             with open(os.path.join(root, path), encoding="latin-1") as handle:
-                texts[path] = handle.read().split("\n")
-        lines_of_file = texts[path]
-        return lines_of_file[line - 1] if 0 < line <= len(lines_of_file) else ""
+                functions[path] = returning_functions(handle.read().split("\n"))
+        return functions[path]
 
     # cover points are left out of the line figures
     with tempfile.TemporaryDirectory() as folder:
