@@ -190,6 +190,212 @@ model that computes every binary32 step with softfloatpy.
      - The same strips with the generator's check that no sample is covered twice, which fails
        on a polygon that crosses itself after snapping (a known issue)
 
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` is measured in Verilator, because the simulator counts
+neither. ``make coverage`` builds the top-level testbench once for each build with line
+coverage, assertions and the cover points below, runs the tests of ``COVERAGE_TB`` in
+``dv/coverage/coverage.mk`` on both builds with seed 1, merges the passing runs with
+``verilator_coverage`` and writes the report to ``build/coverage/report.txt``. Verilator draws
+its own random numbers, so a seed gives other scenes there than in the simulator. The unit tests
+are not run for coverage.
+
+A line counts as covered when a statement on it has run. A branch is every point that
+Verilator 5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional
+operator, and the false side of an ``if`` without an ``else`` has a point only in some blocks.
+Continuous assignments carry no point, so a unit written mostly in ``assign`` statements
+(``fsn_bary``) is hardly measured. The macro models (``rtl/macro``) and the lint tops
+(``rtl/lint``) are not counted. Every further exclusion is a row of
+``dv/coverage/exclusions.tsv`` with its reason. Every function that holds a ``return``
+statement is left out, because Verilator 5.052 increments the counter of a block after its
+statements, so a block that returns reads 0 whether it ran or not. The real misses in those
+functions (for example the clamps of shader depth in ``fsn_zs_lane``) are therefore not seen.
+
+The goal is 90% of the lines and 90% of the branches of every unit and of the total. The target
+fails when a run fails, when a unit or the total is below the goal, when a cover point is never
+hit, or when an exclusion matches nothing. A miss that is listed in ``COVERAGE_KNOWN_MISSES``
+(``dv/known_failures.mk``) is printed as a known issue instead.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements on the ports of ``fsn_top``, bound into it
+from ``dv/coverage/fsn_cov_points.sv``. The simulator does not read that file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``cmd_stalled``, ``vertex_stalled``
+     - ``cmd_valid_i`` or ``vertex_valid_i`` held while ready is low
+   * - ``dispatch_stalled``, ``return_stalled``
+     - A dispatch or return lane valid while its ready is low
+   * - ``axi_read_stalled``, ``axi_write_stalled``
+     - ``ar_valid`` or ``w_valid`` held while ready is low
+   * - ``dispatch_all_lanes``, ``return_all_lanes``
+     - A transfer on every lane in one cycle
+   * - ``axi_reads_at_limit``, ``axi_writes_at_limit``
+     - 32 reads or 32 writes outstanding
+   * - ``axi_read_slverr``, ``axi_read_decerr``, ``axi_write_slverr``, ``axi_write_decerr``
+     - Each error response on each channel
+   * - ``apb_slverr``
+     - An APB access completed with ``pslverr``
+   * - ``irq_raised``, ``abort_raised``
+     - A rising edge of ``irq_o`` or ``abort_o``
+   * - ``reset_with_reads_in_flight``, ``reset_with_writes_in_flight``
+     - Reset asserted while AXI reads or writes are outstanding
+   * - ``apb_setup_at_reset_release``
+     - An APB setup phase in the cycle in which reset is released
+
+The corner cases of the requirements (a vertex at w = 0, a fan whose edges cross sample points,
+the pool running out partway along a primitive, returns in reverse order, a sliver that snaps to
+zero area) are given by the stimulus of the directed tests ``clip``, ``edges``, ``partial_midway`` and
+``reverse``. The last two also fail when the case does not occur.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on both builds, all 62 runs passing. The tests and the RTL were
+those without hierarchical Z, tile signatures and RGBA16F. The builds took about 35 minutes
+(small) and 50 minutes (large) with two compile jobs each, and the runs about 16 minutes for
+each build with two jobs, on a machine with a load average near 50.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 12 21 12 18
+
+   * - Unit
+     - Lines
+     - %
+     - Branches
+     - %
+     - Goal
+   * - ``axi``
+     - 133 of 136
+     - 97.8
+     - 54 of 56
+     - 96.4
+     - met
+   * - ``bary``
+     - 5 of 5
+     - 100.0
+     - 2 of 2
+     - 100.0
+     - met
+   * - ``bin``
+     - 891 of 993
+     - 89.7
+     - 350 of 399
+     - 87.7
+     - missed
+   * - ``cbe``
+     - 130 of 131
+     - 99.2
+     - 61 of 63
+     - 96.8
+     - met
+   * - ``cfe``
+     - 673 of 694
+     - 97.0
+     - 251 of 263
+     - 95.4
+     - met
+   * - ``clip``
+     - 486 of 609
+     - 79.8
+     - 180 of 251
+     - 71.7
+     - missed
+   * - ``common``
+     - 352 of 356
+     - 98.9
+     - 150 of 155
+     - 96.8
+     - met
+   * - ``pa``
+     - 234 of 239
+     - 97.9
+     - 97 of 102
+     - 95.1
+     - met
+   * - ``pbm``
+     - 382 of 386
+     - 99.0
+     - 142 of 145
+     - 97.9
+     - met
+   * - ``qord``
+     - 274 of 276
+     - 99.3
+     - 123 of 124
+     - 99.2
+     - met
+   * - ``rast``
+     - 318 of 323
+     - 98.5
+     - 79 of 93
+     - 84.9
+     - missed
+   * - ``setup``
+     - 350 of 353
+     - 99.2
+     - 90 of 92
+     - 97.8
+     - met
+   * - ``tsched``
+     - 565 of 606
+     - 93.2
+     - 269 of 291
+     - 92.4
+     - met
+   * - ``wout``
+     - 413 of 415
+     - 99.5
+     - 191 of 202
+     - 94.6
+     - met
+   * - ``zs``
+     - 107 of 107
+     - 100.0
+     - 59 of 59
+     - 100.0
+     - met
+   * - total
+     - 5,313 of 5,629
+     - 94.4
+     - 2,098 of 2,297
+     - 91.3
+     - met
+
+Every cover point was hit except five: ``axi_read_decerr`` and ``axi_write_slverr`` (the DRAM
+model gives these only in ``partial_error``, which fails and is not run),
+``axi_reads_at_limit`` and ``axi_writes_at_limit`` (no test keeps 32 transactions outstanding),
+and ``return_stalled`` (the block never held ``ret_ready_o`` low while a return was offered).
+The misses of units and cover points are listed in ``COVERAGE_KNOWN_MISSES``.
+
+The largest missed areas, with the test that would reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Area
+     - Missing test
+   * - ``fsn_clip_ear``, and the apex search in ``fsn_clip_poly``
+     - A top-level scene of clipped polygons that no fan vertex suits, as in ``geom_clip_ears``
+   * - Tail-cache eviction and segment links in ``fsn_bin_tile`` and ``fsn_bin_write``
+     - A pass that touches more tiles than the 1,024-entry tail cache holds, and a tile whose
+       list is reopened from the tail cache when its last segment is full
+   * - Scissor and viewport clamps in ``fsn_rast``
+     - Any draw with the scissor enabled, and a viewport whose corner lies inside a tile
+   * - Pointer and chain faults in ``fsn_tsched_fetch`` and ``fsn_tsched``
+     - A tile list in memory corrupted between binning and rendering
+   * - Epoch wrap in ``fsn_cfe_seq`` (``ERR_RANGE``)
+     - A partial render with the epoch counter at its largest value
+
 Planned tests
 -------------
 
