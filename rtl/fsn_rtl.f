@@ -39,16 +39,24 @@ rtl/setup/fsn_setup_edge.sv
 rtl/setup/fsn_setup_plane.sv
 rtl/setup/fsn_setup.sv
 rtl/rast/fsn_rast_lane.sv
+rtl/rast/fsn_rast_hiz.sv
 rtl/rast/fsn_rast.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
+rtl/zs/fsn_zs_bound.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv
 rtl/bary/fsn_bary.sv
 rtl/cbe/fsn_cbe_bank.sv
+rtl/cbe/fsn_cbe_advanced_pkg.sv
+rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 rtl/wout/fsn_wout_load.sv
+rtl/wout/fsn_wout_crc.sv
+rtl/wout/fsn_wout_resolve.sv
+rtl/wout/fsn_wout_fill.sv
+rtl/wout/fsn_wout_drain.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv

@@ -52,6 +52,7 @@ module fsn_top
   typedef fsn_types#(CFG)::setup_t setup_t;
   typedef fsn_types#(CFG)::zs_req_t zs_req_t;
   typedef fsn_types#(CFG)::zs_rsp_t zs_rsp_t;
+  typedef fsn_types#(CFG)::hiz_tighten_t hiz_tighten_t;
 
   logic rst_n;
   logic render_drained;
@@ -124,6 +125,8 @@ module fsn_top
   logic [CFG.lanes-1:0] zs_rsp_valid;
   zs_rsp_t [CFG.lanes-1:0] zs_rsp;
   logic [CFG.lanes-1:0] zs_rsp_ready;
+  logic [CFG.lanes-1:0] tighten_valid;
+  hiz_tighten_t [CFG.lanes-1:0] tighten;
   logic [CFG.lanes-1:0] early_valid;
   early_quad_t [CFG.lanes-1:0] early;
   logic [CFG.lanes-1:0] early_ready;
@@ -143,6 +146,10 @@ module fsn_top
   fsn_cbuf_req_t cbuf_req;
   logic cbuf_req_ready;
   logic cbuf_rsp_valid;
+  logic clear_buffer;
+  logic [1:0] clear_target;
+  logic [$clog2(CFG.tile_size)-2:0] clear_row;
+  logic [CFG.tile_size/2-1:0] clear_flags;
   fsn_cbuf_rsp_t cbuf_rsp;
   logic tile_ready_valid;
   fsn_tile_done_t tile_ready;
@@ -359,7 +366,8 @@ module fsn_top
       .CFG(CFG),
       .quad_t(quad_t),
       .raster_beat_t(raster_beat_t),
-      .setup_t(setup_t)
+      .setup_t(setup_t),
+      .hiz_tighten_t(hiz_tighten_t)
   ) u_rast (
       .clk_i,
       .rst_ni(rst_n),
@@ -372,6 +380,8 @@ module fsn_top
       .beat_valid_o(beat_valid),
       .beat_o(beat),
       .beat_ready_i(beat_ready),
+      .tighten_valid_i(tighten_valid),
+      .tighten_i(tighten),
       .events_o(events_rast),
       .status_o(status[UNIT_RAST])
   );
@@ -423,7 +433,8 @@ module fsn_top
       .CFG(CFG),
       .zs_req_t(zs_req_t),
       .zs_rsp_t(zs_rsp_t),
-      .tag_t(tag_t)
+      .tag_t(tag_t),
+      .hiz_tighten_t(hiz_tighten_t)
   ) u_zs (
       .clk_i,
       .rst_ni(rst_n),
@@ -441,6 +452,8 @@ module fsn_top
       .zbuf_req_ready_o(zbuf_req_ready),
       .zbuf_rsp_valid_o(zbuf_rsp_valid),
       .zbuf_rsp_o(zbuf_rsp),
+      .tighten_valid_o(tighten_valid),
+      .tighten_o(tighten),
       .status_o(status[UNIT_ZS])
   );
 
@@ -484,6 +497,10 @@ module fsn_top
       .cbuf_req_ready_o(cbuf_req_ready),
       .cbuf_rsp_valid_o(cbuf_rsp_valid),
       .cbuf_rsp_o(cbuf_rsp),
+      .clear_buffer_i(clear_buffer),
+      .clear_target_i(clear_target),
+      .clear_row_i(clear_row),
+      .clear_flags_o(clear_flags),
       .tile_ready_valid_o(tile_ready_valid),
       .tile_ready_o(tile_ready),
       .tile_ready_ready_i(tile_ready_ready),
@@ -510,6 +527,10 @@ module fsn_top
       .cbuf_req_ready_i(cbuf_req_ready),
       .cbuf_rsp_valid_i(cbuf_rsp_valid),
       .cbuf_rsp_i(cbuf_rsp),
+      .clear_buffer_o(clear_buffer),
+      .clear_target_o(clear_target),
+      .clear_row_o(clear_row),
+      .clear_flags_i(clear_flags),
       .zbuf_req_valid_o(zbuf_req_valid),
       .zbuf_req_o(zbuf_req),
       .zbuf_req_ready_i(zbuf_req_ready),
