@@ -59,6 +59,8 @@ def read_exclusions(path):
             pattern, span, _ = cells
             if span == "return":
                 first, last = "return", None
+            elif span.startswith("/") and span.endswith("/") and len(span) > 2:
+                first, last = "text", re.compile(span[1:-1])
             elif span == "*":
                 first, last = 1, 10**9
             else:
@@ -92,7 +94,10 @@ def excluded(rules, path, line, used, source):
         if not fnmatch.fnmatch(path, pattern):
             continue
         if first == "return":
-            hit = line in source(path)
+            hit = line in source(path)[0]
+        elif first == "text":
+            text = source(path)[1]
+            hit = 0 < line <= len(text) and last.search(text[line - 1]) is not None
         else:
             hit = first <= line <= last
         if hit:
@@ -140,7 +145,8 @@ def main():
     def source(path):
         if path not in functions:
             with open(os.path.join(root, path), encoding="latin-1") as handle:
-                functions[path] = returning_functions(handle.read().split("\n"))
+                text = handle.read().split("\n")
+            functions[path] = (returning_functions(text), text)
         return functions[path]
 
     # cover points are left out of the line figures
