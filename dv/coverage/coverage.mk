@@ -39,7 +39,8 @@ coverage-run-%:
 	rm -rf $$dir; mkdir -p $$dir; \
 	result() { echo "$$1" >> $$dir/result; echo "$$1"; }; \
 	seed=$(COVERAGE_SEED); log=$$dir/seed$$seed.log; \
-	args='$(filter-out --%,$($*_ARGS))'; \
+	$(if $(filter --%,$($*_ARGS)),result "FAIL $* (simulator options in its arguments)"; exit 0;) \
+	args='$($*_ARGS)'; \
 	(cd $$dir && timeout -k 10 $(COVERAGE_TIMEOUT) $(ROOT)/$(COVERAGE_DIR)/$$build/obj/Vtb_top \
 	  +verilator+seed+$$seed +verilator+coverage+file+coverage.dat $$args) > $$log 2>&1; \
 	rc=$$?; \
