@@ -307,7 +307,13 @@ it is culled there, and a late or demoted quad at retirement). Once every quad
 of the block in the bank has been written since the candidate started, the
 bank sends the candidate's bound to the rasterizer lane with the count, the
 buffer, the block and the buffer's tile parity, and starts a new candidate.
-Reload writes are folded too, with no count.
+
+Reload writes are not folded. A reloaded tile is written into its buffer
+before its tile start reaches the depth unit, while the candidates and the
+parity still belong to the buffer's previous tile. A folded reload word would
+complete a candidate of that tile and narrow its bound to depths it does not
+hold. A reloaded block therefore keeps the bound ``[0, 2**48]`` until every
+quad of the block in the bank has been written again by the tile's draws.
 
 The rasterizer registers a tightening as it arrives and applies it in the
 next cycle, only when its count equals the bound's loosening count and its

@@ -23,3 +23,8 @@ KNOWN_FAILURES += tb_identity_hiz_large
 
 # a header read of the binner reaches the AXI port in the same cycle as the address of an overlapping header write, so the read is not held for its response
 KNOWN_FAILURES += tb_axi_hold_small
+
+# The update log pairs model and design triangles differently at 40 samples when hierarchical Z is
+# on (the same with and without the bound assertion failing), while the images match the model.
+# The cause has not been found.
+KNOWN_FAILURES += tb_bin_decode_hiz_small

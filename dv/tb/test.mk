@@ -173,6 +173,12 @@ $(foreach test,$(TB_BUFFER),$(eval $(call tb_test,$(test),TESTS)))
 tb_bin_decode_large_TIMEOUT := 600
 tb_bin_decode_small_TIMEOUT := 600
 
+# the same stream with hierarchical Z forced on, through partial renders and reloads
+$(eval $(call tb_test,bin_decode_hiz,TESTS))
+$(foreach build,large small,\
+  $(eval tb_bin_decode_hiz_$(build)_ARGS := $(call hiz_args,bin_decode,$(build)))\
+  $(eval tb_bin_decode_hiz_$(build)_TIMEOUT := 600))
+
 # More than 1,024 tiles, so that tiles share a tail-cache entry. The small build's
 # 2048 x 129 target took about 3 minutes on a loaded machine, and the large build's
 # 4096 x 257 target, with four times the samples, about 16, so it runs in the regression.

@@ -482,9 +482,11 @@ module fsn_zs_lane
 
   localparam candidate_t Empty = '{low: '1, high: '0, seen: '0, count: '0};
 
-  assign fold_we   = (s2_valid_q && s2_q.write) || port_write_i;
-  assign fold_addr = port_write_i ? port_addr_i : s2_q.addr;
-  assign fold_word = port_write_i ? port_wdata_i : s2_q.word;
+  // Reload words stay out of the fold. They land before the tile start that restarts the
+  // candidates, so they would complete a candidate of the previous tile under its parity.
+  assign fold_we   = s2_valid_q && s2_q.write;
+  assign fold_addr = s2_q.addr;
+  assign fold_word = s2_q.word;
   assign hiz_clear = accept && (req_i.op == ZS_CLEAR);
 
   // range of the word, two levels a stage
@@ -501,7 +503,7 @@ module fsn_zs_lane
   always_ff @(posedge clk_i) begin
     if (fold_we) begin
       f1_addr_q   <= fold_addr;
-      f1_loosen_q <= !port_write_i && s2_q.loosen;
+      f1_loosen_q <= s2_q.loosen;
       for (int g = 0; g < 4; g++) begin
         depth_t [3:0] value;
         for (int k = 0; k < 4; k++) begin
