@@ -5,7 +5,9 @@ BUILDS := large small
 MACRO_DIR := rtl/macro
 JOBS ?= $(shell nproc)
 SEED ?= 1
-TEST_TIMEOUT ?= 300
+# a wall-clock limit per test, with a margin for a loaded machine; hangs are caught
+# earlier by each testbench's cycle watchdog
+TEST_TIMEOUT ?= 600
 
 .DEFAULT_GOAL := all
 

@@ -664,5 +664,3 @@ Known limits
   copies without each. A tile leaves the tail cache only when another tile takes its entry, and
   that tile's own read moves the kept window elsewhere first, which hides most of these cases.
   Only the AXI unit's own hold is shown needed (``make bin-without``).
-* Partial renders are tested at the binner alone. No top-level test runs one yet, because the front
-  end's pass sequencing, the spill and the reload belong to other units.

@@ -65,11 +65,23 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
 - Quad ordering with tags and generation bits, the per-position interlock, reorder storage,
   early, late and demoted quads, bogus-tag checks and the age watchdog. Depth and stencil on
   D24S8 and D32F with two-sided stencil.
-- Perspective-correct barycentrics, and the color write with write masks into RGBA8, RGB565
-  (with the 4x4 ordered dither) and RGB10A2 tile buffers.
-- Write-out of resolved and per-sample targets clipped at their edges, the spill of a tile's
-  color, depth and stencil at full precision with the header's spilled flag, and the reload
-  from a spill or a load of the target (`doc/memory.rst`).
+- Hierarchical Z: a minimum and maximum depth per 8x8 block of each tile buffer, loosened as
+  the rasterizer accepts quads and tightened later by the depth unit with a per-block count, so
+  that a stale tightening is dropped. Quads that must fail the depth test and leave stencil alone
+  are rejected before dispatch and counted in `hiz_reject` (`doc/quad_ordering.rst`).
+- Perspective-correct barycentrics, and the color back end: every blend equation and factor of
+  OpenGL ES 3.2 with the constant color, per-target enables and write masks, fixed-point formats
+  blended in unsigned normalized arithmetic with the stated rounding, RGBA16F in binary32
+  rounded once, the 4x4 ordered dither of RGB565, and forwarding between updates of one quad.
+  The advanced equations (multiply to HSL luminosity) run on a micro-programmed binary32 unit
+  with the correctly rounded reciprocal and square root, at a reduced rate (`doc/numerics.rst`).
+- Tile buffers in RGBA8, RGB565, RGB10A2 and RGBA16F (two words a quad) for every target of the
+  build, double-buffered, with per-quad clear flags.
+- Write-out of resolved and per-sample targets in all four formats clipped at their edges, with
+  the box filter of `doc/numerics.rst`, clear elision of quads never written, CRC-32 tile
+  signatures with compare and skip and the `write_all` bit, the spill of a tile's color, depth
+  and stencil at full precision with the header's spilled flag, and the reload from a spill or
+  a load of the target (`doc/memory.rst`).
 - FIFOs and RAMs over 4,096 bits sit in the RAM wrappers, which map them to the PDK's macros.
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
@@ -80,8 +92,9 @@ The test command is `make check` (lint with the formatting check, elaboration ch
 the planted-fault table), which `.ci/run` runs after installing what it needs. It ends with one
 `N passed, N failed` line. `make test TESTS=name` runs one test, and each test leaves its log in
 `build/test/<name>/`. Outside CI, `make regress` runs the long random top-level tests,
-`make formal` the bounded proofs, `make synth` the synthesis of both builds and of each unit,
-and `make model` the protocol models (it needs the Debian package `rumur`). The tools behind
+`make formal` the bounded proofs, `make coverage` the line and branch coverage of the top-level
+tests in Verilator, `make synth` the synthesis of both builds and of each unit, and `make model`
+the protocol models (it needs the Debian package `rumur`). The tools behind
 each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
