@@ -437,8 +437,13 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
 - Each internal client uses its own ID, one for reads and one for writes, so
   responses of one client come back in order and the slave may reorder
   responses of different IDs.
-- No read is issued while a write burst whose bytes overlap it is
-  outstanding, so a read always returns data written by every earlier write.
+- Overlapping bursts leave in the order in which the master accepted them
+  from its clients. A read is not issued on AR until every overlapping write
+  accepted before it, or in the same cycle, has received its response. A
+  write is not accepted while an overlapping read accepted before it has not
+  yet been handshaken on AR, because its AW could otherwise reach the slave
+  first. A read therefore returns the data of every overlapping write that was
+  accepted before it.
 - ``SLVERR`` and ``DECERR`` on any beat or response are errors (see Errors).
   ``EXOKAY`` is never requested and is taken as ``OKAY``.
 - The slave may accept write data before or after its address, as AXI4

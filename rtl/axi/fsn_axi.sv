@@ -38,6 +38,8 @@ module fsn_axi
   logic [CFG.axi_writes-1:0][ADDR_W-13:0] pending_page;
   logic [CFG.axi_writes-1:0][7:0] pending_first;
   logic [CFG.axi_writes-1:0][8:0] pending_end;
+  logic [RD_CLIENTS:0] read_waiting_valid;
+  fsn_mem_req_t [RD_CLIENTS:0] read_waiting;
 
   logic read_error_valid;
   fsn_err_t read_error;
@@ -52,7 +54,8 @@ module fsn_axi
   fsn_axi_wr #(
       .CLIENTS(WR_CLIENTS),
       .OUTSTANDING(CFG.axi_writes),
-      .BUDGET(WriteBudget)
+      .BUDGET(WriteBudget),
+      .READS(RD_CLIENTS + 1)
   ) u_wr (
       .clk_i,
       .rst_ni,
@@ -78,6 +81,8 @@ module fsn_axi
       .pending_page_o(pending_page),
       .pending_first_o(pending_first),
       .pending_end_o(pending_end),
+      .read_valid_i(read_waiting_valid),
+      .read_i(read_waiting),
       .error_valid_o(write_error_valid),
       .error_o(write_error),
       .idle_o(write_idle)
@@ -108,6 +113,8 @@ module fsn_axi
       .pending_page_i(pending_page),
       .pending_first_i(pending_first),
       .pending_end_i(pending_end),
+      .waiting_valid_o(read_waiting_valid),
+      .waiting_o(read_waiting),
       .error_valid_o(read_error_valid),
       .error_o(read_error),
       .idle_o(read_idle)

@@ -28,6 +28,8 @@ module fsn_axi_rd
     input logic [WRITE_SLOTS-1:0][ADDR_W-13:0] pending_page_i,
     input logic [WRITE_SLOTS-1:0][7:0] pending_first_i,
     input logic [WRITE_SLOTS-1:0][8:0] pending_end_i,
+    output logic [CLIENTS:0] waiting_valid_o,
+    output fsn_mem_req_t [CLIENTS:0] waiting_o,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -169,6 +171,13 @@ module fsn_axi_rd
     end else begin
       total_count_q <= total_count_q + CountWidth'(issue) - CountWidth'(|burst_done);
     end
+  end
+
+  // reads not yet handshaken on AR, which overlapping writes must not pass
+  always_comb begin
+    waiting_valid_o = {ar_valid_o, hold_valid_q};
+    waiting_o[CLIENTS-1:0] = hold_q;
+    waiting_o[CLIENTS] = '{addr: ar_o.addr, len: ar_o.len};
   end
 
   // read data

@@ -4,6 +4,7 @@ module fsn_axi_wr
     parameter int unsigned CLIENTS = WR_CLIENTS,
     parameter int unsigned OUTSTANDING = 32,
     parameter int unsigned BUDGET[CLIENTS] = '{8, 16, 16},
+    parameter int unsigned READS = RD_CLIENTS + 1,
     localparam int unsigned SlotWidth = $clog2(OUTSTANDING),
     localparam int unsigned CountWidth = $clog2(OUTSTANDING + 1)
 ) (
@@ -34,6 +35,8 @@ module fsn_axi_wr
     output logic [OUTSTANDING-1:0][ADDR_W-13:0] pending_page_o,
     output logic [OUTSTANDING-1:0][7:0] pending_first_o,
     output logic [OUTSTANDING-1:0][8:0] pending_end_o,
+    input logic [READS-1:0] read_valid_i,
+    input fsn_mem_req_t [READS-1:0] read_i,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -54,6 +57,7 @@ module fsn_axi_wr
   client_t accept_client;
   logic [CLIENTS-1:0][CountWidth-1:0] client_count_q;
   logic [CLIENTS-1:0] under_budget;
+  logic [CLIENTS-1:0] read_clash;
   logic [CountWidth-1:0] total_count_q;
   logic table_free;
   slot_t free_slot;
@@ -91,6 +95,27 @@ module fsn_axi_wr
     assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
   end
 
+  // A write waits while an overlapping read that was accepted before it has not left on AR.
+  // Accepted at once, its AW could be handshaken ahead of that read.
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_read_clash
+    logic [READS-1:0] clash;
+    logic [8:0] write_end;
+
+    assign write_end = 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
+
+    for (genvar r = 0; r < READS; r++) begin : g_read
+      logic [8:0] read_end;
+
+      assign read_end = 9'(read_i[r].addr[11:4]) + 9'(read_i[r].len) + 9'd1;
+      assign clash[r] = read_valid_i[r]
+          && (read_i[r].addr[ADDR_W-1:12] == req_i[c].addr[ADDR_W-1:12])
+          && (9'(req_i[c].addr[11:4]) < read_end)
+          && (9'(read_i[r].addr[11:4]) < write_end);
+    end
+
+    assign read_clash[c] = |clash;
+  end
+
   always_comb begin
     table_free = 1'b0;
     free_slot  = '0;
@@ -107,7 +132,7 @@ module fsn_axi_wr
   ) u_accept_arb (
       .clk_i,
       .rst_ni,
-      .req_i  (req_valid_i & under_budget & slot_fifo_ready),
+      .req_i  (req_valid_i & under_budget & slot_fifo_ready & ~read_clash),
       .ready_i(table_free && aw_fifo_ready && order_fifo_ready),
       .hold_i (1'b0),
       .gnt_o  (grant)
@@ -313,6 +338,7 @@ module fsn_axi_wr
         req_valid_i[c] && !req_ready_o[c] |=> req_valid_i[c] && $stable(
         req_i[c]
     ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready_o[c] |-> !read_clash[c]);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_skid_valid |-> slot_fifo_valid[b_client]);

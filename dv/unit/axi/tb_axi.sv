@@ -60,6 +60,9 @@ module tb_axi;
   int unsigned read_lat_min, read_lat_max, write_lat_min, write_lat_max;
   int unsigned error_every;
   int unsigned stall_percent;
+  logic ar_block;
+  logic keep_data;
+  int unsigned order_errors;
 
   // dram model: 16-byte words, writes land when their response is sent
   logic [127:0] mem[MemWords];
@@ -98,6 +101,12 @@ module tb_axi;
     return int'(addr[17:4]);
   endfunction
 
+  function automatic logic bursts_overlap(fsn_axi_ax_t a, fsn_axi_ax_t b);
+    return (a.addr[ADDR_W-1:12] == b.addr[ADDR_W-1:12])
+        && ({1'b0, a.addr[11:4]} < {1'b0, b.addr[11:4]} + 9'(b.len) + 9'd1)
+        && ({1'b0, b.addr[11:4]} < {1'b0, a.addr[11:4]} + 9'(a.len) + 9'd1);
+  endfunction
+
   // address and data channels
   always @(posedge clk) begin
     if (rst_n) begin
@@ -112,6 +121,27 @@ module tb_axi;
         if (reads_out > max_reads_out) max_reads_out = reads_out;
         if ({1'b0, axi_req.ar.addr[11:4]} + 9'(axi_req.ar.len) >= 9'd256)
           $error("read burst crosses 4 KB at %h", axi_req.ar.addr);
+
+        // no read leaves with or after an overlapping write that has no response yet
+        foreach (aw_queue[i]) begin
+          if (bursts_overlap(aw_queue[i].ax, axi_req.ar)) begin
+            order_errors++;
+            $error("read at %h overlaps the outstanding write at %h", axi_req.ar.addr,
+                   aw_queue[i].ax.addr);
+          end
+        end
+        foreach (w_done[i]) begin
+          if (bursts_overlap(w_done[i].ax, axi_req.ar)) begin
+            order_errors++;
+            $error("read at %h overlaps the outstanding write at %h", axi_req.ar.addr,
+                   w_done[i].ax.addr);
+          end
+        end
+        if (axi_req.aw_valid && axi_rsp.aw_ready && bursts_overlap(axi_req.aw, axi_req.ar)) begin
+          order_errors++;
+          $error("read at %h leaves with the overlapping write at %h", axi_req.ar.addr,
+                 axi_req.aw.addr);
+        end
       end
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         automatic burst_t b;
@@ -225,7 +255,7 @@ module tb_axi;
   always @(posedge clk) begin
     axi_rsp.aw_ready <= ($urandom_range(0, 99) >= stall_percent);
     axi_rsp.w_ready  <= ($urandom_range(0, 99) >= stall_percent);
-    axi_rsp.ar_ready <= ($urandom_range(0, 99) >= stall_percent);
+    axi_rsp.ar_ready <= !ar_block && ($urandom_range(0, 99) >= stall_percent);
   end
 
   // clients: each writes its own region, reads anywhere that no write is in flight to
@@ -325,7 +355,8 @@ module tb_axi;
         if (wr_req_valid[c] && wr_req_ready[c]) begin
           automatic int unsigned first = word_of(wr_req[c].addr);
           for (int i = 0; i <= int'(wr_req[c].len); i++) begin
-            automatic logic [127:0] value = {$urandom, $urandom, $urandom, $urandom};
+            automatic logic [127:0] value = keep_data ? shadow[first+i] :
+                {$urandom, $urandom, $urandom, $urandom};
             shadow[first+i] = value;
             write_payload[c].push_back(value);
           end
@@ -460,7 +491,54 @@ module tb_axi;
         name, read_bursts, write_bursts, checks, max_reads_out, max_writes_out);
   endtask
 
+  task automatic drain(string name);
+    for (
+        int i = 0;
+        i < 20000 && !(status.idle && rd_req_valid == '0 && wr_req_valid == '0
+         && writes_in_flight.size() == 0 && write_payload[0].size() == 0
+         && read_expect[0].size() == 0);
+        i++
+    )
+      @(posedge clk);
+    if (!status.idle) $fatal(1, "%s: not idle", name);
+  endtask
+
+  // A read of client 0 waits in the unit, either to issue or on a stalled AR, when client 0
+  // offers an overlapping write. The write keeps the data in memory, so only the order is checked.
+  task automatic clash(string name, logic stall_ar);
+    int unsigned reads_before = read_bursts;
+    int unsigned writes_before = write_bursts;
+    read_lat_min = 1;
+    read_lat_max = 5;
+    write_lat_min = 100;
+    write_lat_max = 200;
+    error_every = 0;
+    stall_percent = 0;
+    keep_data = 1'b1;
+    ar_block = stall_ar;
+    @(posedge clk);
+    rd_req_valid[0] <= 1'b1;
+    rd_req[0] <= '{addr: addr_t'(100) << 4, len: 8'd3};
+    do @(posedge clk); while (!(rd_req_valid[0] && rd_req_ready[0]));
+    if (stall_ar) begin
+      do @(posedge clk); while (!axi_req.ar_valid);
+    end
+    wr_req_valid[0] <= 1'b1;
+    wr_req[0] <= '{addr: addr_t'(102) << 4, len: 8'd3};
+    repeat (20) @(posedge clk);
+    ar_block = 1'b0;
+    drain(name);
+    keep_data = 1'b0;
+    if (read_bursts != reads_before + 1 || write_bursts != writes_before + 1)
+      $fatal(1, "%s: %0d reads and %0d writes done", name, read_bursts - reads_before,
+             write_bursts - writes_before);
+    $display("%s: read and write done, %0d order errors", name, order_errors);
+  endtask
+
   initial begin
+    ar_block = 1'b0;
+    keep_data = 1'b0;
+    order_errors = 0;
     for (int i = 0; i < MemWords; i++) begin
       mem[i] = '0;
       shadow[i] = '0;
@@ -484,6 +562,11 @@ module tb_axi;
     run("errors", 5, 60, 5, 60, 7, 20);
     if (errors_expected == 0 || errors_seen == 0) $fatal(1, "no error was injected or seen");
     if (err_pulses == 0) $fatal(1, "no error reached the log");
+
+    // overlapping write offered while the read has not left on AR
+    clash("clash at issue", 1'b0);
+    clash("clash on AR", 1'b1);
+    if (order_errors != 0) $fatal(1, "%0d reads left with or after an overlapping write", order_errors);
 
     $display("PASS axi_random");
     $finish;
