@@ -386,9 +386,11 @@ the flush reaches its end, and after 64 clocks without a new header.
 A header read fetches the 256-byte window of the header array that holds the tile's header, as one
 burst of up to 16 beats, clamped to the first and the last tile of the array. The binner keeps the
 headers of the last window it read. A later read of a tile in that window takes its header from
-there, in its turn among the reads, unless the binner has written that header since the window was
-read, or had queued a write of it that had not yet reached the merge stage when the window was read.
-Any other read fetches its window.
+there, in its turn among the reads, unless the binner has queued a write of that header since the
+window read was requested from the AXI unit, or had queued one that had not yet reached the merge
+stage at that time. Any other read fetches its window. A requested read stays requested until the
+AXI unit takes it, and a header write of the window that the binner queues meanwhile can reach
+memory before or after the read, so the read's copy of that header is not used.
 
 A window is read only when every header write that the binner queued before the request has
 reached the merge stage, no header of the window waits there, and every burst that has left the

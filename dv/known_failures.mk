@@ -20,6 +20,3 @@ KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_fan_hiz_large
 KNOWN_FAILURES += tb_strip_hiz_large tb_backpressure_hiz_large
 KNOWN_FAILURES += tb_bogus_hiz_large tb_clip_hiz_large
 KNOWN_FAILURES += tb_identity_hiz_large
-
-# a header read of the binner reaches the AXI port in the same cycle as the address of an overlapping header write, so the read is not held for its response
-KNOWN_FAILURES += tb_axi_hold_small

@@ -95,6 +95,8 @@ module fsn_bin_fetch
   logic [PipeWidth-1:0] pipe_head_q;
   logic [PipeWidth:0] pipe_count_q;
   logic [Slots-1:0] in_pipe;
+  logic [Slots-1:0] written;
+  logic [Slots-1:0] written_q;
 
   // each read carries the count of header writes pushed before it
   fsn_fifo #(
@@ -199,9 +201,8 @@ module fsn_bin_fetch
         issued_valid_q  <= 1'b1;
         issued_window_q <= window;
         for (int slot = 0; slot < Slots; slot++) begin
-          usable_q[slot] <= (4'(slot) >= first_slot) && (4'(slot) <= last_slot) && !in_pipe[slot] &&
-              !(header_push_i && (invalid_beat[BeatAddrWidth-1:4] == window) &&
-                (invalid_beat[3:0] == 4'(slot)));
+          usable_q[slot] <= (4'(slot) >= first_slot) && (4'(slot) <= last_slot) &&
+              !written[slot] && !written_q[slot];
         end
       end else if (invalidate) begin
         usable_q[invalid_beat[3:0]] <= 1'b0;
@@ -233,6 +234,25 @@ module fsn_bin_fetch
       if (({1'b0, offset} < pipe_count_q) && (pipe_q[k][BeatAddrWidth-1:4] == window)) begin
         in_pipe[pipe_q[k][3:0]] = 1'b1;
       end
+    end
+  end
+
+  // A write of the window pushed while the read is offered can reach the master on either
+  // side of the read, so its slot is not taken from the window.
+  always_comb begin
+    written = in_pipe;
+    if (header_push_i && (invalid_beat[BeatAddrWidth-1:4] == window)) begin
+      written[invalid_beat[3:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (read_valid_o && !read_ready_i) begin
+      written_q <= written_q | written;
+    end else begin
+      written_q <= '0;
     end
   end
 

@@ -155,6 +155,12 @@ module bin_axi_mem
     return client_writes[w];
   endfunction
 
+  function automatic bit bursts_overlap(fsn_axi_ax_t a, fsn_axi_ax_t b);
+    return (a.addr[ADDR_W-1:12] == b.addr[ADDR_W-1:12])
+        && ({1'b0, a.addr[11:4]} < {1'b0, b.addr[11:4]} + 9'(b.len) + 9'd1)
+        && ({1'b0, b.addr[11:4]} < {1'b0, a.addr[11:4]} + 9'(a.len) + 9'd1);
+  endfunction
+
   function automatic bit mid_burst();
     return w_data.size() != 0;
   endfunction
@@ -277,6 +283,21 @@ module bin_axi_mem
       end
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         burst_t b;
+        // a read must not leave with or after an overlapping write that has no response yet
+        foreach (aw_queue[k]) begin
+          if (bursts_overlap(aw_queue[k].ax, axi_req.ar)) begin
+            $error("mem: read at %h overlaps the outstanding write at %h", axi_req.ar.addr,
+                   aw_queue[k].ax.addr);
+            errors++;
+          end
+        end
+        foreach (landing[k]) begin
+          if (bursts_overlap(landing[k].ax, axi_req.ar)) begin
+            $error("mem: read at %h overlaps the outstanding write at %h", axi_req.ar.addr,
+                   landing[k].ax.addr);
+            errors++;
+          end
+        end
         b.ax  = axi_req.ar;
         b.due = now + pick(read_min, read_max);
         reads.push_back(b);
