@@ -355,8 +355,8 @@ module tb_axi;
         if (wr_req_valid[c] && wr_req_ready[c]) begin
           automatic int unsigned first = word_of(wr_req[c].addr);
           for (int i = 0; i <= int'(wr_req[c].len); i++) begin
-            automatic logic [127:0] value = keep_data ? shadow[first+i] :
-                {$urandom, $urandom, $urandom, $urandom};
+            automatic logic [127:0] value = {$urandom, $urandom, $urandom, $urandom};
+            if (keep_data) value = shadow[first+i];
             shadow[first+i] = value;
             write_payload[c].push_back(value);
           end
@@ -530,8 +530,13 @@ module tb_axi;
     drain(name);
     keep_data = 1'b0;
     if (read_bursts != reads_before + 1 || write_bursts != writes_before + 1)
-      $fatal(1, "%s: %0d reads and %0d writes done", name, read_bursts - reads_before,
-             write_bursts - writes_before);
+      $fatal(
+          1,
+          "%s: %0d reads and %0d writes done",
+          name,
+          read_bursts - reads_before,
+          write_bursts - writes_before
+      );
     $display("%s: read and write done, %0d order errors", name, order_errors);
   endtask
 
@@ -566,7 +571,8 @@ module tb_axi;
     // overlapping write offered while the read has not left on AR
     clash("clash at issue", 1'b0);
     clash("clash on AR", 1'b1);
-    if (order_errors != 0) $fatal(1, "%0d reads left with or after an overlapping write", order_errors);
+    if (order_errors != 0)
+      $fatal(1, "%0d reads left with or after an overlapping write", order_errors);
 
     $display("PASS axi_random");
     $finish;
