@@ -55,9 +55,11 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        that tiles share a tail-cache entry. The unit tests and both builds of
        ``tb_axi_hold`` fail on a copy without the hold
        (``make bin-without``), the latter with wrong images and lost quads.
-       On the design ``tb_axi_hold_small`` still fails (known issue), because
-       a header read reaches the port in the same cycle as the address of an
-       overlapping header write. ``tb_axi_hold_large`` passed on seed 1.
+       A write that overlaps a read accepted before it also waits until the
+       read has left on AR, and ``axi_random`` has two directed cases of
+       this, which fail when writes do not wait. The binner's AXI memory
+       flags a read that leaves with or after an overlapping write that has
+       no response. ``tb_axi_hold_small`` passes on seed 1.
    * - 4
      - A partial render spills a tile, and the binner then rewrites its header
        in the next epoch with the spilled flag clear. The final render clears

@@ -566,7 +566,8 @@ the pass spilled it.
      - strips of tile-sized triangle pairs, memory as for ``bin_strip``
    * - ``bin_axi_hold``
      - both units through the AXI unit into an AXI memory with writes answered after 300 to 600
-       clocks, reads after 5 to 20 and no read hold of its own. Pairs of tiles that share a line and
+       clocks, reads after 5 to 20 and no read hold of its own, which fails a read that leaves
+       with or after an overlapping write that has no response. Pairs of tiles that share a line and
        a tail-cache entry, 96 tiles in rotation, and half the returns right after the other tile of
        the pair took the entry, while its header write waits in the merge stage
    * - ``bin_axi_cut``
