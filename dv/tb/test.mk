@@ -82,6 +82,22 @@ tb_fuzz_long_small_SEEDS := $(shell seq 1 20)
 tb_fuzz_long_large_TIMEOUT := 3600
 tb_fuzz_long_small_TIMEOUT := 3600
 
+# Single streams of the long fuzz run that failed once, each kept as a case of
+# its own on the build and seed where it failed. The stream depends on both.
+define fuzz_stream
+TESTS += tb_fuzz_seed$(2)_stream$(3)_$(1)
+tb_fuzz_seed$(2)_stream$(3)_$(1)_F := dv/tb/tb_$(1).f
+tb_fuzz_seed$(2)_stream$(3)_$(1)_TOP := tb_top
+tb_fuzz_seed$(2)_stream$(3)_$(1)_ARGS := +TEST=fuzz_long +NAME=tb_fuzz_seed$(2)_stream$(3)_$(1) \
+  +FIRST_STREAM=$(3) +STREAMS=1
+tb_fuzz_seed$(2)_stream$(3)_$(1)_SEEDS := $(2)
+endef
+$(eval $(call fuzz_stream,small,5,65))
+$(eval $(call fuzz_stream,small,10,42))
+$(eval $(call fuzz_stream,small,13,20))
+$(eval $(call fuzz_stream,large,13,53))
+$(eval $(call fuzz_stream,large,13,2))
+
 # Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
 # run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
 IMAGES ?= identity
