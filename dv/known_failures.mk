@@ -24,10 +24,6 @@ KNOWN_FAILURES += tb_identity_hiz_large
 # a header read of the binner reaches the AXI port in the same cycle as the address of an overlapping header write, so the read is not held for its response
 KNOWN_FAILURES += tb_axi_hold_small
 
-# A flipped bit of a draw id gives two draws of the pass one id. The testbench's
-# shader takes the discard and depth declarations by draw id, so it returns an
-# undeclared keep mask or depth, which is logged until the error log overflows.
-KNOWN_FAILURES += tb_fuzz_seed10_stream42_small
 # A flipped depth test enable leaves samples of pass 0 without the depth result
 # that the update log expects. The cause has not been found.
 KNOWN_FAILURES += tb_fuzz_seed13_stream53_large

@@ -690,6 +690,7 @@ class fsn_ref_model extends fsn_ref_stream;
         update.sample_key = sample_key;
         update.pass_index = pass.index;
         update.draw_id = prim.draw.draw_id;
+        update.draw_number = prim.draw.number;
         update.triangle = prim.number;
         update.stencil_write = 0;
         update.depth_write = 0;

@@ -37,6 +37,8 @@ package fsn_ref_pkg;
     int sample_key;
     int pass_index;
     int draw_id;
+    // position of the draw in its pass, as a corrupted draw id need not be unique
+    int draw_number;
     int triangle;
     bit stencil_write;
     bit depth_write;
@@ -89,6 +91,7 @@ package fsn_ref_pkg;
     logic [15:0] draw_id;
     int unsigned count;
     int pass_index;
+    int number;
   endclass
 
   typedef class ref_triangle;

@@ -41,6 +41,8 @@ class fsn_ref_stream;
 
   // vertices accepted by the block, in order
   protected ref_vertex_t vertices[$];
+  // draw sequence number of the newest accepted vertex with each handle
+  protected logic [15:0] handle_seq[logic [31:0]];
 
   function new();
     current = '0;
@@ -435,6 +437,7 @@ class fsn_ref_stream;
         draw.draw_id = w0[63:48];
         draw.count = words[1][31:0];
         draw.pass_index = open_pass.index;
+        draw.number = open_pass.draws.size();
         open_pass.draws.push_back(draw);
       end
       default: ;
@@ -453,15 +456,22 @@ class fsn_ref_stream;
     return f;
   endfunction
 
-  // flags of the newest accepted draw with this id, as the shader sees them
-  function bit draw_declares(int draw_id, output bit may_discard, output bit shader_depth);
+  // Flags of the newest accepted draw with this id, as the shader sees them. A
+  // corrupted draw id can repeat the id of another draw, so a draw that also
+  // carries the sequence number of the newest vertex with this handle is taken
+  // first. Handles can repeat across draws, so the id alone decides otherwise.
+  function bit draw_declares(int draw_id, logic [31:0] handle, output bit may_discard,
+                             output bit shader_depth);
     may_discard  = 0;
     shader_depth = 0;
-    for (int p = passes.size() - 1; p >= 0; p--) begin
-      for (int d = passes[p].draws.size() - 1; d >= 0; d--) begin
-        if (passes[p].draws[d].draw_id == draw_id) begin
-          may_discard  = passes[p].draws[d].may_discard;
-          shader_depth = passes[p].draws[d].shader_depth;
+    for (int by_seq = handle_seq.exists(handle); by_seq >= 0; by_seq--) begin
+      for (int p = passes.size() - 1; p >= 0; p--) begin
+        for (int d = passes[p].draws.size() - 1; d >= 0; d--) begin
+          ref_draw draw = passes[p].draws[d];
+          if (draw.draw_id != draw_id) continue;
+          if (by_seq && draw.seq != handle_seq[handle]) continue;
+          may_discard  = draw.may_discard;
+          shader_depth = draw.shader_depth;
           return 1;
         end
       end
@@ -472,7 +482,9 @@ class fsn_ref_stream;
   // vertices
 
   function void push_vertex(ref_vertex_t v, bit in_abort);
-    if (!in_abort) vertices.push_back(v);
+    if (in_abort) return;
+    vertices.push_back(v);
+    handle_seq[v.handle] = v.seq;
   endfunction
 
 endclass

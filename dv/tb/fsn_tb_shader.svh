@@ -75,7 +75,7 @@ class fsn_tb_shader;
       end
     end
     r.keep = 16'hFFFF;
-    void'(model.draw_declares(id, may_discard, shader_depth));
+    void'(model.draw_declares(id, handle[0], may_discard, shader_depth));
     if (may_discard) r.keep = fsn_ref_shader::keep(handle, id, d.quad_x, d.quad_y);
     if (shader_depth && fsn_ref_shader::depth_valid(handle, id, d.quad_x, d.quad_y)) begin
       r.depth_valid = 1;

@@ -430,7 +430,7 @@ class fsn_tb_updates;
       foreach (expected[key][n]) begin
         ref_update_t want = expected[key][n];
         tb_sample_update_t seen = observed[key][n];
-        string model_triangle = $sformatf("%0d:%0d", want.draw_id, want.triangle);
+        string model_triangle = $sformatf("%0d:%0d", want.draw_number, want.triangle);
         if (seen.passed != want.color_write)
           problem($sformatf(
                   "pass %0d pixel (%0d, %0d) sample %0d %s update %0d (cycle %0d): %s, expected %s",
