@@ -23,7 +23,3 @@ KNOWN_FAILURES += tb_identity_hiz_large
 
 # a header read of the binner reaches the AXI port in the same cycle as the address of an overlapping header write, so the read is not held for its response
 KNOWN_FAILURES += tb_axi_hold_small
-
-# A flipped depth test enable leaves samples of pass 0 without the depth result
-# that the update log expects. The cause has not been found.
-KNOWN_FAILURES += tb_fuzz_seed13_stream53_large

@@ -240,6 +240,24 @@ class fsn_tb_updates;
         tile_pass[i] = tile_pass[earlier];
       else if (later >= 0 && !boundary_after) tile_pass[i] = tile_pass[later];
     end
+
+    // A pass in which no quad retired, such as one whose every sample fails the
+    // stencil test, leaves its tiles unplaced above. Without an abort, every
+    // ended pass closes with one final tile end, so where the counts agree the
+    // number of final tile ends before a tile names its pass.
+    if (!any_abort && aborts.size() == 0) begin
+      int rendered[$];
+      int finals = 0;
+      int group = 0;
+      foreach (model.passes[p])
+      if (model.passes[p].ended) rendered.push_back(model.passes[p].index);
+      foreach (tiles[i]) if (tiles[i].last && !tiles[i].partial) finals++;
+      if (finals != rendered.size()) return;
+      foreach (tile_pass[i]) begin
+        if (tile_pass[i] < 0 && group < rendered.size()) tile_pass[i] = rendered[group];
+        if (tiles[i].last && !tiles[i].partial) group++;
+      end
+    end
   endfunction
 
   // Early requests carry no tag. Early results and dispatches of one position
