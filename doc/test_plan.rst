@@ -225,6 +225,9 @@ in the model's image or in the error that the model predicts. A stream that is n
 300,000 cycles counts as failed and is followed by a reset. A run prints its share of correct
 streams and lists the failures, and fails when the share is below 99%.
 ``tb_fuzz_long_*`` runs 100 streams on each of 20 seeds, 2,000 a build.
+A stream of that run that once failed is kept in ``make test`` as a case of its own
+(``tb_fuzz_seed<seed>_stream<n>_<build>``), which runs that one stream on the build and seed
+where it failed.
 
 Color and write-out unit test
 -----------------------------
