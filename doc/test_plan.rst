@@ -147,6 +147,10 @@ it instantiates, so the RTL is compiled without any define.
        second pass queued behind the first, on pools of 4,096, 6, 4 and 3 chunks. Some pool must
        give exactly one partial render and some pool two or more. The parameter buffer is
        checked as described under Parameter buffer.
+   * - ``bin_decode_hiz``
+     - The ``bin_decode`` stream with hierarchical Z forced on (``+HIZ=1``), so that the
+       bounds meet tiles reloaded after each partial render. The rasterizer's assertion that
+       a bound's low stays at most one step above its high must hold throughout.
    * - ``axi_hold``
      - Write responses 300 to 600 cycles late and read data after 5 to 20, on a target of 128 x 9
        tiles. Tiles ``n`` and ``n + 1024`` share a line and a tail-cache entry, and 96 such tiles

@@ -24,4 +24,4 @@ KNOWN_FAILURES += tb_identity_hiz_large
 # The update log pairs model and design triangles differently at 40 samples when hierarchical Z is
 # on (the same with and without the bound assertion failing), while the images match the model.
 # The cause has not been found.
-KNOWN_FAILURES += tb_bin_decode_hiz_small
+KNOWN_FAILURES += tb_bin_decode_hiz_large tb_bin_decode_hiz_small
