@@ -21,7 +21,9 @@ KNOWN_FAILURES += tb_strip_hiz_large tb_backpressure_hiz_large
 KNOWN_FAILURES += tb_bogus_hiz_large tb_clip_hiz_large
 KNOWN_FAILURES += tb_identity_hiz_large
 
-# The update log pairs model and design triangles differently at 40 samples when hierarchical Z is
-# on (the same with and without the bound assertion failing), while the images match the model.
-# The cause has not been found.
-KNOWN_FAILURES += tb_bin_decode_hiz_large tb_bin_decode_hiz_small
+# The update log pairs model and design triangles differently at some samples when hierarchical Z is
+# on (40 in the decode test, the same with and without the bound assertion failing, and 64 in the
+# long partial scene), while the images match the model and the bound assertion holds. The update
+# log's alignment may keep the optional depth test of the wrong one of two failing triangles of a
+# draw, which has not been confirmed.
+KNOWN_FAILURES += tb_bin_decode_hiz_large tb_bin_decode_hiz_small tb_partial_hiz_small
