@@ -77,6 +77,14 @@ picoseconds, by the layout estimate that decides a run.
      - -191
      - ``u_tsched.vmin_q`` to ``u_tsched.vmin_q``
 
+A later ``make synth-large``, after the FIFOs over 4,096 bits had moved into RAM macros and the
+list reader's span compare had been shortened, but before hierarchical Z, blending, the new
+write-out and the new multipliers, gave 1,768,546 cells, 336,239 registers, an area of 356,557
+and a slack of -97. Its latest paths run from ``u_setup/u_plane.back1_f_q`` into the chunk
+multipliers (``u_c.part_q``) and, at -97 and -91, inside the rasterizer's depth step. The
+small build's run of that time is not recorded, because a change to the setup multipliers was
+being tried in its tree as it started.
+
 .. list-table:: Units in the whole builds (``synth-large``, ``synth-small``)
    :header-rows: 1
 

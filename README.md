@@ -111,8 +111,13 @@ each step, and their versions, are listed in `tools/README.rst`.
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 14 and 7.0 | `make test TESTS="tsched_large tsched_small"` |
-| system quad rate on the opaque workload | 3.6 large, 0.9 small | 2.496 large, 0.686 small | `make test TESTS="tb_rate_large tb_rate_small"` |
-| clock, 2,222 ps at the slow corner | met | missed by 123 ps large, 191 ps small, before the last timing changes | `make synth-large`, `make synth-small` |
+| system quad rate on the opaque workload | 3.6 large, 0.9 small | 2.478 large, 0.686 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 1.99, 2.01, 0.93 large; 1.00, 0.51, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
+| blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 | at the bound | 1.830 large, 0.494 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
+| advanced blend equations, clocks per sample | reduced rate | 43 to 154 large, 57 to 263 small | `make test TESTS="blend_advanced_large blend_advanced_small"` |
+| write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
+| line and branch coverage of rtl/ by the top-level tests (before the last merge, see known issues) | 90% | 94.4% lines, 91.3% branches | `make coverage` |
+| clock, 2,222 ps at the slow corner | met | missed by 97 ps large, before the last timing changes | `make synth-large` |
 
 On the quad-rate workload (`tb_rate_*`, 6x4 tiles of the build), one frame reads 43,312 bytes in
 467 bursts in both builds and writes 125,440 bytes in 963 bursts (large) and 51,712 bytes in 562
@@ -123,42 +128,52 @@ of the AXI traffic.
 
 ## Known issues
 
-- The system quad rate misses its targets on the opaque workload (2.496 and 0.686 against 3.6 and
+- The system quad rate misses its targets on the opaque workload (2.478 and 0.686 against 3.6 and
   0.9 quads per clock, `tb_rate_*`). The images are correct. The list reader's own serial work
-  (a vertex span at one beat a clock, then four clocks a triangle) and write-out below one beat
-  a clock are the known limits on the path.
+  (a vertex span at one beat a clock, then four clocks a triangle) is the known limit on the
+  path, and write-out no longer is.
 - The binner misses its rate at memory latency 100 to 400 (0.413 and 0.485 triangles per clock
   against 0.5, `bin_strip`) after a second attempt, which added the header merge stage and
   16-tile header reads. The large build is held by its segment and link writes, the small one
   by the manager's block writes. The on-chip block buffers of the plan are not built.
-- Timing: the whole builds missed 2,222 ps by 123 ps (large) and 191 ps (small) on the list
-  reader's vertex-span compare (`make synth-large`, `make synth-small`). That path and the small
-  build's rasterizer depth step have since been shortened, and large FIFOs moved into RAM macros,
-  but the whole builds have not been synthesized again. Alone, `fsn_tsched` still misses by 195
-  ps from its input ports and `fsn_rast` by 14 ps in the large build (`doc/synthesis.rst`).
-- After an AXI error on a spill or reload read of a partial render, the next pass renders wrong
-  colors and depth (`tb_partial_error_*`). The color back end's cleared marks of the aborted
-  reload's buffer are kept, because that buffer is never freed, and the cause of the extra depth
-  updates is not found. This is data corruption after an error, and it must be fixed before a
-  release.
+- Timing: the large build missed 2,222 ps by 97 ps in the setup unit's chunk multipliers and
+  the rasterizer's depth step (`make synth-large`, run before hierarchical Z, blending and the
+  new write-out were merged; 1,768,546 cells and 336,239 registers). The small build's run of
+  that time is not counted, because a change to the setup multipliers was being tried in its
+  tree as it started. Since then the multipliers reduce their partial products in the first
+  stage (`fsn_setup` alone meets the clock with 81 ps to spare), and alone `fsn_tsched` meets it
+  by 14 ps, `fsn_rast` with hierarchical Z by 7 ps, `fsn_wout` by 55 ps and the small build's
+  `fsn_cbe` by 64 ps (`make synth-unit`). The whole builds have not been synthesized again,
+  because a run exceeded its 60-minute limit on the loaded machine. A standalone estimate of the
+  advanced blend unit had found 141 ps missing in `fsn_f32_mul`, before that multiplier was
+  rebuilt.
+- `tb_bin_decode_small`: the images and the decoded parameter buffer match the model, but the
+  rasterizer's assertion that a hierarchical Z bound keeps its low below its high fails after
+  partial renders. Hierarchical Z is off in that test, so no quad is rejected there, but with it
+  on such a bound could reject a quad that passes. The cause is not found. This must be fixed
+  before a release.
+- The advanced blend equations run at 43 to 263 clocks a sample (`blend_advanced_*`), so one
+  covered quad takes up to several thousand clocks and holds its bank meanwhile. Their top-level
+  scenes (`tb_blend_advanced_*`) need millions of cycles and are in the known failures until
+  they pass within CI's time.
+- With the signature compared, a changed 32x32 tile takes 553 cycles of write-out against 512
+  rasterizer cycles, because the CRC pass reads the tile once more (`wout_large`).
+- Hierarchical Z drops a tightening whenever a depth-writing quad of its block is still in
+  flight, which limits how often bounds tighten. Every quad that can write depth counts as
+  loosening, which is wider than the plan's rule; the protocol models still use the plan's rule
+  and were not run again. The depth unit's side of the per-block count has no unit test. The
+  `_hiz` runs of the partial-render, random and fuzz scenes are in `make regress` and have not
+  been run.
 - `tb_partial_span_large` runs only in `make regress`, because the large build's spills of a
   triangle over 129 tiles outlast CI's time. `tb_partial_midway_*` covers the pool running out
-  partway along a primitive in both builds. `tb_partial_large` passed on seed 1 in about 5.5
-  minutes and stays in the known failures until a second seed has passed.
-- RGBA16F tile buffers and blending are not built, and a pass or draw that needs them is
-  refused with `ERR_COMBINATION`.
-- Tile signatures, the signature compare and clear elision are not built. `tb_signature_*`
-  fails.
-- Hierarchical Z is not built, so `hiz_enable` has no effect.
+  partway along a primitive in both builds. The second seed of `tb_partial_large` passed and
+  runs in `make regress`. `tb_axi_hold_large` (16 minutes) runs there too and has not been run
+  since the AXI master's order fix.
 - A clipped polygon that crosses itself after snapping is cut into ears, and its last triangle
   is sent whatever its sign. In `geom_clip_nofan` such a triangle covers a sample that its
   neighbour also covers, so the rule for the last ear needs revision.
 - The clipper works on one polygon at a time. A 9-vertex polygon takes 726 clocks to its first
   sub-triangle (`geom_rate`), so a scene of many near-clipped triangles is slow.
-- Write-out reads a quad row of the tile buffer and only then writes its two pixel rows. A
-  resolved 32x32 RGBA8 tile takes 596 cycles, above the 512 rasterizer cycles of a tile in the
-  quad-rate workload, and a spill moves about 0.74 beats a clock (`color_large`). Its
-  8,192-bit quad-row store is in flops, against the 4,096-bit rule.
 - A reload or spill of depth waits word by word until the depth bank's pipeline is empty. Its
   effect on the rate has not been measured.
 - A stray `DRAW` after a pass's `PASS_END` raises `abort_o` for a cycle and, as specified,
@@ -167,24 +182,45 @@ of the AXI traffic.
 - A draw whose vertices stop before its count, with no later vertex, is never ended, so the
   block waits on the vertex port. No test covers it.
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
-- Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): of 34 rows,
-  M05, M06, M13 and M21 left the table when their lines were rewritten, and M31 to M34 were
-  drawn in their place, so 30 are live. `make mutants` catches 25. M07 and M24 are waived with
-  their reasons. M27, M30 and M34 survive: each changes a value that is overwritten, masked or
-  never read, but no equivalence proof finished within 10 minutes, so they stay out of
-  `make mutants` (`dv/mutants/dispositions.tsv`).
-- Line and branch coverage are not measured yet.
-- The 2,000 seeded malformed streams a build of `make regress` (`tb_fuzz_long_*`, 100 streams on
-  each of 20 seeds) have not been run in full. CI runs five streams a build (`tb_fuzz_*`).
+- Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): M05, M06,
+  M07, M13 and M21 left the table when their lines were rewritten, and M31 to M35 were drawn in
+  their place, so 30 are live. M24 is waived with its reason. M27, M30, M34 and M35 survive and
+  stay out of `make mutants`: the first three change a value that is overwritten, masked or
+  never read, but no equivalence proof finished within 10 minutes, and M35 (the binner's
+  pool-release flag set instead of cleared on an abort) needs a binner test that aborts with a
+  release pending
+  (`dv/mutants/dispositions.tsv`).
+- Coverage (`make coverage`, Verilator) was measured on the design before hierarchical Z, tile
+  signatures and RGBA16F were merged: 94.4% of lines and 91.3% of branches in total, with the
+  binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the rasterizer's branches (84.9%)
+  below 90%, and five of 21 cover points never hit (DECERR and SLVERR responses, 32 reads or
+  writes outstanding, a stalled return). These misses are listed in the target, so it passes
+  with them. No top-level test enables the scissor. Functions that return are left out of the
+  figures, because Verilator 5.052 counts no coverage on them. The target is not in CI, because
+  its builds and runs take about 85 minutes.
+- The long fuzz run (`tb_fuzz_long_*`) has covered 3,300 of its 4,000 seeded malformed streams:
+  1,599 of 1,600 on the large build and 1,696 of 1,700 on the small one. The five failing
+  streams are kept as tests of their own (`tb_fuzz_seed*`), and all pass now. Three passed
+  once later fixes had landed, and two were faults of the testbench. Seeds 17 to 20 (large) and
+  18 to 20 (small) have not been run.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and
   height limits are tested in `make regress` (`tb_large_limit_*`).
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or
-  fail per sample, not stored values (the image checks those); the `LAST_EPOCH` check takes
+  fail per sample, not stored values (the image checks those), and it leaves out a failing
+  depth test wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes
   the number of partial renders from the block's own counter, which is checked against the
-  pool entries of the error log; two consecutive errors from one source are tested only in the
-  front end's unit test (`cfe_log_repeat`); no test shows that the binner's checks of header
-  reads against its merge stage and queued header writes are needed, while the AXI master's own
-  hold is shown needed (`make bin-without`).
+  pool entries of the error log; the tile counters are checked with one target only; clear
+  elision is checked through the images only; no test shows that the binner's checks of header
+  reads against its merge stage and queued header writes, or its exclusion of window headers
+  written while their read waits, are needed, while the AXI master's hold and order are shown
+  needed (`make bin-without`, `axi_random`); the AXI order cases check the order of the address
+  handshakes, not read data.
+- Area: of the register groups, only the setup unit's have been assessed (three stages removed,
+  `doc/synthesis.rst`). The blending pipeline holds about 70 binary32 units per bank. The
+  multipliers' partial-product trees make the simulation about 30% slower (`tb_smoke_large`).
 - The elaboration check warns that some indexed reads can pass the end of an array whose size is
-  not a power of two (`fsn_axi_rd`, `fsn_clip_poly`, `fsn_tsched`).
-- `fsn_tsched.sv` (909 lines) is past the 600-line split guideline.
+  not a power of two (`fsn_axi_rd`, `fsn_clip_poly`).
+- Past the 600-line split guideline: `fsn_qord_lane.sv` (909 lines), `fsn_bin_tile.sv` (897),
+  `fsn_tsched.sv` (787), `fsn_clip_poly.sv` (762), `fsn_rast.sv` (704), `fsn_wout.sv` (691),
+  `fsn_pbm.sv`, `fsn_bin.sv` and `fsn_tsched_fetch.sv` (about 680), `fsn_clip.sv`, `fsn_zs_lane.sv`,
+  `fsn_cfe_parse.sv` and `fsn_pa.sv` (610 to 660).
