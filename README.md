@@ -147,11 +147,14 @@ of the AXI traffic.
   because a run exceeded its 60-minute limit on the loaded machine. A standalone estimate of the
   advanced blend unit had found 141 ps missing in `fsn_f32_mul`, before that multiplier was
   rebuilt.
-- `tb_bin_decode_small`: the images and the decoded parameter buffer match the model, but the
-  rasterizer's assertion that a hierarchical Z bound keeps its low below its high fails after
-  partial renders. Hierarchical Z is off in that test, so no quad is rejected there, but with it
-  on such a bound could reject a quad that passes. The cause is not found. This must be fixed
-  before a release.
+- `tb_bin_decode_hiz_*` and `tb_partial_hiz_small` (the decode and partial-render scenes with
+  hierarchical Z on) fail only the update-log check, on 40 and 64 samples. The images match the
+  model and the bound assertion holds. The update log's alignment around rejected quads may keep
+  the optional depth test of the wrong one of two failing triangles of a draw, which has not
+  been confirmed. The depth unit used to fold the words of a reload into the bound of the
+  buffer's previous tile, which tightened that tile's bound to the new tile's depths; it now
+  folds only its own writes, so a reloaded block stays unbounded until the tile's draws have
+  written every quad of it again.
 - The advanced blend equations run at 43 to 263 clocks a sample (`blend_advanced_*`), so one
   covered quad takes up to several thousand clocks and holds its bank meanwhile. Their top-level
   scenes (`tb_blend_advanced_*`) need millions of cycles and are in the known failures until
