@@ -186,14 +186,15 @@ $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,$(foreach build,large small,\
 # the parameter buffer decoded at every render and compared with the exact overlap
 TB_BUFFER := bin_decode axi_hold bin_tail bin_abort bin_corrupt
 $(foreach test,$(TB_BUFFER),$(eval $(call tb_test,$(test),TESTS)))
-tb_bin_decode_large_TIMEOUT := 600
+# four pools in one run; the large build took over 10 minutes beside other jobs
+tb_bin_decode_large_TIMEOUT := 1200
 tb_bin_decode_small_TIMEOUT := 600
 
 # the same stream with hierarchical Z forced on, through partial renders and reloads
 $(eval $(call tb_test,bin_decode_hiz,TESTS))
 $(foreach build,large small,\
   $(eval tb_bin_decode_hiz_$(build)_ARGS := $(call hiz_args,bin_decode,$(build)))\
-  $(eval tb_bin_decode_hiz_$(build)_TIMEOUT := 600))
+  $(eval tb_bin_decode_hiz_$(build)_TIMEOUT := $(tb_bin_decode_$(build)_TIMEOUT)))
 
 # More than 1,024 tiles, so that tiles share a tail-cache entry. The small build's
 # 2048 x 129 target took about 3 minutes on a loaded machine, and the large build's
