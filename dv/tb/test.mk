@@ -29,10 +29,12 @@ tb_signature_small_ARGS := +TEST=smoke +NAME=tb_signature_small +SIGNATURES
 
 # Streams on eight pools, and a spill of 64 large tiles. On a machine with a
 # load average of 10 to 20, tb_partial_small took about 2.5 minutes and
-# tb_partial_midway_large about 5, so their limits leave a margin for load.
-tb_partial_small_TIMEOUT := 600
-tb_partial_large_TIMEOUT := 900
-tb_partial_midway_large_TIMEOUT := 600
+# tb_partial_midway_large about 5. With the parameter buffer decoded at every
+# render all three passed their former limits of 10, 15 and 10 minutes on a
+# machine running two test suites at once, so the limits are doubled.
+tb_partial_small_TIMEOUT := 1200
+tb_partial_large_TIMEOUT := 1800
+tb_partial_midway_large_TIMEOUT := 1200
 
 # errors on a spill write and a reload read, each about a minute a seed
 tb_partial_error_large_SEEDS := 1 2
