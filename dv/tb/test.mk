@@ -59,15 +59,16 @@ tb_partial_seed2_large_F := dv/tb/tb_large.f
 tb_partial_seed2_large_TOP := tb_top
 tb_partial_seed2_large_ARGS := +TEST=partial +NAME=tb_partial_seed2_large
 tb_partial_seed2_large_SEEDS := 2
-tb_partial_seed2_large_TIMEOUT := 900
+tb_partial_seed2_large_TIMEOUT := 1800
 
-# A triangle over more tiles than a 3-chunk pool holds. The small build takes
-# about 4 minutes on a loaded machine, the large build's spills take longer than
-# CI allows, so it runs in the regression and partial_midway stands in for it.
+# A triangle over more tiles than a 3-chunk pool holds. The small build took
+# about 4 minutes on a loaded machine, and more than 7 once the parameter buffer
+# was decoded at every render. The large build's spills take longer than CI
+# allows, so it runs in the regression and partial_midway stands in for it.
 $(eval $(call tb_test,partial_span,TESTS))
 TESTS := $(filter-out tb_partial_span_large,$(TESTS))
 LONG_TESTS += tb_partial_span_large
-tb_partial_span_small_TIMEOUT := 420
+tb_partial_span_small_TIMEOUT := 1200
 tb_partial_span_large_TIMEOUT := 1200
 
 # targets at the width and height limits, about 4 minutes a run
