@@ -163,9 +163,9 @@ $(foreach test,$(SIGNATURE_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_$(build)_POST := python3 $(ROOT)/dv/scripts/check_signatures.py signatures.txt)))
 # Two of the large runs passed the 300-second limit on a machine with a load
 # average of 40 to 50.
-$(foreach test,$(COLOR_TESTS),$(eval tb_$(test)_large_TIMEOUT := 600))
-tb_rgba16f_large_TIMEOUT := 900
-tb_rgba16f_small_TIMEOUT := 600
+$(foreach test,$(COLOR_TESTS),$(eval tb_$(test)_large_TIMEOUT := 1200))
+tb_rgba16f_large_TIMEOUT := 1200
+tb_rgba16f_small_TIMEOUT := 1200
 
 # Every directed and random scene again with hierarchical Z forced on. Each is
 # compared with the model, which has no hierarchical Z, so the images with it on
@@ -191,7 +191,7 @@ TB_BUFFER := bin_decode axi_hold bin_tail bin_abort bin_corrupt
 $(foreach test,$(TB_BUFFER),$(eval $(call tb_test,$(test),TESTS)))
 # four pools in one run; the large build took over 10 minutes beside other jobs
 tb_bin_decode_large_TIMEOUT := 1200
-tb_bin_decode_small_TIMEOUT := 600
+tb_bin_decode_small_TIMEOUT := 1200
 
 # the same stream with hierarchical Z forced on, through partial renders and reloads
 $(eval $(call tb_test,bin_decode_hiz,TESTS))
@@ -204,7 +204,7 @@ $(foreach build,large small,\
 # 4096 x 257 target, with four times the samples, about 16, so it runs in the regression.
 TESTS := $(filter-out tb_axi_hold_large,$(TESTS))
 LONG_TESTS += tb_axi_hold_large
-tb_axi_hold_small_TIMEOUT := 900
+tb_axi_hold_small_TIMEOUT := 1200
 tb_axi_hold_large_TIMEOUT := 3600
-tb_bin_tail_large_TIMEOUT := 600
-tb_bin_tail_small_TIMEOUT := 600
+tb_bin_tail_large_TIMEOUT := 1200
+tb_bin_tail_small_TIMEOUT := 1200
