@@ -446,6 +446,9 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
   accepted before it.
 - ``SLVERR`` and ``DECERR`` on any beat or response are errors (see Errors).
   ``EXOKAY`` is never requested and is taken as ``OKAY``.
+- A read beat or write response whose ID the master never issued is taken
+  and dropped, and it reaches no client. Such a transfer breaks the protocol,
+  and the simulation flags it by an assertion.
 - The slave may accept write data before or after its address, as AXI4
   allows.
 

@@ -47,6 +47,7 @@ module fsn_axi_rd
   logic [CLIENTS-1:0] grant;
   logic issue;
   client_t issue_client;
+  fsn_mem_req_t issue_req;
   logic ar_free;
 
   logic [CLIENTS-1:0] addr_fifo_ready;
@@ -57,7 +58,10 @@ module fsn_axi_rd
   logic r_skid_valid;
   logic r_skid_ready;
   fsn_axi_r_t r_skid;
-  client_t r_client;
+  logic [CLIENTS-1:0] r_select;
+  logic r_known;
+  addr_t r_addr;
+  logic r_error_seen;
   logic r_done;
   logic [CLIENTS-1:0] error_seen_q;
 
@@ -109,8 +113,12 @@ module fsn_axi_rd
 
   always_comb begin
     issue_client = '0;
+    issue_req = '0;
     for (int c = 0; c < CLIENTS; c++) begin
-      if (grant[c]) issue_client = client_t'(c);
+      if (grant[c]) begin
+        issue_client = client_t'(c);
+        issue_req = hold_q[c];
+      end
     end
   end
 
@@ -123,8 +131,8 @@ module fsn_axi_rd
       if (issue) begin
         ar_o <= '{
             id: AXI_ID_W'(issue_client),
-            addr: hold_q[issue_client].addr,
-            len: hold_q[issue_client].len,
+            addr: issue_req.addr,
+            len: issue_req.len,
             size: 3'd4,
             burst: 2'b01,
             cache: 4'b0011,
@@ -136,7 +144,7 @@ module fsn_axi_rd
 
   // outstanding bursts and their addresses, per client in order
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
-    assign burst_done[c] = r_done && r_skid.last && (r_client == client_t'(c));
+    assign burst_done[c] = r_done && r_skid.last && r_select[c];
 
     fsn_fifo #(
         .data_t(addr_t),
@@ -194,16 +202,29 @@ module fsn_axi_rd
       .out_data_o (r_skid)
   );
 
-  assign r_client = client_t'(r_skid.id);
-  assign r_skid_ready = data_ready_i[r_client];
-  assign r_done = r_skid_valid && r_skid_ready;
+  // A beat with an ID that was never issued is taken and dropped, so that it cannot stall the
+  // channel or reach a client past the end of the client arrays.
+  always_comb begin
+    r_addr = '0;
+    r_error_seen = 1'b0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      r_select[c] = (r_skid.id == AXI_ID_W'(c));
+      if (r_select[c]) begin
+        r_addr = addr_head[c];
+        r_error_seen = error_seen_q[c];
+      end
+    end
+  end
+
+  assign r_known = (r_select != '0);
+  assign r_skid_ready = r_known ? ((data_ready_i & r_select) != '0) : 1'b1;
+  assign r_done = r_skid_valid && r_skid_ready && r_known;
 
   always_comb begin
-    data_valid_o = '0;
     for (int c = 0; c < CLIENTS; c++) begin
       data_o[c] = '{data: r_skid.data, last: r_skid.last, error: r_skid.resp[1]};
     end
-    if (r_skid_valid) data_valid_o[r_client] = 1'b1;
+    data_valid_o = r_skid_valid ? r_select : '0;
   end
 
   // error capture, once a burst
@@ -213,14 +234,16 @@ module fsn_axi_rd
       error_valid_o <= 1'b0;
       error_o <= '0;
     end else begin
-      error_valid_o <= r_done && r_skid.resp[1] && !error_seen_q[r_client];
+      error_valid_o <= r_done && r_skid.resp[1] && !r_error_seen;
       error_o <= '{
           code: (r_skid.resp == AXI_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR,
           abort: 1'b1,
-          info: addr_head[r_client]
+          info: r_addr
       };
-      if (r_done) begin
-        error_seen_q[r_client] <= r_skid.resp[1] && !r_skid.last;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (r_done && r_select[c]) begin
+          error_seen_q[c] <= r_skid.resp[1] && !r_skid.last;
+        end
       end
     end
   end
@@ -239,7 +262,9 @@ module fsn_axi_rd
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue && grant[c] |-> !blocked[c]);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_skid_valid |-> addr_fifo_valid[r_client]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_skid_valid |-> r_known);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_skid_valid |-> (addr_fifo_valid & r_select) != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) total_count_q <= CountWidth'(OUTSTANDING));
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
       ar_o

@@ -55,6 +55,7 @@ module fsn_axi_wr
   logic [CLIENTS-1:0] grant;
   logic accept;
   client_t accept_client;
+  fsn_mem_req_t accept_req;
   logic [CLIENTS-1:0][CountWidth-1:0] client_count_q;
   logic [CLIENTS-1:0] under_budget;
   logic [CLIENTS-1:0] read_clash;
@@ -68,6 +69,7 @@ module fsn_axi_wr
   logic order_fifo_ready;
   logic order_fifo_valid;
   client_t order_client;
+  logic [CLIENTS-1:0] order_select;
 
   logic [OUTSTANDING-1:0] entry_valid_q;
   addr_t [OUTSTANDING-1:0] entry_addr_q;
@@ -82,7 +84,8 @@ module fsn_axi_wr
   logic b_skid_valid;
   logic b_skid_ready;
   fsn_axi_b_t b_skid;
-  client_t b_client;
+  logic [CLIENTS-1:0] b_select;
+  logic b_known;
   logic b_done;
   slot_t b_slot;
 
@@ -143,8 +146,12 @@ module fsn_axi_wr
 
   always_comb begin
     accept_client = '0;
+    accept_req = '0;
     for (int c = 0; c < CLIENTS; c++) begin
-      if (grant[c]) accept_client = client_t'(c);
+      if (grant[c]) begin
+        accept_client = client_t'(c);
+        accept_req = req_i[c];
+      end
     end
   end
 
@@ -160,8 +167,8 @@ module fsn_axi_wr
       end
       if (accept) begin
         entry_valid_q[free_slot] <= 1'b1;
-        entry_addr_q[free_slot] <= req_i[accept_client].addr;
-        entry_end_q[free_slot]   <= 9'(req_i[accept_client].addr[11:4]) + 9'(req_i[accept_client].len) + 9'd1;
+        entry_addr_q[free_slot]  <= accept_req.addr;
+        entry_end_q[free_slot]   <= 9'(accept_req.addr[11:4]) + 9'(accept_req.len) + 9'd1;
       end
     end
   end
@@ -189,7 +196,7 @@ module fsn_axi_wr
   // slots in response order, per client
   for (genvar c = 0; c < CLIENTS; c++) begin : g_slot_fifo
     assign slot_push[c] = accept && grant[c];
-    assign slot_pop[c]  = b_done && (b_client == client_t'(c));
+    assign slot_pop[c]  = b_done && b_select[c];
 
     fsn_fifo #(
         .data_t(slot_t),
@@ -218,9 +225,7 @@ module fsn_axi_wr
       .rst_ni,
       .in_valid_i(accept),
       .in_ready_o(aw_fifo_ready),
-      .in_data_i(
-      '{client: accept_client, addr: req_i[accept_client].addr, len: req_i[accept_client].len}
-      ),
+      .in_data_i('{client: accept_client, addr: accept_req.addr, len: accept_req.len}),
       .out_valid_o(aw_fifo_valid),
       .out_ready_i(aw_ready_i),
       .out_data_o(aw_fifo_data),
@@ -258,16 +263,17 @@ module fsn_axi_wr
       .empty_o    ()
   );
 
-  assign w_skid_in_valid = order_fifo_valid && data_valid_i[order_client];
-  assign w_skid_in = '{
-          data: data_i[order_client].data,
-          strb: data_i[order_client].strb,
-          last: data_i[order_client].last
-      };
-
   always_comb begin
-    data_ready_o = '0;
-    if (order_fifo_valid) data_ready_o[order_client] = w_skid_in_ready;
+    w_skid_in_valid = 1'b0;
+    w_skid_in = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      order_select[c] = (order_client == client_t'(c));
+      if (order_select[c]) begin
+        w_skid_in_valid = order_fifo_valid && data_valid_i[c];
+        w_skid_in = '{data: data_i[c].data, strb: data_i[c].strb, last: data_i[c].last};
+      end
+    end
+    data_ready_o = order_fifo_valid ? (order_select & {CLIENTS{w_skid_in_ready}}) : '0;
   end
 
   fsn_skid #(
@@ -297,18 +303,25 @@ module fsn_axi_wr
       .out_data_o (b_skid)
   );
 
-  assign b_client = client_t'(b_skid.id);
-  assign b_slot = slot_head[b_client];
-  assign b_skid_ready = rsp_ready_i[b_client];
-  assign b_done = b_skid_valid && b_skid_ready;
+  // a response with an ID that was never issued is taken and dropped, as on the read side
+  always_comb begin
+    b_slot = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      b_select[c] = (b_skid.id == AXI_ID_W'(c));
+      if (b_select[c]) b_slot = slot_head[c];
+    end
+  end
+
+  assign b_known = (b_select != '0);
+  assign b_skid_ready = b_known ? ((rsp_ready_i & b_select) != '0) : 1'b1;
+  assign b_done = b_skid_valid && b_skid_ready && b_known;
 
   always_comb begin
-    rsp_valid_o = '0;
     rsp_o = '0;
     for (int c = 0; c < CLIENTS; c++) begin
       rsp_o[c].error = b_skid.resp[1];
     end
-    if (b_skid_valid) rsp_valid_o[b_client] = 1'b1;
+    rsp_valid_o = b_skid_valid ? b_select : '0;
   end
 
   // error capture
@@ -341,7 +354,9 @@ module fsn_axi_wr
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready_o[c] |-> !read_clash[c]);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_skid_valid |-> slot_fifo_valid[b_client]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_skid_valid |-> b_known);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_skid_valid |-> (slot_fifo_valid & b_select) != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_done |-> entry_valid_q[b_slot]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) total_count_q <= CountWidth'(OUTSTANDING));
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(

@@ -258,7 +258,9 @@ module fsn_cfe_regs
       RegDramWidth: read_data = 32'(width_log2_q);
       default: begin
         if (address >= RegEventBase && address < RegEventBase + 12'(4 * Events)) begin
-          read_data   = event_count_i[address[6:2]];
+          for (int e = 0; e < Events; e++) begin
+            if (address[6:2] == 5'(e)) read_data = event_count_i[e];
+          end
           write_error = 1'b1;
         end else begin
           read_error = 1'b1;

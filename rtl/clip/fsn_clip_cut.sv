@@ -22,6 +22,14 @@ module fsn_clip_cut
 
   typedef logic [IndexWidth-1:0] index_t;
 
+  // component reads with an index past the last component give zero
+  function automatic f32_t component_at(f32_t [COMPONENTS-1:0] list, index_t index);
+    component_at = '0;
+    for (int i = 0; i < COMPONENTS; i++) begin
+      if (index == index_t'(i)) component_at = list[i];
+    end
+  endfunction
+
   // one intersection is in flight at a time, and its components take turns on one adder and one
   // multiplier, so the operands wait in plain registers
   logic busy_q;
@@ -88,7 +96,7 @@ module fsn_clip_cut
       .rst_ni,
       .valid_i (product_issue_q),
       .a_i     (ratio_q),
-      .b_i     (span_q[product_index_q]),
+      .b_i     (component_at(span_q, product_index_q)),
       .valid_o (product_valid),
       .result_o(product)
   );
@@ -96,11 +104,15 @@ module fsn_clip_cut
   fsn_f32_add u_sum (
       .clk_i,
       .rst_ni,
-      .valid_i (difference_issue_q || product_valid),
-      .a_i     (product_valid ? inner_q[sum_index_q] : outer_q[difference_index_q]),
-      .b_i     (product_valid ? product : inner_q[difference_index_q]),
-      .sub_i   (!product_valid),
-      .valid_o (sum_valid),
+      .valid_i(difference_issue_q || product_valid),
+      .a_i(product_valid ? component_at(
+          inner_q, sum_index_q
+      ) : component_at(
+          outer_q, difference_index_q
+      )),
+      .b_i(product_valid ? product : component_at(inner_q, difference_index_q)),
+      .sub_i(!product_valid),
+      .valid_o(sum_valid),
       .result_o(sum)
   );
 

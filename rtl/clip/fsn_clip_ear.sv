@@ -111,10 +111,12 @@ module fsn_clip_ear
   logic candidate;
   logic nonnegative;
   mask_t removed;
+  logic [2**INDEX_W-1:0] alive_flags;
 
   assign prev = earlier_alive(alive_q, tip_q);
   assign next = later_alive(alive_q, tip_q);
-  assign candidate = (vertex_q < count_q) && alive_q[vertex_q] && vertex_q != prev
+  assign alive_flags = (2 ** INDEX_W)'(alive_q);
+  assign candidate = (vertex_q < count_q) && alive_flags[vertex_q] && vertex_q != prev
                      && vertex_q != tip_q && vertex_q != next;
   assign nonnegative = positive_q ? (area_i >= 0) : (area_i <= 0);
   assign removed = alive_q & ~(mask_t'(1) << tip_q);

@@ -32,6 +32,7 @@ module fsn_clip_poly
 
   localparam int unsigned MaxVertices = 9;
   localparam int unsigned IndexWidth = 4;
+  localparam int unsigned Slots = 2 ** IndexWidth;
   localparam int unsigned Planes = 6;
   localparam int unsigned MulLatency = 5;
   localparam int unsigned DrainCycles = 48;
@@ -77,6 +78,45 @@ module fsn_clip_poly
     return !value[31] || (value[30:0] == '0);
   endfunction
 
+  // vertex reads with an index past the last vertex give zero
+  function automatic clip_vertex_t vertex_at(clip_vertex_t [MaxVertices-1:0] list, index_t index);
+    vertex_at = '0;
+    for (int i = 0; i < MaxVertices; i++) begin
+      if (index == index_t'(i)) vertex_at = list[i];
+    end
+  endfunction
+
+  function automatic fsn_clip_pos_t position_at(clip_vertex_t [MaxVertices-1:0] list,
+                                                index_t index);
+    position_at = '0;
+    for (int i = 0; i < MaxVertices; i++) begin
+      if (index == index_t'(i))
+        position_at = '{x: list[i].x, y: list[i].y, z: list[i].z, w: list[i].w};
+    end
+  endfunction
+
+  function automatic fix_t [1:0] point_at(fsn_snap_vertex_t [MaxVertices-1:0] list, index_t index);
+    point_at = '0;
+    for (int i = 0; i < MaxVertices; i++) begin
+      if (index == index_t'(i)) point_at = {list[i].x, list[i].y};
+    end
+  endfunction
+
+  function automatic f32_t distance_at(f32_t [MaxVertices-1:0] list, index_t index);
+    distance_at = '0;
+    for (int i = 0; i < MaxVertices; i++) begin
+      if (index == index_t'(i)) distance_at = list[i];
+    end
+  endfunction
+
+  function automatic fsn_snap_vertex_t snapped_at(fsn_snap_vertex_t [MaxVertices-1:0] list,
+                                                  index_t index);
+    snapped_at = '0;
+    for (int i = 0; i < MaxVertices; i++) begin
+      if (index == index_t'(i)) snapped_at = list[i];
+    end
+  endfunction
+
   function automatic index_t wrap(logic [IndexWidth:0] index, index_t count);
     return (index >= {1'b0, count}) ? index_t'(index - {1'b0, count}) : index_t'(index);
   endfunction
@@ -97,13 +137,11 @@ module fsn_clip_poly
   clip_vertex_t [MaxVertices-1:0] current;
   fsn_clip_pos_t vertex;
 
+  clip_vertex_t indexed;
+
   assign current = polygon_q[side_q];
-  assign vertex = '{
-          x: current[index_q].x,
-          y: current[index_q].y,
-          z: current[index_q].z,
-          w: current[index_q].w
-      };
+  assign indexed = vertex_at(current, index_q);
+  assign vertex  = position_at(current, index_q);
 
   // plane distances
   logic distance_issue;
@@ -174,6 +212,7 @@ module fsn_clip_poly
 
   // inside flags of the current polygon
   logic [MaxVertices-1:0] on_inside;
+  logic [Slots-1:0] inside_flags;
   logic [MaxVertices-1:0] counted;
   logic all_inside;
   logic none_inside;
@@ -183,8 +222,9 @@ module fsn_clip_poly
       counted[i]   = (index_t'(i) < count_q);
       on_inside[i] = is_inside(distance_q[i]);
     end
-    all_inside  = ((on_inside | ~counted) == '1);
-    none_inside = ((on_inside & counted) == '0);
+    inside_flags = Slots'(on_inside);
+    all_inside   = ((on_inside | ~counted) == '1);
+    none_inside  = ((on_inside & counted) == '0);
   end
 
   // edge walk
@@ -204,19 +244,19 @@ module fsn_clip_poly
 
   assign last_edge  = (index_q == count_q - 1'b1);
   assign next_index = last_edge ? '0 : index_q + 1'b1;
-  assign edge_cut   = (on_inside[index_q] != on_inside[next_index]);
+  assign edge_cut   = (inside_flags[index_q] != inside_flags[next_index]);
 
   always_comb begin
-    if (on_inside[index_q]) begin
-      inner = current[index_q];
-      outer = current[next_index];
-      inner_distance = distance_q[index_q];
-      outer_distance = distance_q[next_index];
+    if (inside_flags[index_q]) begin
+      inner = indexed;
+      outer = vertex_at(current, next_index);
+      inner_distance = distance_at(distance_q, index_q);
+      outer_distance = distance_at(distance_q, next_index);
     end else begin
-      inner = current[next_index];
-      outer = current[index_q];
-      inner_distance = distance_q[next_index];
-      outer_distance = distance_q[index_q];
+      inner = vertex_at(current, next_index);
+      outer = indexed;
+      inner_distance = distance_at(distance_q, next_index);
+      outer_distance = distance_at(distance_q, index_q);
     end
   end
 
@@ -268,21 +308,19 @@ module fsn_clip_poly
       if (source >= {1'b0, count_q}) begin
         source = '0;
       end
-      inject_pos_o[k] = '{
-          x: current[source].x,
-          y: current[source].y,
-          z: current[source].z,
-          w: current[source].w
-      };
+      inject_pos_o[k] = position_at(current, index_t'(source));
     end
   end
 
   // repeated vertices are removed in place after every vertex is back
+  fsn_snap_vertex_t snapped_index;
+  fix_t [1:0] kept_point;
+
   always_comb begin
-    repeated = (kept_q != '0) && (snapped_q[index_q].x == snapped_q[kept_q-1'b1].x)
-               && (snapped_q[index_q].y == snapped_q[kept_q-1'b1].y);
-    closing = (kept_q > index_t'(1)) && (snapped_q[kept_q-1'b1].x == snapped_q[0].x)
-              && (snapped_q[kept_q-1'b1].y == snapped_q[0].y);
+    snapped_index = snapped_at(snapped_q, index_q);
+    kept_point = point_at(snapped_q, kept_q - 1'b1);
+    repeated = (kept_q != '0) && ({snapped_index.x, snapped_index.y} == kept_point);
+    closing = (kept_q > index_t'(1)) && ({snapped_q[0].x, snapped_q[0].y} == kept_point);
   end
 
   // fan areas
@@ -323,9 +361,9 @@ module fsn_clip_poly
     end
   end
 
-  assign corner_a = snapped_q[corner[0]];
-  assign corner_b = snapped_q[corner[1]];
-  assign corner_c = snapped_q[corner[2]];
+  assign corner_a = snapped_at(snapped_q, corner[0]);
+  assign corner_b = snapped_at(snapped_q, corner[1]);
+  assign corner_c = snapped_at(snapped_q, corner[2]);
   assign area_issue = ((state_q == STATE_FAN) && (step_q < kept_q - 1'b1) && !abort_i)
                       || (ear_state && ear_area_valid);
 
@@ -348,12 +386,14 @@ module fsn_clip_poly
   logic positive_q;
   logic negative_q;
   logic [MaxVertices-1:0] zero_q;
+  logic [Slots-1:0] zero_flags;
   logic sign_q;
   logic front_q;
   logic polygon_positive;
   logic fan_usable;
   logic facing_cull;
 
+  assign zero_flags = Slots'(zero_q);
   assign polygon_positive = (apex_q == '0) ? (sum_q > 0) : sign_q;
   assign fan_usable = polygon_positive ? !negative_q : !positive_q;
   assign facing_cull = (cull_i == CULL_BOTH)
@@ -380,7 +420,7 @@ module fsn_clip_poly
   always_comb begin
     out_push = 1'b0;
     out_data = '0;
-    if (state_q == STATE_EMIT && !zero_q[step_q]) begin
+    if (state_q == STATE_EMIT && !zero_flags[step_q]) begin
       out_push = out_room;
       out_data.vertex = {corner_c, corner_b, corner_a};
       out_data.front = front_q;
@@ -455,7 +495,7 @@ module fsn_clip_poly
   logic   plane_overflow;
   logic   last_plane;
 
-  assign write_vertex = (state_q == STATE_WALK && on_inside[index_q])
+  assign write_vertex = (state_q == STATE_WALK && inside_flags[index_q])
                         || (state_q == STATE_CUT && cut_valid && cut_last);
   assign write_full = (out_count_q == index_t'(MaxVertices));
   assign next_count = out_count_q + index_t'(write_vertex && !write_full);
@@ -528,7 +568,7 @@ module fsn_clip_poly
 
         STATE_WALK: begin
           out_count_q <= next_count;
-          if (on_inside[index_q] && write_full) begin
+          if (inside_flags[index_q] && write_full) begin
             overflow_q <= 1'b1;
           end
           if (edge_cut) begin
@@ -640,9 +680,9 @@ module fsn_clip_poly
         end
 
         STATE_EMIT: begin
-          if (zero_q[step_q] || out_room) begin
+          if (zero_flags[step_q] || out_room) begin
             step_q <= step_q + 1'b1;
-            if (step_q == last_step && !zero_q[step_q]) begin
+            if (step_q == last_step && !zero_flags[step_q]) begin
               state_q <= STATE_IDLE;
             end
           end
@@ -704,8 +744,8 @@ module fsn_clip_poly
       polygon_q[0][1].bary[0] <= One;
       polygon_q[0][2].bary[1] <= One;
     end
-    if (state_q == STATE_WALK && on_inside[index_q] && !write_full) begin
-      polygon_q[!side_q][out_count_q] <= current[index_q];
+    if (state_q == STATE_WALK && inside_flags[index_q] && !write_full) begin
+      polygon_q[!side_q][out_count_q] <= indexed;
     end
     if (state_q == STATE_CUT && cut_valid && !write_full) begin
       polygon_q[!side_q][out_count_q][32*cut_component+:32] <= cut_value;
@@ -731,7 +771,7 @@ module fsn_clip_poly
       end
     end
     if (state_q == STATE_COMPACT && index_q < count_q && !repeated) begin
-      snapped_q[kept_q] <= snapped_q[index_q];
+      snapped_q[kept_q] <= snapped_index;
     end
   end
 
@@ -739,7 +779,7 @@ module fsn_clip_poly
                      && !(apex_q == '0 && facing_cull) && !fan_usable
                      && (apex_q == kept_q - 1'b1);
   assign job_done_o = !abort_i && (ear_done || (state_q == STATE_CULL && out_room)
-                                   || (state_q == STATE_EMIT && out_room && !zero_q[step_q]
+                                   || (state_q == STATE_EMIT && out_room && !zero_flags[step_q]
                                        && step_q == last_step));
   assign culled_degenerate_o = (state_q == STATE_CULL && out_room && !abort_i && !cull_facing_q)
                                || ear_culled;
