@@ -262,16 +262,30 @@ module fsn_clip
     );
   end
 
+  // the item fields wait in a RAM ring until the area decision, four stages past the vertices
   logic  meta_valid;
-  meta_t meta;
+  logic  meta_projection;
+  meta_t area_meta;
 
   fsn_pa_delay #(
-      .data_t(meta_t),
+      .data_t(logic),
       .DEPTH (VertexLatency)
-  ) u_meta (
+  ) u_projection (
       .clk_i,
       .rst_ni,
       .valid_i(enter),
+      .data_i (inject),
+      .valid_o(meta_valid),
+      .data_o (meta_projection)
+  );
+
+  fsn_pa_delay #(
+      .data_t(meta_t),
+      .DEPTH (VertexLatency + 4)
+  ) u_meta (
+      .clk_i,
+      .rst_ni,
+      .valid_i(1'b0),
       .data_i(
       '{
           kind: inject ? ITEM_TRIANGLE : prim_i.kind,
@@ -282,12 +296,12 @@ module fsn_clip
           draw_id: prim_i.draw_id
       }
       ),
-      .valid_o(meta_valid),
-      .data_o(meta)
+      .valid_o(),
+      .data_o(area_meta)
   );
 
   logic delta_valid_q;
-  meta_t delta_meta_q;
+  logic delta_projection_q;
   projected_t [2:0] delta_vertex_q;
 
   // clipping jobs
@@ -353,7 +367,7 @@ module fsn_clip
       .inject_valid_o(inject_valid),
       .inject_pos_o(inject_pos),
       .inject_ready_i(inject),
-      .project_valid_i(delta_valid_q && delta_meta_q.projection),
+      .project_valid_i(delta_valid_q && delta_projection_q),
       .project_x_i({delta_vertex_q[2].x, delta_vertex_q[1].x, delta_vertex_q[0].x}),
       .project_y_i({delta_vertex_q[2].y, delta_vertex_q[1].y, delta_vertex_q[0].y}),
       .project_z_i({delta_vertex_q[2].z, delta_vertex_q[1].z, delta_vertex_q[0].z}),
@@ -397,7 +411,7 @@ module fsn_clip
   end
 
   always_ff @(posedge clk_i) begin
-    delta_meta_q <= meta;
+    delta_projection_q <= meta_projection;
     delta_vertex_q <= clamped;
     delta_q[0] <= delta_t'(clamped[1].x) - delta_t'(clamped[0].x);
     delta_q[1] <= delta_t'(clamped[2].y) - delta_t'(clamped[0].y);
@@ -410,7 +424,6 @@ module fsn_clip
   typedef logic signed [FIX_W+13:0] partial_t;
 
   logic partial_valid_q;
-  meta_t partial_meta_q;
   projected_t [2:0] partial_vertex_q;
   partial_t [1:0] partial_low_q;
   partial_t [1:0] partial_high_q;
@@ -425,8 +438,7 @@ module fsn_clip
   end
 
   always_ff @(posedge clk_i) begin
-    partial_meta_q <= delta_meta_q;
-    partial_vertex_q <= delta_vertex_q;
+    partial_vertex_q   <= delta_vertex_q;
     partial_in_range_q <= in_range_q;
     for (int i = 0; i < 2; i++) begin
       partial_low_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed(
@@ -437,7 +449,6 @@ module fsn_clip
   end
 
   logic product_valid_q;
-  meta_t product_meta_q;
   projected_t [2:0] product_vertex_q;
   product_t [1:0] product_q;
   logic product_in_range_q;
@@ -451,8 +462,7 @@ module fsn_clip
   end
 
   always_ff @(posedge clk_i) begin
-    product_meta_q <= partial_meta_q;
-    product_vertex_q <= partial_vertex_q;
+    product_vertex_q   <= partial_vertex_q;
     product_in_range_q <= partial_in_range_q;
     for (int i = 0; i < 2; i++) begin
       product_q[i] <= (product_t'(partial_high_q[i]) <<< 13) + product_t'(partial_low_q[i]);
@@ -461,7 +471,6 @@ module fsn_clip
 
   // doubled area
   logic area_valid_q;
-  meta_t area_meta_q;
   projected_t [2:0] area_vertex_q;
   logic area_in_range_q;
   logic area_zero_q;
@@ -476,7 +485,6 @@ module fsn_clip
   end
 
   always_ff @(posedge clk_i) begin
-    area_meta_q <= product_meta_q;
     area_vertex_q <= product_vertex_q;
     area_in_range_q <= product_in_range_q;
     area_zero_q <= (product_q[0] == product_q[1]);
@@ -496,18 +504,18 @@ module fsn_clip
   fate_e fate;
   queued_t result;
 
-  assign area_state = state_i[area_meta_q.slot];
+  assign area_state = state_i[area_meta.slot];
   assign counter_clockwise = area_positive_q;
   assign front = (counter_clockwise == area_state.front_ccw);
   assign retire = area_valid_q;
 
   always_comb begin
     fate = FATE_PUSH;
-    if (abort || area_meta_q.projection) begin
+    if (abort || area_meta.projection) begin
       fate = FATE_DROP;
-    end else if (area_meta_q.kind != ITEM_TRIANGLE) begin
+    end else if (area_meta.kind != ITEM_TRIANGLE) begin
       fate = FATE_PUSH;
-    end else if (area_meta_q.needs_clip) begin
+    end else if (area_meta.needs_clip) begin
       fate = FATE_PUSH;
     end else if (area_zero_q) begin
       fate = FATE_DEGENERATE;
@@ -517,13 +525,13 @@ module fsn_clip
     end
 
     result = '0;
-    result.kind = area_meta_q.kind;
-    result.slot = area_meta_q.slot;
-    result.draw_id = area_meta_q.draw_id;
-    if (area_meta_q.kind == ITEM_TRIANGLE) begin
-      result.polygon = area_meta_q.needs_clip;
-      result.clipped = area_meta_q.needs_clip || !area_in_range_q;
-      result.handle = area_meta_q.handle;
+    result.kind = area_meta.kind;
+    result.slot = area_meta.slot;
+    result.draw_id = area_meta.draw_id;
+    if (area_meta.kind == ITEM_TRIANGLE) begin
+      result.polygon = area_meta.needs_clip;
+      result.clipped = area_meta.needs_clip || !area_in_range_q;
+      result.handle = area_meta.handle;
       result.front_facing = front;
       result.vertex = area_vertex_q;
     end
@@ -610,9 +618,9 @@ module fsn_clip
       events_o <= '0;
     end else begin
       events_o <= '0;
-      events_o.tri_needs_clip <= area_valid_q && !abort && area_meta_q.kind == ITEM_TRIANGLE
-                                 && !area_meta_q.projection
-                                 && (area_meta_q.needs_clip || !area_in_range_q);
+      events_o.tri_needs_clip <= area_valid_q && !abort && area_meta.kind == ITEM_TRIANGLE
+                                 && !area_meta.projection
+                                 && (area_meta.needs_clip || !area_in_range_q);
       events_o.tri_culled_degenerate <= 2'(area_valid_q && (fate == FATE_DEGENERATE))
                                         + 2'(polygon_degenerate);
       events_o.tri_culled_facing <= 2'(area_valid_q && (fate == FATE_FACING)) + 2'(polygon_facing);
