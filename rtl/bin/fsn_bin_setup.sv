@@ -35,6 +35,7 @@ module fsn_bin_setup
   localparam int unsigned TileShift = $clog2(CFG.tile_size);
   localparam int unsigned GridShift = TileShift + 8;
   localparam int unsigned Stages = 7;
+  localparam int unsigned RingWidth = $clog2(Stages + 1);
   localparam int unsigned CoordWidth = 27;
   localparam int unsigned HalfWidth = 14;
 
@@ -79,9 +80,18 @@ module fsn_bin_setup
     edge_t [3:0] high_y;
   } product_t;
 
+  typedef struct packed {
+    fsn_item_e kind;
+    slot_t slot;
+    draw_id_t draw_id;
+  } marker_t;
+
   logic advance;
   logic [Stages-1:0] valid_q;
-  fsn_tri_t [Stages-1:0] triangle_q;
+  marker_t [Stages-1:0] marker_q;
+  logic [RingWidth-1:0] ring_write_q;
+  logic [RingWidth-1:0] ring_read;
+  fsn_tri_t ring_data;
   first_t first_q;
 
   logic empty_q2;
@@ -129,14 +139,14 @@ module fsn_bin_setup
 
   // the pipeline moves as a whole
   assign out_valid = valid_q[Stages-1];
-  assign is_triangle = (triangle_q[Stages-1].kind == ITEM_TRIANGLE);
+  assign is_triangle = (marker_q[Stages-1].kind == ITEM_TRIANGLE);
   assign keep = is_triangle && !walk_q7.empty && !zero_q7;
 
   always_comb begin
     logic done;
     done = 1'b0;
     if (out_valid) begin
-      case (triangle_q[Stages-1].kind)
+      case (marker_q[Stages-1].kind)
         ITEM_TRIANGLE: done = !keep || (request_ready_i && walk_ready_i);
         ITEM_PASS_END: done = walk_ready_i;
         default: done = 1'b1;
@@ -147,12 +157,12 @@ module fsn_bin_setup
 
   assign triangle_ready_o = (advance && !hold_i && !pass_end_q) || flush_i;
   assign request_valid_o = out_valid && keep && walk_ready_i && !flush_i;
-  assign request_o = triangle_q[Stages-1];
+  assign request_o = ring_data;
   assign walk_valid_o = out_valid && !flush_i &&
-      ((keep && request_ready_i) || (triangle_q[Stages-1].kind == ITEM_PASS_END));
+      ((keep && request_ready_i) || (marker_q[Stages-1].kind == ITEM_PASS_END));
   assign walk_o = walk_q7;
-  assign slot_release_valid_o = out_valid && !flush_i && (triangle_q[Stages-1].kind == ITEM_DRAW_END);
-  assign slot_release_o = triangle_q[Stages-1].slot;
+  assign slot_release_valid_o = out_valid && !flush_i && (marker_q[Stages-1].kind == ITEM_DRAW_END);
+  assign slot_release_o = marker_q[Stages-1].slot;
 
   // triangles after a pass end wait for the next pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,9 +187,39 @@ module fsn_bin_setup
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      triangle_q <= {triangle_q[Stages-2:0], triangle_i};
+      marker_q <= {
+        marker_q[Stages-2:0],
+        marker_t'{kind: triangle_i.kind, slot: triangle_i.slot, draw_id: triangle_i.draw_id}
+      };
     end
   end
+
+  // The whole triangle waits beside the arithmetic in a RAM ring. Each advance writes one entry,
+  // and the entry of the last stage is read every cycle, since the macro does not hold its output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_write_q <= '0;
+    end else if (advance) begin
+      ring_write_q <= ring_write_q + 1'b1;
+    end
+  end
+
+  assign ring_read = ring_write_q - RingWidth'(advance ? Stages - 1 : Stages);
+
+  fsn_ram_1r1w #(
+      .WIDTH($bits(fsn_tri_t)),
+      .DEPTH(2 ** RingWidth)
+  ) u_ring (
+      .clk_i,
+      .rst_ni,
+      .we_i   (advance),
+      .waddr_i(ring_write_q),
+      .wdata_i(triangle_i),
+      .wmask_i(1'b1),
+      .re_i   (1'b1),
+      .raddr_i(ring_read),
+      .rdata_o(ring_data)
+  );
 
   // stage 1: deltas, bounds and the clamp rectangle
   always_ff @(posedge clk_i) begin
@@ -362,14 +402,14 @@ module fsn_bin_setup
     if (advance) begin
       walk_q7 <= '0;
       zero_q7 <= zero_q6;
-      walk_q7.pass_end <= (triangle_q[Stages-2].kind == ITEM_PASS_END);
+      walk_q7.pass_end <= (marker_q[Stages-2].kind == ITEM_PASS_END);
       walk_q7.empty <= range_q6.empty;
       walk_q7.tx0 <= range_q6.tx0[TILE_POS_W-1:0];
       walk_q7.ty0 <= range_q6.ty0[TILE_POS_W-1:0];
       walk_q7.tx1 <= range_q6.tx1[TILE_POS_W-1:0];
       walk_q7.ty1 <= range_q6.ty1[TILE_POS_W-1:0];
       walk_q7.index <= range_q6.index;
-      walk_q7.draw_id <= triangle_q[Stages-2].draw_id;
+      walk_q7.draw_id <= marker_q[Stages-2].draw_id;
       for (int i = 0; i < 3; i++) begin
         walk_q7.edge_value[i] <= edge_q6[i] + offset_q6[i];
         walk_q7.step_x[i] <= step_x_q6[i];
