@@ -436,8 +436,321 @@ path to an output, from the corner products through the depth-plane sum to ``set
 128 ps to spare in that run against the 660 ps output budget.
 
 The delays that the table marks as movable to the context ring (up to about 5,500 registers)
-are still in flops. The stage groups of ``fsn_bary``, ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``,
-``fsn_pa`` and ``fsn_axi`` have not been assessed or changed yet.
+are still in flops. The stage groups of ``fsn_bary`` have not been assessed or changed yet.
+
+Front-end units
+~~~~~~~~~~~~~~~
+
+The register groups of the six front-end units were counted by name from the netlists of
+``make synth-unit UNIT=fsn_NAME SYNTH_THREADS=1`` (large build, ``syn/fsn.sdc``), on the
+design before the changes described below. The ``fsn_axi`` run already had the change to
+``fsn_axi_rd`` that keeps its client index within its arrays, which adds or removes no
+register. A stage
+is needed when the logic on its two sides would not fit in one cycle of 2,222 ps with the
+50 ps of the margin check.
+
+.. list-table:: Unit runs before the changes
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area
+     - Slack
+   * - ``fsn_cfe``
+     - 34,286
+     - 8,570
+     - 5,570
+     - 10
+   * - ``fsn_pa``
+     - 53,520
+     - 9,922
+     - 9,501
+     - 3
+   * - ``fsn_clip``
+     - 162,652
+     - 39,642
+     - 25,255
+     - 17
+   * - ``fsn_bin``
+     - 131,943
+     - 31,307
+     - 28,807
+     - -27
+   * - ``fsn_pbm``
+     - 34,304
+     - 7,062
+     - 5,317
+     - 29
+   * - ``fsn_axi``
+     - 22,940
+     - 4,624
+     - 3,406
+     - 33
+
+The earlier figures of 51,000 registers for the clipper and 29,000 for primitive assembly
+were taken before the FIFOs over 4,096 bits moved into RAM macros. Both queues named in the
+largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
+``fsn_ram_1r1w``, and only their head and write-through registers remain in flops.
+
+.. list-table:: Register groups of ``fsn_clip``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Float stages of the three projection lanes (``u_ndc_*``, ``u_scale_*``, ``u_offset_*``,
+       ``u_snap_*``)
+     - 8,584
+     - Yes. Each stage holds part of a product, a sum or a shift.
+   * - Reciprocal of w in each lane (``u_recip``, 16 stages)
+     - 4,074
+     - Yes, one digit group per stage. The divisor and its triple are copied through every
+       stage.
+   * - Vertex x, y and z beside the reciprocal (``u_xyz``, 16 stages)
+     - 4,608
+     - As a delay. Each lane holds 1,536 bits, below the RAM limit, so it stays in flops.
+   * - 1/w and window z beside the later stages (``u_inv_w``, ``u_z``)
+     - 2,304
+     - As a delay, as above.
+   * - Item fields beside the lanes (``u_meta``, 36 stages)
+     - 4,245
+     - As a delay. At 4,212 bits it was over the RAM limit. It now sits in a RAM ring
+       (below).
+   * - Item copies beside the area products (``delta_meta_q`` to ``area_meta_q``)
+     - 476
+     - No. Removed (below).
+   * - Vertex copies beside the area products (``delta_vertex_q`` to ``area_vertex_q``)
+     - 1,320
+     - As a delay of four stages. The vertices go to the output queue with the area decision.
+   * - Area arithmetic (``delta_q``, ``partial_*_q``, ``product_q``, ``area_*_q``)
+     - 345
+     - Yes. Each stage holds a difference, a half product, the full product or the compare.
+   * - Polygon storage (``polygon_q``, ``snapped_q``, ``distance_q``)
+     - 5,328
+     - Yes. Two polygons of 9 vertices are cut in place, and the snapped fan is compacted in
+       place. Each array is below the RAM limit.
+   * - Edge cut (``u_cut``, with its reciprocal)
+     - 3,238
+     - Yes
+   * - Other polygon logic (``u_area``, ``u_ear``, ``u_out`` and the control state)
+     - 2,259
+     - Yes
+   * - Output queue head and write-through (``u_queue``)
+     - 928
+     - Yes. The queue of 28 entries is in RAM macros.
+   * - Output register (``triangle_o``)
+     - 647
+     - Yes. The queue head and the polygon output are merged into it.
+   * - Clipping jobs (``u_job``) and depth range (``u_depth_range``)
+     - 1,082
+     - Yes
+   * - Other control and constants
+     - 204
+     - Yes
+
+.. list-table:: Register groups of ``fsn_bin``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Triangle beside the setup arithmetic (``triangle_q`` of ``fsn_bin_setup``, 7 stages)
+     - 4,529
+     - As a delay. Over the RAM limit, and now in a RAM ring (below).
+   * - Setup arithmetic (``fsn_bin_setup``)
+     - 3,462
+     - Yes. Each stage holds a difference, a product half, a sum or the walk descriptor. The
+       unit misses the clock on its sum of partial products (``first_sum_q4`` to
+       ``edge_q5``).
+   * - Open lines of 64 tile lists (``line_*`` of ``fsn_bin_tile``)
+     - 10,374
+     - Yes, as storage. Nine arrays of at most 2,048 bits each, so each is below the RAM
+       limit. The lines are read at three indices in a cycle (visit, flush scan and merge) and
+       written in the visit's own cycle, which a one-port macro cannot serve.
+   * - Tail cache valid bits (``tail_valid_q``)
+     - 1,024
+     - Yes. The tail entries themselves are in ``fsn_ram_1r1w``.
+   * - Header fetch (``u_fetch``)
+     - 2,761
+     - Yes. Its returned header data waits here for the merge.
+   * - Item queue, spare buffer list and control of ``fsn_bin_tile``
+     - 2,000
+     - Yes
+   * - Merge stage (``u_merge``)
+     - 2,112
+     - Yes. It holds the write that waits for a neighbouring header.
+   * - Walk queue and walk (``u_walks``, ``u_walk``)
+     - 2,470
+     - Yes. The walk steps one tile per cycle from its registered edges.
+   * - Answers of the manager (``answer_q``) and visit queue
+     - 808
+     - Yes
+   * - Block writer and burst queue (``u_write``, ``u_burst``)
+     - 1,704
+     - Yes
+   * - Other control
+     - 63
+     - Yes
+
+.. list-table:: Register groups of ``fsn_pa``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Float multipliers and adders of the determinant test (``fsn_pa_det``)
+     - 5,937
+     - Yes. Each stage holds part of a product or a sum.
+   * - Vertex values beside the determinant arithmetic (``u_carry_*``)
+     - 1,462
+     - As a delay of 11 stages, in three pieces below the RAM limit.
+   * - Triangle queue head and write-through (``u_queue``), decision queue
+     - 1,139
+     - Yes. The queue is in RAM macros.
+   * - Output register (``prim_o``)
+     - 502
+     - It is a copy of the queue head. It was kept, because without it ``prim_valid_o`` would
+       follow the abort and the cull decision in the same cycle, and a transfer that waits
+       for ready must not be withdrawn.
+   * - Assembly state (``stage_q``, ``hub_q``, ``older_q``, ``newer_q``)
+     - 705
+     - Yes. They hold the vertices that strips and fans reuse.
+   * - Other control
+     - 177
+     - Yes
+
+.. list-table:: Register groups of ``fsn_pbm``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Write jobs (``job_queue_q``, 8 entries)
+     - 2,087
+     - Yes
+   * - Index records of the open blocks (``index_q``, two banks)
+     - 1,472
+     - Yes, as storage. Each bank is 1,024 bits.
+   * - Current and previous vertices (``vertex_q``, ``previous_q``)
+     - 1,269
+     - Yes. Shared vertices of strips and fans are found by comparing with them.
+   * - Render state and its record (``render_q``, ``record_data_q``)
+     - 928
+     - Yes. The record holds still while it is packed, and the next triangle may load a new
+       state.
+   * - Packer and burst staging (``u_pack``, ``u_burst``, ``u_rsp``)
+     - 1,118
+     - Yes
+   * - Other control
+     - 188
+     - Yes
+
+.. list-table:: Register groups of ``fsn_cfe``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Versioned state table (``table_q`` of ``fsn_cfe_slots``, 8 sets)
+     - 4,352
+     - Yes, as storage. It is over the RAM limit and stays in flops, because every unit reads
+       all eight sets at once through its ``state_i`` port.
+   * - Pass descriptor and state set being parsed (``pass_q``, ``state_q``)
+     - 1,528
+     - Yes
+   * - Error log entries (``log_q``)
+     - 848
+     - Yes
+   * - Counters and their totals (``fsn_cfe_counters``)
+     - 940
+     - Yes
+   * - Input skid buffer, registers, sequencer and slot counts
+     - 902
+     - Yes
+
+.. list-table:: Register groups of ``fsn_axi``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Addresses of the outstanding reads (``u_addr_fifo`` of each client)
+     - 1,639
+     - Yes. The address of a failing burst is logged with its error.
+   * - Pending writes seen by the read hold (``entry_*_q``)
+     - 1,600
+     - Yes
+   * - Read hold and AR register (``hold_q``, ``ar_o``)
+     - 195
+     - Yes
+   * - Skid buffers of R and W (``u_r_skid``, ``u_w_skid``)
+     - 568
+     - Yes. They register ready towards the bus.
+   * - Write order, AW and slot FIFOs, errors and counts
+     - 622
+     - Yes
+
+No stage of ``fsn_cfe``, ``fsn_pbm`` or ``fsn_axi`` could be removed, since each of their
+groups is state, storage or a handshake register.
+
+Two delays over the RAM limit moved into RAM rings, and the latency of both units is
+unchanged:
+
+* The item fields of ``fsn_clip`` wait in a ring of 64 entries in ``fsn_ram_1r1w`` until the
+  area decision, four stages past the projection lanes, so the four item copies beside the
+  area products are gone. ``fsn_pa_delay`` now keeps any delay over 4,096 bits in such a
+  ring, which writes one entry and reads the entry of ``DEPTH - 1`` cycles before in every
+  cycle. The projection flag that starts a polygon vertex has a delay of its own to the first
+  area stage.
+* The triangle copy of ``fsn_bin_setup`` waits in a ring of 8 entries in ``fsn_ram_1r1w``.
+  Each advance of the stage pipeline writes one entry. The entry of the last stage is read
+  in every cycle, because the macro does not hold its read data, and kind, slot and draw id
+  stay in a narrow flop pipeline for the stage controls.
+
+.. list-table:: Unit runs after the changes
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack
+   * - ``make synth-unit UNIT=fsn_clip SYNTH_SDC=syn/fsn_margin.sdc``
+     - 153,686
+     - 35,005
+     - 24,158
+     - 51, so 101 against the clock
+   * - ``make synth-unit UNIT=fsn_bin``
+     - 119,317
+     - 26,854
+     - 27,914
+     - 48
+   * - ``make synth-unit UNIT=fsn_bin SYNTH_SDC=syn/fsn_margin.sdc``
+     - 120,245
+     - 26,854
+     - 27,944
+     - 36, so 86 against the clock
+
+The clipper lost 4,637 registers and the binner 4,453. The ring of the clipper takes two
+``fakeregfile_64x64`` macros and the ring of the binner 15 ``fakeregfile_32x46`` macros, which
+the areas include. The latest path of the clipper is now the area product of the polygon
+(``u_area.high_q`` to ``product_q``). The binner, which missed the clock by 27 ps before, now
+meets it. Its latest path under the margin is again a sum of partial products of the
+setup (``first_sum_q4`` to ``area_q5``). The removed triangle copy shared the stage enable of
+that path, but the reason for the gain was not traced further.
+
+Not changed, and still open:
+
+* The versioned state table of ``fsn_cfe`` (4,352 bits) is a storage array over the RAM limit
+  in flops. Moving it needs a copy or a read port of the table for each unit that reads a
+  set.
+* The open lines of ``fsn_bin_tile`` hold 10,374 bits in flops as nine arrays, each below the
+  limit.
+* The delays of the projection lanes of ``fsn_clip`` (6,912 registers) and of the
+  determinant test of ``fsn_pa`` (1,462 registers) stay in flops, as each of them is below
+  the RAM limit. Whether a ring in a register-file macro would take less area was not
+  measured.
 
 Timing exceptions
 -----------------
