@@ -13,6 +13,7 @@ rtl/pa/fsn_pa.sv
 rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip_cut.sv
 rtl/clip/fsn_clip_area.sv
+rtl/clip/fsn_clip_viewport.sv
 rtl/clip/fsn_clip_ear.sv
 rtl/clip/fsn_clip_poly.sv
 rtl/clip/fsn_clip.sv

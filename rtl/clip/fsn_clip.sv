@@ -22,9 +22,6 @@ module fsn_clip
   localparam int unsigned QueueDepth = 28;
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FlightWidth = 7;
-  localparam int unsigned ScaleDelay = 21;
-  localparam int unsigned OffsetDelay = 26;
-  localparam int unsigned AddLatency = 6;
   localparam int unsigned VertexLatency = 36;
   localparam logic signed [FIX_W-1:0] GuardLow = -(FIX_W'(16384) << SUBPIXEL_BITS);
   localparam logic signed [FIX_W-1:0] GuardHigh = (FIX_W'(16384) << SUBPIXEL_BITS) - 1;
@@ -66,25 +63,6 @@ module fsn_clip
 
   typedef logic signed [FIX_W:0] delta_t;
   typedef logic signed [2*FIX_W+1:0] product_t;
-
-  // value n/2 as binary32, exact for n below 2^24
-  function automatic f32_t halves(logic [16:0] n);
-    logic [7:0] exponent;
-    logic [22:0] fraction;
-    int top;
-    top = 0;
-    for (int i = 0; i < 17; i++) begin
-      if (n[i]) begin
-        top = i;
-      end
-    end
-    if (n == '0) begin
-      return '0;
-    end
-    exponent = 8'(126 + top);
-    fraction = 23'(40'(n) << (23 - top));
-    return {1'b0, exponent, fraction};
-  endfunction
 
   // 2^g for the largest g in 0 to 14 with size * 2^g <= 16384
   function automatic f32_t guard_scale(logic [PIXEL_W:0] size);
@@ -156,88 +134,36 @@ module fsn_clip
     end
   end
 
-  // per-slot constants along the pipeline
-  logic  dz_valid;
-  slot_t slot_dz;
-  slot_t slot_scale;
-  slot_t slot_offset;
-  f32_t  depth_range;
+  // viewport and depth constants of each vertex's slot
+  f32_t scale_x;
+  f32_t scale_y;
+  f32_t scale_z;
+  f32_t offset_x;
+  f32_t offset_y;
+  f32_t offset_z;
 
-  fsn_pa_delay #(
-      .data_t(slot_t),
-      .DEPTH (ScaleDelay - AddLatency)
-  ) u_slot_dz (
+  fsn_clip_viewport u_viewport (
       .clk_i,
       .rst_ni,
-      .valid_i(enter),
-      .data_i (enter_slot),
-      .valid_o(dz_valid),
-      .data_o (slot_dz)
-  );
-
-  fsn_pa_delay #(
-      .data_t(slot_t),
-      .DEPTH (AddLatency - 1)
-  ) u_slot_scale (
-      .clk_i,
-      .rst_ni,
-      .valid_i(1'b0),
-      .data_i (slot_dz),
-      .valid_o(),
-      .data_o (slot_scale)
-  );
-
-  fsn_pa_delay #(
-      .data_t(slot_t),
-      .DEPTH (OffsetDelay - ScaleDelay)
-  ) u_slot_offset (
-      .clk_i,
-      .rst_ni,
-      .valid_i(1'b0),
-      .data_i (slot_scale),
-      .valid_o(),
-      .data_o (slot_offset)
-  );
-
-  fsn_f32_add u_depth_range (
-      .clk_i,
-      .rst_ni,
-      .valid_i (dz_valid),
-      .a_i     (state_i[slot_dz].depth_far),
-      .b_i     (state_i[slot_dz].depth_near),
-      .sub_i   (1'b1),
-      .valid_o (),
-      .result_o(depth_range)
+      .valid_i   (enter),
+      .slot_i    (enter_slot),
+      .state_i,
+      .scale_x_o (scale_x),
+      .scale_y_o (scale_y),
+      .scale_z_o (scale_z),
+      .offset_x_o(offset_x),
+      .offset_y_o(offset_y),
+      .offset_z_o(offset_z)
   );
 
   // only some fields of these structs are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  fsn_state_t scale_state;
-  fsn_state_t offset_state;
   fsn_state_t area_state;
   fsn_ctrl_t unused_ctrl;
   logic [2:0] projected_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_ctrl = ctrl_i;
-
-  // constants are registered one cycle ahead of their use
-  f32_t scale_x;
-  f32_t scale_y;
-  f32_t offset_x;
-  f32_t offset_y;
-  f32_t offset_z;
-
-  assign scale_state  = state_i[slot_scale];
-  assign offset_state = state_i[slot_offset];
-
-  always_ff @(posedge clk_i) begin
-    scale_x  <= halves(17'(scale_state.viewport_width));
-    scale_y  <= halves(17'(scale_state.viewport_height));
-    offset_x <= halves((17'(offset_state.viewport_x) << 1) + 17'(offset_state.viewport_width));
-    offset_y <= halves((17'(offset_state.viewport_y) << 1) + 17'(offset_state.viewport_height));
-    offset_z <= offset_state.depth_near;
-  end
 
   // projection of the three vertices
   projected_t [2:0] projected;
@@ -250,7 +176,7 @@ module fsn_clip
         .pos_i     (enter_pos[i]),
         .scale_x_i (scale_x),
         .scale_y_i (scale_y),
-        .scale_z_i (depth_range),
+        .scale_z_i (scale_z),
         .offset_x_i(offset_x),
         .offset_y_i(offset_y),
         .offset_z_i(offset_z),
