@@ -292,6 +292,58 @@ package fsn_pkg;
     FMT_RGBA16F = 2'd3
   } fsn_color_format_e;
 
+  // stored channel layout of the fixed-point formats
+  function automatic int unsigned fsn_channel_bits(fsn_color_format_e format, int unsigned c);
+    unique case (format)
+      FMT_RGB565: return (c == 3) ? 0 : (c == 1) ? 6 : 5;
+      FMT_RGB10A2: return (c == 3) ? 2 : 10;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned fsn_channel_lsb(fsn_color_format_e format, int unsigned c);
+    unique case (format)
+      FMT_RGB565: return (c == 0) ? 0 : (c == 1) ? 5 : 11;
+      FMT_RGB10A2: return 10 * c;
+      default: return 8 * c;
+    endcase
+  endfunction
+
+  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
+  function automatic logic [31:0] fsn_write_bits(fsn_color_format_e format, logic [3:0] mask);
+    unique case (format)
+      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
+      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
+      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
+    endcase
+  endfunction
+
+  // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
+  function automatic logic [4:0] fsn_dither_threshold(logic [1:0] x, logic [1:0] y);
+    logic [3:0] level;
+    unique case ({
+      y, x
+    })
+      4'h0: level = 4'd0;
+      4'h1: level = 4'd8;
+      4'h2: level = 4'd2;
+      4'h3: level = 4'd10;
+      4'h4: level = 4'd12;
+      4'h5: level = 4'd4;
+      4'h6: level = 4'd14;
+      4'h7: level = 4'd6;
+      4'h8: level = 4'd3;
+      4'h9: level = 4'd11;
+      4'ha: level = 4'd1;
+      4'hb: level = 4'd9;
+      4'hc: level = 4'd15;
+      4'hd: level = 4'd7;
+      4'he: level = 4'd13;
+      default: level = 4'd5;
+    endcase
+    return {level, 1'b1};
+  endfunction
+
   typedef enum logic {
     DEPTH_D24S8 = 1'b0,
     DEPTH_D32F  = 1'b1

@@ -184,7 +184,7 @@ module fsn_cbe_bank
   assign op_format = held_q.format[target];
   assign op_blend = held_q.blend[target];
   assign float_op = (op_format == FMT_RGBA16F);
-  assign op_write_bits = float_op ? {32{&op_blend.write_mask}} : stored_bits(
+  assign op_write_bits = float_op ? {32{&op_blend.write_mask}} : fsn_write_bits(
       op_format, op_blend.write_mask
   );
   assign full_write = (held_q.mask == '1) && (op_write_bits == '1);
@@ -542,15 +542,6 @@ module fsn_cbe_bank
   function automatic logic [BankAddrWidth-1:0] address(
       logic [TargetWidth-1:0] target_index, logic upper_word, logic [QuadWidth-1:0] quad);
     return BankAddrWidth'({target_index, upper_word, quad});
-  endfunction
-
-  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
-  function automatic logic [31:0] stored_bits(fsn_color_format_e kind, logic [3:0] mask);
-    unique case (kind)
-      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
-      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
-      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
-    endcase
   endfunction
 
   // assertions

@@ -90,17 +90,17 @@ module fsn_cbe_fixed
     control_q[0].mask  <= mask_i;
     for (int p = 0; p < 4; p++) begin
       control_q[0].threshold[p] <= (dither_i && format_i == FMT_RGB565) ?
-          dither_threshold({phase_i[0], 1'(p % 2)}, {phase_i[1], 1'(p / 2)}) : 5'd16;
+          fsn_dither_threshold({phase_i[0], 1'(p % 2)}, {phase_i[1], 1'(p / 2)}) : 5'd16;
     end
     for (int c = 0; c < 4; c++) begin
-      automatic int unsigned bits = channel_bits(format_i, c);
+      automatic int unsigned bits = fsn_channel_bits(format_i, c);
       constant_q[c] <= unorm32(constant_i[c], bits);
       constant_alpha_q[c] <= unorm32(constant_i[3], bits);
       for (int p = 0; p < 4; p++) begin
         automatic logic [4:0] threshold = 5'd16;
         // with blending off this is the final rounding, so it takes the dither
         if (!blend_i.enable && dither_i && format_i == FMT_RGB565) begin
-          threshold = dither_threshold({phase_i[0], 1'(p % 2)}, {phase_i[1], 1'(p / 2)});
+          threshold = fsn_dither_threshold({phase_i[0], 1'(p % 2)}, {phase_i[1], 1'(p / 2)});
         end
         source_q[p][c] <= unorm16(color_i[p][c], bits, threshold);
         source_alpha_q[p][c] <= unorm16(color_i[p][3], bits, 5'd16);
@@ -117,7 +117,7 @@ module fsn_cbe_fixed
     for (int s = 0; s < QUAD_SAMPLES; s++) begin
       automatic logic [31:0] stored = dest_i[32*s+:32];
       for (int c = 0; c < 4; c++) begin
-        automatic int unsigned bits = channel_bits(control_q[0].format, c);
+        automatic int unsigned bits = fsn_channel_bits(control_q[0].format, c);
         automatic channel_t top = channel_t'((1 << bits) - 1);
         automatic logic alpha = (c == 3);
         automatic channel_t source = source_q[s/4][c];
@@ -172,7 +172,7 @@ module fsn_cbe_fixed
     for (int s = 0; s < QUAD_SAMPLES; s++) begin
       for (int c = 0; c < 4; c++) begin
         automatic logic alpha = (c == 3);
-        automatic int unsigned bits = channel_bits(control_q[1].format, c);
+        automatic int unsigned bits = fsn_channel_bits(control_q[1].format, c);
         automatic logic [SumWidth-1:0] top = SumWidth'((1 << bits) - 1);
         automatic logic [SumWidth-1:0] bias;
         automatic logic [SumWidth-1:0] source_part = SumWidth'(source_product_q[s][c]);
@@ -203,7 +203,7 @@ module fsn_cbe_fixed
     sum3_q <= sum_q;
     for (int s = 0; s < QUAD_SAMPLES; s++) begin
       for (int c = 0; c < 4; c++) begin
-        estimate_q[s][c] <= estimate(sum_q[s][c], channel_bits(control_q[2].format, c));
+        estimate_q[s][c] <= estimate(sum_q[s][c], fsn_channel_bits(control_q[2].format, c));
       end
     end
   end
@@ -215,7 +215,7 @@ module fsn_cbe_fixed
       automatic logic [31:0] keep;
       for (int c = 0; c < 4; c++) begin
         automatic logic alpha = (c == 3);
-        automatic int unsigned bits = channel_bits(control_q[3].format, c);
+        automatic int unsigned bits = fsn_channel_bits(control_q[3].format, c);
         automatic channel_t top = channel_t'((1 << bits) - 1);
         automatic logic [SumWidth-1:0] quotient = correct(sum3_q[s][c], estimate_q[s][c], bits);
         automatic channel_t result;
@@ -231,43 +231,27 @@ module fsn_cbe_fixed
       // RGBA16F reaches this unit only as an unblended write of one half
       if (control_q[3].format == FMT_RGBA16F) packed_sample = raw_q[3][s/4];
       keep = {32{control_q[3].mask[s]}} &
-          write_bits(control_q[3].format, control_q[3].blend.write_mask);
+          fsn_write_bits(control_q[3].format, control_q[3].blend.write_mask);
       word_q[32*s+:32] <= (packed_sample & keep) | (old3_q[32*s+:32] & ~keep);
     end
   end
 
-  function automatic int unsigned channel_bits(fsn_color_format_e format, int unsigned c);
-    unique case (format)
-      FMT_RGB565: return (c == 3) ? 0 : (c == 1) ? 6 : 5;
-      FMT_RGB10A2: return (c == 3) ? 2 : 10;
-      default: return 8;
-    endcase
-  endfunction
-
-  function automatic int unsigned channel_lsb(fsn_color_format_e format, int unsigned c);
-    unique case (format)
-      FMT_RGB565: return (c == 0) ? 0 : (c == 1) ? 5 : 11;
-      FMT_RGB10A2: return 10 * c;
-      default: return 8 * c;
-    endcase
-  endfunction
-
   function automatic channel_t field(logic [31:0] stored, fsn_color_format_e format,
                                      int unsigned c);
-    int unsigned bits = channel_bits(format, c);
-    return channel_t'((stored >> channel_lsb(format, c)) & ((32'd1 << bits) - 1));
+    int unsigned bits = fsn_channel_bits(format, c);
+    return channel_t'((stored >> fsn_channel_lsb(format, c)) & ((32'd1 << bits) - 1));
   endfunction
 
   function automatic logic [31:0] place(channel_t value, fsn_color_format_e format, int unsigned c);
-    int unsigned bits = channel_bits(format, c);
-    return (32'(value) & ((32'd1 << bits) - 1)) << channel_lsb(format, c);
+    int unsigned bits = fsn_channel_bits(format, c);
+    return (32'(value) & ((32'd1 << bits) - 1)) << fsn_channel_lsb(format, c);
   endfunction
 
   // stored alpha at the width of channel c, exact for every format
   function automatic channel_t dest_alpha_at(logic [7:0] stored, fsn_color_format_e format,
                                              int unsigned c);
     unique case (format)
-      FMT_RGB565: return channel_t'((1 << channel_bits(format, c)) - 1);
+      FMT_RGB565: return channel_t'((1 << fsn_channel_bits(format, c)) - 1);
       FMT_RGB10A2: return (c == 3) ? channel_t'(stored[7:6]) : channel_t'(10'd341 * stored[7:6]);
       default: return channel_t'(stored);
     endcase
@@ -355,41 +339,6 @@ module fsn_cbe_fixed
     shift   = 150 - ((exponent == 0) ? 1 : int'(exponent));
     shifted = (72'(scaled) << 1) + (72'(1) << shift);
     return channel_t'(shifted >> (shift + 1));
-  endfunction
-
-  // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
-  function automatic logic [4:0] dither_threshold(logic [1:0] x, logic [1:0] y);
-    logic [3:0] level;
-    unique case ({
-      y, x
-    })
-      4'h0: level = 4'd0;
-      4'h1: level = 4'd8;
-      4'h2: level = 4'd2;
-      4'h3: level = 4'd10;
-      4'h4: level = 4'd12;
-      4'h5: level = 4'd4;
-      4'h6: level = 4'd14;
-      4'h7: level = 4'd6;
-      4'h8: level = 4'd3;
-      4'h9: level = 4'd11;
-      4'ha: level = 4'd1;
-      4'hb: level = 4'd9;
-      4'hc: level = 4'd15;
-      4'hd: level = 4'd7;
-      4'he: level = 4'd13;
-      default: level = 4'd5;
-    endcase
-    return {level, 1'b1};
-  endfunction
-
-  // bits of a stored sample that the write mask lets through, and the unused bits of RGB565
-  function automatic logic [31:0] write_bits(fsn_color_format_e format, logic [3:0] mask);
-    unique case (format)
-      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
-      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
-      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
-    endcase
   endfunction
 
 endmodule

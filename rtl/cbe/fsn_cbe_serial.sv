@@ -206,7 +206,7 @@ module fsn_cbe_serial
   assign ram_upper_o = (state_q == SERIAL_WRITE_HIGH) || (state_q == SERIAL_READ_HIGH);
   assign keep = float_q ? (ram_upper_o ? {{16{write_mask_i[3]}}, {16{write_mask_i[2]}}}
                                        : {{16{write_mask_i[1]}}, {16{write_mask_i[0]}}})
-                        : kept_bits(
+                        : fsn_write_bits(
       format_i, write_mask_i
   );
 
@@ -221,23 +221,7 @@ module fsn_cbe_serial
 
   function automatic logic [4:0] threshold(logic [1:0] pixel);
     if (!(dither_i && format_i == FMT_RGB565)) return 5'd16;
-    return dither_threshold({phase_i[0], pixel[0]}, {phase_i[1], pixel[1]});
-  endfunction
-
-  function automatic int unsigned channel_bits(fsn_color_format_e format, int unsigned c);
-    unique case (format)
-      FMT_RGB565: return (c == 3) ? 0 : (c == 1) ? 6 : 5;
-      FMT_RGB10A2: return (c == 3) ? 2 : 10;
-      default: return 8;
-    endcase
-  endfunction
-
-  function automatic int unsigned channel_lsb(fsn_color_format_e format, int unsigned c);
-    unique case (format)
-      FMT_RGB565: return (c == 0) ? 0 : (c == 1) ? 5 : 11;
-      FMT_RGB10A2: return 10 * c;
-      default: return 8 * c;
-    endcase
+    return fsn_dither_threshold({phase_i[0], pixel[0]}, {phase_i[1], pixel[1]});
   endfunction
 
   // exact binary16 to binary32
@@ -269,9 +253,9 @@ module fsn_cbe_serial
     logic [7:0] exponent;
     logic [22:0] rounded;
     if (format == FMT_RGBA16F) return widen16(sample[16*c+:16]);
-    bits = channel_bits(format, c);
+    bits = fsn_channel_bits(format, c);
     if (bits == 0) return 32'h3f80_0000;
-    value = 10'((sample[31:0] >> channel_lsb(format, c)) & ((32'd1 << bits) - 1));
+    value = 10'((sample[31:0] >> fsn_channel_lsb(format, c)) & ((32'd1 << bits) - 1));
     if (value == '0) return '0;
     if (value == 10'((1 << bits) - 1)) return 32'h3f80_0000;
     pattern = '0;
@@ -299,7 +283,7 @@ module fsn_cbe_serial
     logic [79:0] shifted;
     logic [9:0] result;
     int unsigned shift;
-    bits = channel_bits(format, c);
+    bits = fsn_channel_bits(format, c);
     if (bits == 0 || format == FMT_RGBA16F) return '0;
     top = 10'((1 << bits) - 1);
     exponent = value[30:23];
@@ -313,40 +297,7 @@ module fsn_cbe_serial
       shifted = (80'(scaled) << 5) + (80'(level) << shift);
       result  = 10'(shifted >> (shift + 5));
     end
-    return (32'(result) & ((32'd1 << bits) - 1)) << channel_lsb(format, c);
-  endfunction
-
-  function automatic logic [4:0] dither_threshold(logic [1:0] x, logic [1:0] y);
-    logic [3:0] level;
-    unique case ({
-      y, x
-    })
-      4'h0: level = 4'd0;
-      4'h1: level = 4'd8;
-      4'h2: level = 4'd2;
-      4'h3: level = 4'd10;
-      4'h4: level = 4'd12;
-      4'h5: level = 4'd4;
-      4'h6: level = 4'd14;
-      4'h7: level = 4'd6;
-      4'h8: level = 4'd3;
-      4'h9: level = 4'd11;
-      4'ha: level = 4'd1;
-      4'hb: level = 4'd9;
-      4'hc: level = 4'd15;
-      4'hd: level = 4'd7;
-      4'he: level = 4'd13;
-      default: level = 4'd5;
-    endcase
-    return {level, 1'b1};
-  endfunction
-
-  function automatic logic [31:0] kept_bits(fsn_color_format_e format, logic [3:0] mask);
-    unique case (format)
-      FMT_RGB10A2: return {{2{mask[3]}}, {10{mask[2]}}, {10{mask[1]}}, {10{mask[0]}}};
-      FMT_RGB565: return {16'hffff, {5{mask[2]}}, {6{mask[1]}}, {5{mask[0]}}};
-      default: return {{8{mask[3]}}, {8{mask[2]}}, {8{mask[1]}}, {8{mask[0]}}};
-    endcase
+    return (32'(result) & ((32'd1 << bits) - 1)) << fsn_channel_lsb(format, c);
   endfunction
 
   // assertions
