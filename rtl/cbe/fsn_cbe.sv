@@ -78,6 +78,11 @@ module fsn_cbe
   logic adv_req_ready;
   logic adv_rsp_valid;
   logic [3:0][31:0] adv_rsp_color;
+  logic owner_busy;
+  logic owner_valid;
+  fsn_blend_eq_e owner_equation;
+  logic [3:0][31:0] owner_source;
+  logic [3:0][31:0] owner_destination;
 
   logic [CFG.lanes-1:0][BankSelWidth-1:0] lane_bank;
   logic [CFG.lanes-1:0][BankQuadWidth-1:0] lane_quad;
@@ -97,6 +102,8 @@ module fsn_cbe
   logic [31:0] read_clear_q;
   logic [31:0] read_clear;
   logic [BankSelWidth-1:0] read_bank_q;
+  logic read_bank_ready;
+  logic [WordWidth-1:0] read_bank_data;
 
   // enabled targets and clear values
   for (genvar t = 0; t < RTS; t++) begin : g_target
@@ -228,7 +235,7 @@ module fsn_cbe
           adv_owner_q <= BankSelWidth'(b);
         end
       end
-    end else if (!bank_adv_busy[adv_owner_q]) begin
+    end else if (!owner_busy) begin
       adv_owner_valid_q <= 1'b0;
     end
   end
@@ -237,7 +244,23 @@ module fsn_cbe
     assign bank_adv_grant[b] = adv_owner_valid_q && (adv_owner_q == BankSelWidth'(b));
   end
 
-  assign adv_req_valid = adv_owner_valid_q && bank_adv_valid[adv_owner_q];
+  // The build with one bank selects without an index, because a one-bit bank number could
+  // read past the end of its one-entry arrays.
+  if (Banks > 1) begin : g_owner_banked
+    assign owner_busy = bank_adv_busy[adv_owner_q];
+    assign owner_valid = bank_adv_valid[adv_owner_q];
+    assign owner_equation = bank_adv_equation[adv_owner_q];
+    assign owner_source = bank_adv_source[adv_owner_q];
+    assign owner_destination = bank_adv_destination[adv_owner_q];
+  end else begin : g_owner_single
+    assign owner_busy = bank_adv_busy[0];
+    assign owner_valid = bank_adv_valid[0];
+    assign owner_equation = bank_adv_equation[0];
+    assign owner_source = bank_adv_source[0];
+    assign owner_destination = bank_adv_destination[0];
+  end
+
+  assign adv_req_valid = adv_owner_valid_q && owner_valid;
 
   fsn_cbe_advanced #(
       .CFG(CFG)
@@ -246,9 +269,9 @@ module fsn_cbe
       .rst_ni,
       .req_valid_i(adv_req_valid),
       .req_ready_o(adv_req_ready),
-      .req_equation_i(bank_adv_equation[adv_owner_q]),
-      .req_source_i(bank_adv_source[adv_owner_q]),
-      .req_destination_i(bank_adv_destination[adv_owner_q]),
+      .req_equation_i(owner_equation),
+      .req_source_i(owner_source),
+      .req_destination_i(owner_destination),
       .rsp_valid_o(adv_rsp_valid),
       .rsp_ready_i(1'b1),
       .rsp_color_o(adv_rsp_color)
@@ -337,7 +360,17 @@ module fsn_cbe
     assign bank_read_valid[b] = cbuf_req_valid_i && (read_bank == BankSelWidth'(b));
   end
 
-  assign cbuf_req_ready_o = bank_read_ready[read_bank];
+  if (Banks > 1) begin : g_read_banked
+    assign read_bank_ready = bank_read_ready[read_bank];
+    assign read_bank_data  = bank_read_data[read_bank_q];
+  end else begin : g_read_single
+    logic unused_read_bank;
+    assign unused_read_bank = ^read_bank_q;
+    assign read_bank_ready = bank_read_ready[0];
+    assign read_bank_data  = bank_read_data[0];
+  end
+
+  assign cbuf_req_ready_o = read_bank_ready;
   assign read_accept = cbuf_req_valid_i && cbuf_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,7 +389,7 @@ module fsn_cbe
     end
   end
 
-  assign cbuf_rsp_o.data = read_cleared_q ? {QUAD_SAMPLES{read_clear_q}} : bank_read_data[read_bank_q];
+  assign cbuf_rsp_o.data = read_cleared_q ? {QUAD_SAMPLES{read_clear_q}} : read_bank_data;
 
   assign events_o = '0;
   assign status_o = '{

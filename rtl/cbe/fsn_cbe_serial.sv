@@ -258,8 +258,8 @@ module fsn_cbe_serial
     value = 10'((sample[31:0] >> fsn_channel_lsb(format, c)) & ((32'd1 << bits) - 1));
     if (value == '0) return '0;
     if (value == 10'((1 << bits) - 1)) return 32'h3f80_0000;
-    pattern = '0;
-    for (int k = 0; k < 40; k++) pattern[39-k] = value[bits-1-(k%bits)];
+    pattern = 40'(value) << (40 - bits);
+    for (int k = 0; k < 5; k++) pattern = pattern | (pattern >> (bits << k));
     normal   = pattern;
     exponent = 8'd126;
     for (int k = 0; k < 10; k++) begin

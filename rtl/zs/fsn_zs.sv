@@ -47,6 +47,8 @@ module fsn_zs
   logic [CFG.lanes-1:0][WordWidth-1:0] port_rdata;
   logic [1:0] read_valid_q;
   logic [1:0][BankWidth-1:0] read_bank_q;
+  logic slot_write_free;
+  logic [WordWidth-1:0] read_data;
 
   assign unused_ctrl = ^{ctrl_i.phase, ctrl_i.epoch, ctrl_i.first_epoch, ctrl_i.pool_base,
                         ctrl_i.pool_chunks, ctrl_i.flush, ctrl_i.pool_release, ctrl_i.render_start,
@@ -58,16 +60,23 @@ module fsn_zs
   assign slot_x = slot_q.word[TILE_W-2:0];
   assign slot_y = slot_q.word[2*(TILE_W-1)-1:TILE_W-1];
 
+  // the single bank is selected without an index, which could pass the end of its arrays
   if (BankBits == 0) begin : g_one_bank
     assign slot_bank = '0;
     assign slot_addr = {slot_q.buffer, slot_y, slot_x};
+    logic unused_read_bank;
+    assign unused_read_bank = ^read_bank_q[1];
+    assign slot_write_free = write_free[0];
+    assign read_data = port_rdata[0];
   end else begin : g_banks
     assign slot_bank = {slot_y[0], slot_x[0]};
     assign slot_addr = {slot_q.buffer, slot_y[TILE_W-2:1], slot_x[TILE_W-2:1]};
+    assign slot_write_free = write_free[slot_bank];
+    assign read_data = port_rdata[read_bank_q[1]];
   end
 
   // a read takes the bank's read port at once, a write waits for the bank's pipeline to drain
-  assign slot_go = slot_valid_q && (!slot_q.write || write_free[slot_bank]);
+  assign slot_go = slot_valid_q && (!slot_q.write || slot_write_free);
   assign zbuf_req_ready_o = live_q && (!slot_valid_q || slot_go);
 
   // no transfer is taken in reset or in the first cycle after it
@@ -143,7 +152,7 @@ module fsn_zs
   end
 
   assign zbuf_rsp_valid_o = read_valid_q[1];
-  assign zbuf_rsp_o.data = port_rdata[read_bank_q[1]];
+  assign zbuf_rsp_o.data = read_data;
 
   assign status_o = '{idle: (&lane_idle) && !slot_valid_q && (read_valid_q == '0), default: '0};
 
