@@ -603,6 +603,13 @@ package fsn_pkg;
     logic [2:0] hiz_reject;
   } fsn_events_t;
 
+  // index of the highest set bit, zero when none is set
+  function automatic logic [4:0] fsn_highest_bit(logic [31:0] mask);
+    logic [4:0] result = '0;
+    for (int i = 0; i < 32; i++) if (mask[i]) result = 5'(i);
+    return result;
+  endfunction
+
   // field-wise sum, no unit raises one field above its width
   function automatic fsn_events_t fsn_events_add(fsn_events_t a, fsn_events_t b);
     fsn_events_t sum;

@@ -30,10 +30,12 @@ rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched_span.sv
 rtl/tsched/fsn_tsched_beats.sv
+rtl/tsched/fsn_tsched_snoop.sv
 rtl/tsched/fsn_tsched_fetch.sv
 rtl/tsched/fsn_tsched_port.sv
 rtl/tsched/fsn_tsched_vertex.sv
 rtl/tsched/fsn_tsched_slots.sv
+rtl/tsched/fsn_tsched_list.sv
 rtl/tsched/fsn_tsched.sv
 rtl/setup/fsn_setup_pkg.sv
 rtl/setup/fsn_setup_mul.sv

@@ -32,37 +32,11 @@ module fsn_tsched
     output fsn_status_t status_o
 );
 
-  localparam int unsigned Slots = STATE_SETS;
-  localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned Reads = CFG.list_reads;
   localparam int unsigned BlockBeats = 128;
   localparam int unsigned VertexBeats = 256;
   localparam int unsigned VertexMax = 96;
   localparam int unsigned VertexWidth = 7;
-  localparam int unsigned RecordWidth = 224;
-
-  typedef enum logic [4:0] {
-    LIST_IDLE,
-    LIST_TILE,
-    LIST_RELOAD,
-    LIST_RELOAD_WAIT,
-    LIST_START,
-    LIST_ENTRY,
-    LIST_BLOCK_DATA,
-    LIST_STATE,
-    LIST_STATE_DRAIN,
-    LIST_STATE_READ,
-    LIST_STATE_DATA,
-    LIST_VERTEX,
-    LIST_VERTEX_DATA,
-    LIST_EMIT,
-    LIST_EMIT_WAIT,
-    LIST_END,
-    LIST_FAULT,
-    LIST_DRAIN
-  } list_state_e;
-
-  list_state_e state_q;
 
   // tile walk and header prefetch
   logic walk_req_valid;
@@ -79,20 +53,13 @@ module fsn_tsched
   logic walk_busy;
   logic fetch_busy;
 
-  localparam logic [1:0] RecTile = 2'd0;
-  localparam logic [1:0] RecEntry = 2'd1;
-  localparam logic [1:0] RecEnd = 2'd2;
-
   logic fetch_req_valid;
   fsn_mem_req_t fetch_req;
   logic [1:0] fetch_req_kind;
   logic fetch_req_ready;
   logic rec_valid;
   logic [1:0] rec_kind;
-  // the reader sets a tile's buffer, reload and partial flags itself
-  // verilator lint_off UNUSEDSIGNAL
   fsn_tile_t rec_tile;
-  // verilator lint_on UNUSEDSIGNAL
   logic [127:0] rec_header;
   logic rec_error;
   fsn_err_code_e rec_code;
@@ -106,14 +73,18 @@ module fsn_tsched
   logic [$clog2(VertexBeats+1)-1:0] vertex_beats;
   fsn_mem_rdata_t vertex_beat;
   logic vertex_pop;
-  logic vertex_done;
   logic span_valid;
   logic [VertexWidth-1:0] span_low;
   logic [VertexWidth-1:0] span_high;
   logic span_pop;
+  logic list_drain;
+  logic list_partial;
+  logic list_idle;
+  logic list_render_done;
+  logic fetch_empty;
   logic state_req_valid;
   logic state_req_accept;
-  addr_t state_addr_q;
+  addr_t state_addr;
   logic port_busy;
   logic rsp_header;
   logic rsp_segment;
@@ -129,45 +100,6 @@ module fsn_tsched
   logic [EPOCH_W-1:0] head_epoch;
   logic head_spilled;
   logic load_any_q;
-  logic partial_q;
-  logic reload_pending_q;
-  logic render_done_q;
-
-  // list state
-  fsn_tile_t tile_q;
-  // headers and block headers are kept whole, though not every field is read yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic [127:0] header_q;
-  logic [31:0] block_q;
-  logic [31:0] mask_q;
-  logic [31:0] emit_mask_q;
-  logic [127:0] block_header_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [31:0][25:0] index_q;
-  logic [3:0] block_beat_q;
-  logic [1:0] buffer_busy_q;
-  logic next_buffer_q;
-  logic [SlotWidth-1:0] slot_q;
-  logic [15:0] tiles_started_q;
-  logic [15:0] tiles_done_q;
-  logic [SlotWidth-1:0] victim;
-  logic victim_found;
-  logic [SlotWidth-1:0] hit_slot;
-  logic hit;
-  logic [VertexWidth-1:0] vmin_q;
-  logic [VertexWidth-1:0] vmax_q;
-  logic [4:0] emit_index;
-  logic [1:0] emit_vertex_q;
-  logic [2:0][RecordWidth-1:0] emit_record_q;
-  logic fault_q;
-  logic state_fault;
-  fsn_err_code_e fault_code_q;
-
-  // vertex table
-  logic wide;
-  logic vertex_read;
-  logic [VertexWidth-1:0] vertex_read_index;
-  logic [RecordWidth-1:0] vertex_read_record;
 
   logic [31:0] pool_limit_q;
   logic [31:0] chain_limit_q;
@@ -236,13 +168,15 @@ module fsn_tsched
       .READS(Reads),
       .TILES(CFG.tiles_ahead),
       .BLOCK_BEATS(BlockBeats),
-      .VERTEX_BEATS(VertexBeats)
+      .VERTEX_BEATS(VertexBeats),
+      .VERTEX_MAX(VertexMax),
+      .VERTEX_WIDTH(VertexWidth)
   ) u_fetch (
       .clk_i,
       .rst_ni,
       .start_i(ctrl_i.render_start),
-      .stop_i(ctrl_i.abort || state_q == LIST_DRAIN),
-      .partial_i(partial_q),
+      .stop_i(ctrl_i.abort || list_drain),
+      .partial_i(list_partial),
       .epoch_i(epoch_q),
       .pool_base_i(pool_base_q),
       .pool_limit_i(pool_limit_q),
@@ -279,7 +213,6 @@ module fsn_tsched
   );
 
   // one read port for state records, headers and the fetch
-  assign state_req_valid = (state_q == LIST_STATE_READ);
 
   fsn_tsched_port #(
       .READS(Reads)
@@ -287,7 +220,7 @@ module fsn_tsched
       .clk_i,
       .rst_ni,
       .state_req_valid_i(state_req_valid),
-      .state_req_addr_i(state_addr_q),
+      .state_req_addr_i(state_addr),
       .state_req_accept_o(state_req_accept),
       .walk_req_valid_i(walk_req_valid),
       .walk_req_i(walk_req),
@@ -339,430 +272,77 @@ module fsn_tsched
       .count_o(vertex_beats)
   );
 
-  assign block_pop = block_beat_valid && (state_q == LIST_BLOCK_DATA || state_q == LIST_DRAIN);
   assign span_pop = block_pop && block_beat.last;
 
-  // a block header that does not fit the pool or its own counts
-  assign state_fault = block_header_q[31:0] >= pool_limit_q || block_header_q[39:32] > 8'd32 ||
-      8'(highest(
-      mask_q
-  )) >= block_header_q[39:32] || block_header_q[47:40] > 8'(VertexMax) ||
-      8'(vmax_q) >= block_header_q[47:40];
+  // A beat reaches the output of its buffer a few cycles after its read has
+  // ended, so the buffers' counts, not their outputs, show that they are empty.
+  assign fetch_empty = !walk_busy && !fetch_busy && !port_busy && block_beats == '0 &&
+      vertex_beats == '0 && !span_valid;
 
-  // render-side state cache
-  fsn_tsched_slots u_slots (
+  // list reader, with its state cache and vertex table
+  fsn_tsched_list #(
+      .VERTEX_MAX  (VertexMax),
+      .VERTEX_WIDTH(VertexWidth)
+  ) u_list (
       .clk_i,
       .rst_ni,
-      .pointer_i(block_header_q[31:0]),
+      .ctrl_i,
+      .pool_base_i(pool_base_q),
+      .pool_limit_i(pool_limit_q),
       .epoch_i(epoch_q),
-      .tiles_started_i(tiles_started_q),
-      .tiles_done_i(tiles_done_q),
-      .slot_i(slot_q),
-      .hit_o(hit),
-      .hit_slot_o(hit_slot),
-      .victim_found_o(victim_found),
-      .victim_o(victim),
-      .use_i(state_q == LIST_STATE && !state_fault && hit),
-      .evict_i(state_q == LIST_STATE && !state_fault && !hit && victim_found),
-      .read_start_i(state_req_accept),
-      .beat_valid_i(state_q == LIST_STATE_DATA && rsp_state),
-      .beat_i(rd_data_i),
-      .flush_i((state_q == LIST_STATE_DRAIN && drained_i && !item_valid_o) || ctrl_i.pool_release),
-      .rstate_o
+      .load_any_i(load_any_q),
+      .drained_i,
+      .buffer_free_valid_i,
+      .buffer_free_i,
+      .rec_valid_i(rec_valid),
+      .rec_kind_i(rec_kind),
+      .rec_tile_i(rec_tile),
+      .rec_header_i(rec_header),
+      .rec_error_i(rec_error),
+      .rec_code_i(rec_code),
+      .rec_spilled_i(head_spilled),
+      .rec_ready_o(rec_pop),
+      .tile_done_o(tile_done),
+      .block_beat_valid_i(block_beat_valid),
+      .block_beat_i(block_beat),
+      .block_pop_o(block_pop),
+      .span_low_i(span_low),
+      .span_high_i(span_high),
+      .vertex_beat_valid_i(vertex_beat_valid),
+      .vertex_beat_i(vertex_beat),
+      .vertex_pop_o(vertex_pop),
+      .state_req_valid_o(state_req_valid),
+      .state_req_addr_o(state_addr),
+      .state_req_accept_i(state_req_accept),
+      .state_rsp_valid_i(rsp_state),
+      .rd_data_i,
+      .fetch_empty_i(fetch_empty),
+      .drain_o(list_drain),
+      .partial_o(list_partial),
+      .item_valid_o,
+      .item_o,
+      .item_ready_i,
+      .reload_valid_o,
+      .reload_o,
+      .reload_ready_i,
+      .reload_done_i,
+      .rstate_o,
+      .err_valid_o,
+      .err_o,
+      .events_o,
+      .idle_o(list_idle),
+      .render_done_o(list_render_done)
   );
-
-  // vertex table, filled from the span of the block's masked triangles
-  assign wide = block_header_q[48];
-
-  fsn_tsched_vertex #(
-      .RECORD_WIDTH(RecordWidth),
-      .DEPTH(VertexMax + 32)
-  ) u_vertex (
-      .clk_i,
-      .rst_ni,
-      .prepare_i(state_q == LIST_STATE),
-      .start_i(state_q == LIST_VERTEX),
-      .active_i(state_q == LIST_VERTEX_DATA),
-      .drain_i(state_q == LIST_DRAIN),
-      .wide_i(wide),
-      .low_i(vmin_q),
-      .high_i(vmax_q),
-      .beat_valid_i(vertex_beat_valid),
-      .beat_i(vertex_beat),
-      .beat_pop_o(vertex_pop),
-      .done_o(vertex_done),
-      .read_i(vertex_read),
-      .read_index_i(vertex_read_index),
-      .read_record_o(vertex_read_record)
-  );
-
-  // lowest triangle still to emit
-  always_comb begin
-    emit_index = '0;
-    for (int i = 31; i >= 0; i--) begin
-      if (emit_mask_q[i]) emit_index = 5'(i);
-    end
-  end
-
-  assign vertex_read = (state_q == LIST_EMIT) && (emit_vertex_q != 2'd3);
-
-  always_comb begin
-    unique case (emit_vertex_q)
-      2'd0: vertex_read_index = index_q[emit_index][VertexWidth-1:0];
-      2'd1: vertex_read_index = index_q[emit_index][8+:VertexWidth];
-      2'd2: vertex_read_index = index_q[emit_index][16+:VertexWidth];
-      default: vertex_read_index = '0;
-    endcase
-  end
-
-  // list reader, taking the fetch's records in order
-  always_comb begin
-    rec_pop   = 1'b0;
-    tile_done = 1'b0;
-    unique case (state_q)
-      LIST_TILE:
-      rec_pop = rec_valid && (rec_kind != RecTile || rec_error || !buffer_busy_q[next_buffer_q]);
-      LIST_ENTRY: begin
-        rec_pop   = rec_valid;
-        tile_done = rec_valid && rec_kind == RecEnd;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= LIST_IDLE;
-      tile_q <= '0;
-      header_q <= '0;
-      block_q <= '0;
-      mask_q <= '0;
-      emit_mask_q <= '0;
-      block_header_q <= '0;
-      index_q <= '0;
-      block_beat_q <= '0;
-      next_buffer_q <= 1'b0;
-      slot_q <= '0;
-      state_addr_q <= '0;
-      tiles_started_q <= '0;
-      vmin_q <= '0;
-      vmax_q <= '0;
-      emit_vertex_q <= '0;
-      emit_record_q <= '0;
-      fault_q <= 1'b0;
-      fault_code_q <= ERR_NONE;
-      partial_q <= 1'b0;
-      render_done_q <= 1'b0;
-    end else begin
-      fault_q <= 1'b0;
-      render_done_q <= 1'b0;
-
-      unique case (state_q)
-        LIST_IDLE: begin
-          if (ctrl_i.render_start) begin
-            state_q <= LIST_TILE;
-            next_buffer_q <= 1'b0;
-            tiles_started_q <= '0;
-            partial_q <= ctrl_i.render_partial;
-          end
-        end
-
-        // an end with no tile open closes a partial render without work
-        LIST_TILE: begin
-          if (rec_pop) begin
-            if (rec_kind == RecTile && rec_error) begin
-              state_q <= LIST_DRAIN;
-            end else if (rec_kind == RecTile) begin
-              tile_q <= '{
-                  tile_x: rec_tile.tile_x,
-                  tile_y: rec_tile.tile_y,
-                  buffer: next_buffer_q,
-                  reload: head_spilled,
-                  last: rec_tile.last,
-                  partial: partial_q
-              };
-              header_q <= rec_header;
-              state_q <= (head_spilled || load_any_q) ? LIST_RELOAD : LIST_START;
-            end else if (rec_kind == RecEnd) begin
-              render_done_q <= 1'b1;
-              state_q <= LIST_IDLE;
-            end else begin
-              fault_q <= (rec_code != ERR_NONE);
-              fault_code_q <= rec_code;
-              state_q <= LIST_DRAIN;
-            end
-          end
-        end
-
-        // the tile start waits until the buffer holds the reloaded tile
-        LIST_RELOAD: begin
-          if (reload_ready_i) state_q <= LIST_RELOAD_WAIT;
-        end
-
-        LIST_RELOAD_WAIT: begin
-          if (reload_done_i) state_q <= LIST_START;
-        end
-
-        LIST_START: begin
-          if (item_ready_i) begin
-            tiles_started_q <= tiles_started_q + 1'b1;
-            next_buffer_q <= !next_buffer_q;
-            state_q <= LIST_ENTRY;
-          end
-        end
-
-        LIST_ENTRY: begin
-          if (rec_pop) begin
-            unique case (rec_kind)
-              RecEntry: begin
-                block_q <= rec_header[31:0];
-                mask_q <= rec_header[63:32];
-                block_beat_q <= '0;
-                state_q <= LIST_BLOCK_DATA;
-              end
-              RecEnd: begin
-                tile_q.last <= rec_tile.last;
-                state_q <= LIST_END;
-              end
-              default: begin
-                fault_q <= (rec_code != ERR_NONE);
-                fault_code_q <= rec_code;
-                state_q <= LIST_DRAIN;
-              end
-            endcase
-          end
-        end
-
-        LIST_BLOCK_DATA: begin
-          if (block_beat_valid) begin
-            block_beat_q <= block_beat_q + 1'b1;
-            if (block_beat_q == '0) begin
-              block_header_q <= block_beat.data;
-            end else begin
-              for (int k = 0; k < 4; k++) begin
-                index_q[{3'(block_beat_q-1'b1), 2'(k)}] <= block_beat.data[32*k+:26];
-              end
-            end
-            if (block_beat.last) begin
-              vmin_q  <= span_low;
-              vmax_q  <= span_high;
-              state_q <= block_beat.error ? LIST_DRAIN : LIST_STATE;
-            end
-          end
-        end
-
-        // the state record's address is taken here, a cycle before its read
-        LIST_STATE: begin
-          state_addr_q <= {
-            pool_base_q + (ADDR_W - 12)'(block_header_q[31:8]), block_header_q[7:0], 4'h0
-          };
-          if (state_fault) begin
-            fault_q <= 1'b1;
-            fault_code_q <= ERR_POINTER;
-            state_q <= LIST_FAULT;
-          end else if (hit) begin
-            slot_q  <= hit_slot;
-            state_q <= LIST_VERTEX;
-          end else if (victim_found) begin
-            slot_q  <= victim;
-            state_q <= LIST_STATE_READ;
-          end else begin
-            state_q <= LIST_STATE_DRAIN;
-          end
-        end
-
-        // every slot is held by a tile in flight, so wait for the pipeline to empty
-        LIST_STATE_DRAIN: begin
-          if (drained_i && !item_valid_o) state_q <= LIST_STATE;
-        end
-
-        LIST_STATE_READ: begin
-          if (state_req_accept) state_q <= LIST_STATE_DATA;
-        end
-
-        LIST_STATE_DATA: begin
-          if (rsp_state && rd_data_i.last) state_q <= rd_data_i.error ? LIST_DRAIN : LIST_VERTEX;
-        end
-
-        LIST_VERTEX: state_q <= LIST_VERTEX_DATA;
-
-        LIST_VERTEX_DATA: begin
-          if (vertex_done) begin
-            emit_mask_q <= mask_q;
-            emit_vertex_q <= '0;
-            state_q <= LIST_EMIT;
-          end
-        end
-
-        // three table reads a triangle
-        LIST_EMIT: begin
-          emit_vertex_q <= emit_vertex_q + 1'b1;
-          if (emit_vertex_q != '0) emit_record_q[emit_vertex_q-1] <= vertex_read_record;
-          if (emit_vertex_q == 2'd3) begin
-            emit_vertex_q <= '0;
-            state_q <= LIST_EMIT_WAIT;
-          end
-        end
-
-        LIST_EMIT_WAIT: begin
-          if (item_ready_i) begin
-            emit_mask_q[emit_index] <= 1'b0;
-            if (emit_mask_q == (32'(1) << emit_index)) begin
-              state_q <= LIST_ENTRY;
-            end else begin
-              state_q <= LIST_EMIT;
-            end
-          end
-        end
-
-        LIST_END: begin
-          if (item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
-        end
-
-        LIST_FAULT: begin
-          state_q <= LIST_DRAIN;
-        end
-
-        // an abort or a fault drops the rest of the render
-        // A beat reaches the output of its buffer a few cycles after its read has
-        // ended, so the buffers' counts, not their outputs, show that they are empty.
-        LIST_DRAIN: begin
-          if (!walk_busy && !fetch_busy && !port_busy && !reload_pending_q && block_beats == '0 &&
-              vertex_beats == '0 && !span_valid && !ctrl_i.render_start) begin
-            state_q <= LIST_IDLE;
-          end
-        end
-
-        default: state_q <= LIST_IDLE;
-      endcase
-
-      // a reload request on offer is kept until it is taken
-      if (ctrl_i.abort && !(state_q inside {LIST_IDLE, LIST_DRAIN, LIST_RELOAD})) begin
-        state_q <= LIST_DRAIN;
-      end
-      if (ctrl_i.abort && state_q == LIST_RELOAD && reload_ready_i) state_q <= LIST_DRAIN;
-    end
-  end
-
-  // reload requests, one at a time, each answered by one done pulse
-  assign reload_valid_o = (state_q == LIST_RELOAD);
-
-  always_comb begin
-    reload_o = tile_q;
-    reload_o.last = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reload_pending_q <= 1'b0;
-    end else if (reload_valid_o && reload_ready_i) begin
-      reload_pending_q <= 1'b1;
-    end else if (reload_done_i) begin
-      reload_pending_q <= 1'b0;
-    end
-  end
-
-  // render items
-  always_comb begin
-    item_valid_o = 1'b0;
-    item_o = '0;
-    item_o.tile = tile_q;
-    unique case (state_q)
-      LIST_START: begin
-        item_valid_o = 1'b1;
-        item_o.kind  = RITEM_TILE_START;
-      end
-      LIST_END: begin
-        item_valid_o = 1'b1;
-        item_o.kind  = RITEM_TILE_END;
-      end
-      LIST_EMIT_WAIT: begin
-        item_valid_o = 1'b1;
-        item_o.kind = RITEM_TRIANGLE;
-        item_o.triangle.kind = ITEM_TRIANGLE;
-        for (int v = 0; v < 3; v++) begin
-          item_o.triangle.vertex[v].x = emit_record_q[v][23:0];
-          item_o.triangle.vertex[v].y = emit_record_q[v][55:32];
-          item_o.triangle.vertex[v].z = emit_record_q[v][95:64];
-          item_o.triangle.vertex[v].inv_w = emit_record_q[v][127:96];
-          item_o.triangle.handle[v] = emit_record_q[v][159:128];
-          if (wide) begin
-            item_o.triangle.vertex[v].bary[0] = emit_record_q[v][191:160];
-            item_o.triangle.vertex[v].bary[1] = emit_record_q[v][223:192];
-          end else begin
-            item_o.triangle.vertex[v].bary[0] = (v == 1) ? 32'h3f80_0000 : 32'h0;
-            item_o.triangle.vertex[v].bary[1] = (v == 2) ? 32'h3f80_0000 : 32'h0;
-          end
-        end
-        item_o.triangle.front_facing = index_q[emit_index][24];
-        item_o.triangle.clipped = index_q[emit_index][25];
-        item_o.triangle.slot = slot_t'(slot_q);
-        item_o.triangle.draw_id = block_header_q[79:64];
-      end
-      default: ;
-    endcase
-  end
-
-  // buffers in use between tile start and write-out
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_busy_q <= '0;
-      tiles_done_q  <= '0;
-    end else begin
-      if (buffer_free_valid_i) begin
-        buffer_busy_q[buffer_free_i] <= 1'b0;
-        tiles_done_q <= tiles_done_q + 1'b1;
-      end
-      if (state_q == LIST_START && item_ready_i) buffer_busy_q[tile_q.buffer] <= 1'b1;
-      if (ctrl_i.render_start) begin
-        tiles_done_q  <= '0;
-        buffer_busy_q <= '0;
-      end
-    end
-  end
-
-  assign err_valid_o = fault_q;
-  assign err_o = '{
-          code: fault_code_q,
-          abort: 1'b1,
-          info: ADDR_W'({tile_q.tile_y, tile_q.tile_x})
-      };
-
-  always_comb begin
-    events_o = '0;
-    events_o.tile_rendered = (state_q == LIST_END) && item_valid_o && item_ready_i;
-  end
 
   assign status_o = '{
-          idle:
-          (
-          state_q == LIST_IDLE
-          ) && !
-          walk_busy
-          && !
-          fetch_busy
-          && !
-          port_busy
-          && !
-          reload_pending_q,
-          render_done: render_done_q,
+          idle: list_idle && !walk_busy && !fetch_busy && !port_busy,
+          render_done: list_render_done,
           default: '0
       };
 
-  // helpers
-  function automatic logic [4:0] highest(logic [31:0] mask);
-    logic [4:0] result = '0;
-    for (int i = 0; i < 32; i++) if (mask[i]) result = 5'(i);
-    return result;
-  endfunction
-
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      item_valid_o && !item_ready_i |=> item_valid_o && $stable(
-      item_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_valid_o && !rd_req_ready_i && !ctrl_i.abort && state_q != LIST_DRAIN |=> rd_req_valid_o && $stable(
+      rd_req_valid_o && !rd_req_ready_i && !ctrl_i.abort && !list_drain |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> span_valid);
@@ -772,16 +352,5 @@ module fsn_tsched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_i.render_start |-> epoch_q == ctrl_i.epoch && pool_base_q == ctrl_i.pool_base[ADDR_W-1:12] &&
       header_base_q == pass_i.header_base);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == LIST_START) |-> !buffer_busy_q[tile_q.buffer]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reload_valid_o && !reload_ready_i |=> reload_valid_o && $stable(
-      reload_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reload_done_i |-> reload_pending_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == LIST_START) && item_valid_o |-> !reload_pending_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      item_valid_o && item_o.kind == RITEM_TILE_END |-> item_o.tile.partial == partial_q);
 
 endmodule

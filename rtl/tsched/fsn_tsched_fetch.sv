@@ -5,6 +5,8 @@ module fsn_tsched_fetch
     parameter int unsigned TILES = 4,
     parameter int unsigned BLOCK_BEATS = 32,
     parameter int unsigned VERTEX_BEATS = 256,
+    parameter int unsigned VERTEX_MAX = 96,
+    parameter int unsigned VERTEX_WIDTH = 7,
     localparam int unsigned BlockCountWidth = $clog2(BLOCK_BEATS + 1),
     localparam int unsigned VertexCountWidth = $clog2(VERTEX_BEATS + 1)
 ) (
@@ -38,10 +40,10 @@ module fsn_tsched_fetch
     input logic           block_pop_i,
     input logic           vertex_pop_i,
 
-    output logic       span_valid_o,
-    output logic [6:0] span_low_o,
-    output logic [6:0] span_high_o,
-    input  logic       span_ready_i,
+    output logic                    span_valid_o,
+    output logic [VERTEX_WIDTH-1:0] span_low_o,
+    output logic [VERTEX_WIDTH-1:0] span_high_o,
+    input  logic                    span_ready_i,
 
     output logic                  rec_valid_o,
     output logic          [  1:0] rec_kind_o,
@@ -68,9 +70,6 @@ module fsn_tsched_fetch
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned AheadWidth = $clog2(TILES + 2);
   localparam int unsigned ReadCountWidth = $clog2(READS + 1);
-  localparam int unsigned VertexMax = 96;
-  localparam int unsigned VertexWidth = 7;
-  localparam int unsigned SpanIndices = 12;
 
   typedef enum logic [3:0] {
     FETCH_IDLE,
@@ -103,11 +102,6 @@ module fsn_tsched_fetch
     logic [BURST_LEN_W-1:0] len;
   } span_t;
 
-  typedef struct packed {
-    logic [VertexWidth-1:0] low;
-    logic [VertexWidth-1:0] high;
-  } range_t;
-
   fetch_state_e state_q;
   logic [31:0] segment_q;
   addr_t segment_addr_q;
@@ -137,13 +131,8 @@ module fsn_tsched_fetch
   logic block_issue;
   logic block_drop;
 
-  logic span_head_valid;
-  // a block waits here as it was issued, and its length is not needed again
-  // verilator lint_off UNUSEDSIGNAL
-  block_t span_head;
-  // verilator lint_on UNUSEDSIGNAL
-  logic span_pop;
   logic [ReadCountWidth-1:0] span_count;
+  logic snoop_busy;
 
   logic vertex_push;
   span_t vertex_in;
@@ -164,24 +153,9 @@ module fsn_tsched_fetch
   logic entry_bad;
   logic entry_push;
 
-  // block snoop and span
-  logic [3:0] snoop_beat_q;
-  logic [48:0] snoop_header_q;
-  logic [6:0] vmin_q;
-  logic [6:0] vmax_q;
-  logic [6:0] beat_vmin;
-  logic [6:0] beat_vmax;
-  logic span_stage_q;
-  addr_t span_addr_q;
-  logic [31:0] span_mask_q;
-  logic span_bad_q;
-  logic [5:0] stride;
-  // only the beats of the span are read, so the low byte bits go unused
-  // verilator lint_off UNUSEDSIGNAL
-  logic [11:0] first_byte;
-  logic [11:0] last_byte;
-  // verilator lint_on UNUSEDSIGNAL
-  logic halted_q;
+  logic halted;
+  addr_t vertex_addr;
+  logic [BURST_LEN_W-1:0] vertex_len;
 
   assign head_work   = (tile_header_i[79:64] == epoch_i);
   // the segment shifts down an entry at a time, so the entry read needs no mux
@@ -413,7 +387,7 @@ module fsn_tsched_fetch
   // block reads, with room kept for their beats and their spans
   always_comb begin
     block_in.addr = pool_address(pool_base_i, entry_block);
-    block_in.len  = BURST_LEN_W'(1) + BURST_LEN_W'(highest(entry_mask) >> 2);
+    block_in.len  = BURST_LEN_W'(1) + BURST_LEN_W'(fsn_highest_bit(entry_mask) >> 2);
     block_in.mask = entry_mask;
   end
 
@@ -437,23 +411,6 @@ module fsn_tsched_fetch
   );
 
   fsn_fifo #(
-      .data_t(block_t),
-      .DEPTH (READS)
-  ) u_spans (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (block_issue),
-      .in_ready_o (),
-      .in_data_i  (block_head),
-      .out_valid_o(span_head_valid),
-      .out_ready_i(span_pop),
-      .out_data_o (span_head),
-      .count_o    (span_count),
-      .full_o     (),
-      .empty_o    ()
-  );
-
-  fsn_fifo #(
       .data_t(span_t),
       .DEPTH (READS)
   ) u_vertices (
@@ -469,6 +426,37 @@ module fsn_tsched_fetch
       .full_o     (),
       .empty_o    ()
   );
+
+  // spans of the issued blocks, and the vertex reads that they ask for
+  fsn_tsched_snoop #(
+      .READS(READS),
+      .BLOCK_BEATS(BLOCK_BEATS),
+      .VERTEX_MAX(VERTEX_MAX),
+      .VERTEX_WIDTH(VERTEX_WIDTH)
+  ) u_snoop (
+      .clk_i,
+      .rst_ni,
+      .start_i,
+      .drop_i(state_q == FETCH_STOP),
+      .pool_limit_i,
+      .issue_i(block_issue),
+      .issue_addr_i(block_head.addr),
+      .issue_mask_i(block_head.mask),
+      .count_o(span_count),
+      .block_valid_i,
+      .rsp_i,
+      .span_valid_o,
+      .span_low_o,
+      .span_high_o,
+      .span_ready_i,
+      .vertex_valid_o(vertex_push),
+      .vertex_addr_o(vertex_addr),
+      .vertex_len_o(vertex_len),
+      .halted_o(halted),
+      .busy_o(snoop_busy)
+  );
+
+  assign vertex_in = '{addr: vertex_addr, len: vertex_len};
 
   // one request a cycle, the oldest work first, and an offer is kept until it is taken
   logic vertex_room;
@@ -486,7 +474,7 @@ module fsn_tsched_fetch
       segment_q[1:0] == 2'b00 && chain_q < chain_limit_i;
 
   assign vertex_ok = vertex_head_valid && vertex_room && !stop_i;
-  assign block_ok = block_head_valid && block_room && (!halted_q || lock_q) && !stop_i;
+  assign block_ok = block_head_valid && block_room && (!halted || lock_q) && !stop_i;
   assign segment_ok = segment_request && !stop_i;
 
   always_comb begin
@@ -538,131 +526,17 @@ module fsn_tsched_fetch
     end
   end
 
-  // block beats pass to the reader, and the span of the masked triangles is taken on the way
-  logic [SpanIndices-1:0][VertexWidth-1:0] span_index;
-  logic [SpanIndices-1:0] span_valid;
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int v = 0; v < 3; v++) begin
-        span_index[3*k+v] = rsp_i.data[32*k+8*v+:VertexWidth];
-        span_valid[3*k+v] = block_valid_i && snoop_beat_q != '0 &&
-            span_head.mask[{3'(snoop_beat_q-1'b1), 2'(k)}];
-      end
-    end
-  end
-
-  fsn_tsched_span #(
-      .COUNT(SpanIndices),
-      .WIDTH(VertexWidth)
-  ) u_span (
-      .clk_i,
-      .rst_ni,
-      .value_i(span_index),
-      .valid_i(span_valid),
-      .low_i  (vmin_q),
-      .high_i (vmax_q),
-      .low_o  (beat_vmin),
-      .high_o (beat_vmax)
-  );
-
-  assign span_pop = block_valid_i && rsp_i.last;
-
-  // The reader takes each block's span from here with the block's last beat,
-  // so the compare is made once. Every block has at least two beats.
-  range_t range_head;
-  logic   range_room;
-
-  fsn_fifo #(
-      .data_t(range_t),
-      .DEPTH (BLOCK_BEATS / 2)
-  ) u_ranges (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (span_pop),
-      .in_ready_o (range_room),
-      .in_data_i  ('{low: beat_vmin, high: beat_vmax}),
-      .out_valid_o(span_valid_o),
-      .out_ready_i(span_ready_i),
-      .out_data_o (range_head),
-      .count_o    (),
-      .full_o     (),
-      .empty_o    ()
-  );
-
-  assign span_low_o = range_head.low;
-  assign span_high_o = range_head.high;
-  assign stride = snoop_header_q[48] ? 6'd28 : 6'd20;
-  assign first_byte = 12'd144 + 12'(stride) * 12'(vmin_q);
-  assign last_byte = 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
-  assign vertex_push = span_stage_q && !span_bad_q && !halted_q && (state_q != FETCH_STOP);
-  assign vertex_in = '{
-          addr: span_addr_q + addr_t'({first_byte[11:4], 4'h0}),
-          len: BURST_LEN_W'(last_byte[11:4] - first_byte[11:4])
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snoop_beat_q <= '0;
-      snoop_header_q <= '0;
-      vmin_q <= 7'h7f;
-      vmax_q <= '0;
-      span_stage_q <= 1'b0;
-      span_addr_q <= '0;
-      span_mask_q <= '0;
-      span_bad_q <= 1'b0;
-      halted_q <= 1'b0;
-    end else begin
-      span_stage_q <= 1'b0;
-      if (block_valid_i) begin
-        snoop_beat_q <= rsp_i.last ? '0 : snoop_beat_q + 1'b1;
-        if (snoop_beat_q == '0) snoop_header_q <= rsp_i.data[48:0];
-        else begin
-          vmin_q <= beat_vmin;
-          vmax_q <= beat_vmax;
-        end
-        if (rsp_i.last) begin
-          span_stage_q <= 1'b1;
-          span_addr_q  <= span_head.addr;
-          span_mask_q  <= span_head.mask;
-          span_bad_q   <= rsp_i.error;
-        end
-      end
-      if (span_stage_q) begin
-        vmin_q <= 7'h7f;
-        vmax_q <= '0;
-      end
-
-      // a bad block stops the fetch, and the reader reports it when it gets there
-      if (span_stage_q && (span_bad_q || snoop_header_q[31:0] >= pool_limit_i ||
-          snoop_header_q[39:32] > 8'd32 || 8'(highest(
-              span_mask_q
-          )) >= snoop_header_q[39:32] || snoop_header_q[47:40] > 8'(VertexMax) ||
-              8'(vmax_q) >= snoop_header_q[47:40])) begin
-        halted_q <= 1'b1;
-      end
-      if (start_i) halted_q <= 1'b0;
-    end
-  end
-
   assign busy_o = (state_q != FETCH_IDLE && state_q != FETCH_STOP) || rec_valid_o ||
-      block_head_valid || span_head_valid || vertex_head_valid || span_stage_q;
+      block_head_valid || vertex_head_valid || snoop_busy;
 
   // the pool base is 4 KB aligned, so only its bits above 11 take part in the add
   function automatic addr_t pool_address(logic [ADDR_W-1:12] base, logic [31:0] offset);
     return {base + (ADDR_W - 12)'(offset[31:8]), offset[7:0], 4'h0};
   endfunction
 
-  function automatic logic [4:0] highest(logic [31:0] mask);
-    logic [4:0] result = '0;
-    for (int i = 0; i < 32; i++) if (mask[i]) result = 5'(i);
-    return result;
-  endfunction
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_valid_i |-> span_head_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> range_room);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_issue |-> !halted_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_issue |-> !halted);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(block_reserved_q) <= BLOCK_BEATS && 32'(vertex_reserved_q) <= VERTEX_BEATS);
   assert property (@(posedge clk_i) disable iff (!rst_ni) vertex_push |-> 32'(vertex_count) < READS);
