@@ -65,6 +65,7 @@ rtl/wout/fsn_wout_crc.sv
 rtl/wout/fsn_wout_resolve.sv
 rtl/wout/fsn_wout_fill.sv
 rtl/wout/fsn_wout_drain.sv
+rtl/wout/fsn_wout_read.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv

@@ -63,7 +63,6 @@ module fsn_wout
   localparam int unsigned PendingWidth = 10;
   localparam int unsigned IndexWidth = 2 * TILE_POS_W;
   localparam int unsigned SpilledByte = 11;
-  localparam int unsigned OwnerDepth = 16;
 
   typedef enum logic [3:0] {
     WOUT_IDLE,
@@ -98,17 +97,15 @@ module fsn_wout
   logic pass_done;
   logic [31:0] pass_crc;
   logic [31:0] crc_q;
-  logic [Targets-1:0] stored_valid_q;
-  logic [Targets-1:0][31:0] stored_q;
   logic [PendingWidth-1:0] pending_q;
   logic last_tile_q;
   logic render_done_q;
+  logic stored;
   logic match;
 
   assign targets = pass_i.target_enable[Targets-1:0];
   assign spill   = tile_q.partial;
   assign tiles_x = TILE_POS_W'((pass_i.width + (PIXEL_W + 1)'(Tile - 1)) >> TileWidth);
-  assign match   = stored_valid_q[target_q] && (stored_q[target_q] == crc_q);
 
   // first enabled target above the current one
   always_comb begin
@@ -184,7 +181,7 @@ module fsn_wout
       pass_q.clear_value <= desc.clear_value;
     end else if (state_q == WOUT_ADDRESS) begin
       pass_q.row_addr <= surface_base_q + surface_offset_q;
-    end else if ((state_q == WOUT_DECIDE) && stored_valid_q[target_q] && !match) begin
+    end else if ((state_q == WOUT_DECIDE) && stored && !match) begin
       pass_q.crc   <= 1'b0;
       pass_q.write <= 1'b1;
     end
@@ -243,7 +240,7 @@ module fsn_wout
           end
         end
         WOUT_DECIDE: begin
-          if (stored_valid_q[target_q]) state_q <= match ? WOUT_NEXT : WOUT_PASS;
+          if (stored) state_q <= match ? WOUT_NEXT : WOUT_PASS;
         end
         WOUT_SIGNATURE: begin
           if (wr_req_ready_i) state_q <= WOUT_SIGNATURE_DATA;
@@ -443,185 +440,48 @@ module fsn_wout
   assign buffer_free_valid_o = (state_q == WOUT_FREE);
   assign buffer_free_o = tile_q.buffer;
 
-  // stored signatures, one read a target at the start of a tile that compares
-  logic [Targets-1:0] fetch_q;
-  logic [TargetWidth-1:0] fetch_target;
-  logic fetch_valid_q;
-  logic [TargetWidth-1:0] fetch_target_q;
-  addr_t fetch_addr_q;
-  logic fetch_ready;
+  // signature reads, reload and load
+  logic read_idle;
+  logic idle;
 
-  always_comb begin
-    fetch_target = '0;
-    for (int t = Targets - 1; t >= 0; t--) begin
-      if (fetch_q[t]) fetch_target = TargetWidth'(t);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_q <= '0;
-      fetch_valid_q <= 1'b0;
-      fetch_target_q <= '0;
-      fetch_addr_q <= '0;
-    end else begin
-      if ((state_q == WOUT_INDEX) && compare_q) begin
-        fetch_q <= targets;
-      end else if (!fetch_valid_q || fetch_ready) begin
-        fetch_valid_q <= (fetch_q != '0) && (state_q != WOUT_INDEX);
-        if ((fetch_q != '0) && (state_q != WOUT_INDEX)) begin
-          fetch_q[fetch_target] <= 1'b0;
-          fetch_target_q <= fetch_target;
-          fetch_addr_q <= pass_i.target[fetch_target].signature_base + (addr_t'(tile_index_q) << 2);
-        end
-      end
-    end
-  end
-
-  // the load engine and the signature reads share the read client, and data returns in order
-  typedef struct packed {
-    logic signature;
-    logic [TargetWidth-1:0] target;
-    logic [1:0] lane;
-  } owner_t;
-
-  logic load_rd_valid;
-  fsn_mem_req_t load_rd;
-  logic load_rd_ready;
-  logic load_data_ready;
-  logic owner_ready;
-  logic owner_valid;
-  owner_t owner;
-  owner_t owner_in;
-  logic rd_hold_q;
-  logic rd_hold_fetch_q;
-  logic pick_fetch;
-
-  assign pick_fetch = rd_hold_q ? rd_hold_fetch_q : fetch_valid_q;
-  assign rd_req_valid_o = owner_ready && (pick_fetch ? fetch_valid_q : load_rd_valid);
-  assign rd_req_o = pick_fetch ? '{addr: {fetch_addr_q[ADDR_W-1:4], 4'h0}, len: '0} : load_rd;
-  assign fetch_ready = pick_fetch && owner_ready && rd_req_ready_i;
-  assign load_rd_ready = !pick_fetch && owner_ready && rd_req_ready_i;
-  assign owner_in = '{signature: pick_fetch, target: fetch_target_q, lane: fetch_addr_q[3:2]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_hold_q <= 1'b0;
-      rd_hold_fetch_q <= 1'b0;
-    end else begin
-      rd_hold_q <= rd_req_valid_o && !rd_req_ready_i;
-      rd_hold_fetch_q <= pick_fetch;
-    end
-  end
-
-  fsn_fifo #(
-      .data_t(owner_t),
-      .DEPTH (OwnerDepth)
-  ) u_owner (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (rd_req_valid_o && rd_req_ready_i),
-      .in_ready_o (owner_ready),
-      .in_data_i  (owner_in),
-      .out_valid_o(owner_valid),
-      .out_ready_i(rd_data_valid_i && rd_data_ready_o && rd_data_i.last),
-      .out_data_o (owner),
-      .count_o    (),
-      .full_o     (),
-      .empty_o    ()
-  );
-
-  assign rd_data_ready_o = owner_valid && (owner.signature || load_data_ready);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stored_valid_q <= '0;
-      stored_q <= '0;
-    end else begin
-      if ((state_q == WOUT_IDLE) && tile_ready_valid_i && tile_ready_ready_o) stored_valid_q <= '0;
-      if (rd_data_valid_i && owner_valid && owner.signature) begin
-        stored_valid_q[owner.target] <= 1'b1;
-        stored_q[owner.target] <= rd_data_i.data[32*owner.lane+:32];
-      end
-    end
-  end
-
-  // reload and load
-  logic load_cbuf_valid;
-  fsn_cbuf_req_t load_cbuf;
-  logic load_cbuf_ready;
-  logic load_zbuf_valid;
-  fsn_zbuf_req_t load_zbuf;
-  logic load_zbuf_ready;
-  logic load_idle;
-
-  fsn_wout_load #(
+  fsn_wout_read #(
       .CFG(CFG)
-  ) u_load (
+  ) u_read (
       .clk_i,
       .rst_ni,
+      .pass_i,
+      .fetch_start_i((state_q == WOUT_INDEX) && compare_q),
+      .fetch_wait_i(state_q == WOUT_INDEX),
+      .tile_index_i(tile_index_q),
+      .clear_i((state_q == WOUT_IDLE) && tile_ready_valid_i && tile_ready_ready_o),
+      .target_i(target_q),
+      .crc_i(crc_q),
+      .stored_o(stored),
+      .match_o(match),
       .reload_valid_i,
       .reload_i,
       .reload_ready_o,
       .reload_done_o,
-      .pass_i,
-      .rd_req_valid_o(load_rd_valid),
-      .rd_req_o(load_rd),
-      .rd_req_ready_i(load_rd_ready),
-      .rd_data_valid_i(rd_data_valid_i && owner_valid && !owner.signature),
+      .rd_req_valid_o,
+      .rd_req_o,
+      .rd_req_ready_i,
+      .rd_data_valid_i,
       .rd_data_i,
-      .rd_data_ready_o(load_data_ready),
-      .cbuf_valid_o(load_cbuf_valid),
-      .cbuf_o(load_cbuf),
-      .cbuf_ready_i(load_cbuf_ready),
-      .zbuf_valid_o(load_zbuf_valid),
-      .zbuf_o(load_zbuf),
-      .zbuf_ready_i(load_zbuf_ready),
-      .idle_o(load_idle)
+      .rd_data_ready_o,
+      .fill_cbuf_valid_i(fill_cbuf_valid),
+      .fill_cbuf_i(fill_cbuf),
+      .fill_cbuf_ready_o(fill_cbuf_ready),
+      .fill_zbuf_valid_i(fill_zbuf_valid),
+      .fill_zbuf_i(fill_zbuf),
+      .fill_zbuf_ready_o(fill_zbuf_ready),
+      .cbuf_req_valid_o,
+      .cbuf_req_o,
+      .cbuf_req_ready_i,
+      .zbuf_req_valid_o,
+      .zbuf_req_o,
+      .zbuf_req_ready_i,
+      .idle_o(read_idle)
   );
-
-  // The write-out reads and the reload writes take turns on each buffer port.
-  // An offer that waits keeps the port, so the request stays stable.
-  logic cbuf_hold_q;
-  logic cbuf_hold_load_q;
-  logic cbuf_last_load_q;
-  logic cbuf_pick_load;
-  logic zbuf_hold_q;
-  logic zbuf_hold_load_q;
-  logic zbuf_last_load_q;
-  logic zbuf_pick_load;
-
-  assign cbuf_pick_load = cbuf_hold_q ? cbuf_hold_load_q
-      : (load_cbuf_valid && (!fill_cbuf_valid || !cbuf_last_load_q));
-  assign cbuf_req_valid_o = cbuf_pick_load ? load_cbuf_valid : fill_cbuf_valid;
-  assign cbuf_req_o = cbuf_pick_load ? load_cbuf : fill_cbuf;
-  assign load_cbuf_ready = cbuf_pick_load && cbuf_req_ready_i;
-  assign fill_cbuf_ready = !cbuf_pick_load && cbuf_req_ready_i;
-
-  assign zbuf_pick_load = zbuf_hold_q ? zbuf_hold_load_q
-      : (load_zbuf_valid && (!fill_zbuf_valid || !zbuf_last_load_q));
-  assign zbuf_req_valid_o = zbuf_pick_load ? load_zbuf_valid : fill_zbuf_valid;
-  assign zbuf_req_o = zbuf_pick_load ? load_zbuf : fill_zbuf;
-  assign load_zbuf_ready = zbuf_pick_load && zbuf_req_ready_i;
-  assign fill_zbuf_ready = !zbuf_pick_load && zbuf_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cbuf_hold_q <= 1'b0;
-      cbuf_hold_load_q <= 1'b0;
-      cbuf_last_load_q <= 1'b0;
-      zbuf_hold_q <= 1'b0;
-      zbuf_hold_load_q <= 1'b0;
-      zbuf_last_load_q <= 1'b0;
-    end else begin
-      cbuf_hold_q <= cbuf_req_valid_o && !cbuf_req_ready_i;
-      cbuf_hold_load_q <= cbuf_pick_load;
-      if (cbuf_req_valid_o && cbuf_req_ready_i) cbuf_last_load_q <= cbuf_pick_load;
-      zbuf_hold_q <= zbuf_req_valid_o && !zbuf_req_ready_i;
-      zbuf_hold_load_q <= zbuf_pick_load;
-      if (zbuf_req_valid_o && zbuf_req_ready_i) zbuf_last_load_q <= zbuf_pick_load;
-    end
-  end
 
   assign err_valid_o = 1'b0;
   assign err_o = '0;
@@ -634,27 +494,11 @@ module fsn_wout
 
   // the reload flag and the load bit belong to the load engine, and entries are word aligned
   logic unused_fields;
-  assign unused_fields = ^{tile_q.reload, desc.load, signature_addr_q[1:0], fetch_addr_q[1:0]};
+  assign unused_fields = ^{tile_q.reload, desc.load, signature_addr_q[1:0]};
 
-  assign status_o = '{
-          idle:
-          (
-          state_q == WOUT_IDLE
-          ) && (
-          pending_q == '0
-          ) && !
-          last_tile_q
-          &&
-          load_idle
-          && !
-          owner_valid
-          &&
-          fill_idle
-          &&
-          drain_idle,
-          render_done: render_done_q,
-          default: '0
-      };
+  assign idle = (state_q == WOUT_IDLE) && (pending_q == '0) && !last_tile_q && read_idle &&
+      fill_idle && drain_idle;
+  assign status_o = '{idle: idle, render_done: render_done_q, default: '0};
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -669,22 +513,7 @@ module fsn_wout
       wr_req_valid_o |-> (13'(wr_req_o.addr[11:0]) + ((13'(wr_req_o.len) + 13'd1) << 4) <= 13'd4096));
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> (pending_q != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
-      rd_req_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> owner_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_data_valid_i && owner.signature |-> rd_data_i.last);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q == WOUT_WAIT) || (state_q == WOUT_PASS) || (fill_idle && drain_idle));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cbuf_req_valid_o && !cbuf_req_ready_i |=> cbuf_req_valid_o && $stable(
-      cbuf_req_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      zbuf_req_valid_o && !zbuf_req_ready_i |=> zbuf_req_valid_o && $stable(
-      zbuf_req_o
-  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reload_valid_i && reload_ready_o |-> (reload_i.buffer != tile_q.buffer) || (state_q == WOUT_IDLE));
 

@@ -16,5 +16,6 @@ rtl/wout/fsn_wout_crc.sv
 rtl/wout/fsn_wout_resolve.sv
 rtl/wout/fsn_wout_fill.sv
 rtl/wout/fsn_wout_drain.sv
+rtl/wout/fsn_wout_read.sv
 rtl/wout/fsn_wout.sv
 dv/unit/color/tb_color.sv

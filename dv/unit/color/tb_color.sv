@@ -557,9 +557,10 @@ module tb_color;
     if (reload_done_count != done_before + 1) begin
       $display(
           "load gen %0d row %0d surface %0d, con %0d surface %0d row %0d beat %0d, out %0d, reads %0d",
-          u_wout.u_load.gen_state_q, u_wout.u_load.gen_row_q, u_wout.u_load.gen_surface_q,
-          u_wout.u_load.con_active_q, u_wout.u_load.con_surface_q, u_wout.u_load.con_row_q,
-          u_wout.u_load.con_beat_q, u_wout.u_load.out_valid_q, read_bursts.size());
+          u_wout.u_read.u_load.gen_state_q, u_wout.u_read.u_load.gen_row_q,
+          u_wout.u_read.u_load.gen_surface_q, u_wout.u_read.u_load.con_active_q,
+          u_wout.u_read.u_load.con_surface_q, u_wout.u_read.u_load.con_row_q,
+          u_wout.u_read.u_load.con_beat_q, u_wout.u_read.u_load.out_valid_q, read_bursts.size());
       $fatal(1, "reload of tile %0d,%0d not done", tx, ty);
     end
   endtask
@@ -929,7 +930,8 @@ module tb_color;
     #80000000;
     $display("cbe pending %0d busy %0d %0d, wout state %0d, load gen %0d con %0d, render_done %0d",
              u_cbe.tile_pending_q, u_cbe.busy_q[0], u_cbe.busy_q[1], u_wout.state_q,
-             u_wout.u_load.gen_state_q, u_wout.u_load.con_active_q, render_done_count);
+             u_wout.u_read.u_load.gen_state_q, u_wout.u_read.u_load.con_active_q,
+             render_done_count);
     $fatal(1, "watchdog: the test did not finish");
   end
 
