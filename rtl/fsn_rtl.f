@@ -49,6 +49,7 @@ rtl/rast/fsn_rast.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs_bound.sv
+rtl/zs/fsn_zs_hiz.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv

@@ -9,6 +9,7 @@ rtl/cbe/fsn_cbe_advanced_pkg.sv
 rtl/cbe/fsn_cbe_advanced.sv
 rtl/cbe/fsn_cbe.sv
 rtl/zs/fsn_zs_bound.sv
+rtl/zs/fsn_zs_hiz.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/wout/fsn_wout_load.sv

@@ -7,5 +7,6 @@ rtl/common/fsn_ram_1r1w.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs_bound.sv
+rtl/zs/fsn_zs_hiz.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
