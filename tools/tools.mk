@@ -14,3 +14,7 @@ SIM_RANDOM_START = --two-state=random:$$seed --two-state-module $(TOP)
 MACRO_MODELS = $(sort $(wildcard $(MACRO_DIR)/*.sv))
 ELAB_MACROS = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
 elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches $(ELAB_MACROS) -f $(1)
+
+# flat elaboration, for the register count by group
+flat_cmd = gatesyn elab --top $(2) $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model)))) \
+  -o $(3) -f $(1) $(MACRO_MODELS)
