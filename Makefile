@@ -23,7 +23,7 @@ TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 
 .PHONY: all check lint lint-builds elab test regress model clean format format-check tools-check mutants
-.PHONY: $(foreach step,lint verilator slang elab,$(addprefix $(step)-,$(BUILDS)))
+.PHONY: $(foreach step,lint verilator slang elab registers,$(addprefix $(step)-,$(BUILDS)))
 
 all: check
 
@@ -56,6 +56,16 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call elab_cmd,rtl/fsn_$*.f,$(TOP)_$*)
+
+# register bits of the elaborated design, by unit and by group of the units named in
+# REGISTER_GROUPS, before synthesis removes the bits that nothing reads
+REGISTER_GROUPS ?= u_top.u_cbe u_top.u_wout u_top.u_zs u_top.u_tsched
+REGISTER_DEPTH ?= 4
+
+$(addprefix registers-,$(BUILDS)): registers-%:
+	@mkdir -p $(BUILD)/registers
+	$(call flat_cmd,rtl/fsn_$*.f,$(TOP)_$*,$(BUILD)/registers/$*.v) > $(BUILD)/registers/$*.log 2>&1
+	python3 syn/register_groups.py $(BUILD)/registers/$*.v $(REGISTER_DEPTH) $(REGISTER_GROUPS)
 
 # tests
 # Tests that fail today still run. Each is listed with its reason in the
