@@ -439,6 +439,139 @@ The delays that the table marks as movable to the context ring (up to about 5,50
 are still in flops. The stage groups of ``fsn_bary``, ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``,
 ``fsn_pa`` and ``fsn_axi`` have not been assessed or changed yet.
 
+Register audit of the back end
+------------------------------
+
+The register groups of ``fsn_cbe``, ``fsn_wout``, ``fsn_zs`` and ``fsn_tsched`` were counted in
+the elaborated large build (``make registers-large``), as register bits before synthesis removes
+the bits that nothing reads. These figures are therefore an upper bound on the synthesized
+counts. The figures of the last whole-build synthesis above were taken before blending,
+hierarchical Z and the present write-out were built, so they cannot be compared with these. No
+unit was synthesized again for this audit, and no register was removed by it.
+
+.. list-table:: Register bits of the elaborated large build (``make registers-large``)
+   :header-rows: 1
+
+   * - Unit
+     - Large
+     - Small
+   * - ``fsn_cbe``
+     - 241,641
+     - 64,584
+   * - ``fsn_zs``
+     - 24,306
+     - 4,726
+   * - ``fsn_wout``
+     - 18,194
+     - 15,953
+   * - ``fsn_tsched``
+     - 15,452
+     - 15,452
+
+.. list-table:: Largest register groups of the colour back end, large build
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Needed
+   * - Binary16 blend pipeline of each bank (``u_float``), arithmetic
+     - 4 x 26,166
+     - Yes. Each bank holds 40 binary32 adders (24 of them form one minus a factor operand),
+       32 binary32 multipliers, 16 roundings to binary16 and 40 exact widenings, so the large
+       build holds about 290 adders and multipliers. They take one pixel (four samples) per
+       clock, which is what the four clocks per blended RGBA16F quad and target of Color update
+       rate in Render numerics need, because the bank spends those clocks on its two reads and
+       two writes. With two samples per clock the unit would need half of them, and such a
+       quad would take eight clocks. No requirement fixes the RGBA16F rate, so that is a choice
+       for the specification, and it was not made here. The four one-minus adders of the blend
+       constant could be replaced by one computation per pass, which would save 16 adders of
+       the large build.
+   * - Operands beside the blend pipeline (``u_float.side_q``, 21 stages)
+     - 4 x 10,143
+     - In part. The source and destination are read again at the last stage for the write mask
+       and the minimum and maximum equations. The blend constant is read last at stage 6, so
+       its 14 later copies (1,792 bits a bank) are never read and count here only.
+   * - Fixed-point blend pipeline (``u_fixed``)
+     - 4 x 12,744
+     - Yes. Each of its four stages holds the products or sums of 16 samples and 4 channels,
+       and the stored word travels beside them for the write mask.
+   * - Quad held for its targets, results and destination words (``held_q``, ``result_q``,
+       ``float_word_q``, ``dest_low_q``, ``dest_high_q``)
+     - 4 x 4,642
+     - Yes. A quad is updated one target after the other, and an RGBA16F quad word is read and
+       written as two halves.
+   * - Serial path to the advanced unit (``u_serial``)
+     - 4 x 2,324
+     - Yes, one quad of samples on its way to the advanced unit and back.
+   * - Clear flags (``cleared_q``)
+     - 2,048
+     - Yes, one bit per quad, target and buffer.
+
+.. list-table:: Largest register groups of write-out, large build
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Needed
+   * - RGBA16F resolve (``u_fill.u_resolve``), 8 channels of 4 widenings, 3 binary32 adds and a
+       rounding
+     - 8,487
+     - Yes. A 128-bit beat holds two RGBA16F pixels, so 8 channels a clock keep write-out at
+       one beat per clock.
+   * - First pixel row of a reload (``u_read.u_load.first_row_q``)
+     - 4,096
+     - Yes. A quad word needs both pixel rows, and memory returns them one after the other.
+       The array is exactly at the 4,096-bit limit, so it stays in flops.
+   * - Row gathering of the fill (``spread_q``, ``fixed_q``, ``lower_q``, ``gather_q``)
+     - 2,304
+     - Yes, one quad row of beats in the order the row store takes them.
+   * - Drain to the AXI master (``u_drain``)
+     - 1,247
+     - Yes, burst and beat queues and the CRC.
+
+.. list-table:: Largest register groups of the depth unit, large build
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Needed
+   * - Hierarchical Z fold of each bank (``u_hiz``)
+     - 4 x 3,100
+     - Yes. One candidate for each of the 32 blocks of a bank (16 blocks of each buffer), and a
+       tile start clears the 16 of its buffer in one cycle. The candidates stay below the
+       4,096-bit limit.
+   * - Test pipeline of each bank (``s1_q``, ``s2_q``, ``s3_word_q``, ``port_rdata_o``)
+     - 4 x 2,549
+     - Yes. Each stage holds a 640-bit quad word or its request.
+   * - Write-out port slot (``slot_q``)
+     - 650
+     - Yes, one quad word from write-out or reload while its bank is busy.
+
+.. list-table:: Largest register groups of the tile scheduler, large build
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Needed
+   * - Render-side state cache (``u_list.u_slots``)
+     - 4,490
+     - Yes. Eight state versions can be in flight, one record each.
+   * - Records towards the list reader (``u_fetch.u_records``, 16 entries)
+     - 2,590
+     - Yes, the records fetched ahead of the reader. The 128-bit header field of a record is
+       read only in part, so its other bits count here only.
+   * - Block spans and their ranges (``u_fetch.u_snoop``)
+     - 2,224
+     - Yes. The span queue has one entry for each block read in flight, and the range queue
+       one for each block that fits in the block beat buffer.
+   * - Index records and emitted vertices of a block (``u_list.index_q``, ``emit_record_q``)
+     - 1,504
+     - Yes, the 32 index records of a block and the three vertex records of a triangle.
+   * - Block and vertex read queues and the segment (``u_blocks``, ``u_vertices``,
+       ``segment_data_q``)
+     - 1,945
+     - Yes, the queued block and vertex reads and the 64-byte segment being walked.
+
 Timing exceptions
 -----------------
 

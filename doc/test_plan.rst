@@ -607,7 +607,7 @@ The largest missed areas, with the test that would reach them:
        list is reopened from the tail cache when its last segment is full
    * - Scissor and viewport clamps in ``fsn_rast``
      - Any draw with the scissor enabled, and a viewport whose corner lies inside a tile
-   * - Pointer and chain faults in ``fsn_tsched_fetch`` and ``fsn_tsched``
+   * - Pointer and chain faults in ``fsn_tsched_fetch`` and ``fsn_tsched_list``
      - A tile list in memory corrupted between binning and rendering
    * - Epoch wrap in ``fsn_cfe_seq`` (``ERR_RANGE``)
      - A partial render with the epoch counter at its largest value
