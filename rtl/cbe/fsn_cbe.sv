@@ -366,8 +366,8 @@ module fsn_cbe
   end else begin : g_read_single
     logic unused_read_bank;
     assign unused_read_bank = ^read_bank_q;
-    assign read_bank_ready = bank_read_ready[0];
-    assign read_bank_data  = bank_read_data[0];
+    assign read_bank_ready  = bank_read_ready[0];
+    assign read_bank_data   = bank_read_data[0];
   end
 
   assign cbuf_req_ready_o = read_bank_ready;
