@@ -443,39 +443,50 @@ Register audit of the back end
 ------------------------------
 
 The register groups of ``fsn_cbe``, ``fsn_wout``, ``fsn_zs`` and ``fsn_tsched`` were counted in
-the elaborated large build (``make registers-large``), as register bits before synthesis removes
-the bits that nothing reads. These figures are therefore an upper bound on the synthesized
-counts. The figures of the last whole-build synthesis above were taken before blending,
-hierarchical Z and the present write-out were built, so they cannot be compared with these. No
-unit was synthesized again for this audit, and no register was removed by it.
+the elaborated builds (``make registers-large``, ``make registers-small``), as register bits
+before synthesis removes the bits that nothing reads. A ``make synth-large`` of the design just
+before the audit, whose logic the later module splits do not change, gives the synthesized
+counts beside them, read from its netlist by register name. That run missed the clock by 854 ps,
+so its timing and area stand for a relaxed clock, but its registers do not depend on it. In it
+the colour back end took 262,561 of the build's 587,500 square micrometres and 211,882 of its
+571,489 registers. The figures of the whole-build synthesis in Results were taken before
+blending, hierarchical Z and the present write-out were built. No register was removed by this
+audit.
 
-.. list-table:: Register bits of the elaborated large build (``make registers-large``)
+.. list-table:: Register bits by unit
    :header-rows: 1
 
    * - Unit
-     - Large
-     - Small
+     - Large, elaborated
+     - Large, synthesized
+     - Small, elaborated
    * - ``fsn_cbe``
      - 241,641
+     - 211,882
      - 64,584
    * - ``fsn_zs``
      - 24,306
+     - 24,006
      - 4,726
    * - ``fsn_wout``
      - 18,194
+     - 16,613
      - 15,953
    * - ``fsn_tsched``
      - 15,452
+     - 13,281
      - 15,452
 
 .. list-table:: Largest register groups of the colour back end, large build
    :header-rows: 1
 
    * - Group
-     - Bits
+     - Elaborated
+     - Synthesized
      - Needed
    * - Binary16 blend pipeline of each bank (``u_float``), arithmetic
      - 4 x 26,166
+     - 89,256
      - Yes. Each bank holds 40 binary32 adders (24 of them form one minus a factor operand),
        32 binary32 multipliers, 16 roundings to binary16 and 40 exact widenings, so the large
        build holds about 290 adders and multipliers. They take one pixel (four samples) per
@@ -488,22 +499,27 @@ unit was synthesized again for this audit, and no register was removed by it.
        the large build.
    * - Operands beside the blend pipeline (``u_float.side_q``, 21 stages)
      - 4 x 10,143
+     - 32,504
      - In part. The source and destination are read again at the last stage for the write mask
        and the minimum and maximum equations. The blend constant is read last at stage 6, so
-       its 14 later copies (1,792 bits a bank) are never read and count here only.
+       synthesis drops its 14 later copies (1,792 bits a bank).
    * - Fixed-point blend pipeline (``u_fixed``)
      - 4 x 12,744
+     - 48,651
      - Yes. Each of its four stages holds the products or sums of 16 samples and 4 channels,
        and the stored word travels beside them for the write mask.
    * - Quad held for its targets, results and destination words (``held_q``, ``result_q``,
        ``float_word_q``, ``dest_low_q``, ``dest_high_q``)
      - 4 x 4,642
+     - 17,032
      - Yes. A quad is updated one target after the other, and an RGBA16F quad word is read and
        written as two halves.
    * - Serial path to the advanced unit (``u_serial``)
      - 4 x 2,324
+     - 8,852
      - Yes, one quad of samples on its way to the advanced unit and back.
    * - Clear flags (``cleared_q``)
+     - 2,048
      - 2,048
      - Yes, one bit per quad, target and buffer.
 
@@ -511,39 +527,48 @@ unit was synthesized again for this audit, and no register was removed by it.
    :header-rows: 1
 
    * - Group
-     - Bits
+     - Elaborated
+     - Synthesized
      - Needed
    * - RGBA16F resolve (``u_fill.u_resolve``), 8 channels of 4 widenings, 3 binary32 adds and a
        rounding
      - 8,487
+     - 7,207
      - Yes. A 128-bit beat holds two RGBA16F pixels, so 8 channels a clock keep write-out at
        one beat per clock.
    * - First pixel row of a reload (``u_read.u_load.first_row_q``)
+     - 4,096
      - 4,096
      - Yes. A quad word needs both pixel rows, and memory returns them one after the other.
        The array is exactly at the 4,096-bit limit, so it stays in flops.
    * - Row gathering of the fill (``spread_q``, ``fixed_q``, ``lower_q``, ``gather_q``)
      - 2,304
+     - 2,304
      - Yes, one quad row of beats in the order the row store takes them.
    * - Drain to the AXI master (``u_drain``)
      - 1,247
+     - 1,042
      - Yes, burst and beat queues and the CRC.
 
 .. list-table:: Largest register groups of the depth unit, large build
    :header-rows: 1
 
    * - Group
-     - Bits
+     - Elaborated
+     - Synthesized
      - Needed
    * - Hierarchical Z fold of each bank (``u_hiz``)
      - 4 x 3,100
+     - 12,400
      - Yes. One candidate for each of the 32 blocks of a bank (16 blocks of each buffer), and a
        tile start clears the 16 of its buffer in one cycle. The candidates stay below the
        4,096-bit limit.
    * - Test pipeline of each bank (``s1_q``, ``s2_q``, ``s3_word_q``, ``port_rdata_o``)
      - 4 x 2,549
+     - 10,060
      - Yes. Each stage holds a 640-bit quad word or its request.
    * - Write-out port slot (``slot_q``)
+     - 650
      - 650
      - Yes, one quad word from write-out or reload while its bank is busy.
 
@@ -551,25 +576,31 @@ unit was synthesized again for this audit, and no register was removed by it.
    :header-rows: 1
 
    * - Group
-     - Bits
+     - Elaborated
+     - Synthesized
      - Needed
    * - Render-side state cache (``u_list.u_slots``)
+     - 4,490
      - 4,490
      - Yes. Eight state versions can be in flight, one record each.
    * - Records towards the list reader (``u_fetch.u_records``, 16 entries)
      - 2,590
+     - 1,182
      - Yes, the records fetched ahead of the reader. The 128-bit header field of a record is
-       read only in part, so its other bits count here only.
+       read only in part, and synthesis keeps only the bits that are read.
    * - Block spans and their ranges (``u_fetch.u_snoop``)
      - 2,224
+     - 2,147
      - Yes. The span queue has one entry for each block read in flight, and the range queue
        one for each block that fits in the block beat buffer.
    * - Index records and emitted vertices of a block (``u_list.index_q``, ``emit_record_q``)
      - 1,504
+     - 1,328
      - Yes, the 32 index records of a block and the three vertex records of a triangle.
    * - Block and vertex read queues and the segment (``u_blocks``, ``u_vertices``,
        ``segment_data_q``)
      - 1,945
+     - 1,817
      - Yes, the queued block and vertex reads and the 64-byte segment being walked.
 
 Timing exceptions
