@@ -318,6 +318,29 @@ package fsn_pkg;
     endcase
   endfunction
 
+  // binary32 to an n-bit unorm, floor(clamp(x, 0, 1) * (2^n - 1) + threshold / 32)
+  function automatic logic [9:0] fsn_unorm_f32(f32_t value, int unsigned bits,
+                                               logic [4:0] threshold);
+    logic [7:0] exponent;
+    logic [23:0] significand;
+    logic [33:0] scaled;
+    logic [79:0] shifted;
+    logic [9:0] top;
+    int unsigned shift;
+    top = 10'((1 << bits) - 1);
+    exponent = value[30:23];
+    significand = {exponent != '0, value[22:0]};
+    if (bits == 0) return '0;
+    if (value[31] || (exponent == 8'hff && value[22:0] != '0)) return '0;
+    if (exponent >= 8'd127) return top;
+    // below 2^-36 the result is zero whatever the threshold
+    if (exponent < 8'd90) return '0;
+    scaled  = 34'(significand) * 34'(top);
+    shift   = 150 - int'(exponent);
+    shifted = (80'(scaled) << 5) + (80'(threshold) << shift);
+    return 10'(shifted >> (shift + 5));
+  endfunction
+
   // ordered dither threshold 2 * D + 1 at (x mod 4, y mod 4)
   function automatic logic [4:0] fsn_dither_threshold(logic [1:0] x, logic [1:0] y);
     logic [3:0] level;

@@ -94,8 +94,8 @@ module fsn_cbe_fixed
     end
     for (int c = 0; c < 4; c++) begin
       automatic int unsigned bits = fsn_channel_bits(format_i, c);
-      constant_q[c] <= unorm32(constant_i[c], bits);
-      constant_alpha_q[c] <= unorm32(constant_i[3], bits);
+      constant_q[c] <= channel_t'(fsn_unorm_f32(constant_i[c], bits, 5'd16));
+      constant_alpha_q[c] <= channel_t'(fsn_unorm_f32(constant_i[3], bits, 5'd16));
       for (int p = 0; p < 4; p++) begin
         automatic logic [4:0] threshold = 5'd16;
         // with blending off this is the final rounding, so it takes the dither
@@ -317,28 +317,6 @@ module fsn_cbe_fixed
     shift   = 25 - ((exponent == 0) ? 1 : int'(exponent));
     shifted = (52'(scaled) << 5) + (52'(threshold) << shift);
     return channel_t'(shifted >> (shift + 5));
-  endfunction
-
-  // binary32 constant to an n-bit unorm, round(clamp(x, 0, 1) * M)
-  function automatic channel_t unorm32(f32_t value, int unsigned bits);
-    logic [7:0] exponent;
-    logic [23:0] significand;
-    logic [33:0] scaled;
-    logic [71:0] shifted;
-    channel_t top;
-    int unsigned shift;
-    top = channel_t'((1 << bits) - 1);
-    exponent = value[30:23];
-    significand = (exponent == 0) ? {1'b0, value[22:0]} : {1'b1, value[22:0]};
-    if (bits == 0) return '0;
-    if (value[31] || (exponent == 8'hff && value[22:0] != 0)) return '0;
-    if (exponent >= 8'd127) return top;
-    // below 2^-36 the scaled value stays under a quarter
-    if (exponent < 8'd90) return '0;
-    scaled  = 34'(significand) * 34'(top);
-    shift   = 150 - ((exponent == 0) ? 1 : int'(exponent));
-    shifted = (72'(scaled) << 1) + (72'(1) << shift);
-    return channel_t'(shifted >> (shift + 1));
   endfunction
 
 endmodule

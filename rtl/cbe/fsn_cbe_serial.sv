@@ -275,29 +275,9 @@ module fsn_cbe_serial
   // round(clamp(x, 0, 1) * M) with the threshold in place of the half
   function automatic logic [31:0] store_fixed(logic [31:0] value, fsn_color_format_e format,
                                               int unsigned c, logic [4:0] level);
-    int unsigned bits;
-    logic [9:0] top;
-    logic [7:0] exponent;
-    logic [23:0] significand;
-    logic [33:0] scaled;
-    logic [79:0] shifted;
-    logic [9:0] result;
-    int unsigned shift;
-    bits = fsn_channel_bits(format, c);
+    int unsigned bits = fsn_channel_bits(format, c);
     if (bits == 0 || format == FMT_RGBA16F) return '0;
-    top = 10'((1 << bits) - 1);
-    exponent = value[30:23];
-    significand = {exponent != '0, value[22:0]};
-    if (value[31] || (exponent == 8'hff && value[22:0] != '0) || value[30:0] == '0) result = '0;
-    else if (exponent >= 8'd127) result = top;
-    else if (exponent < 8'd90) result = '0;
-    else begin
-      scaled  = 34'(significand) * 34'(top);
-      shift   = 150 - int'(exponent);
-      shifted = (80'(scaled) << 5) + (80'(level) << shift);
-      result  = 10'(shifted >> (shift + 5));
-    end
-    return (32'(result) & ((32'd1 << bits) - 1)) << fsn_channel_lsb(format, c);
+    return 32'(fsn_unorm_f32(value, bits, level)) << fsn_channel_lsb(format, c);
   endfunction
 
   // assertions
