@@ -438,8 +438,8 @@ path to an output, from the corner products through the depth-plane sum to ``set
 The delays that the table marks as movable to the context ring (up to about 5,500 registers)
 are still in flops. The stage groups of ``fsn_bary`` have not been assessed or changed yet.
 
-Front-end units
-~~~~~~~~~~~~~~~
+Register audit of the front end
+-------------------------------
 
 The register groups of the six front-end units were counted by name from the netlists of
 ``make synth-unit UNIT=fsn_NAME SYNTH_THREADS=1`` (large build, ``syn/fsn.sdc``), on the
