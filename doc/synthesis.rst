@@ -731,8 +731,19 @@ unchanged:
      - 26,854
      - 27,944
      - 36, so 86 against the clock
+   * - ``make synth-unit UNIT=fsn_cfe SYNTH_SDC=syn/fsn_margin.sdc``
+     - 34,402
+     - 8,570
+     - 5,575
+     - 4, so 54 against the clock
+   * - ``make synth-unit UNIT=fsn_axi SYNTH_SDC=syn/fsn_margin.sdc``
+     - 22,210
+     - 4,632
+     - 3,378
+     - 56, so 106 against the clock
 
-The clipper lost 4,637 registers and the binner 4,453. The ring of the clipper takes two
+The runs of ``fsn_cfe`` and ``fsn_axi`` include only the bounded index reads. The clipper
+lost 4,637 registers and the binner 4,453. The ring of the clipper takes two
 ``fakeregfile_64x64`` macros and the ring of the binner 15 ``fakeregfile_32x46`` macros, which
 the areas include. The latest path of the clipper is now the area product of the polygon
 (``u_area.high_q`` to ``product_q``). The binner, which missed the clock by 27 ps before, now
