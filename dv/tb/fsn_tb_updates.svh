@@ -429,8 +429,11 @@ class fsn_tb_updates;
       // design has none to match them.
       if (got < expected[key].size()) begin
         tb_sample_update_t seen[$];
+        ref_update_t want[$] = expected[key];
         if (observed.exists(key)) seen = observed[key];
-        drop_rejected(expected[key], seen);
+        // an element of an associative array is refused as a ref argument in coverage builds
+        drop_rejected(want, seen);
+        expected[key] = want;
       end
       if (got != expected[key].size()) begin
         problem($sformatf(
