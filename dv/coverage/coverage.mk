@@ -14,7 +14,11 @@ COVERAGE_TB := partial_midway partial_reset fuzz clip reset backpressure malform
 COVERAGE_TB += malformed_shifted stretch lost bogus axi_read_error axi_write_error
 COVERAGE_TB += reverse reverse_depth identity large sizes formats load depth stencil
 COVERAGE_TB += wmask edges smoke list strip fan pool dram_extreme regs
+COVERAGE_TB += bin_abort bin_corrupt signature signature_frames signature_abort
+COVERAGE_TB += clear_elision hiz_stall hiz_reject
 COVERAGE_TESTS := $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
+# blending and RGBA16F on the small build, where their scenes pass
+COVERAGE_TESTS += $(foreach test,blend_rgba8 blend_rgb565 blend_rgb10a2 blend_rgba16f rgba16f,tb_$(test)_small)
 
 VERILATOR_COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user
 VERILATOR_COVERAGE_FLAGS += --top-module tb_top -Wno-fatal --output-groups 0
