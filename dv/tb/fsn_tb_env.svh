@@ -438,7 +438,10 @@ class fsn_tb_env;
     logic [31:0] irq_status;
     bit any_error = injected.size() + repeated_entries > 0;
     bit any_pass = 0, any_abort = 0;
-    foreach (model.expected_errors[i]) if (!model.expected_errors[i].repeats) any_error = 1;
+    // an optional entry is known only from the log
+    foreach (model.expected_errors[i])
+      if (!model.expected_errors[i].repeats && !model.expected_errors[i].optional) any_error = 1;
+    if (log_entries.size() > 0) any_error = 1;
     foreach (model.passes[p]) begin
       if (model.passes[p].aborted) any_abort = 1;
       else if (model.passes[p].ended) any_pass = 1;

@@ -330,6 +330,8 @@ module tb_top;
       fsn_tb_tests::run(test, env);
     end else if (fsn_tb_color::runs(test)) begin
       fsn_tb_color::run(test, env);
+    end else if (fsn_tb_cover::runs(test)) begin
+      fsn_tb_cover::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

@@ -208,3 +208,11 @@ tb_axi_hold_small_TIMEOUT := 1200
 tb_axi_hold_large_TIMEOUT := 3600
 tb_bin_tail_large_TIMEOUT := 1200
 tb_bin_tail_small_TIMEOUT := 1200
+
+# error responses, outstanding limits, held returns, scissor, clip planes and a short draw
+TB_COVER := axi_errors axi_outstanding return_stall scissor clip_planes short_draw release_abort
+$(foreach test,$(TB_COVER),$(eval $(call tb_test,$(test),TESTS)))
+# Memory answers after 1,000 cycles, so the outstanding scene is long. The small
+# build's first version ran past 10 minutes on a loaded machine.
+tb_axi_outstanding_large_TIMEOUT := 2400
+tb_axi_outstanding_small_TIMEOUT := 1800
