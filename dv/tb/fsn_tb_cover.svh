@@ -125,8 +125,10 @@ class fsn_tb_cover;
       $display("write ID %0d: at most %0d bursts outstanding", id, most_writes_by_id[id]);
     $display("at most %0d reads and %0d writes outstanding", most_reads, most_writes);
 
-    // The limit of 32 can be met only by clients in flight together, which the
-    // stimulus must achieve. Whether it was met is left to the cover points.
+    if (most_reads < 32) e.fail($sformatf("reads reached %0d outstanding, not 32", most_reads));
+    if (most_writes < 32) e.fail($sformatf("writes reached %0d outstanding, not 32", most_writes));
+
+    // the limit can be met only by IDs in flight together
     foreach (most_reads_by_id[id])
       if (most_reads <= most_reads_by_id[id])
         e.fail($sformatf("no read of another ID was outstanding beside ID %0d at its most", id));
@@ -366,6 +368,51 @@ class fsn_tb_cover;
     fsn_tb_tests::finish_stream(e, partials, primitive_entries);
   endtask
 
+  // Strips of clip-space vertices from the geometry generator, four a line
+  // group, with handles of the scene's own.
+  static function void read_strips(fsn_tb_scene s, string path, ref int strips);
+    int file = $fopen(path, "r");
+    ref_vertex_t list[$];
+    strips = 0;
+    if (file == 0) return;
+    while (!$feof(
+        file
+    )) begin
+      logic [31:0] x, y, z, w, handle, last, seq;
+      ref_vertex_t v;
+      if ($fscanf(file, "%h %h %h %h %h %h %h", x, y, z, w, handle, last, seq) != 7) break;
+      v = s.clip_vertex(0.0, 0.0, 0.0, 1.0);
+      {v.x, v.y, v.z, v.w} = {x, y, z, w};
+      list.push_back(v);
+      if (last[0]) begin
+        void'(s.draw(TOPO_STRIP, list));
+        list.delete();
+        strips++;
+      end
+    end
+    $fclose(file);
+  endfunction
+
+  // Near-clipped strips whose snapped polygons need a fan from a later vertex,
+  // and strips whose polygons have no usable fan, so they are cut into ears.
+  static task clip_ears(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int partials, primitive_entries;
+    string folders[2] = '{"fan", "ears"};
+    foreach (folders[k]) begin
+      int strips;
+      s.begin_pass(128, 128);
+      s.add(viewport_packet(0, 0, 256, 256, 32'h0, 32'h3F80_0000));
+      s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+      read_strips(s, {folders[k], "/vertices.txt"}, strips);
+      s.end_pass();
+      $display("%0d strips read from %s", strips, folders[k]);
+      if (strips == 0) e.fail({"no strip in ", folders[k], "/vertices.txt"});
+    end
+    fsn_tb_tests::begin_stream(e, s);
+    fsn_tb_tests::finish_stream(e, partials, primitive_entries);
+  endtask
+
   // short draw
 
   // A draw whose vertices stop two short of its count, then the pass end, with
@@ -490,7 +537,8 @@ class fsn_tb_cover;
         "scissor",
         "clip_planes",
         "short_draw",
-        "release_abort"
+        "release_abort",
+        "clip_ears"
     };
     foreach (names[i]) if (names[i] == test) return 1;
     return 0;
@@ -507,6 +555,7 @@ class fsn_tb_cover;
       end
       "clip_planes": clip_planes(e);
       "short_draw": short_draw(e);
+      "clip_ears": clip_ears(e);
       default: release_abort(e);
     endcase
   endtask

@@ -216,3 +216,10 @@ $(foreach test,$(TB_COVER),$(eval $(call tb_test,$(test),TESTS)))
 # build's first version ran past 10 minutes on a loaded machine.
 tb_axi_outstanding_large_TIMEOUT := 2400
 tb_axi_outstanding_small_TIMEOUT := 1800
+
+# clipped strips from the geometry generator, in folders of the test
+$(eval $(call tb_test,clip_ears,TESTS))
+CLIP_EARS_PRE := mkdir -p fan ears && (cd fan && $(GEOM_GEN) reversed) > /dev/null \
+  && (cd ears && $(GEOM_GEN) nofan --no-coverage) > /dev/null
+tb_clip_ears_large_PRE := $(CLIP_EARS_PRE)
+tb_clip_ears_small_PRE := $(CLIP_EARS_PRE)
