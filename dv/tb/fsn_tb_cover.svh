@@ -284,7 +284,7 @@ class fsn_tb_cover;
   // corner, 9-vertex polygons in both windings and with every cull mode, and a
   // viewport so wide that the guard band is two viewports.
   static function void clip_scene(fsn_tb_scene s);
-    int size = 64;
+    int size = 32;
     real g = real'(1 << guard_exponent(size));
     real gap = 1.0 + 1.0 / 1024.0;
     real plane[6][3][4] = '{

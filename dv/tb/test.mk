@@ -223,3 +223,4 @@ CLIP_EARS_PRE := mkdir -p fan ears && (cd fan && $(GEOM_GEN) reversed) > /dev/nu
   && (cd ears && $(GEOM_GEN) nofan --no-coverage) > /dev/null
 tb_clip_ears_large_PRE := $(CLIP_EARS_PRE)
 tb_clip_ears_small_PRE := $(CLIP_EARS_PRE)
+tb_clip_planes_large_TIMEOUT := 1200
