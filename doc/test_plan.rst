@@ -177,6 +177,45 @@ it instantiates, so the RTL is compiled without any define.
        and the block pointer of its last entry are set past the pool, and in a fourth stream a
        segment is linked to itself. ``ERR_POINTER`` (``ERR_CHAIN`` for the loop) must be logged
        with the pass aborted.
+   * - ``axi_errors``
+     - DECERR on the third read burst, then on a freshly reset block SLVERR on the second write
+       burst, each with its log entry, the abort and the interrupt checked. With
+       ``axi_read_error`` and ``axi_write_error`` every response meets every channel.
+   * - ``axi_outstanding``
+     - Per-sample RGBA16F targets that load, under 256 small triangles on 6 x 4 tiles, and a
+       second pass that bins behind the first, with memory answering after 1,000 to 1,100
+       cycles. The most bursts outstanding, in all and per AXI ID, are printed. The test fails
+       unless 32 reads and 32 writes are outstanding at some time, and unless bursts of
+       another ID were in flight at each ID's most.
+   * - ``return_stall``
+     - Six blended layers over per-sample RGBA16F targets, with the shader returning after 1
+       to 4 cycles on every lane without gaps and write responses after 1,500 to 2,000 cycles.
+       The test fails unless the block holds a return with ``ret_ready_o`` low at least once.
+   * - ``scissor``
+     - One pass for each scissor edge, placed off the quad and tile grid, a scissor on tile
+       boundaries that leaves one tile (with triangles lying only in removed tiles), an inner
+       scissor that reaches past a viewport whose corner lies inside a tile, empty scissors
+       (``x0 = x1``, ``y0 = y1``, and one beyond the target), and a disabled scissor with a
+       small rectangle
+   * - ``clip_planes``
+     - A triangle across each of the six clip planes alone, at ``w`` of 1 and 2.5, triangles with
+       vertices on the guard band and 1/1,024 past it, two planes at each corner, 9-vertex
+       polygons in both windings under each cull mode, and a viewport of 8,192 x 8,192 whose
+       guard band is 2 ``w``
+   * - ``clip_ears``
+     - The near-clipped strips of the geometry generator's ``reversed`` and ``nofan`` streams,
+       whose snapped polygons need a fan from a later vertex or ear clipping, drawn with a
+       viewport of 256 x 256 over a 128 x 128 target
+   * - ``short_draw``
+     - A draw whose vertices stop two short of its count, then ``PASS_END``, with no later
+       vertex. The block must not go idle. ``CONTROL.SOFT_ABORT`` is then written, the abort must
+       drain without another vertex, and a following pass, sent only then with the driver's
+       numbering continued, must render without a log entry.
+   * - ``release_abort``
+     - A pass on a 3-chunk pool renders in part, and the first write burst after binning has
+       resumed gets SLVERR, so the pass aborts with the release of the pool pending in the
+       binner. The next pass overflows the same pool in turn, with the parameter buffer
+       decoded.
 
 Tests of several streams reset the block before each stream and start the model, the
 monitors and their queues afresh, and the watchdog counts from the start of each stream.
@@ -587,10 +626,16 @@ each build with two jobs, on a machine with a load average near 50.
      - met
 
 Every cover point was hit except five: ``axi_read_decerr`` and ``axi_write_slverr`` (the DRAM
-model gives these only in ``partial_error``, which fails and is not run),
-``axi_reads_at_limit`` and ``axi_writes_at_limit`` (no test keeps 32 transactions outstanding),
+model gave these only in ``partial_error``, which was not in the set),
+``axi_reads_at_limit`` and ``axi_writes_at_limit`` (no test kept 32 transactions outstanding),
 and ``return_stalled`` (the block never held ``ret_ready_o`` low while a return was offered).
 The misses of units and cover points are listed in ``COVERAGE_KNOWN_MISSES``.
+
+The tests ``axi_errors``, ``scissor``, ``clip_planes`` and ``clip_ears`` were written for these
+misses and are in the set now, but ``make coverage`` has not been run with them, so the figures
+above do not include them. ``axi_outstanding`` reached at most 31 reads and 24 writes
+outstanding on the small build, and ``return_stall`` found no held return, so those three cover
+points stay missed. Both tests are known failures and are left out of the set.
 
 The largest missed areas, with the test that would reach them:
 

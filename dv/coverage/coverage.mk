@@ -9,13 +9,14 @@ COVERAGE_DIR := $(BUILD)/coverage
 # The random-start tests are left out because their start state is an option
 # of the simulator, tb_partial and tb_partial_span because they would double
 # the run time, and the tests listed as known failures because only passing
-# runs are merged.
+# runs are merged, tb_axi_outstanding and tb_return_stall among them.
 COVERAGE_TB := partial_midway partial_reset fuzz clip reset backpressure malformed
 COVERAGE_TB += malformed_shifted stretch lost bogus axi_read_error axi_write_error
 COVERAGE_TB += reverse reverse_depth identity large sizes formats load depth stencil
 COVERAGE_TB += wmask edges smoke list strip fan pool dram_extreme regs
 COVERAGE_TB += bin_abort bin_corrupt signature signature_frames signature_abort
 COVERAGE_TB += clear_elision hiz_stall hiz_reject
+COVERAGE_TB += axi_errors scissor clip_planes clip_ears short_draw release_abort
 COVERAGE_TESTS := $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
 # blending and RGBA16F on the small build, where their scenes pass
 COVERAGE_TESTS += $(foreach test,blend_rgba8 blend_rgb565 blend_rgb10a2 blend_rgba16f rgba16f,tb_$(test)_small)
