@@ -1,7 +1,7 @@
 # units whose share of the mutant table runs in CI
 MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe pbm
 # rows of units whose share is partly in CI: M27, M30 and M34 survive and wait for a proof,
-# and M35 waits for a binner test
+# and M35 survives the top-level test that aborts with a pool release pending
 MUTANT_ROWS := M19 M20 M22 M31 M25 M26 M28 M29
 MUTANT_TIMEOUT ?= 300
 
