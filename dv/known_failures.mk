@@ -30,9 +30,10 @@ KNOWN_FAILURES += tb_bin_decode_hiz_large tb_bin_decode_hiz_small tb_partial_hiz
 
 # The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding on the small build:
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
-# write-out's 16 while rendering, which never overlap. The limit of 32 is not reached.
+# write-out's 16 while rendering, which never overlap. The limit of 32 is not reached. The large
+# build of this test has not been run.
 KNOWN_FAILURES += tb_axi_outstanding_large tb_axi_outstanding_small
-# Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low.
+# Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either build.
 KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 
 # Units and cover points of make coverage below their goal in its last run, each with the test it
