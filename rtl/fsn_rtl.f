@@ -43,6 +43,8 @@ rtl/setup/fsn_setup_plane.sv
 rtl/setup/fsn_setup.sv
 rtl/rast/fsn_rast_lane.sv
 rtl/rast/fsn_rast_hiz.sv
+rtl/rast/fsn_rast_walk.sv
+rtl/rast/fsn_rast_cull.sv
 rtl/rast/fsn_rast.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv

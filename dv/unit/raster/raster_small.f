@@ -10,5 +10,7 @@ rtl/setup/fsn_setup.sv
 rtl/zs/fsn_zs_bound.sv
 rtl/rast/fsn_rast_lane.sv
 rtl/rast/fsn_rast_hiz.sv
+rtl/rast/fsn_rast_walk.sv
+rtl/rast/fsn_rast_cull.sv
 rtl/rast/fsn_rast.sv
 dv/unit/raster/tb_raster.sv

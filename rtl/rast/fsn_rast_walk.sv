@@ -1,0 +1,307 @@
+module fsn_rast_walk
+  import fsn_pkg::*;
+#(
+    parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
+    parameter type setup_t = logic,
+    parameter type tri_t = logic,
+    localparam int unsigned GroupPx = (CFG.lanes == 4) ? 4 : 2,
+    localparam int unsigned ColW = $clog2(CFG.tile_size / GroupPx)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i,
+    input logic started_i,
+    input logic adv_i,
+
+    input logic setup_valid_i,
+    input setup_t setup_i,
+    output logic setup_ready_o,
+    input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
+    input fsn_pass_t pass_i,
+
+    // group stage output
+    output logic issue_valid_o,
+    output logic issue_marker_o,
+    output logic [ColW-1:0] issue_col_o,
+    output logic [ColW-1:0] issue_row_o,
+    output tri_t issue_tri_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned TileW = $clog2(CFG.tile_size);
+  localparam int unsigned EdgeW = EDGE_W + 1;
+  localparam int unsigned GroupPxW = $clog2(GroupPx);
+  localparam int unsigned BlockPx = 8;
+  localparam int unsigned GroupsSide = BlockPx / GroupPx;
+  localparam int unsigned GroupsSideW = $clog2(GroupsSide);
+  localparam int unsigned Groups = GroupsSide * GroupsSide;
+  localparam int unsigned Cols = CFG.tile_size / GroupPx;
+  localparam int unsigned BlockW = ColW - GroupsSideW;
+  localparam int unsigned GroupIdxW = $clog2(Groups);
+  localparam int unsigned RectW = PIXEL_W + 3;
+
+  typedef logic signed [RectW-1:0] rect_t;
+
+  // load stage
+  logic load_valid_q;
+  setup_t load_q;
+  tri_t load_tri;
+  logic load_skip;
+  logic load_marker;
+  logic [2:0][EdgeW-1:0] load_reach;
+  logic [2:0][Cols-1:0][EdgeW-1:0] load_col_step;
+  logic [2:0][Cols-1:0][EdgeW-1:0] load_row_step;
+
+  always_comb begin
+    fsn_rect_t viewport;
+    fsn_rect_t scissor;
+    logic scissor_enable;
+    rect_t origin_x;
+    rect_t origin_y;
+    rect_t lo_x;
+    rect_t lo_y;
+    rect_t hi_x;
+    rect_t hi_y;
+
+    viewport = rstate_i[load_q.slot].viewport_rect;
+    scissor = rstate_i[load_q.slot].scissor;
+    scissor_enable = rstate_i[load_q.slot].scissor_enable;
+    origin_x = rect_t'({load_q.tile.tile_x, TileW'(0)});
+    origin_y = rect_t'({load_q.tile.tile_y, TileW'(0)});
+
+    lo_x = rect_t'(load_q.box_x0);
+    lo_y = rect_t'(load_q.box_y0);
+    hi_x = rect_t'(load_q.box_x1);
+    hi_y = rect_t'(load_q.box_y1);
+    if (rect_t'(viewport.x0) - origin_x > lo_x) lo_x = rect_t'(viewport.x0) - origin_x;
+    if (rect_t'(viewport.y0) - origin_y > lo_y) lo_y = rect_t'(viewport.y0) - origin_y;
+    if (rect_t'(viewport.x1) - origin_x - 1 < hi_x) hi_x = rect_t'(viewport.x1) - origin_x - 1;
+    if (rect_t'(viewport.y1) - origin_y - 1 < hi_y) hi_y = rect_t'(viewport.y1) - origin_y - 1;
+    if (scissor_enable) begin
+      if (rect_t'(scissor.x0) - origin_x > lo_x) lo_x = rect_t'(scissor.x0) - origin_x;
+      if (rect_t'(scissor.y0) - origin_y > lo_y) lo_y = rect_t'(scissor.y0) - origin_y;
+      if (rect_t'(scissor.x1) - origin_x - 1 < hi_x) hi_x = rect_t'(scissor.x1) - origin_x - 1;
+      if (rect_t'(scissor.y1) - origin_y - 1 < hi_y) hi_y = rect_t'(scissor.y1) - origin_y - 1;
+    end
+    if (rect_t'(pass_i.width) - origin_x - 1 < hi_x) hi_x = rect_t'(pass_i.width) - origin_x - 1;
+    if (rect_t'(pass_i.height) - origin_y - 1 < hi_y) hi_y = rect_t'(pass_i.height) - origin_y - 1;
+
+    load_marker = (load_q.kind != RITEM_TRIANGLE);
+    load_skip = load_q.empty || (lo_x > hi_x) || (lo_y > hi_y);
+
+    load_tri.kind = load_q.kind;
+    load_tri.tile = load_q.tile;
+    load_tri.edge_a = load_q.edge_a;
+    load_tri.edge_b = load_q.edge_b;
+    load_tri.edge_c = load_q.edge_c;
+    load_tri.depth_c = load_q.depth_c;
+    load_tri.depth_x = load_q.depth_x;
+    load_tri.depth_y = load_q.depth_y;
+    load_tri.interp_c = load_q.interp_c;
+    load_tri.interp_x = load_q.interp_x;
+    load_tri.interp_y = load_q.interp_y;
+    load_tri.handle = load_q.handle;
+    load_tri.front_facing = load_q.front_facing;
+    load_tri.slot = load_q.slot;
+    load_tri.draw_id = load_q.draw_id;
+    load_tri.lo_x = TileW'(lo_x);
+    load_tri.lo_y = TileW'(lo_y);
+    load_tri.hi_x = TileW'(hi_x);
+    load_tri.hi_y = TileW'(hi_y);
+  end
+
+  // each edge at the farthest sample of a group, as a constant plus column and row steps
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      logic signed [EdgeW-1:0] a;
+      logic signed [EdgeW-1:0] b;
+      logic signed [EdgeW-1:0] reach_x;
+      logic signed [EdgeW-1:0] reach_y;
+      a = EdgeW'($signed(load_q.edge_a[i]));
+      b = EdgeW'($signed(load_q.edge_b[i]));
+      reach_x = (a < 0) ? (a <<< 5) : (a <<< (SUBPIXEL_BITS + GroupPxW)) - (a <<< 5);
+      reach_y = (b < 0) ? (b <<< 5) : (b <<< (SUBPIXEL_BITS + GroupPxW)) - (b <<< 5);
+      load_reach[i] = EdgeW'($signed(load_q.edge_c[i])) + reach_x + reach_y;
+      for (int col = 0; col < Cols; col++) begin
+        load_col_step[i][col] = EdgeW'(a * col) <<< (SUBPIXEL_BITS + GroupPxW);
+        load_row_step[i][col] = EdgeW'(b * col) <<< (SUBPIXEL_BITS + GroupPxW);
+      end
+    end
+  end
+
+  // walk stage, one 8x8 block per cycle
+  logic walk_valid_q;
+  logic walk_marker_q;
+  logic walk_skip_q;
+  tri_t walk_tri_q;
+  logic [2:0][EdgeW-1:0] walk_reach_q;
+  logic [2:0][Cols-1:0][EdgeW-1:0] walk_col_step_q;
+  logic [2:0][Cols-1:0][EdgeW-1:0] walk_row_step_q;
+  logic [BlockW-1:0] walk_bx_q;
+  logic [BlockW-1:0] walk_by_q;
+  logic [Groups-1:0] block_mask;
+  logic walk_last_block;
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      logic [ColW-1:0] col;
+      logic [ColW-1:0] row;
+      logic [TileW:0] x0;
+      logic [TileW:0] y0;
+      logic live;
+      col = {walk_bx_q, GroupsSideW'(g % GroupsSide)};
+      row = {walk_by_q, GroupsSideW'(g / GroupsSide)};
+      x0 = (TileW + 1)'(col) << GroupPxW;
+      y0 = (TileW + 1)'(row) << GroupPxW;
+      live = (x0 <= (TileW + 1)'(walk_tri_q.hi_x)) && (x0 + (TileW + 1)'(GroupPx - 1) >= (TileW + 1)'(walk_tri_q.lo_x)) &&
+          (y0 <= (TileW + 1)'(walk_tri_q.hi_y)) && (y0 + (TileW + 1)'(GroupPx - 1) >= (TileW + 1)'(walk_tri_q.lo_y));
+      for (int i = 0; i < 3; i++) begin
+        logic [EdgeW-1:0] reach;
+        reach = walk_reach_q[i] + walk_col_step_q[i][col] + walk_row_step_q[i][row];
+        live &= !reach[EdgeW-1];
+      end
+      block_mask[g] = live;
+    end
+  end
+
+  assign walk_last_block = (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3)) && (walk_by_q == BlockW'(walk_tri_q.hi_y >> 3));
+
+  // group stage, one group of quads per cycle
+  logic group_valid_q;
+  logic group_marker_q;
+  logic [Groups-1:0] group_mask_q;
+  logic [BlockW-1:0] group_bx_q;
+  logic [BlockW-1:0] group_by_q;
+  tri_t group_tri_q;
+  logic [GroupIdxW-1:0] group_pick;
+  logic group_last;
+  logic group_free;
+
+  always_comb begin
+    group_pick = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (group_mask_q[g]) group_pick = GroupIdxW'(g);
+    end
+  end
+
+  assign group_last = ((group_mask_q & ~(Groups'(1) << group_pick)) == '0);
+  assign group_free = !group_valid_q || group_last;
+
+  // stepping decisions
+  logic walk_load_m;
+  logic walk_block_done;
+  logic walk_move;
+  logic load_move;
+
+  always_comb begin
+    walk_load_m = 1'b0;
+    walk_block_done = 1'b0;
+    walk_move = 1'b1;
+    if (walk_valid_q) begin
+      if (walk_marker_q) begin
+        walk_load_m = group_free;
+        walk_move   = group_free;
+      end else if (!walk_skip_q) begin
+        walk_load_m = (block_mask != '0) && group_free;
+        walk_block_done = (block_mask == '0) || group_free;
+        walk_move = walk_block_done && walk_last_block;
+      end
+    end
+  end
+
+  assign load_move = walk_move;
+  assign setup_ready_o = started_i && (abort_i || (adv_i && (!load_valid_q || load_move)));
+
+  // group stage output register
+  logic issue_valid_q;
+  logic issue_marker_q;
+  logic [ColW-1:0] issue_col_q;
+  logic [ColW-1:0] issue_row_q;
+  tri_t issue_tri_q;
+
+  // control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q  <= 1'b0;
+      walk_valid_q  <= 1'b0;
+      group_valid_q <= 1'b0;
+      issue_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      load_valid_q  <= 1'b0;
+      walk_valid_q  <= 1'b0;
+      group_valid_q <= 1'b0;
+      issue_valid_q <= 1'b0;
+    end else if (adv_i) begin
+      if (!load_valid_q || load_move) begin
+        load_valid_q <= setup_valid_i;
+      end
+      if (walk_move) begin
+        walk_valid_q <= load_valid_q;
+      end
+      if (walk_load_m) begin
+        group_valid_q <= 1'b1;
+      end else if (group_valid_q && group_last) begin
+        group_valid_q <= 1'b0;
+      end
+      issue_valid_q <= group_valid_q;
+    end
+  end
+
+  // datapath registers
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      if (!load_valid_q || load_move) begin
+        load_q <= setup_i;
+      end
+
+      if (walk_move) begin
+        walk_marker_q <= load_marker;
+        walk_skip_q <= load_skip;
+        walk_tri_q <= load_tri;
+        walk_reach_q <= load_reach;
+        walk_col_step_q <= load_col_step;
+        walk_row_step_q <= load_row_step;
+        walk_bx_q <= BlockW'(load_tri.lo_x >> 3);
+        walk_by_q <= BlockW'(load_tri.lo_y >> 3);
+      end else if (walk_block_done) begin
+        if (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3)) begin
+          walk_bx_q <= BlockW'(walk_tri_q.lo_x >> 3);
+          walk_by_q <= walk_by_q + 1'b1;
+        end else begin
+          walk_bx_q <= walk_bx_q + 1'b1;
+        end
+      end
+
+      if (walk_load_m) begin
+        group_marker_q <= walk_marker_q;
+        group_mask_q <= walk_marker_q ? Groups'(1) : block_mask;
+        group_bx_q <= walk_bx_q;
+        group_by_q <= walk_by_q;
+        group_tri_q <= walk_tri_q;
+      end else if (group_valid_q) begin
+        group_mask_q[group_pick] <= 1'b0;
+      end
+
+      issue_marker_q <= group_marker_q;
+      issue_col_q <= {group_bx_q, GroupsSideW'(group_pick % GroupsSide)};
+      issue_row_q <= {group_by_q, GroupsSideW'(group_pick / GroupsSide)};
+      issue_tri_q <= group_tri_q;
+    end
+  end
+
+  assign issue_valid_o = issue_valid_q;
+  assign issue_marker_o = issue_marker_q;
+  assign issue_col_o = issue_col_q;
+  assign issue_row_o = issue_row_q;
+  assign issue_tri_o = issue_tri_q;
+  assign idle_o = !load_valid_q && !walk_valid_q && !group_valid_q && !issue_valid_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pass_i, group_tri_q.kind};
+
+  // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_i |-> !setup_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_mask_q != '0);
+
+endmodule
