@@ -46,6 +46,9 @@ rtl/rast/fsn_rast_hiz.sv
 rtl/rast/fsn_rast_walk.sv
 rtl/rast/fsn_rast_cull.sv
 rtl/rast/fsn_rast.sv
+rtl/qord/fsn_qord_pkg.sv
+rtl/qord/fsn_qord_tags.sv
+rtl/qord/fsn_qord_reorder.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs_bound.sv

@@ -49,14 +49,14 @@ mutant_pbm_fail_forgotten := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
   "0,/fail_q <= 1'b1;/s//fail_q <= 1'b0;/"
 mutant_pbm_write_outside_pool := pbm_alloc.sby write ../../rtl/pbm/fsn_pbm_pack.sv \
   "s/beat_addr_o = pool_beat + (job_i.addr >> 4)/beat_addr_o = (job_i.addr >> 4)/"
-mutant_qord_every_quad_head := qord_order.sby bmc ../../rtl/qord/fsn_qord_lane.sv \
-  "s/head_q\[disp_tag\] <= !link_tail.valid;/head_q[disp_tag] <= 1'b1;/"
-mutant_qord_generation_kept := qord_order.sby bmc ../../rtl/qord/fsn_qord_lane.sv \
-  "s/gen_q\[issue.tag\]   <= gen_q\[issue.tag\] + 1'b1;/gen_q[issue.tag] <= gen_q[issue.tag];/"
-mutant_qord_tag_left_free := qord_order.sby bmc ../../rtl/qord/fsn_qord_lane.sv \
-  "s/state_q\[disp_tag\] <= TAG_WAIT;/state_q[disp_tag] <= TAG_FREE;/"
+mutant_qord_every_quad_head := qord_order.sby bmc ../../rtl/qord/fsn_qord_tags.sv \
+  "s/head_q\[link_tag_i\] <= !link_tail.valid;/head_q[link_tag_i] <= 1'b1;/"
+mutant_qord_generation_kept := qord_order.sby bmc ../../rtl/qord/fsn_qord_tags.sv \
+  "s/gen_q\[issue_tag_i\]   <= gen_q\[issue_tag_i\] + 1'b1;/gen_q[issue_tag_i] <= gen_q[issue_tag_i];/"
+mutant_qord_tag_left_free := qord_order.sby bmc ../../rtl/qord/fsn_qord_tags.sv \
+  "s/state_q\[link_tag_i\] <= TAG_WAIT;/state_q[link_tag_i] <= TAG_FREE;/"
 mutant_qord_retire_waits_for_tick := qord_order.sby progress ../../rtl/qord/fsn_qord_lane.sv \
-  "s/assign select_fire = select_ok && (ready_vec != '0);/assign select_fire = select_ok \&\& (ready_vec != '0) \&\& !tick_i;/"
+  "s/\.ready_i(ready_vec),/.ready_i(ready_vec \& {LaneTags{!tick_i}}),/"
 mutant_pbm_abort_granted := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \
   "s/rsp.fail = !segment_ok || ctrl_i.abort;/rsp.fail = !segment_ok;/"
 mutant_pbm_block_index_skipped := pbm_alloc.sby bmc ../../rtl/pbm/fsn_pbm.sv \

@@ -165,7 +165,7 @@ module fsn_qord_order_formal
       .link_late_i(dut.pend.late),
       .link_tag_i(dut.disp_tag),
       .link_place_i(8'({dut.pend.buffer, dut.link_pos})),
-      .link_gen_i(dut.gen_q[dut.disp_tag]),
+      .link_gen_i(dut.gen[dut.disp_tag]),
       .send_i(early_valid && early_ready_i),
       .send_tag_i(2'(early.tag.idx)),
       .send_gen_i(early.tag.gen),
@@ -173,7 +173,7 @@ module fsn_qord_order_formal
       .ret_tag_i(ret_i.tag),
       .back_i(dut.ret_accept),
       .back_tag_i(dut.ret_local),
-      .step_i(dut.chain_step),
+      .step_i(dut.issue_fire),
       .step_tag_i(dut.issue.tag),
       .reclaim_i(dut.reclaim)
   );

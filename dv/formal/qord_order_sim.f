@@ -4,6 +4,9 @@ rtl/common/fsn_fifo.sv
 rtl/common/fsn_rr_arb.sv
 rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1r1w.sv
+rtl/qord/fsn_qord_pkg.sv
+rtl/qord/fsn_qord_tags.sv
+rtl/qord/fsn_qord_reorder.sv
 rtl/qord/fsn_qord_lane.sv
 dv/formal/fsn_qord_order_check.sv
 dv/formal/fsn_qord_order_formal.sv

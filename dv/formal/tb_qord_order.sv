@@ -58,7 +58,7 @@ module tb_qord_order;
     if (rst_n) begin
       steps++;
       if (steps > 4 * Cycles) $fatal(1, "watchdog: %0d cycles", steps);
-      if (dut.dut.chain_step) retirements++;
+      if (dut.dut.issue_fire) retirements++;
       foreach (dut.u_check.wait_q[t]) begin
         if (int'(dut.u_check.wait_q[t]) > longest_wait) longest_wait = int'(dut.u_check.wait_q[t]);
       end

@@ -1,5 +1,6 @@
 module fsn_qord_lane
   import fsn_pkg::*;
+  import fsn_qord_pkg::*;
 #(
     parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type return_t = logic,
@@ -64,9 +65,6 @@ module fsn_qord_lane
 
   localparam int unsigned LaneTags = CFG.tags / CFG.lanes;
   localparam int unsigned LocalWidth = $clog2(LaneTags);
-  localparam int unsigned Positions = 2 ** PosWidth;
-  localparam int unsigned AgeLost = 5;
-  localparam int unsigned ReadDepth = 3;
   localparam int unsigned PendDepth = 6;
   localparam int unsigned RetireDepth = 4;
   localparam int unsigned ErrDepth = 2;
@@ -74,21 +72,6 @@ module fsn_qord_lane
 
   typedef logic [LocalWidth-1:0] local_t;
   typedef logic [PosWidth-1:0] pos_t;
-
-  typedef enum logic [2:0] {
-    TAG_FREE   = 3'd0,
-    TAG_ALLOC  = 3'd1,
-    TAG_WAIT   = 3'd2,
-    TAG_BACK   = 3'd3,
-    TAG_ISSUED = 3'd4
-  } tag_state_e;
-
-  typedef struct packed {
-    logic   valid;
-    local_t tag;
-  } tail_t;
-
-  typedef logic [LocalWidth:0] count_t;
 
   // waits for the depth unit's early answer
   typedef struct packed {
@@ -145,21 +128,15 @@ module fsn_qord_lane
   endfunction
 
   // tag table
-  tag_state_e [LaneTags-1:0] state_q;
-  logic [LaneTags-1:0][TAG_GEN_W-1:0] gen_q;
-  logic [LaneTags-1:0] head_q;
-  logic [LaneTags-1:0] late_q;
-
-  logic [LaneTags-1:0] buffer_q;
-  pos_t [LaneTags-1:0] pos_q;
-  local_t [LaneTags-1:0] succ_q;
-  logic [LaneTags-1:0][2:0] age_q;
-  tail_t [1:0][Positions-1:0] tail_q;
-  count_t [1:0][Positions-1:0] pending_q;
+  tag_state_e [LaneTags-1:0] state;
+  logic [LaneTags-1:0][TAG_GEN_W-1:0] gen;
+  logic [LaneTags-1:0] late;
+  logic [LaneTags-1:0] buffer;
+  pos_t [LaneTags-1:0] pos;
+  logic alloc_pending;
 
   logic [LaneTags-1:0] free_vec;
   logic [LaneTags-1:0] ready_vec;
-  logic [LaneTags-1:0] lost_vec;
   local_t free_tag;
   local_t high_tag;
   logic free_two;
@@ -173,7 +150,6 @@ module fsn_qord_lane
   logic [TILE_POS_W+TILE_W-2:0] abs_x;
   logic [TILE_POS_W+TILE_W-2:0] abs_y;
   pos_t link_pos;
-  tail_t link_tail;
   logic link_fire;
   logic alloc_late;
   logic alloc_fire;
@@ -205,35 +181,18 @@ module fsn_qord_lane
   early_quad_t early_q;
   context_t ctx_in;
 
-  // return
-  logic [LocalWidth-1:0] ret_local;
-  logic ret_lane_ok;
-  fsn_err_code_e ret_code;
-  logic ret_fire;
+  // return and retirement
+  local_t ret_local;
   logic ret_accept;
-  logic ret_err_ready;
-  payload_t ret_payload;
-
-  // retirement
-  logic select_ok;
-  logic [LaneTags-1:0] select_gnt;
   logic select_fire;
   local_t select_tag;
-  logic read_valid_q;
-  local_t read_tag_q;
-  logic read_in_ready;
-  logic [$clog2(ReadDepth+1)-1:0] read_count;
+  logic read_valid;
   logic issue_valid;
   issue_t issue;
-  issue_t issue_in;
-  context_t read_ctx;
-  payload_t read_payload;
   logic issue_fire;
   logic issue_needs_op;
   logic issue_undeclared;
   logic issue_err_ready;
-  logic chain_step;
-  logic chain_last;
   coverage_t issue_keep;
   logic retiring_in_ready;
   logic retiring_push;
@@ -246,8 +205,6 @@ module fsn_qord_lane
   logic retire_valid_q;
   retire_t retire_q;
   logic reclaim;
-  logic pending_inc;
-  logic pending_dec;
   logic live_q;
   logic unused_inputs;
   logic pipe_empty;
@@ -260,14 +217,14 @@ module fsn_qord_lane
     free_any = 1'b0;
     free_tag = '0;
     for (int i = LaneTags - 1; i >= 0; i--) begin
-      if (state_q[i] == TAG_FREE) begin
+      if (state[i] == TAG_FREE) begin
         free_any = 1'b1;
         free_tag = local_t'(i);
       end
     end
     high_tag = '0;
     for (int i = 0; i < LaneTags; i++) begin
-      if (state_q[i] == TAG_FREE) begin
+      if (state[i] == TAG_FREE) begin
         high_tag = local_t'(i);
       end
     end
@@ -275,13 +232,9 @@ module fsn_qord_lane
 
   assign free_two = free_any && (high_tag != free_tag);
 
-  for (genvar t = 0; t < LaneTags; t++) begin : g_vec
-    assign free_vec[t]  = (state_q[t] == TAG_FREE);
-    assign ready_vec[t] = (state_q[t] == TAG_BACK) && head_q[t];
-    assign lost_vec[t]  = (state_q[t] == TAG_WAIT) && (age_q[t] >= 3'(AgeLost));
+  for (genvar t = 0; t < LaneTags; t++) begin : g_free
+    assign free_vec[t] = (state[t] == TAG_FREE);
   end
-
-  assign lost_o = |lost_vec;
 
   // early stage: depth mode, tag and chain
   if (BankBits == 0) begin : g_one_bank
@@ -296,7 +249,7 @@ module fsn_qord_lane
   assign abs_y = {alloc_beat_i.tile.tile_y, alloc_quad_i.quad_y};
 
   // late for shader depth or discard, or while a late quad is pending here
-  assign alloc_late = !alloc_early_ok_i || (pending_q[alloc_beat_i.tile.buffer][alloc_pos] != '0);
+  assign alloc_late = !alloc_early_ok_i || alloc_pending;
 
   assign op_free = !op_valid_q || zs_req_ready_i;
   assign late_tag_ok = early_tag ? free_two : free_any;
@@ -350,7 +303,7 @@ module fsn_qord_lane
     if (issue_fire && issue_needs_op) begin
       op_load = 1'b1;
       op_next.op = ZS_RETIRE;
-      op_next.tag = {gen_q[issue.tag], tag_index(issue.tag)};
+      op_next.tag = {gen[issue.tag], tag_index(issue.tag)};
       op_next.buffer = issue.buffer;
       op_next.quad_x = issue.ctx.quad_x;
       op_next.quad_y = issue.ctx.quad_y;
@@ -368,7 +321,7 @@ module fsn_qord_lane
     end else if (alloc_fire) begin
       op_load = 1'b1;
       op_next.op = alloc_late ? ZS_STORE : ZS_EARLY;
-      op_next.tag = alloc_late ? {gen_q[free_tag], tag_index(free_tag)} : '0;
+      op_next.tag = alloc_late ? {gen[free_tag], tag_index(free_tag)} : '0;
       op_next.buffer = alloc_beat_i.tile.buffer;
       op_next.quad_x = alloc_quad_i.quad_x;
       op_next.quad_y = alloc_quad_i.quad_y;
@@ -451,14 +404,6 @@ module fsn_qord_lane
 
   assign link_fire = early_take && !abort_i && !early_kill;
 
-  // a retirement that empties the position in this cycle hands it over at once
-  always_comb begin
-    link_tail = tail_q[pend.buffer][link_pos];
-    if (chain_step && chain_last && (issue.buffer == pend.buffer) && (issue.pos == link_pos)) begin
-      link_tail.valid = 1'b0;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_valid_q <= 1'b0;
@@ -469,7 +414,7 @@ module fsn_qord_lane
 
   always_ff @(posedge clk_i) begin
     if (early_free && early_take) begin
-      early_q.tag <= {gen_q[disp_tag], tag_index(disp_tag)};
+      early_q.tag <= {gen[disp_tag], tag_index(disp_tag)};
       early_q.quad_x <= pend.abs_x;
       early_q.quad_y <= pend.abs_y;
       early_q.coverage <= answer.pass;
@@ -483,48 +428,6 @@ module fsn_qord_lane
   assign early_valid_o = early_valid_q;
   assign early_o = early_q;
 
-  fsn_ram_1r1w #(
-      .WIDTH($bits(context_t)),
-      .DEPTH(LaneTags)
-  ) u_context (
-      .clk_i,
-      .rst_ni,
-      .we_i(link_fire),
-      .waddr_i(disp_tag),
-      .wdata_i(ctx_in),
-      .wmask_i(1'b1),
-      .re_i(select_fire),
-      .raddr_i(select_tag),
-      .rdata_o(read_ctx)
-  );
-
-  // returns: lane, state, generation, then the reorder storage
-  if (BankBits == 0) begin : g_ret_one
-    assign ret_local   = ret_i.tag.idx;
-    assign ret_lane_ok = 1'b1;
-  end else begin : g_ret_banks
-    assign ret_local   = ret_i.tag.idx[TAG_IDX_W-1:BankBits];
-    assign ret_lane_ok = (ret_i.tag.idx[BankBits-1:0] == BankBits'(LANE));
-  end
-
-  always_comb begin
-    if (!ret_lane_ok) begin
-      ret_code = ERR_TAG_LANE;
-    end else if (state_q[ret_local] == TAG_FREE) begin
-      ret_code = ERR_TAG_UNKNOWN;
-    end else if (gen_q[ret_local] != ret_i.tag.gen) begin
-      ret_code = ERR_TAG_GENERATION;
-    end else if (state_q[ret_local] == TAG_ALLOC) begin
-      ret_code = ERR_TAG_UNKNOWN;
-    end else if (state_q[ret_local] != TAG_WAIT) begin
-      ret_code = ERR_TAG_DUPLICATE;
-    end else begin
-      ret_code = ERR_NONE;
-    end
-  end
-
-  assign ret_ready_o = live_q && ret_err_ready;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
@@ -532,111 +435,43 @@ module fsn_qord_lane
       live_q <= 1'b1;
     end
   end
-  assign ret_fire = ret_valid_i && ret_ready_o;
-  assign ret_accept = ret_fire && (ret_code == ERR_NONE);
-  assign ret_payload = '{
-          color: ret_i.color,
-          keep: ret_i.keep,
-          depth: ret_i.depth,
-          depth_valid: ret_i.depth_valid
-      };
 
-  fsn_fifo #(
-      .data_t(fsn_err_t),
-      .DEPTH (ErrDepth)
-  ) u_ret_err (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(ret_fire && (ret_code != ERR_NONE)),
-      .in_ready_o(ret_err_ready),
-      .in_data_i('{code: ret_code, abort: 1'b0, info: ADDR_W'({8'(LANE), ret_i.tag})}),
-      .out_valid_o(err_valid_o[0]),
-      .out_ready_i(err_ready_i[0]),
-      .out_data_o(err_o[0]),
-      .count_o(),
-      .full_o(),
-      .empty_o()
-  );
-
-  fsn_ram_1r1w #(
-      .WIDTH($bits(payload_t)),
-      .DEPTH(LaneTags)
+  // returns, reorder storage and selection of the oldest returned quads
+  fsn_qord_reorder #(
+      .CFG(CFG),
+      .return_t(return_t),
+      .context_t(context_t),
+      .payload_t(payload_t),
+      .issue_t(issue_t),
+      .LANE(LANE)
   ) u_reorder (
       .clk_i,
       .rst_ni,
-      .we_i(ret_accept),
-      .waddr_i(ret_local),
-      .wdata_i(ret_payload),
-      .wmask_i(1'b1),
-      .re_i(select_fire),
-      .raddr_i(select_tag),
-      .rdata_o(read_payload)
-  );
-
-  // retirement: the oldest quad of a position once it has returned
-  assign select_ok = !abort_i && ((32'(read_count) + 32'(read_valid_q)) < ReadDepth);
-
-  fsn_rr_arb #(
-      .N(LaneTags)
-  ) u_select (
-      .clk_i,
-      .rst_ni,
-      .req_i  (ready_vec),
-      .ready_i(select_ok),
-      .hold_i (1'b0),
-      .gnt_o  (select_gnt)
-  );
-
-  always_comb begin
-    select_tag = '0;
-    for (int i = 0; i < LaneTags; i++) begin
-      if (select_gnt[i]) begin
-        select_tag = local_t'(i);
-      end
-    end
-  end
-
-  assign select_fire = select_ok && (ready_vec != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= select_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (select_fire) begin
-      read_tag_q <= select_tag;
-    end
-  end
-
-  assign issue_in = '{
-          tag: read_tag_q,
-          late: late_q[read_tag_q],
-
-          buffer: buffer_q[read_tag_q],
-          pos: pos_q[read_tag_q],
-          ctx: read_ctx,
-          payload: read_payload
-      };
-
-  fsn_fifo #(
-      .data_t(issue_t),
-      .DEPTH (ReadDepth)
-  ) u_read (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i(read_valid_q),
-      .in_ready_o(read_in_ready),
-      .in_data_i(issue_in),
-      .out_valid_o(issue_valid),
-      .out_ready_i(issue_fire || (issue_valid && abort_i)),
-      .out_data_o(issue),
-      .count_o(read_count),
-      .full_o(),
-      .empty_o()
+      .abort_i,
+      .live_i(live_q),
+      .state_i(state),
+      .gen_i(gen),
+      .late_i(late),
+      .buffer_i(buffer),
+      .pos_i(pos),
+      .ready_i(ready_vec),
+      .select_o(select_fire),
+      .select_tag_o(select_tag),
+      .ret_accept_o(ret_accept),
+      .ret_tag_o(ret_local),
+      .ctx_valid_i(link_fire),
+      .ctx_tag_i(disp_tag),
+      .ctx_i(ctx_in),
+      .ret_valid_i,
+      .ret_i,
+      .ret_ready_o,
+      .err_valid_o(err_valid_o[0]),
+      .err_o(err_o[0]),
+      .err_ready_i(err_ready_i[0]),
+      .issue_valid_o(issue_valid),
+      .issue_o(issue),
+      .issue_ready_i(issue_fire || (issue_valid && abort_i)),
+      .read_valid_o(read_valid)
   );
 
   // the keep mask and depth count only where the draw declared them
@@ -658,10 +493,6 @@ module fsn_qord_lane
     end
   end
 
-  assign chain_step = issue_fire;
-  assign chain_last = tail_q[issue.buffer][issue.pos].valid &&
-      (tail_q[issue.buffer][issue.pos].tag == issue.tag);
-
   fsn_fifo #(
       .data_t(fsn_err_t),
       .DEPTH (ErrDepth)
@@ -674,7 +505,7 @@ module fsn_qord_lane
       '{
           code: ERR_UNDECLARED,
           abort: 1'b0,
-          info: ADDR_W'({8'(LANE), gen_q[issue.tag], tag_index(issue.tag)})
+          info: ADDR_W'({8'(LANE), gen[issue.tag], tag_index(issue.tag)})
       }
       ),
       .out_valid_o(err_valid_o[1]),
@@ -743,101 +574,47 @@ module fsn_qord_lane
   assign retire_valid_o = retire_valid_q;
   assign retire_o = retire_q;
 
-  // tag table updates
+  // tag table
   // a quad already offered to dispatch keeps its tag until it is taken, so the
   // reclaim waits for it rather than withdraw the offer
-  assign pipe_empty = !op_valid_q && (outstanding_q == '0) && !pend_valid && !read_valid_q &&
+  assign pipe_empty = !op_valid_q && (outstanding_q == '0) && !pend_valid && !read_valid &&
       !issue_valid && !retiring_valid && !early_valid_q;
   assign reclaim = abort_i && pipe_empty;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= '{default: TAG_FREE};
-      gen_q <= '0;
-      head_q <= '0;
-      late_q <= '0;
-
-      age_q <= '0;
-      tail_q <= '0;
-      pending_q <= '0;
-    end else if (reclaim) begin
-      // every live tag moves to a new generation, so its late return reads as unknown
-      for (int t = 0; t < LaneTags; t++) begin
-        if (state_q[t] != TAG_FREE) begin
-          state_q[t] <= TAG_FREE;
-          gen_q[t]   <= gen_q[t] + 1'b1;
-        end
-      end
-      head_q <= '0;
-      tail_q <= '0;
-      pending_q <= '0;
-    end else begin
-      for (int t = 0; t < LaneTags; t++) begin
-        if (tick_i && (state_q[t] == TAG_WAIT) && (age_q[t] != '1)) begin
-          age_q[t] <= age_q[t] + 1'b1;
-        end
-      end
-
-      if (select_fire) begin
-        state_q[select_tag] <= TAG_ISSUED;
-      end
-
-      if (ret_accept) begin
-        state_q[ret_local] <= TAG_BACK;
-      end
-
-      // a culled quad was never seen by the shader, so it leaves with its generation
-      if (link_fire) begin
-        state_q[disp_tag] <= TAG_WAIT;
-        late_q[disp_tag]  <= pend.late;
-        age_q[disp_tag]   <= '0;
-      end
-
-      if (pending_dec) begin
-        pending_q[issue.buffer][issue.pos] <= pending_q[issue.buffer][issue.pos] - 1'b1;
-      end
-      if (pending_inc) begin
-        pending_q[alloc_beat_i.tile.buffer][alloc_pos] <= pending_q[alloc_beat_i.tile.buffer][alloc_pos] + 1'b1;
-      end
-      if (pending_inc && pending_dec && (alloc_beat_i.tile.buffer == issue.buffer) &&
-          (alloc_pos == issue.pos)) begin
-        pending_q[issue.buffer][issue.pos] <= pending_q[issue.buffer][issue.pos];
-      end
-
-      if (chain_step) begin
-        state_q[issue.tag] <= TAG_FREE;
-        gen_q[issue.tag]   <= gen_q[issue.tag] + 1'b1;
-        head_q[issue.tag]  <= 1'b0;
-        if (chain_last) begin
-          tail_q[issue.buffer][issue.pos].valid <= 1'b0;
-        end else begin
-          head_q[succ_q[issue.tag]] <= 1'b1;
-        end
-      end
-
-      if (alloc_fire && alloc_late) begin
-        state_q[free_tag] <= TAG_ALLOC;
-      end
-
-      if (link_fire) begin
-        head_q[disp_tag] <= !link_tail.valid;
-        tail_q[pend.buffer][link_pos] <= '{valid: 1'b1, tag: disp_tag};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (link_fire) begin
-      buffer_q[disp_tag] <= pend.buffer;
-      pos_q[disp_tag] <= link_pos;
-      if (link_tail.valid) begin
-        succ_q[link_tail.tag] <= disp_tag;
-      end
-    end
-  end
-
-  assign pending_inc = alloc_fire && alloc_late;
-  assign pending_dec = chain_step && issue.late;
+  fsn_qord_tags #(
+      .CFG(CFG)
+  ) u_tags (
+      .clk_i,
+      .rst_ni,
+      .tick_i,
+      .reclaim_i(reclaim),
+      .alloc_i(alloc_fire && alloc_late),
+      .alloc_tag_i(free_tag),
+      .alloc_buffer_i(alloc_beat_i.tile.buffer),
+      .alloc_pos_i(alloc_pos),
+      .alloc_pending_o(alloc_pending),
+      .link_i(link_fire),
+      .link_tag_i(disp_tag),
+      .link_late_i(pend.late),
+      .link_buffer_i(pend.buffer),
+      .link_pos_i(link_pos),
+      .select_i(select_fire),
+      .select_tag_i(select_tag),
+      .ret_i(ret_accept),
+      .ret_tag_i(ret_local),
+      .issue_i(issue_fire),
+      .issue_tag_i(issue.tag),
+      .issue_late_i(issue.late),
+      .issue_buffer_i(issue.buffer),
+      .issue_pos_i(issue.pos),
+      .state_o(state),
+      .gen_o(gen),
+      .late_o(late),
+      .buffer_o(buffer),
+      .pos_o(pos),
+      .ready_o(ready_vec),
+      .lost_o
+  );
 
   // bookkeeping
   always_comb begin
@@ -856,37 +633,17 @@ module fsn_qord_lane
   assign idle_o = pipe_empty && (free_vec == '1) && !early_valid_q && !retire_valid_q &&
       !err_valid_o[0] && !err_valid_o[1];
 
-  // at most one oldest quad per position, and a free tag sits in no chain
-  function automatic logic heads_unique();
-    for (int a = 0; a < LaneTags; a++) begin
-      for (int b = a + 1; b < LaneTags; b++) begin
-        if ((state_q[a] != TAG_FREE) && (state_q[b] != TAG_FREE) && head_q[a] && head_q[b] &&
-            (buffer_q[a] == buffer_q[b]) && (pos_q[a] == pos_q[b])) begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) heads_unique());
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_vec & head_q) == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> read_in_ready);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   link_fire |-> state_q[disp_tag] == (pend.late ? TAG_ALLOC : TAG_FREE));
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_rsp |-> answer_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_valid |-> pend_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   answer_valid && pend.late |-> answer.tag == {gen_q[pend.tag], tag_index(
+                   answer_valid && pend.late |-> answer.tag == {gen[pend.tag], tag_index(
       pend.tag
   )});
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    zs_rsp_valid_i && zs_rsp_i.retire |-> retiring_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_valid && !abort_i |-> state_q[issue.tag] == TAG_ISSUED);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   select_fire |-> state_q[select_tag] == TAG_BACK && head_q[select_tag]);
+                   issue_valid && !abort_i |-> state[issue.tag] == TAG_ISSUED);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire |-> alloc_quad_i.coverage != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q != '1);

@@ -153,7 +153,7 @@ module fsn_qord_formal
       if (answer) begin
         answered_q <= answered_q + 1'b1;
       end
-      if (dut.chain_step) begin
+      if (dut.issue_fire) begin
         live_q[dut.issue.tag] <= 1'b0;
       end
       if (dut.link_fire) begin
@@ -187,10 +187,10 @@ module fsn_qord_formal
   logic heads_ok;
   logic env_ok;
 
-  assign oldest_ok = !dut.chain_step || oldest_retires();
-  assign live_ok = !dut.chain_step || live_q[dut.issue.tag];
+  assign oldest_ok = !dut.issue_fire || oldest_retires();
+  assign live_ok = !dut.issue_fire || live_q[dut.issue.tag];
   assign alloc_ok = !(dut.alloc_fire && dut.alloc_late) || dut.free_vec[dut.free_tag];
-  assign heads_ok = dut.heads_unique() && ((dut.free_vec & dut.head_q) == '0);
+  assign heads_ok = dut.u_tags.heads_unique() && ((dut.free_vec & dut.u_tags.head_q) == '0);
   assign env_ok = !(alloc_valid_i && clear_valid_i) && !abort_i;
 
   fsn_formal_check u_check (
@@ -198,7 +198,7 @@ module fsn_qord_formal
       .rst_ni,
       .assume_i(env_ok),
       .assert_i({oldest_ok, live_ok, alloc_ok, heads_ok}),
-      .cover_i (dut.chain_step && !dut.chain_last)
+      .cover_i (dut.issue_fire && !dut.u_tags.issue_last)
   );
 
   assume property (@(posedge clk_i) disable iff (!rst_ni) env_ok);

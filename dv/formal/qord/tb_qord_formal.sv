@@ -71,7 +71,7 @@ module tb_qord_formal;
 
   always @(posedge clk) begin
     if (rst_n) steps++;
-    if (rst_n && dut.dut.chain_step) retirements++;
+    if (rst_n && dut.dut.issue_fire) retirements++;
   end
 
   initial begin

@@ -776,20 +776,20 @@ module tb_qord;
   for (genvar l = 0; l < Lanes; l++) begin : g_cover
     always @(posedge clk) begin
       if (rst_n) begin
-        if (dut_qord.g_lane[l].u_lane.chain_step && dut_qord.g_lane[l].u_lane.chain_last &&
+        if (dut_qord.g_lane[l].u_lane.u_tags.issue_i && dut_qord.g_lane[l].u_lane.u_tags.issue_last &&
             dut_qord.g_lane[l].u_lane.link_fire &&
             dut_qord.g_lane[l].u_lane.issue.buffer == dut_qord.g_lane[l].u_lane.pend.buffer &&
             dut_qord.g_lane[l].u_lane.issue.pos == dut_qord.g_lane[l].u_lane.link_pos)
           link_race++;
-        if (dut_qord.g_lane[l].u_lane.chain_step && !dut_qord.g_lane[l].u_lane.chain_last &&
+        if (dut_qord.g_lane[l].u_lane.u_tags.issue_i && !dut_qord.g_lane[l].u_lane.u_tags.issue_last &&
             dut_qord.g_lane[l].u_lane.ret_accept &&
-            dut_qord.g_lane[l].u_lane.succ_q[dut_qord.g_lane[l].u_lane.issue.tag] ==
+            dut_qord.g_lane[l].u_lane.u_tags.succ_q[dut_qord.g_lane[l].u_lane.issue.tag] ==
             dut_qord.g_lane[l].u_lane.ret_local)
           ready_race++;
         if (dut_qord.g_lane[l].u_lane.alloc_fire && dut_qord.g_lane[l].u_lane.alloc_early_ok_i &&
             dut_qord.g_lane[l].u_lane.alloc_late)
           demoted++;
-        if (dut_qord.g_lane[l].u_lane.chain_step && dut_qord.g_lane[l].u_lane.issue_undeclared) begin
+        if (dut_qord.g_lane[l].u_lane.u_tags.issue_i && dut_qord.g_lane[l].u_lane.issue_undeclared) begin
           if (!dut_qord.g_lane[l].u_lane.issue.late) undeclared_early++;
           else if (dut_qord.g_lane[l].u_lane.issue.ctx.flags == '0) undeclared_demoted++;
         end
@@ -1019,9 +1019,9 @@ module tb_qord;
       do begin
         @(negedge clk);
         wait_cycles++;
-      end while (!(quads[first].tag >= 0 && dut_qord.g_lane[0].u_lane.read_valid_q &&
-                   TAG_IDX_W'(dut_qord.g_lane[0].u_lane.read_tag_q) * Lanes == quads[first].tag) &&
-                 wait_cycles < 2000);
+      end while (!(quads[first].tag >= 0 && dut_qord.g_lane[0].u_lane.u_reorder.read_valid_q &&
+                   TAG_IDX_W'(dut_qord.g_lane[0].u_lane.u_reorder.read_tag_q) * Lanes ==
+                   quads[first].tag) && wait_cycles < 2000);
       for (int i = 0; i < due_q[0].size(); i++) if (due_q[0][i].id == second) due_q[0][i].due = now;
       repeat (400) @(posedge clk);
     end
