@@ -21,6 +21,10 @@ module fsn_bary_lane
 );
 
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
+  localparam int unsigned RecipLatency = 16;
+  localparam int unsigned MulLatency = 5;
+  localparam int unsigned RingDepth = 32;
+  localparam int unsigned RingWidth = $clog2(RingDepth);
 
   typedef struct packed {
     tag_t tag;
@@ -61,27 +65,37 @@ module fsn_bary_lane
     end
   end
 
-  // numerators wait for their reciprocal, which leaves the pipeline in order
-  fsn_fifo #(
-      .data_t(bary_t),
-      .DEPTH (DEPTH)
-  ) u_numerator_fifo (
+  // The numerators wait beside the reciprocal in a ring that is written at every accept and
+  // read RecipLatency - 1 entries behind its write pointer, which moves every cycle. The
+  // read data of the RAM is then the numerator of the reciprocal that leaves in that cycle.
+  logic [RingWidth-1:0] ring_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_ptr_q <= '0;
+    end else begin
+      ring_ptr_q <= ring_ptr_q + 1'b1;
+    end
+  end
+
+  fsn_ram_1r1w #(
+      .WIDTH($bits(bary_t)),
+      .DEPTH(RingDepth)
+  ) u_numerator_ring (
       .clk_i,
       .rst_ni,
-      .in_valid_i(accept),
-      .in_ready_o(),
-      .in_data_i({
+      .we_i(accept),
+      .waddr_i(ring_ptr_q),
+      .wdata_i({
         early_i.interp[3].bary_w,
         early_i.interp[2].bary_w,
         early_i.interp[1].bary_w,
         early_i.interp[0].bary_w
       }),
-      .out_valid_o(),
-      .out_ready_i(w_valid[0]),
-      .out_data_o(bary_w_delayed),
-      .count_o(),
-      .full_o(),
-      .empty_o()
+      .wmask_i(1'b1),
+      .re_i(1'b1),
+      .raddr_i(ring_ptr_q - RingWidth'(RecipLatency - 1)),
+      .rdata_o(bary_w_delayed)
   );
 
   // perspective divide per pixel
@@ -172,6 +186,9 @@ module fsn_bary_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid |-> payload_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) bary_valid[0][0] |-> (in_flight_q != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (bary_valid == '0) || (bary_valid == '1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> ##RecipLatency w_valid[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> ##(RecipLatency + MulLatency) bary_valid[0][0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       disp_valid_o && !disp_ready_i |=> disp_valid_o && $stable(
       disp_o
