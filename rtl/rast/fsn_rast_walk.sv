@@ -213,25 +213,16 @@ module fsn_rast_walk
   assign load_move = walk_move;
   assign setup_ready_o = started_i && (abort_i || (adv_i && (!load_valid_q || load_move)));
 
-  // group stage output register
-  logic issue_valid_q;
-  logic issue_marker_q;
-  logic [ColW-1:0] issue_col_q;
-  logic [ColW-1:0] issue_row_q;
-  tri_t issue_tri_q;
-
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       group_valid_q <= 1'b0;
-      issue_valid_q <= 1'b0;
     end else if (abort_i) begin
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       group_valid_q <= 1'b0;
-      issue_valid_q <= 1'b0;
     end else if (adv_i) begin
       if (!load_valid_q || load_move) begin
         load_valid_q <= setup_valid_i;
@@ -244,7 +235,6 @@ module fsn_rast_walk
       end else if (group_valid_q && group_last) begin
         group_valid_q <= 1'b0;
       end
-      issue_valid_q <= group_valid_q;
     end
   end
 
@@ -282,20 +272,18 @@ module fsn_rast_walk
       end else if (group_valid_q) begin
         group_mask_q[group_pick] <= 1'b0;
       end
-
-      issue_marker_q <= group_marker_q;
-      issue_col_q <= {group_bx_q, GroupsSideW'(group_pick % GroupsSide)};
-      issue_row_q <= {group_by_q, GroupsSideW'(group_pick / GroupsSide)};
-      issue_tri_q <= group_tri_q;
     end
   end
 
-  assign issue_valid_o = issue_valid_q;
-  assign issue_marker_o = issue_marker_q;
-  assign issue_col_o = issue_col_q;
-  assign issue_row_o = issue_row_q;
-  assign issue_tri_o = issue_tri_q;
-  assign idle_o = !load_valid_q && !walk_valid_q && !group_valid_q && !issue_valid_q;
+  // The picked group goes to the lanes straight from the group stage. Its position is a few
+  // gates behind group_mask_q, and the first lane stage only multiplies it by the gradients,
+  // so the two fit in one cycle.
+  assign issue_valid_o = group_valid_q;
+  assign issue_marker_o = group_marker_q;
+  assign issue_col_o = {group_bx_q, GroupsSideW'(group_pick % GroupsSide)};
+  assign issue_row_o = {group_by_q, GroupsSideW'(group_pick / GroupsSide)};
+  assign issue_tri_o = group_tri_q;
+  assign idle_o = !load_valid_q && !walk_valid_q && !group_valid_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{pass_i, group_tri_q.kind};
