@@ -436,8 +436,222 @@ path to an output, from the corner products through the depth-plane sum to ``set
 128 ps to spare in that run against the 660 ps output budget.
 
 The delays that the table marks as movable to the context ring (up to about 5,500 registers)
-are still in flops. The stage groups of ``fsn_bary``, ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``,
-``fsn_pa`` and ``fsn_axi`` have not been assessed or changed yet.
+are still in flops. The stage groups of ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``, ``fsn_pa`` and
+``fsn_axi`` have not been assessed or changed yet.
+
+The units below were measured in the same way, each by its own run of ``make synth-unit
+UNIT=fsn_NAME SYNTH_SDC=syn/fsn_margin.sdc`` on the large build (four lanes). A stage counts as
+needed when the logic in front of it and the logic behind it would not fit in one cycle
+together with the 50 ps of margin. This was judged from the operators on the two sides and the
+path reports of the runs. Only the removed stages were checked by a run without them.
+
+Barycentric interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reciprocals and multipliers of ``fsn_bary`` are the shared ``fsn_f32_recip`` and
+``fsn_f32_mul``, four reciprocals and eight multipliers in each lane.
+
+.. list-table:: Register groups of ``fsn_bary``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Reciprocal digit stages (``stage_rem``, ``stage_quotient``)
+     - 7,934
+     - Yes, one radix-4 digit per stage.
+   * - Divisor and its triple beside the digit stages (``stage_divisor``, ``stage_triple``)
+     - 9,360
+     - Yes while the digit recurrence is kept, because every stage subtracts them from its
+       own remainder.
+   * - Class and exponent beside the digit stages (``stage_class``, ``stage_exp``)
+     - 2,677
+     - As a delay. They could wait in a ring beside the recurrence.
+   * - Reciprocal input and output (``s1_*``, ``last_*``, ``result_o``)
+     - 1,761
+     - Yes. Normalization comes in front of the recurrence, and rounding and packing behind
+       it.
+   * - Multiplier operands (``s1_*``)
+     - 1,770
+     - Yes. A subnormal operand is normalized in front of them.
+   * - Multiplier carry-save form (``s2_*``)
+     - 3,360
+     - Yes. The partial-product tree and the 48-bit sum do not fit in one cycle.
+   * - Product (``s3_*``)
+     - 1,984
+     - Yes. The 48-bit sum is the latest path of the unit.
+   * - Normalized product and result (``s4_*``, ``result_o``)
+     - 2,292
+     - Yes, denormalization and then rounding.
+   * - Numerator FIFO, head and bypass (``u_numerator_fifo``)
+     - 2,140
+     - No, removed (below).
+   * - Payload FIFO, head and bypass (``u_payload_fifo``)
+     - 1,396
+     - Yes. ``fsn_fifo`` covers the read latency of its RAM with these two registers.
+   * - Result FIFO, head and bypass (``u_result_fifo``)
+     - 2,140
+     - Yes, as for the payload.
+   * - Credit count (``in_flight_q``)
+     - 24
+     - Yes
+
+The numerators wait for a reciprocal of fixed latency (16 cycles). They are now written into a
+RAM ring (``u_numerator_ring``) at every accept, and the ring is read 15 entries behind its
+write pointer, which moves every cycle. The read data is therefore the numerator of the
+reciprocal that leaves in the same cycle. The ring uses the same register-file macros as the
+FIFO did, and latency and throughput are unchanged. The unit then holds 34,710 registers and
+meets the clock with 17 ps to spare (10 ps before). Both figures are from ``make synth-unit
+UNIT=fsn_bary SYNTH_SDC=syn/fsn_margin.sdc``.
+
+The copies of the divisor, triple, class and exponent inside the reciprocal (12,037 registers)
+are the largest remaining delay. Removing them needs a change of ``fsn_f32_recip``, which the
+clipper and the colour back end also use, and has not been made.
+
+Quad ordering
+~~~~~~~~~~~~~
+
+The run of ``fsn_qord`` met the clock with 12 ps to spare. Every array below holds less than
+4,096 bits in each lane, so it stays in flops.
+
+.. list-table:: Register groups of ``fsn_qord``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Input skid buffer (``u_beat``)
+     - 9,828
+     - Yes. It registers ``beat_ready_o``, which would otherwise depend on the tags and FIFOs
+       of every lane.
+   * - Pending FIFO (``u_pending``, 6 entries of 535 bits)
+     - 12,912
+     - Yes, as storage for the round trip of the early depth test at one quad per cycle. The
+       interpolants and handles only wait in it.
+   * - Early answer FIFO (``u_answer``)
+     - 424
+     - Yes
+   * - Depth request register (``op_q``) and outstanding count
+     - 3,839
+     - Yes, the registered request port.
+   * - Dispatch register (``early_q``)
+     - 2,184
+     - Yes, the registered dispatch port behind the search for a free tag.
+   * - Quad context store (``u_context``, 64 entries of 28 bits)
+     - 7,298
+     - Yes, storage.
+   * - Read register and read FIFO (``u_read``, 3 entries of 1,214 bits)
+     - 14,616
+     - Yes. Three entries keep the selection at one quad per cycle across the read latency of
+       the reorder RAM. The colours only wait in it.
+   * - Retiring FIFO (``u_retiring``, 4 entries of 1,053 bits)
+     - 16,880
+     - Yes, as storage for the retirements that wait for the depth unit's answer. The colours
+       only wait in it.
+   * - Retire register (``retire_q``)
+     - 4,212
+     - Yes, the registered retirement port, which takes the depth unit's pass mask.
+   * - Chain tails and pending counts (``tail_q``, ``pending_q``)
+     - 7,168
+     - Yes, tag table.
+   * - State of each tag (``state_q``, ``gen_q``, ``head_q``, ``late_q``, ``buffer_q``,
+       ``pos_q``, ``succ_q``, ``age_q``)
+     - 5,136
+     - Yes, tag table.
+   * - Arbiters, error FIFOs and counters
+     - 560
+     - Yes
+
+No group of ``fsn_qord`` is a pipeline stage that could go, so none was removed. The colours of
+a quad are copied from the reorder RAM through the read FIFO and the retiring FIFO into the
+retire register, which takes about 32,800 registers in the large build. They could stay in the
+reorder RAM and be read at retirement if a tag were freed when the depth unit answers rather
+than at issue. That changes the life of a tag and the number of tags in use, and has not been
+done.
+
+The tag table and the reorder storage of each lane now sit in modules of their own
+(``fsn_qord_tags`` and ``fsn_qord_reorder``) with the logic unchanged. The run after that
+split gave the same 305,115 cells, 85,057 registers and 12 ps of slack.
+
+Rasterizer
+~~~~~~~~~~
+
+The run of ``fsn_rast`` missed the clock by 53 ps under the margin constraints, on the path from
+the walk's block test to ``setup_ready_o``. The same tree missed by 55 ps on that path under
+``syn/fsn.sdc`` (``make synth-unit UNIT=fsn_rast``), so the 7 ps given under Results do not
+hold for this tree.
+
+.. list-table:: Register groups of ``fsn_rast``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Load register (``load_q``)
+     - 1,403
+     - Yes. The clip to viewport, scissor and surface is computed behind it.
+   * - Walk triangle (``walk_tri_q``)
+     - 1,387
+     - Yes. It holds the triangle for every block of the walk.
+   * - Walk reach and steps (``walk_reach_q``, ``walk_col_step_q``, ``walk_row_step_q``)
+     - 1,335
+     - Yes. With the multiples of the edge gradients taken in advance, the block test needs
+       one three-input add, and it is already on the latest control path.
+   * - Group stage (``group_tri_q``, ``group_mask_q`` and the block position)
+     - 1,397
+     - Yes. It holds the groups of a block while the walk moves on.
+   * - Issue register (``issue_tri_q``, ``issue_col_q``, ``issue_row_q``)
+     - 1,395
+     - No. It only copied the group stage and was removed (below).
+   * - Triangle at the first lane stage (``stage1_tri_q``, ``stage1_depth_x3_q``,
+       ``stage1_depth_y3_q``)
+     - 1,511
+     - Yes. The group stage may hold the next triangle by then.
+   * - Sample offsets (``stage2_*``)
+     - 2,794
+     - Yes, the products of the gradients with the sample offsets.
+   * - Beat fields beside the lanes (``stage_beat_q``, five stages)
+     - 700
+     - As a delay. The unit has no RAM that could hold them.
+   * - Lane stage 1 (position times gradients)
+     - 1,536
+     - Yes, a multiply.
+   * - Lane stage 2 (edges and planes at the quad corner)
+     - 1,869
+     - Yes, three-input adds of up to 100 bits.
+   * - Lane stage 3 (sample coverage, sample depths, pixel interpolants)
+     - 7,802
+     - Yes, three-input adds. The depth add is the latest path of the lanes.
+   * - Lane stage 4 (depth clamp, interpolant magnitudes)
+     - 8,009
+     - Yes, a 100-bit negation.
+   * - Lane stage 5 (normalization, depth range per pixel)
+     - 6,502
+     - Yes, a leading-zero count and a shift.
+   * - Lane output (``quad_q``, ``low_q``, ``high_q``)
+     - 5,152
+     - Yes. Rounding to binary32 comes in front of it and the hierarchical Z test behind it.
+   * - Hierarchical Z bounds (``bound_q``, 32 entries of 110 bits in each lane)
+     - 14,080
+     - Yes, storage that is read in the output cycle.
+   * - Registered tightenings (``tight_q``)
+     - 468
+     - Yes, because a tightening taken from the port missed the clock (Results).
+   * - Clear bound, held decision, counts and control
+     - 132
+     - Yes
+
+The lanes now take the picked group's position and the group stage's triangle directly, so the
+issue register is gone and the rasterizer's latency is one cycle shorter. The unit then holds
+56,077 registers. It misses the clock by 9 ps under the margin constraints, on a sample-depth
+add of the lanes, and by 17 ps under ``syn/fsn.sdc``, on the depth range of the lanes, where it
+missed by 53 ps and 55 ps before. The path from the pick into the first lane stage is not among
+the latest paths that either run lists. The split of ``fsn_rast`` into ``fsn_rast_walk`` and
+``fsn_rast_cull`` left the netlist as it was, with the same cells, registers and area under
+``syn/fsn.sdc``.
+
+In the whole large build (``make synth-large``), the walk's block test also reaches the read
+address of the setup unit's context ring through ``setup_ready_o``.
 
 Timing exceptions
 -----------------
