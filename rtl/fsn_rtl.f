@@ -30,10 +30,12 @@ rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched_span.sv
 rtl/tsched/fsn_tsched_beats.sv
+rtl/tsched/fsn_tsched_snoop.sv
 rtl/tsched/fsn_tsched_fetch.sv
 rtl/tsched/fsn_tsched_port.sv
 rtl/tsched/fsn_tsched_vertex.sv
 rtl/tsched/fsn_tsched_slots.sv
+rtl/tsched/fsn_tsched_list.sv
 rtl/tsched/fsn_tsched.sv
 rtl/setup/fsn_setup_pkg.sv
 rtl/setup/fsn_setup_mul.sv
@@ -52,6 +54,7 @@ rtl/qord/fsn_qord_reorder.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs_bound.sv
+rtl/zs/fsn_zs_hiz.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
 rtl/bary/fsn_bary_lane.sv
@@ -68,6 +71,7 @@ rtl/wout/fsn_wout_crc.sv
 rtl/wout/fsn_wout_resolve.sv
 rtl/wout/fsn_wout_fill.sv
 rtl/wout/fsn_wout_drain.sv
+rtl/wout/fsn_wout_read.sv
 rtl/wout/fsn_wout.sv
 rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv

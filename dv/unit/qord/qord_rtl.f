@@ -10,5 +10,6 @@ rtl/qord/fsn_qord_reorder.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs_bound.sv
+rtl/zs/fsn_zs_hiz.sv
 rtl/zs/fsn_zs_lane.sv
 rtl/zs/fsn_zs.sv
