@@ -359,8 +359,8 @@ Units that miss the clock
 Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
 list reader path that has since been shortened. The whole builds must be synthesized again to
 confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` meets the clock with
-14 ps to spare. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the spread of
-the estimate, since its lane add missed by 14 ps in the run before.
+14 ps to spare. ``fsn_rast`` met the clock by 7 ps in one run, a margin within the spread of
+the estimate, but misses it in the later runs given under Pipeline registers and storage.
 
 A later synthesis of main (``make synth-large``, ``make synth-small``) missed in the large
 build by 97 ps on the setup multiplier path above and on two rasterizer paths, and in the
