@@ -50,10 +50,11 @@ build most such paths start and end at registers of the neighbouring units.
 Results
 -------
 
-Figures from ``make synth-large`` and ``make synth-small``, run on the design with the clipper,
-partial renders, spill, reload and load, before the two later changes listed at the end of this
-section. Areas are in square micrometres and include the memory macros. Slacks are in
-picoseconds, by the layout estimate that decides a run.
+Figures from ``make synth-large`` and ``make synth-small``, run on the design with blending,
+RGBA16F, hierarchical Z, the write-out of one beat per clock and the carry-save multipliers, just
+before the register audits described under Pipeline registers and storage. Areas are in square
+micrometres and include the memory macros. Slacks are in picoseconds, by the layout estimate
+that decides a run.
 
 .. list-table::
    :header-rows: 1
@@ -65,25 +66,61 @@ picoseconds, by the layout estimate that decides a run.
      - Slack
      - Latest path
    * - Large build (``synth-large``)
-     - 2,196,136
-     - 455,729
-     - 412,361
-     - -123
-     - ``u_tsched.u_block_beats.hold_q`` to ``u_tsched.vmin_q``
+     - 3,078,349
+     - 571,489
+     - 587,500
+     - -854
+     - ``u_setup/u_plane`` product of a vertex (``carry_q`` to ``p_q``)
    * - Small build (``synth-small``)
-     - 1,212,667
-     - 259,116
-     - 206,237
-     - -191
-     - ``u_tsched.vmin_q`` to ``u_tsched.vmin_q``
+     - 1,392,482
+     - 261,427
+     - 238,538
+     - -741
+     - ``u_rast`` depth step (``stage1_tri_q`` to ``stage2_depth_dx_q``)
 
-A later ``make synth-large``, after the FIFOs over 4,096 bits had moved into RAM macros and the
-list reader's span compare had been shortened, but before hierarchical Z, blending, the new
-write-out and the new multipliers, gave 1,768,546 cells, 336,239 registers, an area of 356,557
-and a slack of -97. Its latest paths run from ``u_setup/u_plane.back1_f_q`` into the chunk
-multipliers (``u_c.part_q``) and, at -97 and -91, inside the rasterizer's depth step. The
-small build's run of that time is not recorded, because a change to the setup multipliers was
-being tried in its tree as it started.
+Both runs miss the clock by more than 15%, and synthesis then aims every path at the period it
+can reach instead of the clock. The carry-propagate adds on the latest paths were therefore
+built as ripple chains of full adders, while the same adds meet the clock in the runs of their
+units alone. The path that first misses by that much has not been identified. Every unit of the
+same tree met the clock alone (the table below), except the rasterizer, which missed by 55 ps,
+so the misses of the whole builds do not come from any one unit's own logic. The best figure of
+a whole build remains the -97 ps of an earlier large run, taken before blending, hierarchical Z
+and the present write-out were built.
+
+.. list-table:: Units synthesized alone from the same tree (large build, ``make synth-unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack
+   * - ``fsn_setup``
+     - 234,434
+     - 25,352
+     - 21
+   * - ``fsn_cbe``
+     - 1,260,665
+     - 211,882
+     - 46
+   * - ``fsn_zs``
+     - 177,016
+     - 24,246
+     - 92
+   * - ``fsn_wout``
+     - 82,636
+     - 16,613
+     - 55
+   * - ``fsn_tsched``
+     - 49,112
+     - 13,319
+     - 0.3
+   * - ``fsn_rast``
+     - 343,894
+     - 57,472
+     - -55
+
+The front-end units, ``fsn_bary`` and ``fsn_qord`` were run alone as part of the register audits,
+whose sections give their figures before and after the changes.
 
 .. list-table:: Units in the whole builds (``synth-large``, ``synth-small``)
    :header-rows: 1
@@ -96,106 +133,107 @@ being tried in its tree as it started.
      - Registers, small
      - Area, small
    * - ``fsn_cfe``
-     - 30,634
-     - 8,148
-     - 5,079
-     - 29,845
-     - 7,874
-     - 4,941
+     - 31,472
+     - 8,498
+     - 5,236
+     - 30,209
+     - 8,082
+     - 5,015
    * - ``fsn_pa``
-     - 115,202
-     - 29,070
-     - 17,248
-     - 115,753
-     - 29,073
-     - 17,285
+     - 52,702
+     - 9,922
+     - 9,459
+     - 53,203
+     - 9,922
+     - 9,513
    * - ``fsn_clip``
-     - 192,038
-     - 51,255
-     - 29,693
-     - 198,038
-     - 51,259
-     - 29,900
+     - 161,664
+     - 39,642
+     - 25,161
+     - 162,040
+     - 39,642
+     - 25,239
    * - ``fsn_bin``
-     - 148,217
-     - 35,202
-     - 30,702
-     - 146,992
-     - 35,258
-     - 30,841
+     - 132,063
+     - 31,307
+     - 28,588
+     - 133,338
+     - 31,363
+     - 28,697
    * - ``fsn_pbm``
-     - 46,805
-     - 11,376
-     - 7,287
-     - 45,775
-     - 11,376
-     - 7,320
+     - 34,548
+     - 7,062
+     - 5,381
+     - 35,158
+     - 7,062
+     - 5,421
    * - ``fsn_axi``
-     - 22,648
+     - 22,418
+     - 4,574
+     - 3,348
+     - 22,556
      - 4,573
-     - 3,433
-     - 22,396
-     - 4,572
-     - 3,403
+     - 3,364
    * - ``fsn_tsched``
-     - 40,271
-     - 9,915
-     - 9,596
-     - 40,085
-     - 9,843
-     - 9,577
+     - 49,910
+     - 13,281
+     - 11,294
+     - 48,056
+     - 12,725
+     - 11,006
    * - ``fsn_setup``
-     - 249,845
-     - 31,393
-     - 37,723
-     - 246,173
-     - 31,349
-     - 37,205
+     - 240,170
+     - 25,340
+     - 36,354
+     - 242,694
+     - 25,308
+     - 36,637
    * - ``fsn_rast``
-     - 244,150
-     - 40,808
-     - 33,616
-     - 103,189
-     - 19,556
-     - 14,636
+     - 363,602
+     - 57,517
+     - 49,715
+     - 123,679
+     - 21,235
+     - 16,759
    * - ``fsn_zs``
-     - 120,133
-     - 11,598
-     - 32,932
-     - 31,025
-     - 3,382
-     - 8,384
+     - 174,922
+     - 24,006
+     - 41,459
+     - 38,484
+     - 4,656
+     - 9,434
    * - ``fsn_qord``
-     - 315,782
-     - 84,657
-     - 64,736
-     - 64,685
-     - 17,226
-     - 12,216
+     - 309,395
+     - 84,963
+     - 64,367
+     - 63,556
+     - 17,304
+     - 12,193
    * - ``fsn_bary``
-     - 445,570
-     - 117,304
-     - 67,192
-     - 111,790
-     - 29,394
-     - 16,817
+     - 172,565
+     - 36,880
+     - 31,530
+     - 43,150
+     - 9,230
+     - 7,881
    * - ``fsn_cbe``
-     - 158,218
-     - 4,980
-     - 62,588
-     - 17,700
-     - 694
-     - 7,678
+     - 1,248,935
+     - 211,882
+     - 262,561
+     - 319,919
+     - 55,961
+     - 55,808
    * - ``fsn_wout``
-     - 66,385
-     - 15,448
-     - 10,518
-     - 39,077
-     - 8,258
-     - 6,025
+     - 83,823
+     - 16,613
+     - 13,020
+     - 76,297
+     - 14,362
+     - 11,550
 
-The ten largest register groups of the large build, counted from its netlist by register name,
-were these. All but the write-out store were the flop rings of ``fsn_fifo``.
+The ten largest register groups of the large build, counted from its netlist by register name
+with the generate indices folded, are these. Each array among them holds less than 4,096 bits,
+so it stays in flops.
 
 .. list-table::
    :header-rows: 1
@@ -203,57 +241,36 @@ were these. All but the write-out store were the flop rings of ``fsn_fifo``.
    * - Registers
      - Unit
      - Group
-   * - 31,744
-     - ``fsn_bary``
-     - numerator FIFO of each lane (``u_numerator_fifo``)
-   * - 31,744
-     - ``fsn_bary``
-     - result FIFO of each lane (``u_result_fifo``)
-   * - 19,773
-     - ``fsn_pa``
-     - triangle queue (``u_queue``)
-   * - 19,716
-     - ``fsn_bary``
-     - payload FIFO of each lane (``u_payload_fifo``)
+   * - 32,504
+     - ``fsn_cbe``
+     - operands beside the binary32 blend pipeline of each bank (``u_float.side_q``)
+   * - 14,080
+     - ``fsn_rast``
+     - hierarchical Z bounds (``u_hiz.bound_q``)
    * - 12,636
      - ``fsn_qord``
      - retiring FIFO of each lane (``u_retiring``)
-   * - 12,150
-     - ``fsn_clip``
-     - output queue (``u_queue``)
-   * - 10,640
+   * - 10,660
      - ``fsn_qord``
      - pending FIFO of each lane (``u_pending``)
-   * - 9,704
+   * - 10,240
+     - ``fsn_zs``
+     - hierarchical Z candidates of each lane (``cand_q``)
+   * - 9,712
      - ``fsn_qord``
      - read FIFO of each lane (``u_read``)
-   * - 8,192
-     - ``fsn_wout``
-     - quad-row sample store (``samples_q``)
-   * - 7,296
+   * - 7,174
      - ``fsn_qord``
      - quad context of each lane (``u_context``)
-
-Four changes followed these runs, and the whole builds have not been synthesized again since:
-
-* ``fsn_fifo`` now keeps a ring of more than 4,096 bits in ``fsn_ram_1r1w``, which maps it to
-  the PDK's register-file macros, so eight of the ten groups above left the flops. For
-  ``fsn_bary`` alone, ``make synth-fsn_bary`` went from 445,898 cells and 117,756 registers
-  (slack 4) to 163,821 cells and 36,828 registers (slack 5).
-* The two worst paths were shortened in the RTL (below). ``make synth-fsn_rast`` then missed by
-  14 ps in the large build (a three-input 68-bit add of the lane) and met the clock with 56 ps
-  in the small one.
-* Hierarchical Z was added to the rasterizer and the depth unit. ``make synth-unit
-  UNIT=fsn_rast`` (large build) then met the clock with 7 ps, at 331,333 cells, 57,472
-  registers and an area of 47,497. Its worst paths are the beat output and the same lane add
-  (9 ps). A first run, with tightenings taken from the port straight into the bound update and
-  the event counts left combinational, missed by 548 ps on the tightening path (ideal clocks)
-  and by 107 ps on the event port, so both are now registered. The small build and the depth
-  unit were not synthesized again.
-* The list reader's paths from its input ports, which missed by 174 ps alone, were shortened
-  (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 14 ps to spare by the
-  layout estimate, on the walk's header address (``tiles_x_q`` to ``u_walk.req_q``). Its slack
-  with an ideal clock is -106 ps, which does not decide a run.
+   * - 6,280
+     - ``fsn_cbe``
+     - quad held for its targets in each bank (``held_q``)
+   * - 5,824
+     - ``fsn_cbe``
+     - fixed-point blend sums of each bank (``u_fixed.sum_q``)
+   * - 5,824
+     - ``fsn_cbe``
+     - fixed-point blend sums of each bank (``u_fixed.sum3_q``)
 
 Timing changes in the RTL
 -------------------------
@@ -356,16 +373,10 @@ The advanced blend unit, where the miss was seen, has not been synthesized alone
 Units that miss the clock
 -------------------------
 
-Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
-list reader path that has since been shortened. The whole builds must be synthesized again to
-confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` meets the clock with
-14 ps to spare. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the spread of
-the estimate, since its lane add missed by 14 ps in the run before.
-
-A later synthesis of main (``make synth-large``, ``make synth-small``) missed in the large
-build by 97 ps on the setup multiplier path above and on two rasterizer paths, and in the
-small build by 71 ps on the setup sum. The whole builds have not been synthesized since the
-multiplier change, so that it removes these misses rests on the unit runs above.
+Neither whole build meets the clock (-854 ps large, -741 ps small, under Results). Alone, the
+rasterizer misses by 17 ps after its issue register was removed (55 ps before), on the lane
+paths and on the path from the walk's block test to ``setup_ready_o``. Every other unit meets
+the clock alone, ``fsn_tsched`` by less than 1 ps.
 
 Pipeline registers and storage
 ------------------------------
@@ -577,8 +588,8 @@ Rasterizer
 
 The run of ``fsn_rast`` missed the clock by 53 ps under the margin constraints, on the path from
 the walk's block test to ``setup_ready_o``. The same tree missed by 55 ps on that path under
-``syn/fsn.sdc`` (``make synth-unit UNIT=fsn_rast``), so the 7 ps given under Results do not
-hold for this tree.
+``syn/fsn.sdc`` (``make synth-unit UNIT=fsn_rast``). An earlier tree had met the clock by 7 ps,
+a margin within the spread of the estimate.
 
 .. list-table:: Register groups of ``fsn_rast``
    :header-rows: 1
