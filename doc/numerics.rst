@@ -562,76 +562,73 @@ binary32 result before the store conversion. Responses leave in request order.
      - out
      - r, g, b, a of the result, binary32
 
-The unit runs a fixed program for each equation on one adder, one multiplier,
-one reciprocal, one square root and a compare-and-select stage, and issues one
-operation per clock. Each operation is one of the binary32 operations written
-above, in the stated order. Both sides of every condition are computed and
-the result is selected, so the number of clocks depends on the equation and
-never on the operand values. The large build holds two samples at once and
-issues for the older one first, while the small build holds one. Each
-register context holds one sample and takes the next request once it has
-issued the last operation of its current one. No request is taken during reset
-or in the first clock after it. Equation codes outside the advanced range must
-not be sent, and the unit runs the multiply program for them.
+The unit runs a fixed program for each equation and issues one step of it per
+clock. It has three lanes, each with an adder, a multiplier, a reciprocal, a
+square root and a compare-and-select stage. A step that acts on every color
+channel issues to all three lanes in the same clock, one channel a lane, and a
+step on a single value (the alphas, the factors ``p0`` to ``p2``, and ``lum``,
+``mn``, ``mx`` and ``sat`` of the HSL equations) runs in lane 0 alone. Each
+operation is one of the binary32 operations written above, in the stated
+order. Both sides of every condition are computed and the result is selected,
+so the number of clocks depends on the equation and never on the operand
+values. The unit holds two samples at once in both builds and issues for the
+older one first. Each register context holds one sample and takes the next
+request once it has issued the last operation of its current one. No request
+is taken during reset or in the first clock after it. Equation codes outside
+the advanced range must not be sent, and the unit runs the multiply program
+for them.
 
 The rates below are averages over 24 back-to-back requests of one equation with
 the response always taken (``make test``, tests ``blend_advanced_large`` and
 ``blend_advanced_small``, which print them). Latency runs from the clock that
 takes a request to the clock that delivers its response, on an idle unit. Since
 a response is captured into a two-entry buffer, a response held back by
-``rsp_ready_i`` stalls the unit only when that buffer is full.
+``rsp_ready_i`` stalls the unit only when that buffer is full. The program is
+a chain of dependent steps for most of its length, so a sample takes about
+half its latency even with three lanes.
 
-.. list-table:: Clocks per sample of the advanced equations
+.. list-table:: Clocks per sample of the advanced equations, the same in both builds
    :header-rows: 1
 
    * - equations
-     - large build
-     - small build
+     - clocks per sample
      - latency
    * - ``BLEND_DARKEN``, ``BLEND_LIGHTEN``
-     - 43.2
+     - 27.0
      - 57
-     - 64
    * - ``BLEND_MULTIPLY``
-     - 43.4
-     - 61
-     - 68
+     - 28.9
+     - 62
    * - ``BLEND_DIFFERENCE``
-     - 46.5
+     - 31.0
      - 65
-     - 72
    * - ``BLEND_SCREEN``
-     - 49.6
-     - 72
-     - 79
+     - 32.9
+     - 71
    * - ``BLEND_EXCLUSION``
-     - 54.6
-     - 79
-     - 86
+     - 36.4
+     - 78
    * - ``BLEND_OVERLAY``, ``BLEND_HARDLIGHT``
-     - 69.6
-     - 94
-     - 101
-   * - ``BLEND_COLORBURN``
-     - 68.7
-     - 96
-     - 103
-   * - ``BLEND_COLORDODGE``
-     - 70.5
-     - 97
-     - 104
+     - 41.5
+     - 87
+   * - ``BLEND_COLORDODGE``, ``BLEND_COLORBURN``
+     - 45.6
+     - 93
    * - ``BLEND_SOFTLIGHT``
-     - 107.1
-     - 140
-     - 147
-   * - ``BLEND_HSL_COLOR``, ``BLEND_HSL_LUMINOSITY``
-     - 126.3
-     - 215
-     - 222
-   * - ``BLEND_HSL_HUE``, ``BLEND_HSL_SATURATION``
-     - 154.2
-     - 263
-     - 270
+     - 62.1
+     - 124
+   * - ``BLEND_HSL_COLOR``
+     - 106.3
+     - 211
+   * - ``BLEND_HSL_LUMINOSITY``
+     - 106.6
+     - 212
+   * - ``BLEND_HSL_HUE``
+     - 131.1
+     - 258
+   * - ``BLEND_HSL_SATURATION``
+     - 131.2
+     - 259
 
 Write masks
 -----------

@@ -36,31 +36,29 @@ module fsn_cbe_advanced
   // contexts
   // each context holds one sample. Samples are loaded into the contexts in
   // turn and leave in the same turn, and the context that is next to load
-  // holds the oldest sample, so it issues first.
-  localparam int unsigned Contexts = (CFG.lanes > 1) ? 2 : 1;
-  localparam int unsigned Slots = 2;
+  // holds the oldest sample, so it issues first. The context select is one
+  // bit wide.
+  localparam int unsigned Contexts = 2;
+  localparam int unsigned Lanes = 3;
   localparam int unsigned IndexWidth = RegWidth + 1;
   localparam int unsigned IndexCount = 2 ** IndexWidth;
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef f32_t [Lanes-1:0] lane_f32_t;
 
   segment_e segment_q[Contexts];
   offset_t offset_q[Contexts];
-  logic [1:0] lane_q[Contexts];
   fsn_blend_eq_e equation_q[Contexts];
-  instr_t fetched[Slots];
-  index_t dst_index[Slots];
-  index_t a_index[Slots];
-  index_t b_index[Slots];
-  index_t c_index[Slots];
-  f32_t operand_a[Slots];
-  f32_t operand_b[Slots];
-  f32_t operand_c[Slots];
+  instr_t fetched[Contexts];
+  index_t dst_index[Contexts];
+  lane_f32_t operand_a[Contexts];
+  lane_f32_t operand_b[Contexts];
+  lane_f32_t operand_c[Contexts];
   f32_t regs[IndexCount];
-  logic [Slots-1:0] at_load;
-  logic [Slots-1:0] load_blocked;
-  logic [Slots-1:0] ready;
-  logic [Slots-1:0] capture_pending_q;
+  logic [Contexts-1:0] at_load;
+  logic [Contexts-1:0] load_blocked;
+  logic [Contexts-1:0] ready;
+  logic [Contexts-1:0] capture_pending_q;
   logic [IndexCount-1:0] pending_q;
   logic load_context_q;
   logic capture_context_q;
@@ -69,27 +67,40 @@ module fsn_cbe_advanced
   logic load;
   logic capture;
   op_e current_op;
+  logic current_vector;
   index_t current_dst;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_context
     reg_t dst_register;
     logic [RegCount-1:0] context_pending;
+    logic [Lanes-1:0] operand_pending;
     logic writes_result;
     logic result_blocked;
     logic hazard;
     logic granted;
-    logic advance;
     segment_e following_segment;
     offset_t following_offset;
 
-    assign dst_register = lane_register(fetched[c].dst, fetched[c].vector, lane_q[c]);
+    assign dst_register = fetched[c].dst;
     assign dst_index[c] = {1'(c), dst_register};
-    assign a_index[c] = {1'(c), lane_register(fetched[c].a, fetched[c].vector, lane_q[c])};
-    assign b_index[c] = {1'(c), lane_register(fetched[c].b, fetched[c].vector, lane_q[c])};
-    assign c_index[c] = {1'(c), lane_register(fetched[c].c, fetched[c].vector, lane_q[c])};
-    assign operand_a[c] = regs[a_index[c]];
-    assign operand_b[c] = regs[b_index[c]];
-    assign operand_c[c] = regs[c_index[c]];
+
+    // a vector step reads and writes the same register of all three lanes at once
+    for (genvar k = 0; k < Lanes; k++) begin : g_lane
+      index_t a_index;
+      index_t b_index;
+      index_t c_index;
+      index_t d_index;
+
+      assign a_index = {1'(c), lane_register(fetched[c].a, fetched[c].vector, 2'(k))};
+      assign b_index = {1'(c), lane_register(fetched[c].b, fetched[c].vector, 2'(k))};
+      assign c_index = {1'(c), lane_register(fetched[c].c, fetched[c].vector, 2'(k))};
+      assign d_index = {1'(c), lane_register(fetched[c].dst, fetched[c].vector, 2'(k))};
+      assign operand_a[c][k] = regs[a_index];
+      assign operand_b[c][k] = regs[b_index];
+      assign operand_c[c][k] = regs[c_index];
+      assign operand_pending[k] = pending_q[a_index] || pending_q[b_index] ||
+          pending_q[c_index] || pending_q[d_index];
+    end
 
     // scoreboard
     assign context_pending = pending_q[c*RegCount+:RegCount];
@@ -99,8 +110,7 @@ module fsn_cbe_advanced
     assign writes_result = (dst_register >= RegRes && dst_register < RegRes + 7'd3) ||
         (dst_register == RegResAlpha);
     assign result_blocked = capture_pending_q[c] && (writes_result || fetched[c].op == OP_OUT);
-    assign hazard = pending_q[a_index[c]] || pending_q[b_index[c]] || pending_q[c_index[c]] ||
-        pending_q[dst_index[c]];
+    assign hazard = operand_pending != '0;
     assign ready[c] = at_load[c] ? (load_context_q == 1'(c)) && req_valid_i && req_ready_o :
         started_q && !hazard && !result_blocked;
 
@@ -109,7 +119,6 @@ module fsn_cbe_advanced
     // parallel with the hazard check so that the program table stays off the
     // operand read path.
     assign granted = issue && (chosen == 1'(c));
-    assign advance = granted && (!fetched[c].vector || lane_q[c] == 2'd2);
     assign following_segment = fetched[c].last ? next_segment(
         segment_q[c], equation_q[c]
     ) : segment_q[c];
@@ -120,17 +129,13 @@ module fsn_cbe_advanced
         segment_q[c] <= SEG_PROLOGUE;
         offset_q[c] <= '0;
         fetched[c] <= fetch(SEG_PROLOGUE, '0);
-        lane_q[c] <= '0;
         equation_q[c] <= BLEND_MULTIPLY;
         capture_pending_q[c] <= 1'b0;
       end else begin
         if (granted && at_load[c]) begin
           equation_q[c] <= req_equation_i;
         end
-        if (granted && fetched[c].vector) begin
-          lane_q[c] <= (lane_q[c] == 2'd2) ? 2'd0 : lane_q[c] + 2'd1;
-        end
-        if (advance) begin
+        if (granted) begin
           segment_q[c] <= following_segment;
           offset_q[c]  <= following_offset;
           fetched[c]   <= fetch(following_segment, following_offset);
@@ -147,22 +152,6 @@ module fsn_cbe_advanced
     assert property (@(posedge clk_i) disable iff (!rst_ni) fetched[c].op != OP_NONE);
   end
 
-  // the context select is one bit wide, and a build with one context ties off the second slot
-  for (genvar c = Contexts; c < Slots; c++) begin : g_unused
-    assign fetched[c] = '0;
-    assign dst_index[c] = '0;
-    assign a_index[c] = '0;
-    assign b_index[c] = '0;
-    assign c_index[c] = '0;
-    assign operand_a[c] = '0;
-    assign operand_b[c] = '0;
-    assign operand_c[c] = '0;
-    assign at_load[c] = 1'b0;
-    assign load_blocked[c] = 1'b1;
-    assign ready[c] = 1'b0;
-    assign capture_pending_q[c] = 1'b0;
-  end
-
   // issue choice, the oldest sample first
   // the load step reads no register, so its readiness skips the program fetch
   // and the hazard check to keep req_ready_o early in the cycle.
@@ -173,6 +162,7 @@ module fsn_cbe_advanced
 
   assign load = issue && at_load[chosen];
   assign current_op = fetched[chosen].op;
+  assign current_vector = fetched[chosen].vector;
   assign current_dst = dst_index[chosen];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,43 +170,49 @@ module fsn_cbe_advanced
       load_context_q <= 1'b0;
       capture_context_q <= 1'b0;
     end else begin
-      if (load && Contexts > 1) begin
+      if (load) begin
         load_context_q <= !load_context_q;
       end
-      if (capture && Contexts > 1) begin
+      if (capture) begin
         capture_context_q <= !capture_context_q;
       end
     end
   end
 
   // issue to the units
-  logic add_valid_q;
-  logic mul_valid_q;
-  logic recip_valid_q;
-  logic sqrt_valid_q;
-  logic logic_valid_q;
+  // lane 0 takes every step and lanes 1 and 2 only the vector steps. The
+  // destination pipes carry the lane 0 register, and each register compares
+  // against it less its own lane.
+  logic [Lanes-1:0] lane_active;
+  logic [Lanes-1:0] add_valid_q;
+  logic [Lanes-1:0] mul_valid_q;
+  logic [Lanes-1:0] recip_valid_q;
+  logic [Lanes-1:0] sqrt_valid_q;
+  logic [Lanes-1:0] logic_valid_q;
   op_e op_q;
   index_t dst_q;
-  f32_t operand_a_q;
-  f32_t operand_b_q;
-  f32_t operand_c_q;
+  lane_f32_t operand_a_q;
+  lane_f32_t operand_b_q;
+  lane_f32_t operand_c_q;
   logic writes_register;
 
   assign writes_register = !(current_op inside {OP_NONE, OP_LOAD, OP_OUT});
+  assign lane_active = current_vector ? '1 : Lanes'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      add_valid_q   <= 1'b0;
-      mul_valid_q   <= 1'b0;
-      recip_valid_q <= 1'b0;
-      sqrt_valid_q  <= 1'b0;
-      logic_valid_q <= 1'b0;
+      add_valid_q   <= '0;
+      mul_valid_q   <= '0;
+      recip_valid_q <= '0;
+      sqrt_valid_q  <= '0;
+      logic_valid_q <= '0;
     end else begin
-      add_valid_q   <= issue && (current_op inside {OP_ADD, OP_SUB});
-      mul_valid_q   <= issue && (current_op == OP_MUL);
-      recip_valid_q <= issue && (current_op == OP_RCP);
-      sqrt_valid_q  <= issue && (current_op == OP_SQRT);
-      logic_valid_q <= issue && (current_op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS});
+      add_valid_q <= {Lanes{issue && (current_op inside {OP_ADD, OP_SUB})}} & lane_active;
+      mul_valid_q <= {Lanes{issue && (current_op == OP_MUL)}} & lane_active;
+      recip_valid_q <= {Lanes{issue && (current_op == OP_RCP)}} & lane_active;
+      sqrt_valid_q <= {Lanes{issue && (current_op == OP_SQRT)}} & lane_active;
+      logic_valid_q <= {Lanes{issue && (current_op inside {OP_MIN, OP_MAX, OP_LT, OP_LE, OP_SEL, OP_ABS})}} &
+          lane_active;
     end
   end
 
@@ -228,74 +224,83 @@ module fsn_cbe_advanced
     operand_c_q <= operand_c[chosen];
   end
 
-  // compare and select unit, written back in the cycle after issue
-  f32_t logic_result;
+  // arithmetic lanes
+  logic [Lanes-1:0] add_valid;
+  logic [Lanes-1:0] mul_valid;
+  logic [Lanes-1:0] recip_valid;
+  logic [Lanes-1:0] sqrt_valid;
+  lane_f32_t logic_result;
+  lane_f32_t add_result;
+  lane_f32_t mul_result;
+  lane_f32_t recip_result;
+  lane_f32_t sqrt_result;
 
-  always_comb begin
-    unique case (op_q)
-      OP_MIN: logic_result = less(operand_b_q, operand_a_q) ? operand_b_q : operand_a_q;
-      OP_MAX: logic_result = less(operand_a_q, operand_b_q) ? operand_b_q : operand_a_q;
-      OP_LT: logic_result = f32_t'(less(operand_a_q, operand_b_q));
-      OP_LE:
-      logic_result = f32_t'(!is_nan(operand_a_q[30:0]) && !is_nan(operand_b_q[30:0]) &&
-                            !less(operand_b_q, operand_a_q));
-      OP_SEL: logic_result = (operand_c_q != '0) ? operand_a_q : operand_b_q;
-      default: logic_result = {1'b0, operand_a_q[30:0]};
-    endcase
+  for (genvar k = 0; k < Lanes; k++) begin : g_unit
+    f32_t a;
+    f32_t b;
+    f32_t c;
+
+    assign a = operand_a_q[k];
+    assign b = operand_b_q[k];
+    assign c = operand_c_q[k];
+
+    // compare and select, written back in the cycle after issue
+    always_comb begin
+      unique case (op_q)
+        OP_MIN:  logic_result[k] = less(b, a) ? b : a;
+        OP_MAX:  logic_result[k] = less(a, b) ? b : a;
+        OP_LT:   logic_result[k] = f32_t'(less(a, b));
+        OP_LE:   logic_result[k] = f32_t'(!is_nan(a[30:0]) && !is_nan(b[30:0]) && !less(b, a));
+        OP_SEL:  logic_result[k] = (c != '0) ? a : b;
+        default: logic_result[k] = {1'b0, a[30:0]};
+      endcase
+    end
+
+    fsn_f32_add u_add (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (add_valid_q[k]),
+        .a_i     (a),
+        .b_i     (b),
+        .sub_i   (op_q == OP_SUB),
+        .valid_o (add_valid[k]),
+        .result_o(add_result[k])
+    );
+
+    fsn_f32_mul u_mul (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (mul_valid_q[k]),
+        .a_i     (a),
+        .b_i     (b),
+        .valid_o (mul_valid[k]),
+        .result_o(mul_result[k])
+    );
+
+    fsn_f32_recip u_recip (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (recip_valid_q[k]),
+        .x_i     (a),
+        .valid_o (recip_valid[k]),
+        .result_o(recip_result[k])
+    );
+
+    fsn_f32_sqrt u_sqrt (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (sqrt_valid_q[k]),
+        .x_i     (a),
+        .valid_o (sqrt_valid[k]),
+        .result_o(sqrt_result[k])
+    );
   end
 
-  // arithmetic units and their destination pipes
-  logic add_valid;
-  logic mul_valid;
-  logic recip_valid;
-  logic sqrt_valid;
-  f32_t add_result;
-  f32_t mul_result;
-  f32_t recip_result;
-  f32_t sqrt_result;
-  index_t add_dst[AddLatency];
-  index_t mul_dst[MulLatency];
+  // destination pipes
+  index_t add_dst  [  AddLatency];
+  index_t mul_dst  [  MulLatency];
   index_t recip_dst[RecipLatency];
-  index_t sqrt_dst[SqrtLatency];
-
-  fsn_f32_add u_add (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (add_valid_q),
-      .a_i     (operand_a_q),
-      .b_i     (operand_b_q),
-      .sub_i   (op_q == OP_SUB),
-      .valid_o (add_valid),
-      .result_o(add_result)
-  );
-
-  fsn_f32_mul u_mul (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (mul_valid_q),
-      .a_i     (operand_a_q),
-      .b_i     (operand_b_q),
-      .valid_o (mul_valid),
-      .result_o(mul_result)
-  );
-
-  fsn_f32_recip u_recip (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (recip_valid_q),
-      .x_i     (operand_a_q),
-      .valid_o (recip_valid),
-      .result_o(recip_result)
-  );
-
-  fsn_f32_sqrt u_sqrt (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (sqrt_valid_q),
-      .x_i     (operand_a_q),
-      .valid_o (sqrt_valid),
-      .result_o(sqrt_result)
-  );
+  index_t sqrt_dst [ SqrtLatency];
 
   always_ff @(posedge clk_i) begin
     add_dst[0]   <= dst_q;
@@ -320,8 +325,11 @@ module fsn_cbe_advanced
   for (genvar i = 0; i < IndexCount; i++) begin : g_reg
     localparam int unsigned Context = i / RegCount;
     localparam int unsigned Register = i % RegCount;
+    localparam int unsigned Lane = (Register >= int'(RegSrc) && Register < VectorEnd) ?
+        (Register - int'(RegSrc)) % Lanes : 0;
+    localparam index_t Base = index_t'(i - Lane);
 
-    if (Context < Contexts && writable(Register)) begin : g_writable
+    if (writable(Register)) begin : g_writable
       logic [5:0] write;
       f32_t load_value;
       logic pending_set;
@@ -342,25 +350,25 @@ module fsn_cbe_advanced
       assign write[0] = load && (chosen == 1'(Context)) &&
           (Register == int'(RegSrcAlpha) || Register == int'(RegDstAlpha) ||
            (Register >= int'(RegSrc) && Register < int'(RegDst) + 3));
-      assign write[1] = logic_valid_q && (dst_q == index_t'(i));
-      assign write[2] = add_valid && (add_dst[AddLatency-1] == index_t'(i));
-      assign write[3] = mul_valid && (mul_dst[MulLatency-1] == index_t'(i));
-      assign write[4] = recip_valid && (recip_dst[RecipLatency-1] == index_t'(i));
-      assign write[5] = sqrt_valid && (sqrt_dst[SqrtLatency-1] == index_t'(i));
+      assign write[1] = logic_valid_q[Lane] && (dst_q == Base);
+      assign write[2] = add_valid[Lane] && (add_dst[AddLatency-1] == Base);
+      assign write[3] = mul_valid[Lane] && (mul_dst[MulLatency-1] == Base);
+      assign write[4] = recip_valid[Lane] && (recip_dst[RecipLatency-1] == Base);
+      assign write[5] = sqrt_valid[Lane] && (sqrt_dst[SqrtLatency-1] == Base);
 
       always_ff @(posedge clk_i) begin
         unique case (1'b1)
           write[0]: regs[i] <= load_value;
-          write[1]: regs[i] <= logic_result;
-          write[2]: regs[i] <= add_result;
-          write[3]: regs[i] <= mul_result;
-          write[4]: regs[i] <= recip_result;
-          write[5]: regs[i] <= sqrt_result;
+          write[1]: regs[i] <= logic_result[Lane];
+          write[2]: regs[i] <= add_result[Lane];
+          write[3]: regs[i] <= mul_result[Lane];
+          write[4]: regs[i] <= recip_result[Lane];
+          write[5]: regs[i] <= sqrt_result[Lane];
           default:  ;
         endcase
       end
 
-      assign pending_set   = issue && writes_register && (current_dst == index_t'(i));
+      assign pending_set   = issue && writes_register && lane_active[Lane] && (current_dst == Base);
       assign pending_clear = write[5:1] != '0;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -443,6 +451,9 @@ module fsn_cbe_advanced
       rsp_color_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> req_valid_i && req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && writes_register && !current_vector |->
+                   !(current_dst[RegWidth-1:0] inside {[RegSrc : reg_t'(VectorEnd - 1)]}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) capture |-> !$isunknown(capture_color));
 
 endmodule

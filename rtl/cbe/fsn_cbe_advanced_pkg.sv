@@ -48,8 +48,10 @@ package fsn_cbe_advanced_pkg;
     SEG_EPILOGUE
   } segment_e;
 
-  // a vector instruction issues once per color channel. Its operands in the
-  // vector range (16 to 63) step with the channel, and the others stay fixed.
+  // a vector instruction issues to the three color lanes at once. Its operands
+  // in the vector range (16 to 63) step with the lane, and the others stay
+  // fixed. A scalar instruction runs in lane 0 and never writes a vector
+  // register.
   typedef struct packed {
     op_e  op;
     logic vector;
