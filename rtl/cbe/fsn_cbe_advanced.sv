@@ -39,6 +39,7 @@ module fsn_cbe_advanced
   // holds the oldest sample, so it issues first. The context select is one
   // bit wide.
   localparam int unsigned Contexts = 2;
+  localparam instr_t FirstStep = fetch(SEG_PROLOGUE, '0);
   localparam int unsigned Lanes = 3;
   localparam int unsigned IndexWidth = RegWidth + 1;
   localparam int unsigned IndexCount = 2 ** IndexWidth;
@@ -80,26 +81,54 @@ module fsn_cbe_advanced
     logic granted;
     segment_e following_segment;
     offset_t following_offset;
+    instr_t following;
 
     assign dst_register = fetched[c].dst;
     assign dst_index[c] = {1'(c), dst_register};
 
     // a vector step reads and writes the same register of all three lanes at once
+    // the register of each lane is worked out with the fetch and held beside the
+    // step, which keeps the lane offset off the operand read and hazard paths.
     for (genvar k = 0; k < Lanes; k++) begin : g_lane
+      reg_t   a_register_q;
+      reg_t   b_register_q;
+      reg_t   c_register_q;
+      reg_t   d_register_q;
       index_t a_index;
       index_t b_index;
       index_t c_index;
       index_t d_index;
 
-      assign a_index = {1'(c), lane_register(fetched[c].a, fetched[c].vector, 2'(k))};
-      assign b_index = {1'(c), lane_register(fetched[c].b, fetched[c].vector, 2'(k))};
-      assign c_index = {1'(c), lane_register(fetched[c].c, fetched[c].vector, 2'(k))};
-      assign d_index = {1'(c), lane_register(fetched[c].dst, fetched[c].vector, 2'(k))};
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          a_register_q <= lane_register(FirstStep.a, FirstStep.vector, 2'(k));
+          b_register_q <= lane_register(FirstStep.b, FirstStep.vector, 2'(k));
+          c_register_q <= lane_register(FirstStep.c, FirstStep.vector, 2'(k));
+          d_register_q <= lane_register(FirstStep.dst, FirstStep.vector, 2'(k));
+        end else if (granted) begin
+          a_register_q <= lane_register(following.a, following.vector, 2'(k));
+          b_register_q <= lane_register(following.b, following.vector, 2'(k));
+          c_register_q <= lane_register(following.c, following.vector, 2'(k));
+          d_register_q <= lane_register(following.dst, following.vector, 2'(k));
+        end
+      end
+
+      assign a_index = {1'(c), a_register_q};
+      assign b_index = {1'(c), b_register_q};
+      assign c_index = {1'(c), c_register_q};
+      assign d_index = {1'(c), d_register_q};
       assign operand_a[c][k] = regs[a_index];
       assign operand_b[c][k] = regs[b_index];
       assign operand_c[c][k] = regs[c_index];
       assign operand_pending[k] = pending_q[a_index] || pending_q[b_index] ||
           pending_q[c_index] || pending_q[d_index];
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) a_register_q == lane_register(
+          fetched[c].a, fetched[c].vector, 2'(k)
+      ));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) d_register_q == lane_register(
+          fetched[c].dst, fetched[c].vector, 2'(k)
+      ));
     end
 
     // scoreboard
@@ -123,12 +152,13 @@ module fsn_cbe_advanced
         segment_q[c], equation_q[c]
     ) : segment_q[c];
     assign following_offset = fetched[c].last ? '0 : offset_q[c] + 1'b1;
+    assign following = fetch(following_segment, following_offset);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         segment_q[c] <= SEG_PROLOGUE;
         offset_q[c] <= '0;
-        fetched[c] <= fetch(SEG_PROLOGUE, '0);
+        fetched[c] <= FirstStep;
         equation_q[c] <= BLEND_MULTIPLY;
         capture_pending_q[c] <= 1'b0;
       end else begin
@@ -138,7 +168,7 @@ module fsn_cbe_advanced
         if (granted) begin
           segment_q[c] <= following_segment;
           offset_q[c]  <= following_offset;
-          fetched[c]   <= fetch(following_segment, following_offset);
+          fetched[c]   <= following;
         end
         if (granted && fetched[c].op == OP_OUT) begin
           capture_pending_q[c] <= 1'b1;
