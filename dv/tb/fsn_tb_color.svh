@@ -117,20 +117,22 @@ class fsn_tb_color;
   endfunction
 
   // each advanced equation with one target, then two targets, which are refused
+  // Every covered sample takes 27 to 131 clocks of the shared advanced unit, so
+  // each equation draws only one random triangle on a small target.
   static function void advanced_scene(fsn_tb_scene s, fsn_color_format_e format);
     for (int layout = 0; layout < 2; layout++) begin
-      s.begin_pass(20, 16, 4'b0001, format, layout);
+      s.begin_pass(12, 8, 4'b0001, format, layout);
       if (format == FMT_RGB565) s.add(dither_packet(layout == 0));
       s.add(depth_packet(1, 0, CMP_ALWAYS, 1, 0));
       for (int eq = BLEND_MULTIPLY; eq <= BLEND_HSL_LUMINOSITY; eq++) begin
         logic [3:0] mask = eq % 5 == 0 ? 4'b0111 : 4'hF;
         s.add(blend_target_packet(0, blend_of(eq, eq, eq % 15, (eq + 3) % 15, 0, 0, mask)));
-        fsn_tb_tests::random_draw(s, TOPO_STRIP, 5);
+        fsn_tb_tests::random_draw(s, TOPO_STRIP, 3);
       end
       s.end_pass();
     end
     if (s.targets < 2) return;
-    s.begin_pass(20, 16, 4'b0011, format, 0);
+    s.begin_pass(12, 8, 4'b0011, format, 0);
     s.add(blend_target_packet(0, blend_of(BLEND_SCREEN, BLEND_SCREEN, 0, 0, 0, 0)));
     fsn_tb_tests::random_draw(s, TOPO_LIST, 3);
     s.end_pass();
@@ -716,8 +718,7 @@ class fsn_tb_color;
       "blend_rgba16f": blend(e, FMT_RGBA16F, 0);
       "blend_advanced_rgba8", "blend_advanced_rgb565", "blend_advanced_rgb10a2",
           "blend_advanced_rgba16f": begin
-        // the advanced equations may run at a reduced rate, near 1,000 clocks a quad
-        if (e.watchdog_cycles < 3000000) e.watchdog_cycles = 3000000;
+        if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
         blend(e,
               test == "blend_advanced_rgba8" ? FMT_RGBA8 : test == "blend_advanced_rgb565" ?
               FMT_RGB565 : test == "blend_advanced_rgb10a2" ? FMT_RGB10A2 : FMT_RGBA16F,
