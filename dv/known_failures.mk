@@ -9,9 +9,6 @@ KNOWN_FAILURES += geom_clip_nofan
 # not run since blending was built
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,tb_blend_$(format)_large)
 KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large
-# the advanced scene needed more than the testbench's 300,000 cycles at the advanced equations' reduced rate (about 1,000 clocks a quad in the small build, still retiring at the watchdog); the watchdog is now 3,000,000 cycles for these scenes, and they have not been run since
-KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
-  $(foreach build,large small,tb_blend_advanced_$(format)_$(build)))
 # The update log and dispatch checks expected a depth test and a dispatch of
 # every quad that hierarchical Z rejects. They now leave out the quads that the
 # rejection rule allows, and the runs below have not been repeated since.
