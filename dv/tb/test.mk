@@ -182,9 +182,9 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
   $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
 
-# The advanced scenes take 79,000 to 89,000 cycles in either build, and the
-# large build simulates about eight times slower. Its runs took 10 to 15 minutes
-# at a load average near 60, and the small build's under 2.
+# The advanced scenes take 79,000 to 89,000 cycles in either build. The large
+# build's runs took 3 minutes at a load average near 35 and 10 to 15 minutes near
+# 60, and the small build's under 2.
 $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(eval tb_blend_advanced_$(format)_small_TIMEOUT := 1200)\
   $(eval tb_blend_advanced_$(format)_large_TIMEOUT := 1800))
