@@ -53,14 +53,18 @@ module fsn_bary_lane
   bary_t bary;
   logic [3:0][1:0] bary_valid;
 
+  logic live_q;
+
   // credits cover the arithmetic latency, so a stalled port never drops a result
-  assign early_ready_o = (in_flight_q + result_count) < CountWidth'(DEPTH);
+  assign early_ready_o = live_q && ((in_flight_q + result_count) < CountWidth'(DEPTH));
   assign accept = early_valid_i && early_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q <= 1'b0;
       in_flight_q <= '0;
     end else begin
+      live_q <= 1'b1;
       in_flight_q <= in_flight_q + CountWidth'(accept) - CountWidth'(bary_valid[0][0]);
     end
   end
