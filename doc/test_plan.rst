@@ -181,6 +181,12 @@ it instantiates, so the RTL is compiled without any define.
 Tests of several streams reset the block before each stream and start the model, the
 monitors and their queues afresh, and the watchdog counts from the start of each stream.
 
+With hierarchical Z on, the model still logs a failing depth test for every quad that the rule
+may reject. Where the design has fewer updates at a sample, such tests are left out so that
+the rest line up. An update that the testbench can trace to a dispatch only stands for a model
+entry of the same draw and the same vertex handles, because two failing triangles of one draw
+can both be optional where the design tested only one of them.
+
 ``make regress`` adds ``tb_random_*`` on 10 seeds, ``tb_large_limit_*`` (targets of 8,192 x 16
 and 16 x 8,192 with a sliver along the whole target and vertices on the guard band),
 ``tb_partial_span_large``, ``tb_axi_hold_large`` and ``tb_fuzz_long_*`` on 20 seeds.

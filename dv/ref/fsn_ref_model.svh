@@ -692,6 +692,7 @@ class fsn_ref_model extends fsn_ref_stream;
         update.draw_id = prim.draw.draw_id;
         update.draw_number = prim.draw.number;
         update.triangle = prim.number;
+        update.handle = prim.handle;
         update.stencil_write = 0;
         update.depth_write = 0;
         update.color_write = 0;

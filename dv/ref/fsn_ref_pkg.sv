@@ -40,6 +40,7 @@ package fsn_ref_pkg;
     // position of the draw in its pass, as a corrupted draw id need not be unique
     int draw_number;
     int triangle;
+    logic [31:0] handle[3];
     bit stencil_write;
     bit depth_write;
     bit color_write;

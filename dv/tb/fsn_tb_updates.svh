@@ -384,8 +384,12 @@ class fsn_tb_updates;
     to_model[design_triangle] = model_triangle;
   endfunction
 
+  // Two failing triangles of one draw can both be optional where the design
+  // tested only one, so a known update must also name the model's triangle.
   static function bit alike(ref_update_t want, tb_sample_update_t seen);
-    return seen.passed == want.color_write && (!seen.known || seen.draw_id == want.draw_id);
+    if (seen.passed != want.color_write) return 0;
+    if (!seen.known) return 1;
+    return seen.draw_id == want.draw_id && seen.triangle == triangle_of(want.handle);
   endfunction
 
   // Finds the tests marked hiz_optional whose removal lines the model's sequence
