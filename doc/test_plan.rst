@@ -185,7 +185,9 @@ With hierarchical Z on, the model still logs a failing depth test for every quad
 may reject. Where the design has fewer updates at a sample, such tests are left out so that
 the rest line up. An update that the testbench can trace to a dispatch only stands for a model
 entry of the same draw and the same vertex handles, because two failing triangles of one draw
-can both be optional where the design tested only one of them.
+can both be optional where the design tested only one of them. An early test that no sample
+passes leads to no dispatch, so it cannot be traced, and it can stand in for a lost failing
+test of another triangle at the same sample.
 
 ``make regress`` adds ``tb_random_*`` on 10 seeds, ``tb_large_limit_*`` (targets of 8,192 x 16
 and 16 x 8,192 with a sliver along the whole target and vertices on the guard band),
