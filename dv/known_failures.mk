@@ -6,9 +6,6 @@ KNOWN_FAILURES += tb_partial_span_large
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
-# not run since blending was built
-KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,tb_blend_$(format)_large)
-KNOWN_FAILURES += tb_rgba16f_large
 # the advanced scene needed more than the testbench's 300,000 cycles at the advanced equations' reduced rate (about 1,000 clocks a quad in the small build, still retiring at the watchdog); the watchdog is now 3,000,000 cycles for these scenes, and they have not been run since
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_advanced_$(format)_$(build)))
