@@ -9,7 +9,8 @@ KNOWN_FAILURES += geom_clip_nofan
 # the advanced scene needed more than the testbench's 300,000 cycles at the advanced equations' reduced rate (about 1,000 clocks a quad in the small build, still retiring at the watchdog); the watchdog is now 3,000,000 cycles for these scenes, and they have not been run since
 KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(foreach build,large small,tb_blend_advanced_$(format)_$(build)))
-# one malformed stream (a VIEWPORT depth-near bit flipped in the first pass): the clean second
-# pass writes red 0x40 in pixels 12 to 15 of row 0 of its 16x16 RGBA8 target, where the model
-# expects the clear value 0x10, while the update log matches
+# one malformed stream (a VIEWPORT depth-near bit flipped in a first pass with targets 0 and 3):
+# the clean second pass writes 0x80402040, the first pass's clear value of target 3, in pixels 12
+# to 15 of row 0 of its 16x16 RGBA8 target 0, where the model expects its clear value 0x80402010
+# and the update log shows no retirement
 KNOWN_FAILURES += tb_fuzz_seed19_stream78_large
