@@ -82,8 +82,9 @@ Both runs miss the clock by more than 15%, and synthesis then aims every path at
 can reach instead of the clock. The carry-propagate adds on the latest paths were therefore
 built as ripple chains of full adders, while the same adds meet the clock in the runs of their
 units alone. The path that first misses by that much has not been identified. Every unit of the
-same tree met the clock alone (the table below), except the rasterizer, which missed by 55 ps,
-so the misses of the whole builds do not come from any one unit's own logic. The best figure of
+same tree met the clock alone (the table below and the audit sections), except the rasterizer
+and the binner, which missed by 55 ps and 27 ps, so the misses of the whole builds do not come
+from any one unit's own logic. The best figure of
 a whole build remains the -97 ps of an earlier large run, taken before blending, hierarchical Z
 and the present write-out were built.
 
@@ -376,7 +377,8 @@ Units that miss the clock
 Neither whole build meets the clock (-854 ps large, -741 ps small, under Results). Alone, the
 rasterizer misses by 17 ps after its issue register was removed (55 ps before), on the lane
 paths and on the path from the walk's block test to ``setup_ready_o``. Every other unit meets
-the clock alone, ``fsn_tsched`` by less than 1 ps.
+the clock alone, ``fsn_tsched`` by less than 1 ps. The binner, which missed by 27 ps, meets it
+by 48 ps after its audit.
 
 Pipeline registers and storage
 ------------------------------

@@ -82,7 +82,8 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   signatures with compare and skip and the `write_all` bit, the spill of a tile's color, depth
   and stencil at full precision with the header's spilled flag, and the reload from a spill or
   a load of the target (`doc/memory.rst`).
-- FIFOs and RAMs over 4,096 bits sit in the RAM wrappers, which map them to the PDK's macros.
+- FIFOs and RAMs over 4,096 bits sit in the RAM wrappers, which map them to the PDK's macros,
+  except the command front end's state table (see known issues).
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
 
@@ -113,11 +114,11 @@ each step, and their versions, are listed in `tools/README.rst`.
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 14 and 7.0 | `make test TESTS="tsched_large tsched_small"` |
 | system quad rate on the opaque workload | 3.6 large, 0.9 small | 2.478 large, 0.686 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 1.99, 2.01, 0.93 large; 1.00, 0.51, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
-| blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 | at the bound | 1.830 large, 0.494 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
-| advanced blend equations, clocks per sample | reduced rate | 43 to 154 large, 57 to 263 small | `make test TESTS="blend_advanced_large blend_advanced_small"` |
+| blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 | at the bound | 1.822 large, 0.489 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
+| advanced blend equations, clocks per sample | reduced rate | 27.0 to 131.2 in both builds | `make test TESTS="blend_advanced_large blend_advanced_small"` |
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
 | line and branch coverage of rtl/ by the top-level tests (before the last merge, see known issues) | 90% | 94.4% lines, 91.3% branches | `make coverage` |
-| clock, 2,222 ps at the slow corner | met | missed by 97 ps large, before the last timing changes | `make synth-large` |
+| clock, 2,222 ps at the slow corner | met | missed by 854 ps large and 741 ps small (whole builds); every unit alone meets it but the rasterizer (17 ps short) | `make synth-large`, `make synth-small`, `make synth-unit` |
 
 On the quad-rate workload (`tb_rate_*`, 6x4 tiles of the build), one frame reads 43,312 bytes in
 467 bursts in both builds and writes 125,440 bytes in 963 bursts (large) and 51,712 bytes in 562
@@ -136,29 +137,21 @@ of the AXI traffic.
   against 0.5, `bin_strip`) after a second attempt, which added the header merge stage and
   16-tile header reads. The large build is held by its segment and link writes, the small one
   by the manager's block writes. The on-chip block buffers of the plan are not built.
-- Timing: the large build missed 2,222 ps by 97 ps in the setup unit's chunk multipliers and
-  the rasterizer's depth step (`make synth-large`, run before hierarchical Z, blending and the
-  new write-out were merged; 1,768,546 cells and 336,239 registers). The small build's run of
-  that time is not counted, because a change to the setup multipliers was being tried in its
-  tree as it started. Since then the multipliers reduce their partial products in the first
-  stage (`fsn_setup` alone meets the clock with 81 ps to spare), and alone `fsn_tsched` meets it
-  by 14 ps, `fsn_rast` with hierarchical Z by 7 ps, `fsn_wout` by 55 ps and the small build's
-  `fsn_cbe` by 64 ps (`make synth-unit`). The whole builds have not been synthesized again,
-  because a run exceeded its 60-minute limit on the loaded machine. A standalone estimate of the
-  advanced blend unit had found 141 ps missing in `fsn_f32_mul`, before that multiplier was
-  rebuilt.
-- `tb_bin_decode_hiz_*` and `tb_partial_hiz_small` (the decode and partial-render scenes with
-  hierarchical Z on) fail only the update-log check, on 40 and 64 samples. The images match the
-  model and the bound assertion holds. The update log's alignment around rejected quads may keep
-  the optional depth test of the wrong one of two failing triangles of a draw, which has not
-  been confirmed. The depth unit used to fold the words of a reload into the bound of the
-  buffer's previous tile, which tightened that tile's bound to the new tile's depths; it now
-  folds only its own writes, so a reloaded block stays unbounded until the tile's draws have
-  written every quad of it again.
-- The advanced blend equations run at 43 to 263 clocks a sample (`blend_advanced_*`), so one
-  covered quad takes up to several thousand clocks and holds its bank meanwhile. Their top-level
-  scenes (`tb_blend_advanced_*`) need millions of cycles and are in the known failures until
-  they pass within CI's time.
+- Timing: both whole builds miss 2,222 ps, by 854 ps (large) and 741 ps (small), in
+  `make synth-large` and `make synth-small` run just before the register audits (3,078,349 cells
+  and 571,489 registers large). Once a build misses by more than 15%, synthesis aims every path
+  at the period it can reach, and the latest paths became ripple-carry adds in the setup unit's
+  multipliers and the rasterizer's depth step, which meet the clock when their units are
+  synthesized alone. Every unit of that tree met the clock alone (`make synth-unit`) except the
+  rasterizer (-55 ps) and the binner (-27 ps). After the audits the binner meets it by 48 ps, and
+  the rasterizer misses by 17 ps. The path that
+  first relaxes the whole build has not been found. The best whole-build figure is still -97 ps
+  (large), from before blending, hierarchical Z and the present write-out. `fsn_pa` meets the
+  clock by 1 ps under the 50 ps margin check, on a float multiplier's carry-propagate add.
+- The advanced-equation scenes (`tb_blend_advanced_*`) draw one random triangle per equation and
+  layout on a 12x8 target. The large build's scenes took 3 minutes at a load average near 35 and
+  10 to 15 minutes near 60, against a 30-minute limit. The advanced unit was last synthesized
+  alone only outside the make targets.
 - With the signature compared, a changed 32x32 tile takes 553 cycles of write-out against 512
   rasterizer cycles, because the CRC pass reads the tile once more (`wout_large`).
 - Hierarchical Z drops a tightening whenever a depth-writing quad of its block is still in
@@ -182,17 +175,17 @@ of the AXI traffic.
 - A stray `DRAW` after a pass's `PASS_END` raises `abort_o` for a cycle and, as specified,
   aborts that pass when its last vertices are still in flight, so the image of a malformed
   stream depends on how the two streams line up. The rule is under review.
-- A draw whose vertices stop before its count, with no later vertex, is never ended, so the
-  block waits on the vertex port. No test covers it.
+- A draw whose vertices stop before its count, with no later vertex, stays open until a soft
+  abort, which drains it, and the next pass renders (`tb_short_draw_*`).
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
 - Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): M05, M06,
   M07, M13 and M21 left the table when their lines were rewritten, and M31 to M35 were drawn in
   their place, so 30 are live. M24 is waived with its reason. M27, M30, M34 and M35 survive and
   stay out of `make mutants`: the first three change a value that is overwritten, masked or
   never read, but no equivalence proof finished within 10 minutes, and M35 (the binner's
-  pool-release flag set instead of cleared on an abort) needs a binner test that aborts with a
-  release pending
-  (`dv/mutants/dispositions.tsv`).
+  pool-release flag set instead of cleared on an abort) survives `tb_release_abort_small`, which
+  aborts with a release pending, because the flag is cleared at the next pass start before it is
+  read. No equivalence proof was tried for it (`dv/mutants/dispositions.tsv`).
 - Coverage (`make coverage`, Verilator) was measured on the design before hierarchical Z, tile
   signatures and RGBA16F were merged: 94.4% of lines and 91.3% of branches in total, with the
   binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the rasterizer's branches (84.9%)
@@ -201,11 +194,10 @@ of the AXI traffic.
   with them. No top-level test enables the scissor. Functions that return are left out of the
   figures, because Verilator 5.052 counts no coverage on them. The target is not in CI, because
   its builds and runs take about 85 minutes.
-- The long fuzz run (`tb_fuzz_long_*`) has covered 3,300 of its 4,000 seeded malformed streams:
-  1,599 of 1,600 on the large build and 1,696 of 1,700 on the small one. The five failing
-  streams are kept as tests of their own (`tb_fuzz_seed*`), and all pass now. Three passed
-  once later fixes had landed, and two were faults of the testbench. Seeds 17 to 20 (large) and
-  18 to 20 (small) have not been run.
+- The long fuzz run (`tb_fuzz_long_*`) has covered all 4,000 of its seeded malformed streams,
+  1,998 of 2,000 correct on the large build and 1,996 of 2,000 on the small one, each stream on
+  the design of its day (seeds 1 to 16 were not run again). The failing streams are kept as tests
+  of their own (`tb_fuzz_seed*`).
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and
   height limits are tested in `make regress` (`tb_large_limit_*`).
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or
@@ -217,12 +209,24 @@ of the AXI traffic.
   reads against its merge stage and queued header writes, or its exclusion of window headers
   written while their read waits, are needed, while the AXI master's hold and order are shown
   needed (`make bin-without`, `axi_random`); the AXI order cases check the order of the address
-  handshakes, not read data.
-- Area: of the register groups, only the setup unit's have been assessed (three stages removed,
-  `doc/synthesis.rst`). The blending pipeline holds about 70 binary32 units per bank. The
-  multipliers' partial-product trees make the simulation about 30% slower (`tb_smoke_large`).
-- The elaboration check warns that some indexed reads can pass the end of an array whose size is
-  not a power of two (`fsn_axi_rd`, `fsn_clip_poly`).
+  handshakes, not read data. With hierarchical Z on, an early depth test in which no sample
+  passes cannot be traced to a dispatch, so it can stand in for a lost failing test of another
+  triangle at the same sample. Two triangles swapped the same way at every sample they share
+  would pass the update-log pairing and be caught only by the images.
+- `tb_axi_outstanding_*` keeps at most 31 reads and 24 writes outstanding (small build), because
+  the binner's writes and write-out's never overlap, so the limit of 32 is not reached; its large
+  build has not been run. `tb_return_stall_*` never finds `ret_ready_o` low with blended RGBA16F
+  and a return every cycle. Both are in the known failures, and their cover points stay missed.
+- Area: the colour back end holds 45% of the large build's area and 37% of its registers
+  (`make synth-large`). Each bank blends RGBA16F with 40 binary32 adders and 32 multipliers,
+  about 290 in the large build, which the stated four clocks per blended RGBA16F quad and target
+  need. In quad ordering, the colours of a quad are copied through the read and retiring FIFOs
+  (about 32,800 registers); freeing a tag when the depth unit answers would keep them in the
+  reorder RAM, and was not done. The reciprocal copies its divisor and triple through every stage
+  (12,037 registers in `fsn_bary`). The state table of the command front end (4,352 bits) stays
+  in flops, above the 4,096-bit guideline, because every unit reads all eight state sets at once.
+  The register groups of every unit are assessed in `doc/synthesis.rst`. The multipliers'
+  partial-product trees make the simulation about 30% slower (`tb_smoke_large`).
 - Past the 600-line split guideline: `fsn_qord_lane.sv` (909 lines), `fsn_bin_tile.sv` (897),
   `fsn_tsched.sv` (787), `fsn_clip_poly.sv` (762), `fsn_rast.sv` (704), `fsn_wout.sv` (691),
   `fsn_pbm.sv`, `fsn_bin.sv` and `fsn_tsched_fetch.sv` (about 680), `fsn_clip.sv`, `fsn_zs_lane.sv`,
