@@ -155,6 +155,13 @@ two for RGBA16F, and one cycle for each entry it fills, so a per-sample
 resolved RGBA8 target then moves one beat a clock once the first quad row of
 a tile is in the store.
 
+Each entry has a written flag, which the drain waits for before it reads the
+beat and which is cleared when the drain releases the quad row. Entries past
+the last beat of a row are never written. A per-sample surface with an odd
+width ends in a quad whose second pixel lies outside the row, and a flag set
+for that pixel would outlast the release and let a later surface read the
+entry before its fill.
+
 .. list-table:: Write-out rate on whole tiles of one resolved RGBA8 target,
    without stalls (``make test TESTS="wout_large wout_small"``)
    :header-rows: 1

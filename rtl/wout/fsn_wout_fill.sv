@@ -369,12 +369,19 @@ module fsn_wout_fill
     if (quad_valid && (pass_i.pixel_shift > 3'd3)) spread_q <= row_bytes;
   end
 
+  // The second pixel of the last quad past an odd column count has no beat in the row, so it is
+  // not written. Its written flag would outlive the release of the slot and let the next pass
+  // read that entry ahead of its fill.
+  logic spread_in_row;
+
+  assign spread_in_row = (7'(spread_beat_q) + 7'(spread_part_q)) < pass_i.row_beats;
+
   always_comb begin
     ram_we_o = 1'b0;
     ram_waddr_o = '0;
     ram_wdata_o = '0;
     if (spread_left_q != '0) begin
-      ram_we_o = 1'b1;
+      ram_we_o = spread_in_row;
       ram_waddr_o = {spread_slot_q, spread_beat_q + BeatWidth'(spread_part_q)};
       ram_wdata_o = {spread_q[1][128*spread_part_q+:128], spread_q[0][128*spread_part_q+:128]};
     end else if (gather_write) begin
@@ -447,6 +454,9 @@ module fsn_wout_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       quad_valid && (pass_i.pixel_shift > 3'd3) |-> (spread_left_q == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (written_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_we_o |-> (7'(ram_waddr_o[BeatWidth-1:0]) < pass_i.row_beats));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cbuf_req_valid_o && !cbuf_req_ready_i |=> cbuf_req_valid_o && $stable(
       cbuf_req_o

@@ -869,6 +869,19 @@ module tb_wout;
     stall = 10;
     run_signatures(2 * Tile + 3, Tile + 5, Targets'(2));
 
+    // A per-sample pass ending in an odd column and row, then a resolved one. The first must
+    // leave no row store entry marked written for the second to read ahead of its fill.
+    foreach (format[t]) format[t] = FMT_RGBA8;
+    clear_percent = 0;
+    stall = 0;
+    run_write("odd edge", 2 * Tile + 3, 1, '1, '1);
+    run_write("after odd edge", Tile, Tile, Targets'(1), '0);
+    format[0] = FMT_RGBA16F;
+    run_write("odd edge rgba16f", Tile + 1, 3, Targets'(1), '1);
+    format[0] = FMT_RGBA8;
+    run_write("after odd edge rgba16f", Tile, Tile, Targets'(1), '0);
+    stall = 10;
+
     // a tile whose quads are all cleared reads nothing
     format[0] = FMT_RGBA8;
     clear_percent = 100;
