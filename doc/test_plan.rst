@@ -38,6 +38,10 @@ it instantiates, so the RTL is compiled without any define.
      - Targets of 1x1, non-power-of-two and large sizes
    * - ``formats``, ``load``
      - The other color formats and the load operation
+   * - ``odd_edge``
+     - A per-sample pass on target 0 and the last target that ends in an odd column, then a
+       resolved pass on target 0 alone, in RGBA8 (width ``2T + 3``, one row) and in RGBA16F
+       (width ``T + 1``, three rows)
    * - ``malformed``, ``fuzz``, ``stretch``
      - Malformed packets of every kind, seeded corruption, and discarded stretches, with the
        error log and the abort protocol
@@ -348,6 +352,10 @@ byte of memory is compared after each render.
        skipped), a signature array overwritten with random values (every tile written), and
        the target overwritten while the array still matches, with ``write_all`` (every tile
        written)
+   * - odd edge
+     - Per-sample targets that end in an odd column (RGBA8 of ``2T + 3`` x 1 on every target,
+       RGBA16F of ``T + 1`` x 3 on target 0), each followed by a resolved RGBA8 target of
+       ``T`` x ``T``, without stalls
 
 Clipper unit tests
 ------------------

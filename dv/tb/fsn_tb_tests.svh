@@ -157,6 +157,25 @@ class fsn_tb_tests;
     s.end_pass();
   endfunction
 
+  // A per-sample pass ending in an odd column and an odd row, on target 0 and the
+  // last target, then a resolved pass on target 0 alone. The second pass must not
+  // see the row store entries that the first one filled past its last column.
+  static function void odd_edge(fsn_tb_scene s);
+    logic [3:0] both = 4'(1 | (1 << (s.targets - 1)));
+    s.begin_pass(2 * s.tile + 3, 1, both, FMT_RGBA8, 1);
+    random_draw(s, TOPO_STRIP, 5);
+    s.end_pass();
+    s.begin_pass(16, 16);
+    random_draw(s, TOPO_STRIP, 5);
+    s.end_pass();
+    s.begin_pass(s.tile + 1, 3, both, FMT_RGBA16F, 1);
+    random_draw(s, TOPO_STRIP, 5);
+    s.end_pass();
+    s.begin_pass(16, 16);
+    random_draw(s, TOPO_STRIP, 5);
+    s.end_pass();
+  endfunction
+
   // load operation in both layouts
   static function void load(fsn_tb_scene s);
     for (int layout = 0; layout < 2; layout++) begin

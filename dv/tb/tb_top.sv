@@ -199,6 +199,7 @@ module tb_top;
       "wmask": fsn_tb_tests::write_masks(e.scene);
       "sizes": fsn_tb_tests::sizes(e.scene);
       "formats": fsn_tb_tests::formats(e.scene);
+      "odd_edge": fsn_tb_tests::odd_edge(e.scene);
       "edges": fsn_tb_tests::edges(e.scene);
       "stencil": fsn_tb_tests::stencil(e.scene);
       "malformed": begin

@@ -22,6 +22,9 @@ TB_QUICK += reset backpressure axi_read_error axi_write_error lost bogus fuzz
 TB_QUICK += partial partial_midway partial_error partial_reset clip large reverse rate identity
 $(foreach test,$(TB_QUICK),$(eval $(call tb_test,$(test),TESTS)))
 
+# per-sample passes that end in an odd column, each followed by a resolved pass
+$(eval $(call tb_test,odd_edge,TESTS))
+
 # the smoke scene with the tile signatures checked
 $(eval $(call tb_test,signature,TESTS))
 tb_signature_large_ARGS := +TEST=smoke +NAME=tb_signature_large +SIGNATURES
@@ -100,6 +103,7 @@ $(eval $(call fuzz_stream,small,10,42))
 $(eval $(call fuzz_stream,small,13,20))
 $(eval $(call fuzz_stream,large,13,53))
 $(eval $(call fuzz_stream,large,13,2))
+$(eval $(call fuzz_stream,large,19,78))
 
 # Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
 # run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
