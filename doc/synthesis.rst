@@ -50,10 +50,11 @@ build most such paths start and end at registers of the neighbouring units.
 Results
 -------
 
-Figures from ``make synth-large`` and ``make synth-small``, run on the design with the clipper,
-partial renders, spill, reload and load, before the two later changes listed at the end of this
-section. Areas are in square micrometres and include the memory macros. Slacks are in
-picoseconds, by the layout estimate that decides a run.
+Figures from ``make synth-large`` and ``make synth-small``, run on the design with blending,
+RGBA16F, hierarchical Z, the write-out of one beat per clock and the carry-save multipliers, just
+before the register audits described under Pipeline registers and storage. Areas are in square
+micrometres and include the memory macros. Slacks are in picoseconds, by the layout estimate
+that decides a run.
 
 .. list-table::
    :header-rows: 1
@@ -65,25 +66,61 @@ picoseconds, by the layout estimate that decides a run.
      - Slack
      - Latest path
    * - Large build (``synth-large``)
-     - 2,196,136
-     - 455,729
-     - 412,361
-     - -123
-     - ``u_tsched.u_block_beats.hold_q`` to ``u_tsched.vmin_q``
+     - 3,078,349
+     - 571,489
+     - 587,500
+     - -854
+     - ``u_setup/u_plane`` product of a vertex (``carry_q`` to ``p_q``)
    * - Small build (``synth-small``)
-     - 1,212,667
-     - 259,116
-     - 206,237
-     - -191
-     - ``u_tsched.vmin_q`` to ``u_tsched.vmin_q``
+     - 1,392,482
+     - 261,427
+     - 238,538
+     - -741
+     - ``u_rast`` depth step (``stage1_tri_q`` to ``stage2_depth_dx_q``)
 
-A later ``make synth-large``, after the FIFOs over 4,096 bits had moved into RAM macros and the
-list reader's span compare had been shortened, but before hierarchical Z, blending, the new
-write-out and the new multipliers, gave 1,768,546 cells, 336,239 registers, an area of 356,557
-and a slack of -97. Its latest paths run from ``u_setup/u_plane.back1_f_q`` into the chunk
-multipliers (``u_c.part_q``) and, at -97 and -91, inside the rasterizer's depth step. The
-small build's run of that time is not recorded, because a change to the setup multipliers was
-being tried in its tree as it started.
+Both runs miss the clock by more than 15%, and synthesis then aims every path at the period it
+can reach instead of the clock. The carry-propagate adds on the latest paths were therefore
+built as ripple chains of full adders, while the same adds meet the clock in the runs of their
+units alone. The path that first misses by that much has not been identified. Every unit of the
+same tree met the clock alone (the table below), except the rasterizer, which missed by 55 ps,
+so the misses of the whole builds do not come from any one unit's own logic. The best figure of
+a whole build remains the -97 ps of an earlier large run, taken before blending, hierarchical Z
+and the present write-out were built.
+
+.. list-table:: Units synthesized alone from the same tree (large build, ``make synth-unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Slack
+   * - ``fsn_setup``
+     - 234,434
+     - 25,352
+     - 21
+   * - ``fsn_cbe``
+     - 1,260,665
+     - 211,882
+     - 46
+   * - ``fsn_zs``
+     - 177,016
+     - 24,246
+     - 92
+   * - ``fsn_wout``
+     - 82,636
+     - 16,613
+     - 55
+   * - ``fsn_tsched``
+     - 49,112
+     - 13,319
+     - 0.3
+   * - ``fsn_rast``
+     - 343,894
+     - 57,472
+     - -55
+
+The front-end units, ``fsn_bary`` and ``fsn_qord`` were run alone as part of the register audits,
+whose sections give their figures before and after the changes.
 
 .. list-table:: Units in the whole builds (``synth-large``, ``synth-small``)
    :header-rows: 1
@@ -96,106 +133,107 @@ being tried in its tree as it started.
      - Registers, small
      - Area, small
    * - ``fsn_cfe``
-     - 30,634
-     - 8,148
-     - 5,079
-     - 29,845
-     - 7,874
-     - 4,941
+     - 31,472
+     - 8,498
+     - 5,236
+     - 30,209
+     - 8,082
+     - 5,015
    * - ``fsn_pa``
-     - 115,202
-     - 29,070
-     - 17,248
-     - 115,753
-     - 29,073
-     - 17,285
+     - 52,702
+     - 9,922
+     - 9,459
+     - 53,203
+     - 9,922
+     - 9,513
    * - ``fsn_clip``
-     - 192,038
-     - 51,255
-     - 29,693
-     - 198,038
-     - 51,259
-     - 29,900
+     - 161,664
+     - 39,642
+     - 25,161
+     - 162,040
+     - 39,642
+     - 25,239
    * - ``fsn_bin``
-     - 148,217
-     - 35,202
-     - 30,702
-     - 146,992
-     - 35,258
-     - 30,841
+     - 132,063
+     - 31,307
+     - 28,588
+     - 133,338
+     - 31,363
+     - 28,697
    * - ``fsn_pbm``
-     - 46,805
-     - 11,376
-     - 7,287
-     - 45,775
-     - 11,376
-     - 7,320
+     - 34,548
+     - 7,062
+     - 5,381
+     - 35,158
+     - 7,062
+     - 5,421
    * - ``fsn_axi``
-     - 22,648
+     - 22,418
+     - 4,574
+     - 3,348
+     - 22,556
      - 4,573
-     - 3,433
-     - 22,396
-     - 4,572
-     - 3,403
+     - 3,364
    * - ``fsn_tsched``
-     - 40,271
-     - 9,915
-     - 9,596
-     - 40,085
-     - 9,843
-     - 9,577
+     - 49,910
+     - 13,281
+     - 11,294
+     - 48,056
+     - 12,725
+     - 11,006
    * - ``fsn_setup``
-     - 249,845
-     - 31,393
-     - 37,723
-     - 246,173
-     - 31,349
-     - 37,205
+     - 240,170
+     - 25,340
+     - 36,354
+     - 242,694
+     - 25,308
+     - 36,637
    * - ``fsn_rast``
-     - 244,150
-     - 40,808
-     - 33,616
-     - 103,189
-     - 19,556
-     - 14,636
+     - 363,602
+     - 57,517
+     - 49,715
+     - 123,679
+     - 21,235
+     - 16,759
    * - ``fsn_zs``
-     - 120,133
-     - 11,598
-     - 32,932
-     - 31,025
-     - 3,382
-     - 8,384
+     - 174,922
+     - 24,006
+     - 41,459
+     - 38,484
+     - 4,656
+     - 9,434
    * - ``fsn_qord``
-     - 315,782
-     - 84,657
-     - 64,736
-     - 64,685
-     - 17,226
-     - 12,216
+     - 309,395
+     - 84,963
+     - 64,367
+     - 63,556
+     - 17,304
+     - 12,193
    * - ``fsn_bary``
-     - 445,570
-     - 117,304
-     - 67,192
-     - 111,790
-     - 29,394
-     - 16,817
+     - 172,565
+     - 36,880
+     - 31,530
+     - 43,150
+     - 9,230
+     - 7,881
    * - ``fsn_cbe``
-     - 158,218
-     - 4,980
-     - 62,588
-     - 17,700
-     - 694
-     - 7,678
+     - 1,248,935
+     - 211,882
+     - 262,561
+     - 319,919
+     - 55,961
+     - 55,808
    * - ``fsn_wout``
-     - 66,385
-     - 15,448
-     - 10,518
-     - 39,077
-     - 8,258
-     - 6,025
+     - 83,823
+     - 16,613
+     - 13,020
+     - 76,297
+     - 14,362
+     - 11,550
 
-The ten largest register groups of the large build, counted from its netlist by register name,
-were these. All but the write-out store were the flop rings of ``fsn_fifo``.
+The ten largest register groups of the large build, counted from its netlist by register name
+with the generate indices folded, are these. Each array among them holds less than 4,096 bits,
+so it stays in flops.
 
 .. list-table::
    :header-rows: 1
@@ -203,57 +241,36 @@ were these. All but the write-out store were the flop rings of ``fsn_fifo``.
    * - Registers
      - Unit
      - Group
-   * - 31,744
-     - ``fsn_bary``
-     - numerator FIFO of each lane (``u_numerator_fifo``)
-   * - 31,744
-     - ``fsn_bary``
-     - result FIFO of each lane (``u_result_fifo``)
-   * - 19,773
-     - ``fsn_pa``
-     - triangle queue (``u_queue``)
-   * - 19,716
-     - ``fsn_bary``
-     - payload FIFO of each lane (``u_payload_fifo``)
+   * - 32,504
+     - ``fsn_cbe``
+     - operands beside the binary32 blend pipeline of each bank (``u_float.side_q``)
+   * - 14,080
+     - ``fsn_rast``
+     - hierarchical Z bounds (``u_hiz.bound_q``)
    * - 12,636
      - ``fsn_qord``
      - retiring FIFO of each lane (``u_retiring``)
-   * - 12,150
-     - ``fsn_clip``
-     - output queue (``u_queue``)
-   * - 10,640
+   * - 10,660
      - ``fsn_qord``
      - pending FIFO of each lane (``u_pending``)
-   * - 9,704
+   * - 10,240
+     - ``fsn_zs``
+     - hierarchical Z candidates of each lane (``cand_q``)
+   * - 9,712
      - ``fsn_qord``
      - read FIFO of each lane (``u_read``)
-   * - 8,192
-     - ``fsn_wout``
-     - quad-row sample store (``samples_q``)
-   * - 7,296
+   * - 7,174
      - ``fsn_qord``
      - quad context of each lane (``u_context``)
-
-Four changes followed these runs, and the whole builds have not been synthesized again since:
-
-* ``fsn_fifo`` now keeps a ring of more than 4,096 bits in ``fsn_ram_1r1w``, which maps it to
-  the PDK's register-file macros, so eight of the ten groups above left the flops. For
-  ``fsn_bary`` alone, ``make synth-fsn_bary`` went from 445,898 cells and 117,756 registers
-  (slack 4) to 163,821 cells and 36,828 registers (slack 5).
-* The two worst paths were shortened in the RTL (below). ``make synth-fsn_rast`` then missed by
-  14 ps in the large build (a three-input 68-bit add of the lane) and met the clock with 56 ps
-  in the small one.
-* Hierarchical Z was added to the rasterizer and the depth unit. ``make synth-unit
-  UNIT=fsn_rast`` (large build) then met the clock with 7 ps, at 331,333 cells, 57,472
-  registers and an area of 47,497. Its worst paths are the beat output and the same lane add
-  (9 ps). A first run, with tightenings taken from the port straight into the bound update and
-  the event counts left combinational, missed by 548 ps on the tightening path (ideal clocks)
-  and by 107 ps on the event port, so both are now registered. The small build and the depth
-  unit were not synthesized again.
-* The list reader's paths from its input ports, which missed by 174 ps alone, were shortened
-  (below). ``make synth-unit UNIT=fsn_tsched`` then meets the clock with 14 ps to spare by the
-  layout estimate, on the walk's header address (``tiles_x_q`` to ``u_walk.req_q``). Its slack
-  with an ideal clock is -106 ps, which does not decide a run.
+   * - 6,280
+     - ``fsn_cbe``
+     - quad held for its targets in each bank (``held_q``)
+   * - 5,824
+     - ``fsn_cbe``
+     - fixed-point blend sums of each bank (``u_fixed.sum_q``)
+   * - 5,824
+     - ``fsn_cbe``
+     - fixed-point blend sums of each bank (``u_fixed.sum3_q``)
 
 Timing changes in the RTL
 -------------------------
@@ -356,16 +373,10 @@ The advanced blend unit, where the miss was seen, has not been synthesized alone
 Units that miss the clock
 -------------------------
 
-Neither whole build meets the clock in the runs above (-123 ps large, -191 ps small), on the
-list reader path that has since been shortened. The whole builds must be synthesized again to
-confirm it. Of the units synthesized alone after the changes, ``fsn_tsched`` meets the clock with
-14 ps to spare. ``fsn_rast`` met the clock by 7 ps in its last run, a margin within the spread of
-the estimate, since its lane add missed by 14 ps in the run before.
-
-A later synthesis of main (``make synth-large``, ``make synth-small``) missed in the large
-build by 97 ps on the setup multiplier path above and on two rasterizer paths, and in the
-small build by 71 ps on the setup sum. The whole builds have not been synthesized since the
-multiplier change, so that it removes these misses rests on the unit runs above.
+Neither whole build meets the clock (-854 ps large, -741 ps small, under Results). Alone, the
+rasterizer misses by 17 ps after its issue register was removed (55 ps before), on the lane
+paths and on the path from the walk's block test to ``setup_ready_o``. Every other unit meets
+the clock alone, ``fsn_tsched`` by less than 1 ps.
 
 Pipeline registers and storage
 ------------------------------
@@ -436,8 +447,546 @@ path to an output, from the corner products through the depth-plane sum to ``set
 128 ps to spare in that run against the 660 ps output budget.
 
 The delays that the table marks as movable to the context ring (up to about 5,500 registers)
-are still in flops. The stage groups of ``fsn_bary``, ``fsn_clip``, ``fsn_bin``, ``fsn_pbm``,
-``fsn_pa`` and ``fsn_axi`` have not been assessed or changed yet.
+are still in flops.
+
+The units below were measured in the same way, each by its own run of ``make synth-unit
+UNIT=fsn_NAME SYNTH_SDC=syn/fsn_margin.sdc`` on the large build (four lanes). A stage counts as
+needed when the logic in front of it and the logic behind it would not fit in one cycle
+together with the 50 ps of margin. This was judged from the operators on the two sides and the
+path reports of the runs. Only the removed stages were checked by a run without them.
+
+Barycentric interpolation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reciprocals and multipliers of ``fsn_bary`` are the shared ``fsn_f32_recip`` and
+``fsn_f32_mul``, four reciprocals and eight multipliers in each lane.
+
+.. list-table:: Register groups of ``fsn_bary``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Reciprocal digit stages (``stage_rem``, ``stage_quotient``)
+     - 7,934
+     - Yes, one radix-4 digit per stage.
+   * - Divisor and its triple beside the digit stages (``stage_divisor``, ``stage_triple``)
+     - 9,360
+     - Yes while the digit recurrence is kept, because every stage subtracts them from its
+       own remainder.
+   * - Class and exponent beside the digit stages (``stage_class``, ``stage_exp``)
+     - 2,677
+     - As a delay. They could wait in a ring beside the recurrence.
+   * - Reciprocal input and output (``s1_*``, ``last_*``, ``result_o``)
+     - 1,761
+     - Yes. Normalization comes in front of the recurrence, and rounding and packing behind
+       it.
+   * - Multiplier operands (``s1_*``)
+     - 1,770
+     - Yes. A subnormal operand is normalized in front of them.
+   * - Multiplier carry-save form (``s2_*``)
+     - 3,360
+     - Yes. The partial-product tree and the 48-bit sum do not fit in one cycle.
+   * - Product (``s3_*``)
+     - 1,984
+     - Yes. The 48-bit sum is the latest path of the unit.
+   * - Normalized product and result (``s4_*``, ``result_o``)
+     - 2,292
+     - Yes, denormalization and then rounding.
+   * - Numerator FIFO, head and bypass (``u_numerator_fifo``)
+     - 2,140
+     - No, removed (below).
+   * - Payload FIFO, head and bypass (``u_payload_fifo``)
+     - 1,396
+     - Yes. ``fsn_fifo`` covers the read latency of its RAM with these two registers.
+   * - Result FIFO, head and bypass (``u_result_fifo``)
+     - 2,140
+     - Yes, as for the payload.
+   * - Credit count (``in_flight_q``)
+     - 24
+     - Yes
+
+The numerators wait for a reciprocal of fixed latency (16 cycles). They are now written into a
+RAM ring (``u_numerator_ring``) at every accept, and the ring is read 15 entries behind its
+write pointer, which moves every cycle. The read data is therefore the numerator of the
+reciprocal that leaves in the same cycle. The ring uses the same register-file macros as the
+FIFO did, and latency and throughput are unchanged. The unit then holds 34,710 registers and
+meets the clock with 17 ps to spare (10 ps before). Both figures are from ``make synth-unit
+UNIT=fsn_bary SYNTH_SDC=syn/fsn_margin.sdc``.
+
+The copies of the divisor, triple, class and exponent inside the reciprocal (12,037 registers)
+are the largest remaining delay. Removing them needs a change of ``fsn_f32_recip``, which the
+clipper and the colour back end also use, and has not been made.
+
+Quad ordering
+~~~~~~~~~~~~~
+
+The run of ``fsn_qord`` met the clock with 12 ps to spare. Every array below holds less than
+4,096 bits in each lane, so it stays in flops.
+
+.. list-table:: Register groups of ``fsn_qord``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Input skid buffer (``u_beat``)
+     - 9,828
+     - Yes. It registers ``beat_ready_o``, which would otherwise depend on the tags and FIFOs
+       of every lane.
+   * - Pending FIFO (``u_pending``, 6 entries of 535 bits)
+     - 12,912
+     - Yes, as storage for the round trip of the early depth test at one quad per cycle. The
+       interpolants and handles only wait in it.
+   * - Early answer FIFO (``u_answer``)
+     - 424
+     - Yes
+   * - Depth request register (``op_q``) and outstanding count
+     - 3,839
+     - Yes, the registered request port.
+   * - Dispatch register (``early_q``)
+     - 2,184
+     - Yes, the registered dispatch port behind the search for a free tag.
+   * - Quad context store (``u_context``, 64 entries of 28 bits)
+     - 7,298
+     - Yes, storage.
+   * - Read register and read FIFO (``u_read``, 3 entries of 1,214 bits)
+     - 14,616
+     - Yes. Three entries keep the selection at one quad per cycle across the read latency of
+       the reorder RAM. The colours only wait in it.
+   * - Retiring FIFO (``u_retiring``, 4 entries of 1,053 bits)
+     - 16,880
+     - Yes, as storage for the retirements that wait for the depth unit's answer. The colours
+       only wait in it.
+   * - Retire register (``retire_q``)
+     - 4,212
+     - Yes, the registered retirement port, which takes the depth unit's pass mask.
+   * - Chain tails and pending counts (``tail_q``, ``pending_q``)
+     - 7,168
+     - Yes, tag table.
+   * - State of each tag (``state_q``, ``gen_q``, ``head_q``, ``late_q``, ``buffer_q``,
+       ``pos_q``, ``succ_q``, ``age_q``)
+     - 5,136
+     - Yes, tag table.
+   * - Arbiters, error FIFOs and counters
+     - 560
+     - Yes
+
+No group of ``fsn_qord`` is a pipeline stage that could go, so none was removed. The colours of
+a quad are copied from the reorder RAM through the read FIFO and the retiring FIFO into the
+retire register, which takes about 32,800 registers in the large build. They could stay in the
+reorder RAM and be read at retirement if a tag were freed when the depth unit answers rather
+than at issue. That changes the life of a tag and the number of tags in use, and has not been
+done.
+
+The tag table and the reorder storage of each lane now sit in modules of their own
+(``fsn_qord_tags`` and ``fsn_qord_reorder``) with the logic unchanged. The run after that
+split gave the same 305,115 cells, 85,057 registers and 12 ps of slack.
+
+Rasterizer
+~~~~~~~~~~
+
+The run of ``fsn_rast`` missed the clock by 53 ps under the margin constraints, on the path from
+the walk's block test to ``setup_ready_o``. The same tree missed by 55 ps on that path under
+``syn/fsn.sdc`` (``make synth-unit UNIT=fsn_rast``). An earlier tree had met the clock by 7 ps,
+a margin within the spread of the estimate.
+
+.. list-table:: Register groups of ``fsn_rast``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Load register (``load_q``)
+     - 1,403
+     - Yes. The clip to viewport, scissor and surface is computed behind it.
+   * - Walk triangle (``walk_tri_q``)
+     - 1,387
+     - Yes. It holds the triangle for every block of the walk.
+   * - Walk reach and steps (``walk_reach_q``, ``walk_col_step_q``, ``walk_row_step_q``)
+     - 1,335
+     - Yes. With the multiples of the edge gradients taken in advance, the block test needs
+       one three-input add, and it is already on the latest control path.
+   * - Group stage (``group_tri_q``, ``group_mask_q`` and the block position)
+     - 1,397
+     - Yes. It holds the groups of a block while the walk moves on.
+   * - Issue register (``issue_tri_q``, ``issue_col_q``, ``issue_row_q``)
+     - 1,395
+     - No. It only copied the group stage and was removed (below).
+   * - Triangle at the first lane stage (``stage1_tri_q``, ``stage1_depth_x3_q``,
+       ``stage1_depth_y3_q``)
+     - 1,511
+     - Yes. The group stage may hold the next triangle by then.
+   * - Sample offsets (``stage2_*``)
+     - 2,794
+     - Yes, the products of the gradients with the sample offsets.
+   * - Beat fields beside the lanes (``stage_beat_q``, five stages)
+     - 700
+     - As a delay. The unit has no RAM that could hold them.
+   * - Lane stage 1 (position times gradients)
+     - 1,536
+     - Yes, a multiply.
+   * - Lane stage 2 (edges and planes at the quad corner)
+     - 1,869
+     - Yes, three-input adds of up to 100 bits.
+   * - Lane stage 3 (sample coverage, sample depths, pixel interpolants)
+     - 7,802
+     - Yes, three-input adds. The depth add is the latest path of the lanes.
+   * - Lane stage 4 (depth clamp, interpolant magnitudes)
+     - 8,009
+     - Yes, a 100-bit negation.
+   * - Lane stage 5 (normalization, depth range per pixel)
+     - 6,502
+     - Yes, a leading-zero count and a shift.
+   * - Lane output (``quad_q``, ``low_q``, ``high_q``)
+     - 5,152
+     - Yes. Rounding to binary32 comes in front of it and the hierarchical Z test behind it.
+   * - Hierarchical Z bounds (``bound_q``, 32 entries of 110 bits in each lane)
+     - 14,080
+     - Yes, storage that is read in the output cycle.
+   * - Registered tightenings (``tight_q``)
+     - 468
+     - Yes, because a tightening taken from the port missed the clock (Results).
+   * - Clear bound, held decision, counts and control
+     - 132
+     - Yes
+
+The lanes now take the picked group's position and the group stage's triangle directly, so the
+issue register is gone and the rasterizer's latency is one cycle shorter. The unit then holds
+56,077 registers. It misses the clock by 9 ps under the margin constraints, on a sample-depth
+add of the lanes, and by 17 ps under ``syn/fsn.sdc``, on the depth range of the lanes, where it
+missed by 53 ps and 55 ps before. The path from the pick into the first lane stage is not among
+the latest paths that either run lists. The split of ``fsn_rast`` into ``fsn_rast_walk`` and
+``fsn_rast_cull`` left the netlist as it was, with the same cells, registers and area under
+``syn/fsn.sdc``.
+
+In the whole large build (``make synth-large``), the walk's block test also reaches the read
+address of the setup unit's context ring through ``setup_ready_o``.
+
+Register audit of the front end
+-------------------------------
+
+The register groups of the six front-end units were counted by name from the netlists of
+``make synth-unit UNIT=fsn_NAME SYNTH_THREADS=1`` (large build, ``syn/fsn.sdc``), on the
+design before the changes described below. The ``fsn_axi`` run already had the change to
+``fsn_axi_rd`` that keeps its client index within its arrays, which adds or removes no
+register. A stage
+is needed when the logic on its two sides would not fit in one cycle of 2,222 ps with the
+50 ps of the margin check.
+
+.. list-table:: Unit runs before the changes
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area
+     - Slack
+   * - ``fsn_cfe``
+     - 34,286
+     - 8,570
+     - 5,570
+     - 10
+   * - ``fsn_pa``
+     - 53,520
+     - 9,922
+     - 9,501
+     - 3
+   * - ``fsn_clip``
+     - 162,652
+     - 39,642
+     - 25,255
+     - 17
+   * - ``fsn_bin``
+     - 131,943
+     - 31,307
+     - 28,807
+     - -27
+   * - ``fsn_pbm``
+     - 34,304
+     - 7,062
+     - 5,317
+     - 29
+   * - ``fsn_axi``
+     - 22,940
+     - 4,624
+     - 3,406
+     - 33
+
+The earlier figures of 51,000 registers for the clipper and 29,000 for primitive assembly
+were taken before the FIFOs over 4,096 bits moved into RAM macros. Both queues named in the
+largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
+``fsn_ram_1r1w``, and only their head and write-through registers remain in flops.
+
+.. list-table:: Register groups of ``fsn_clip``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Float stages of the three projection lanes (``u_ndc_*``, ``u_scale_*``, ``u_offset_*``,
+       ``u_snap_*``)
+     - 8,584
+     - Yes. Each stage holds part of a product, a sum or a shift.
+   * - Reciprocal of w in each lane (``u_recip``, 16 stages)
+     - 4,074
+     - Yes, one digit group per stage. The divisor and its triple are copied through every
+       stage.
+   * - Vertex x, y and z beside the reciprocal (``u_xyz``, 16 stages)
+     - 4,608
+     - As a delay. Each lane holds 1,536 bits, below the RAM limit, so it stays in flops.
+   * - 1/w and window z beside the later stages (``u_inv_w``, ``u_z``)
+     - 2,304
+     - As a delay, as above.
+   * - Item fields beside the lanes (``u_meta``, 36 stages)
+     - 4,245
+     - As a delay. At 4,212 bits it was over the RAM limit. It now sits in a RAM ring
+       (below).
+   * - Item copies beside the area products (``delta_meta_q`` to ``area_meta_q``)
+     - 476
+     - No. Removed (below).
+   * - Vertex copies beside the area products (``delta_vertex_q`` to ``area_vertex_q``)
+     - 1,320
+     - As a delay of four stages. The vertices go to the output queue with the area decision.
+   * - Area arithmetic (``delta_q``, ``partial_*_q``, ``product_q``, ``area_*_q``)
+     - 345
+     - Yes. Each stage holds a difference, a half product, the full product or the compare.
+   * - Polygon storage (``polygon_q``, ``snapped_q``, ``distance_q``)
+     - 5,328
+     - Yes. Two polygons of 9 vertices are cut in place, and the snapped fan is compacted in
+       place. Each array is below the RAM limit.
+   * - Edge cut (``u_cut``, with its reciprocal)
+     - 3,238
+     - Yes
+   * - Other polygon logic (``u_area``, ``u_ear``, ``u_out`` and the control state)
+     - 2,259
+     - Yes
+   * - Output queue head and write-through (``u_queue``)
+     - 928
+     - Yes. The queue of 28 entries is in RAM macros.
+   * - Output register (``triangle_o``)
+     - 647
+     - Yes. The queue head and the polygon output are merged into it.
+   * - Clipping jobs (``u_job``) and depth range (``u_depth_range``)
+     - 1,082
+     - Yes
+   * - Other control and constants
+     - 204
+     - Yes
+
+.. list-table:: Register groups of ``fsn_bin``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Triangle beside the setup arithmetic (``triangle_q`` of ``fsn_bin_setup``, 7 stages)
+     - 4,529
+     - As a delay. Over the RAM limit, and now in a RAM ring (below).
+   * - Setup arithmetic (``fsn_bin_setup``)
+     - 3,462
+     - Yes. Each stage holds a difference, a product half, a sum or the walk descriptor. The
+       unit misses the clock on its sum of partial products (``first_sum_q4`` to
+       ``edge_q5``).
+   * - Open lines of 64 tile lists (``line_*`` of ``fsn_bin_tile``)
+     - 10,374
+     - Yes, as storage. Nine arrays of at most 2,048 bits each, so each is below the RAM
+       limit. The lines are read at three indices in a cycle (visit, flush scan and merge) and
+       written in the visit's own cycle, which a one-port macro cannot serve.
+   * - Tail cache valid bits (``tail_valid_q``)
+     - 1,024
+     - Yes. The tail entries themselves are in ``fsn_ram_1r1w``.
+   * - Header fetch (``u_fetch``)
+     - 2,761
+     - Yes. Its returned header data waits here for the merge.
+   * - Item queue, spare buffer list and control of ``fsn_bin_tile``
+     - 2,000
+     - Yes
+   * - Merge stage (``u_merge``)
+     - 2,112
+     - Yes. It holds the write that waits for a neighbouring header.
+   * - Walk queue and walk (``u_walks``, ``u_walk``)
+     - 2,470
+     - Yes. The walk steps one tile per cycle from its registered edges.
+   * - Answers of the manager (``answer_q``) and visit queue
+     - 808
+     - Yes
+   * - Block writer and burst queue (``u_write``, ``u_burst``)
+     - 1,704
+     - Yes
+   * - Other control
+     - 63
+     - Yes
+
+.. list-table:: Register groups of ``fsn_pa``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Float multipliers and adders of the determinant test (``fsn_pa_det``)
+     - 5,937
+     - Yes. Each stage holds part of a product or a sum.
+   * - Vertex values beside the determinant arithmetic (``u_carry_*``)
+     - 1,462
+     - As a delay of 11 stages, in three pieces below the RAM limit.
+   * - Triangle queue head and write-through (``u_queue``), decision queue
+     - 1,139
+     - Yes. The queue is in RAM macros.
+   * - Output register (``prim_o``)
+     - 502
+     - It is a copy of the queue head. It was kept, because without it ``prim_valid_o`` would
+       follow the abort and the cull decision in the same cycle, and a transfer that waits
+       for ready must not be withdrawn.
+   * - Assembly state (``stage_q``, ``hub_q``, ``older_q``, ``newer_q``)
+     - 705
+     - Yes. They hold the vertices that strips and fans reuse.
+   * - Other control
+     - 177
+     - Yes
+
+.. list-table:: Register groups of ``fsn_pbm``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Write jobs (``job_queue_q``, 8 entries)
+     - 2,087
+     - Yes
+   * - Index records of the open blocks (``index_q``, two banks)
+     - 1,472
+     - Yes, as storage. Each bank is 1,024 bits.
+   * - Current and previous vertices (``vertex_q``, ``previous_q``)
+     - 1,269
+     - Yes. Shared vertices of strips and fans are found by comparing with them.
+   * - Render state and its record (``render_q``, ``record_data_q``)
+     - 928
+     - Yes. The record holds still while it is packed, and the next triangle may load a new
+       state.
+   * - Packer and burst staging (``u_pack``, ``u_burst``, ``u_rsp``)
+     - 1,118
+     - Yes
+   * - Other control
+     - 188
+     - Yes
+
+.. list-table:: Register groups of ``fsn_cfe``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Versioned state table (``table_q`` of ``fsn_cfe_slots``, 8 sets)
+     - 4,352
+     - Yes, as storage. It is over the RAM limit and stays in flops, because every unit reads
+       all eight sets at once through its ``state_i`` port.
+   * - Pass descriptor and state set being parsed (``pass_q``, ``state_q``)
+     - 1,528
+     - Yes
+   * - Error log entries (``log_q``)
+     - 848
+     - Yes
+   * - Counters and their totals (``fsn_cfe_counters``)
+     - 940
+     - Yes
+   * - Input skid buffer, registers, sequencer and slot counts
+     - 902
+     - Yes
+
+.. list-table:: Register groups of ``fsn_axi``
+   :header-rows: 1
+
+   * - Group
+     - Registers
+     - Needed
+   * - Addresses of the outstanding reads (``u_addr_fifo`` of each client)
+     - 1,639
+     - Yes. The address of a failing burst is logged with its error.
+   * - Pending writes seen by the read hold (``entry_*_q``)
+     - 1,600
+     - Yes
+   * - Read hold and AR register (``hold_q``, ``ar_o``)
+     - 195
+     - Yes
+   * - Skid buffers of R and W (``u_r_skid``, ``u_w_skid``)
+     - 568
+     - Yes. They register ready towards the bus.
+   * - Write order, AW and slot FIFOs, errors and counts
+     - 622
+     - Yes
+
+No stage of ``fsn_cfe``, ``fsn_pbm`` or ``fsn_axi`` could be removed, since each of their
+groups is state, storage or a handshake register.
+
+Two delays over the RAM limit moved into RAM rings, and the latency of both units is
+unchanged:
+
+* The item fields of ``fsn_clip`` wait in a ring of 64 entries in ``fsn_ram_1r1w`` until the
+  area decision, four stages past the projection lanes, so the four item copies beside the
+  area products are gone. ``fsn_pa_delay`` now keeps any delay over 4,096 bits in such a
+  ring, which writes one entry and reads the entry of ``DEPTH - 1`` cycles before in every
+  cycle. The projection flag that starts a polygon vertex has a delay of its own to the first
+  area stage.
+* The triangle copy of ``fsn_bin_setup`` waits in a ring of 8 entries in ``fsn_ram_1r1w``.
+  Each advance of the stage pipeline writes one entry. The entry of the last stage is read
+  in every cycle, because the macro does not hold its read data, and kind, slot and draw id
+  stay in a narrow flop pipeline for the stage controls.
+
+.. list-table:: Unit runs after the changes
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack
+   * - ``make synth-unit UNIT=fsn_clip SYNTH_SDC=syn/fsn_margin.sdc``
+     - 153,686
+     - 35,005
+     - 24,158
+     - 51, so 101 against the clock
+   * - ``make synth-unit UNIT=fsn_bin``
+     - 119,317
+     - 26,854
+     - 27,914
+     - 48
+   * - ``make synth-unit UNIT=fsn_bin SYNTH_SDC=syn/fsn_margin.sdc``
+     - 120,245
+     - 26,854
+     - 27,944
+     - 36, so 86 against the clock
+   * - ``make synth-unit UNIT=fsn_cfe SYNTH_SDC=syn/fsn_margin.sdc``
+     - 34,402
+     - 8,570
+     - 5,575
+     - 4, so 54 against the clock
+   * - ``make synth-unit UNIT=fsn_axi SYNTH_SDC=syn/fsn_margin.sdc``
+     - 22,210
+     - 4,632
+     - 3,378
+     - 56, so 106 against the clock
+
+The runs of ``fsn_cfe`` and ``fsn_axi`` include only the bounded index reads. The clipper
+lost 4,637 registers and the binner 4,453. The ring of the clipper takes two
+``fakeregfile_64x64`` macros and the ring of the binner 15 ``fakeregfile_32x46`` macros, which
+the areas include. The latest path of the clipper is now the area product of the polygon
+(``u_area.high_q`` to ``product_q``). The binner, which missed the clock by 27 ps before, now
+meets it. Its latest path under the margin is again a sum of partial products of the
+setup (``first_sum_q4`` to ``area_q5``). The removed triangle copy shared the stage enable of
+that path, but the reason for the gain was not traced further.
+
+Not changed, and still open:
+
+* The versioned state table of ``fsn_cfe`` (4,352 bits) is a storage array over the RAM limit
+  in flops. Moving it needs a copy or a read port of the table for each unit that reads a
+  set.
+* The open lines of ``fsn_bin_tile`` hold 10,374 bits in flops as nine arrays, each below the
+  limit.
+* The delays of the projection lanes of ``fsn_clip`` (6,912 registers) and of the
+  determinant test of ``fsn_pa`` (1,462 registers) stay in flops, as each of them is below
+  the RAM limit. Whether a ring in a register-file macro would take less area was not
+  measured.
 
 Register audit of the back end
 ------------------------------

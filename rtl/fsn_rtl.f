@@ -13,6 +13,7 @@ rtl/pa/fsn_pa.sv
 rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip_cut.sv
 rtl/clip/fsn_clip_area.sv
+rtl/clip/fsn_clip_viewport.sv
 rtl/clip/fsn_clip_ear.sv
 rtl/clip/fsn_clip_poly.sv
 rtl/clip/fsn_clip.sv
@@ -45,7 +46,12 @@ rtl/setup/fsn_setup_plane.sv
 rtl/setup/fsn_setup.sv
 rtl/rast/fsn_rast_lane.sv
 rtl/rast/fsn_rast_hiz.sv
+rtl/rast/fsn_rast_walk.sv
+rtl/rast/fsn_rast_cull.sv
 rtl/rast/fsn_rast.sv
+rtl/qord/fsn_qord_pkg.sv
+rtl/qord/fsn_qord_tags.sv
+rtl/qord/fsn_qord_reorder.sv
 rtl/qord/fsn_qord_lane.sv
 rtl/qord/fsn_qord.sv
 rtl/zs/fsn_zs_bound.sv
