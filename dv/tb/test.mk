@@ -22,6 +22,9 @@ TB_QUICK += reset backpressure axi_read_error axi_write_error lost bogus fuzz
 TB_QUICK += partial partial_midway partial_error partial_reset clip large reverse rate identity
 $(foreach test,$(TB_QUICK),$(eval $(call tb_test,$(test),TESTS)))
 
+# per-sample passes that end in an odd column, each followed by a resolved pass
+$(eval $(call tb_test,odd_edge,TESTS))
+
 # the smoke scene with the tile signatures checked
 $(eval $(call tb_test,signature,TESTS))
 tb_signature_large_ARGS := +TEST=smoke +NAME=tb_signature_large +SIGNATURES
