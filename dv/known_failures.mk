@@ -6,11 +6,6 @@ KNOWN_FAILURES += tb_partial_span_large
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
-# one malformed stream (a VIEWPORT depth-near bit flipped in a first pass with targets 0 and 3):
-# the clean second pass writes 0x80402040, the first pass's clear value of target 3, in pixels 12
-# to 15 of row 0 of its 16x16 RGBA8 target 0, where the model expects its clear value 0x80402010
-# and the update log shows no retirement
-KNOWN_FAILURES += tb_fuzz_seed19_stream78_large
 
 # The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding on the small build:
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
