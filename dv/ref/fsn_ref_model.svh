@@ -174,7 +174,7 @@ class fsn_ref_model extends fsn_ref_stream;
           cy = ay > 0 ? span * ty + span - 32 : span * ty + 32;
           if (ax * (cx - prim.x[i]) + ay * (cy - prim.y[i]) < 0) touches = 0;
         end
-        if (touches) pass.tile_triangles[int'(tiles_x*ty+tx)].push_back(prim);
+        if (touches) pass.add_tile_triangle(int'(tiles_x * ty + tx), prim);
       end
     end
   endfunction

@@ -122,6 +122,12 @@ package fsn_ref_pkg;
     ref_triangle tile_triangles[int][$];
     // the same records by sample key, in submission order
     ref_update_q sample_log[int];
+
+    // The model appends through this method, because a queue reached through another
+    // object's handle comes out constant in the C++ that Verilator writes.
+    function void add_tile_triangle(int index, ref_triangle prim);
+      tile_triangles[index].push_back(prim);
+    endfunction
   endclass
 
   class ref_triangle;
