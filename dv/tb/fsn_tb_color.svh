@@ -138,6 +138,38 @@ class fsn_tb_color;
     s.end_pass();
   endfunction
 
+  // The model's update log is counted per equation and layout, because a
+  // random triangle can miss every sample and leave its equation untested.
+  static function void advanced_samples(fsn_tb_env e);
+    int blended[2][fsn_blend_eq_e], passes[2];
+    foreach (e.model.passes[p]) begin
+      ref_pass pass = e.model.passes[p];
+      int layout = pass.desc.target[0].per_sample;
+      if (pass.desc.target_enable != 4'b0001) continue;
+      passes[layout]++;
+      foreach (pass.log[i]) begin
+        fsn_blend_target_t b = pass.draws[pass.log[i].draw_number].state.render.blend.target[0];
+        if (!pass.log[i].color_write || !b.enable) continue;
+        blended[layout][b.eq_rgb]++;
+      end
+    end
+
+    for (int layout = 0; layout < 2; layout++) begin
+      string name = layout ? "per-sample" : "per-pixel";
+      if (passes[layout] != 1) begin
+        e.fail($sformatf("%s layout has %0d one-target passes", name, passes[layout]));
+        continue;
+      end
+      for (int eq = BLEND_MULTIPLY; eq <= BLEND_HSL_LUMINOSITY; eq++) begin
+        fsn_blend_eq_e equation = fsn_blend_eq_e'(eq);
+        int count = blended[layout].exists(equation) ? blended[layout][equation] : 0;
+        $display("advanced coverage: %s %s %0d samples", equation.name(), name, count);
+        if (count == 0)
+          e.fail($sformatf("%s blended no sample in the %s layout", equation.name(), name));
+      end
+    end
+  endfunction
+
   static task blend(fsn_tb_env e, fsn_color_format_e format, bit advanced);
     fsn_tb_scene s = new();
     int partials, primitive_entries;
@@ -151,6 +183,7 @@ class fsn_tb_color;
     end
     fsn_tb_tests::begin_stream(e, s);
     fsn_tb_tests::finish_stream(e, partials, primitive_entries);
+    if (advanced) advanced_samples(e);
   endtask
 
   // blending throughput
