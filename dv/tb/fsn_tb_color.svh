@@ -118,21 +118,30 @@ class fsn_tb_color;
 
   // each advanced equation with one target, then two targets, which are refused
   // Every covered sample takes 27 to 131 clocks of the shared advanced unit, so
-  // each equation draws only one random triangle on a small target.
+  // each equation draws one random triangle on a small target. A random triangle
+  // can miss every sample, so each equation also draws a fixed half of a 2x2
+  // pixel block, its own in a 5x3 grid of such blocks.
   static function void advanced_scene(fsn_tb_scene s, fsn_color_format_e format);
+    int width = 12, height = 8;
     for (int layout = 0; layout < 2; layout++) begin
-      s.begin_pass(12, 8, 4'b0001, format, layout);
+      s.begin_pass(width, height, 4'b0001, format, layout);
       if (format == FMT_RGB565) s.add(dither_packet(layout == 0));
       s.add(depth_packet(1, 0, CMP_ALWAYS, 1, 0));
       for (int eq = BLEND_MULTIPLY; eq <= BLEND_HSL_LUMINOSITY; eq++) begin
         logic [3:0] mask = eq % 5 == 0 ? 4'b0111 : 4'hF;
+        int x = 2 * ((eq - BLEND_MULTIPLY) % 5) + 1, y = 2 * ((eq - BLEND_MULTIPLY) / 5) + 1;
+        ref_vertex_t block[$];
         s.add(blend_target_packet(0, blend_of(eq, eq, eq % 15, (eq + 3) % 15, 0, 0, mask)));
+        block.push_back(s.pixel_vertex(x, y, 0.5, width, height));
+        block.push_back(s.pixel_vertex(x + 2, y, 0.5, width, height));
+        block.push_back(s.pixel_vertex(x, y + 2, 0.5, width, height));
+        void'(s.draw(TOPO_LIST, block));
         fsn_tb_tests::random_draw(s, TOPO_STRIP, 3);
       end
       s.end_pass();
     end
     if (s.targets < 2) return;
-    s.begin_pass(12, 8, 4'b0011, format, 0);
+    s.begin_pass(width, height, 4'b0011, format, 0);
     s.add(blend_target_packet(0, blend_of(BLEND_SCREEN, BLEND_SCREEN, 0, 0, 0, 0)));
     fsn_tb_tests::random_draw(s, TOPO_LIST, 3);
     s.end_pass();
