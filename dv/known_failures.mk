@@ -6,24 +6,11 @@ KNOWN_FAILURES += tb_partial_span_large
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
-# not run since blending was built
-KNOWN_FAILURES += $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,tb_blend_$(format)_large)
-KNOWN_FAILURES += tb_blend_rate_large tb_blend_rate_small tb_rgba16f_large
-# The update log and dispatch checks expected a depth test and a dispatch of
-# every quad that hierarchical Z rejects. They now leave out the quads that the
-# rejection rule allows, and the runs below have not been repeated since.
-KNOWN_FAILURES += tb_hiz_late_large
-KNOWN_FAILURES += tb_depth_hiz_large tb_reverse_depth_hiz_large tb_fan_hiz_large
-KNOWN_FAILURES += tb_strip_hiz_large tb_backpressure_hiz_large
-KNOWN_FAILURES += tb_bogus_hiz_large tb_clip_hiz_large
-KNOWN_FAILURES += tb_identity_hiz_large
-
-# The update log pairs model and design triangles differently at some samples when hierarchical Z is
-# on (40 in the decode test, the same with and without the bound assertion failing, and 64 in the
-# long partial scene), while the images match the model and the bound assertion holds. The update
-# log's alignment may keep the optional depth test of the wrong one of two failing triangles of a
-# draw, which has not been confirmed.
-KNOWN_FAILURES += tb_bin_decode_hiz_large tb_bin_decode_hiz_small tb_partial_hiz_small
+# one malformed stream (a VIEWPORT depth-near bit flipped in a first pass with targets 0 and 3):
+# the clean second pass writes 0x80402040, the first pass's clear value of target 3, in pixels 12
+# to 15 of row 0 of its 16x16 RGBA8 target 0, where the model expects its clear value 0x80402010
+# and the update log shows no retirement
+KNOWN_FAILURES += tb_fuzz_seed19_stream78_large
 
 # The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding on the small build:
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
