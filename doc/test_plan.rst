@@ -68,11 +68,12 @@ it instantiates, so the RTL is compiled without any define.
        15 with only some targets enabled. Blend enables differ per target, with write masks,
        the constant color and dither on RGB565. Then 12 translucent layers over every sample.
    * - ``blend_advanced_<format>``
-     - Each advanced equation with one target in both layouts, as one random triangle on a
-       12x8 target, with a write mask on every fifth equation and dither on RGB565 in the
-       first layout. Then two targets with an advanced equation, which are refused. After the
-       run the model's update log is counted per equation and layout, and the test fails,
-       naming both, when an equation blended no sample.
+     - Each advanced equation with one target in both layouts on a 12x8 target, as half of
+       its own 2x2 pixel block and one random triangle, with a write mask on every fifth
+       equation and dither on RGB565 in the first layout. Then two targets with an advanced
+       equation, which are refused. After the run the model's update log is counted per
+       equation and layout, and the test fails, naming both, when an equation blended no
+       sample.
    * - ``blend_rate``
      - The quad-rate workload with blending and no depth test, the shader returning after
        50 to 60 cycles. Retirement must reach 1.46 quads per clock (large) and 0.37 (small).
