@@ -183,9 +183,10 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
   $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
 
-# The advanced scenes take 79,000 to 89,000 cycles in either build. The large
-# build's runs took 3 minutes at a load average near 35 and 10 to 15 minutes near
-# 60, and the small build's under 2.
+# The advanced scenes take 98,000 to 108,000 cycles in either build. The large
+# build's runs took 2 to 4 minutes at a load average between 13 and 21, and the
+# small build's under 2. Before each equation drew its fixed block the scenes
+# were about a fifth shorter, and the large ones took 10 to 15 minutes near 60.
 $(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
   $(eval tb_blend_advanced_$(format)_small_TIMEOUT := 1200)\
   $(eval tb_blend_advanced_$(format)_large_TIMEOUT := 1800))
