@@ -148,10 +148,12 @@ of the AXI traffic.
   first relaxes the whole build has not been found. The best whole-build figure is still -97 ps
   (large), from before blending, hierarchical Z and the present write-out. `fsn_pa` meets the
   clock by 1 ps under the 50 ps margin check, on a float multiplier's carry-propagate add.
-- The advanced-equation scenes (`tb_blend_advanced_*`) draw one random triangle per equation and
-  layout on a 12x8 target. The large build's scenes took 3 minutes at a load average near 35 and
-  10 to 15 minutes near 60, against a 30-minute limit. The advanced unit was last synthesized
-  alone only outside the make targets.
+- The advanced-equation scenes (`tb_blend_advanced_*`) draw, per equation and layout, half of a
+  fixed 2x2 pixel block and one random triangle on a 12x8 target, and fail when an equation
+  blends no sample. Few distinct source and destination values reach each equation there. The
+  large build's scenes took 2 to 4 minutes at a load average of 13 to 21, and up to 15 minutes
+  near 60, against a 30-minute limit. The advanced unit was last synthesized alone only outside
+  the make targets.
 - With the signature compared, a changed 32x32 tile takes 553 cycles of write-out against 512
   rasterizer cycles, because the CRC pass reads the tile once more (`wout_large`).
 - Hierarchical Z drops a tightening whenever a depth-writing quad of its block is still in
