@@ -69,16 +69,12 @@ module fsn_bin_tile
 );
 
   localparam int unsigned TagWidth = TileIndexWidth - TailWidth;
-  localparam int unsigned QueueDepth = 8;
   localparam int unsigned MergeDepth = 16;
   localparam int unsigned ReadDepth = 8;
   localparam logic [1:0] VisitTile = 2'd0;
   localparam logic [1:0] VisitPassEnd = 2'd1;
   localparam logic [1:0] VisitFail = 2'd2;
   localparam logic [1:0] VisitSkip = 2'd3;
-  localparam logic [1:0] ItemSegment = 2'd0;
-  localparam logic [1:0] ItemLink = 2'd1;
-  localparam logic [1:0] ItemHeader = 2'd2;
 
   typedef struct packed {
     logic [TagWidth-1:0] tag;
@@ -108,33 +104,42 @@ module fsn_bin_tile
 
   state_e state_q;
   state_e return_q;
-  logic overflow_mode_q;
-  logic done_q;
-  logic overflow_q;
+  logic   overflow_mode_q;
+  logic   done_q;
+  logic   overflow_q;
+
+  typedef struct packed {
+    logic valid;
+    logic [TileIndexWidth-1:0] tile;
+    logic [31:0] head;
+    logic [31:0] segment;
+    logic [2:0] base;
+    logic [2:0] count;
+    logic [31:0] last_block;
+    logic [31:0] mask;
+    logic spilled;
+    logic pending;
+    logic [BufferWidth-1:0] buffer;
+  } line_t;
 
   // open lines
-  logic [Lines-1:0] line_valid_q;
-  logic [Lines-1:0][TileIndexWidth-1:0] line_tile_q;
-  logic [Lines-1:0][31:0] line_head_q;
-  logic [Lines-1:0][31:0] line_segment_q;
-  logic [Lines-1:0][2:0] line_base_q;
-  logic [Lines-1:0][2:0] line_count_q;
-  logic [Lines-1:0][31:0] line_block_q;
-  logic [Lines-1:0][31:0] line_mask_q;
-  logic [Lines-1:0] line_spilled_q;
-  logic [Lines-1:0] line_pending_q;
-  logic [Lines-1:0][BufferWidth-1:0] line_buffer_q;
-  logic free_available;
+  // the block and mask of a line are compared and merged inside the line table
+  // verilator lint_off UNUSEDSIGNAL
+  line_t visit_line;
+  line_t scan_line;
+  // verilator lint_on UNUSEDSIGNAL
+  logic line_take;
+  logic line_open;
+  logic line_close;
+  logic [31:0] merge_line_head;
+  logic merge_same_line;
 
   // tail cache
-  logic [TailEntries-1:0] tail_valid_q;
-  logic tail_read;
-  logic [TailWidth-1:0] tail_read_index;
-  entry_t tail_read_data;
-  logic tail_write;
-  logic [TailWidth-1:0] tail_write_index;
-  entry_t tail_write_data;
-  entry_t entry_q;
+  logic tail_scan_valid;
+  logic fresh_q;
+  entry_t entry;
+
+  // flush scan
   logic [TailWidth-1:0] scan_q;
   logic [LineWidth-1:0] line_scan_q;
 
@@ -144,29 +149,17 @@ module fsn_bin_tile
   logic consume;
   logic segment_failed_q;
   logic request_owed;
-  logic fresh_q;
-  entry_t entry_now;
-  logic need_fail_idle;
-  logic need_fail_decide;
 
-  // item queue, up to three pushes a cycle
-  item_t [QueueDepth-1:0] queue_q;
-  logic [$clog2(QueueDepth)-1:0] queue_head_q;
-  logic [$clog2(QueueDepth):0] queue_count_q;
-  logic [1:0] push_count;
-  item_t [2:0] push_item;
-  logic queue_pop;
+  // item queue
   logic queue_room;
+  logic queue_room_merge;
+  logic queue_empty;
 
   // spare buffers
-  logic [Buffers-1:0][BufferWidth-1:0] free_q;
-  logic [BufferWidth-1:0] free_head_q;
-  logic [BufferWidth:0] free_count_q;
-  logic [BufferWidth:0] init_q;
-  logic merge_here;
-  logic merge_blocks_visit;
-  logic merge_apply;
-  logic queue_room_merge;
+  logic free_available;
+  logic [BufferWidth-1:0] free_buffer;
+  logic free_take;
+  logic init_done;
 
   // header reads
   logic read_push;
@@ -183,20 +176,14 @@ module fsn_bin_tile
   logic drained;
 
   // visit decode
-  logic [LineWidth-1:0] line;
   logic [TailWidth-1:0] tail_index;
-  logic [TagWidth-1:0] tag;
   logic line_hit;
   logic [2:0] count;
-  logic [2:0] base;
   logic merge_last;
   logic line_full;
   logic [31:0] bit_mask;
 
   // decide
-  logic evict_valid;
-  logic [TileIndexWidth-1:0] evict_tile;
-  entry_t evict_entry;
   logic effective_valid;
   entry_t effective;
   logic entry_hit;
@@ -206,6 +193,9 @@ module fsn_bin_tile
   logic decide_stall;
 
   // merge
+  logic merge_here;
+  logic merge_blocks_visit;
+  logic merge_apply;
   logic [31:0] header_head;
   logic [31:0] header_tail;
   logic [EPOCH_W-1:0] header_epoch;
@@ -213,29 +203,22 @@ module fsn_bin_tile
   logic [2:0] header_count;
   logic header_list;
   logic header_spill;
-  logic [LineWidth-1:0] merge_line;
   logic merge_in_line;
 
+  // failure
+  logic need_fail_idle;
+  logic need_fail_decide;
   logic fail_now;
   logic [TileIndexWidth-1:0] fail_tile;
   logic visit_failed;
 
-  assign line = visit_i.tile[LineWidth-1:0];
   assign tail_index = visit_i.tile[TailWidth-1:0];
-  assign tag = visit_i.tile[TileIndexWidth-1:TailWidth];
-  assign line_hit = line_valid_q[line] && (line_tile_q[line] == visit_i.tile);
-  assign count = line_count_q[line];
-  assign base = line_base_q[line];
-  assign merge_last = (count != base) && (line_block_q[line] == visit_i.block);
-  assign line_full = (count == 3'd7);
+  assign count = visit_line.count;
   assign bit_mask = 32'd1 << visit_i.index;
   assign visit_failed = (visit_i.kind == VisitTile) && visit_i.fail;
 
-  assign free_available = (free_count_q != '0);
   assign merge_here = ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_FLUSH_MERGES)) &&
       !abort_i && merge_valid;
-  assign queue_room = (queue_count_q <= ($clog2(QueueDepth) + 1)'(QueueDepth - 2));
-  assign queue_room_merge = (queue_count_q <= ($clog2(QueueDepth) + 1)'(QueueDepth - 3));
 
   // header fields of a returned read
   assign header_head = fetched_data[31:0];
@@ -245,29 +228,9 @@ module fsn_bin_tile
   assign header_count = fetched_data[82:80];
   assign header_list = !fetched_error && (header_epoch == epoch_i);
   assign header_spill = !fetched_error && (header_epoch >= first_epoch_i) && header_spilled;
-  assign merge_line = merge_tile[LineWidth-1:0];
-  assign merge_in_line = line_valid_q[merge_line] && (line_tile_q[merge_line] == merge_tile);
 
-  // the line being displaced and the tail entry of the new tile
-  assign entry_now = fresh_q ? tail_read_data : entry_q;
-
+  // decision on a line miss
   always_comb begin
-    evict_valid = line_valid_q[line];
-    evict_tile = line_tile_q[line];
-    evict_entry.tag = evict_tile[TileIndexWidth-1:TailWidth];
-    evict_entry.head = line_head_q[line];
-    evict_entry.tail = line_segment_q[line];
-    evict_entry.count = line_count_q[line];
-    evict_entry.spilled = line_spilled_q[line];
-    evict_entry.pending = line_pending_q[line];
-    if (evict_valid && (evict_tile[TailWidth-1:0] == tail_index)) begin
-      effective_valid = 1'b1;
-      effective = evict_entry;
-    end else begin
-      effective_valid = tail_valid_q[tail_index];
-      effective = entry_now;
-    end
-    entry_hit = effective_valid && (effective.tag == tag);
     replace_pending = effective_valid && !entry_hit && effective.pending;
     read_needed = !entry_hit && (effective_valid || (epoch_i != first_epoch_i));
     decide_need_segment = !entry_hit || (effective.count == 3'd7);
@@ -277,9 +240,9 @@ module fsn_bin_tile
 
   // a returned header of a tile in a line is merged alongside the work on another line
   assign merge_blocks_visit = merge_valid &&
-      (!merge_in_line || (merge_line == line) || !queue_room_merge);
+      (!merge_in_line || merge_same_line || !queue_room_merge);
   assign merge_apply = merge_here && merge_in_line && queue_room_merge &&
-      !(visit_ready_o && (visit_i.kind == VisitTile) && (merge_line == line));
+      !(visit_ready_o && (visit_i.kind == VisitTile) && merge_same_line);
 
   assign visit_ready_o = (state_q == S_ABORT) ||
       ((state_q == S_IDLE) && !abort_i && !merge_blocks_visit && visit_valid_i && !visit_failed &&
@@ -287,170 +250,130 @@ module fsn_bin_tile
         (line_hit && (merge_last || !line_full || (have_segment_q && queue_room && free_available))))) ||
       ((state_q == S_DECIDE) && !abort_i && !decide_stall && (!decide_need_segment || have_segment_q));
 
-  // tail cache read and write ports
-  always_comb begin
-    tail_read = 1'b0;
-    tail_read_index = tail_index;
-    tail_write = 1'b0;
-    tail_write_index = evict_tile[TailWidth-1:0];
-    tail_write_data = evict_entry;
-    case (state_q)
-      S_IDLE, S_FLUSH_MERGES: begin
-        if (merge_here && !merge_in_line) begin
-          tail_read = 1'b1;
-          tail_read_index = merge_tile[TailWidth-1:0];
-        end else if (state_q == S_IDLE && !abort_i && visit_valid_i && visit_i.kind == VisitTile &&
-                     !line_hit && !merge_blocks_visit) begin
-          tail_read = 1'b1;
-        end
-      end
-      S_DECIDE: begin
-        tail_write = visit_ready_o && evict_valid;
-      end
-      S_MERGE_WRITE: begin
-        tail_write = queue_room;
-        tail_write_index = merge_tile[TailWidth-1:0];
-        tail_write_data = entry_q;
-        tail_write_data.pending = 1'b0;
-        tail_write_data.spilled = header_spill;
-        if (header_list) begin
-          tail_write_data.head = header_head;
-        end
-      end
-      S_FLUSH_LINES: begin
-        tail_write = line_valid_q[line_scan_q] && queue_room;
-        tail_write_index = line_tile_q[line_scan_q][TailWidth-1:0];
-        tail_write_data.tag = line_tile_q[line_scan_q][TileIndexWidth-1:TailWidth];
-        tail_write_data.head = line_head_q[line_scan_q];
-        tail_write_data.tail = line_segment_q[line_scan_q];
-        tail_write_data.count = line_count_q[line_scan_q];
-        tail_write_data.spilled = line_spilled_q[line_scan_q];
-        tail_write_data.pending = 1'b0;
-      end
-      S_FLUSH_READ: begin
-        tail_read = tail_valid_q[scan_q];
-        tail_read_index = scan_q;
-      end
-      default: ;
-    endcase
-  end
+  assign line_take = (state_q == S_IDLE) && visit_ready_o && (visit_i.kind == VisitTile);
+  assign line_open = (state_q == S_DECIDE) && visit_ready_o;
+  assign line_close = (state_q == S_FLUSH_LINES) && !abort_i && (!scan_line.valid || queue_room);
 
-  fsn_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(TailEntries)
+  fsn_bin_lines #(
+      .CFG(CFG),
+      .line_t(line_t),
+      .entry_t(entry_t),
+      .TileIndexWidth(TileIndexWidth),
+      .BufferWidth(BufferWidth)
+  ) u_lines (
+      .clk_i,
+      .rst_ni,
+      .clear_i(state_q == S_ABORT),
+      .visit_tile_i(visit_i.tile),
+      .visit_block_i(visit_i.block),
+      .visit_mask_i(bit_mask),
+      .visit_line_o(visit_line),
+      .hit_o(line_hit),
+      .merge_last_o(merge_last),
+      .full_o(line_full),
+      .take_i(line_take),
+      .segment_i(segment_q),
+      .buffer_i(free_buffer),
+      .open_i(line_open),
+      .entry_hit_i(entry_hit),
+      .entry_i(effective),
+      .read_needed_i(read_needed),
+      .merge_tile_i(merge_tile),
+      .merge_in_line_o(merge_in_line),
+      .merge_same_o(merge_same_line),
+      .merge_head_o(merge_line_head),
+      .merge_i(merge_apply),
+      .merge_list_i(header_list),
+      .merge_spill_i(header_spill),
+      .merge_list_head_i(header_head),
+      .scan_i(line_scan_q),
+      .scan_line_o(scan_line),
+      .close_i(line_close)
+  );
+
+  fsn_bin_tail #(
+      .CFG(CFG),
+      .entry_t(entry_t),
+      .line_t(line_t),
+      .TileIndexWidth(TileIndexWidth)
   ) u_tail (
       .clk_i,
       .rst_ni,
-      .we_i(tail_write),
-      .waddr_i(tail_write_index),
-      .wdata_i(tail_write_data),
-      .wmask_i(1'b1),
-      .re_i(tail_read),
-      .raddr_i(tail_read_index),
-      .rdata_o(tail_read_data)
+      .clear_i((state_q == S_ABORT) || start_i),
+      .visit_tile_i(visit_i.tile),
+      .visit_line_i(visit_line),
+      .scan_line_i(scan_line),
+      .scan_index_i(scan_q),
+      .scan_valid_o(tail_scan_valid),
+      .merge_index_i(merge_tile[TailWidth-1:0]),
+      .visit_read_i((state_q == S_IDLE) && !abort_i && visit_valid_i && (visit_i.kind == VisitTile) &&
+                    !line_hit && !merge_blocks_visit),
+      .merge_read_i(((state_q == S_IDLE) || (state_q == S_FLUSH_MERGES)) && merge_here && !merge_in_line),
+      .scan_read_i(state_q == S_FLUSH_READ),
+      .fresh_i(fresh_q),
+      .capture_i(state_q == S_DECIDE),
+      .load_i((state_q == S_MERGE_LOOK) || (state_q == S_FLUSH_CAPTURE)),
+      .effective_valid_o(effective_valid),
+      .effective_o(effective),
+      .hit_o(entry_hit),
+      .entry_o(entry),
+      .evict_write_i(line_open),
+      .merge_write_i((state_q == S_MERGE_WRITE) && queue_room),
+      .merge_list_i(header_list),
+      .merge_spill_i(header_spill),
+      .merge_head_i(header_head),
+      .line_write_i((state_q == S_FLUSH_LINES) && queue_room),
+      .open_i(line_open),
+      .close_i(line_close),
+      .retire_i((state_q == S_FLUSH_HEADER) && !abort_i && queue_room)
   );
 
-  // items of a commit
-  always_comb begin
-    push_count  = '0;
-    push_item   = '0;
-    header_push = 1'b0;
-    header_tile = '0;
-    for (int k = 0; k < 3; k++) begin
-      push_item[k].pointer = '0;
-    end
-    case (state_q)
-      S_IDLE, S_FLUSH_MERGES: begin
-        if (state_q == S_IDLE && visit_ready_o && visit_i.kind == VisitTile && line_hit && !merge_last &&
-            line_full) begin
-          push_count = 2'd1;
-          push_item[0].kind = ItemSegment;
-          push_item[0].pointer = line_segment_q[line];
-          push_item[0].buffer = line_buffer_q[line];
-          push_item[0].base = base;
-          push_item[0].count = count;
-          push_item[0].link_valid = 1'b1;
-          push_item[0].link = segment_q;
-        end
-      end
-      S_DECIDE: begin
-        if (visit_ready_o) begin
-          if (evict_valid) begin
-            push_item[push_count].kind = ItemSegment;
-            push_item[push_count].pointer = evict_entry.tail;
-            push_item[push_count].buffer = line_buffer_q[line];
-            push_item[push_count].base = line_base_q[line];
-            push_item[push_count].count = evict_entry.count;
-            push_count = push_count + 2'd1;
-          end
-          if (effective_valid && !entry_hit) begin
-            push_item[push_count].kind = ItemHeader;
-            push_item[push_count].pointer = 32'({effective.tag, tail_index});
-            header_tile = {effective.tag, tail_index};
-            push_item[push_count].head = effective.head;
-            push_item[push_count].link = effective.tail;
-            push_item[push_count].count = effective.count;
-            push_item[push_count].spilled = effective.spilled;
-            push_count = push_count + 2'd1;
-            header_push = 1'b1;
-          end else if (entry_hit && effective.count == 3'd7) begin
-            push_item[push_count].kind = ItemLink;
-            push_item[push_count].pointer = effective.tail;
-            push_item[push_count].link = segment_q;
-            push_item[push_count].count = 3'd7;
-            push_count = push_count + 2'd1;
-          end
-        end
-      end
-      S_MERGE_WRITE: begin
-        if (queue_room && header_list) begin
-          push_count = 2'd1;
-          push_item[0].kind = ItemLink;
-          push_item[0].pointer = header_tail;
-          push_item[0].link = entry_q.head;
-          push_item[0].count = header_count;
-        end
-      end
-      S_FLUSH_LINES: begin
-        if (line_valid_q[line_scan_q] && queue_room) begin
-          push_count = 2'd1;
-          push_item[0].kind = ItemSegment;
-          push_item[0].pointer = line_segment_q[line_scan_q];
-          push_item[0].buffer = line_buffer_q[line_scan_q];
-          push_item[0].base = line_base_q[line_scan_q];
-          push_item[0].count = line_count_q[line_scan_q];
-        end
-      end
-      S_FLUSH_HEADER: begin
-        if (queue_room) begin
-          push_count = 2'd1;
-          push_item[0].kind = ItemHeader;
-          push_item[0].pointer = 32'({entry_q.tag, scan_q});
-          header_tile = {entry_q.tag, scan_q};
-          push_item[0].head = entry_q.head;
-          push_item[0].link = entry_q.tail;
-          push_item[0].count = entry_q.count;
-          push_item[0].spilled = entry_q.spilled;
-          header_push = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-    if (merge_apply && header_list) begin
-      push_item[push_count].kind = ItemLink;
-      push_item[push_count].pointer = header_tail;
-      push_item[push_count].link = line_head_q[merge_line];
-      push_item[push_count].count = header_count;
-      push_count = push_count + 2'd1;
-    end
-  end
+  // items
+  fsn_bin_items #(
+      .CFG(CFG),
+      .item_t(item_t),
+      .entry_t(entry_t),
+      .line_t(line_t),
+      .TileIndexWidth(TileIndexWidth)
+  ) u_items (
+      .clk_i,
+      .rst_ni,
+      .clear_i(state_q == S_ABORT),
+      .renew_i(line_take && !merge_last && line_full),
+      .commit_i(line_open),
+      .visit_line_i(visit_line),
+      .scan_line_i(scan_line),
+      .segment_i(segment_q),
+      .tail_index_i(tail_index),
+      .effective_valid_i(effective_valid),
+      .entry_hit_i(entry_hit),
+      .effective_i(effective),
+      .merge_write_i(state_q == S_MERGE_WRITE),
+      .merge_apply_i(merge_apply),
+      .header_list_i(header_list),
+      .header_tail_i(header_tail),
+      .header_count_i(header_count),
+      .merge_line_head_i(merge_line_head),
+      .entry_i(entry),
+      .flush_line_i(state_q == S_FLUSH_LINES),
+      .flush_header_i(state_q == S_FLUSH_HEADER),
+      .scan_index_i(scan_q),
+      .header_push_o(header_push),
+      .header_tile_o(header_tile),
+      .room_o(queue_room),
+      .merge_room_o(queue_room_merge),
+      .empty_o(queue_empty),
+      .item_valid_o,
+      .item_o,
+      .item_ready_i
+  );
 
   // entry written into the line buffer
   always_comb begin
     entry_write_o  = 1'b0;
-    entry_buffer_o = line_buffer_q[line];
+    entry_buffer_o = visit_line.buffer;
     entry_lane_o   = '0;
-    entry_data_o   = {line_mask_q[line] | bit_mask, visit_i.block};
+    entry_data_o   = {visit_line.mask | bit_mask, visit_i.block};
     if (visit_ready_o && visit_i.kind == VisitTile && state_q != S_ABORT) begin
       entry_write_o = 1'b1;
       if (state_q == S_IDLE) begin
@@ -460,12 +383,12 @@ module fsn_bin_tile
           entry_lane_o = 7'd1 << count;
           entry_data_o = {bit_mask, visit_i.block};
         end else begin
-          entry_buffer_o = free_q[free_head_q];
+          entry_buffer_o = free_buffer;
           entry_lane_o   = 7'd1;
           entry_data_o   = {bit_mask, visit_i.block};
         end
       end else begin
-        entry_buffer_o = free_q[free_head_q];
+        entry_buffer_o = free_buffer;
         entry_data_o   = {bit_mask, visit_i.block};
         if (entry_hit && effective.count != 3'd7) begin
           entry_lane_o = 7'd1 << effective.count;
@@ -535,30 +458,15 @@ module fsn_bin_tile
       overflow_mode_q <= 1'b0;
       done_q <= 1'b0;
       overflow_q <= 1'b0;
-      line_valid_q <= '0;
-      line_tile_q <= '0;
-      line_head_q <= '0;
-      line_segment_q <= '0;
-      line_base_q <= '0;
-      line_count_q <= '0;
-      line_block_q <= '0;
-      line_mask_q <= '0;
-      line_spilled_q <= '0;
-      line_pending_q <= '0;
-      line_buffer_q <= '0;
-      tail_valid_q <= '0;
-      entry_q <= '0;
       scan_q <= '0;
       line_scan_q <= '0;
       fresh_q <= 1'b0;
-      init_q <= '0;
     end else begin
       fresh_q <= 1'b0;
 
       case (state_q)
         S_INIT: begin
-          init_q <= init_q + 1'b1;
-          if (init_q == (BufferWidth + 1)'(Buffers - 1)) begin
+          if (init_done) begin
             state_q <= S_IDLE;
           end
         end
@@ -575,29 +483,12 @@ module fsn_bin_tile
                 if (visit_failed) begin
                   overflow_mode_q <= 1'b1;
                   state_q <= S_FLUSH_MERGES;
-                end else if (line_hit) begin
-                  if (merge_last) begin
-                    line_mask_q[line] <= line_mask_q[line] | bit_mask;
-                  end else if (!line_full) begin
-                    line_count_q[line] <= count + 3'd1;
-                    line_block_q[line] <= visit_i.block;
-                    line_mask_q[line]  <= bit_mask;
-                  end else if (!have_segment_q) begin
-                    if (segment_failed_q) begin
-                      overflow_mode_q <= 1'b1;
-                      state_q <= S_FLUSH_MERGES;
-                    end
-                  end else if (queue_room && free_available) begin
-                    line_segment_q[line] <= segment_q;
-                    line_base_q[line] <= '0;
-                    line_count_q[line] <= 3'd1;
-                    line_block_q[line] <= visit_i.block;
-                    line_mask_q[line] <= bit_mask;
-                    line_buffer_q[line] <= free_q[free_head_q];
-                  end
-                end else begin
+                end else if (!line_hit) begin
                   state_q <= S_DECIDE;
                   fresh_q <= 1'b1;
+                end else if (!merge_last && line_full && !have_segment_q && segment_failed_q) begin
+                  overflow_mode_q <= 1'b1;
+                  state_q <= S_FLUSH_MERGES;
                 end
               end
               VisitPassEnd: begin
@@ -614,7 +505,6 @@ module fsn_bin_tile
         end
 
         S_DECIDE: begin
-          entry_q <= entry_now;
           if (abort_i) begin
             state_q <= S_ABORT;
           end else if (decide_stall) begin
@@ -626,38 +516,10 @@ module fsn_bin_tile
             end
           end else begin
             state_q <= S_IDLE;
-            tail_valid_q[tail_index] <= 1'b1;
-            line_valid_q[line] <= 1'b1;
-            line_tile_q[line] <= visit_i.tile;
-            line_block_q[line] <= visit_i.block;
-            line_mask_q[line] <= bit_mask;
-            line_buffer_q[line] <= free_q[free_head_q];
-            if (entry_hit) begin
-              line_head_q[line] <= effective.head;
-              line_spilled_q[line] <= effective.spilled;
-              line_pending_q[line] <= effective.pending;
-              if (effective.count == 3'd7) begin
-                line_segment_q[line] <= segment_q;
-                line_base_q[line] <= '0;
-                line_count_q[line] <= 3'd1;
-              end else begin
-                line_segment_q[line] <= effective.tail;
-                line_base_q[line] <= effective.count;
-                line_count_q[line] <= effective.count + 3'd1;
-              end
-            end else begin
-              line_head_q[line] <= segment_q;
-              line_segment_q[line] <= segment_q;
-              line_base_q[line] <= '0;
-              line_count_q[line] <= 3'd1;
-              line_spilled_q[line] <= 1'b0;
-              line_pending_q[line] <= read_needed;
-            end
           end
         end
 
         S_MERGE_LOOK: begin
-          entry_q <= tail_read_data;
           state_q <= S_MERGE_WRITE;
         end
 
@@ -682,11 +544,7 @@ module fsn_bin_tile
         S_FLUSH_LINES: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (!line_valid_q[line_scan_q] || queue_room) begin
-            line_valid_q[line_scan_q] <= 1'b0;
-            if (line_valid_q[line_scan_q]) begin
-              tail_valid_q[line_tile_q[line_scan_q][TailWidth-1:0]] <= 1'b1;
-            end
+          end else if (line_close) begin
             line_scan_q <= line_scan_q + 1'b1;
             if (line_scan_q == LineWidth'(Lines - 1)) begin
               state_q <= S_FLUSH_READ;
@@ -698,7 +556,7 @@ module fsn_bin_tile
         S_FLUSH_READ: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (tail_valid_q[scan_q]) begin
+          end else if (tail_scan_valid) begin
             state_q <= S_FLUSH_CAPTURE;
           end else begin
             scan_q <= scan_q + 1'b1;
@@ -709,7 +567,6 @@ module fsn_bin_tile
         end
 
         S_FLUSH_CAPTURE: begin
-          entry_q <= tail_read_data;
           state_q <= S_FLUSH_HEADER;
         end
 
@@ -717,8 +574,7 @@ module fsn_bin_tile
           if (abort_i) begin
             state_q <= S_ABORT;
           end else if (queue_room) begin
-            tail_valid_q[scan_q] <= 1'b0;
-            scan_q <= scan_q + 1'b1;
+            scan_q  <= scan_q + 1'b1;
             state_q <= (scan_q == TailWidth'(TailEntries - 1)) ? S_FLUSH_PBM : S_FLUSH_READ;
           end
         end
@@ -734,7 +590,7 @@ module fsn_bin_tile
         S_FLUSH_WAIT: begin
           if (abort_i) begin
             state_q <= S_ABORT;
-          end else if (queue_count_q == '0 && !writer_busy_i) begin
+          end else if (queue_empty && !writer_busy_i) begin
             state_q <= S_DONE;
             done_q <= !overflow_mode_q;
             overflow_q <= overflow_mode_q;
@@ -756,86 +612,32 @@ module fsn_bin_tile
           done_q <= 1'b0;
           overflow_q <= 1'b0;
           overflow_mode_q <= 1'b0;
-          line_valid_q <= '0;
-          tail_valid_q <= '0;
           if (!abort_i && drained) begin
-            init_q  <= '0;
             state_q <= S_INIT;
           end
         end
       endcase
-
-      if (merge_apply) begin
-        line_pending_q[merge_line] <= 1'b0;
-        line_spilled_q[merge_line] <= header_spill;
-        if (header_list) begin
-          line_head_q[merge_line] <= header_head;
-        end
-      end
-
-      if (start_i && state_q != S_ABORT) begin
-        tail_valid_q <= '0;
-      end
     end
   end
 
-  // item queue
-  assign item_valid_o = (queue_count_q != '0) && (state_q != S_ABORT);
-  assign item_o = queue_q[queue_head_q];
-  assign queue_pop = item_valid_o && item_ready_i;
+  // spare buffers
+  assign free_take = entry_write_o && ((state_q == S_IDLE) ? (!merge_last && line_full) : 1'b1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_head_q  <= '0;
-      queue_count_q <= '0;
-    end else if (state_q == S_ABORT) begin
-      queue_head_q  <= '0;
-      queue_count_q <= '0;
-    end else begin
-      queue_head_q <= queue_head_q + $clog2(QueueDepth)'(queue_pop);
-      queue_count_q <= queue_count_q + ($clog2(
-          QueueDepth
-      ) + 1)'(push_count) - ($clog2(
-          QueueDepth
-      ) + 1)'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    logic [$clog2(QueueDepth)-1:0] tail;
-    tail = queue_head_q + $clog2(QueueDepth)'(queue_count_q);
-    for (int k = 0; k < 3; k++) begin
-      if (2'(k) < push_count) begin
-        queue_q[tail+$clog2(QueueDepth)'(k)] <= push_item[k];
-      end
-    end
-  end
-
-  // spare buffers, refilled after reset and abort
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    logic take;
-    if (!rst_ni) begin
-      free_head_q  <= '0;
-      free_count_q <= '0;
-    end else if (state_q == S_INIT) begin
-      free_head_q  <= '0;
-      free_count_q <= init_q + 1'b1;
-    end else if (state_q == S_ABORT) begin
-      free_count_q <= '0;
-    end else begin
-      take = entry_write_o && ((state_q == S_IDLE) ? (!merge_last && line_full) : 1'b1);
-      free_head_q <= free_head_q + BufferWidth'(take);
-      free_count_q <= free_count_q + (BufferWidth + 1)'(buffer_free_valid_i) - (BufferWidth + 1)'(take);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == S_INIT) begin
-      free_q[init_q[BufferWidth-1:0]] <= init_q[BufferWidth-1:0];
-    end else if (buffer_free_valid_i) begin
-      free_q[free_head_q+free_count_q[BufferWidth-1:0]] <= buffer_free_i;
-    end
-  end
+  fsn_bin_buffers #(
+      .Buffers(Buffers)
+  ) u_buffers (
+      .clk_i,
+      .rst_ni,
+      .init_i(state_q == S_INIT),
+      .restart_i((state_q == S_ABORT) && !abort_i && drained),
+      .init_done_o(init_done),
+      .clear_i(state_q == S_ABORT),
+      .take_i(free_take),
+      .available_o(free_available),
+      .next_o(free_buffer),
+      .free_valid_i(buffer_free_valid_i),
+      .free_i(buffer_free_i)
+  );
 
   // header reads, once every earlier header write has reached the merge stage
   assign read_push = (state_q == S_DECIDE) && visit_ready_o && read_needed;
@@ -880,18 +682,12 @@ module fsn_bin_tile
   assign done_o = done_q;
   assign flush_ended_o = overflow_q;
   assign drained = !request_owed && !reads_pending && !read_queue_valid &&
-      !writer_busy_i && (queue_count_q == '0);
+      !writer_busy_i && queue_empty;
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&
       !visit_valid_i && !read_queue_valid;
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q <= ($clog2(
-      QueueDepth
-  ) + 1)'(QueueDepth));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q <= (BufferWidth + 1)'(Buffers));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == S_MERGE_WRITE |-> entry_q.tag == merge_tile[TileIndexWidth-1:TailWidth]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == S_IDLE && line_hit |-> line_count_q[line] >= line_base_q[line]);
+                   state_q == S_MERGE_WRITE |-> entry.tag == merge_tile[TileIndexWidth-1:TailWidth]);
 
 endmodule

@@ -9,6 +9,10 @@ rtl/bin/fsn_bin_setup.sv
 rtl/bin/fsn_bin_walk.sv
 rtl/bin/fsn_bin_fetch.sv
 rtl/bin/fsn_bin_spares.sv
+rtl/bin/fsn_bin_lines.sv
+rtl/bin/fsn_bin_tail.sv
+rtl/bin/fsn_bin_buffers.sv
+rtl/bin/fsn_bin_items.sv
 rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv

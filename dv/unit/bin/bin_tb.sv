@@ -938,7 +938,7 @@ module bin_tb;
     aborted = 0;
     in_partial = 1;
     overflows++;
-    if (u_bin.u_tile.tail_valid_q != '0) tail_resident++;
+    if (u_bin.u_tile.u_tail.tail_valid_q != '0) tail_resident++;
     if (abort_at == 1) begin
       aborted = 1;
       return;
