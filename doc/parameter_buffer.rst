@@ -399,6 +399,29 @@ earlier write that overlaps it. While a tile waits for its header read, its tail
 replaced, and a tile that needs the entry waits for the read. The kept window is forgotten on every
 ``pool_release``, at the start of a pass and on ``abort``.
 
+The tile stage of the binner is divided into the modules below. The state machine of
+``fsn_bin_tile`` passes decoded requests to the others, and each of them owns its storage.
+
+.. list-table:: Modules of the tile stage
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fsn_bin_tile``
+     - Visit sequence, tail-cache decision, pass-end flush and failure handling
+   * - ``fsn_bin_lines``
+     - Open lines, their lookup by visit, merge and flush scan, and their allocation
+   * - ``fsn_bin_tail``
+     - Tail cache entries, their valid bits and the read and write ports
+   * - ``fsn_bin_items``
+     - Segment, link and header items of a commit, and the queue to the writer
+   * - ``fsn_bin_buffers``
+     - List of free line buffers, filled after reset and after an abort
+   * - ``fsn_bin_spares``
+     - Segments reserved ahead of need, and the flush request
+   * - ``fsn_bin_fetch``
+     - Header reads and the kept window
+
 Pass end
 --------
 

@@ -563,18 +563,18 @@ largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
      - Yes. Each stage holds a difference, a product half, a sum or the walk descriptor. The
        unit misses the clock on its sum of partial products (``first_sum_q4`` to
        ``edge_q5``).
-   * - Open lines of 64 tile lists (``line_*`` of ``fsn_bin_tile``)
+   * - Open lines of 64 tile lists (``line_*`` of ``fsn_bin_lines``)
      - 10,374
      - Yes, as storage. Nine arrays of at most 2,048 bits each, so each is below the RAM
        limit. The lines are read at three indices in a cycle (visit, flush scan and merge) and
        written in the visit's own cycle, which a one-port macro cannot serve.
-   * - Tail cache valid bits (``tail_valid_q``)
+   * - Tail cache valid bits (``tail_valid_q`` of ``fsn_bin_tail``)
      - 1,024
      - Yes. The tail entries themselves are in ``fsn_ram_1r1w``.
    * - Header fetch (``u_fetch``)
      - 2,761
      - Yes. Its returned header data waits here for the merge.
-   * - Item queue, spare buffer list and control of ``fsn_bin_tile``
+   * - Item queue (``fsn_bin_items``), spare buffer list (``fsn_bin_buffers``) and control of ``fsn_bin_tile``
      - 2,000
      - Yes
    * - Merge stage (``u_merge``)
@@ -756,7 +756,7 @@ Not changed, and still open:
 * The versioned state table of ``fsn_cfe`` (4,352 bits) is a storage array over the RAM limit
   in flops. Moving it needs a copy or a read port of the table for each unit that reads a
   set.
-* The open lines of ``fsn_bin_tile`` hold 10,374 bits in flops as nine arrays, each below the
+* The open lines of ``fsn_bin_lines`` hold 10,374 bits in flops as nine arrays, each below the
   limit.
 * The delays of the projection lanes of ``fsn_clip`` (6,912 registers) and of the
   determinant test of ``fsn_pa`` (1,462 registers) stay in flops, as each of them is below

@@ -602,7 +602,7 @@ The largest missed areas, with the test that would reach them:
      - Missing test
    * - ``fsn_clip_ear``, and the apex search in ``fsn_clip_poly``
      - A top-level scene of clipped polygons that no fan vertex suits, as in ``geom_clip_ears``
-   * - Tail-cache eviction and segment links in ``fsn_bin_tile`` and ``fsn_bin_write``
+   * - Tail-cache eviction and segment links in ``fsn_bin_tile``, ``fsn_bin_tail`` and ``fsn_bin_write``
      - A pass that touches more tiles than the 1,024-entry tail cache holds, and a tile whose
        list is reopened from the tail cache when its last segment is full
    * - Scissor and viewport clamps in ``fsn_rast``
