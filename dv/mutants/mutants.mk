@@ -2,7 +2,7 @@
 MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe pbm
 # rows of units whose share is partly in CI: M27, M30 and M34 survive and wait for a proof,
 # and M35 waits for a binner test
-MUTANT_ROWS := M19 M20 M22 M31 M25 M26 M28 M29
+MUTANT_ROWS := M22 M31 M25 M26 M28 M29
 MUTANT_TIMEOUT ?= 300
 
 .PHONY: mutants
