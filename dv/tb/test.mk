@@ -182,9 +182,12 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
   $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
 
-# the advanced equations run at a reduced rate, so their scenes take millions of cycles
-$(foreach format,rgba8 rgb565 rgb10a2 rgba16f,$(foreach build,large small,\
-  $(eval tb_blend_advanced_$(format)_$(build)_TIMEOUT := 1200)))
+# The advanced scenes take 79,000 to 89,000 cycles in either build. The large
+# build's runs took 3 minutes at a load average near 35 and 10 to 15 minutes near
+# 60, and the small build's under 2.
+$(foreach format,rgba8 rgb565 rgb10a2 rgba16f,\
+  $(eval tb_blend_advanced_$(format)_small_TIMEOUT := 1200)\
+  $(eval tb_blend_advanced_$(format)_large_TIMEOUT := 1800))
 
 # the parameter buffer decoded at every render and compared with the exact overlap
 TB_BUFFER := bin_decode axi_hold bin_tail bin_abort bin_corrupt
@@ -208,3 +211,19 @@ tb_axi_hold_small_TIMEOUT := 1200
 tb_axi_hold_large_TIMEOUT := 3600
 tb_bin_tail_large_TIMEOUT := 1200
 tb_bin_tail_small_TIMEOUT := 1200
+
+# error responses, outstanding limits, held returns, scissor, clip planes and a short draw
+TB_COVER := axi_errors axi_outstanding return_stall scissor clip_planes short_draw release_abort
+$(foreach test,$(TB_COVER),$(eval $(call tb_test,$(test),TESTS)))
+# Memory answers after 1,000 cycles, so the outstanding scene is long. The small
+# build's first version ran past 10 minutes on a loaded machine.
+tb_axi_outstanding_large_TIMEOUT := 2400
+tb_axi_outstanding_small_TIMEOUT := 1800
+
+# clipped strips from the geometry generator, in folders of the test
+$(eval $(call tb_test,clip_ears,TESTS))
+CLIP_EARS_PRE := mkdir -p fan ears && (cd fan && $(GEOM_GEN) reversed) > /dev/null \
+  && (cd ears && $(GEOM_GEN) nofan --no-coverage) > /dev/null
+tb_clip_ears_large_PRE := $(CLIP_EARS_PRE)
+tb_clip_ears_small_PRE := $(CLIP_EARS_PRE)
+tb_clip_planes_large_TIMEOUT := 1200
