@@ -62,24 +62,23 @@ module fsn_bin_lines
   logic [LineWidth-1:0] merge_line;
   line_t open_line;
 
-  function automatic line_t read_line(input logic [LineWidth-1:0] index);
-    read_line = '0;
-    read_line.valid = line_valid_q[index];
-    read_line.tile = line_tile_q[index];
-    read_line.head = line_head_q[index];
-    read_line.segment = line_segment_q[index];
-    read_line.base = line_base_q[index];
-    read_line.count = line_count_q[index];
-    read_line.last_block = line_block_q[index];
-    read_line.mask = line_mask_q[index];
-    read_line.spilled = line_spilled_q[index];
-    read_line.pending = line_pending_q[index];
-    read_line.buffer = line_buffer_q[index];
-  endfunction
-
   // lookups
   assign line = visit_tile_i[LineWidth-1:0];
-  assign visit_line_o = read_line(line);
+
+  always_comb begin
+    visit_line_o = '0;
+    visit_line_o.valid = line_valid_q[line];
+    visit_line_o.tile = line_tile_q[line];
+    visit_line_o.head = line_head_q[line];
+    visit_line_o.segment = line_segment_q[line];
+    visit_line_o.base = line_base_q[line];
+    visit_line_o.count = line_count_q[line];
+    visit_line_o.last_block = line_block_q[line];
+    visit_line_o.mask = line_mask_q[line];
+    visit_line_o.spilled = line_spilled_q[line];
+    visit_line_o.pending = line_pending_q[line];
+    visit_line_o.buffer = line_buffer_q[line];
+  end
   assign hit_o = line_valid_q[line] && (line_tile_q[line] == visit_tile_i);
   assign merge_last_o = (line_count_q[line] != line_base_q[line]) &&
       (line_block_q[line] == visit_block_i);
@@ -90,7 +89,20 @@ module fsn_bin_lines
   assign merge_same_o = (merge_line == line);
   assign merge_head_o = line_head_q[merge_line];
 
-  assign scan_line_o = read_line(scan_i);
+  always_comb begin
+    scan_line_o = '0;
+    scan_line_o.valid = line_valid_q[scan_i];
+    scan_line_o.tile = line_tile_q[scan_i];
+    scan_line_o.head = line_head_q[scan_i];
+    scan_line_o.segment = line_segment_q[scan_i];
+    scan_line_o.base = line_base_q[scan_i];
+    scan_line_o.count = line_count_q[scan_i];
+    scan_line_o.last_block = line_block_q[scan_i];
+    scan_line_o.mask = line_mask_q[scan_i];
+    scan_line_o.spilled = line_spilled_q[scan_i];
+    scan_line_o.pending = line_pending_q[scan_i];
+    scan_line_o.buffer = line_buffer_q[scan_i];
+  end
 
   // a line opened on a tail entry carries on its list, and one opened without starts a list
   always_comb begin
