@@ -181,9 +181,10 @@ of the AXI traffic.
   abort, which drains it, and the next pass renders (`tb_short_draw_*`).
 - The proofs are bounded (depth 12 to 15). Unbounded runs did not finish within 15 minutes.
 - Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): M05, M06,
-  M07, M13 and M21 left the table when their lines were rewritten, and M31 to M35 were drawn in
-  their place, so 30 are live. M24 is waived with its reason. M27, M30, M34 and M35 survive and
-  stay out of `make mutants`: the first three change a value that is overwritten, masked or
+  M07, M13, M19, M20 and M21 left the table when their lines were rewritten, and M31 to M37 were
+  drawn in their place, so 30 are live. M24 is waived with its reason. M27, M30, M34 and M35
+  survive and stay out of `make mutants`: the first three change a value that is overwritten,
+  masked or
   never read, but no equivalence proof finished within 10 minutes, and M35 (the binner's
   pool-release flag set instead of cleared on an abort) survives `tb_release_abort_small`, which
   aborts with a release pending, because the flag is cleared at the next pass start before it is
@@ -229,7 +230,8 @@ of the AXI traffic.
   in flops, above the 4,096-bit guideline, because every unit reads all eight state sets at once.
   The register groups of every unit are assessed in `doc/synthesis.rst`. The multipliers'
   partial-product trees make the simulation about 30% slower (`tb_smoke_large`).
-- Past the 600-line split guideline: `fsn_qord_lane.sv` (909 lines), `fsn_bin_tile.sv` (897),
-  `fsn_tsched.sv` (787), `fsn_clip_poly.sv` (762), `fsn_rast.sv` (704), `fsn_wout.sv` (691),
-  `fsn_pbm.sv`, `fsn_bin.sv` and `fsn_tsched_fetch.sv` (about 680), `fsn_clip.sv`, `fsn_zs_lane.sv`,
-  `fsn_cfe_parse.sv` and `fsn_pa.sv` (610 to 660).
+- Past the 600-line split guideline: `fsn_clip_poly.sv` (802 lines), `fsn_bin_tile.sv` (693, the
+  tile stage's state machine, visit decode and failure handling after its lines, tail cache,
+  items and buffer list were split off), `fsn_pbm.sv` (687), `fsn_bin.sv` (672),
+  `fsn_qord_lane.sv` (666), `fsn_cfe_parse.sv` (622) and `fsn_pa.sv` (614). The split of the
+  tile stage has no equivalence proof; its unit tests gave the same logs, cycle counts included.
