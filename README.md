@@ -117,7 +117,7 @@ each step, and their versions, are listed in `tools/README.rst`.
 | blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 | at the bound | 1.822 large, 0.489 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
 | advanced blend equations, clocks per sample | reduced rate | 27.0 to 131.2 in both builds | `make test TESTS="blend_advanced_large blend_advanced_small"` |
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
-| line and branch coverage of rtl/ by the top-level tests (before the last merge, see known issues) | 90% | 94.4% lines, 91.3% branches | `make coverage` |
+| line and branch coverage of rtl/ by the top-level tests (before hierarchical Z, see known issues) | 90% | 94.4% lines, 91.3% branches | `make coverage` |
 | clock, 2,222 ps at the slow corner | met | missed by 854 ps large and 741 ps small (whole builds); every unit alone meets it but the rasterizer (17 ps short) | `make synth-large`, `make synth-small`, `make synth-unit` |
 
 On the quad-rate workload (`tb_rate_*`, 6x4 tiles of the build), one frame reads 43,312 bytes in
@@ -189,14 +189,18 @@ of the AXI traffic.
   pool-release flag set instead of cleared on an abort) survives `tb_release_abort_small`, which
   aborts with a release pending, because the flag is cleared at the next pass start before it is
   read. No equivalence proof was tried for it (`dv/mutants/dispositions.tsv`).
-- Coverage (`make coverage`, Verilator) was measured on the design before hierarchical Z, tile
-  signatures and RGBA16F were merged: 94.4% of lines and 91.3% of branches in total, with the
+- Coverage (`make coverage`, Verilator) was last measured on the design before hierarchical Z,
+  tile signatures and RGBA16F were merged: 94.4% of lines and 91.3% of branches in total, with the
   binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the rasterizer's branches (84.9%)
   below 90%, and five of 21 cover points never hit (DECERR and SLVERR responses, 32 reads or
   writes outstanding, a stalled return). These misses are listed in the target, so it passes
-  with them. No top-level test enables the scissor. Functions that return are left out of the
-  figures, because Verilator 5.052 counts no coverage on them. The target is not in CI, because
-  its builds and runs take about 85 minutes.
+  with them. Tests aimed at them have been added since (`tb_axi_errors_*`, `tb_scissor_*`,
+  `tb_clip_planes_*`, `tb_clip_ears_*`) and have not been measured. The coverage build had
+  stopped compiling after a change to the reference model, and compiles again. A run on the
+  present design was stopped after 11 of its runs, because on a loaded machine
+  `tb_partial_midway_large` passed its 30-minute limit under coverage. Functions that return are
+  left out of the figures, because Verilator 5.052 counts no coverage on them. The target is not
+  in CI, because its builds and runs take well over an hour.
 - The long fuzz run (`tb_fuzz_long_*`) has covered all 4,000 of its seeded malformed streams,
   1,998 of 2,000 correct on the large build and 1,996 of 2,000 on the small one, each stream on
   the design of its day (seeds 1 to 16 were not run again). The failing streams are kept as tests
