@@ -220,9 +220,9 @@ of the AXI traffic.
   passes cannot be traced to a dispatch, so it can stand in for a lost failing test of another
   triangle at the same sample. Two triangles swapped the same way at every sample they share
   would pass the update-log pairing and be caught only by the images.
-- `tb_axi_outstanding_*` keeps at most 31 reads and 24 writes outstanding (small build), because
-  the binner's writes and write-out's never overlap, so the limit of 32 is not reached; its large
-  build has not been run. `tb_return_stall_*` never finds `ret_ready_o` low with blended RGBA16F
+- `tb_axi_outstanding_*` keeps at most 31 reads and 24 writes outstanding in both builds, because
+  the binner's writes and write-out's never overlap, so the limit of 32 is not reached.
+  `tb_return_stall_*` never finds `ret_ready_o` low with blended RGBA16F
   and a return every cycle. Both are in the known failures, and their cover points stay missed.
 - Area: the colour back end holds 45% of the large build's area and 37% of its registers
   (`make synth-large`). Each bank blends RGBA16F with 40 binary32 adders and 32 multipliers,
