@@ -455,8 +455,14 @@ target has blending enabled with an advanced equation.
 
 Every accepted draw is handed to primitive assembly as an ``fsn_draw_t`` with
 its sequence number, which primitive assembly matches against the vertex port.
-The sequence number is not checked here. The draw names the state slot that
-holds its state (see State table).
+The draw names the state slot that holds its state (see State table).
+
+The driver numbers ``DRAW`` packets in stream order, each one 1 to 32,767
+ahead of the previous ``DRAW`` packet modulo 2\ :sup:`16`, whether or not
+the packets are accepted. Consecutive numbers are usual. The number is not
+checked here, and vertices are matched and dropped by the rules of
+:doc:`geometry` alone, so a stream that breaks the rule gets whatever those
+rules give.
 
 Draw headers towards primitive assembly
 ---------------------------------------
@@ -473,7 +479,8 @@ Draw headers towards primitive assembly
      - Assemble the draw's vertices with the state in ``slot``
    * - draw
      - 1
-     - Drop the vertices whose sequence number matches. No slot is held.
+     - Take no vertex and hold no slot. Its ``seq`` becomes the discard mark
+       of primitive assembly, which drops the draw's vertices.
    * - ``pass_end``
      - 0
      - End of a pass that was not aborted, forwarded down the geometry path
@@ -585,9 +592,10 @@ Errors
 ------
 
 Each packet is checked at one word per clock. The first error of a packet is
-logged, the pass is aborted, and the rest of the pass is discarded up to its
-``PASS_END`` or the next ``PASS_BEGIN``, whichever comes first. Within a word
-the errors rank as follows, first reported first.
+logged. When a pass is open, that pass is aborted and the rest of it is
+discarded up to its ``PASS_END`` or the next ``PASS_BEGIN``, whichever comes
+first. Errors outside an open pass are described under Errors between passes.
+Within a word the errors rank as follows, first reported first.
 
 .. list-table::
    :header-rows: 1
@@ -610,57 +618,109 @@ the errors rank as follows, first reported first.
    * - ``ERR_POOL_TOO_SMALL``
      - pool below 3 chunks at pass start
 
-The log entry's info field gives the packet's position. Bits 31:0 hold the
-number of the packet in the stream, counted from 0 at reset over every header
-word, and bits 39:32 hold the index of the word within the packet, saturated
-at 255.
+The log entry's source is 8 (:doc:`registers`). Its ``abort`` bit is set
+when a pass was open at the error. The info field gives the packet's
+position. Bits 31:0 hold the number of the packet in the stream, counted from
+0 at reset over every header word, and bits 39:32 hold the index of the word
+within the packet, saturated at 255.
 
-While a stretch is discarded, state packets are not applied and draws are
-handed over with ``discard`` set, so that primitive assembly drops any of their
-vertices already sent. No further error is logged until the stretch ends.
-A ``PASS_END`` ends the stretch with the final word of its packet even if the
-packet is malformed, and a ``PASS_BEGIN`` header ends it and is then checked as
-a new pass. A malformed ``PASS_END`` in an open pass (a missing ``last``
-included, which is ``ERR_LENGTH``) ends that pass, which is aborted, and the
-stretch that its error starts ends with the packet's final word. Because
-framing follows ``last`` alone, a header word inside such a packet is payload:
-a ``PASS_BEGIN`` swallowed this way starts nothing, so the first ``DRAW`` after
-it is a ``DRAW`` outside a pass. A
-``PASS_BEGIN`` inside an open pass is logged as ``ERR_PHASE`` against that pass,
-which is aborted, and the begin packet then starts the new pass once the abort
-has drained. A ``DRAW`` outside a pass is logged as ``ERR_PHASE`` and starts a
-discarded stretch, and a ``PASS_END`` outside a pass is logged and ends the
-stretch that it starts. A malformed ``DRAW`` is handed over with ``discard``
-set as well. Since the current state is not changed
-while a stretch is discarded, a driver should send the state again after an
-error.
+While a stretch is discarded, state packets are not applied and every
+``DRAW`` packet is handed over with ``discard`` set and its own ``seq``, so
+that primitive assembly drops its vertices (:doc:`geometry`). No further error
+is logged until the stretch ends. A ``PASS_END`` ends the stretch with the
+final word of its packet even if the packet is malformed, and a
+``PASS_BEGIN`` header ends it and is then checked as a new pass. A
+``PASS_BEGIN`` inside an open pass is logged as ``ERR_PHASE`` against that
+pass, which is aborted, and the begin packet then starts the new pass once the
+abort has drained. A malformed ``DRAW`` is handed over with ``discard`` set as
+well. Since the current state is not changed while a stretch is discarded, a
+driver should send the state again after an error.
 
-A malformed ``PASS_END`` (any error, including a missing ``last``, which is
-``ERR_LENGTH``) still ends its pass, and that pass is aborted. The stretch
-that its error starts ends with the final word of the packet, which is the
-first word with ``last``, the header included. When ``last`` is missing on the
-``PASS_END`` header, every word up to that one belongs to the packet, so a
+A malformed ``PASS_END`` in an open pass (any error, including a missing
+``last``, which is ``ERR_LENGTH``) still ends its pass, and that pass is
+aborted. The stretch that its error starts ends with the final word of the
+packet, which is the first word with ``last``, the header included. Framing
+follows ``last`` alone, so when ``last`` is missing on the ``PASS_END``
+header, every word up to the next ``last`` belongs to the packet, and a
 ``PASS_BEGIN`` swallowed this way starts no pass. The first ``DRAW`` of the
-swallowed pass is then a ``DRAW`` outside a pass. It is logged as
-``ERR_PHASE`` with ``abort`` clear and starts a stretch, which the swallowed
-pass's own ``PASS_END`` ends without a log entry. The pass after it is
-checked and rendered as usual.
+swallowed pass is then a ``DRAW`` outside a pass, which starts a stretch as
+described below. The swallowed pass's own ``PASS_END`` ends that stretch
+without a log entry, and the pass after it is checked and rendered as usual.
 
 An error in an open pass, including a ``PASS_BEGIN`` that finds the previous
 pass still open, aborts that pass. ``ctrl_o.abort`` is then asserted, with the
 phase ``PHASE_DRAIN``, and held until every unit reports ``idle`` and no draw
 header waits at the front end's output. Errors that other units log with
-``abort`` set and a soft abort from the control register abort a pass in the same way while it bins or renders, and the rest of the pass
-is discarded if it is still open. They have no effect while the phase is idle.
-An error between passes, or in a ``PASS_BEGIN`` that is rejected, starts a
-discarded stretch but aborts no pass, so the final render of the previous pass
-goes on.
+``abort`` set and a soft abort from the control register abort a pass in the
+same way while it bins or renders, and the rest of the pass is discarded if it
+is still open. They have no effect while the phase is idle.
 
-``abort_o`` is asserted while ``ctrl_o.abort`` is asserted, and for one cycle
-when a discarded stretch starts outside a running pass. On seeing it, the
-command processor and the vertex source must drop the rest of the current pass
-and resume with the next ``PASS_BEGIN``. The abort ends when the units have
-drained, whether or not the rest of the pass was sent, so the block reaches
-idle without waiting for the sources. The block still discards whatever it is
-given up to the pass's ``PASS_END`` or the next ``PASS_BEGIN``, and counts as
-idle while it waits there.
+``abort_o`` is asserted exactly while ``ctrl_o.abort`` is asserted. On seeing
+it, the command processor and the vertex source must drop the rest of the
+aborted pass and resume with the next ``PASS_BEGIN``. The abort ends when the
+units have drained, whether or not the rest of the pass was sent, so the block
+reaches idle without waiting for the sources. The block still discards
+whatever it is given up to the pass's ``PASS_END`` or the next
+``PASS_BEGIN``, and counts as idle while it waits there.
+
+Errors between passes
+~~~~~~~~~~~~~~~~~~~~~
+
+A pass is complete on the command port once its ``PASS_END`` has been
+accepted without error. From then on it bins and renders in full, whatever the
+command port receives. No error of the command stream aborts it, and only
+errors that other units log with ``abort`` set and a soft abort still can.
+
+An error in a packet whose header arrives while no pass is open is logged
+once, with ``abort`` clear, and starts a discarded stretch that aborts no
+pass. Such errors are a ``DRAW`` or ``PASS_END`` outside a pass
+(``ERR_PHASE``), an unknown opcode, a malformed state packet, and a
+``PASS_BEGIN`` that is malformed or rejected at its start (for example
+``ERR_POOL_TOO_SMALL``). The stretch does not assert ``abort_o``, so neither
+source is told to drop anything. The block discards what belongs to the
+stretch: the command words up to its end, and at the vertex port the vertices
+of every ``DRAW`` packet in it, which primitive assembly tells apart by
+``seq``. The sources may send these vertices or leave them out. The stretch
+ends as any other, at the next ``PASS_BEGIN`` header or with the final word
+of a ``PASS_END``, and the words after it are checked as usual.
+
+A stray ``DRAW`` is a ``DRAW`` packet whose header arrives while no pass is
+open and no stretch is discarded, most often after the ``PASS_END`` of the
+pass before it. The table gives its outcome.
+
+.. list-table:: Outcome of a stray ``DRAW``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Outcome
+   * - Log
+     - One entry from source 8, with ``abort`` clear, the packet number in
+       ``info[31:0]`` and ``info[39:32]`` zero. The code is ``ERR_PHASE``, or
+       ``ERR_LENGTH`` when the header's length field is not 2 or ``last`` is
+       asserted on the header, since that error ranks first.
+   * - Header to primitive assembly
+     - Handed over in stream order with ``discard`` set and the packet's
+       ``seq`` and ``draw_id``. No state slot is taken, and the other fields
+       are not used.
+   * - Vertices whose ``seq`` is the stray's
+     - Taken and dropped without a log entry, whenever they arrive, until
+       primitive assembly has taken a vertex of a later draw
+       (:doc:`geometry`)
+   * - ``abort_o``
+     - Not asserted
+   * - The pass before it
+     - Bins and renders in full, with the log entries and images that it has
+       without the stray
+   * - Command words after it
+     - Discarded, with no further log entry, up to the next ``PASS_BEGIN``
+       header or the final word of a ``PASS_END``
+   * - The next pass
+     - Checked and rendered as usual
+
+The vertex matching that this relies on holds when ``DRAW`` packets are
+numbered as the Draw section requires, the stray included. A ``DRAW`` packet
+swallowed into another packet is no draw and is handed over to nobody. A
+vertex sent for it is dropped only when its ``seq`` is at or behind the
+discard mark of primitive assembly, and otherwise it is a left-over vertex
+that makes the draw meeting it malformed (:doc:`geometry`).

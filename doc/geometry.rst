@@ -74,8 +74,9 @@ Draws and vertices
 
 A draw header is taken when primitive assembly has finished the previous draw. A header with
 ``pass_end`` set is a marker only: it takes no vertices, its ``count``, ``topology`` and other flags
-are ignored, and it produces one ``ITEM_PASS_END`` item carrying its ``slot`` and ``draw_id``. Any
-other header opens a draw.
+are ignored, and it produces one ``ITEM_PASS_END`` item carrying its ``slot`` and ``draw_id``. A
+header with ``pass_end`` and ``discard`` set is dropped. Any other header without ``discard`` opens
+a draw.
 
 The vertices of an open draw are those whose ``seq`` equals the header's ``seq``. The draw ends at
 the first of these events:
@@ -87,30 +88,73 @@ the first of these events:
 * a header with ``count`` equal to zero, which ends the draw at once.
 
 When a draw ends, one ``ITEM_DRAW_END`` item with the draw's ``slot`` and ``draw_id`` follows its
-last triangle, also for a malformed draw. A draw with ``discard`` set holds no state slot and
-produces no item at all. It ends as soon as it is taken and waits for no vertex, because every
-discard raises ``abort_o`` and the vertex source then drops the rest of the pass. A vertex of it
-that was presented before the source saw ``abort_o`` is dropped without a log entry while no draw
-is open: every vertex whose ``seq`` equals or is behind that of the last discarded draw is taken
-and dropped then. A header with both ``pass_end`` and ``discard`` set is dropped as well.
+last triangle, also for a malformed draw.
 
-Any vertex presented while ``abort_o`` is asserted is taken and dropped, whether or not a draw is
-open. A draw that is open at that time is short. Because the vertex source presents no more of its
-pass, the draw ends at the next vertex, which belongs to a later pass, and is reported as
-malformed.
+A header with ``discard`` set (and ``pass_end`` clear) is a discarded draw. It holds no state
+slot, produces no item, logs nothing and waits for no vertex: it ends as soon as it is taken. Its
+vertices are dropped through the discard mark.
 
-A vertex of the wrong ``seq`` is classed by the 16-bit difference ``d = vertex.seq - draw.seq``
-taken modulo 2\ :sup:`16`. With ``d`` in 1 to 32,767 the vertex belongs to a later draw, so the open
-draw has lost vertices: the open draw ends and the vertex waits. Otherwise the vertex is left over
-from an earlier draw and is taken and dropped. A vertex that arrives while no draw is open waits on
-the port until a header is taken.
+Discard mark
+~~~~~~~~~~~~
+
+Primitive assembly keeps one discard mark, a sequence number that is either set or clear. It is
+clear after reset. It is set to the ``seq`` of:
+
+* a discarded draw, when its header is taken, also while ``ctrl_i.abort`` is asserted,
+* any other header without ``pass_end`` that is taken and dropped while ``ctrl_i.abort`` is
+  asserted,
+* the draw that is open, or has ended without its ``ITEM_DRAW_END`` out yet, when
+  ``ctrl_i.abort`` rises. When a header is taken in that cycle, the header's ``seq`` is kept.
+
+The mark is cleared when, with ``ctrl_i.abort`` low, a vertex is taken whose ``seq`` is ahead of the
+mark, that is with ``m = vertex.seq - mark`` modulo 2\ :sup:`16` in 1 to 32,767. Because the
+vertices arrive in the order of their ``DRAW`` packets, no vertex of a discarded draw can follow
+such a vertex, and clearing the mark keeps an old mark from capturing later draws when the
+numbers wrap.
+
+Vertex rules
+~~~~~~~~~~~~
+
+Each vertex at the port is handled by the first of these rules that applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - condition
+     - action
+   * - ``ctrl_i.abort`` is asserted (``abort_o`` of the block)
+     - taken and dropped, whether or not a draw is open
+   * - a draw is open and ``vertex.seq`` equals its ``seq``
+     - taken by the draw
+   * - the mark is set and ``m`` is 0 or 32,768 to 65,535, so the vertex belongs to a discarded
+       draw or an older one
+     - taken and dropped without a log entry, whether or not a draw is open
+   * - no draw is open
+     - waits on the port until a header is taken
+   * - ``d = vertex.seq - draw.seq`` modulo 2\ :sup:`16` is 1 to 32,767, so the vertex belongs to
+       a later draw and the open draw has lost vertices
+     - the open draw ends and the vertex waits
+   * - otherwise, the vertex is left over from an earlier draw
+     - taken and dropped
+
+The third rule drops the vertices of a stray or discarded ``DRAW`` packet whenever they arrive,
+before, during or after the draws that follow it, so that they never end a draw of another pass
+(:doc:`commands`, section Errors between passes). With ``DRAW`` packets numbered as the command
+stream requires, the set of vertices that each draw takes does not depend on the timing of the two
+streams, except where an abort drops them.
 
 A draw is malformed when ``last`` and ``count`` disagree (``last`` on a vertex before the
 ``count``-th, or the ``count``-th vertex without ``last``), when it ends because a later vertex
-arrived, or when it drops a left-over vertex. A malformed draw is reported once with
-``ERR_VERTEX_COUNT`` and ``abort`` set, and ``info[31:16]`` holding ``draw_id`` and ``info[15:0]``
-holding ``seq``. Its triangles assembled so far are still sent. The front end is expected to abort
-the pass.
+arrived, or when it drops a left-over vertex by the last rule. A malformed draw is reported once
+with ``ERR_VERTEX_COUNT`` and ``abort`` set, and ``info[31:16]`` holding ``draw_id`` and
+``info[15:0]`` holding ``seq``. Its triangles assembled so far are still sent. The front end is
+expected to abort the pass.
+
+An abort cuts the draw in progress. Its triangles still in primitive assembly are dropped, it
+produces no ``ITEM_DRAW_END`` and no log entry, and the headers taken during the abort are dropped.
+Any vertex of the cut draw that the vertex source sends after the abort is dropped through the
+mark.
 
 Topologies
 ----------

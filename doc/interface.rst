@@ -275,8 +275,12 @@ Vertex port
      - draw sequence number, equal to that of the draw's ``DRAW`` packet
 
 The vertices of a draw arrive in order, and the vertices of different draws in
-the order of their ``DRAW`` packets. How vertices are matched to draws, and
-what a mismatch does, is specified in :doc:`geometry`.
+the order of their ``DRAW`` packets, numbered as :doc:`commands` requires.
+The vertex source may send or leave out the vertices of a ``DRAW`` packet
+that the command front end discards, such as a stray ``DRAW`` after a pass's
+``PASS_END``. The block drops them by ``seq`` without a log entry. How
+vertices are matched to draws, and what a mismatch does, is specified in
+:doc:`geometry`.
 
 Quad dispatch
 ~~~~~~~~~~~~~
@@ -459,25 +463,32 @@ Interrupt and abort
 register (:doc:`registers`). It stays asserted until software clears the
 status bits or their enables.
 
-``abort_o`` is a level towards the command processor and the vertex source.
+``abort_o`` is a level towards the command processor and the vertex source,
+asserted exactly while ``ctrl_o.abort`` is, that is while a pass is aborted.
 It rises when the block aborts a pass and falls when the abort has drained,
 that is when every unit is idle again. While it is asserted the command
-processor and the vertex source must drop the rest of the current pass, its
+processor and the vertex source must drop the rest of the aborted pass, its
 packets and its vertices, including any already queued, because the idle bound
 below depends on it. The block accepts and discards whatever they still
-present. After ``abort_o`` falls it goes on discarding command words up to the
+present, and every vertex presented while ``abort_o`` is asserted is dropped.
+After ``abort_o`` falls the block goes on discarding command words up to the
 pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
 A ``PASS_BEGIN`` header always ends a discard. Framing follows ``last`` alone,
 so the words of a packet whose ``last`` is missing are never headers, and a
 malformed ``PASS_END`` ends its discard with its own final word. Words after
-that are checked as usual, also while ``abort_o`` is still asserted. The block is idle while it waits. A discard that starts
-outside a running pass (a malformed ``PASS_BEGIN``, or a stray ``DRAW``) raises
-``abort_o`` for one cycle. When such a discard starts while ``abort_o`` is
-asserted for an abort, that cycle comes after the abort has drained and
-``abort_o`` has been low for one cycle, so that the sources see a new rise. State packets before it are discarded too, so after an abort
-the driver sends the state of the next pass after its ``PASS_BEGIN``. Vertices
-presented while ``abort_o`` is asserted are dropped, and after it falls the
-vertex source must present only vertices of later passes.
+that are checked as usual, also while ``abort_o`` is still asserted. The block
+is idle while it waits. State packets before the end of the discard are
+discarded too, so after an abort the driver sends the state of the next pass
+after its ``PASS_BEGIN``. After ``abort_o`` falls the vertex source should
+present only vertices of later passes. A vertex of the aborted pass that it
+still presents is dropped when its ``seq`` is at or behind the discard mark
+of :doc:`geometry`.
+
+An error between passes (a stray ``DRAW`` after a ``PASS_END``, any other
+malformed packet outside a pass, or a rejected ``PASS_BEGIN``) is logged and
+discarded but aborts no pass, so it does not assert ``abort_o``. A pass whose
+``PASS_END`` has been accepted renders in full whatever follows it on either
+port (:doc:`commands`, section Errors between passes).
 
 Render passes
 -------------
@@ -659,7 +670,8 @@ information.
      - 0x01
      - unknown opcode
      - logged, the pass open on the command port is aborted and the rest of
-       it discarded, its render targets left unwritten
+       it discarded, its render targets left unwritten. Outside an open pass
+       no pass is aborted (:doc:`commands`)
    * - ``ERR_LENGTH``
      - 0x02
      - length field or ``last`` wrong
@@ -745,6 +757,7 @@ information.
      - 0x51
      - ``DECERR``
      - as ``ERR_AXI_SLVERR``
+
 The value 0x60 is reserved and is never logged. Triangles that need clipping
 are clipped (:doc:`geometry`) and are never reported as errors.
 
