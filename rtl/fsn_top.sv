@@ -210,7 +210,6 @@ module fsn_top
       .draw_ready_o(draw_ready),
       .state_i(state),
       .ctrl_i(ctrl),
-      .source_abort_i(abort_o),
       .prim_valid_o(prim_valid),
       .prim_o(prim),
       .prim_ready_i(prim_ready),

@@ -216,6 +216,15 @@ class Model:
     def run(self, draws, vertices):
         queue = list(vertices)
         position = 0
+        # seq of the newest discarded draw, whose vertices and older ones are dropped silently
+        mark = None
+
+        def behind_mark(v):
+            if mark is None:
+                return False
+            m = (v.seq - mark) & 0xFFFF
+            return m == 0 or m >= 0x8000
+
         for draw in draws:
             if draw.pass_end:
                 if not draw.discard:
@@ -223,6 +232,7 @@ class Model:
                 continue
             # a discarded draw waits for no vertex
             if draw.discard:
+                mark = draw.seq
                 continue
             slot = self.slots[draw.slot]
             taken = 0
@@ -237,13 +247,16 @@ class Model:
                 if diff == 0:
                     position += 1
                     taken += 1
+                    if not behind_mark(v):
+                        mark = None
                     reached = taken == draw.count
                     if bool(v.last) != reached and not logged:
                         self.result.errors["vertex_count"] += 1
                         logged = True
-                    if not draw.discard:
-                        assembled.append(v)
+                    assembled.append(v)
                     ended = bool(v.last) or reached
+                elif behind_mark(v):
+                    position += 1
                 elif 1 <= diff < 0x8000:
                     if not logged:
                         self.result.errors["vertex_count"] += 1
@@ -251,12 +264,14 @@ class Model:
                     ended = True
                 else:
                     position += 1
+                    mark = None
                     if not logged:
                         self.result.errors["vertex_count"] += 1
                         logged = True
             self.assemble(draw, slot, assembled)
-            if not draw.discard:
-                self.emit_marker(ITEM_DRAW_END, draw)
+            self.emit_marker(ITEM_DRAW_END, draw)
+        while position < len(queue) and behind_mark(queue[position]):
+            position += 1
         if position != len(queue):
             raise ValueError("vertices left over after the last draw")
         return self.result

@@ -80,9 +80,6 @@ module fsn_cfe
   logic abort_done;
   logic partial;
   fsn_events_t events;
-  logic discard_q;
-  logic notice_pending_q;
-  logic notice_late_q;
   logic clear;
   logic unit_abort;
   logic end_handed;
@@ -225,26 +222,8 @@ module fsn_cfe
       .clear_o(clear)
   );
 
-  // a discard that starts outside a running pass still tells the sources once
-  // one that starts while an abort drains is told after it, with a low cycle between, so that
-  // the sources see a new rise
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      discard_q <= 1'b0;
-      notice_pending_q <= 1'b0;
-      notice_late_q <= 1'b0;
-    end else begin
-      discard_q <= discard;
-      notice_late_q <= notice_pending_q && !ctrl_o.abort;
-      if (discard && !discard_q && !in_pass && ctrl_o.abort) begin
-        notice_pending_q <= 1'b1;
-      end else if (!ctrl_o.abort) begin
-        notice_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  assign abort_o   = ctrl_o.abort || (discard && !discard_q) || notice_late_q;
+  // the sources drop the rest of an aborted pass, and an error between passes aborts none
+  assign abort_o   = ctrl_o.abort;
 
   // error log
   assign log_valid = {seq_err_valid, parse_err_valid, err_valid_i};

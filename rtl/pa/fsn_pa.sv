@@ -14,7 +14,6 @@ module fsn_pa
     output logic draw_ready_o,
     input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_ctrl_t ctrl_i,
-    input logic source_abort_i,
     output logic prim_valid_o,
     output fsn_prim_t prim_o,
     input logic prim_ready_i,
@@ -159,26 +158,42 @@ module fsn_pa
     end
   end
 
-  // a vertex of a discarded draw, or older, is dropped while no draw is open
+  // discard mark
+  // A vertex at or behind the newest dropped draw is dropped whether or not a draw is open, so
+  // that a stray draw's vertices never end a draw of the next pass. The mark clears once a later
+  // vertex is taken, because vertices come in draw order and an old mark would capture new draws
+  // after the numbers wrap.
   logic draw_take;
-  logic [DRAW_SEQ_W-1:0] discard_seq_q;
-  logic discard_seen_q;
-  logic [DRAW_SEQ_W-1:0] stray_diff;
+  logic header_dropped;
+  logic draw_cut;
+  logic [DRAW_SEQ_W-1:0] mark_q;
+  logic mark_valid_q;
+  logic [DRAW_SEQ_W-1:0] mark_diff;
+  logic mark_behind;
+  logic own;
   logic stray;
+  logic vertex_take;
 
-  assign stray_diff = vertex_i.seq - discard_seq_q;
-  // a vertex offered while abort_o is asserted is dropped, also from an open draw, which is then
-  // short, since abort_o also covers a discard outside a running pass
-  assign stray = source_abort_i || ((state_q == DRAW_IDLE) && discard_seen_q &&
-      ((stray_diff == '0) || stray_diff[DRAW_SEQ_W-1]));
+  assign header_dropped = draw_valid_i && draw_ready_o && !draw_i.pass_end &&
+      (draw_i.discard || abort);
+  assign draw_cut = abort && (state_q != DRAW_IDLE);
+  assign mark_diff = vertex_i.seq - mark_q;
+  assign mark_behind = (mark_diff == '0) || mark_diff[DRAW_SEQ_W-1];
+  assign own = (state_q == DRAW_ACTIVE) && seq_match;
+  assign stray = mark_valid_q && mark_behind && !own;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      discard_seq_q  <= '0;
-      discard_seen_q <= 1'b0;
-    end else if (draw_take && draw_i.discard && !draw_i.pass_end) begin
-      discard_seq_q  <= draw_i.seq;
-      discard_seen_q <= 1'b1;
+      mark_q <= '0;
+      mark_valid_q <= 1'b0;
+    end else if (header_dropped) begin
+      mark_q <= draw_i.seq;
+      mark_valid_q <= 1'b1;
+    end else if (draw_cut) begin
+      mark_q <= draw_q.seq;
+      mark_valid_q <= 1'b1;
+    end else if (vertex_take && !mark_behind) begin
+      mark_valid_q <= 1'b0;
     end
   end
 
@@ -186,14 +201,13 @@ module fsn_pa
   assign vertex_ready_o = started_q &&
       (abort || stray || ((state_q == DRAW_ACTIVE) && space && !seq_ahead));
 
-  logic vertex_take;
   logic vertex_ends;
   logic count_reached;
   logic count_mismatch;
   logic err_set;
 
   assign draw_take = draw_valid_i && draw_ready_o && !abort;
-  assign vertex_take = vertex_valid_i && vertex_ready_o && !abort && !source_abort_i;
+  assign vertex_take = vertex_valid_i && vertex_ready_o && !abort;
   assign count_reached = (taken_q + 32'd1 == draw_q.count);
   assign vertex_ends = seq_match && (vertex_i.last || count_reached);
   assign count_mismatch = seq_match && (vertex_i.last != count_reached);
@@ -270,7 +284,7 @@ module fsn_pa
       state_q <= DRAW_IDLE;
     end else begin
       case (state_q)
-        // a discarded draw waits for no vertex, since its source drops them on abort_o
+        // a discarded draw waits for no vertex, its vertices go through the mark
         DRAW_IDLE: begin
           if (draw_take && !draw_i.pass_end && !draw_i.discard) begin
             draw_q   <= draw_i;
@@ -280,7 +294,7 @@ module fsn_pa
           end
         end
         DRAW_ACTIVE: begin
-          if (vertex_valid_i && space && seq_ahead) begin
+          if (vertex_valid_i && space && seq_ahead && !stray) begin
             state_q <= DRAW_ENDING;
           end else if (vertex_take && seq_match) begin
             taken_q <= taken_q + 32'd1;
@@ -303,7 +317,7 @@ module fsn_pa
 
   // malformed draw report
   assign err_set = !abort && (state_q == DRAW_ACTIVE) && !logged_q && vertex_valid_i && space
-                   && (seq_ahead || (vertex_take && (!seq_match || count_mismatch)));
+                   && !stray && (seq_ahead || (vertex_take && (!seq_match || count_mismatch)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

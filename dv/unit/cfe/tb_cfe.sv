@@ -149,6 +149,9 @@ module tb_cfe;
   int slot_count[Slots];
   int last_slot = -1;
   bit abort_seen = 0;
+  bit abort_due = 0;
+  bit [15:0] abort_due_seq;
+  int unsigned abort_deadline;
   bit end_handed = 0;
 
   typedef struct {
@@ -167,6 +170,12 @@ module tb_cfe;
 
   always @(posedge clk) begin
     if (abort) abort_seen = 1;
+    if (abort) begin
+      abort_due = 0;
+    end else if (abort_due && cycle > abort_deadline) begin
+      fail($sformatf("discarded draw %0d of a pass without abort_o", abort_due_seq));
+      abort_due = 0;
+    end
     // a pool release after a partial render keeps the pass's state slots
     if (rst_n && ctrl.pool_release && ctrl.phase == PHASE_IDLE) begin
       foreach (slot_count[s]) slot_count[s] = 0;
@@ -220,9 +229,13 @@ module tb_cfe;
           releases.push_back('{slot: draw.slot, due: cycle + $urandom_range(2, 40)});
           draws_seen++;
         end else if (e.discard && !e.pass_end) begin
-          // abort_o falls once the units have drained, so it need not last until the draw
-          if (e.in_pass && !abort_seen)
-            fail($sformatf("discarded draw %0d of a pass without abort_o", e.seq));
+          // abort_o falls once the units have drained, so it need not last until the draw, and it
+          // rises with ctrl_o.abort, up to two cycles after the header of a malformed draw
+          if (e.in_pass && !abort_seen && !abort_due) begin
+            abort_due = 1;
+            abort_due_seq = e.seq;
+            abort_deadline = cycle + 4;
+          end
           discards_seen++;
         end
         if (e.pass_end) begin

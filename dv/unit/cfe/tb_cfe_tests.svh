@@ -863,9 +863,9 @@ task automatic test_stretch();
     wait_stream();
     while (!dut.seq_idle || model.draws.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (abort_out_rises - rises_before != 2) begin
+    if (abort_out_rises - rises_before != 1) begin
       fail($sformatf(
-           "round %0d: abort_o rose %0d times, expected once for the aborted pass and once for the stray draw",
+           "round %0d: abort_o rose %0d times, expected once for the aborted pass",
            round,
            abort_out_rises - rises_before
            ));
@@ -1044,3 +1044,4 @@ task automatic test_log_repeat();
   poll_log = 1;
   finish_test();
 endtask
+

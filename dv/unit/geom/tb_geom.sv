@@ -170,7 +170,6 @@ module tb_geom;
       .draw_ready_o(draw_ready),
       .state_i(state),
       .ctrl_i(ctrl),
-      .source_abort_i(1'b0),
       .prim_valid_o(prim_valid),
       .prim_o(prim),
       .prim_ready_i(prim_ready),
