@@ -549,6 +549,14 @@ generation.
        one surviving triangle and that the reversed mesh covers none.
    * - ``geom_abort``
      - abort raised in the middle of a draw, the rest of the stream drained, then a second stream
+   * - ``geom_abort_late``
+     - ``geom_abort`` with one vertex of the cut draw sent after the abort, which must be dropped
+       without a log entry
+   * - ``geom_stray``
+     - passes each followed by a discarded draw whose vertices arrive while the next pass's first
+       draw is open, with counts and ``last`` that disagree, two discarded draws in a row, draws
+       32,767 and 32,769 numbers past a discarded one, and 200 random draws whose discarded ones
+       send their vertices, on two seeds
    * - ``geom_reset``
      - reset in the middle of a draw, then a second stream, with a check that no port is ready in
        reset or in the first cycle after it

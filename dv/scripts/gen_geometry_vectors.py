@@ -33,7 +33,7 @@ class Stream:
         return self.handle
 
     def add(self, topology, points, slot, restart=0, discard=0, count=None, last_at=None,
-            seq=None):
+            seq=None, send=False):
         """points: list of (x, y, z, w) bit patterns, or None for a restart marker."""
         seq = self.seq if seq is None else seq
         n = len(points)
@@ -42,8 +42,8 @@ class Stream:
         self.draws.append(Draw(topology=topology, count=count, restart=restart, discard=discard,
                                seq=seq, draw_id=self.draw_id, slot=slot))
         for i, p in enumerate(points):
-            # the vertex source drops a discarded draw's vertices on abort_o
-            if discard:
+            # the vertices of a discarded draw are sent only when asked for
+            if discard and not send:
                 break
             if p is None:
                 v = Vertex(0, 0, 0, F(1.0), gm.RESTART_HANDLE)
@@ -98,7 +98,7 @@ def base_slots():
     return slots
 
 
-def random_draws(stream, rng, slots, draws):
+def random_draws(stream, rng, slots, draws, send_discarded=False):
     for _ in range(draws):
         topology = rng.choice([gm.TOPO_LIST, gm.TOPO_STRIP, gm.TOPO_FAN])
         slot = rng.randrange(len(slots))
@@ -126,9 +126,41 @@ def random_draws(stream, rng, slots, draws):
             points = [(F(w * rng.uniform(1.2, 3)), F(rng.uniform(-1, 1) * w),
                        F(0.5 * w), F(w)) for _ in range(n)]
         discard = int(rng.random() < 0.08)
-        stream.add(topology, points, slot, restart=int(restart), discard=discard)
+        stream.add(topology, points, slot, restart=int(restart), discard=discard,
+                   send=send_discarded and rng.random() < 0.7)
         if rng.random() < 0.05:
             stream.pass_end(slot=rng.randrange(len(slots)), discard=int(rng.random() < 0.3))
+
+
+def stray_draws(stream, rng, slots):
+    quad = [clip_point(rng) for _ in range(4)]
+    # a pass, a stray draw whose vertices follow it, and the next pass, whose first draw is open
+    # while the stray's vertices arrive
+    for _ in range(8):
+        stream.add(gm.TOPO_STRIP, quad, 0)
+        stream.add(gm.TOPO_LIST, quad[:3], 1)
+        stream.pass_end(slot=2)
+        n = rng.choice([1, 2, 3, 5, 8])
+        points = [clip_point(rng) for _ in range(n)]
+        stream.add(gm.TOPO_LIST, points, 0, discard=1, send=True,
+                   count=rng.choice([n, n + 2, max(n - 1, 1)]), last_at=rng.choice([n - 1, n]))
+        stream.pass_end(slot=0, discard=1)
+        stream.add(gm.TOPO_FAN, quad, 3)
+        stream.add(gm.TOPO_STRIP, quad[:3], 2)
+    # two discarded draws in one stretch, the first one's vertices left out
+    stream.add(gm.TOPO_LIST, quad[:3], 0, discard=1)
+    stream.add(gm.TOPO_STRIP, quad, 0, discard=1, send=True)
+    stream.add(gm.TOPO_LIST, quad[:3], 1)
+    # a draw 32,767 numbers ahead of the mark clears it, so the draw after it, which is behind the
+    # mark modulo 2^16, keeps its vertices
+    for _ in range(4):
+        stream.add(gm.TOPO_LIST, quad[:3], 0, discard=1, send=True)
+        stream.seq = (stream.seq + 0x7FFE) & 0xFFFF
+        stream.add(gm.TOPO_LIST, quad[:3], 1)
+        stream.seq = (stream.seq + 1) & 0xFFFF
+        stream.add(gm.TOPO_LIST, quad[:3], 2)
+        stream.add(gm.TOPO_FAN, quad, 3)
+    random_draws(stream, rng, slots, 200, send_discarded=True)
 
 
 def directed_draws(stream, slots):
@@ -610,7 +642,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("scenario",
                         choices=["basic", "errors", "mesh", "abort", "rate", "clip", "reversed",
-                                 "nofan"])
+                                 "nofan", "stray"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--draws", type=int, default=300)
     parser.add_argument("--no-coverage", action="store_true",
@@ -642,6 +674,11 @@ def main():
         second.seq, second.draw_id = 0x4000, 0x4000
         random_draws(second, rng, slots, 60)
         batches = [(first, "b1_"), (second, "b2_")]
+    elif args.scenario == "stray":
+        slots = base_slots()
+        stream = Stream(rng)
+        stray_draws(stream, rng, slots)
+        batches.append((stream, None))
     elif args.scenario == "clip":
         slots = base_slots()
         stream = Stream(rng)

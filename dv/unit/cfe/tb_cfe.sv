@@ -604,6 +604,7 @@ module tb_cfe;
       "cfe_partial_abort": test_partial_abort();
       "cfe_partial_epoch": test_partial_epoch();
       "cfe_log_repeat": test_log_repeat();
+      "cfe_stray": test_stray();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) $display("PASS %s", pass_name);

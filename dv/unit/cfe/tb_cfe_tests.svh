@@ -1045,3 +1045,50 @@ task automatic test_log_repeat();
   finish_test();
 endtask
 
+// errors between passes: a stray draw, a draw with a bad length, a bad state packet and a
+// rejected begin packet, each right after a pass's end or once it has rendered
+task automatic test_stray();
+  packet_t packet;
+  pass_desc_t desc;
+  int passes_sent = 0;
+  int rises_before = abort_out_rises;
+  for (int round = 0; round < 16; round++) begin
+    cmd_idle_percent   = (round < 8) ? 0 : 20;
+    draw_stall_percent = (round < 8) ? 0 : 30;
+    send_pass(3, 20);
+    passes_sent++;
+    if (round % 8 >= 4) begin
+      wait_stream();
+      while (model.draws.size() > 0 || ctrl.phase != PHASE_IDLE || !dut.seq_idle) @(posedge clk);
+    end
+
+    case (round % 4)
+      0: send(draw_packet(0, 0, 0, 0, seq++, 16'd9, 32'd3));
+      1: begin
+        packet = draw_packet(1, 0, 0, 0, seq++, 16'd10, 32'd4);
+        packet[0].data[15:8] = 8'd3;
+        send(packet);
+      end
+      2: send(viewport_packet(0, 0, 0, 16, 32'h0000_0000, 32'h3F80_0000));
+      default: begin
+        desc = random_pass(Targets);
+        packet = begin_packet(desc);
+        packet[1].data[13:0] = '0;
+        send(packet);
+      end
+    endcase
+    // the rest of the stretch, which the next begin packet or an end packet closes
+    send(draw_packet(0, 0, 0, 0, seq++, 16'd11, 32'd3));
+    if (round % 4 == 3) send(single(OpEnd));
+  end
+  send_pass(2, 0);
+  passes_sent++;
+  finish_test();
+  if (passes_done != passes_sent) begin
+    fail($sformatf("%0d passes rendered, expected %0d", passes_done, passes_sent));
+  end
+  if (abort_out_rises != rises_before) begin
+    fail($sformatf(
+         "abort_o rose %0d times for errors between passes", abort_out_rises - rises_before));
+  end
+endtask

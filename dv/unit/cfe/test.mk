@@ -84,3 +84,14 @@ TESTS += cfe_log_repeat
 cfe_log_repeat_F := dv/unit/cfe/cfe.f
 cfe_log_repeat_TOP := tb_cfe
 cfe_log_repeat_ARGS := +test=cfe_log_repeat
+
+# errors between passes abort nothing and leave abort_o low
+TESTS += cfe_stray cfe_small_stray
+cfe_stray_F := dv/unit/cfe/cfe.f
+cfe_stray_TOP := tb_cfe
+cfe_stray_ARGS := +test=cfe_stray
+cfe_stray_SEEDS := 1 2
+
+cfe_small_stray_F := dv/unit/cfe/cfe_small.f
+cfe_small_stray_TOP := tb_cfe
+cfe_small_stray_ARGS := +test=cfe_stray +name=cfe_small_stray

@@ -200,6 +200,7 @@ module tb_geom;
   int ready_pct = 100;
   int gap_pct = 0;
   bit abort_test = 1'b0;
+  bit late_test = 1'b0;
   bit reset_test = 1'b0;
   int mismatches = 0;
   bit rate_test = 1'b0;
@@ -451,10 +452,18 @@ module tb_geom;
     end
   endtask
 
-  task automatic next_batch(string prefix);
+  // a late vertex of the aborted batch goes in front of the next one
+  task automatic next_batch(string prefix, bit late = 1'b0, logic [DRAW_SEQ_W-1:0] late_seq = '0);
+    fsn_vertex_t extra;
     hold = 1'b1;
     repeat (2) @(negedge clk);
     load_batch(prefix);
+    if (late) begin
+      extra = vertices[0];
+      extra.seq = late_seq;
+      extra.last = 1'b0;
+      vertices.push_front(extra);
+    end
     draw_index   = 0;
     vertex_index = 0;
     foreach (counts[i]) counts[i] = 0;
@@ -464,10 +473,12 @@ module tb_geom;
   initial begin
     int abort_after;
     longint abort_cycle;
+    logic [DRAW_SEQ_W-1:0] cut_seq;
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     abort_test = $test$plusargs("abort");
+    late_test = $test$plusargs("late_vertex");
     reset_test = $test$plusargs("reset");
     rate_test = $test$plusargs("rate");
     ctrl = '0;
@@ -484,8 +495,9 @@ module tb_geom;
       abort_after = vertices.size() / 2;
       wait (vertex_index >= abort_after && u_pa.state_q == u_pa.DRAW_ACTIVE);
       @(negedge clk);
-      ctrl.abort  = 1'b1;
+      ctrl.abort = 1'b1;
       abort_cycle = cycle;
+      cut_seq = u_pa.draw_q.seq;
       $display("abort raised at cycle %0d in a draw after %0d vertices, %0d triangles out", cycle,
                vertex_index, tris_seen);
       wait (pa_status.idle && clip_status.idle);
@@ -493,7 +505,7 @@ module tb_geom;
       wait_idle();
       @(negedge clk);
       ctrl.abort = 1'b0;
-      next_batch("b2_");
+      next_batch("b2_", late_test, cut_seq);
       tris_seen  = 0;
       prims_seen = 0;
       wait_idle();

@@ -63,3 +63,18 @@ geom_clip_ears_F := dv/unit/geom/geom.f
 geom_clip_ears_TOP := tb_geom
 geom_clip_ears_PRE := $(GEOM_GEN) nofan --no-coverage
 geom_clip_ears_ARGS := +name=geom_clip_ears
+
+# stray and discarded draws whose vertices are sent, also after the next draw has opened
+TESTS += geom_stray
+geom_stray_F := dv/unit/geom/geom.f
+geom_stray_TOP := tb_geom
+geom_stray_PRE := $(GEOM_GEN) stray --seed 7
+geom_stray_ARGS := +name=geom_stray +ready_pct=70 +gap_pct=20
+geom_stray_SEEDS := 1 2
+
+# the abort test with a vertex of the cut draw sent after the abort, which is dropped silently
+TESTS += geom_abort_late
+geom_abort_late_F := dv/unit/geom/geom.f
+geom_abort_late_TOP := tb_geom
+geom_abort_late_PRE := $(GEOM_GEN) abort --seed 4
+geom_abort_late_ARGS := +name=geom_abort_late +abort +late_vertex +ready_pct=60 +gap_pct=10
