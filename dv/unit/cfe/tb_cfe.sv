@@ -566,9 +566,9 @@ module tb_cfe;
       fail($sformatf("%0d aborts, expected %0d", abort_rises, model.unit_aborts + extra_aborts));
     end
     $display(
-        "%s: %0d draws, %0d discarded, %0d pass ends, %0d passes rendered, %0d command errors, %0d aborts",
+        "%s: %0d draws, %0d discarded, %0d pass ends, %0d passes rendered, %0d command errors, %0d aborts, cycle %0d",
         test_name, draws_seen, discards_seen, pass_ends_seen, passes_done, command_errors_seen,
-        abort_rises);
+        abort_rises, cycle);
   endtask
 
   // tests
