@@ -1,6 +1,8 @@
 rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/cfe/fsn_cfe_slots.sv
+rtl/cfe/fsn_cfe_pkg.sv
+rtl/cfe/fsn_cfe_check.sv
 rtl/cfe/fsn_cfe_parse.sv
 rtl/cfe/fsn_cfe_seq.sv
 rtl/cfe/fsn_cfe_errlog.sv

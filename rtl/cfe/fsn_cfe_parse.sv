@@ -1,5 +1,6 @@
 module fsn_cfe_parse
   import fsn_pkg::*;
+  import fsn_cfe_pkg::*;
 #(
     parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type cmd_t = fsn_cmd_t,
@@ -34,96 +35,6 @@ module fsn_cfe_parse
     input logic [SlotWidth-1:0] slot_i
 );
 
-  typedef enum logic [7:0] {
-    OP_PASS_BEGIN     = 8'h01,
-    OP_PASS_END       = 8'h02,
-    OP_VIEWPORT       = 8'h10,
-    OP_SCISSOR        = 8'h11,
-    OP_RASTER         = 8'h12,
-    OP_DEPTH          = 8'h13,
-    OP_STENCIL        = 8'h14,
-    OP_BLEND_TARGET   = 8'h15,
-    OP_BLEND_CONSTANT = 8'h16,
-    OP_DITHER         = 8'h17,
-    OP_DRAW           = 8'h20
-  } opcode_e;
-
-  localparam int unsigned BeginWords = 4 + 4 * MAX_RTS;
-  localparam logic [13:0] MaxExtent = 14'd8192;
-  localparam logic [31:0] FloatOne = 32'h3F80_0000;
-  localparam logic [CHUNK_W-1:0] MinPoolChunks = CHUNK_W'(3);
-  localparam logic [MAX_RTS-1:0] BuildTargets = MAX_RTS'((1 << CFG.render_targets) - 1);
-
-  function automatic logic [7:0] packet_length(logic [7:0] op);
-    case (op)
-      OP_PASS_BEGIN: return 8'(BeginWords);
-      OP_PASS_END: return 8'd1;
-      OP_VIEWPORT: return 8'd3;
-      OP_SCISSOR: return 8'd2;
-      OP_RASTER: return 8'd1;
-      OP_DEPTH: return 8'd1;
-      OP_STENCIL: return 8'd3;
-      OP_BLEND_TARGET: return 8'd2;
-      OP_BLEND_CONSTANT: return 8'd3;
-      OP_DITHER: return 8'd1;
-      OP_DRAW: return 8'd2;
-      default: return 8'd0;
-    endcase
-  endfunction
-
-  // reserved bits of each word
-  function automatic logic [63:0] reserved_mask(logic [7:0] op, logic [7:0] index);
-    logic [63:0] plain;
-    logic [63:0] rect;
-    logic [63:0] face;
-    plain = (index == 8'd0) ? 64'hFFFF_FFFF_FFFF_0000 : 64'h0;
-    rect  = 64'hC000_C000_C000_C000;
-    face  = 64'hFFFF_FF00_0000_8888;
-    case (op)
-      OP_PASS_BEGIN: begin
-        if (index == 8'd0) return 64'hFFFF_FFFF_FFC0_0000;
-        if (index == 8'd1) return 64'h0000_0000_C000_C000;
-        if (index == 8'd2) return 64'hFFFF_0000_0000_0000;
-        if (index == 8'd3) return 64'hFFFF_FF00_0000_0000;
-        if (index[1:0] == 2'd2 || index[1:0] == 2'd3) return 64'hFFFF_FF00_0000_0000;
-        return 64'h0;
-      end
-      OP_VIEWPORT: return (index == 8'd1) ? rect : plain;
-      OP_SCISSOR: return (index == 8'd1) ? rect : 64'hFFFF_FFFF_FFFE_0000;
-      OP_RASTER: return 64'hFFFF_FFFF_FFF0_0000;
-      OP_DEPTH: return 64'hFFFF_FFFF_FF80_0000;
-      OP_STENCIL: return (index == 8'd0) ? 64'hFFFF_FFFF_FFFE_0000 : face;
-      OP_BLEND_TARGET: return (index == 8'd0) ? 64'hFFFF_FFFF_FFFC_0000 : 64'hFFFF_F000_00E0_E0FE;
-      OP_DITHER: return 64'hFFFF_FFFF_FFFE_0000;
-      OP_DRAW: return (index == 8'd0) ? 64'h0000_0000_FFE0_0000 : 64'hFFFF_FFFF_0000_0000;
-      default: return plain;
-    endcase
-  endfunction
-
-  function automatic logic advanced(logic [4:0] equation);
-    return equation >= 5'(BLEND_MULTIPLY);
-  endfunction
-
-  function automatic logic float_nonfinite(logic [7:0] exponent);
-    return exponent == 8'hFF;
-  endfunction
-
-  function automatic logic half_nonfinite(logic [4:0] exponent);
-    return exponent == 5'h1F;
-  endfunction
-
-  function automatic logic extent_bad(logic [13:0] value);
-    return (value == '0) || (value > MaxExtent);
-  endfunction
-
-  function automatic logic [1:0] pixel_bytes_log2(fsn_color_format_e format);
-    case (format)
-      FMT_RGB565: return 2'd1;
-      FMT_RGBA16F: return 2'd3;
-      default: return 2'd2;
-    endcase
-  endfunction
-
   logic valid;
   logic [63:0] data;
   logic last;
@@ -150,20 +61,9 @@ module fsn_cfe_parse
   logic [7:0] opcode;
   logic [20:16] head_flags;
   logic [63:32] head_ids;
-  logic [7:0] length;
-  logic known;
-  logic in_packet;
   logic final_word;
   logic checking;
 
-  logic error_opcode;
-  logic error_length;
-  logic error_phase;
-  logic error_reserved;
-  logic error_range;
-  logic error_combination;
-  logic error_pool;
-  logic error_epoch;
   logic error_now;
   fsn_err_code_e error_code;
 
@@ -182,9 +82,6 @@ module fsn_cfe_parse
 
   logic [1:0] target;
   logic [1:0] target_word;
-  logic target_enabled;
-  fsn_color_format_e target_format;
-  logic [19:0] row_bytes;
   logic advanced_conflict;
   fsn_draw_flags_t draw_flags;
 
@@ -198,21 +95,12 @@ module fsn_cfe_parse
   assign opcode = is_header ? data[7:0] : opcode_q;
   assign head_flags = is_header ? data[20:16] : flags_word_q;
   assign head_ids = is_header ? data[63:32] : ids_word_q;
-  assign length = packet_length(opcode);
-  assign known = (length != 8'd0);
-  assign in_packet = (index_q < length);
-  assign final_word = (index_q == length - 8'd1);
   // an abort from elsewhere drops the rest of an open pass
   assign dropping = discard_q || (abort_i && in_pass_q);
   assign checking = !dropping && !packet_error_q;
 
   assign target = 2'((index_q - 8'd4) >> 2);
   assign target_word = 2'(index_q - 8'd4);
-  assign target_enabled = pass_q.target_enable[target];
-  assign target_format = fsn_color_format_e'(data[61:60]);
-  assign row_bytes = 20'(pass_q.width) << (pixel_bytes_log2(
-      target_format
-  ) + (data[62] ? 3'd2 : 3'd0));
 
   // an advanced equation needs exactly one enabled target
   always_comb begin
@@ -225,117 +113,22 @@ module fsn_cfe_parse
   end
 
   // field checks
-  always_comb begin
-    error_opcode = is_header && !known;
-    error_length = known && ((is_header && data[15:8] != length) ||
-        (last && index_q < length - 8'd1) || (!last && final_word));
-    error_phase = is_header && (opcode == OP_DRAW || opcode == OP_PASS_END) && !in_pass_q;
-    error_reserved = known && in_packet && ((data & reserved_mask(opcode, index_q)) != '0);
-    error_range = 1'b0;
-    error_combination = 1'b0;
-    error_pool = 1'b0;
-    error_epoch = 1'b0;
-
-    if (known && in_packet) begin
-      case (opcode)
-        OP_PASS_BEGIN: begin
-          case (index_q)
-            8'd0: begin
-              error_range = (data[19:16] == '0);
-              error_combination = (data[19:16] & ~BuildTargets) != '0;
-            end
-            8'd1: begin
-              error_range = extent_bad(data[13:0]) || extent_bad(data[29:16]) ||
-                  ((pass_q.depth_format == DEPTH_D24S8) ?
-                   (data[63:56] != '0) : (data[63:32] > FloatOne));
-            end
-            8'd2, 8'd3: error_range = (data[3:0] != '0);
-            default: begin
-              if (target_enabled) begin
-                case (target_word)
-                  2'd0: begin
-                    error_range = (data[3:0] != '0) || (data[43:40] != '0) || (data[59:40] < row_bytes);
-                  end
-                  2'd1: begin
-                    if (!pass_q.target[target].load) begin
-                      case (pass_q.target[target].format)
-                        FMT_RGB565: error_combination = (data[63:16] != '0);
-                        FMT_RGBA16F: begin
-                          error_range = half_nonfinite(data[14:10]) || half_nonfinite(data[30:26])
-                              || half_nonfinite(data[46:42]) || half_nonfinite(data[62:58]);
-                        end
-                        default: error_combination = (data[63:32] != '0);
-                      endcase
-                    end
-                  end
-                  default: error_range = (data[3:0] != '0);
-                endcase
-              end
-            end
-          endcase
-          if (final_word) begin
-            error_epoch = epoch_exhausted_i;
-            error_pool  = (pool_chunks_i < MinPoolChunks);
-          end
-        end
-        OP_VIEWPORT: begin
-          if (index_q == 8'd1) begin
-            error_range = (data[13:0] >= MaxExtent) || (data[29:16] >= MaxExtent) ||
-                extent_bad(data[45:32]) || extent_bad(data[61:48]);
-          end else if (index_q == 8'd2) begin
-            error_range = (data[31:0] > FloatOne) || (data[63:32] > FloatOne);
-          end
-        end
-        OP_SCISSOR: begin
-          if (index_q == 8'd1) begin
-            error_range = (data[13:0] > data[45:32]) || (data[29:16] > data[61:48]) ||
-                (data[45:32] > MaxExtent) || (data[61:48] > MaxExtent);
-          end
-        end
-        OP_BLEND_TARGET: begin
-          if (index_q == 8'd0) begin
-            error_range = (32'(data[17:16]) >= CFG.render_targets);
-          end else begin
-            error_range = (data[12:8] > 5'(BLEND_HSL_LUMINOSITY)) || (data[20:16] > 5'(BLEND_HSL_LUMINOSITY)) ||
-                (data[27:24] == 4'hF) || (data[31:28] == 4'hF) || (data[35:32] == 4'hF) ||
-                (data[39:36] == 4'hF);
-            error_combination = (advanced(data[12:8]) || advanced(data[20:16])) &&
-                (data[12:8] != data[20:16]);
-          end
-        end
-        OP_BLEND_CONSTANT: begin
-          if (index_q != 8'd0) begin
-            error_range = float_nonfinite(data[30:23]) || float_nonfinite(data[62:55]);
-          end
-        end
-        OP_DRAW: begin
-          if (index_q == 8'd0) begin
-            error_range = (data[17:16] == 2'd3);
-            error_combination = advanced_conflict;
-          end else begin
-            error_range = (data[31:0] == '0);
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_comb begin
-    error_now = 1'b1;
-    if (error_opcode) error_code = ERR_OPCODE;
-    else if (error_length) error_code = ERR_LENGTH;
-    else if (error_phase) error_code = ERR_PHASE;
-    else if (error_reserved) error_code = ERR_RESERVED;
-    else if (error_range) error_code = ERR_RANGE;
-    else if (error_combination) error_code = ERR_COMBINATION;
-    else if (error_epoch) error_code = ERR_RANGE;
-    else if (error_pool) error_code = ERR_POOL_TOO_SMALL;
-    else begin
-      error_code = ERR_NONE;
-      error_now  = 1'b0;
-    end
-  end
+  fsn_cfe_check #(
+      .CFG(CFG)
+  ) u_check (
+      .opcode_i(opcode),
+      .index_i(index_q),
+      .data_i(data),
+      .last_i(last),
+      .in_pass_i(in_pass_q),
+      .pass_i(pass_q),
+      .advanced_conflict_i(advanced_conflict),
+      .pool_chunks_i,
+      .epoch_exhausted_i,
+      .final_word_o(final_word),
+      .error_o(error_now),
+      .code_o(error_code)
+  );
 
   // flow control
   assign draw_free = !draw_valid_o || draw_ready_i;

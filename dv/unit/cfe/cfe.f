@@ -5,6 +5,8 @@ rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_fifo.sv
 rtl/common/fsn_rr_arb.sv
 rtl/cfe/fsn_cfe_slots.sv
+rtl/cfe/fsn_cfe_pkg.sv
+rtl/cfe/fsn_cfe_check.sv
 rtl/cfe/fsn_cfe_parse.sv
 rtl/cfe/fsn_cfe_seq.sv
 rtl/cfe/fsn_cfe_errlog.sv
