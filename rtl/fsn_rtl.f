@@ -9,8 +9,10 @@ rtl/cfe/fsn_cfe_errlog.sv
 rtl/cfe/fsn_cfe_counters.sv
 rtl/cfe/fsn_cfe_regs.sv
 rtl/cfe/fsn_cfe.sv
+rtl/pa/fsn_pa_pkg.sv
 rtl/pa/fsn_pa_delay.sv
 rtl/pa/fsn_pa_det.sv
+rtl/pa/fsn_pa_assemble.sv
 rtl/pa/fsn_pa.sv
 rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip_cut.sv

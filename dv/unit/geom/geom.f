@@ -7,8 +7,10 @@ rtl/common/fsn_f32_recip.sv
 rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_fifo.sv
+rtl/pa/fsn_pa_pkg.sv
 rtl/pa/fsn_pa_delay.sv
 rtl/pa/fsn_pa_det.sv
+rtl/pa/fsn_pa_assemble.sv
 rtl/pa/fsn_pa.sv
 rtl/common/fsn_f32_to_fixed.sv
 rtl/clip/fsn_clip_vertex.sv
