@@ -552,6 +552,9 @@ generation.
    * - ``geom_abort_late``
      - ``geom_abort`` with one vertex of the cut draw sent after the abort, which must be dropped
        without a log entry
+   * - ``geom_abort_cut``
+     - ``geom_abort_late`` with the abort in the last draw of the first stream, so that no header
+       is dropped by the abort and only the cut draw sets the discard mark
    * - ``geom_stray``
      - passes each followed by a discarded draw whose vertices arrive while the next pass's first
        draw is open, with counts and ``last`` that disagree, two discarded draws in a row, draws

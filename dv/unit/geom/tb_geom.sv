@@ -201,6 +201,7 @@ module tb_geom;
   int gap_pct = 0;
   bit abort_test = 1'b0;
   bit late_test = 1'b0;
+  bit abort_last = 1'b0;
   bit reset_test = 1'b0;
   int mismatches = 0;
   bit rate_test = 1'b0;
@@ -479,6 +480,7 @@ module tb_geom;
     void'($value$plusargs("gap_pct=%d", gap_pct));
     abort_test = $test$plusargs("abort");
     late_test = $test$plusargs("late_vertex");
+    abort_last = $test$plusargs("abort_last");
     reset_test = $test$plusargs("reset");
     rate_test = $test$plusargs("rate");
     ctrl = '0;
@@ -492,8 +494,14 @@ module tb_geom;
 
     if (abort_test) begin
       // abort in the middle of a draw, drain the rest of the batch, then run the second batch
+      // with abort_last the draw is the batch's last one, so no header is dropped by the abort
       abort_after = vertices.size() / 2;
-      wait (vertex_index >= abort_after && u_pa.state_q == u_pa.DRAW_ACTIVE);
+      if (abort_last) begin
+        wait (draw_index >= draws.size() && u_pa.state_q == u_pa.DRAW_ACTIVE &&
+              vertex_index + 4 < vertices.size());
+      end else begin
+        wait (vertex_index >= abort_after && u_pa.state_q == u_pa.DRAW_ACTIVE);
+      end
       @(negedge clk);
       ctrl.abort = 1'b1;
       abort_cycle = cycle;

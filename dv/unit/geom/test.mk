@@ -78,3 +78,10 @@ geom_abort_late_F := dv/unit/geom/geom.f
 geom_abort_late_TOP := tb_geom
 geom_abort_late_PRE := $(GEOM_GEN) abort --seed 4
 geom_abort_late_ARGS := +name=geom_abort_late +abort +late_vertex +ready_pct=60 +gap_pct=10
+
+# the same with the abort in the batch's last draw, so that only the cut draw sets the mark
+TESTS += geom_abort_cut
+geom_abort_cut_F := dv/unit/geom/geom.f
+geom_abort_cut_TOP := tb_geom
+geom_abort_cut_PRE := $(GEOM_GEN) abort --seed 4
+geom_abort_cut_ARGS := +name=geom_abort_cut +abort +abort_last +late_vertex +ready_pct=60 +gap_pct=10
