@@ -426,17 +426,24 @@ the read port, the color bank) and the bypasses stated above.
      - states
    * - ``model-message``
      - 2 positions, 3 tags, 1 generation bit, 3 quads
-     - 1,048,289
+     - 1,135,180
    * - ``model-message-bogus``
      - as above with 2 quads and one bogus return
-     - 64,192
+     - 67,495
    * - ``model-pipeline``
      - 2 positions, 3 tags, 4 quads, one lane
      - 1,413,946
 
-On an 8-thread host each run took at most 90 seconds. Every quad is one draw
-with its own state, drawn from LESS or ALWAYS at depth 0 or 1 over a cleared
-depth of 2, with or without declared discard or shader depth.
+With two verifier threads (``MODEL_THREADS=2``) on a host that other jobs kept
+at a load average of 60 to 90, the message model took 277 seconds and the
+pipeline model 194 seconds. Every quad is one draw with its own state, drawn
+from LESS or ALWAYS at depth 0 or 1 over a cleared depth of 2, with or without
+declared discard or shader depth, and one LESS kind without depth writes.
+
+The message model loosens the maximum bound as the rasterizer does. Every quad
+whose draw writes depth counts as loosening, whether or not it moves the bound.
+Only an ALWAYS quad raises the maximum, and a LESS quad with shader depth
+leaves it alone, because its test can only lower the stored depth.
 
 The models leave out the following.
 
@@ -469,10 +476,12 @@ The architecture left the following open, and the models were run with them.
 * An undeclared keep mask or depth is ignored and logged, and a declared depth
   without ``depth_valid`` falls back to the interpolated depth.
 * Loosening quads are numbered per block, and a tightening applies only when
-  every numbered quad had been resolved when it was computed. The RTL numbers
-  every quad whose draw can write depth, also one that does not move the
-  bound, because such a quad can land outside a tightening computed before
-  it. The models were not changed to this rule and were not run again.
+  every numbered quad had been resolved when it was computed. Every quad whose
+  draw writes depth is numbered, also one that does not move the bound at its
+  acceptance. Numbering only the quads that move the bound fails: an ALWAYS
+  quad accepted under the cleared maximum leaves the bound as it is, and a
+  tightening computed before it lands then applies and drops the maximum
+  below the depth that the quad writes (``model-hiz-unmoved``).
 * A return with a live tag and its current generation is taken, and the
   surplus return that follows is logged.
 * An abort reclaims every tag with its generation advanced and clears the
@@ -493,7 +502,7 @@ the buffer cleared to 1.0, and P is one quad position.
      - stimulus
      - expected
    * - ``qord_hiz_tighten``
-       (``model-hiz-tightening``)
+       (``model-hiz-tightening``, ``model-hiz-unmoved``)
      - Hierarchical Z on, one 8x8 block cleared to 1.0. Draw 1 (LESS, z = 0.5,
        writes) covers the block. Draw 2 (ALWAYS, z = 0.9, writes) is accepted
        by the rasterizer before draw 1's tightening of the maximum to 0.5

@@ -7,7 +7,7 @@ MESSAGE_MODEL := $(MODEL_DIR)/qord_msg.m
 PIPELINE_MODEL := $(MODEL_DIR)/qord_pipe.m
 
 MODEL_CHECKS := message message-bogus pipeline
-MODEL_REPLAYS := undeclared-keep hiz-tightening spoofed-return stale-return \
+MODEL_REPLAYS := undeclared-keep hiz-tightening hiz-unmoved spoofed-return stale-return \
   link-race ready-race no-forwarding
 
 .PHONY: model $(addprefix model-,$(MODEL_CHECKS) $(MODEL_REPLAYS))
@@ -35,6 +35,10 @@ model-undeclared-keep:
 model-hiz-tightening:
 	$(MODEL_RUN) $(MESSAGE_MODEL) $(MODEL_BUILD) hiz_tightening \
 	  "hierarchical Z bound covers the in-order depth" NUMBERED_LOOSENING=false PROGRESS=false
+
+model-hiz-unmoved:
+	$(MODEL_RUN) $(MESSAGE_MODEL) $(MODEL_BUILD) hiz_unmoved \
+	  "hierarchical Z bound covers the in-order depth" WRITERS_LOOSEN=false PROGRESS=false
 
 model-spoofed-return:
 	$(MODEL_RUN) $(MESSAGE_MODEL) $(MODEL_BUILD) spoofed_return \

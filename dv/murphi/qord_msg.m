@@ -10,6 +10,7 @@ const
   -- model.mk clears one fix at a time to replay its counterexample
   DECLARED_ONLY: true;
   NUMBERED_LOOSENING: true;
+  WRITERS_LOOSEN: true;
 
   -- demand a correct image as soon as the pass has drained, before the
   -- surplus return of a spoofed or stale tag has come back and been logged
@@ -38,6 +39,7 @@ type
     decl: decl_t;
     keep: boolean;
     shader_z: bit_t;
+    write: boolean;
     loosens: boolean;
   end;
 
@@ -264,7 +266,7 @@ begin
 end;
 
 -- rasterizer and reference
-ruleset p: pos_t; k: 0..8 do
+ruleset p: pos_t; k: 0..9 do
 rule "rasterize quad"
   phase = RUN & emitted < QUADS & fifo = 0
 ==>
@@ -281,6 +283,7 @@ begin
   q.z := 0;
   q.keep := true;
   q.shader_z := 0;
+  q.write := true;
   switch k
     case 0: q.z := 0;
     case 1: q.z := 1;
@@ -291,21 +294,29 @@ begin
     case 6: q.decl := DISCARD; q.z := 1;
     case 7: q.decl := ZWRITE;
     case 8: q.decl := ZWRITE; q.shader_z := 1;
+    case 9: q.write := false;
   endswitch;
-  q.loosens := q.func = ALWAYS | q.decl = ZWRITE;
+
+  -- the RTL counts every quad whose draw writes depth, the replay only those
+  -- that raise the bound when they are accepted
+  if WRITERS_LOOSEN then
+    q.loosens := q.write;
+  else
+    q.loosens := q.write & q.func = ALWAYS & (q.decl = ZWRITE | q.z > hiz_max);
+  endif;
   quad[s] := q;
 
   if q.decl = ZWRITE then z := q.shader_z; else z := q.z; endif;
   if q.keep & (q.func = ALWAYS | z < ref_depth[p]) then
-    ref_depth[p] := z;
+    if q.write then ref_depth[p] := z; endif;
     ref_color[p] := s;
   endif;
 
   if q.decl != ZWRITE & q.func = LESS & q.z >= hiz_max then
     undefine quad[s];
   else
-    if q.loosens then
-      loosened := loosened + 1;
+    if q.loosens then loosened := loosened + 1; endif;
+    if q.write & q.func = ALWAYS then
       if q.decl = ZWRITE then hiz_max := FAR; else hiz_max := max2(hiz_max, q.z); endif;
     endif;
     fifo := s;
@@ -327,7 +338,7 @@ begin
   p := quad[s].pos;
   if quad[s].decl = PLAIN & pending[p] = 0 then
     if quad[s].func = ALWAYS | quad[s].z < depth[p] then
-      depth[p] := quad[s].z;
+      if quad[s].write then depth[p] := quad[s].z; endif;
       dispatch(t, s, EARLY);
     endif;
     if quad[s].loosens then resolved := resolved + 1; endif;
@@ -438,7 +449,7 @@ begin
     if tags[t].keep then color[p] := s; endif;
   else
     if tags[t].keep & (quad[s].func = ALWAYS | z < depth[p]) then
-      depth[p] := z;
+      if quad[s].write then depth[p] := z; endif;
       color[p] := s;
     endif;
     pending[p] := pending[p] - 1;

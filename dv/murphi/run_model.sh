@@ -12,6 +12,7 @@ shift 4
 : "${RUMUR:=rumur}"
 : "${MODEL_CC:=cc}"
 : "${MODEL_TIMEOUT:=300}"
+: "${MODEL_THREADS:=0}"
 
 mkdir -p "$outdir" || exit 1
 source_file=$outdir/$name.m
@@ -29,7 +30,7 @@ for setting in "$@"; do
   sed -i "s/^  $constant: [^;]*;/  $constant: $value;/" "$source_file" || exit 1
 done
 
-"$RUMUR" --deadlock-detection stuck --output "$outdir/$name.c" "$source_file" > "$outdir/$name.rumur.log" 2>&1 || {
+"$RUMUR" --deadlock-detection stuck --threads "$MODEL_THREADS" --output "$outdir/$name.c" "$source_file" > "$outdir/$name.rumur.log" 2>&1 || {
   cat "$outdir/$name.rumur.log" >&2
   echo "FAIL $name: rumur could not translate the model" >&2
   exit 1
