@@ -7,15 +7,18 @@ name=$1 sby=$2 task=$3 file=$4 script=$5 out=$6
 
 rm -rf "$out/$name"
 mkdir -p "$out/$name"
-copy=$out/$name/$(basename "$file")
+
+# the proofs read the rtl folder whole, so the fault goes into a copy of it
+cp -r ../../rtl "$out/$name/rtl"
+copy=$out/$name/rtl/${file#../../rtl/}
 sed "$script" "$file" > "$copy"
 if cmp -s "$file" "$copy"; then
   echo "FAIL $name (the fault did not apply)"
   exit 1
 fi
-sed "s#^$file\$#$copy#" "$sby" > "$out/$name/proof.sby"
-if ! grep -qx "$copy" "$out/$name/proof.sby"; then
-  echo "FAIL $name ($file is not read by $sby)"
+sed "s#^rtl ../../rtl\$#rtl $out/$name/rtl#" "$sby" > "$out/$name/proof.sby"
+if ! grep -qx "rtl $out/$name/rtl" "$out/$name/proof.sby"; then
+  echo "FAIL $name ($sby does not read the rtl folder)"
   exit 1
 fi
 
