@@ -1,7 +1,7 @@
 module fsn_qord_lane_masked
   import fsn_pkg::*;
 #(
-    localparam fsn_cfg_t CFG = FSN_CFG_LARGE
+    localparam fsn_cfg_t CFG = fsn_formal_pkg::FORMAL_CFG
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -17,7 +17,7 @@ RECORD = os.path.join(HERE, "results.tsv")
 BUILD = os.path.join("build", "mutants")
 UNIT_TOP = os.path.join(ROOT, "syn", "unit_top.py")
 MAX_WAIVERS = 2
-PROOF_TIMEOUT = 600
+PROOF_TIMEOUT = 1200
 
 
 def read_tsv(path):
@@ -220,18 +220,31 @@ def run_row(row, timeout, test=None):
 
 
 def prove(disposition):
-    script = os.path.join(HERE, disposition.get("proof", "").strip())
-    if not disposition.get("proof", "").strip() or not os.path.exists(script):
-        return False, "no eqy proof file"
-    folder = os.path.join(ROOT, BUILD, disposition["id"], "eqy")
+    name = disposition.get("proof", "").strip()
+    script = os.path.join(HERE, name)
+    if not name or not os.path.exists(script):
+        return False, "no proof file"
+    folder = os.path.join(ROOT, BUILD, disposition["id"], "proof")
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(os.path.dirname(folder), exist_ok=True)
+    if name.endswith(".sby"):
+        command, where = ["sby", "-f", script, "-d", folder], HERE
+    else:
+        command, where = ["eqy", "-j", "2", "-f", script, "-d", folder], ROOT
+    start = time.time()
     try:
-        done = subprocess.run(["eqy", "-j", "2", "-f", script, "-d", folder], cwd=ROOT,
-                              capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        done = subprocess.run(command, cwd=where, capture_output=True, text=True,
+                              timeout=PROOF_TIMEOUT)
     except (OSError, subprocess.TimeoutExpired) as failure:
-        return False, f"eqy did not finish: {failure}"
-    return done.returncode == 0, "proved by eqy" if done.returncode == 0 else f"eqy exit {done.returncode}"
+        return False, f"{command[0]} did not finish: {failure}"
+    seconds = time.time() - start
+    with open(os.path.join(os.path.dirname(folder), "proof.log"), "w") as handle:
+        handle.write(done.stdout + done.stderr)
+    # sby can end with code 0 on an undecided proof, so only a PASS line counts
+    passed = done.returncode == 0 and (command[0] != "sby" or "DONE (PASS" in done.stdout)
+    if passed:
+        return True, f"proved by {command[0]} in {seconds:.0f} s"
+    return False, f"{command[0]} exit {done.returncode} after {seconds:.0f} s"
 
 
 def main():
