@@ -31,9 +31,13 @@ Structure
    * - ``formal.mk``
      - Targets ``formal`` and ``formal-mutants``, and the two simulation tests
    * - ``run_mutant.sh``
-     - Runs one proof on a copy of an RTL file with a planted fault
+     - Runs one proof on a copy of the ``rtl`` folder with a planted fault in one file
    * - ``tb_pbm_alloc.sv``, ``tb_qord_order.sv`` and their file lists
      - Random testbenches that run the two wrappers in the simulator
+
+Both proof files copy the ``rtl`` folder and read the design through ``rtl/fsn_rtl.f``, so a
+source file added to a unit is read without a change to the proofs. The allocator task drops the
+packer and the burst former from that list and reads their cuts instead.
 
 The units carry concurrent assertions with implications and ``$stable``, which the proof reader
 (``read_slang``) does not take. The checker is therefore read first, on its own, and the RTL and
@@ -181,45 +185,66 @@ Results
 
 .. list-table:: Proofs of ``make formal``
    :header-rows: 1
-   :widths: 24 30 14 10 22
+   :widths: 22 28 12 8 15 15
 
    * - Proof
      - Properties
      - Engine
      - Depth
-     - Time, result
+     - Processor time
+     - Result
    * - ``pbm_alloc-bmc``
      - allocator, without ``write_ok`` and ``flush_ok``
      - abc bmc3
      - 12
-     - 320 s, pass
+     - 200 s
+     - pass
    * - ``pbm_alloc-write``
      - allocator with ``write_ok`` and ``flush_ok``
      - abc bmc3
      - 12
-     - 106 s, pass
+     - 137 s
+     - pass
    * - ``qord_order-bmc``
      - interlock
      - abc bmc3
      - 14
-     - 266 s, pass
+     - 168 s
+     - pass
    * - ``qord_order-progress``
      - interlock with ``progress_ok``
      - abc bmc3
      - 15
-     - 293 s, pass
+     - 223 s
+     - pass
 
-``make formal JOBS=1`` ran the four proofs one after another in 985 s on an 8-core host that
-other jobs kept at a load of about 60. The time of one step roughly doubles beyond these depths.
+``make formal`` is the target that CI runs. It runs the four tasks ``JOBS`` at a time and stops
+each after ``FORMAL_TIMEOUT`` seconds of wall time (900 by default). A task passes only when sby
+ends with ``PASS``, so a failed, undecided or stopped task fails the target. ABC's bmc3 is
+deterministic, and the tasks have no random seed.
+
+The processor times above are the sums that sby reports for each task, from runs of the single
+tasks (``make formal-run-TASK FORMAL_TIMEOUT=3600``) on an 8-core host that other jobs kept at a
+load average of 50 to 130. Their total is 728 s. Two otherwise idle cores, taking the tasks in
+the order of ``make formal JOBS=2``, would finish them in about 7 minutes (423 s of the longer
+pair). This is an estimate from the processor times, not a measured run. On the loaded host the
+wall times were 1,661 s, 1,227 s, 1,120 s and 1,311 s, and a run of ``make formal JOBS=2``
+failed every task at the 900-second limit, so CI on a shared host needs a larger
+``FORMAL_TIMEOUT``. The time of one step roughly doubles beyond these depths.
 
 The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
 error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
 (``run_mutant.sh`` shows how to find the source line). For a waveform, the task is run again with
 the engine ``smtbmc bitwuzla``, which is slower but writes ``engine_0/trace.vcd``.
 
-Every proof is bounded. The tasks ``pbm_alloc-prove``, ``qord_order-prove`` and
-``qord_order-progress_prove`` run the same properties with abc pdr for an unbounded proof. None of
-them decided within 15 minutes, so they are not part of ``make formal``.
+Every proof of ``make formal`` is bounded. The tasks ``pbm_alloc-prove``, ``qord_order-prove``
+and ``qord_order-progress_prove`` run the same properties with abc pdr for an unbounded proof.
+None of them decided within 15 minutes, and ``qord_order-prove`` was still undecided after 25
+minutes in a later run, so they are not part of ``make formal``. k-induction (smtbmc with
+yices, depth 6) was tried on the interlock properties of ``qord_order``: the base case passed, and
+the induction step failed on ``drained_ok`` from a state that reset cannot reach. The tag model of
+the checker is not tied to the lane's registers by invariants, and without them the induction
+step has such states.
 
 Fault found
 -----------
@@ -339,5 +364,12 @@ Limits
   within their depth.
 * The proofs read the units with their own assertions removed, so those assertions are checked
   only in simulation.
+* The checkers run in the simulator only in ``pbm_alloc_sim`` and ``qord_order_sim``, around the
+  two wrappers. They are not bound into the top-level tests, whose shader returns spoofed and
+  stale tags and whose pools exceed eight chunks, so the checkers' assumptions would not hold
+  there.
+* A task stopped at the time limit can leave its ABC process running after sby has ended,
+  because ABC outlived the stop signal that sby passed on to it. Such a process was seen to run
+  on for several minutes in an empty folder, until it was ended by its process id.
 * The lane properties observe internal signals by name, so a renamed signal of the lane breaks
   ``make formal`` until the wrapper follows it.
