@@ -1,6 +1,6 @@
-# units whose rows run in CI, and the rows of quad ordering but M27, which survives
-MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe bin pbm zs setup rast
-MUTANT_ROWS := M25 M26
+# units whose rows run in CI
+MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe bin pbm qord zs setup rast
+MUTANT_ROWS :=
 MUTANT_TIMEOUT ?= 300
 
 .PHONY: mutants
