@@ -229,8 +229,10 @@ load average of 50 to 130. Their total is 728 s. Two otherwise idle cores, takin
 the order of ``make formal JOBS=2``, would finish them in about 7 minutes (423 s of the longer
 pair). This is an estimate from the processor times, not a measured run. On the loaded host the
 wall times were 1,661 s, 1,227 s, 1,120 s and 1,311 s, and a run of ``make formal JOBS=2``
-failed every task at the 900-second limit, so CI on a shared host needs a larger
-``FORMAL_TIMEOUT``. The time of one step roughly doubles beyond these depths.
+failed every task at the 900-second limit. A later run, ``make formal JOBS=2
+FORMAL_TIMEOUT=1500`` at a load average of 33 to 57, passed all four in 1,114 s (829 s, 611 s,
+378 s and 283 s for the tasks in the table's order). CI on a shared host therefore needs a
+larger ``FORMAL_TIMEOUT`` than the default. The time of one step roughly doubles beyond these depths.
 
 The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
 error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
@@ -259,8 +261,9 @@ Planted faults
 --------------
 
 ``make formal-mutants`` applies each fault below to a copy of one RTL file and passes only when
-the proof fails. These are deliberate test bugs, never switches in the design. The eleven faults
-took 70 s together, and the table gives the first assertion that failed.
+the proof fails. These are deliberate test bugs, never switches in the design. All thirteen were
+caught in 815 s with ``JOBS=2`` on the loaded host, and the table gives the first assertion that
+failed.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
