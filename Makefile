@@ -19,8 +19,21 @@ include tools/synth.mk
 # NAME_PRE, NAME_POST, NAME_ARGS, NAME_SEEDS and NAME_TIMEOUT are optional.
 # NAME_POST runs in the test's folder after each passing seed, and its failure
 # fails that seed.
+# A registered test that is also named in REGRESS_ONLY runs in make regress and
+# not in make test. Tests appended to LONG_TESTS count as both.
 TESTS :=
+REGRESS_ONLY :=
+LONG_TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
+REGRESS_ONLY += $(LONG_TESTS)
+
+# Tests named on the command line run as given, whichever set they belong to.
+ifeq ($(origin TESTS),command line)
+RUN_TESTS := $(TESTS)
+else
+RUN_TESTS := $(filter-out $(REGRESS_ONLY),$(TESTS))
+endif
+REGRESS_TESTS := $(sort $(filter $(REGRESS_ONLY),$(TESTS) $(LONG_TESTS)))
 
 .PHONY: all check lint lint-builds elab test regress model clean format format-check tools-check mutants
 .PHONY: $(foreach step,lint verilator slang elab registers,$(addprefix $(step)-,$(BUILDS)))
@@ -76,10 +89,10 @@ TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 test:
 	@mkdir -p $(BUILD)/test
-	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(addprefix run-,$(TESTS))
+	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(addprefix run-,$(RUN_TESTS))
 	@pass=0; fail=0; known=0; \
-	if [ -z "$(strip $(TESTS))" ]; then echo "no test is registered"; fail=1; fi; \
-	for t in $(sort $(TESTS)); do \
+	if [ -z "$(strip $(RUN_TESTS))" ]; then echo "no test is registered"; fail=1; fi; \
+	for t in $(sort $(RUN_TESTS)); do \
 	  if [ ! -s $(BUILD)/test/$$t/result ]; then echo "FAIL $$t (no result)"; fail=$$((fail + 1)); continue; fi; \
 	  p=$$(grep -c '^PASS ' $(BUILD)/test/$$t/result); \
 	  f=$$(grep -c -v '^PASS ' $(BUILD)/test/$$t/result); \
@@ -95,9 +108,17 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# longer random regressions, outside CI
+# long scenes and further seeds, outside CI
 regress:
-	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)"
+	@$(MAKE) --no-print-directory test TESTS="$(REGRESS_TESTS)"
+
+# the two sets, one name a line
+.PHONY: list-tests list-regress
+list-tests:
+	@printf '%s\n' $(RUN_TESTS)
+
+list-regress:
+	@printf '%s\n' $(REGRESS_TESTS)
 
 # The simulator runs in the folder of the test. Its file list is rewritten
 # there with absolute paths, and nested lists are read in place.

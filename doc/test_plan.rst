@@ -10,6 +10,51 @@ models of the command processor, the vertex source, the shader cluster (latency 
 cycles, any return order) and DRAM (latency 100 to 400 cycles). Every test is self-checking,
 runs on a fixed seed, and ends with a ``PASS`` line or a failure.
 
+Test sets
+---------
+
+``make test`` runs every unit test and every top-level scene on both builds, on the seeds of
+its registration, and CI runs it. ``make regress`` runs the long scenes and further seeds,
+each of which leaves a scene in ``make test`` that exercises the same feature. Each test is
+registered once, in the ``test.mk`` of its folder, and a test whose name is added to
+``REGRESS_ONLY`` runs only in ``make regress``. ``make list-tests`` and ``make list-regress``
+print the two sets. A test named on the command line (``make test TESTS=...``) runs whichever
+set it belongs to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Only in ``make regress``
+     - In ``make test`` for the same feature
+   * - ``tb_partial_*``, ``tb_partial_seed2_large``
+     - ``partial_midway``, ``bin_decode``, ``bin_tail``, ``release_abort`` and ``rgba16f``,
+       which render in part on pools of 3 to 6 chunks
+   * - ``tb_partial_span_large``
+     - ``tb_partial_span_small`` and ``partial_midway``
+   * - ``tb_partial_error_seed2_*``
+     - ``partial_error`` on seed 1
+   * - ``tb_axi_hold_*``
+     - The AXI unit test ``axi_random``, which needs the hold (see Parameter buffer)
+   * - ``tb_blend_advanced_rgb565_*``, ``tb_blend_advanced_rgb10a2_*``,
+       ``tb_blend_advanced_rgba16f_*``
+     - ``blend_advanced_rgba8``, and the unit tests ``blend_advanced_large`` and
+       ``blend_advanced_small`` on every format
+   * - ``tb_large_limit_*``
+     - ``large`` and ``sizes``
+   * - ``tb_random_*`` on 10 seeds
+     - The directed scenes and ``fuzz``
+   * - ``tb_fuzz_long_*`` (2,000 streams a build)
+     - ``fuzz`` and the kept streams ``tb_fuzz_seed*``
+   * - The ``_hiz`` runs of ``list``, ``strip``, ``fan``, ``edges``, ``wmask``, ``sizes``,
+       ``formats``, ``load``, ``malformed``, ``stretch``, ``lost``, ``bogus``, ``clip``,
+       ``large``, ``reverse``, ``identity``, ``smoke``, ``backpressure``, ``partial``,
+       ``partial_midway``, ``random`` and ``fuzz``
+     - ``hiz_stall``, ``hiz_late``, ``hiz_reject``, ``bin_decode_hiz``, and the ``_hiz`` runs of
+       ``depth``, ``stencil``, ``reset`` and ``reverse_depth``
+   * - ``depth_random_start``, ``backpressure_random_start``
+     - ``smoke_random_start`` and ``reset_random_start``
+
 Top-level tests
 ---------------
 
@@ -99,8 +144,8 @@ it instantiates, so the RTL is compiled without any define.
        and above zero when it is on.
    * - ``<name>_hiz``
      - The directed scenes above with hierarchical Z forced on in every ``DEPTH`` packet
-       (``+HIZ=1``), each compared with the model. ``partial``, ``partial_midway``,
-       ``random`` and ``fuzz`` run this way in ``make regress``.
+       (``+HIZ=1``), each compared with the model. Test sets lists those that run only in
+       ``make regress``.
    * - ``partial``
      - One stream of 336 independent triangles on a 64 x 32 target and a queued second pass,
        run on pools of 3 to 8 chunks and of 4,096 chunks. Every run is compared with the
@@ -163,9 +208,8 @@ it instantiates, so the RTL is compiled without any define.
      - Write responses 300 to 600 cycles late and read data after 5 to 20, on a target of 128 x 9
        tiles. Tiles ``n`` and ``n + 1024`` share a line and a tail-cache entry, and 96 such tiles
        take turns for three rounds, so that each visit reads a header whose write the previous
-       visit caused. A second pass then loads one tile of the first pass's target. Only the
-       small build runs in ``make test``, because the large build's target holds four times
-       the samples.
+       visit caused. A second pass then loads one tile of the first pass's target. Both builds
+       run in ``make regress``.
    * - ``bin_tail``
      - Tiles 0 to 3 and 64 to 67, which share lines in pairs, take turns on a 4-chunk pool, so
        that one tile of each pair is in the tail cache at every overflow. Two or more partial
@@ -236,9 +280,9 @@ can both be optional where the design tested only one of them. An early test tha
 passes leads to no dispatch, so it cannot be traced, and it can stand in for a lost failing
 test of another triangle at the same sample.
 
-``make regress`` adds ``tb_random_*`` on 10 seeds, ``tb_large_limit_*`` (targets of 8,192 x 16
-and 16 x 8,192 with a sliver along the whole target and vertices on the guard band),
-``tb_partial_span_large``, ``tb_axi_hold_large`` and ``tb_fuzz_long_*`` on 20 seeds.
+``tb_large_limit_*`` (``make regress``) draws on targets of 8,192 x 16 and 16 x 8,192, with a
+sliver along the whole target and vertices on the guard band. ``tb_random_*`` runs a random
+scene on 10 seeds.
 
 Parameter buffer
 ----------------

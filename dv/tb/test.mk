@@ -40,16 +40,16 @@ tb_partial_large_TIMEOUT := 1800
 tb_partial_midway_large_TIMEOUT := 1200
 
 # errors on a spill write and a reload read, each about a minute a seed
-tb_partial_error_large_SEEDS := 1 2
-tb_partial_error_small_SEEDS := 1 2
+tb_partial_error_large_SEEDS := 1
+tb_partial_error_small_SEEDS := 1
 
 # the rejected pass has no work, so a hang is caught after 30,000 cycles
 tb_pool_large_ARGS += +WATCHDOG=30000
 tb_pool_small_ARGS += +WATCHDOG=30000
 
-# random scenes on many seeds, run by make regress
-LONG_TESTS :=
-$(eval $(call tb_test,random,LONG_TESTS))
+# random scenes on many seeds
+$(eval $(call tb_test,random,TESTS))
+REGRESS_ONLY += tb_random_large tb_random_small
 tb_random_large_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_small_SEEDS := 1 2 3 4 5 6 7 8 9 10
 tb_random_large_TIMEOUT := 900
@@ -57,7 +57,8 @@ tb_random_small_TIMEOUT := 900
 
 # The large build's partial scene on a second seed took about 7.5 minutes on a loaded machine, so
 # CI runs seed 1 and the regression runs seed 2.
-LONG_TESTS += tb_partial_seed2_large
+TESTS += tb_partial_seed2_large
+REGRESS_ONLY += tb_partial_seed2_large
 tb_partial_seed2_large_F := dv/tb/tb_large.f
 tb_partial_seed2_large_TOP := tb_top
 tb_partial_seed2_large_ARGS := +TEST=partial +NAME=tb_partial_seed2_large
@@ -69,18 +70,19 @@ tb_partial_seed2_large_TIMEOUT := 1800
 # was decoded at every render. The large build's spills take longer than CI
 # allows, so it runs in the regression and partial_midway stands in for it.
 $(eval $(call tb_test,partial_span,TESTS))
-TESTS := $(filter-out tb_partial_span_large,$(TESTS))
-LONG_TESTS += tb_partial_span_large
+REGRESS_ONLY += tb_partial_span_large
 tb_partial_span_small_TIMEOUT := 1200
 tb_partial_span_large_TIMEOUT := 1200
 
 # targets at the width and height limits, about 4 minutes a run
-$(eval $(call tb_test,large_limit,LONG_TESTS))
+$(eval $(call tb_test,large_limit,TESTS))
+REGRESS_ONLY += tb_large_limit_large tb_large_limit_small
 tb_large_limit_large_TIMEOUT := 900
 tb_large_limit_small_TIMEOUT := 900
 
 # 100 malformed streams a seed, 2,000 a build
-$(eval $(call tb_test,fuzz_long,LONG_TESTS))
+$(eval $(call tb_test,fuzz_long,TESTS))
+REGRESS_ONLY += tb_fuzz_long_large tb_fuzz_long_small
 tb_fuzz_long_large_ARGS += +STREAMS=100
 tb_fuzz_long_small_ARGS += +STREAMS=100
 tb_fuzz_long_large_SEEDS := $(shell seq 1 20)
@@ -179,7 +181,8 @@ HIZ_TESTS += reset backpressure lost bogus clip large reverse identity reverse_d
 HIZ_LONG_TESTS := partial partial_midway random fuzz
 hiz_args = $(filter-out +NAME=%,$(tb_$(1)_$(2)_ARGS)) +HIZ=1 +NAME=tb_$(1)_hiz_$(2)
 $(foreach test,$(HIZ_TESTS),$(eval $(call tb_test,$(test)_hiz,TESTS)))
-$(foreach test,$(HIZ_LONG_TESTS),$(eval $(call tb_test,$(test)_hiz,LONG_TESTS)))
+$(foreach test,$(HIZ_LONG_TESTS),$(eval $(call tb_test,$(test)_hiz,TESTS)))
+REGRESS_ONLY += $(foreach test,$(HIZ_LONG_TESTS),tb_$(test)_hiz_large tb_$(test)_hiz_small)
 $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_ARGS := $(call hiz_args,$(test),$(build)))\
   $(eval tb_$(test)_hiz_$(build)_POST := $(tb_$(test)_$(build)_POST))\
@@ -210,8 +213,7 @@ $(foreach build,large small,\
 # More than 1,024 tiles, so that tiles share a tail-cache entry. The small build's
 # 2048 x 129 target took about 3 minutes on a loaded machine, and the large build's
 # 4096 x 257 target, with four times the samples, about 16, so it runs in the regression.
-TESTS := $(filter-out tb_axi_hold_large,$(TESTS))
-LONG_TESTS += tb_axi_hold_large
+REGRESS_ONLY += tb_axi_hold_large
 tb_axi_hold_small_TIMEOUT := 1200
 tb_axi_hold_large_TIMEOUT := 3600
 tb_bin_tail_large_TIMEOUT := 1200
@@ -232,3 +234,33 @@ CLIP_EARS_PRE := mkdir -p fan ears && (cd fan && $(GEOM_GEN) reversed) > /dev/nu
 tb_clip_ears_large_PRE := $(CLIP_EARS_PRE)
 tb_clip_ears_small_PRE := $(CLIP_EARS_PRE)
 tb_clip_planes_large_TIMEOUT := 1200
+
+# Further seeds of a scene, each a test of its own with the scene's settings
+define tb_seed
+$(foreach build,large small,\
+  $(eval TESTS += tb_$(1)_seed$(2)_$(build))\
+  $(eval tb_$(1)_seed$(2)_$(build)_F := $(tb_$(1)_$(build)_F))\
+  $(eval tb_$(1)_seed$(2)_$(build)_TOP := $(tb_$(1)_$(build)_TOP))\
+  $(eval tb_$(1)_seed$(2)_$(build)_ARGS := $(filter-out +NAME=%,$(tb_$(1)_$(build)_ARGS)) \
+    +NAME=tb_$(1)_seed$(2)_$(build))\
+  $(eval tb_$(1)_seed$(2)_$(build)_POST := $(tb_$(1)_$(build)_POST))\
+  $(eval tb_$(1)_seed$(2)_$(build)_TIMEOUT := $(tb_$(1)_$(build)_TIMEOUT))\
+  $(eval tb_$(1)_seed$(2)_$(build)_SEEDS := $(2))\
+  $(eval REGRESS_ONLY += tb_$(1)_seed$(2)_$(build)))
+endef
+$(call tb_seed,partial_error,2)
+
+# Scenes that run only in make regress. Each feature keeps a scene in CI on both builds:
+# partial renders in partial_midway, bin_decode, bin_tail, release_abort and rgba16f, the
+# read-after-write hold in the AXI unit test (axi_random), the advanced equations in
+# blend_advanced_rgba8 and the blending unit test, hierarchical Z in hiz_stall, hiz_late,
+# hiz_reject, bin_decode_hiz and the _hiz runs of depth, stencil, reset and reverse_depth, and
+# the random start state in smoke_random_start and reset_random_start.
+REGRESS_ONLY += tb_partial_large tb_partial_small tb_axi_hold_small
+REGRESS_ONLY += $(foreach format,rgb565 rgb10a2 rgba16f,tb_blend_advanced_$(format)_large \
+  tb_blend_advanced_$(format)_small)
+HIZ_REGRESS := list strip fan edges wmask sizes formats load malformed stretch lost bogus clip
+HIZ_REGRESS += large reverse identity smoke backpressure
+REGRESS_ONLY += $(foreach test,$(HIZ_REGRESS),tb_$(test)_hiz_large tb_$(test)_hiz_small)
+REGRESS_ONLY += $(foreach test,depth backpressure,tb_$(test)_random_start_large \
+  tb_$(test)_random_start_small)
