@@ -8,6 +8,8 @@ SEED ?= 1
 # a wall-clock limit per test, with a margin for a loaded machine; hangs are caught
 # earlier by each testbench's cycle watchdog
 TEST_TIMEOUT ?= 600
+# every wall-clock limit of a run is multiplied by this
+TIMEOUT_SCALE ?= 1
 
 .DEFAULT_GOAL := all
 
@@ -24,15 +26,18 @@ include tools/synth.mk
 TESTS :=
 REGRESS_ONLY :=
 LONG_TESTS :=
+SLOW_TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 REGRESS_ONLY += $(LONG_TESTS)
 
 # Tests named on the command line run as given, whichever set they belong to.
+# Those named in SLOW_TESTS start first, so that the longest runs do not end the set.
 ifeq ($(origin TESTS),command line)
 RUN_TESTS := $(TESTS)
 else
 RUN_TESTS := $(filter-out $(REGRESS_ONLY),$(TESTS))
 endif
+RUN_TESTS := $(filter $(SLOW_TESTS),$(RUN_TESTS)) $(filter-out $(SLOW_TESTS),$(RUN_TESTS))
 REGRESS_TESTS := $(sort $(filter $(REGRESS_ONLY),$(TESTS) $(LONG_TESTS)))
 
 .PHONY: all check lint lint-builds elab test regress model clean format format-check tools-check mutants
@@ -40,7 +45,19 @@ REGRESS_TESTS := $(sort $(filter $(REGRESS_ONLY),$(TESTS) $(LONG_TESTS)))
 
 all: check
 
-check: lint elab test mutants
+check: lint elab test coverage formal mutants
+
+# The checks of CI side by side under one job server, so that the runs of every
+# target share the cores. Each target's output and exit code go to build/ci.
+CI_TARGETS := coverage test mutants formal lint elab
+
+.PHONY: ci $(addprefix ci-,$(CI_TARGETS))
+ci: $(addprefix ci-,$(CI_TARGETS))
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/$*.rc; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
+	echo "$* ended with exit $$(cat $(BUILD)/ci/$*.rc) after $$(( ($$(date +%s) - start) / 60 )) minutes"
 
 # lint
 lint: $(addprefix lint-,$(BUILDS)) lint-builds format-check
@@ -155,7 +172,7 @@ endef
 export FLATTEN_AWK
 
 run-%:
-	@dir=$(BUILD)/test/$*; timeout=$(or $($*_TIMEOUT),$(TEST_TIMEOUT)); \
+	@dir=$(BUILD)/test/$*; timeout=$$(( $(or $($*_TIMEOUT),$(TEST_TIMEOUT)) * $(TIMEOUT_SCALE) )); \
 	rm -rf $$dir; mkdir -p $$dir; \
 	result() { echo "$$1" >> $$dir/result; echo "$$1"; }; \
 	if [ -z "$($*_F)" ] || [ -z "$($*_TOP)" ]; then \

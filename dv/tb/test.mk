@@ -250,6 +250,13 @@ $(foreach build,large small,\
 endef
 $(call tb_seed,partial_error,2)
 
+# the longest scenes of make test, started first
+SLOW_TESTS += $(foreach test,bin_decode bin_decode_hiz axi_outstanding partial_midway clip_planes \
+  blend_advanced_rgba8 rgba16f return_stall bin_tail fuzz depth sizes backpressure bogus formats \
+  load,tb_$(test)_large)
+SLOW_TESTS += tb_partial_span_small tb_bin_decode_small tb_bin_decode_hiz_small
+SLOW_TESTS += tb_axi_outstanding_small tb_fuzz_small
+
 # Scenes that run only in make regress. Each feature keeps a scene in CI on both builds:
 # partial renders in partial_midway, bin_decode, bin_tail, release_abort and rgba16f, the
 # read-after-write hold in the AXI unit test (axi_random), the advanced equations in
