@@ -115,46 +115,16 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("data")
-    parser.add_argument("--root", required=True)
-    parser.add_argument("--goal", type=float, required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--known", default="")
-    parser.add_argument("--uncovered", type=int, default=25)
-    args = parser.parse_args()
-
-    root = os.path.abspath(args.root) + "/"
-    known = set(args.known.split())
-    rules = read_exclusions(args.exclusions)
-    used = set()
-
-    def project_path(path):
-        path = os.path.normpath(path)
-        return path[len(root):] if path.startswith(root) else None
-
-    def in_scope(path):
-        return path is not None and path.startswith("rtl/") and not path.startswith(
-            ("rtl/macro/", "rtl/lint/"))
-
-    points = read_points(args.data)
-
-    functions = {}
-
-    def source(path):
-        if path not in functions:
-            with open(os.path.join(root, path), encoding="latin-1") as handle:
-                text = handle.read().split("\n")
-            functions[path] = (returning_functions(text), text)
-        return functions[path]
+def measure(data, in_scope, project_path, rules, used, source):
+    """Lines and branch arms of rtl/ in one coverage file."""
+    points = read_points(data)
 
     # cover points are left out of the line figures
     with tempfile.TemporaryDirectory() as folder:
         code = os.path.join(folder, "code.dat")
-        with open(args.data, encoding="latin-1") as data, open(code, "w",
-                                                                  encoding="latin-1") as target:
-            for line in data:
+        with open(data, encoding="latin-1") as source_data, open(code, "w",
+                                                                   encoding="latin-1") as target:
+            for line in source_data:
                 if "\x01t\x02user\x01" not in line:
                     target.write(line)
         info = os.path.join(folder, "code.info")
@@ -176,7 +146,7 @@ def main():
             key = (relative, number)
             lines[key] = max(lines.get(key, 0), count)
 
-    # branch arms, with the same arm of both builds counted once
+    # branch arms
     arms = {}
     for point in points:
         relative = project_path(point["f"])
@@ -190,34 +160,82 @@ def main():
         key = (relative, number, point.get("n", ""), point["o"], point.get("S", ""))
         arms[key] = arms.get(key, 0) + point["count"]
 
+    covers = {}
+    for point in points:
+        if point["page"].startswith("v_user/"):
+            name = point.get("o", "?")
+            covers[name] = covers.get(name, 0) + point["count"]
+
     if not lines or not arms:
-        sys.exit("no line or branch points of rtl/ in the data")
+        sys.exit(f"{data}: no line or branch points of rtl/")
+    return lines, arms, covers
 
-    units = sorted({unit_of(path) for path, _ in lines} | {unit_of(key[0]) for key in arms})
-    rows = []
-    for unit in units + ["total"]:
-        mine = (lambda path: True) if unit == "total" else (lambda path, u=unit: unit_of(path) == u)
-        line_total = sum(1 for (path, _) in lines if mine(path))
-        line_hit = sum(1 for (path, _), count in lines.items() if mine(path) and count > 0)
-        arm_total = sum(1 for key in arms if mine(key[0]))
-        arm_hit = sum(1 for key, count in arms.items() if mine(key[0]) and count > 0)
-        rows.append((unit, line_hit, line_total, arm_hit, arm_total))
 
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", nargs="+", help="BUILD=FILE, one merged coverage file per build")
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--goal", type=float, required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", default="")
+    parser.add_argument("--uncovered", type=int, default=25)
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root) + "/"
+    known = set(args.known.split())
+    rules = read_exclusions(args.exclusions)
+    used = set()
+
+    def project_path(path):
+        path = os.path.normpath(path)
+        return path[len(root):] if path.startswith(root) else None
+
+    def in_scope(path):
+        return path is not None and path.startswith("rtl/") and not path.startswith(
+            ("rtl/macro/", "rtl/lint/"))
+
+    functions = {}
+
+    def source(path):
+        if path not in functions:
+            with open(os.path.join(root, path), encoding="latin-1") as handle:
+                text = handle.read().split("\n")
+            functions[path] = (returning_functions(text), text)
+        return functions[path]
+
+    builds = []
+    for item in args.data:
+        build, _, data = item.partition("=")
+        if not data:
+            sys.exit(f"{item}: give the data as BUILD=FILE")
+        builds.append((build,) + measure(data, in_scope, project_path, rules, used, source))
+
+    # every unit and the total, on each build
     failed = 0
-    print(f"{'unit':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
-    for unit, line_hit, line_total, arm_hit, arm_total in rows:
-        line_share = percent(line_hit, line_total)
-        arm_share = percent(arm_hit, arm_total)
-        verdict = ""
-        if line_share < args.goal or arm_share < args.goal:
-            if unit in known:
-                verdict = "  KNOWN ISSUE below goal"
+    print(f"{'build':<6} {'unit':<8} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    for build, lines, arms, _ in builds:
+        units = sorted({unit_of(path) for path, _ in lines} | {unit_of(key[0]) for key in arms})
+        for unit in units + ["total"]:
+            if unit == "total":
+                mine = lambda path: True
             else:
-                verdict = "  FAIL below goal"
-                failed += 1
-        print(f"{unit:<8} {line_hit:>7}/{line_total:<7} {line_share:6.1f} "
-              f"{arm_hit:>7}/{arm_total:<7} {arm_share:6.1f}{verdict}")
-    print(f"goal {args.goal:.0f}% of lines and of branches")
+                mine = lambda path, u=unit: unit_of(path) == u
+            line_total = sum(1 for (path, _) in lines if mine(path))
+            line_hit = sum(1 for (path, _), count in lines.items() if mine(path) and count > 0)
+            arm_total = sum(1 for key in arms if mine(key[0]))
+            arm_hit = sum(1 for key, count in arms.items() if mine(key[0]) and count > 0)
+            line_share = percent(line_hit, line_total)
+            arm_share = percent(arm_hit, arm_total)
+            verdict = ""
+            if line_share < args.goal or arm_share < args.goal:
+                if unit in known:
+                    verdict = "  KNOWN ISSUE below goal"
+                else:
+                    verdict = "  FAIL below goal"
+                    failed += 1
+            print(f"{build:<6} {unit:<8} {line_hit:>7}/{line_total:<7} {line_share:6.1f} "
+                  f"{arm_hit:>7}/{arm_total:<7} {arm_share:6.1f}{verdict}")
+    print(f"goal {args.goal:.0f}% of lines and of branches, on each build")
 
     for pattern, first, last, number in rules:
         if number in used:
@@ -227,27 +245,29 @@ def main():
             failed += 1
 
     # cover points, hit in either build
-    covers = {}
-    for point in points:
-        if point["page"].startswith("v_user/"):
-            name = point.get("o", "?")
-            covers[name] = covers.get(name, 0) + point["count"]
+    names = sorted({name for build in builds for name in build[3]})
     print()
-    if not covers:
+    if not names:
         print("FAIL no cover point in the data")
         failed += 1
-    for name in sorted(covers):
-        if covers[name] > 0:
-            print(f"cover {name:<32} hit {covers[name]}")
+    for name in names:
+        counts = [build[3].get(name, 0) for build in builds]
+        detail = ", ".join(f"{build[0]} {count}" for build, count in zip(builds, counts))
+        if sum(counts) > 0:
+            print(f"cover {name:<32} hit ({detail})")
         elif name in known:
             print(f"cover {name:<32} KNOWN ISSUE never hit")
         else:
             print(f"cover {name:<32} FAIL never hit")
             failed += 1
 
-    # largest uncovered areas: runs of missed lines by file
+    # largest uncovered areas: runs of lines missed on every build
+    merged = {}
+    for _, lines, _, _ in builds:
+        for key, count in lines.items():
+            merged[key] = max(merged.get(key, 0), count)
     missed = {}
-    for (path, number), count in lines.items():
+    for (path, number), count in merged.items():
         if count == 0:
             missed.setdefault(path, []).append(number)
     runs = []
@@ -263,7 +283,7 @@ def main():
                 start = previous = number
     runs.sort(key=lambda run: (-run[0], run[1], run[2]))
     print()
-    print("largest runs of missed lines")
+    print("largest runs of lines missed on every build")
     for size, path, start, end in runs[:args.uncovered]:
         print(f"{size:>5} {path}:{start}-{end}")
 
