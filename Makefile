@@ -215,7 +215,7 @@ include dv/coverage/coverage.mk
 
 # tools on PATH
 tools-check:
-	@for tool in verilator slang verible-verilog-format $(FLOW_TOOLS); do \
+	@for tool in verilator verilator_coverage slang verible-verilog-format sby yosys yosys-abc $(FLOW_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH" >&2; exit 1; }; \
 	done
 
