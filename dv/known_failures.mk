@@ -1,6 +1,6 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
-# the large build's spills of a triangle over 129 tiles outlast the time limit
+# the large build's spills of a triangle over 129 tiles outlast the time limit (make regress)
 KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
@@ -11,20 +11,25 @@ KNOWN_FAILURES += geom_clip_nofan
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
 # write-out's 16 while rendering, which never overlap. The limit of 32 is not reached.
 KNOWN_FAILURES += tb_axi_outstanding_large tb_axi_outstanding_small
-# Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either build.
+# Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either
+# build, because a return lane stalls only while its queue of bogus-tag errors is full.
 KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 
-# Units and cover points of make coverage below their goal in its last run, each with the test it
-# lacked then. The tests added since for them have not been measured.
-# binner: no test in the set had tail-cache evictions or a tile list that fills a segment
+# Units and cover points of make coverage below their goal, each with its reason. The small
+# build's runs of axi_errors and scissor have since hit DECERR on a read, SLVERR on a write and
+# the rasterizer's branches, so those misses are no longer listed. The large build was not
+# measured again.
+# binner: the small build's runs of partial_midway and the others above reached 91.6% of its
+# lines and 90.7% of its branches, but the large build's last run, before tail-cache evictions
+# and full segments were in the set, stayed below the goal
 COVERAGE_KNOWN_MISSES := bin
-# clipper: ear clipping and the search for a fan apex were reached only by the unit tests (now clip_ears)
+# clipper: ear clipping and the search for a fan apex are reached by the unit tests and, at the
+# top level, by clip_ears and clip_planes, which lifted the small build to 78.2% and 70.3%
 COVERAGE_KNOWN_MISSES += clip
-# rasterizer: no test in the set enabled the scissor (now scissor)
-COVERAGE_KNOWN_MISSES += rast
-# read DECERR and write SLVERR were given only by tb_partial_error, not in the set (now axi_errors)
-COVERAGE_KNOWN_MISSES += axi_read_decerr axi_write_slverr
-# no test kept 32 reads or 32 writes outstanding, nor does tb_axi_outstanding
+# At most 31 reads and 24 writes are ever outstanding (tb_axi_outstanding, above), so the limit
+# of 32 is not reached.
 COVERAGE_KNOWN_MISSES += axi_reads_at_limit axi_writes_at_limit
-# the block never held ret_ready_o low while a return was offered, nor in tb_return_stall
+# A return lane holds ret_ready_o low only while its error queue is full of bogus returns, or in
+# the first cycle after reset. No scene sends bogus returns faster than the log drains them, and
+# the blended returns of tb_return_stall never fill it.
 COVERAGE_KNOWN_MISSES += return_stalled

@@ -6,12 +6,12 @@ COVERAGE_TIMEOUT ?= 1800
 COVERAGE_DIR := $(BUILD)/coverage
 
 # Top-level tests run for coverage, each on both builds, the longest first. The set holds a
-# scene of every unit and error of make test, without the scenes whose lines others already
-# reach (the topologies, smoke, edges, identity and the plain reverse order). The random-start
+# scene of every unit and error of make test. To save run time it leaves out the topology,
+# smoke, edge, identity and plain reverse-order scenes, whose units the others also drive, and
+# the hold scene, whose small run took over 400 s of processor time. The random-start
 # runs are left out because their start state is an option of the simulator, the kept fuzz
 # streams because their stream depends on the simulator's seed, and the known failures because
-# only passing runs are merged. The hold scene runs on the small build for the binner's
-# tail-cache evictions.
+# only passing runs are merged.
 COVERAGE_TB := partial_midway bin_decode blend_advanced_rgba8 clip_planes partial_error
 COVERAGE_TB += partial_reset rgba16f blend_rgb565 blend_rgba16f bin_tail fuzz clip reset
 COVERAGE_TB += backpressure malformed stretch lost bogus axi_read_error axi_write_error
@@ -19,8 +19,7 @@ COVERAGE_TB += reverse_depth large sizes formats load depth stencil wmask pool d
 COVERAGE_TB += regs odd_edge bin_abort bin_corrupt signature_frames signature_abort
 COVERAGE_TB += clear_elision hiz_stall hiz_late hiz_reject axi_errors scissor clip_ears
 COVERAGE_TB += short_draw release_abort
-COVERAGE_TESTS := tb_axi_hold_small
-COVERAGE_TESTS += $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
+COVERAGE_TESTS := $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
 
 VERILATOR_COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user
 VERILATOR_COVERAGE_FLAGS += --top-module tb_top -Wno-fatal --output-groups 0
