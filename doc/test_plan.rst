@@ -13,13 +13,14 @@ runs on a fixed seed, and ends with a ``PASS`` line or a failure.
 Test sets
 ---------
 
-``make test`` runs every unit test and every top-level scene on both builds, on the seeds of
-its registration, and CI runs it. ``make regress`` runs the long scenes and further seeds,
-each of which leaves a scene in ``make test`` that exercises the same feature. Each test is
-registered once, in the ``test.mk`` of its folder, and a test whose name is added to
-``REGRESS_ONLY`` runs only in ``make regress``. ``make list-tests`` and ``make list-regress``
-print the two sets. A test named on the command line (``make test TESTS=...``) runs whichever
-set it belongs to.
+``make test`` runs every unit test and the top-level scenes on both builds, on the seeds of
+their registration, and CI runs it. ``make regress`` runs the long scenes and further seeds.
+For each of them a scene of ``make test`` exercises the same feature, as the table below
+shows. Each test is registered once, in the ``test.mk`` of its folder, and a test whose name
+is added to ``REGRESS_ONLY`` runs only in ``make regress``. ``make list-tests`` and
+``make list-regress`` print the two sets. A test named on the command line
+(``make test TESTS=...``) runs whichever set it belongs to. Tests named in ``SLOW_TESTS`` start
+first, so that the longest runs do not come last.
 
 .. list-table::
    :header-rows: 1
@@ -514,11 +515,12 @@ Coverage
 
 Line and branch coverage of ``rtl/`` is measured in Verilator, because the simulator counts
 neither. ``make coverage`` builds the top-level testbench once for each build with line
-coverage, assertions and the cover points below, runs the tests of ``COVERAGE_TB`` in
-``dv/coverage/coverage.mk`` on both builds with seed 1, merges the passing runs with
-``verilator_coverage`` and writes the report to ``build/coverage/report.txt``. Verilator draws
-its own random numbers, so a seed gives other scenes there than in the simulator. The unit tests
-are not run for coverage.
+coverage, assertions and the cover points below, runs the tests of ``COVERAGE_TESTS`` in
+``dv/coverage/coverage.mk`` with seed 1 (each build's runs start once its build is done),
+merges the passing runs of each build with ``verilator_coverage`` and writes the report to
+``build/coverage/report.txt``. Verilator draws its own random numbers, so a seed gives other
+scenes there than in the simulator. The unit tests are not run for coverage. CI runs the target
+beside the others, so that its runs share the cores with those of ``make test``.
 
 A line counts as covered when a statement on it has run. A branch is every point that
 Verilator 5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional
@@ -531,10 +533,12 @@ statement is left out, because Verilator 5.052 increments the counter of a block
 statements, so a block that returns reads 0 whether it ran or not. The real misses in those
 functions (for example the clamps of shader depth in ``fsn_zs_lane``) are therefore not seen.
 
-The goal is 90% of the lines and 90% of the branches of every unit and of the total. The target
-fails when a run fails, when a unit or the total is below the goal, when a cover point is never
-hit, or when an exclusion matches nothing. A miss that is listed in ``COVERAGE_KNOWN_MISSES``
-(``dv/known_failures.mk``) is printed as a known issue instead.
+The goal is 90% of the lines and 90% of the branches of every unit and of the total, on each
+build. A cover point counts when either build hits it. The target fails when a run fails or
+does not finish, when a unit or a total is below the goal, when a cover point is never hit, or
+when an exclusion matches nothing. A miss that is listed in ``COVERAGE_KNOWN_MISSES``
+(``dv/known_failures.mk``) with its reason is printed as a known issue instead, and so is a
+failed run of a test listed in ``KNOWN_FAILURES``, unless it ran out of time.
 
 Cover points
 ~~~~~~~~~~~~
@@ -577,10 +581,24 @@ zero area) are given by the stimulus of the directed tests ``clip``, ``edges``, 
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on both builds, all 62 runs passing. The tests and the RTL were
-those without hierarchical Z, tile signatures and RGBA16F. The builds took about 35 minutes
-(small) and 50 minutes (large) with two compile jobs each, and the runs about 16 minutes for
-each build with two jobs, on a machine with a load average near 50.
+The set of this version was measured in part only, on the small build, at a load average of 30
+to 115 on eight cores, with ``make coverage-build-small`` and ``make coverage-run-<test>
+COVERAGE_REUSE=1``. The compile took 23 minutes of processor time (Verilator and the C++
+compiler, user and system). The large build emits 311 C++ files against the small build's 233,
+and its compile was stopped unfinished. The runs below took from under a second to 270 seconds
+of processor time each, 26 minutes in all, of which the clipped-strip generator of
+``clip_ears`` takes about 100 seconds. The small run of the hold scene passed 400 seconds and
+that of ``bin_corrupt`` 300 seconds without ending, and both were stopped. The hold scene then
+left the set.
+
+The figures below merge the passing runs of 28 scenes of the 45 in the set, on the small build,
+with ``verilator_coverage`` and ``dv/coverage/report.py``:
+``axi_errors``, ``axi_read_error``, ``axi_write_error``, ``backpressure``, ``bin_abort``,
+``bin_decode``, ``bin_tail``, ``blend_advanced_rgba8``, ``blend_rgb565``, ``blend_rgba16f``,
+``bogus``, ``clip_ears``, ``clip_planes``, ``dram_extreme``, ``fuzz``, ``hiz_late``, ``lost``,
+``malformed``, ``partial_error``, ``partial_midway``, ``partial_reset``, ``pool``, ``regs``,
+``release_abort``, ``reset``, ``scissor``, ``short_draw`` and ``stretch``. They are not the
+target's result, which needs every run of both builds. ``make coverage`` itself was not run.
 
 .. list-table::
    :header-rows: 1
@@ -593,130 +611,126 @@ each build with two jobs, on a machine with a load average near 50.
      - %
      - Goal
    * - ``axi``
-     - 133 of 136
-     - 97.8
-     - 54 of 56
-     - 96.4
+     - 163 of 166
+     - 98.2
+     - 62 of 66
+     - 93.9
      - met
    * - ``bary``
-     - 5 of 5
+     - 12 of 12
      - 100.0
-     - 2 of 2
+     - 4 of 4
      - 100.0
      - met
    * - ``bin``
-     - 891 of 993
-     - 89.7
-     - 350 of 399
-     - 87.7
-     - missed
+     - 1,005 of 1,047
+     - 96.0
+     - 402 of 419
+     - 95.9
+     - met
    * - ``cbe``
-     - 130 of 131
-     - 99.2
-     - 61 of 63
-     - 96.8
+     - 635 of 641
+     - 99.1
+     - 294 of 305
+     - 96.4
      - met
    * - ``cfe``
-     - 673 of 694
-     - 97.0
-     - 251 of 263
-     - 95.4
+     - 682 of 694
+     - 98.3
+     - 254 of 263
+     - 96.6
      - met
    * - ``clip``
-     - 486 of 609
-     - 79.8
-     - 180 of 251
-     - 71.7
+     - 584 of 628
+     - 93.0
+     - 235 of 263
+     - 89.4
      - missed
    * - ``common``
-     - 352 of 356
-     - 98.9
-     - 150 of 155
-     - 96.8
+     - 451 of 453
+     - 99.6
+     - 190 of 196
+     - 96.9
      - met
    * - ``pa``
-     - 234 of 239
-     - 97.9
-     - 97 of 102
-     - 95.1
+     - 237 of 244
+     - 97.1
+     - 99 of 104
+     - 95.2
      - met
    * - ``pbm``
-     - 382 of 386
-     - 99.0
+     - 384 of 386
+     - 99.5
      - 142 of 145
      - 97.9
      - met
    * - ``qord``
-     - 274 of 276
-     - 99.3
-     - 123 of 124
-     - 99.2
+     - 277 of 281
+     - 98.6
+     - 122 of 124
+     - 98.4
      - met
    * - ``rast``
-     - 318 of 323
-     - 98.5
-     - 79 of 93
-     - 84.9
-     - missed
+     - 417 of 418
+     - 99.8
+     - 157 of 160
+     - 98.1
+     - met
    * - ``setup``
-     - 350 of 353
-     - 99.2
-     - 90 of 92
-     - 97.8
+     - 331 of 334
+     - 99.1
+     - 86 of 88
+     - 97.7
      - met
    * - ``tsched``
-     - 565 of 606
-     - 93.2
-     - 269 of 291
-     - 92.4
+     - 613 of 654
+     - 93.7
+     - 298 of 320
+     - 93.1
      - met
    * - ``wout``
-     - 413 of 415
-     - 99.5
-     - 191 of 202
-     - 94.6
+     - 633 of 668
+     - 94.8
+     - 319 of 350
+     - 91.1
      - met
    * - ``zs``
-     - 107 of 107
+     - 193 of 193
      - 100.0
-     - 59 of 59
+     - 92 of 92
      - 100.0
      - met
    * - total
-     - 5,313 of 5,629
-     - 94.4
-     - 2,098 of 2,297
-     - 91.3
+     - 6,617 of 6,819
+     - 97.0
+     - 2,756 of 2,899
+     - 95.1
      - met
 
-Every cover point was hit except five: ``axi_read_decerr`` and ``axi_write_slverr`` (the DRAM
-model gave these only in ``partial_error``, which was not in the set),
-``axi_reads_at_limit`` and ``axi_writes_at_limit`` (no test kept 32 transactions outstanding),
-and ``return_stalled`` (the block never held ``ret_ready_o`` low while a return was offered).
-The misses of units and cover points are listed in ``COVERAGE_KNOWN_MISSES``.
+Of the 21 cover points those runs hit every one except ``axi_reads_at_limit``,
+``axi_writes_at_limit`` and ``return_stalled``, which ``COVERAGE_KNOWN_MISSES`` lists with their
+reasons. The clipper's branches stay below the goal, and the unit is listed there too.
 
-The tests ``axi_errors``, ``scissor``, ``clip_planes`` and ``clip_ears`` were written for these
-misses and are in the set now, but ``make coverage`` has not been run with them, so the figures
-above do not include them. ``axi_outstanding`` reached at most 31 reads and 24 writes
-outstanding on the small build, and ``return_stall`` found no held return, so those three cover
-points stay missed. Both tests are known failures and are left out of the set.
+The last measurement of both builds with every run passing was made on the design before
+hierarchical Z, tile signatures and RGBA16F. It gave 94.4% of the lines and 91.3% of the
+branches in total, with the binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the
+rasterizer's branches (84.9%) below the goal.
 
-The largest missed areas, with the test that would reach them:
+The largest areas that those runs missed, with the stimulus that would reach them:
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
    * - Area
-     - Missing test
-   * - ``fsn_clip_ear``, and the apex search in ``fsn_clip_poly``
-     - A top-level scene of clipped polygons that no fan vertex suits, as in ``geom_clip_ears``
-   * - Tail-cache eviction and segment links in ``fsn_bin_tile``, ``fsn_bin_tail`` and ``fsn_bin_write``
-     - A pass that touches more tiles than the 1,024-entry tail cache holds, and a tile whose
-       list is reopened from the tail cache when its last segment is full
-   * - Scissor and viewport clamps in ``fsn_rast``
-     - Any draw with the scissor enabled, and a viewport whose corner lies inside a tile
+     - Missing stimulus
+   * - Segment items in ``fsn_bin_items``
+     - A tile list that fills its segment while its line is evicted
    * - Pointer and chain faults in ``fsn_tsched_fetch`` and ``fsn_tsched_list``
-     - A tile list in memory corrupted between binning and rendering
+     - ``bin_corrupt``, whose run was stopped before it ended
+   * - The load of a tile from its target in ``fsn_wout_load``
+     - ``load`` and ``rgba16f``, not run in this measurement
+   * - Apex search in ``fsn_clip_poly`` and rare ears in ``fsn_clip_ear``
+     - More near-clipped polygons that no fan vertex suits
    * - Epoch wrap in ``fsn_cfe_seq`` (``ERR_RANGE``)
      - A partial render with the epoch counter at its largest value

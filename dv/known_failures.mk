@@ -19,12 +19,12 @@ KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 # build's runs of axi_errors and scissor have since hit DECERR on a read, SLVERR on a write and
 # the rasterizer's branches, so those misses are no longer listed. The large build was not
 # measured again.
-# binner: the small build's runs of partial_midway and the others above reached 91.6% of its
-# lines and 90.7% of its branches, but the large build's last run, before tail-cache evictions
-# and full segments were in the set, stayed below the goal
+# binner: the small build's runs of partial_midway, bin_tail and the others reached 96.0% of its
+# lines and 95.9% of its branches, but the large build has not been measured since the last full
+# run, in which the binner stayed below the goal
 COVERAGE_KNOWN_MISSES := bin
-# clipper: ear clipping and the search for a fan apex are reached by the unit tests and, at the
-# top level, by clip_ears and clip_planes, which lifted the small build to 78.2% and 70.3%
+# clipper: parts of the search for a fan apex and of ear clipping stay unreached, and clip_ears
+# and clip_planes lifted the small build to 93.0% of its lines but only 89.4% of its branches
 COVERAGE_KNOWN_MISSES += clip
 # At most 31 reads and 24 writes are ever outstanding (tb_axi_outstanding, above), so the limit
 # of 32 is not reached.
