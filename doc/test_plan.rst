@@ -586,19 +586,15 @@ to 115 on eight cores, with ``make coverage-build-small`` and ``make coverage-ru
 COVERAGE_REUSE=1``. The compile took 23 minutes of processor time (Verilator and the C++
 compiler, user and system). The large build emits 311 C++ files against the small build's 233,
 and its compile was stopped unfinished. The runs below took from under a second to 270 seconds
-of processor time each, 26 minutes in all, of which the clipped-strip generator of
-``clip_ears`` takes about 100 seconds. The small run of the hold scene passed 400 seconds and
-that of ``bin_corrupt`` 300 seconds without ending, and both were stopped. The hold scene then
-left the set.
+of processor time each as Verilator reports it, 33 minutes in all, and the clipped-strip
+generator of ``clip_ears`` about 100 seconds more. The small run of the hold scene passed 400
+seconds and that of ``bin_corrupt`` 300 seconds without ending, and both were stopped. The hold
+scene then left the set.
 
-The figures below merge the passing runs of 28 scenes of the 45 in the set, on the small build,
-with ``verilator_coverage`` and ``dv/coverage/report.py``:
-``axi_errors``, ``axi_read_error``, ``axi_write_error``, ``backpressure``, ``bin_abort``,
-``bin_decode``, ``bin_tail``, ``blend_advanced_rgba8``, ``blend_rgb565``, ``blend_rgba16f``,
-``bogus``, ``clip_ears``, ``clip_planes``, ``dram_extreme``, ``fuzz``, ``hiz_late``, ``lost``,
-``malformed``, ``partial_error``, ``partial_midway``, ``partial_reset``, ``pool``, ``regs``,
-``release_abort``, ``reset``, ``scissor``, ``short_draw`` and ``stretch``. They are not the
-target's result, which needs every run of both builds. ``make coverage`` itself was not run.
+The figures below merge the passing runs of 44 of the 45 scenes in the set, all but
+``bin_corrupt``, on the small build, with ``verilator_coverage`` and ``dv/coverage/report.py``.
+They are not the target's result, which needs every run of both builds. ``make coverage``
+itself was not run.
 
 .. list-table::
    :header-rows: 1
@@ -637,32 +633,32 @@ target's result, which needs every run of both builds. ``make coverage`` itself 
    * - ``cfe``
      - 682 of 694
      - 98.3
-     - 254 of 263
-     - 96.6
+     - 255 of 263
+     - 97.0
      - met
    * - ``clip``
-     - 584 of 628
-     - 93.0
-     - 235 of 263
-     - 89.4
-     - missed
+     - 598 of 628
+     - 95.2
+     - 243 of 263
+     - 92.4
+     - met
    * - ``common``
      - 451 of 453
      - 99.6
-     - 190 of 196
-     - 96.9
+     - 191 of 196
+     - 97.4
      - met
    * - ``pa``
-     - 237 of 244
-     - 97.1
-     - 99 of 104
-     - 95.2
+     - 239 of 244
+     - 98.0
+     - 100 of 104
+     - 96.2
      - met
    * - ``pbm``
      - 384 of 386
      - 99.5
-     - 142 of 145
-     - 97.9
+     - 143 of 145
+     - 98.6
      - met
    * - ``qord``
      - 277 of 281
@@ -689,10 +685,10 @@ target's result, which needs every run of both builds. ``make coverage`` itself 
      - 93.1
      - met
    * - ``wout``
-     - 633 of 668
-     - 94.8
-     - 319 of 350
-     - 91.1
+     - 666 of 668
+     - 99.7
+     - 342 of 350
+     - 97.7
      - met
    * - ``zs``
      - 193 of 193
@@ -701,15 +697,15 @@ target's result, which needs every run of both builds. ``make coverage`` itself 
      - 100.0
      - met
    * - total
-     - 6,617 of 6,819
-     - 97.0
-     - 2,756 of 2,899
-     - 95.1
+     - 6,666 of 6,819
+     - 97.8
+     - 2,791 of 2,899
+     - 96.3
      - met
 
 Of the 21 cover points those runs hit every one except ``axi_reads_at_limit``,
-``axi_writes_at_limit`` and ``return_stalled``, which ``COVERAGE_KNOWN_MISSES`` lists with their
-reasons. The clipper's branches stay below the goal, and the unit is listed there too.
+``axi_writes_at_limit`` and ``return_stalled``, which ``COVERAGE_KNOWN_MISSES`` lists with
+their reasons. Every unit of the small build meets the goal in these runs.
 
 The last measurement of both builds with every run passing was made on the design before
 hierarchical Z, tile signatures and RGBA16F. It gave 94.4% of the lines and 91.3% of the
@@ -728,9 +724,5 @@ The largest areas that those runs missed, with the stimulus that would reach the
      - A tile list that fills its segment while its line is evicted
    * - Pointer and chain faults in ``fsn_tsched_fetch`` and ``fsn_tsched_list``
      - ``bin_corrupt``, whose run was stopped before it ended
-   * - The load of a tile from its target in ``fsn_wout_load``
-     - ``load`` and ``rgba16f``, not run in this measurement
-   * - Apex search in ``fsn_clip_poly`` and rare ears in ``fsn_clip_ear``
-     - More near-clipped polygons that no fan vertex suits
    * - Epoch wrap in ``fsn_cfe_seq`` (``ERR_RANGE``)
      - A partial render with the epoch counter at its largest value

@@ -23,8 +23,9 @@ KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 # lines and 95.9% of its branches, but the large build has not been measured since the last full
 # run, in which the binner stayed below the goal
 COVERAGE_KNOWN_MISSES := bin
-# clipper: parts of the search for a fan apex and of ear clipping stay unreached, and clip_ears
-# and clip_planes lifted the small build to 93.0% of its lines but only 89.4% of its branches
+# clipper: the small build's runs of clip, clip_ears and clip_planes reached 95.2% of its lines
+# and 92.4% of its branches, but the large build has not been measured since the last full run,
+# in which the clipper stayed below the goal
 COVERAGE_KNOWN_MISSES += clip
 # At most 31 reads and 24 writes are ever outstanding (tb_axi_outstanding, above), so the limit
 # of 32 is not reached.
