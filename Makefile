@@ -8,6 +8,8 @@ SEED ?= 1
 # a wall-clock limit per test, with a margin for a loaded machine; hangs are caught
 # earlier by each testbench's cycle watchdog
 TEST_TIMEOUT ?= 600
+# every wall-clock limit of a run is multiplied by this
+TIMEOUT_SCALE ?= 1
 
 .DEFAULT_GOAL := all
 
@@ -19,15 +21,43 @@ include tools/synth.mk
 # NAME_PRE, NAME_POST, NAME_ARGS, NAME_SEEDS and NAME_TIMEOUT are optional.
 # NAME_POST runs in the test's folder after each passing seed, and its failure
 # fails that seed.
+# A registered test that is also named in REGRESS_ONLY runs in make regress and
+# not in make test. Tests appended to LONG_TESTS count as both.
 TESTS :=
+REGRESS_ONLY :=
+LONG_TESTS :=
+SLOW_TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
+REGRESS_ONLY += $(LONG_TESTS)
+
+# Tests named on the command line run as given, whichever set they belong to.
+# Those named in SLOW_TESTS start first, so that the longest runs do not end the set.
+ifeq ($(origin TESTS),command line)
+RUN_TESTS := $(TESTS)
+else
+RUN_TESTS := $(filter-out $(REGRESS_ONLY),$(TESTS))
+endif
+RUN_TESTS := $(filter $(SLOW_TESTS),$(RUN_TESTS)) $(filter-out $(SLOW_TESTS),$(RUN_TESTS))
+REGRESS_TESTS := $(sort $(filter $(REGRESS_ONLY),$(TESTS) $(LONG_TESTS)))
 
 .PHONY: all check lint lint-builds elab test regress model clean format format-check tools-check mutants
 .PHONY: $(foreach step,lint verilator slang elab registers,$(addprefix $(step)-,$(BUILDS)))
 
 all: check
 
-check: lint elab test mutants
+check: lint elab test coverage formal mutants
+
+# The checks of CI side by side under one job server, so that the runs of every
+# target share the cores. Each target's output and exit code go to build/ci.
+CI_TARGETS := coverage test mutants formal lint elab
+
+.PHONY: ci $(addprefix ci-,$(CI_TARGETS))
+ci: $(addprefix ci-,$(CI_TARGETS))
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/$*.rc; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
+	echo "$* ended with exit $$(cat $(BUILD)/ci/$*.rc) after $$(( ($$(date +%s) - start) / 60 )) minutes"
 
 # lint
 lint: $(addprefix lint-,$(BUILDS)) lint-builds format-check
@@ -76,10 +106,10 @@ TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
 test:
 	@mkdir -p $(BUILD)/test
-	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(addprefix run-,$(TESTS))
+	-@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(addprefix run-,$(RUN_TESTS))
 	@pass=0; fail=0; known=0; \
-	if [ -z "$(strip $(TESTS))" ]; then echo "no test is registered"; fail=1; fi; \
-	for t in $(sort $(TESTS)); do \
+	if [ -z "$(strip $(RUN_TESTS))" ]; then echo "no test is registered"; fail=1; fi; \
+	for t in $(sort $(RUN_TESTS)); do \
 	  if [ ! -s $(BUILD)/test/$$t/result ]; then echo "FAIL $$t (no result)"; fail=$$((fail + 1)); continue; fi; \
 	  p=$$(grep -c '^PASS ' $(BUILD)/test/$$t/result); \
 	  f=$$(grep -c -v '^PASS ' $(BUILD)/test/$$t/result); \
@@ -95,9 +125,17 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# longer random regressions, outside CI
+# long scenes and further seeds, outside CI
 regress:
-	@$(MAKE) --no-print-directory test TESTS="$(LONG_TESTS)"
+	@$(MAKE) --no-print-directory test TESTS="$(REGRESS_TESTS)"
+
+# the two sets, one name a line
+.PHONY: list-tests list-regress
+list-tests:
+	@printf '%s\n' $(RUN_TESTS)
+
+list-regress:
+	@printf '%s\n' $(REGRESS_TESTS)
 
 # The simulator runs in the folder of the test. Its file list is rewritten
 # there with absolute paths, and nested lists are read in place.
@@ -134,7 +172,7 @@ endef
 export FLATTEN_AWK
 
 run-%:
-	@dir=$(BUILD)/test/$*; timeout=$(or $($*_TIMEOUT),$(TEST_TIMEOUT)); \
+	@dir=$(BUILD)/test/$*; timeout=$$(( $(or $($*_TIMEOUT),$(TEST_TIMEOUT)) * $(TIMEOUT_SCALE) )); \
 	rm -rf $$dir; mkdir -p $$dir; \
 	result() { echo "$$1" >> $$dir/result; echo "$$1"; }; \
 	if [ -z "$($*_F)" ] || [ -z "$($*_TOP)" ]; then \
@@ -177,7 +215,7 @@ include dv/coverage/coverage.mk
 
 # tools on PATH
 tools-check:
-	@for tool in verilator slang verible-verilog-format $(FLOW_TOOLS); do \
+	@for tool in verilator verilator_coverage slang verible-verilog-format sby yosys yosys-abc $(FLOW_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH" >&2; exit 1; }; \
 	done
 
