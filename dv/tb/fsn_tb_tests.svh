@@ -1115,6 +1115,23 @@ class fsn_tb_tests;
 
   // quad rate
 
+  // per-tile timeline relative to the first tile's list, then stalls by cause
+  static function void timeline_report();
+    longint unsigned base;
+    if (fsn_tb_updates::tile_times.size() == 0) return;
+    base = fsn_tb_updates::tile_times[0].list_ready;
+    $display(
+        "timeline: tile x y buffer list start raster_first raster_last retired wout_start free");
+    foreach (fsn_tb_updates::tile_times[i]) begin
+      tb_tile_time_t t = fsn_tb_updates::tile_times[i];
+      $display("timeline: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", i, t.tile_x, t.tile_y,
+               t.buffer, t.list_ready - base, t.start - base, t.raster_first - base,
+               t.raster_last - base, t.retired - base, t.wout_start - base, t.free - base);
+    end
+    foreach (fsn_tb_updates::stalls[cause])
+    $display("stall: %0d cycles, %s", fsn_tb_updates::stalls[cause], cause);
+  endfunction
+
   // eight layers of tile-sized triangle pairs, drawn front to back
   static task rate(fsn_tb_env e);
     fsn_tb_scene s = new();
@@ -1173,6 +1190,14 @@ class fsn_tb_tests;
         "rate: %0d quads resolved by the depth stage (%0d dispatched, %0d killed early) in %0d cycles from the first list read to the last write response",
         dispatched + killed, dispatched, killed, last - first);
     $display("rate: %.3f quads per clock, target %.1f", quads_per_clock, target);
+    if (fsn_tb_updates::last_retire > fsn_tb_updates::first_dispatch)
+      $display(
+          "rate: %.3f quads per clock from the first dispatch to the last retirement (%0d cycles)",
+          real'(dispatched + killed) /
+               real'(fsn_tb_updates::last_retire - fsn_tb_updates::first_dispatch),
+          fsn_tb_updates::last_retire - fsn_tb_updates::first_dispatch
+      );
+    timeline_report();
     if (rasterized != e.model.quads.size())
       e.fail($sformatf("%0d quads rasterized, the model has %0d", rasterized, e.model.quads.size()
              ));

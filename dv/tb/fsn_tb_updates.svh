@@ -18,6 +18,20 @@ typedef struct {
   bit partial;
 } tb_tile_event_t;
 
+// one tile's way through the render side, in cycles, as the timeline probe saw it
+typedef struct {
+  int tile_x;
+  int tile_y;
+  bit buffer;
+  longint unsigned list_ready;
+  longint unsigned start;
+  longint unsigned raster_first;
+  longint unsigned raster_last;
+  longint unsigned retired;
+  longint unsigned wout_start;
+  longint unsigned free;
+} tb_tile_time_t;
+
 typedef struct {
   longint unsigned cycle;
   int lane;
@@ -51,6 +65,11 @@ class fsn_tb_updates;
   static tb_tile_event_t tiles[$];
   static tb_zs_event_t depth_events[$];
   static longint unsigned aborts[$];
+  static tb_tile_time_t tile_times[$];
+  static longint unsigned stalls[string];
+  static longint unsigned first_dispatch;
+  static longint unsigned last_retire;
+  static longint unsigned dispatch_count;
 
   fsn_ref_model model;
   fsn_tb_shader shader;
@@ -84,6 +103,11 @@ class fsn_tb_updates;
     tiles.delete();
     depth_events.delete();
     aborts.delete();
+    tile_times.delete();
+    stalls.delete();
+    first_dispatch = 0;
+    last_retire = 0;
+    dispatch_count = 0;
   endfunction
 
   local function void problem(string what);
