@@ -18,6 +18,7 @@ finished tile once.
    quad_ordering
    numerics
    memory
+   performance
    library
    formal
    synthesis

@@ -528,7 +528,9 @@ on its AXI ID, and their data returns in request order. Room for the data of
 each block and vertex read is reserved in on-chip buffers (128 beats for
 blocks, 256 beats for vertex spans) before the read is sent, so the read data
 channel is never held up by the scheduler. The segments of one tile are read
-one after another, because each holds the pointer to the next. The lowest and
+one after another, because each holds the pointer to the next, but the chains
+of up to ``tiles_ahead`` tiles are read at the same time (:doc:`performance`).
+The lowest and
 highest vertex index of a block's masked triangles are found once, as its
 index records arrive, and set both the vertex read and the reader's cut of the
 vertex records. A render state record that the scheduler has not cached is

@@ -1,0 +1,186 @@
+Performance
+===========
+
+A tile is rendered by a chain of units that work on different tiles at the
+same time. The list fetch reads the tile's header, its segments, the index
+records of its entries and their vertex spans. The list reader turns them into
+triangles for setup, the rasterizer emits quads, the depth unit tests them
+early, the shader returns the visible ones, and the color back end retires
+them. Write-out then moves the finished tile to memory. A tile holds one of the
+two buffer pairs (color with depth and stencil) from its ``RITEM_TILE_START``
+until write-out releases it, so each pair must turn around within two tiles'
+time for the rasterizer never to wait for a buffer.
+
+Quad-rate workload
+------------------
+
+The workload and its checks are given in :doc:`test_plan` (Quad rate). Each of
+its eight layers covers a tile with two triangles, and the quads on their
+shared diagonal are rasterized for both, so a tile has 576 quads in the small
+build and 2,176 in the large one. That is 576 and 544 rasterizer cycles, and the
+targets of 0.9 and 3.6 quads per clock allow 640 and 604 cycles a tile. Two
+figures are reported:
+
+* the sustained rate, the quads dispatched plus those killed early, divided by
+  the cycles from the first dispatch of the pass to its last retirement;
+* the whole-pass rate, the same quads divided by the cycles from the first read
+  of the pool to the last AXI response of the pass.
+
+The sustained rate is the one held against the targets. It leaves out the first
+tile's four dependent list reads and the last tile's write-out, and the scene
+must be large enough that these two ends together stay below 5% of its window,
+which the test checks.
+
+Tile timeline
+-------------
+
+The testbench records, for every tile, the cycle at which its tile record is
+offered to the list reader, its tile start, its first and last quad beat into
+the ordering unit, its last retirement, the start of its write-out and the
+release of its buffers. The tables give the means over every tile but the
+first, and the stalls summed over the pass, on a scene of 6 x 4 tiles with
+seed 1 (``make test TESTS="tb_rate_large tb_rate_small"``). The first column is
+the design with segment chains read one tile at a time and 16 writes in flight
+for write-out, the others the design described below. The large build was not
+timed before the change.
+
+.. list-table:: Mean cycles a tile
+   :header-rows: 1
+
+   * - step
+     - small, before
+     - small
+     - large
+   * - tile start to first quad
+     - 308
+     - 423
+     - 272
+   * - first to last quad
+     - 665
+     - 653
+     - 681
+   * - last quad to last retirement
+     - 8
+     - 8
+     - 8
+   * - write-out
+     - 266
+     - 85
+     - 355
+   * - tile start to buffer release
+     - 1,249
+     - 1,170
+     - 1,317
+   * - tile to tile
+     - 795
+     - 656
+     - 688
+   * - first tile, tile record to first quad
+     - 1,202
+     - 1,002
+     - 1,162
+
+.. list-table:: Stall cycles by cause over the pass
+   :header-rows: 1
+
+   * - cause
+     - small, before
+     - small
+     - large
+   * - fetch waiting for a segment read
+     - 18,913
+     - 647
+     - 848
+   * - list reader waiting for vertex data
+     - 9,069
+     - 12
+     - 19
+   * - list reader holding an item that setup does not take
+     - 4,168
+     - 9,861
+     - 10,292
+   * - ordering unit unable to take a quad, summed over lanes
+     - 1,555
+     - 1,872
+     - 2,547
+   * - tile record held because both buffer pairs are busy
+     - 0
+     - 0
+     - 455
+   * - write-out holding a burst address at its transaction budget
+     - 4,305
+     - 0
+     - 1,948
+
+.. list-table:: Rates on the 6 x 4 tile scene, quads per clock
+   :header-rows: 1
+
+   * - figure
+     - small, before
+     - small
+     - large
+   * - sustained
+     - 0.742
+     - 0.893
+     - 3.215
+   * - whole pass
+     - 0.667
+     - 0.804
+     - 2.851
+
+Read one tile at a time, the two segments of a tile cost two memory latencies
+of up to 400 cycles in series, since each segment holds the pointer to the next
+and the scheduler's reads return in order. The fetch spent nearly the whole
+pass waiting for them, and the list reader then waited for the vertex spans
+behind them. The time a tile was about the same in both builds for that reason.
+Once the chains are read ahead, the list reader waits for setup instead, and
+the rasterizer with the ordering unit behind it is the slowest step, at 653 and
+681 cycles a tile against 576 and 544.
+
+About 75 of these cycles a tile are the ordering unit's. The first layer of a
+tile has more visible quads than the build has tags (272 against 256, and 72
+against 64), so its last quads wait for the first returns of the shader, 50
+cycles or more, and the quads of the next layers, which the early test will
+kill, wait behind them in the unit's pending queue. The remaining 60 to 80
+cycles a tile are spent in setup and the rasterizer between triangles.
+
+Segment chains read ahead
+-------------------------
+
+The fetch holds up to ``tiles_ahead`` tiles of the walk in slots, each with
+room for two segments of its chain. A tile is taken into a slot as soon as its
+header has arrived and a slot is free. The read of its first segment is sent
+at once, and the read of each further segment as soon as the one before has
+returned and one of the slot's two segment buffers is free. Each slot has at
+most one segment read in flight, and the oldest tile's read goes first. The
+fetch walks each chain from the slot buffers in order, and a slot is freed when
+the fetch takes the next tile.
+
+The slots apply the pointer and chain-length checks of the fetch before a read
+is sent, and read nothing past a pointer that fails them, so the fetch reports
+the fault at the same segment as before. A segment read that returns an error
+ends the reads of its chain. The data of a segment read of a stopped render is
+dropped, also when it returns after the next render has started.
+
+The four slots hold eight segments of 512 bits (4 Kbit in flops) in both
+builds, and the segment reads share the scheduler's ``list_reads`` reads in
+flight with the block and vertex reads.
+
+Buffer turnaround
+-----------------
+
+A buffer pair is busy from the tile start to the end of write-out. Of the 1,170
+and 1,317 cycles that this takes, 423 and 272 pass between the tile start and
+the tile's first quad, while the rasterizer still works on the tile before.
+That part shrinks when the buffers are short, because the list reader then
+starts the tile later, so the pairs turn around in about 50 cycles plus the
+rasterizer's time plus write-out. Write-out takes 85 cycles a small tile and
+355 a large one, where the 32 bursts of a tile wait for responses at a memory
+latency of 100 to 400. Write-out may keep 32 writes in flight, the whole of
+the AXI master's write limit, because no other unit writes during a render.
+
+Write-out through a staging buffer, which would compute the CRC while it copies
+the tile out of its buffer and release the buffer before the bursts are sent,
+is not built. On this workload the two buffer pairs held a tile record for 455
+cycles over the large pass and none in the small one, against about 2,000
+cycles of ordering stalls.
