@@ -190,7 +190,7 @@ module fsn_tb_timeline_probe
   localparam int ListTile = 1, ListReload = 2, ListReloadWait = 3, ListEntry = 5;
   localparam int ListBlockData = 6, ListStateDrain = 8, ListStateRead = 9, ListStateData = 10;
   localparam int ListVertex = 11, ListVertexData = 12, ListEmit = 13, ListEmitWait = 14;
-  localparam int FetchTile = 1, FetchSegment = 3, FetchSegmentData = 4;
+  localparam int FetchTile = 1, FetchSegment = 3;
   localparam int WoutDecide = 6;
 
   logic list_tile_wait;
@@ -214,7 +214,7 @@ module fsn_tb_timeline_probe
   assign list_emit = list_state_i inside {ListEmit, ListEmitWait};
   assign list_state_wait = list_state_i inside {ListStateDrain, ListStateRead, ListStateData};
   assign list_reload_wait = list_state_i inside {ListReload, ListReloadWait};
-  assign fetch_segment_wait = fetch_state_i inside {FetchSegment, FetchSegmentData};
+  assign fetch_segment_wait = fetch_state_i == FetchSegment;
   assign fetch_tile_ahead = fetch_state_i == FetchTile && fetch_tile_valid_i && fetch_ahead_full_i;
   assign fetch_tile_wait = fetch_state_i == FetchTile && !fetch_tile_valid_i;
   assign wout_signature_wait = wout_state_i == WoutDecide && !wout_stored_i;

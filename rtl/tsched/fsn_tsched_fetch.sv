@@ -76,7 +76,6 @@ module fsn_tsched_fetch
     FETCH_TILE,
     FETCH_END,
     FETCH_SEGMENT,
-    FETCH_SEGMENT_DATA,
     FETCH_ENTRY,
     FETCH_FAULT,
     FETCH_HALT,
@@ -104,11 +103,9 @@ module fsn_tsched_fetch
 
   fetch_state_e state_q;
   logic [31:0] segment_q;
-  addr_t segment_addr_q;
   logic [31:0] chain_q;
   logic [511:0] segment_data_q;
   logic [31:0] link_q;
-  logic [1:0] beat_q;
   logic [2:0] entry_q;
   logic [2:0] entry_limit_q;
   logic [31:0] tail_q;
@@ -145,7 +142,21 @@ module fsn_tsched_fetch
   logic [BlockCountWidth-1:0] block_reserved_q;
   logic [VertexCountWidth-1:0] vertex_reserved_q;
   logic segment_issue;
-  logic segment_request;
+
+  logic tile_valid;
+  logic [TILE_POS_W-1:0] tile_x;
+  logic [TILE_POS_W-1:0] tile_y;
+  logic tile_last;
+  logic [127:0] tile_header;
+  logic tile_error;
+  logic tile_take;
+  logic chain_valid;
+  logic [511:0] chain_data;
+  logic chain_error;
+  logic chain_pop;
+  logic chain_req_valid;
+  fsn_mem_req_t chain_req;
+  logic chain_busy;
 
   logic head_work;
   logic [31:0] entry_block;
@@ -157,40 +168,82 @@ module fsn_tsched_fetch
   addr_t vertex_addr;
   logic [BURST_LEN_W-1:0] vertex_len;
 
-  assign head_work   = (tile_header_i[79:64] == epoch_i);
+  assign head_work   = (tile_header[79:64] == epoch_i);
   // the segment shifts down an entry at a time, so the entry read needs no mux
   assign entry_block = segment_data_q[31:0];
   assign entry_mask  = segment_data_q[63:32];
   assign entry_bad   = (entry_block >= pool_limit_i);
 
+  // segment chains of the next tiles, read ahead of the walk through them
+  fsn_tsched_chain #(
+      .SLOTS(TILES)
+  ) u_chain (
+      .clk_i,
+      .rst_ni,
+      .start_i,
+      .stop_i,
+      .halt_i(state_q inside {FETCH_FAULT, FETCH_HALT}),
+      .epoch_i,
+      .pool_base_i,
+      .pool_limit_i,
+      .chain_limit_i,
+      .tile_valid_i,
+      .tile_x_i,
+      .tile_y_i,
+      .tile_last_i,
+      .tile_header_i,
+      .tile_error_i,
+      .tile_ready_o,
+      .tile_valid_o(tile_valid),
+      .tile_x_o(tile_x),
+      .tile_y_o(tile_y),
+      .tile_last_o(tile_last),
+      .tile_header_o(tile_header),
+      .tile_error_o(tile_error),
+      .tile_ready_i(tile_take),
+      .segment_valid_o(chain_valid),
+      .segment_data_o(chain_data),
+      .segment_error_o(chain_error),
+      .segment_ready_i(chain_pop),
+      .req_valid_o(chain_req_valid),
+      .req_o(chain_req),
+      .req_ready_i(segment_issue),
+      .rsp_valid_i(segment_valid_i),
+      .rsp_i,
+      .busy_o(chain_busy)
+  );
+
+  assign chain_pop = (state_q == FETCH_SEGMENT) && segment_q < pool_limit_i &&
+      segment_q[1:0] == 2'b00 && chain_q < chain_limit_i;
+
   // tiles from the walker
   always_comb begin
-    tile_ready_o = 1'b0;
+    tile_take = 1'b0;
     rec_push = 1'b0;
     rec_in = '0;
     rec_in.tile = '{
-        tile_x: tile_x_i,
-        tile_y: tile_y_i,
+        tile_x: tile_x,
+        tile_y: tile_y,
         buffer: 1'b0,
         reload: 1'b0,
-        last: tile_last_i,
+        last: tile_last,
         partial: partial_i
     };
-    rec_in.header = tile_header_i;
+    rec_in.header = tile_header;
     rec_in.code = ERR_NONE;
     entry_push = 1'b0;
     unique case (state_q)
       FETCH_TILE: begin
-        if (tile_valid_i && rec_ready) begin
-          if (tile_error_i) begin
-            tile_ready_o = 1'b1;
+        if (tile_valid && rec_ready) begin
+          if (tile_error) begin
+            tile_take = 1'b1;
             rec_push = 1'b1;
             rec_in.kind = RecTile;
             rec_in.error = 1'b1;
           end else if (partial_i && !head_work) begin
             // a partial render skips the tile, and the walk's last tile closes the one before
-            tile_ready_o = 1'b1;
-            if (tile_last_i) begin
+            tile_take = 1'b1;
+            if (tile_last) begin
               rec_push = 1'b1;
               rec_in.kind = RecEnd;
               rec_in.tile = tile_q;
@@ -202,7 +255,7 @@ module fsn_tsched_fetch
             rec_in.tile = tile_q;
             rec_in.tile.last = 1'b0;
           end else if (ahead_q < AheadWidth'(TILES)) begin
-            tile_ready_o = 1'b1;
+            tile_take = 1'b1;
             rec_push = 1'b1;
             rec_in.kind = RecTile;
           end
@@ -230,7 +283,7 @@ module fsn_tsched_fetch
         rec_in.error = 1'b1;
       end
       // the rest of the walk is dropped
-      FETCH_HALT, FETCH_STOP: tile_ready_o = tile_valid_i;
+      FETCH_HALT, FETCH_STOP: tile_take = tile_valid;
       default: ;
     endcase
   end
@@ -239,11 +292,9 @@ module fsn_tsched_fetch
     if (!rst_ni) begin
       state_q <= FETCH_IDLE;
       segment_q <= '0;
-      segment_addr_q <= '0;
       chain_q <= '0;
       segment_data_q <= '0;
       link_q <= '0;
-      beat_q <= '0;
       entry_q <= '0;
       entry_limit_q <= '0;
       tail_q <= '0;
@@ -266,21 +317,20 @@ module fsn_tsched_fetch
         end
 
         FETCH_TILE: begin
-          if (tile_ready_o && tile_error_i) begin
+          if (tile_take && tile_error) begin
             state_q <= FETCH_HALT;
-          end else if (tile_ready_o && partial_i && !head_work) begin
-            if (tile_last_i) state_q <= FETCH_IDLE;
+          end else if (tile_take && partial_i && !head_work) begin
+            if (tile_last) state_q <= FETCH_IDLE;
           end else if (rec_push && rec_in.kind == RecEnd) begin
             pending_q <= 1'b0;
-          end else if (tile_ready_o) begin
+          end else if (tile_take) begin
             tile_q <= rec_in.tile;
-            tail_q <= tile_header_i[63:32];
-            tail_count_q <= tile_header_i[82:80];
+            tail_q <= tile_header[63:32];
+            tail_count_q <= tile_header[82:80];
             if (head_work) begin
-              segment_q <= tile_header_i[31:0];
-              segment_addr_q <= pool_address(pool_base_i, tile_header_i[31:0]);
-              chain_q <= '0;
-              state_q <= FETCH_SEGMENT;
+              segment_q <= tile_header[31:0];
+              chain_q   <= '0;
+              state_q   <= FETCH_SEGMENT;
             end else begin
               state_q <= FETCH_END;
             end
@@ -298,24 +348,14 @@ module fsn_tsched_fetch
           end else if (chain_q >= chain_limit_i) begin
             code_q  <= ERR_CHAIN;
             state_q <= FETCH_FAULT;
-          end else if (segment_issue) begin
+          end else if (chain_valid) begin
             chain_q <= chain_q + 1'b1;
-            beat_q  <= '0;
-            state_q <= FETCH_SEGMENT_DATA;
-          end
-        end
-
-        FETCH_SEGMENT_DATA: begin
-          if (segment_valid_i) begin
-            segment_data_q[128*beat_q+:128] <= rsp_i.data;
-            if (beat_q == 2'd3) link_q <= rsp_i.data[95:64];
-            beat_q <= beat_q + 1'b1;
-            if (rsp_i.last) begin
-              entry_q <= '0;
-              entry_limit_q <= (segment_q == tail_q) ? tail_count_q : 3'd7;
-              code_q <= ERR_NONE;
-              state_q <= rsp_i.error ? FETCH_FAULT : FETCH_ENTRY;
-            end
+            segment_data_q <= chain_data;
+            link_q <= chain_data[479:448];
+            entry_q <= '0;
+            entry_limit_q <= (segment_q == tail_q) ? tail_count_q : 3'd7;
+            code_q <= ERR_NONE;
+            state_q <= chain_error ? FETCH_FAULT : FETCH_ENTRY;
           end
         end
 
@@ -323,8 +363,7 @@ module fsn_tsched_fetch
           if (entry_q == entry_limit_q) begin
             if (segment_q != tail_q) begin
               segment_q <= link_q;
-              segment_addr_q <= pool_address(pool_base_i, link_q);
-              state_q <= FETCH_SEGMENT;
+              state_q   <= FETCH_SEGMENT;
             end else if (partial_i && !tile_q.last) begin
               pending_q <= 1'b1;
               state_q   <= FETCH_TILE;
@@ -470,12 +509,10 @@ module fsn_tsched_fetch
   assign vertex_room = (32'(vertex_reserved_q) + 32'(vertex_head.len) + 1) <= VERTEX_BEATS;
   assign block_room = (32'(block_reserved_q) + 32'(block_head.len) + 1) <= BLOCK_BEATS &&
       (32'(span_count) + 32'(vertex_count) + 1) < READS;
-  assign segment_request = (state_q == FETCH_SEGMENT) && segment_q < pool_limit_i &&
-      segment_q[1:0] == 2'b00 && chain_q < chain_limit_i;
 
   assign vertex_ok = vertex_head_valid && vertex_room && !stop_i;
   assign block_ok = block_head_valid && block_room && (!halted || lock_q) && !stop_i;
-  assign segment_ok = segment_request && !stop_i;
+  assign segment_ok = chain_req_valid && !stop_i;
 
   always_comb begin
     if (lock_q) req_kind_o = lock_kind_q;
@@ -493,7 +530,7 @@ module fsn_tsched_fetch
       end
       default: begin
         req_valid_o = segment_ok;
-        req_o = '{addr: segment_addr_q, len: 8'd3};
+        req_o = chain_req;
       end
     endcase
   end
@@ -527,7 +564,7 @@ module fsn_tsched_fetch
   end
 
   assign busy_o = (state_q != FETCH_IDLE && state_q != FETCH_STOP) || rec_valid_o ||
-      block_head_valid || vertex_head_valid || snoop_busy;
+      block_head_valid || vertex_head_valid || snoop_busy || chain_busy;
 
   // the pool base is 4 KB aligned, so only its bits above 11 take part in the add
   function automatic addr_t pool_address(logic [ADDR_W-1:12] base, logic [31:0] offset);

@@ -5,6 +5,7 @@ rtl/tsched/fsn_tsched_walk.sv
 rtl/tsched/fsn_tsched_span.sv
 rtl/tsched/fsn_tsched_beats.sv
 rtl/tsched/fsn_tsched_snoop.sv
+rtl/tsched/fsn_tsched_chain.sv
 rtl/tsched/fsn_tsched_fetch.sv
 rtl/tsched/fsn_tsched_port.sv
 rtl/tsched/fsn_tsched_vertex.sv
