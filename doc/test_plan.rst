@@ -262,13 +262,16 @@ fail there with wrong images, and the large build takes about 16 minutes.
 Quad rate
 ---------
 
-The workload covers 6 x 4 tiles with eight layers of tile-sized triangle pairs, drawn front to
+The workload covers 10 x 8 tiles with eight layers of tile-sized triangle pairs, drawn front to
 back with depth LESS and writes, early depth on, hierarchical Z off, one resolved RGBA8 target
 and D24S8. The shader latency is drawn from 50 to 300 cycles and the memory latency from 100
-to 400, and no port model stalls. The rate is the count of quads dispatched plus those killed
-early, divided by the cycles from the first read of the pool to the last AXI response of the
-pass. The targets are 3.6 quads per clock (large) and 0.9 (small). A rate below its target is
-printed and fails the test.
+to 400, and no port model stalls. The sustained rate is the count of quads dispatched plus those
+killed early, divided by the cycles from the first dispatch to the last retirement, and the
+whole-pass rate divides the same count by the cycles from the first read of the pool to the
+last AXI response of the pass. Both are printed with a timeline of every tile and the stall
+cycles of each unit by cause (:doc:`performance`). The test fails when the sustained rate is
+below its target of 3.6 quads per clock (large) or 0.9 (small), when the cycles of the pass
+outside the sustained window reach 5% of it, or when the pass renders in part.
 
 Tile signatures are checked twice. The testbench compares each stored signature with the
 model's CRC-32, and after the run ``dv/scripts/check_signatures.py`` recomputes every one with

@@ -1132,15 +1132,17 @@ class fsn_tb_tests;
     $display("stall: %0d cycles, %s", fsn_tb_updates::stalls[cause], cause);
   endfunction
 
-  // eight layers of tile-sized triangle pairs, drawn front to back
+  // Eight layers of tile-sized triangle pairs, drawn front to back. The scene is
+  // large enough that the first tile's list reads and the last tile's write-out
+  // stay below 5% of the window from the first dispatch to the last retirement.
   static task rate(fsn_tb_env e);
     fsn_tb_scene s = new();
-    int tiles_x = 6, tiles_y = 4;
+    int tiles_x = 10, tiles_y = 8;
     int width = tiles_x * s.tile, height = tiles_y * s.tile;
     int partials, primitive_entries;
     int dispatched, killed, rasterized;
-    longint unsigned first, last;
-    real quads_per_clock, target = 0.9 * s.lanes;
+    longint unsigned first, last, window, ends;
+    real quads_per_clock, whole_pass, target = 0.9 * s.lanes;
     s.begin_pass(width, height);
     s.add(depth_packet(1, 1, CMP_LESS, 1, 0));
     for (int layer = 0; layer < 8; layer++) begin
@@ -1185,19 +1187,28 @@ class fsn_tb_tests;
       e.fail("no list read from the pool, so the render phase is unknown");
       return;
     end
-    quads_per_clock = real'(dispatched + killed) / real'(last - first);
+    whole_pass = real'(dispatched + killed) / real'(last - first);
     $display(
         "rate: %0d quads resolved by the depth stage (%0d dispatched, %0d killed early) in %0d cycles from the first list read to the last write response",
         dispatched + killed, dispatched, killed, last - first);
-    $display("rate: %.3f quads per clock, target %.1f", quads_per_clock, target);
-    if (fsn_tb_updates::last_retire > fsn_tb_updates::first_dispatch)
-      $display(
-          "rate: %.3f quads per clock from the first dispatch to the last retirement (%0d cycles)",
-          real'(dispatched + killed) /
-               real'(fsn_tb_updates::last_retire - fsn_tb_updates::first_dispatch),
-          fsn_tb_updates::last_retire - fsn_tb_updates::first_dispatch
-      );
+    $display("rate: %.3f quads per clock over the whole pass", whole_pass);
     timeline_report();
+    if (fsn_tb_updates::dispatch_count == 0 ||
+        fsn_tb_updates::last_retire <= fsn_tb_updates::first_dispatch) begin
+      e.fail("no dispatch or no retirement was seen, so the sustained window is unknown");
+      return;
+    end
+    window = fsn_tb_updates::last_retire - fsn_tb_updates::first_dispatch;
+    ends = (last - first) - window;
+    quads_per_clock = real'(dispatched + killed) / real'(window);
+    $display(
+        "rate: %.3f quads per clock sustained over %0d cycles from the first dispatch to the last retirement, target %.1f",
+        quads_per_clock, window, target);
+    $display("rate: the ends of the pass outside that window take %0d cycles, %.1f%% of it", ends,
+             100.0 * real'(ends) / real'(window));
+    if (partials != 0) e.fail($sformatf("%0d partial renders, none expected", partials));
+    if (real'(ends) >= 0.05 * real'(window))
+      e.fail("the ends of the pass take 5% of the window or more, so the scene is too small");
     if (rasterized != e.model.quads.size())
       e.fail($sformatf("%0d quads rasterized, the model has %0d", rasterized, e.model.quads.size()
              ));
@@ -1210,7 +1221,9 @@ class fsn_tb_tests;
              ));
     if (quads_per_clock < target)
       e.fail($sformatf(
-             "quad rate %.3f is below the target of %.1f quads per clock", quads_per_clock, target
+             "sustained quad rate %.3f is below the target of %.1f quads per clock",
+             quads_per_clock,
+             target
              ));
   endtask
 

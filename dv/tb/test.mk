@@ -43,6 +43,10 @@ tb_partial_midway_large_TIMEOUT := 1200
 tb_partial_error_large_SEEDS := 1 2
 tb_partial_error_small_SEEDS := 1 2
 
+# the quad-rate scene has 80 tiles, so its runs get longer limits
+tb_rate_large_TIMEOUT := 2400
+tb_rate_small_TIMEOUT := 1200
+
 # the rejected pass has no work, so a hang is caught after 30,000 cycles
 tb_pool_large_ARGS += +WATCHDOG=30000
 tb_pool_small_ARGS += +WATCHDOG=30000
