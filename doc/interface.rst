@@ -437,6 +437,10 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
 - Each internal client uses its own ID, one for reads and one for writes, so
   responses of one client come back in order and the slave may reorder
   responses of different IDs.
+- Each client has a budget of outstanding bursts within those limits: reads
+  8 for the binner (ID 0), 16 for the tile scheduler (ID 1) and 32 for
+  write-out (ID 2), and writes 16 for the binner (ID 0), 8 for the
+  parameter-buffer manager (ID 1) and 32 for write-out (ID 2).
 - Overlapping bursts leave in the order in which the master accepted them
   from its clients. A read is not issued on AR until every overlapping write
   accepted before it, or in the same cycle, has received its response. A

@@ -76,6 +76,7 @@ class fsn_tb_cover;
     int partials, primitive_entries;
     int reads = 0, writes = 0, most_reads = 0, most_writes = 0;
     int reads_by_id[int], writes_by_id[int], most_reads_by_id[int], most_writes_by_id[int];
+    int read_budget[3] = '{8, 16, 32}, write_budget[3] = '{16, 8, 32};
     bit done = 0;
     if (e.watchdog_cycles < 3000000) e.watchdog_cycles = 3000000;
     busy_scene(s);
@@ -128,13 +129,13 @@ class fsn_tb_cover;
     if (most_reads < 32) e.fail($sformatf("reads reached %0d outstanding, not 32", most_reads));
     if (most_writes < 32) e.fail($sformatf("writes reached %0d outstanding, not 32", most_writes));
 
-    // the limit can be met only by IDs in flight together
+    // each ID within the budget of its unit, in the client order of the AXI master
     foreach (most_reads_by_id[id])
-      if (most_reads <= most_reads_by_id[id])
-        e.fail($sformatf("no read of another ID was outstanding beside ID %0d at its most", id));
+      if (id > 2 || most_reads_by_id[id] > read_budget[id])
+        e.fail($sformatf("read ID %0d had %0d bursts outstanding", id, most_reads_by_id[id]));
     foreach (most_writes_by_id[id])
-      if (most_writes <= most_writes_by_id[id])
-        e.fail($sformatf("no write of another ID was outstanding beside ID %0d at its most", id));
+      if (id > 2 || most_writes_by_id[id] > write_budget[id])
+        e.fail($sformatf("write ID %0d had %0d bursts outstanding", id, most_writes_by_id[id]));
   endtask
 
   // Blending on every target in RGBA16F at once, with returns as fast as the
