@@ -329,3 +329,77 @@ Six further cases are fixed in this specification.
      - Unit tests ``cfe_abort_idle`` (idle within 10,000 cycles while the rest
        of the pass is never sent) and ``cfe_errors`` (a malformed end packet
        followed by a valid pass), and the top-level ``tb_malformed_*``.
+
+Segment chains read ahead and write-out's write limit
+-----------------------------------------------------
+
+The change of :doc:`performance` was reviewed from its text by a reviewer who
+had no part in it. No fault was shown, and the six cases that the text left
+open were settled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - case
+     - severity
+     - fix or reason
+     - test or run
+   * - 1
+     - An abort with segment reads of several slots in flight, then the next
+       render starting while they return, among block and vertex beats of
+       the same ID.
+     - high
+     - The read port keeps the kind of every read in flight, and each segment
+       read's slot waits in a queue with the generation of its render, so a
+       late segment is dropped. The text now says how.
+     - ``tsched_abort_large`` and ``tsched_abort_small``: aborts at twelve
+       points of a list read with reads in flight, each followed by a checked
+       render. That render starts only once the scheduler is idle, so no test
+       returns a segment after the next start.
+   * - 2
+     - A segment read returns SLVERR or DECERR while other slots have reads in
+       flight.
+     - high
+     - The chain of that slot reads no further, the fetch reports the error
+       when it reaches the segment, and the abort empties every slot as in
+       case 1.
+     - ``tsched_large`` and ``tsched_small`` (a read error during a render,
+       then a checked render), ``tb_axi_read_error_*``. No test aims the
+       error at a segment of a tile ahead.
+   * - 3
+     - A tile with a chain of four or more segments at latency 400, and a
+       segment linked to itself.
+     - medium
+     - Each further segment costs one latency, which the text now says. The
+       chain-length bound is checked before every segment read, with the
+       same count as the fetch, which reports ``ERR_CHAIN`` at the same
+       segment.
+     - ``tb_bin_corrupt_*`` (a self-linked segment gives ``ERR_CHAIN``), and
+       the long lists of ``tsched_*``.
+   * - 4
+     - A reset with segment reads in flight.
+     - high
+     - The slots and the read queue are reset with the block, and ``rst_ni``
+       resets the AXI peer too, so no segment of before the reset returns.
+     - ``tb_reset_*`` and ``tb_partial_reset_*``, resets in mid-render
+       followed by a checked pass, and ``tsched_random_init``.
+   * - 5
+     - Tiles without a list in the current epoch, and reloads behind
+       write-out's 32 writes.
+     - medium
+     - A tile without a list in the epoch takes a slot but sends no read.
+       Reads and writes have separate limits, and a reload never overlaps a
+       write in flight, because spills are answered before the next render
+       starts.
+     - ``tb_partial_*`` (spilled tiles with and without new work, reloaded
+       in the final render).
+   * - 6
+     - Another client writes while write-out holds more than its former
+       budget of 16.
+     - medium
+     - No fix. Every binning write is answered before a render starts, and a
+       client that wrote anyway would wait for one of the master's 32 slots,
+       which write-out's responses free, so only the rate could suffer.
+     - ``tb_axi_outstanding_*`` checks each ID against its budget.

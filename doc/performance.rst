@@ -156,11 +156,23 @@ most one segment read in flight, and the oldest tile's read goes first. The
 fetch walks each chain from the slot buffers in order, and a slot is freed when
 the fetch takes the next tile.
 
-The slots apply the pointer and chain-length checks of the fetch before a read
-is sent, and read nothing past a pointer that fails them, so the fetch reports
-the fault at the same segment as before. A segment read that returns an error
-ends the reads of its chain. The data of a segment read of a stopped render is
-dropped, also when it returns after the next render has started.
+The slots apply the pointer and chain-length checks of the fetch before every
+segment read, and read nothing past a pointer that fails them, so the fetch
+reports the fault at the same segment as before. A chain longer than two
+segments costs one memory latency for each further segment, because a slot's
+third read waits until the fetch has taken its first segment. A segment read
+that returns an error ends the reads of its chain, and the fetch reports the
+error when it reaches that segment.
+
+The scheduler's reads share one AXI ID and return in order, and the read port
+keeps the kind of every read in flight, so segment beats are told apart from
+block and vertex beats. The slot of each segment read waits in a queue in
+request order, with the generation of its render, which toggles at every
+render start. A stop or an abort empties the slots but not this queue, so a
+segment that returns afterwards is dropped, also when it returns after the next
+render has started. The scheduler is idle only when no read is in flight, so in
+practice the next render starts after the last of them. A reset clears the
+slots and the queue, and resets the AXI peer too.
 
 The four slots hold eight segments of 512 bits (4 Kbit in flops) in both
 builds, and the segment reads share the scheduler's ``list_reads`` reads in
@@ -177,7 +189,16 @@ starts the tile later, so the pairs turn around in about 50 cycles plus the
 rasterizer's time plus write-out. Write-out takes 85 cycles a small tile and
 355 a large one, where the 32 bursts of a tile wait for responses at a memory
 latency of 100 to 400. Write-out may keep 32 writes in flight, the whole of
-the AXI master's write limit, because no other unit writes during a render.
+the AXI master's write limit, because no other unit writes during a render. A
+render, partial or final, starts only when every binning write has been
+answered, and binning resumes only when the render has ended. Should another
+client write meanwhile, it would wait for a free slot of the master's 32 and
+get it as write-out's responses return, so the budget affects the rate only.
+The load engine likewise may keep 32 reads in flight. Its reads and
+write-out's writes have separate limits, and a reload reads another tile, or a
+spill surface whose writes were answered before the render started, so the
+read-after-write hold of the AXI master does not hold a reload behind
+write-out.
 
 Write-out through a staging buffer, which would compute the CRC while it copies
 the tile out of its buffer and release the buffer before the bursts are sent,
