@@ -143,6 +143,7 @@ module fsn_wout
   addr_t surface_base_q;
   addr_t surface_offset_q;
   addr_t signature_addr_q;
+  addr_t header_addr_q;
 
   assign desc = pass_i.target[target_q];
   assign pixel_x0 = (PIXEL_W + 1)'(tile_q.tile_x) << TileWidth;
@@ -197,6 +198,7 @@ module fsn_wout
         surface_offset_q <= addr_t'(pixel_y0) * addr_t'(desc.pitch);
       end
       signature_addr_q <= desc.signature_base + (addr_t'(tile_index_q) << 2);
+      header_addr_q <= pass_i.header_base + (addr_t'(tile_index_q) << 4);
     end
   end
 
@@ -405,7 +407,7 @@ module fsn_wout
       end
       WOUT_HEADER: begin
         wr_req_valid_o = 1'b1;
-        wr_req_o = '{addr: pass_i.header_base + (addr_t'(tile_index_q) << 4), len: '0};
+        wr_req_o = '{addr: header_addr_q, len: '0};
       end
       WOUT_HEADER_DATA: begin
         wr_data_valid_o = 1'b1;
