@@ -294,9 +294,9 @@ module fsn_tsched_chain
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o && !req_ready_i && !stop_i |=> req_valid_o && $stable(
+      req_valid_o && !req_ready_i |=> stop_i || (req_valid_o && $stable(
       req_o
-  ));
+  )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tile_valid_o && !tile_ready_i |=> stop_i || halt_i || start_i ||
       (tile_valid_o && $stable(
