@@ -31,6 +31,37 @@ tile's four dependent list reads and the last tile's write-out, and the scene
 must be large enough that these two ends together stay below 5% of its window,
 which the test checks.
 
+Measured rates
+--------------
+
+.. list-table:: Quad rate on the 10 x 8 tile scene with seed 1
+   (``make test TESTS="tb_rate_large tb_rate_small"``)
+   :header-rows: 1
+
+   * - figure
+     - target
+     - large
+     - small
+   * - sustained, quads per clock
+     - 3.6 and 0.9
+     - 3.174
+     - 0.889
+   * - whole pass, quads per clock
+     -
+     - 3.055
+     - 0.860
+   * - cycles outside the sustained window, share of it
+     - below 5%
+     - 3.9%
+     - 3.3%
+   * - mean cycles from tile to tile
+     - 604 and 640
+     - 689
+     - 651
+
+Both builds miss their targets. The image is checked against the model in
+every run.
+
 Tile timeline
 -------------
 
