@@ -7,10 +7,9 @@ KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
 
-# The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding in both builds:
-# reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
-# write-out's 16 while rendering, which never overlap. The limit of 32 is not reached.
-KNOWN_FAILURES += tb_axi_outstanding_large tb_axi_outstanding_small
+# The large build's outstanding-burst scene has not been run since write-out and the load engine
+# may keep 32 bursts outstanding. The small build's now reaches 32 reads and 32 writes.
+KNOWN_FAILURES += tb_axi_outstanding_large
 # Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either build.
 KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 
