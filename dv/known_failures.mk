@@ -7,9 +7,6 @@ KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
 
-# The large build's outstanding-burst scene has not been run since write-out and the load engine
-# may keep 32 bursts outstanding. The small build's now reaches 32 reads and 32 writes.
-KNOWN_FAILURES += tb_axi_outstanding_large
 # Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either build.
 KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 
