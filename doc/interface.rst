@@ -438,7 +438,7 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
   responses of one client come back in order and the slave may reorder
   responses of different IDs.
 - Each client has a budget of outstanding bursts within those limits: reads
-  8 for the binner (ID 0), 16 for the tile scheduler (ID 1) and 32 for
+  8 for the binner (ID 0), 16 for the tile scheduler (ID 1) and 16 for
   write-out (ID 2), and writes 16 for the binner (ID 0), 8 for the
   parameter-buffer manager (ID 1) and 32 for write-out (ID 2).
 - Overlapping bursts leave in the order in which the master accepted them

@@ -194,7 +194,7 @@ it instantiates, so the RTL is compiled without any define.
        second pass that bins behind the first, with memory answering after 1,000 to 1,100
        cycles. The most bursts outstanding, in all and per AXI ID, are printed. The test fails
        unless 32 reads and 32 writes are outstanding at some time, or when an ID exceeds the
-       budget of its unit (8, 16 and 32 reads, 16, 8 and 32 writes).
+       budget of its unit (8, 16 and 16 reads, 16, 8 and 32 writes).
    * - ``return_stall``
      - Six blended layers over per-sample RGBA16F targets, with the shader returning after 1
        to 4 cycles on every lane without gaps and write responses after 1,500 to 2,000 cycles.

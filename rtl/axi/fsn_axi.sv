@@ -31,7 +31,7 @@ module fsn_axi
 );
 
   // transaction budgets per client: bin, scheduler, write-out and bin, manager, write-out
-  localparam int unsigned ReadBudget[RD_CLIENTS] = '{8, 16, 32};
+  localparam int unsigned ReadBudget[RD_CLIENTS] = '{8, 16, 16};
   localparam int unsigned WriteBudget[WR_CLIENTS] = '{16, 8, 32};
 
   logic [CFG.axi_writes-1:0] pending_valid;
