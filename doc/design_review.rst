@@ -146,7 +146,7 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - Header, segment and block reads in series take 300 to 1,200 cycles
        against 512 cycles per tile, which caps the rate at 2.7 (large) and
        0.68 (small) quads per clock.
-     - medium
+     - low
      - Header reads are streamed ahead, and the list reader works four tiles
        ahead.
      - ``tb_rate_large`` and ``tb_rate_small``: the quad-rate workload at
@@ -335,7 +335,8 @@ Segment chains read ahead and write-out's write limit
 
 The change of :doc:`performance` was reviewed from its text by a reviewer who
 had no part in it. No fault was shown, and the six cases that the text left
-open were settled as follows.
+open were settled as follows. A second review, of the RTL, showed the two
+faults of rows 7 and 8. Severity low marks a fault of the text alone.
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +353,9 @@ open were settled as follows.
        the same ID.
      - high
      - The read port keeps the kind of every read in flight, and each segment
-       read's slot waits in a queue with the generation of its render, so a
-       late segment is dropped. The text now says how.
+       read's slot waits in a queue, so a late segment is dropped. The next
+       render starts only after the front end's drain, which waits until the
+       scheduler has no read in flight. The text now says so.
      - ``tsched_abort_large`` and ``tsched_abort_small``: aborts at twelve
        points of a list read with reads in flight, each followed by a checked
        render. That render starts only once the scheduler is idle, so no test
@@ -403,3 +405,21 @@ open were settled as follows.
        client that wrote anyway would wait for one of the master's 32 slots,
        which write-out's responses free, so only the rate could suffer.
      - ``tb_axi_outstanding_*`` checks each ID against its budget.
+   * - 7
+     - Write-out's read budget is raised to 32 for loads and reloads at long
+       memory latency, but the outstanding-burst scene shows at most 16 reads
+       of its ID.
+     - medium
+     - The load engine's queue of read owners holds 16 reads, which already
+       set its limit, so the budget stays at 16 and the text says so.
+     - ``tb_axi_outstanding_*`` prints the most reads of each ID and checks
+       each against its budget.
+   * - 8
+     - The text said that a late segment is dropped also after the next render
+       has started. That cannot occur, and the list reader would miss the
+       start pulse in its drain if it did.
+     - medium
+     - The text now gives the front end's drain as the guarantee and the
+       generation bit as a second guard.
+     - ``tsched_abort_*``, aborts with reads in flight, each followed by a
+       checked render.

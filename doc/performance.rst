@@ -200,10 +200,12 @@ keeps the kind of every read in flight, so segment beats are told apart from
 block and vertex beats. The slot of each segment read waits in a queue in
 request order, with the generation of its render, which toggles at every
 render start. A stop or an abort empties the slots but not this queue, so a
-segment that returns afterwards is dropped, also when it returns after the next
-render has started. The scheduler is idle only when no read is in flight, so in
-practice the next render starts after the last of them. A reset clears the
-slots and the queue, and resets the AXI peer too.
+segment that returns afterwards is dropped. The next render cannot start before
+the last of them has returned, because the front end leaves its drain only when
+every unit is idle, and the scheduler is idle only when no read is in flight
+and the queue is empty. The generation bit is a second guard, which no render
+of this design reaches. A reset clears the slots and the queue, and resets the
+AXI peer too.
 
 The four slots hold eight segments of 512 bits (4 Kbit in flops) in both
 builds, and the segment reads share the scheduler's ``list_reads`` reads in
@@ -225,8 +227,8 @@ render, partial or final, starts only when every binning write has been
 answered, and binning resumes only when the render has ended. Should another
 client write meanwhile, it would wait for a free slot of the master's 32 and
 get it as write-out's responses return, so the budget affects the rate only.
-The load engine likewise may keep 32 reads in flight. Its reads and
-write-out's writes have separate limits, and a reload reads another tile, or a
+The load engine keeps up to 16 reads in flight, the depth of its queue of
+read owners. Its reads and write-out's writes have separate limits, and a reload reads another tile, or a
 spill surface whose writes were answered before the render started, so the
 read-after-write hold of the AXI master does not hold a reload behind
 write-out.
