@@ -441,6 +441,10 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
 - Each internal client uses its own ID, one for reads and one for writes, so
   responses of one client come back in order and the slave may reorder
   responses of different IDs.
+- Each client has a budget of outstanding bursts within those limits: reads
+  8 for the binner (ID 0), 16 for the tile scheduler (ID 1) and 16 for
+  write-out (ID 2), and writes 16 for the binner (ID 0), 8 for the
+  parameter-buffer manager (ID 1) and 32 for write-out (ID 2).
 - Overlapping bursts leave in the order in which the master accepted them
   from its clients. A read is not issued on AR until every overlapping write
   accepted before it, or in the same cycle, has received its response. A
@@ -539,7 +543,9 @@ on its AXI ID, and their data returns in request order. Room for the data of
 each block and vertex read is reserved in on-chip buffers (128 beats for
 blocks, 256 beats for vertex spans) before the read is sent, so the read data
 channel is never held up by the scheduler. The segments of one tile are read
-one after another, because each holds the pointer to the next. The lowest and
+one after another, because each holds the pointer to the next, but the chains
+of up to ``tiles_ahead`` tiles are read at the same time (:doc:`performance`).
+The lowest and
 highest vertex index of a block's masked triangles are found once, as its
 index records arrive, and set both the vertex read and the reader's cut of the
 vertex records. A render state record that the scheduler has not cached is

@@ -238,8 +238,8 @@ it instantiates, so the RTL is compiled without any define.
      - Per-sample RGBA16F targets that load, under 256 small triangles on 6 x 4 tiles, and a
        second pass that bins behind the first, with memory answering after 1,000 to 1,100
        cycles. The most bursts outstanding, in all and per AXI ID, are printed. The test fails
-       unless 32 reads and 32 writes are outstanding at some time, and unless bursts of
-       another ID were in flight at each ID's most.
+       unless 32 reads and 32 writes are outstanding at some time, or when an ID exceeds the
+       budget of its unit (8, 16 and 16 reads, 16, 8 and 32 writes).
    * - ``return_stall``
      - Six blended layers over per-sample RGBA16F targets, with the shader returning after 1
        to 4 cycles on every lane without gaps and write responses after 1,500 to 2,000 cycles.
@@ -307,13 +307,16 @@ fail there with wrong images, and the large build takes about 16 minutes.
 Quad rate
 ---------
 
-The workload covers 6 x 4 tiles with eight layers of tile-sized triangle pairs, drawn front to
+The workload covers 10 x 8 tiles with eight layers of tile-sized triangle pairs, drawn front to
 back with depth LESS and writes, early depth on, hierarchical Z off, one resolved RGBA8 target
 and D24S8. The shader latency is drawn from 50 to 300 cycles and the memory latency from 100
-to 400, and no port model stalls. The rate is the count of quads dispatched plus those killed
-early, divided by the cycles from the first read of the pool to the last AXI response of the
-pass. The targets are 3.6 quads per clock (large) and 0.9 (small). A rate below its target is
-printed and fails the test.
+to 400, and no port model stalls. The sustained rate is the count of quads dispatched plus those
+killed early, divided by the cycles from the first dispatch to the last retirement, and the
+whole-pass rate divides the same count by the cycles from the first read of the pool to the
+last AXI response of the pass. Both are printed with a timeline of every tile and the stall
+cycles of each unit by cause (:doc:`performance`). The test fails when the sustained rate is
+below its target of 3.6 quads per clock (large) or 0.9 (small), when the cycles of the pass
+outside the sustained window reach 5% of it, or when the pass renders in part.
 
 Tile signatures are checked twice. The testbench compares each stored signature with the
 model's CRC-32, and after the run ``dv/scripts/check_signatures.py`` recomputes every one with

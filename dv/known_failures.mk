@@ -7,10 +7,6 @@ KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
 
-# The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding in both builds:
-# reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
-# write-out's 16 while rendering, which never overlap. The limit of 32 is not reached.
-KNOWN_FAILURES += tb_axi_outstanding_large tb_axi_outstanding_small
 # Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either
 # build, because a return lane stalls only while its queue of bogus-tag errors is full.
 KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
@@ -27,8 +23,8 @@ COVERAGE_KNOWN_MISSES := bin
 # and 92.4% of its branches, but the large build has not been measured since the last full run,
 # in which the clipper stayed below the goal
 COVERAGE_KNOWN_MISSES += clip
-# At most 31 reads and 24 writes are ever outstanding (tb_axi_outstanding, above), so the limit
-# of 32 is not reached.
+# Only tb_axi_outstanding keeps 32 reads and 32 writes outstanding, and it is not in the coverage
+# set.
 COVERAGE_KNOWN_MISSES += axi_reads_at_limit axi_writes_at_limit
 # A return lane holds ret_ready_o low only while its error queue is full of bogus returns, or in
 # the first cycle after reset. No scene sends bogus returns faster than the log drains them, and
