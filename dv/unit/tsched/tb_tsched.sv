@@ -77,6 +77,7 @@ module tb_tsched;
   typedef struct {
     fsn_mem_req_t req;
     int unsigned  due;
+    logic         error;
   } read_t;
   read_t reads[$];
   int unsigned now;
@@ -90,14 +91,43 @@ module tb_tsched;
   longint unsigned busy_cycles;
   longint unsigned data_beats;
 
+  // The first segment read of a tile ahead of the fetch that is sent while another
+  // slot also reads is answered with an error once armed.
+  logic error_armed = 1'b0;
+  logic error_sent = 1'b0;
+  logic error_returned = 1'b0;
+  int unsigned error_tile_x;
+  int unsigned error_tile_y;
+  int unsigned error_readers;
+  int unsigned late_segment_reads = 0;
+
   always @(posedge clk) begin
     now <= now + 1;
     rd_req_ready <= $urandom_range(0, 99) >= stall;
     if (rst_n && rd_req_valid && rd_req_ready) begin
+      automatic logic failed = 1'b0;
       if (rd_req.addr[3:0] != 0) $error("unaligned read %h", rd_req.addr);
       if (13'(rd_req.addr[11:0]) + ((13'(rd_req.len) + 1) << 4) > 13'd4096)
         $error("read crosses 4 KB");
-      reads.push_back('{rd_req, now + $urandom_range(latency_min, latency_max)});
+      if (error_armed && dut.u_fetch.segment_issue && dut.u_fetch.u_chain.held_q &&
+          dut.u_fetch.u_chain.request_slot_q != dut.u_fetch.u_chain.current_q &&
+          $countones(
+              dut.u_fetch.u_chain.reading_q
+          ) >= 2) begin
+        failed = 1'b1;
+        error_armed = 1'b0;
+        error_sent = 1'b1;
+        error_tile_x = dut.u_fetch.u_chain.tile_q[dut.u_fetch.u_chain.request_slot_q].tile_x;
+        error_tile_y = dut.u_fetch.u_chain.tile_q[dut.u_fetch.u_chain.request_slot_q].tile_y;
+      end
+      reads.push_back('{rd_req, now + $urandom_range(latency_min, latency_max), failed});
+    end
+    if (rst_n && dut.u_fetch.segment_issue &&
+        dut.u_fetch.u_chain.chain_q[dut.u_fetch.u_chain.request_slot_q] >= 3)
+      late_segment_reads++;
+    if (rst_n && rd_data_valid && rd_data_ready && rd_data.last && reads[0].error) begin
+      error_returned = 1'b1;
+      error_readers  = $countones(dut.u_fetch.u_chain.reading_q);
     end
     // reads between the request and the last beat of data, counted over the cycles with any
     outstanding = reads.size();
@@ -125,7 +155,8 @@ module tb_tsched;
       rd_data_valid = 1'b1;
       for (int k = 0; k < 16; k++)
       rd_data.data[8*k+:8] = (addr + k < MemBytes) ? mem[addr+k] : 8'hee;
-      rd_data.last = (beat == int'(reads[0].req.len));
+      rd_data.last  = (beat == int'(reads[0].req.len));
+      rd_data.error = reads[0].error;
     end
   end
 
@@ -252,6 +283,8 @@ module tb_tsched;
   logic spilled[int];
   int unsigned spill_percent = 0;
   int unsigned stale_percent = 17;
+  int unsigned entries_max = 20;
+  int unsigned chain_max;
   logic load_pass = 1'b0;
   logic partial = 1'b0;
   int unsigned visits_expected;
@@ -291,6 +324,7 @@ module tb_tsched;
       for (int i = 0; i < 32; i++) if (mask[i]) expected[tile].push_back('{b, i});
     end
     tail_count = slot;
+    if (segs.size() > chain_max) chain_max = segs.size();
     if (tail_count == 0) begin
       expected[tile] = {};
       spilled[tile]  = 1'b0;
@@ -461,6 +495,7 @@ module tb_tsched;
     blocks = {};
     expected.delete();
     for (int i = 0; i < MemBytes; i++) mem[i] = 8'h0;
+    chain_max = 0;
     tiles_x = (w + TILE - 1) / TILE;
     tiles_y = (h + TILE - 1) / TILE;
     epoch = 16'($urandom_range(6, 60000));
@@ -512,7 +547,7 @@ module tb_tsched;
         // a flag of an earlier pass does not count
         mem[HeaderBase+16*t+11] = {7'h0, spilled[t] || old < first_epoch};
       end else begin
-        make_list(t, $urandom_range(1, 20), corrupt && t == int'(tiles_x * tiles_y) / 2);
+        make_list(t, $urandom_range(1, entries_max), corrupt && t == int'(tiles_x * tiles_y) / 2);
       end
     end
     pass = '0;
@@ -593,6 +628,85 @@ module tb_tsched;
     stall = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
+
+    // A segment read of a tile ahead returns an error while other slots read. The
+    // tiles before it render in full, the fetch stops at that tile, and after the
+    // abort the next render is checked.
+    // Lists of four or more segments at latency 100 to 400, so that a slot holds two
+    // segments and sends its third read only once the fetch has taken the first.
+    if ($test$plusargs("long_chains")) begin
+      latency_min = 100;
+      latency_max = 400;
+      entries_max = 50;
+      build_pass(6 * TILE, 6 * TILE, 240, 1'b0);
+      if (chain_max < 4) $fatal(1, "the longest list has %0d segments", chain_max);
+      render($sformatf("lists of up to %0d segments", chain_max));
+      release_pool();
+      partial = 1'b1;
+      stale_percent = 30;
+      spill_percent = 30;
+      reload_stall = 30;
+      stall = 30;
+      build_pass(7 * TILE, 5 * TILE, 240, 1'b0);
+      if (chain_max < 4) $fatal(1, "the longest partial list has %0d segments", chain_max);
+      render($sformatf("partial with lists of up to %0d segments and stalls", chain_max));
+      release_pool();
+      if (late_segment_reads == 0) $fatal(1, "no slot sent a third segment read");
+      $display("%0d segment reads after the second of a list", late_segment_reads);
+      if (!$value$plusargs("name=%s", test_name)) test_name = "tsched_long_chains";
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    if ($test$plusargs("segment_error")) begin
+      int unsigned earlier = 0;
+      latency_min   = 100;
+      latency_max   = 400;
+      stale_percent = 0;
+      build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
+      tiles_seen  = 0;
+      error_armed = 1'b1;
+      @(posedge clk);
+      ctrl.render_start <= 1'b1;
+      @(posedge clk);
+      ctrl.render_start <= 1'b0;
+      for (int i = 0; i < 100000 && !dut.list_drain; i++) @(posedge clk);
+      if (!error_sent) $fatal(1, "no segment read of a tile ahead met another read in flight");
+      if (!error_returned) $fatal(1, "the failed segment read never returned");
+      if (error_readers < 2)
+        $fatal(1, "the failed segment returned with %0d slots reading", error_readers);
+      if (!dut.list_drain) $fatal(1, "the render did not stop after the failed segment read");
+      if (dut.u_fetch.tile_q.tile_x != error_tile_x || dut.u_fetch.tile_q.tile_y != error_tile_y)
+        $fatal(
+            1,
+            "the fetch stopped at tile (%0d, %0d), the failed segment is of (%0d, %0d)",
+            dut.u_fetch.tile_q.tile_x,
+            dut.u_fetch.tile_q.tile_y,
+            error_tile_x,
+            error_tile_y
+        );
+      for (int t = 0; t < int'(tiles_x * tiles_y); t++)
+      if (morton(t % tiles_x, t / tiles_x) < morton(error_tile_x, error_tile_y)) earlier++;
+      // the list reader ends the tiles ahead of the fault before it reads the fault
+      repeat (100) @(posedge clk);
+      if (tiles_seen != earlier)
+        $fatal(1, "%0d tiles ended before the failed one, %0d expected", tiles_seen, earlier);
+      ctrl.abort <= 1'b1;
+      for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
+      if (!status.idle) $fatal(1, "not idle after the abort that follows a segment error");
+      ctrl.abort <= 1'b0;
+      while (tiles_in_flight.size() > 0) @(posedge clk);
+      buffer_open = '0;
+      release_pool();
+      $display("segment error on tile (%0d, %0d) with %0d slots reading, %0d tiles before it",
+               error_tile_x, error_tile_y, error_readers, earlier);
+      build_pass(4 * TILE, 4 * TILE, 40, 1'b0);
+      render("after a segment error on a tile ahead");
+      release_pool();
+      if (!$value$plusargs("name=%s", test_name)) test_name = "tsched_segment_error";
+      $display("PASS %s", test_name);
+      $finish;
+    end
 
     build_pass(3 * TILE, 2 * TILE, 40, 1'b0);
     render("3x2 tiles");

@@ -16,3 +16,21 @@ tsched_abort_large_ARGS := +name=tsched_abort_large +abort_reload
 tsched_abort_small_F := dv/unit/tsched/tsched_small.f
 tsched_abort_small_TOP := tb_tsched
 tsched_abort_small_ARGS := +name=tsched_abort_small +abort_reload
+
+# a segment read of a tile ahead answered with an error while other slots read
+TESTS += tsched_segment_error_large tsched_segment_error_small
+tsched_segment_error_large_F := dv/unit/tsched/tsched_large.f
+tsched_segment_error_large_TOP := tb_tsched
+tsched_segment_error_large_ARGS := +name=tsched_segment_error_large +segment_error
+tsched_segment_error_small_F := dv/unit/tsched/tsched_small.f
+tsched_segment_error_small_TOP := tb_tsched
+tsched_segment_error_small_ARGS := +name=tsched_segment_error_small +segment_error
+
+# lists of four or more segments at memory latency 100 to 400
+TESTS += tsched_long_chains_large tsched_long_chains_small
+tsched_long_chains_large_F := dv/unit/tsched/tsched_large.f
+tsched_long_chains_large_TOP := tb_tsched
+tsched_long_chains_large_ARGS := +name=tsched_long_chains_large +long_chains
+tsched_long_chains_small_F := dv/unit/tsched/tsched_small.f
+tsched_long_chains_small_TOP := tb_tsched
+tsched_long_chains_small_ARGS := +name=tsched_long_chains_small +long_chains
