@@ -658,6 +658,52 @@ module tb_tsched;
       $finish;
     end
 
+    // A reset after three tiles, while three or more slots read and others wait, with
+    // the memory model reset as well, then a new pass. Nothing of the old render may show.
+    if ($test$plusargs("reset_slots")) begin
+      int unsigned reading = 0;
+      latency_min   = 100;
+      latency_max   = 400;
+      stale_percent = 0;
+      build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
+      tiles_seen = 0;
+      @(posedge clk);
+      ctrl.render_start <= 1'b1;
+      @(posedge clk);
+      ctrl.render_start <= 1'b0;
+      for (int i = 0; i < 100000; i++) begin
+        @(posedge clk);
+        if (tiles_seen >= 3 && dut.u_fetch.u_chain.held_q && dut.u_fetch.u_chain.waiting_q >= 2 &&
+            $countones(
+                dut.u_fetch.u_chain.reading_q
+            ) >= 3)
+          break;
+      end
+      reading = $countones(dut.u_fetch.u_chain.reading_q);
+      if (reading < 3 || tiles_seen < 3)
+        $fatal(1, "no cycle after three tiles had three slots reading");
+      @(negedge clk);
+      rst_n = 1'b0;
+      reads.delete();
+      beat = 0;
+      tiles_in_flight.delete();
+      buffer_open = '0;
+      repeat (4) @(posedge clk);
+      if (dut.u_fetch.u_chain.route_count != '0 || dut.u_fetch.u_chain.reading_q != '0)
+        $fatal(1, "segment reads survive the reset");
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge clk);
+      if (rd_req_valid) $fatal(1, "a read is offered in the first cycle after the reset");
+      $display("reset with %0d slots reading after %0d tiles", reading, tiles_seen);
+      build_pass(5 * TILE, 4 * TILE, 40, 1'b0);
+      render("after a reset with the slots full");
+      release_pool();
+      if (!$value$plusargs("name=%s", test_name)) test_name = "tsched_reset_slots";
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
     if ($test$plusargs("segment_error")) begin
       int unsigned earlier = 0;
       latency_min   = 100;

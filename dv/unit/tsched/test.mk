@@ -34,3 +34,12 @@ tsched_long_chains_large_ARGS := +name=tsched_long_chains_large +long_chains
 tsched_long_chains_small_F := dv/unit/tsched/tsched_small.f
 tsched_long_chains_small_TOP := tb_tsched
 tsched_long_chains_small_ARGS := +name=tsched_long_chains_small +long_chains
+
+# a reset while three or more slots read, then a checked pass
+TESTS += tsched_reset_slots_large tsched_reset_slots_small
+tsched_reset_slots_large_F := dv/unit/tsched/tsched_large.f
+tsched_reset_slots_large_TOP := tb_tsched
+tsched_reset_slots_large_ARGS := +name=tsched_reset_slots_large +reset_slots
+tsched_reset_slots_small_F := dv/unit/tsched/tsched_small.f
+tsched_reset_slots_small_TOP := tb_tsched
+tsched_reset_slots_small_ARGS := +name=tsched_reset_slots_small +reset_slots
