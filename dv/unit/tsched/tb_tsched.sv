@@ -661,7 +661,7 @@ module tb_tsched;
     // A reset after three tiles, while three or more slots read and others wait, with
     // the memory model reset as well, then a new pass. Nothing of the old render may show.
     if ($test$plusargs("reset_slots")) begin
-      int unsigned reading = 0;
+      int unsigned reading;
       latency_min   = 100;
       latency_max   = 400;
       stale_percent = 0;
@@ -704,10 +704,55 @@ module tb_tsched;
       $finish;
     end
 
+    // The AXI master's read port has no abort input and holds its client to an offer
+    // that waits for ready. An abort that meets a segment read waiting for ready must
+    // therefore leave the read on offer until it is taken.
+    if ($test$plusargs("abort_offer")) begin
+      logic withdrawn;
+      logic found;
+      withdrawn = 1'b0;
+      found = 1'b0;
+      latency_min = 100;
+      latency_max = 400;
+      stale_percent = 0;
+      build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
+      tiles_seen = 0;
+      @(posedge clk);
+      ctrl.render_start <= 1'b1;
+      @(posedge clk);
+      ctrl.render_start <= 1'b0;
+      repeat (3000) @(posedge clk);
+      stall = 50;
+      for (int i = 0; i < 20000 && !found; i++) begin
+        @(posedge clk);
+        found = rd_req_valid && !rd_req_ready && rd_req == dut.fetch_req &&
+            dut.u_fetch.segment_ok && dut.fetch_req_kind == 2'd0;
+      end
+      if (!found) $fatal(1, "no segment read waited for ready");
+      ctrl.abort <= 1'b1;
+      @(posedge clk);
+      withdrawn = !rd_req_valid;
+      stall = 0;
+      for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
+      if (!status.idle) $fatal(1, "not idle after the abort");
+      ctrl.abort <= 1'b0;
+      while (tiles_in_flight.size() > 0) @(posedge clk);
+      buffer_open = '0;
+      release_pool();
+      if (withdrawn) $fatal(1, "a segment read that waited for ready was withdrawn by the abort");
+      build_pass(4 * TILE, 4 * TILE, 40, 1'b0);
+      render("after an abort that met a waiting segment read");
+      release_pool();
+      if (!$value$plusargs("name=%s", test_name)) test_name = "tsched_abort_offer";
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
     if ($test$plusargs("segment_error")) begin
-      int unsigned earlier = 0;
-      latency_min   = 100;
-      latency_max   = 400;
+      int unsigned earlier;
+      earlier = 0;
+      latency_min = 100;
+      latency_max = 400;
       stale_percent = 0;
       build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
       tiles_seen  = 0;

@@ -43,3 +43,12 @@ tsched_reset_slots_large_ARGS := +name=tsched_reset_slots_large +reset_slots
 tsched_reset_slots_small_F := dv/unit/tsched/tsched_small.f
 tsched_reset_slots_small_TOP := tb_tsched
 tsched_reset_slots_small_ARGS := +name=tsched_reset_slots_small +reset_slots
+
+# an abort that meets a segment read waiting for ready
+TESTS += tsched_abort_offer_large tsched_abort_offer_small
+tsched_abort_offer_large_F := dv/unit/tsched/tsched_large.f
+tsched_abort_offer_large_TOP := tb_tsched
+tsched_abort_offer_large_ARGS := +name=tsched_abort_offer_large +abort_offer
+tsched_abort_offer_small_F := dv/unit/tsched/tsched_small.f
+tsched_abort_offer_small_TOP := tb_tsched
+tsched_abort_offer_small_ARGS := +name=tsched_abort_offer_small +abort_offer
