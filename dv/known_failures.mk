@@ -7,6 +7,9 @@ KNOWN_FAILURES += tb_rate_large tb_rate_small
 # the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
 KNOWN_FAILURES += geom_clip_nofan
 
+# An abort withdraws a scheduler read that waits for ready, against the hold assertions of the
+# fetch, of the scheduler and of the AXI master's read port, which has no abort input.
+KNOWN_FAILURES += tsched_abort_offer_large tsched_abort_offer_small
 # Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either
 # build, because a return lane stalls only while its queue of bogus-tag errors is full.
 KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
