@@ -2,6 +2,7 @@
 
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC := syn/fsn.sdc
+SYNTH_UNIT_SDC := syn/fsn_unit.sdc
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_UNITS := cfe pa clip bin pbm tsched setup rast qord zs bary cbe wout axi
 SYNTH_UNIT_BUILD ?= large
@@ -21,7 +22,7 @@ SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_MACRO_LIBS = $(foreach model,$(MACRO_MODELS),$(SYNTH_LIB_DIR)/$(basename $(notdir $(model))).lib)
 
-# gatesyn tools/synth.tcl TOP LIST SDC OUT THREADS KEEP LIB..
+# gatesyn tools/synth.tcl TOP LIST SDC OUT THREADS KEEP LIB.., called as synth_run RUN TOP LIST KEEP SDC
 # The first library sets the time unit, so the cells come before the macros.
 # The slack that decides is the one of the closing note FLOW-040, which times
 # the whole with an estimate of the buffers, wires and clock tree of layout. The
@@ -31,7 +32,7 @@ define synth_run
 	@rm -rf $(SYNTH_DIR)/$(1); mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synthesis of $(2) from $(3) in $(SYNTH_DIR)/$(1)"
 	@dir=$(SYNTH_DIR)/$(1); \
-	TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) gatesyn tools/synth.tcl $(2) $(3) $(SYNTH_SDC) \
+	TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) gatesyn tools/synth.tcl $(2) $(3) $(5) \
 	  $$dir $(SYNTH_THREADS) $(4) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $$dir/log 2>&1; \
 	rc=$$?; \
 	note=$$(grep -h '\[FLOW-040\]' $$dir/log | tail -n 1); \
@@ -58,9 +59,10 @@ synth-units:
 
 # whole builds, with the unit borders kept for the figures of each unit
 $(addprefix synth-,$(BUILDS)): synth-%:
-	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP))
+	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP),$(SYNTH_SDC))
 
-# one unit under the same constraints, e.g. make synth-unit UNIT=fsn_tsched
+# one unit under the port budgets of a unit, e.g. make synth-unit UNIT=fsn_tsched, and with
+# SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc for the margin check
 synth-unit:
 	@[ -n "$(UNIT)" ] || { echo "give UNIT=fsn_NAME" >&2; exit 1; }
 	@$(MAKE) --no-print-directory synth-$(UNIT)
@@ -74,7 +76,7 @@ $(addprefix synth-fsn_,$(SYNTH_UNITS)): synth-fsn_%:
 	@mkdir -p $(SYNTH_DIR)/tops
 	python3 syn/unit_top.py rtl/$*/fsn_$*.sv $(SYNTH_CFG_$(SYNTH_UNIT_BUILD)) $(SYNTH_DIR)/tops/fsn_$*_unit.sv
 	@printf -- '-f rtl/fsn_$(SYNTH_UNIT_BUILD).f\n$(SYNTH_DIR)/tops/fsn_$*_unit.sv\n' > $(SYNTH_DIR)/tops/fsn_$*.f
-	$(call synth_run,fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*.f,fsn_$*)
+	$(call synth_run,fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*.f,fsn_$*,$(SYNTH_UNIT_SDC))
 
 # One line a run, and below a whole build one line a unit. A run that left no
 # summary or exit status counts as failed.
