@@ -1,0 +1,68 @@
+# times in ps and loads in fF, the units of the asap7 libraries
+set clock_period 2222
+set port_delay 1111
+set port_delay_min 50
+set block_delay_max 660
+set block_delay_min 50
+set registered_delay 550
+set event_delay 600
+set port_load 2
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# port budgets
+# A port between two units has half the period on each side, so a path from a register
+# of one unit through logic on both sides to a register of the next still fits in one
+# cycle when both units meet their budgets.
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+
+set_input_delay -clock clk_i -max $port_delay $inputs
+set_input_delay -clock clk_i -min $port_delay_min $inputs
+set_output_delay -clock clk_i -max $port_delay $outputs
+set_output_delay -clock clk_i -min 0 $outputs
+
+# The pass, control and state ports come straight from registers of the command front end
+# and the tile scheduler, and the event counts from a register of the top. The reader has
+# all of the period but their clock-to-output time and fan-out, and the driver has only
+# that time.
+set registered_inputs [get_ports -quiet {ctrl_i* pass_i* state_i* rstate_i* events_i*}]
+set registered_outputs [get_ports -quiet {ctrl_o* pass_o* state_o* rstate_o*}]
+if {[llength $registered_inputs] > 0} {
+  set_input_delay -clock clk_i -max $registered_delay $registered_inputs
+}
+if {[llength $registered_outputs] > 0} {
+  set_output_delay -clock clk_i -max [expr {$clock_period - $registered_delay}] $registered_outputs
+}
+
+# The top merges the event counts of all units with a few small adds and registers them, so an
+# event output has the period but the merge.
+set event_outputs [get_ports -quiet {events_o*}]
+if {[llength $event_outputs] > 0} {
+  set_output_delay -clock clk_i -max $event_delay $event_outputs
+}
+
+# Ports of the block keep the budgets that the whole builds give them.
+set block_inputs [get_ports -quiet {cmd_valid_i* cmd_i* apb_req_i* vertex_valid_i* vertex_i*
+  disp_ready_i* ret_valid_i* ret_i* axi_rsp_i*}]
+set block_outputs [get_ports -quiet {cmd_ready_o* apb_rsp_o* irq_o* abort_o* vertex_ready_o*
+  disp_valid_o* disp_o* ret_ready_o* axi_req_o*}]
+if {[llength $block_inputs] > 0} {
+  set_input_delay -clock clk_i -max $block_delay_max $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock clk_i -max $block_delay_max $block_outputs
+}
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load $port_load $outputs
+
+# rst_ni is asserted asynchronously and reaches only the reset synchronizer,
+# so the port has no timing relation to clk_i. The release from the
+# synchronizer is still timed by the recovery and removal checks.
+set_false_path -from [get_ports rst_ni]
+
+# margin check
+# A unit run under these constraints must still meet the clock. The 50 ps stand for the
+# fan-out and wires that the whole builds add to a path and a unit run alone does not see.
+set_clock_uncertainty -setup 50 [get_clocks clk_i]
