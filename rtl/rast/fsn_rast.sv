@@ -108,10 +108,8 @@ module fsn_rast
   tri_t stage1_tri_q;
   logic [DEPTH_PLANE_W-1:0] stage1_depth_x3_q;
   logic [DEPTH_PLANE_W-1:0] stage1_depth_y3_q;
-  logic [2:0][7:0][EdgeW-1:0] stage2_edge_dx_q;
-  logic [2:0][7:0][EdgeW-1:0] stage2_edge_dy_q;
-  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_dx_q;
-  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_dy_q;
+  logic [2:0][QUAD_SAMPLES-1:0][EdgeW-1:0] stage2_edge_off_q;
+  logic [QUAD_SAMPLES-1:0][DEPTH_PLANE_W-1:0] stage2_depth_off_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dx_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dy_q;
   logic [TileW-1:0] stage2_lo_x_q;
@@ -176,18 +174,33 @@ module fsn_rast
     return ((multiple(single, tripled, odd / 4) << 2) + multiple(single, tripled, odd % 4)) << 5;
   endfunction
 
-  // per-beat sample offsets, x position j is 256 * (j / 4) + 32 + 64 * (j % 4) in the quad
+  // sample s of a pixel sits at index SampleX[s], SampleY[s] of the 64-unit grid
+  localparam logic [3:0][1:0] SampleX = {2'd2, 2'd0, 2'd3, 2'd1};
+  localparam logic [3:0][1:0] SampleY = {2'd3, 2'd2, 2'd1, 2'd0};
+
+  // Sample offsets from the quad corner, one per sample of the quad. Index j of an axis sits
+  // at 256 * (j / 4) + 32 + 64 * (j % 4). The x and y offsets are added here, once for all
+  // lanes, so that a lane adds a single offset to its corner value.
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      for (int j = 0; j < 8; j++) begin
-        int offset;
-        offset = 256 * (j / 4) + 32 + 64 * (j % 4);
+      for (int b = 0; b < QUAD_SAMPLES; b++) begin
+        int jx;
+        int jy;
+        int offset_x;
+        int offset_y;
+        jx = 4 * ((b / SAMPLES) % 2) + int'(SampleX[b%SAMPLES]);
+        jy = 4 * (b / (2 * SAMPLES)) + int'(SampleY[b%SAMPLES]);
+        offset_x = 256 * (jx / 4) + 32 + 64 * (jx % 4);
+        offset_y = 256 * (jy / 4) + 32 + 64 * (jy % 4);
         for (int i = 0; i < 3; i++) begin
-          stage2_edge_dx_q[i][j] <= EdgeW'($signed(stage1_tri_q.edge_a[i]) * offset);
-          stage2_edge_dy_q[i][j] <= EdgeW'($signed(stage1_tri_q.edge_b[i]) * offset);
+          stage2_edge_off_q[i][b] <= EdgeW'($signed(stage1_tri_q.edge_a[i]) * offset_x) +
+              EdgeW'($signed(stage1_tri_q.edge_b[i]) * offset_y);
         end
-        stage2_depth_dx_q[j] <= depth_step(stage1_tri_q.depth_x, stage1_depth_x3_q, offset / 32);
-        stage2_depth_dy_q[j] <= depth_step(stage1_tri_q.depth_y, stage1_depth_y3_q, offset / 32);
+        stage2_depth_off_q[b] <= depth_step(
+            stage1_tri_q.depth_x, stage1_depth_x3_q, offset_x / 32
+        ) + depth_step(
+            stage1_tri_q.depth_y, stage1_depth_y3_q, offset_y / 32
+        );
       end
       for (int k = 0; k < 3; k++) begin
         stage2_interp_dx_q[k] <= INTERP_PLANE_W'($signed(
@@ -255,10 +268,8 @@ module fsn_rast
         .edge_c_i    (stage1_tri_q.edge_c),
         .depth_c_i   (stage1_tri_q.depth_c),
         .interp_c_i  (stage1_tri_q.interp_c),
-        .edge_dx_i   (stage2_edge_dx_q),
-        .edge_dy_i   (stage2_edge_dy_q),
-        .depth_dx_i  (stage2_depth_dx_q),
-        .depth_dy_i  (stage2_depth_dy_q),
+        .edge_off_i  (stage2_edge_off_q),
+        .depth_off_i (stage2_depth_off_q),
         .interp_dx_i (stage2_interp_dx_q),
         .interp_dy_i (stage2_interp_dy_q),
         .lo_x_i      (stage2_lo_x_q),

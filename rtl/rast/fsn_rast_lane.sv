@@ -27,10 +27,8 @@ module fsn_rast_lane
     input logic [2:0][INTERP_PLANE_W-1:0] interp_c_i,
 
     // sample offsets and pixel limits, two stages later
-    input logic [2:0][7:0][EdgeW-1:0] edge_dx_i,
-    input logic [2:0][7:0][EdgeW-1:0] edge_dy_i,
-    input logic [7:0][DEPTH_PLANE_W-1:0] depth_dx_i,
-    input logic [7:0][DEPTH_PLANE_W-1:0] depth_dy_i,
+    input logic [2:0][QUAD_SAMPLES-1:0][EdgeW-1:0] edge_off_i,
+    input logic [QUAD_SAMPLES-1:0][DEPTH_PLANE_W-1:0] depth_off_i,
     input logic [2:0][INTERP_PLANE_W-1:0] interp_dx_i,
     input logic [2:0][INTERP_PLANE_W-1:0] interp_dy_i,
     input logic [TileW-1:0] lo_x_i,
@@ -47,10 +45,6 @@ module fsn_rast_lane
   localparam int unsigned QuadShift = SUBPIXEL_BITS + 1;
   localparam int unsigned ZeroCountW = $clog2(INTERP_PLANE_W + 1);
   localparam zfix_t DepthTop = zfix_t'(1) << 48;
-
-  // sample s of a pixel sits at index XPos[s], YPos[s] of the 64-unit grid
-  localparam logic [3:0][1:0] XPos = {2'd2, 2'd0, 2'd3, 2'd1};
-  localparam logic [3:0][1:0] YPos = {2'd3, 2'd2, 2'd1, 2'd0};
 
   typedef logic [INTERP_PLANE_W-1:0] interp_t;
 
@@ -133,19 +127,15 @@ module fsn_rast_lane
       py = {s2_y_q, p[1]};
       in_rect = (px >= lo_x_i) && (px <= hi_x_i) && (py >= lo_y_i) && (py <= hi_y_i);
       for (int s = 0; s < SAMPLES; s++) begin
-        logic [2:0] jx;
-        logic [2:0] jy;
         logic pass;
-        jx   = {p[0], XPos[s]};
-        jy   = {p[1], YPos[s]};
         pass = in_rect;
         for (int i = 0; i < 3; i++) begin
           logic [EdgeW-1:0] value;
-          value = s2_edge_q[i] + edge_dx_i[i][jx] + edge_dy_i[i][jy];
+          value = s2_edge_q[i] + edge_off_i[i][4*p+s];
           pass &= !value[EdgeW-1];
         end
         s3_cover[4*p+s] = pass;
-        s3_depth[4*p+s] = s2_depth_q + depth_dx_i[jx] + depth_dy_i[jy];
+        s3_depth[4*p+s] = s2_depth_q + depth_off_i[4*p+s];
       end
       for (int k = 0; k < 3; k++) begin
         s3_interp[p][k] = s2_interp_q[k] + (p[0] ? interp_dx_i[k] : '0) + (p[1] ? interp_dy_i[k] : '0);

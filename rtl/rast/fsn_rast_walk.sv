@@ -174,18 +174,20 @@ module fsn_rast_walk
   logic [BlockW-1:0] group_bx_q;
   logic [BlockW-1:0] group_by_q;
   tri_t group_tri_q;
-  logic [GroupIdxW-1:0] group_pick;
+  logic [GroupIdxW-1:0] group_pick_q;
+  logic [Groups-1:0] group_rest;
   logic group_last;
   logic group_free;
 
-  always_comb begin
-    group_pick = '0;
+  function automatic logic [GroupIdxW-1:0] lowest(logic [Groups-1:0] mask);
+    lowest = '0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      if (group_mask_q[g]) group_pick = GroupIdxW'(g);
+      if (mask[g]) lowest = GroupIdxW'(g);
     end
-  end
+  endfunction
 
-  assign group_last = ((group_mask_q & ~(Groups'(1) << group_pick)) == '0);
+  assign group_rest = group_mask_q & ~(Groups'(1) << group_pick_q);
+  assign group_last = (group_rest == '0);
   assign group_free = !group_valid_q || group_last;
 
   // stepping decisions
@@ -211,28 +213,48 @@ module fsn_rast_walk
   end
 
   assign load_move = walk_move;
-  assign setup_ready_o = started_i && (abort_i || (adv_i && (!load_valid_q || load_move)));
+
+  // input skid
+  // Ready comes from the skid register alone. It would otherwise follow the block test and
+  // the output stall, and it sets the stall of the whole setup unit.
+  logic   skid_valid_q;
+  setup_t skid_q;
+  logic   setup_fire;
+  logic   load_take;
+  logic   load_next_valid;
+  setup_t load_next;
+
+  assign setup_ready_o = started_i && (abort_i || !skid_valid_q);
+  assign setup_fire = setup_valid_i && setup_ready_o;
+  assign load_take = adv_i && (!load_valid_q || load_move);
+  assign load_next_valid = skid_valid_q || setup_fire;
+  assign load_next = skid_valid_q ? skid_q : setup_i;
 
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       group_valid_q <= 1'b0;
     end else if (abort_i) begin
+      skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       group_valid_q <= 1'b0;
-    end else if (adv_i) begin
-      if (!load_valid_q || load_move) begin
-        load_valid_q <= setup_valid_i;
+    end else begin
+      if (load_take) begin
+        skid_valid_q <= 1'b0;
+        load_valid_q <= load_next_valid;
+      end else if (setup_fire) begin
+        skid_valid_q <= 1'b1;
       end
-      if (walk_move) begin
+      if (adv_i && walk_move) begin
         walk_valid_q <= load_valid_q;
       end
-      if (walk_load_m) begin
+      if (adv_i && walk_load_m) begin
         group_valid_q <= 1'b1;
-      end else if (group_valid_q && group_last) begin
+      end else if (adv_i && group_valid_q && group_last) begin
         group_valid_q <= 1'b0;
       end
     end
@@ -240,11 +262,14 @@ module fsn_rast_walk
 
   // datapath registers
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      if (!load_valid_q || load_move) begin
-        load_q <= setup_i;
-      end
+    if (setup_fire && !load_take) begin
+      skid_q <= setup_i;
+    end
+    if (load_take) begin
+      load_q <= load_next;
+    end
 
+    if (adv_i) begin
       if (walk_move) begin
         walk_marker_q <= load_marker;
         walk_skip_q <= load_skip;
@@ -266,24 +291,25 @@ module fsn_rast_walk
       if (walk_load_m) begin
         group_marker_q <= walk_marker_q;
         group_mask_q <= walk_marker_q ? Groups'(1) : block_mask;
+        group_pick_q <= walk_marker_q ? '0 : lowest(block_mask);
         group_bx_q <= walk_bx_q;
         group_by_q <= walk_by_q;
         group_tri_q <= walk_tri_q;
       end else if (group_valid_q) begin
-        group_mask_q[group_pick] <= 1'b0;
+        group_mask_q <= group_rest;
+        group_pick_q <= lowest(group_rest);
       end
     end
   end
 
-  // The picked group goes to the lanes straight from the group stage. Its position is a few
-  // gates behind group_mask_q, and the first lane stage only multiplies it by the gradients,
-  // so the two fit in one cycle.
+  // The picked group goes to the lanes straight from the group stage. The pick is kept in a
+  // register of its own, because the first lane stage multiplies the position by the gradients.
   assign issue_valid_o = group_valid_q;
   assign issue_marker_o = group_marker_q;
-  assign issue_col_o = {group_bx_q, GroupsSideW'(group_pick % GroupsSide)};
-  assign issue_row_o = {group_by_q, GroupsSideW'(group_pick / GroupsSide)};
+  assign issue_col_o = {group_bx_q, GroupsSideW'(group_pick_q % GroupsSide)};
+  assign issue_row_o = {group_by_q, GroupsSideW'(group_pick_q / GroupsSide)};
   assign issue_tri_o = group_tri_q;
-  assign idle_o = !load_valid_q && !walk_valid_q && !group_valid_q;
+  assign idle_o = !skid_valid_q && !load_valid_q && !walk_valid_q && !group_valid_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{pass_i, group_tri_q.kind};
@@ -291,5 +317,8 @@ module fsn_rast_walk
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_i |-> !setup_ready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_mask_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_pick_q == lowest(
+      group_mask_q
+  ));
 
 endmodule
