@@ -596,7 +596,19 @@ module fsn_top
       && status[UNIT_ZS].idle && status[UNIT_BARY].idle && status[UNIT_CBE].idle;
 
   // event merge, each field has one producer except the two cull counts
-  assign events = fsn_events_add(
+  // The merged events are registered before the counters, because most of them follow a
+  // handshake of their unit in the same cycle.
+  fsn_events_t events_merged;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= events_merged;
+    end
+  end
+
+  assign events_merged = fsn_events_add(
       fsn_events_add(
           fsn_events_add(
               fsn_events_add(
