@@ -6,6 +6,7 @@ set block_delay_max 660
 set block_delay_min 50
 set registered_delay 550
 set event_delay 600
+set request_delay 600
 set port_load 2
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
@@ -40,6 +41,18 @@ if {[llength $registered_outputs] > 0} {
 set event_outputs [get_ports -quiet {events_o*}]
 if {[llength $event_outputs] > 0} {
   set_output_delay -clock clk_i -max $event_delay $event_outputs
+}
+
+# The AXI master takes a read request straight into the hold register of its client, and the
+# rasterizer a triangle into its load or skid register. These outputs have the period but that
+# register's setup and the wire.
+set request_outputs [get_ports -quiet {rd_req_valid_o* rd_req_o* setup_valid_o* setup_o*}]
+set request_inputs [get_ports -quiet {rd_req_valid_i* rd_req_i* setup_valid_i* setup_i*}]
+if {[llength $request_outputs] > 0} {
+  set_output_delay -clock clk_i -max $request_delay $request_outputs
+}
+if {[llength $request_inputs] > 0} {
+  set_input_delay -clock clk_i -max [expr {$clock_period - $request_delay}] $request_inputs
 }
 
 # Ports of the block keep the budgets that the whole builds give them.
