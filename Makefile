@@ -13,6 +13,7 @@ TEST_TIMEOUT ?= 600
 
 include tools/tools.mk
 include tools/synth.mk
+include syn/sta.mk
 
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.
