@@ -98,15 +98,19 @@ module fsn_f32_mul (
   logic s2_sign;
   special_t s2_special;
   exp_t s2_exp;
-  logic [47:0] s2_sum;
-  logic [47:0] s2_carry;
+  // The low half of the product is added behind the tree, where time is left over, so the
+  // add of the next stage is half as long.
+  logic [47:24] s2_sum;
+  logic [47:24] s2_carry;
+  logic [24:0] s2_low;
 
   always_ff @(posedge clk_i) begin
     s2_sign <= s1_sign;
     s2_special <= s1_special;
     s2_exp <= s1_exp;
-    s2_sum <= s1_sum;
-    s2_carry <= s1_carry;
+    s2_sum <= s1_sum[47:24];
+    s2_carry <= s1_carry[47:24];
+    s2_low <= 25'(s1_sum[23:0]) + 25'(s1_carry[23:0]);
   end
 
   // product sum
@@ -119,7 +123,7 @@ module fsn_f32_mul (
     s3_sign <= s2_sign;
     s3_special <= s2_special;
     s3_exp <= s2_exp;
-    s3_product <= s2_sum + s2_carry;
+    s3_product <= {s2_sum + s2_carry + 24'(s2_low[24]), s2_low[23:0]};
   end
 
   // normalize and denormalize
