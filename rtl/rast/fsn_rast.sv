@@ -106,8 +106,8 @@ module fsn_rast
   logic [Stages-1:0] stage_valid_q;
   logic [Stages-1:0] stage_marker_q;
   tri_t stage1_tri_q;
-  logic [DEPTH_PLANE_W-1:0] stage1_depth_x3_q;
-  logic [DEPTH_PLANE_W-1:0] stage1_depth_y3_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage1_depth_step_x_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage1_depth_step_y_q;
   logic [2:0][QUAD_SAMPLES-1:0][EdgeW-1:0] stage2_edge_off_q;
   logic [QUAD_SAMPLES-1:0][DEPTH_PLANE_W-1:0] stage2_depth_off_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dx_q;
@@ -143,44 +143,29 @@ module fsn_rast
   always_ff @(posedge clk_i) begin
     if (adv) begin
       stage_marker_q <= {stage_marker_q[Stages-2:0], issue_marker};
-      stage1_tri_q <= issue_tri;
-      stage1_depth_x3_q <= triple(issue_tri.depth_x);
-      stage1_depth_y3_q <= triple(issue_tri.depth_y);
+      stage1_tri_q   <= issue_tri;
+      for (int j = 0; j < 8; j++) begin
+        stage1_depth_step_x_q[j] <= depth_step(issue_tri.depth_x, j);
+        stage1_depth_step_y_q[j] <= depth_step(issue_tri.depth_y, j);
+      end
     end
   end
 
-  // The depth steps are odd multiples of 32 of a 66-bit coefficient. Three times the
-  // coefficient is taken a stage early, so each step needs one add.
-  function automatic logic [DEPTH_PLANE_W-1:0] triple(logic [DEPTH_COEF_W-1:0] coef);
+  // Index j of an axis sits at 256 * (j / 4) + 32 + 64 * (j % 4) in the quad, an odd multiple of
+  // 32. The depth step of each index is taken a stage before the sample offsets, so that each
+  // offset is one add of an x and a y step.
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_step(logic [DEPTH_COEF_W-1:0] coef, int j);
     logic [DEPTH_PLANE_W-1:0] single;
     single = DEPTH_PLANE_W'($signed(coef));
-    return single + (single << 1);
-  endfunction
-
-  function automatic logic [DEPTH_PLANE_W-1:0] multiple(
-      logic [DEPTH_PLANE_W-1:0] single, logic [DEPTH_PLANE_W-1:0] tripled, int factor);
-    unique case (factor)
-      0: return '0;
-      1: return single;
-      2: return single << 1;
-      default: return tripled;
-    endcase
-  endfunction
-
-  function automatic logic [DEPTH_PLANE_W-1:0] depth_step(
-      logic [DEPTH_COEF_W-1:0] coef, logic [DEPTH_PLANE_W-1:0] tripled, int odd);
-    logic [DEPTH_PLANE_W-1:0] single;
-    single = DEPTH_PLANE_W'($signed(coef));
-    return ((multiple(single, tripled, odd / 4) << 2) + multiple(single, tripled, odd % 4)) << 5;
+    return (single * DEPTH_PLANE_W'(8 * (j / 4) + 1 + 2 * (j % 4))) << 5;
   endfunction
 
   // sample s of a pixel sits at index SampleX[s], SampleY[s] of the 64-unit grid
   localparam logic [3:0][1:0] SampleX = {2'd2, 2'd0, 2'd3, 2'd1};
   localparam logic [3:0][1:0] SampleY = {2'd3, 2'd2, 2'd1, 2'd0};
 
-  // Sample offsets from the quad corner, one per sample of the quad. Index j of an axis sits
-  // at 256 * (j / 4) + 32 + 64 * (j % 4). The x and y offsets are added here, once for all
-  // lanes, so that a lane adds a single offset to its corner value.
+  // Sample offsets from the quad corner, one per sample of the quad. The x and y offsets are
+  // added here, once for all lanes, so that a lane adds a single offset to its corner value.
   always_ff @(posedge clk_i) begin
     if (adv) begin
       for (int b = 0; b < QUAD_SAMPLES; b++) begin
@@ -196,11 +181,7 @@ module fsn_rast
           stage2_edge_off_q[i][b] <= EdgeW'($signed(stage1_tri_q.edge_a[i]) * offset_x) +
               EdgeW'($signed(stage1_tri_q.edge_b[i]) * offset_y);
         end
-        stage2_depth_off_q[b] <= depth_step(
-            stage1_tri_q.depth_x, stage1_depth_x3_q, offset_x / 32
-        ) + depth_step(
-            stage1_tri_q.depth_y, stage1_depth_y3_q, offset_y / 32
-        );
+        stage2_depth_off_q[b] <= stage1_depth_step_x_q[jx] + stage1_depth_step_y_q[jy];
       end
       for (int k = 0; k < 3; k++) begin
         stage2_interp_dx_q[k] <= INTERP_PLANE_W'($signed(

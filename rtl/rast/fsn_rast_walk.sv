@@ -215,8 +215,9 @@ module fsn_rast_walk
   assign load_move = walk_move;
 
   // input skid
-  // Ready comes from the skid register alone. It would otherwise follow the block test and
-  // the output stall, and it sets the stall of the whole setup unit.
+  // Ready comes from registers alone, because it sets the stall of the whole setup unit. An
+  // abort clears the skid, so ready is back a cycle after the abort starts, and whatever is
+  // taken during the abort is dropped.
   logic   skid_valid_q;
   setup_t skid_q;
   logic   setup_fire;
@@ -224,7 +225,7 @@ module fsn_rast_walk
   logic   load_next_valid;
   setup_t load_next;
 
-  assign setup_ready_o = started_i && (abort_i || !skid_valid_q);
+  assign setup_ready_o = started_i && !skid_valid_q;
   assign setup_fire = setup_valid_i && setup_ready_o;
   assign load_take = adv_i && (!load_valid_q || load_move);
   assign load_next_valid = skid_valid_q || setup_fire;
