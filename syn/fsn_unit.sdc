@@ -24,11 +24,12 @@ set_output_delay -clock clk_i -max $port_delay $outputs
 set_output_delay -clock clk_i -min 0 $outputs
 
 # The pass, control and state ports come straight from registers of the command front end
-# and the tile scheduler, and the event counts from a register of the top. The reader has
+# and the tile scheduler, the ready of the rasterizer's skid register from that register,
+# and the event counts from a register of the top. The reader has
 # all of the period but their clock-to-output time and fan-out, and the driver has only
 # that time.
-set registered_inputs [get_ports -quiet {ctrl_i* pass_i* state_i* rstate_i* events_i*}]
-set registered_outputs [get_ports -quiet {ctrl_o* pass_o* state_o* rstate_o*}]
+set registered_inputs [get_ports -quiet {ctrl_i* pass_i* state_i* rstate_i* events_i* setup_ready_i*}]
+set registered_outputs [get_ports -quiet {ctrl_o* pass_o* state_o* rstate_o* setup_ready_o*}]
 if {[llength $registered_inputs] > 0} {
   set_input_delay -clock clk_i -max $registered_delay $registered_inputs
 }
@@ -43,11 +44,13 @@ if {[llength $event_outputs] > 0} {
   set_output_delay -clock clk_i -max $event_delay $event_outputs
 }
 
-# The AXI master takes a read request straight into the hold register of its client, and the
-# rasterizer a triangle into its load or skid register. These outputs have the period but that
-# register's setup and the wire.
-set request_outputs [get_ports -quiet {rd_req_valid_o* rd_req_o* setup_valid_o* setup_o*}]
-set request_inputs [get_ports -quiet {rd_req_valid_i* rd_req_i* setup_valid_i* setup_i*}]
+# The AXI master takes a read request straight into the hold register of its client, the
+# rasterizer a triangle into its load or skid register and quad ordering a beat into its skid
+# buffer. These outputs have the period but that register's setup and the wire.
+set request_outputs [get_ports -quiet {rd_req_valid_o* rd_req_o* setup_valid_o* setup_o*
+  beat_valid_o* beat_o*}]
+set request_inputs [get_ports -quiet {rd_req_valid_i* rd_req_i* setup_valid_i* setup_i*
+  beat_valid_i* beat_i*}]
 if {[llength $request_outputs] > 0} {
   set_output_delay -clock clk_i -max $request_delay $request_outputs
 }
