@@ -25,14 +25,14 @@ set_output_delay -clock clk_i -min 0 $outputs
 
 # The pass, control and state ports come straight from registers of the command front end
 # and the tile scheduler, the ready of the rasterizer's skid register from that register,
-# the depth requests from the operation registers of quad ordering and the event counts
-# from a register of the top. The reader has
+# the depth requests from the operation registers of quad ordering, the depth answers from
+# the head registers of their queues and the event counts from a register of the top. The reader has
 # all of the period but their clock-to-output time and fan-out, and the driver has only
 # that time.
 set registered_inputs [get_ports -quiet {ctrl_i* pass_i* state_i* rstate_i* events_i* setup_ready_i*
-  zs_req_valid_i* zs_req_i*}]
+  zs_req_valid_i* zs_req_i* zs_rsp_valid_i* zs_rsp_i*}]
 set registered_outputs [get_ports -quiet {ctrl_o* pass_o* state_o* rstate_o* setup_ready_o*
-  zs_req_valid_o* zs_req_o*}]
+  zs_req_valid_o* zs_req_o* zs_rsp_valid_o* zs_rsp_o*}]
 if {[llength $registered_inputs] > 0} {
   set_input_delay -clock clk_i -max $registered_delay $registered_inputs
 }
