@@ -215,40 +215,52 @@ module fsn_rast_walk
   assign load_move = walk_move;
 
   // input skid
-  // Ready comes from registers alone, because it sets the stall of the whole setup unit. An
-  // abort clears the skid, so ready is back a cycle after the abort starts, and whatever is
-  // taken during the abort is dropped.
+  // Ready comes straight from a register, because it sets the stall of the whole setup unit.
+  // An abort clears the skid, so ready is back a cycle after the abort starts, and whatever
+  // is taken during the abort is dropped.
   logic   skid_valid_q;
+  logic   skid_next;
+  logic   ready_q;
   setup_t skid_q;
   logic   setup_fire;
   logic   load_take;
   logic   load_next_valid;
   setup_t load_next;
 
-  assign setup_ready_o = started_i && !skid_valid_q;
+  assign setup_ready_o = ready_q;
   assign setup_fire = setup_valid_i && setup_ready_o;
   assign load_take = adv_i && (!load_valid_q || load_move);
   assign load_next_valid = skid_valid_q || setup_fire;
   assign load_next = skid_valid_q ? skid_q : setup_i;
 
+  always_comb begin
+    skid_next = skid_valid_q;
+    if (abort_i || load_take) begin
+      skid_next = 1'b0;
+    end else if (setup_fire) begin
+      skid_next = 1'b1;
+    end
+  end
+
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ready_q       <= 1'b0;
       skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       group_valid_q <= 1'b0;
     end else if (abort_i) begin
+      ready_q       <= 1'b1;
       skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       group_valid_q <= 1'b0;
     end else begin
+      ready_q <= !skid_next;
+      skid_valid_q <= skid_next;
       if (load_take) begin
-        skid_valid_q <= 1'b0;
         load_valid_q <= load_next_valid;
-      end else if (setup_fire) begin
-        skid_valid_q <= 1'b1;
       end
       if (adv_i && walk_move) begin
         walk_valid_q <= load_valid_q;
@@ -317,6 +329,8 @@ module fsn_rast_walk
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_i |-> !setup_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   setup_ready_o == (started_i && !skid_valid_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_mask_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_pick_q == lowest(
       group_mask_q
