@@ -11,14 +11,12 @@ report, top = sys.argv[1:3]
 
 
 def unit(point):
-    if " (" in point:
-        point = point.split(" (")[0]
     parts = point.split("/")
-    if parts[0] == top and len(parts) > 2:
-        return parts[1]
     if len(parts) == 1:
         return "port"
-    return parts[0]
+    if parts[0] == top and len(parts) > 2:
+        return parts[1]
+    return parts[0].removeprefix(top + ".")
 
 
 paths = []
