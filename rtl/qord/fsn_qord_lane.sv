@@ -204,6 +204,11 @@ module fsn_qord_lane
   logic retire_load;
   logic retire_valid_q;
   retire_t retire_q;
+  logic retire_spare_valid_q;
+  retire_t retire_spare_q;
+  retire_t retire_next;
+  logic retire_push;
+  logic retire_fire;
   logic reclaim;
   logic live_q;
   logic unused_inputs;
@@ -548,26 +553,46 @@ module fsn_qord_lane
   );
 
   assign retire_rsp = zs_rsp_valid_i && live_q && zs_rsp_i.retire;
-  assign retire_load = !retire_valid_q || retire_ready_i;
+  // The retire output holds two quads, so that a quad leaves the retiring queue on a register
+  // alone. The ready of the colour back end would otherwise reach the depth answers of the late
+  // test through this lane in the same cycle.
+  assign retire_load = !retire_spare_valid_q;
   assign retiring_pop = retiring_valid && (!retiring.late || retire_rsp) &&
       (retire_load || abort_i);
+  assign retire_push = retiring_pop && !abort_i;
+  assign retire_fire = retire_valid_q && retire_ready_i;
   assign zs_rsp_ready_o = live_q && (zs_rsp_i.retire ? (retiring_pop && retiring.late) : 1'b1);
   assign zs_rsp_fire = zs_rsp_valid_i && zs_rsp_ready_o;
+
+  always_comb begin
+    retire_next = retiring.quad;
+    if (retiring.late) begin
+      retire_next.mask = zs_rsp_i.pass;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_valid_q <= 1'b0;
-    end else if (retire_load) begin
-      retire_valid_q <= retiring_pop && !abort_i;
+      retire_spare_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      retire_spare_valid_q <= 1'b0;
+      if (retire_ready_i) begin
+        retire_valid_q <= 1'b0;
+      end
+    end else if (!retire_valid_q || retire_fire) begin
+      retire_valid_q <= retire_spare_valid_q || retire_push;
+      retire_spare_valid_q <= 1'b0;
+    end else if (retire_push) begin
+      retire_spare_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (retire_load && retiring_pop) begin
-      retire_q <= retiring.quad;
-      if (retiring.late) begin
-        retire_q.mask <= zs_rsp_i.pass;
-      end
+    if (!retire_valid_q || retire_fire) begin
+      retire_q <= retire_spare_valid_q ? retire_spare_q : retire_next;
+    end else if (retire_push) begin
+      retire_spare_q <= retire_next;
     end
   end
 
@@ -631,6 +656,7 @@ module fsn_qord_lane
   assign killed_o = early_take && !abort_i && early_kill;
   assign retired_o = retire_valid_q && retire_ready_i;
   assign idle_o = pipe_empty && (free_vec == '1) && !early_valid_q && !retire_valid_q &&
+      !retire_spare_valid_q &&
       !err_valid_o[0] && !err_valid_o[1];
 
   // assertions
