@@ -156,8 +156,10 @@ module fsn_rast
   // offset is one add of an x and a y step.
   function automatic logic [DEPTH_PLANE_W-1:0] depth_step(logic [DEPTH_COEF_W-1:0] coef, int j);
     logic [DEPTH_PLANE_W-1:0] single;
+    int odd;
     single = DEPTH_PLANE_W'($signed(coef));
-    return (single * DEPTH_PLANE_W'(8 * (j / 4) + 1 + 2 * (j % 4))) << 5;
+    odd = 8 * (j / 4) + 1 + 2 * (j % 4);
+    return (single * DEPTH_PLANE_W'(odd)) << 5;
   endfunction
 
   // sample s of a pixel sits at index SampleX[s], SampleY[s] of the 64-unit grid
@@ -294,7 +296,7 @@ module fsn_rast
   assign status_o = '{idle: walk_idle && (stage_valid_q == '0), default: '0};
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i};
+  assign unused_inputs = ^{ctrl_i, stage1_tri_q.depth_x, stage1_tri_q.depth_y};
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o && !beat_ready_i && !ctrl_i.abort
