@@ -339,12 +339,24 @@ module fsn_qord
   end
 
   // events and status
+  // The counts are registered here, because a dispatch and an early kill follow the ready of the
+  // dispatch lanes in the same cycle.
+  fsn_events_t events;
+
   always_comb begin
-    events_o = '0;
+    events = '0;
     for (int l = 0; l < Lanes; l++) begin
-      events_o.quads_dispatched = events_o.quads_dispatched + 3'(dispatched[l]);
-      events_o.quads_early_killed = events_o.quads_early_killed + 3'(killed[l]);
-      events_o.quads_retired = events_o.quads_retired + 3'(retired[l]);
+      events.quads_dispatched = events.quads_dispatched + 3'(dispatched[l]);
+      events.quads_early_killed = events.quads_early_killed + 3'(killed[l]);
+      events.quads_retired = events.quads_retired + 3'(retired[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= events;
     end
   end
 
