@@ -61,10 +61,11 @@ synth-units:
 $(addprefix synth-,$(BUILDS)): synth-%:
 	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP),$(SYNTH_SDC))
 
-# the 20 latest paths of a run's estimate with the units at their ends, e.g. make synth-paths RUN=large
+# the latest paths of a run's estimate, at most four of each kind, with the units at their ends,
+# e.g. make synth-paths RUN=large
 synth-paths:
 	@[ -n "$(RUN)" ] || { echo "give RUN=large, small or fsn_NAME" >&2; exit 1; }
-	python3 tools/estimate_paths.py $(SYNTH_DIR)/$(RUN)/estimate.txt 20 | tee $(SYNTH_DIR)/$(RUN)/worst.txt
+	python3 tools/estimate_paths.py $(SYNTH_DIR)/$(RUN)/estimate.txt 16 | tee $(SYNTH_DIR)/$(RUN)/worst.txt
 
 # one unit under the port budgets of a unit, e.g. make synth-unit UNIT=fsn_tsched, and with
 # SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc for the margin check

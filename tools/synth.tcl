@@ -70,7 +70,7 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 20 > $out/paths.txt
 report_checks -path_count 1000 -format end > $out/ends.txt
-report_estimate -path_count 20 > $out/estimate.txt
+report_estimate -path_count 4 > $out/estimate.txt
 
 # The estimate counts the buffers, wires and clock tree that layout adds, as
 # the closing note of the run does. The ideal-clock slack leaves wide nets
