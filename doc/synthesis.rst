@@ -2,18 +2,19 @@ Synthesis
 =========
 
 Fussen-TBR is synthesized for one clock of 450 MHz (2,222 ps) at the slow corner of ASAP7, with
-the regular-threshold standard cells (SS, NLDM) and the memory macros of the PDK. The
-constraints are in ``syn/fsn.sdc``: the clock on ``clk_i``, 660 ps of input and output delay on
-every other port, a BUFx2 driver on the inputs and a load of 2 fF on the outputs. The tool, its
-script and its options are described in ``tools/README.rst``.
+the regular-threshold standard cells (SS, NLDM) and the memory macros of the PDK. The whole builds
+are constrained by ``syn/fsn.sdc``: the clock on ``clk_i``, 660 ps of input and output delay on
+every other port of the block, a BUFx2 driver on the inputs and a load of 2 fF on the outputs.
+The unit runs are constrained by ``syn/fsn_unit.sdc``, whose port budgets are given below. The
+tool, its script and its options are described in ``tools/README.rst``.
 
 ``make synth`` synthesizes the large and the small build (the tops ``fsn_top_large`` and
 ``fsn_top_small`` of ``rtl/fsn_large.f`` and ``rtl/fsn_small.f``) and then every unit alone, each
-unit from the large build under the same constraints. A unit takes the build's struct types as
-type parameters, so it is synthesized under a top that ``syn/unit_top.py`` writes into the build
-folder, with the unit's ports and the build's configuration and no logic of its own. ``make synth-unit UNIT=fsn_tsched`` runs a single unit. Netlists and reports are
-written to ``build/synth/NAME``, and the target ends with one table of all runs. These runs are
-not part of CI.
+unit from the large build. A unit takes the build's struct types as type parameters, so it is
+synthesized under a top that ``syn/unit_top.py`` writes into the build folder, with the unit's
+ports and the build's configuration and no logic of its own. ``make synth-unit UNIT=fsn_tsched``
+runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
+with one table of all runs. These runs are not part of CI.
 
 Pass criterion
 --------------
@@ -27,28 +28,363 @@ for buffering. Hold is not timed before layout.
 
 The synthesis tool builds every path only as fast as the clock needs and spends the rest of
 the time on area. A slack of a few picoseconds is therefore the normal result and is no
-measure of margin.
+measure of margin. Where one path misses the clock by more than 15%, the tool builds every path
+for the period that it can reach instead, so the latest paths of such a run are mostly adds that
+were built slow on purpose. ``make sta-large`` and ``make sta-small`` time the netlist of a whole
+build again under the same libraries and constraints, with data pins only, and list the 20 worst
+paths with the units that they start and end in (``build/sta/NAME/table.txt``).
+
+Port budgets of the units
+-------------------------
+
+A path that crosses from one unit into the next is timed in the unit runs in two halves, from
+a register to the output of the first unit and from the input of the second to a register.
+Both halves fit in one cycle together only when the output delay of the first unit and the
+input delay of the second add up to the clock period at least. Every boundary between units
+therefore has budgets that add up to 2,222 ps. A unit that meets its own budgets cannot then
+make a path of the whole build miss through its ports, apart from the wires and fan-out that
+the unit run does not see. A path from an input of a unit straight to an output has no time
+left under these budgets, so such a path must go through a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Input delay
+     - Output delay
+     - Reason
+   * - Every port between units not named below
+     - 1,111
+     - 1,111
+     - Half the period on each side.
+   * - ``ctrl``, ``pass`` and ``state`` of the front end, ``rstate`` of the tile scheduler,
+       ``setup_ready`` of the rasterizer, ``zs_req_valid`` and ``zs_req`` of quad ordering,
+       ``zs_rsp_valid`` and ``zs_rsp`` of the depth unit, ``events_i`` of the front end
+     - 550
+     - 1,672
+     - Driven straight from registers, or through one gate.
+   * - ``events_o`` of every unit
+     - 1,111
+     - 600
+     - The top adds the event counts of all units and registers the sums.
+   * - ``rd_req_valid`` and ``rd_req`` between the readers and the AXI master, ``setup_valid``
+       and ``setup`` between setup and the rasterizer, ``beat_valid`` and ``beat`` between the
+       rasterizer and quad ordering
+     - 1,622
+     - 600
+     - The receiver takes the request straight into a register.
+   * - Ports of the block (command, vertex, APB, dispatch, return, AXI, ``irq_o``, ``abort_o``)
+     - 660
+     - 660
+     - As in the whole builds.
+
+Delays are in picoseconds. Minimum delays are 50 ps on inputs and 0 on outputs everywhere.
 
 Margin check
 ------------
 
-Because every path is built only as fast as the clock needs, a unit run under ``syn/fsn.sdc``
-does not show how much time a path has to spare. ``syn/fsn_margin.sdc`` holds the same
-constraints with 50 ps of setup uncertainty added. A unit that passes under it
-(``make synth-unit UNIT=fsn_setup SYNTH_SDC=syn/fsn_margin.sdc``) keeps 50 ps on every path
-of the unit run. The 50 ps are room for the fan-out and wires that the whole builds add to a
-path. They are no bound, so the whole builds must still be run.
+Because every path is built only as fast as the clock needs, a unit run does not show how much
+time a path has to spare. ``syn/fsn_unit_margin.sdc`` holds the unit constraints with 50 ps of
+setup uncertainty added, and ``syn/fsn_margin.sdc`` does the same for the whole builds. A unit
+that passes under it (``make synth-unit UNIT=fsn_setup SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``)
+keeps 50 ps on every path of the unit run. The 50 ps are room for the fan-out and wires that the
+whole builds add to a path. They are no bound, so the whole builds must still be run.
 
-Units in the whole builds
--------------------------
+The sections below that give older unit runs with ``SYNTH_SDC=syn/fsn_margin.sdc`` were taken
+under 660 ps budgets on every port of the unit, which left 902 ps for a path from an input to an
+output and 1,562 ps for each half of a path across a boundary.
 
-The whole builds keep each unit as a module of its own, so that the cells, registers and area
-of every unit can be read from the same netlist. The unit runs time the unit's ports against
-the 660 ps budgets, which leave 902 ps for a path from an input to an output. In the whole
-build most such paths start and end at registers of the neighbouring units.
+Results under the unit budgets
+------------------------------
 
-Results
--------
+Each unit was synthesized alone from the large build under the unit budgets with the margin,
+``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``. A slack of 0 or more
+therefore keeps 50 ps against the clock on every path. Areas are in square micrometres and
+include the memory macros, and slacks are in picoseconds by the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area
+     - Slack
+     - Latest path
+   * - ``fsn_cfe``
+     - 34,629
+     - 8,570
+     - 5,595
+     - 6
+     - ``u_seq.phase_q`` to ``ctrl_o.abort``
+   * - ``fsn_pa``
+     - 52,779
+     - 9,699
+     - 9,385
+     - 21
+     - ``vertex_i`` to ``vertex_ready_o``
+   * - ``fsn_clip`` (1)
+     - 153,492
+     - 35,005
+     - 24,164
+     - 80
+     - polygon area, ``delta_q`` to ``low_q``
+   * - ``fsn_bin``
+     - 117,841
+     - 26,854
+     - 27,745
+     - -192
+     - ``u_visits.head_q`` to ``err_valid_o``
+   * - ``fsn_pbm``
+     - 33,813
+     - 7,062
+     - 5,317
+     - 20
+     - ``previous_valid_q`` to ``job_queue_q``
+   * - ``fsn_tsched`` (2)
+     - 49,176
+     - 13,319
+     - 11,327
+     - 30
+     - ``u_list.emit_mask_q`` to ``item_o``
+   * - ``fsn_setup``
+     - 234,125
+     - 25,352
+     - 36,131
+     - 32
+     - corner product ``u_plane.u_corner_zx.p_q`` to ``setup_o``
+   * - ``fsn_rast``
+     - 348,042
+     - 58,400
+     - 48,517
+     - 25
+     - ``s4_mag_q`` to ``s5_sticky_q`` of a lane
+   * - ``fsn_qord`` (4)
+     - 311,400
+     - 89,269
+     - 66,128
+     - -25
+     - ``early_ready_i`` to ``events_o``
+   * - ``fsn_zs``
+     - 176,329
+     - 24,246
+     - 41,755
+     - 74
+     - ``u_rsp.head_valid_q`` to ``zs_rsp_valid_o``
+   * - ``fsn_bary`` (3)
+     - 170,725
+     - 34,711
+     - 30,884
+     - 3
+     - last add of a binary32 product (``s2_carry`` to ``s3_product``)
+   * - ``fsn_cbe``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``fsn_wout`` (2)
+     - 83,051
+     - 16,613
+     - 12,887
+     - -140
+     - ``cbuf_req_ready_i`` to ``rd_data_ready_o``
+   * - ``fsn_axi``
+     - 22,913
+     - 4,632
+     - 3,535
+     - -391
+     - ``wr_req_i`` to ``wr_req_ready_o``
+
+Four runs were taken before the last change of the budgets or of the RTL, and each change
+can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
+of input delay on ``ctrl`` and ``state``. (2) The tile scheduler and write-out ran before the read
+requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge instead of 600 ps.
+(3) The barycentric unit ran before the low half of a binary32 product moved in front of the last
+add. (4) Quad ordering ran before its event counts were registered, which takes its two latest
+paths (``early_ready_i`` to ``events_o``, -25 ps and -19 ps) off the output. Its next path had
+5 ps to spare. It was not run again. The colour back end (1,260,665 cells in its last run) was not run under the unit budgets.
+
+Three units still miss under these budgets, on paths that cross to a neighbour and were not
+changed here:
+
+* ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
+  same cycle, so ``wr_req_ready_o`` follows ``wr_req_i`` (-391 ps), and a read client's ready
+  follows the compare of its hold register with the pending writes (-127 ps). A skid register on
+  the write requests would break the first path, but a write in it would not yet be seen by the
+  read hold, so a read accepted after it could overtake it. It was therefore not changed.
+* ``fsn_bin`` misses on ``err_valid_o`` and ``triangle_ready_o`` from the visit queue, on
+  ``events_o`` and on adds of its setup stage (-192 ps at worst).
+* ``fsn_wout`` passes ``cbuf_req_ready_i`` through to ``rd_data_ready_o`` (-140 ps), and misses
+  on ``pass_i`` to ``wr_req_o`` (-86 ps) and inside its CRC (-32 ps).
+
+The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
+built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
+multiplier tree, where time is left, and the unit keeps 21 ps beyond the margin.
+
+The whole builds of this tree were run once each, by ``make synth-small`` and
+``make synth-large``, and their latest paths listed by ``make synth-paths RUN=small`` and
+``make synth-paths RUN=large``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack
+     - Latest path
+   * - Small build, with the rasterizer's input skid, group pick register and first sample
+       offsets, and the event register of the top
+     - 1,425,021
+     - 260,142
+     - 244,115
+     - -644
+     - ``u_rast`` sample depth offsets of four inputs (``stage1_tri_q`` to
+       ``stage2_depth_off_q``)
+   * - Large build, with the rasterizer's depth steps and the change of the binary32 product
+       as well, but not yet the ready register of the rasterizer nor the two changes of
+       ``fsn_qord``
+     - 3,054,243
+     - 561,746
+     - 585,003
+     - -1,021
+     - ``u_setup/u_plane`` sum of the vertex products of a plane (``p_q`` of ``u_y`` to
+       ``back4_plane_y_q``)
+
+The small build missed by more than 15%, so synthesis relaxed every path. Its latest path was
+the four-input sum of the first sample offsets of the rasterizer, which the rasterizer now takes
+as one add of two registered depth steps. The next latest paths of that run were the block's own
+vertex port, from ``vertex_i`` to ``vertex_ready_o`` (-143 ps) and into the assembly registers of
+``fsn_pa`` (-54 ps), a path that meets with 21 ps to spare in the unit run. None of the 16
+paths that its estimate listed, four in each group, crossed between two units.
+
+The large build missed by more than 15% as well, by 1,021 ps, against 854 ps before these
+changes, so its latest paths are again adds that synthesis built slow on purpose: the three-input
+sum of the vertex products of a perspective plane in ``fsn_setup_plane`` and the last add of one
+of those products, which meet with 32 ps to spare in the unit run of ``fsn_setup``. The next
+latest path of that run was the vertex port of the block (``vertex_i`` to ``vertex_ready_o``,
+-65 ps). The estimate lists at most four paths of each kind, so it does not show which path
+first missed by more than 15%, and none of its 16 paths crossed between two units. Its table of
+operators plans 18 sums of a 24 x 10 product of 75 bits in the large build, and 5 in the small
+one, with inputs at about 0.5 to 0.9 ns and outputs at 5.2 to 5.6 ns, which is more than two
+periods. Where they sit in the RTL was not traced, and they are the first place to look.
+
+The units of the two runs are listed below, from ``units.txt`` of each run. A whole build has
+one slack, given above, and no slack of its own for each unit.
+
+.. list-table:: Units in the whole builds of this tree
+   :header-rows: 1
+
+   * - Unit
+     - Cells, small
+     - Registers, small
+     - Area, small
+     - Cells, large
+     - Registers, large
+     - Area, large
+   * - ``fsn_cfe``
+     - 30,563
+     - 8,082
+     - 5,035
+     - 31,611
+     - 8,498
+     - 5,241
+   * - ``fsn_pa``
+     - 53,254
+     - 9,922
+     - 9,497
+     - 52,475
+     - 9,699
+     - 9,371
+   * - ``fsn_clip``
+     - 152,276
+     - 35,005
+     - 24,136
+     - 150,941
+     - 34,699
+     - 23,917
+   * - ``fsn_bin``
+     - 119,689
+     - 26,414
+     - 27,640
+     - 117,611
+     - 26,358
+     - 27,385
+   * - ``fsn_pbm``
+     - 35,542
+     - 7,062
+     - 5,455
+     - 34,440
+     - 7,062
+     - 5,371
+   * - ``fsn_axi``
+     - 22,478
+     - 4,585
+     - 3,353
+     - 22,403
+     - 4,586
+     - 3,354
+   * - ``fsn_tsched``
+     - 48,513
+     - 12,725
+     - 11,030
+     - 49,666
+     - 13,281
+     - 11,295
+   * - ``fsn_setup``
+     - 240,869
+     - 25,308
+     - 36,427
+     - 238,525
+     - 25,340
+     - 36,369
+   * - ``fsn_rast``
+     - 126,396
+     - 21,306
+     - 17,119
+     - 348,979
+     - 58,354
+     - 48,356
+   * - ``fsn_zs``
+     - 38,220
+     - 4,656
+     - 9,403
+     - 173,563
+     - 24,006
+     - 41,430
+   * - ``fsn_qord``
+     - 63,574
+     - 17,304
+     - 12,192
+     - 313,326
+     - 84,963
+     - 64,193
+   * - ``fsn_bary``
+     - 41,565
+     - 8,701
+     - 7,628
+     - 165,211
+     - 34,164
+     - 30,212
+   * - ``fsn_cbe``
+     - 376,179
+     - 64,690
+     - 63,692
+     - 1,270,454
+     - 214,093
+     - 265,457
+   * - ``fsn_wout``
+     - 75,696
+     - 14,362
+     - 11,474
+     - 84,798
+     - 16,613
+     - 13,010
+
+Earlier results
+---------------
 
 Figures from ``make synth-large`` and ``make synth-small``, run on the design with blending,
 RGBA16F, hierarchical Z, the write-out of one beat per clock and the carry-save multipliers, just
@@ -328,6 +664,42 @@ change.
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
        stage, 211 ps late in the small build
      - Three times each coefficient is registered a stage earlier, so each step is one add.
+   * - ``fsn_rast_walk``
+     - block test of the walk (``walk_by_q`` through the three edge sums of a block) to
+       ``setup_ready_o``, 393 ps late in a unit run under the port budgets of the units. In the
+       whole builds the same ready sets the stall of every stage of ``fsn_setup``.
+     - A skid register in front of the load stage takes a triangle that arrives while the walk
+       stalls, and ``setup_ready_o`` comes straight from a register that follows the skid. A
+       triangle still enters the load stage in the cycle after its handshake. During an abort
+       the skid is cleared and ready returns a cycle later.
+   * - ``fsn_rast_lane``
+     - three-input sums of the corner depth and the x and y sample offsets (``s2_depth_q`` to
+       ``s3_depth_q``), 36 ps late under the margin
+     - The rasterizer adds the x and the y offset of each of the 16 samples once for all lanes,
+       so a lane adds one offset to its corner value. The edge offsets are added in the same
+       way. The eight depth steps of each axis are registered a stage earlier as constant
+       multiples of the coefficient, so that each depth offset is one add (952 more registers).
+       The latency is unchanged.
+   * - ``fsn_rast_walk``
+     - group pick (``group_mask_q``) through the lane's first products to ``s1_interp_x_q``,
+       35 ps late under the margin
+     - The pick is held in a register of its own (``group_pick_q``), loaded with the mask.
+   * - ``fsn_qord_lane``
+     - ready of the colour back end (``retire_ready_i``) through the retire register to the
+       late depth answers (``zs_rsp_ready_o``), 137 ps late under the unit budgets
+     - The retire output holds a second quad, and a quad leaves the retiring queue when that
+       spare place is free, so ``retire_ready_i`` reaches only the output registers. The
+       latency is unchanged.
+   * - ``fsn_f32_mul``
+     - last add of the product (``s2_sum`` to ``s3_product``), 7 ps late under the margin in
+       ``fsn_pa``
+     - The low 24 bits are added behind the multiplier tree and their carry is registered, so
+       the last add has 24 bits. The latency is unchanged.
+   * - ``fsn_top``
+     - event outputs that follow a handshake in the same cycle (``item_ready_i`` to
+       ``events_o`` of ``fsn_tsched``), through the event merge to the counters
+     - The merged events are registered in the top. The counters see every event one cycle
+       later.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.
@@ -371,14 +743,13 @@ and an area of 9,506, and met the clock with 1 ps to spare, so 51 ps against the
 latest path is the carry-propagate add of a float multiplier (``s2_carry`` to ``s3_product``).
 The advanced blend unit, where the miss was seen, has not been synthesized alone since.
 
-Units that miss the clock
--------------------------
+Units that missed the clock alone
+---------------------------------
 
-Neither whole build meets the clock (-854 ps large, -741 ps small, under Results). Alone, the
-rasterizer misses by 17 ps after its issue register was removed (55 ps before), on the lane
-paths and on the path from the walk's block test to ``setup_ready_o``. Every other unit meets
-the clock alone, ``fsn_tsched`` by less than 1 ps. The binner, which missed by 27 ps, meets it
-by 48 ps after its audit.
+Under the 660 ps budgets the rasterizer missed by 17 ps after its issue register was removed
+(55 ps before), on the lane paths and on the path from the walk's block test to
+``setup_ready_o``, and ``fsn_tsched`` met by less than 1 ps. The binner, which missed by 27 ps,
+met by 48 ps after its audit. The present figures are under Results under the unit budgets.
 
 Pipeline registers and storage
 ------------------------------
