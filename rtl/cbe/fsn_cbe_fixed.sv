@@ -295,7 +295,10 @@ module fsn_cbe_fixed
     logic [SumWidth+ChannelWidth:0] remainder;
     logic [SumWidth-1:0] top;
     top = SumWidth'((1 << bits) - 1);
-    remainder = (SumWidth + ChannelWidth + 1)'(y) - (SumWidth + ChannelWidth + 1)'(quotient) * top;
+    // The channel maximum is 2^bits - 1, so its product is taken as a shift and a subtract,
+    // to avoid a multiplier whose width follows the format.
+    remainder = (SumWidth + ChannelWidth + 1)'(y) + (SumWidth + ChannelWidth + 1)'(quotient) -
+        ((SumWidth + ChannelWidth + 1)'(quotient) << bits);
     return (remainder >= (SumWidth + ChannelWidth + 1)'(top)) ? quotient + 1'b1 : quotient;
   endfunction
 
