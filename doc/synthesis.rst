@@ -267,9 +267,13 @@ of those products, which meet with 32 ps to spare in the unit run of ``fsn_setup
 latest path of that run was the vertex port of the block (``vertex_i`` to ``vertex_ready_o``,
 -65 ps). The estimate lists at most four paths of each kind, so it does not show which path
 first missed by more than 15%, and none of its 16 paths crossed between two units. Its table of
-operators plans 18 sums of a 24 x 10 product of 75 bits in the large build, and 5 in the small
-one, with inputs at about 0.5 to 0.9 ns and outputs at 5.2 to 5.6 ns, which is more than two
-periods. Where they sit in the RTL was not traced, and they are the first place to look.
+operators plans sums of a 24 x 10 product of 75 bits with outputs at 5.2 to 5.6 ns, more than
+two periods, in both builds. They are in the fixed-point blend (``fsn_cbe_fixed``). Synthesized
+alone under the unit budgets with the margin, that module meets the clock with 23 ps to spare
+and plans the same operators with outputs at about 1.9 ns, so the late plan of the whole builds
+follows their relaxed aim and does not point to the path that missed first. That path is still
+unknown. The remainder of the blend's rounding was changed from a product with the channel
+maximum to a shift and a subtract before this was seen, and the change stays, as it is exact.
 
 The units of the two runs are listed below, from ``units.txt`` of each run. A whole build has
 one slack, given above, and no slack of its own for each unit.
@@ -690,6 +694,12 @@ change.
      - The retire output holds a second quad, and a quad leaves the retiring queue when that
        spare place is free, so ``retire_ready_i`` reaches only the output registers. The
        latency is unchanged.
+   * - ``fsn_cbe_fixed``
+     - the remainder of the rounding division, from a product of the quotient and the channel
+       maximum, whose width follows the format
+     - The product is a shift and a subtract, as the maximum is 2^bits - 1. Not measured on its
+       own path. The module meets the clock alone with 23 ps to spare under the margin
+       (111,713 cells, 12,154 registers).
    * - ``fsn_f32_mul``
      - last add of the product (``s2_sum`` to ``s3_product``), 7 ps late under the margin in
        ``fsn_pa``
