@@ -269,8 +269,9 @@ latest path of that run was the vertex port of the block (``vertex_i`` to ``vert
 first missed by more than 15%, and none of its 16 paths crossed between two units. Its table of
 operators plans sums of a 24 x 10 product of 75 bits with outputs at 5.2 to 5.6 ns, more than
 two periods, in both builds. They are in the fixed-point blend (``fsn_cbe_fixed``). Synthesized
-alone under the unit budgets with the margin, that module meets the clock with 23 ps to spare
-and plans the same operators with outputs at about 1.9 ns, so the late plan of the whole builds
+alone once, by the synthesis script under ``syn/fsn_unit.sdc`` without the margin and outside
+the make targets, that module met the clock with 23 ps to spare and planned the same operators
+with outputs at about 1.9 ns, so the late plan of the whole builds
 follows their relaxed aim and does not point to the path that missed first. That path is still
 unknown. The remainder of the blend's rounding was changed from a product with the channel
 maximum to a shift and a subtract before this was seen, and the change stays, as it is exact.
@@ -698,8 +699,8 @@ change.
      - the remainder of the rounding division, from a product of the quotient and the channel
        maximum, whose width follows the format
      - The product is a shift and a subtract, as the maximum is 2^bits - 1. Not measured on its
-       own path. The module meets the clock alone with 23 ps to spare under the margin
-       (111,713 cells, 12,154 registers).
+       own path. The module met the clock alone with 23 ps to spare in the run described under
+       Results under the unit budgets (111,713 cells, 12,154 registers).
    * - ``fsn_f32_mul``
      - last add of the product (``s2_sum`` to ``s3_product``), 7 ps late under the margin in
        ``fsn_pa``
