@@ -15,6 +15,7 @@ TIMEOUT_SCALE ?= 1
 
 include tools/tools.mk
 include tools/synth.mk
+include syn/sta.mk
 
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.
