@@ -350,25 +350,54 @@ The facing of the whole polygon comes from the sign of its exact snapped doubled
 defined above. A polygon whose area is zero is culled, and the cull modes then act on its facing as
 for an unclipped triangle.
 
-Snapping can bend the polygon, so its diagonals are chosen after snapping. The polygon is sent as
-the fan of the first vertex ``Pk`` (lowest ``k``) for which no fan triangle
-``(Pk, Pk+j, Pk+j+1)``, ``j`` from 1 to ``n - 2`` and indices modulo ``n``, has an area of the
-opposite sign to the polygon. The fan triangles are sent in the order of ``j`` with their vertices
-in that order, and those of zero area are left out. A sub-triangle is never culled on its own sign,
-so every boundary edge of the polygon belongs to exactly one sent sub-triangle or to a left-out
-zero-area one, and a clipped triangle neither overlaps its neighbour on a shared edge nor leaves a
-gap on it.
+Snapping can bend the polygon and can make it cross or touch itself, so its diagonals are chosen
+after snapping. The sub-triangles are chosen so that no two of them overlap. Two triangles
+``(U0, U1, U2)`` and ``(V0, V1, V2)``, each with the polygon's sign in that vertex order, are
+separated when one of the six directed edges ``(U0, U1)``, ``(U1, U2)``, ``(U2, U0)``,
+``(V0, V1)``, ``(V1, V2)`` and ``(V2, V0)`` has the three vertices of the other triangle on its
+outer side or on its line. That is, for that edge ``(E, F)`` and each vertex ``V`` of the other
+triangle, ``A(E, F, V)`` is zero or of the sign opposite to the polygon. Two such triangles are
+separated exactly when their interiors do not meet.
 
-When no vertex qualifies, which needs a polygon that intersects itself after snapping, the polygon
-is cut by ear clipping. Among the remaining vertices, taken in index order and cyclically, the ear
-of a vertex ``Pi`` is the triangle ``(Pp, Pi, Pq)`` of its remaining predecessor and successor. The
-ear of the lowest remaining index whose area has the polygon's sign (not zero) and which contains
-no other remaining vertex is sent with its vertices in that order, and ``Pi`` is removed. A vertex
-``V`` is contained when none of ``A(Pp, Pi, V)``, ``A(Pi, Pq, V)`` and ``A(Pq, Pp, V)`` has the
-opposite sign to the polygon, so the boundary counts as inside. This repeats until three vertices
-remain, which are sent in index order unless their area is zero. If no ear qualifies, the rest of
-the polygon is culled and counted in ``tri_culled_degenerate``, and the sub-triangles already sent
-stay.
+The polygon is sent as the fan of the first vertex ``Pk`` (lowest ``k``) that qualifies as the
+apex. With indices modulo ``n``, ``Pk`` qualifies when no fan triangle ``(Pk, Pk+j, Pk+j+1)``,
+``j`` from 1 to ``n - 2``, has an area of the sign opposite to the polygon, and every two fan
+triangles of nonzero area are separated. The fan triangles are sent in the order of ``j`` with
+their vertices in that order, and those of zero area are left out. A sub-triangle is never culled
+on its own sign.
+
+When no vertex qualifies, the polygon is cut by ear clipping. Among the remaining vertices, taken
+in index order and cyclically, the ear of a vertex ``Pi`` is the triangle ``(Pp, Pi, Pq)`` of its
+remaining predecessor and successor. An ear qualifies when
+
+1. its area has the polygon's sign (not zero),
+2. it contains no other remaining vertex, where a vertex ``V`` is contained when none of
+   ``A(Pp, Pi, V)``, ``A(Pi, Pq, V)`` and ``A(Pq, Pp, V)`` has the sign opposite to the polygon,
+   so the boundary counts as inside, and
+3. it is separated from every sub-triangle of the polygon sent before it.
+
+The qualifying ear of the lowest remaining index is sent with its vertices in the order
+``(Pp, Pi, Pq)``, and ``Pi`` is removed. This repeats until three vertices remain. They are sent in
+index order when their area has the polygon's sign and they are separated from every sub-triangle
+sent before, and are left out otherwise without a count. If no ear qualifies while more than three
+vertices remain, the rest of the polygon is culled and counted in ``tri_culled_degenerate``, and
+the sub-triangles already sent stay.
+
+Every two sub-triangles sent for a polygon are separated, so no sample is covered twice by the
+sub-triangles of one clipped triangle. The cut is complete when the polygon is sent as a fan, or
+as ears followed by its last three vertices. The signed coverages of the triangles of a complete
+cut then add up to the winding number of the snapped polygon at every sample, and because they
+have one sign and do not overlap, a sample is covered exactly when the polygon winds around it
+once. Every polygon edge belongs to exactly one sub-triangle, so a clipped triangle meets each
+neighbour on a shared edge, whose end points are bit-identical, with neither overlap nor gap.
+
+A polygon that neither crosses nor touches itself is always cut completely, because it has an ear
+that contains no other vertex, such an ear lies inside the polygon and so is separated from the
+ears before it, and the last three vertices keep the polygon's sign. A polygon that crosses itself
+after snapping can be cut incompletely, since a lobe wound against its sign cannot be covered by
+triangles of one sign on its own vertices. When the last three vertices are left out for their
+sign, a sample inside them is covered once, by an earlier ear, where the polygon winds zero times,
+and is not covered where the polygon winds against its sign.
 
 Every sub-triangle carries the polygon's facing, the three original handles in the order leaving
 assembly, ``slot``, ``draw_id`` and ``clipped`` set. Each vertex carries its barycentrics in the
