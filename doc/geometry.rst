@@ -549,8 +549,10 @@ generation.
        generator checks at the 4x sample positions that every sample is covered by the sent
        sub-triangles as often as the winding number of the snapped polygons, and never twice.
    * - ``geom_clip_nofan``
-     - strips as in ``geom_clip_reversed`` whose second triangle snaps to a polygon that no fan
-       apex suits, so it is cut into ears, with the same coverage check
+     - strips as in ``geom_clip_reversed`` whose second triangle snaps to a polygon that crosses
+       itself, so that no fan apex qualifies and it is cut into ears. The vector generator checks
+       at the 4x sample positions that no sample is covered twice in a strip, and that every
+       sample around which the strip's snapped polygons wind with their sign is covered.
    * - ``geom_clip_ears``
      - the strips of ``geom_clip_nofan`` without the coverage check, so that the sub-triangles
        of the ears are compared with the model

@@ -4,8 +4,6 @@ KNOWN_FAILURES :=
 KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
-# the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
-KNOWN_FAILURES += geom_clip_nofan
 
 # The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding in both builds:
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and

@@ -1,6 +1,7 @@
 """Model of primitive assembly and projection, written from the geometry chapter of the
 specification. Every binary32 operation goes through softfloatpy, exact parts use integers."""
 
+import itertools
 from dataclasses import dataclass, field
 from fractions import Fraction
 
@@ -395,59 +396,18 @@ class Model:
         if facing_culled(slot, front):
             self.count("tri_culled_facing")
             return
-        apex = None
-        for k in range(n):
-            fan = [cross(points[k], points[(k + j) % n], points[(k + j + 1) % n])
-                   for j in range(1, n - 1)]
-            if all(a == 0 or (a > 0) == (area > 0) for a in fan):
-                apex = k
-                break
-        if apex is None:
-            self.result.notes["no_fan"] = self.result.notes.get("no_fan", 0) + 1
-            self.ears(draw, tri, points, area > 0, front)
-            return
-        if apex:
-            self.result.notes["fan_moved"] = self.result.notes.get("fan_moved", 0) + 1
-        for j in range(1, n - 1):
-            corners = [points[apex], points[(apex + j) % n], points[(apex + j + 1) % n]]
-            if cross(*corners) == 0:
-                continue
+        triangles, how = cut_polygon(points, 1 if area > 0 else -1)
+        notes = {"fan": ["fan_moved"], "ears": ["no_fan"], "ears left_out": ["no_fan", "last_left_out"],
+                 "ears culled": ["no_fan", "no_ear"]}.get(how, [] if how == "fan 0" else ["fan_moved"])
+        for name in notes:
+            self.result.notes[name] = self.result.notes.get(name, 0) + 1
+        if how == "ears culled":
+            self.count("tri_culled_degenerate")
+        for corners in triangles:
             self.result.tris.append({
                 "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 1, "slot": draw.slot,
                 "draw_id": draw.draw_id, "handle": [v.handle for v in tri],
-                "vertex": corners})
-
-    def ears(self, draw, tri, points, positive, front):
-        """Ear clipping: the ear at the lowest remaining index whose area has the polygon's sign
-        and which holds no other remaining vertex, boundary included, until three are left."""
-        sign = 1 if positive else -1
-        remaining = list(range(len(points)))
-
-        def send(corners):
-            self.result.tris.append({
-                "kind": ITEM_TRIANGLE, "front": int(front), "clipped": 1, "slot": draw.slot,
-                "draw_id": draw.draw_id, "handle": [v.handle for v in tri], "vertex": corners})
-
-        while len(remaining) > 3:
-            m = len(remaining)
-            for index in range(m):
-                p, i, q = remaining[index - 1], remaining[index], remaining[(index + 1) % m]
-                if cross(points[p], points[i], points[q]) * sign <= 0:
-                    continue
-                if any(all(cross(a, b, points[v]) * sign >= 0 for a, b in
-                           ((points[p], points[i]), (points[i], points[q]), (points[q], points[p])))
-                       for v in remaining if v not in (p, i, q)):
-                    continue
-                send([points[p], points[i], points[q]])
-                remaining.remove(i)
-                break
-            else:
-                self.result.notes["no_ear"] = self.result.notes.get("no_ear", 0) + 1
-                self.count("tri_culled_degenerate")
-                return
-        corners = [points[k] for k in remaining]
-        if cross(*corners) != 0:
-            send(corners)
+                "vertex": [points[k] for k in corners]})
 
     def snapped_front(self, slot, tri):
         if any(vertex_flags(v, slot)["needs_clip"] for v in tri):
@@ -469,6 +429,59 @@ class Model:
 def facing_culled(slot, front):
     return slot.cull == CULL_BOTH or (slot.cull == CULL_FRONT and front) or \
         (slot.cull == CULL_BACK and not front)
+
+
+def cut_polygon(points, sign):
+    """Sub-triangles of a snapped polygon as vertex indices, and how they were found: "fan k" for
+    the fan of apex k, else "ears" when the cut is complete, "ears left_out" when the last three
+    vertices are left out and "ears culled" when no ear qualifies."""
+    n = len(points)
+    for k in range(n):
+        fan = [(k, (k + j) % n, (k + j + 1) % n) for j in range(1, n - 1)]
+        areas = [cross(*[points[i] for i in t]) * sign for t in fan]
+        if any(a < 0 for a in areas):
+            continue
+        kept = [t for t, a in zip(fan, areas) if a > 0]
+        if all(separated(points, sign, one, other)
+               for one, other in itertools.combinations(kept, 2)):
+            return kept, f"fan {k}"
+
+    # ear clipping
+    remaining = list(range(n))
+    sent = []
+    while len(remaining) > 3:
+        m = len(remaining)
+        for index in range(m):
+            p, i, q = remaining[index - 1], remaining[index], remaining[(index + 1) % m]
+            if cross(points[p], points[i], points[q]) * sign <= 0:
+                continue
+            if any(all(cross(a, b, points[v]) * sign >= 0 for a, b in
+                       ((points[p], points[i]), (points[i], points[q]), (points[q], points[p])))
+                   for v in remaining if v not in (p, i, q)):
+                continue
+            if not all(separated(points, sign, (p, i, q), other) for other in sent):
+                continue
+            sent.append((p, i, q))
+            remaining.remove(i)
+            break
+        else:
+            return sent, "ears culled"
+    last = tuple(remaining)
+    if cross(*[points[k] for k in last]) * sign > 0 and \
+            all(separated(points, sign, last, other) for other in sent):
+        return sent + [last], "ears"
+    return sent, "ears left_out"
+
+
+def separated(points, sign, first, second):
+    """Two triangles of the polygon's sign, given by vertex indices, whose interiors do not meet:
+    one of their six edges has the other triangle on its outer side or on its line."""
+    for one, other in ((first, second), (second, first)):
+        for k in range(3):
+            a, b = points[one[k]], points[one[(k + 1) % 3]]
+            if all(cross(a, b, points[v]) * sign <= 0 for v in other):
+                return True
+    return False
 
 
 def cross(a, b, c):

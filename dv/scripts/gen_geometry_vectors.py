@@ -519,17 +519,23 @@ def area_sign(points):
     return (area > 0) - (area < 0)
 
 
-def polygon_coverage(result):
-    """Every sample is covered by the sent sub-triangles of a draw as many times as the winding
-    number of its snapped polygons, computed from their first-vertex fans, and never twice."""
-    checked = 0
+def polygon_coverage(result, exact=True):
+    """Every sample is covered by the sent sub-triangles of a draw at most once. With exact set, it
+    is covered as many times as the winding number of the draw's snapped polygons, computed from
+    their first-vertex fans. Otherwise, for polygons that cross themselves, a sample must be covered
+    where that winding number has the polygons' sign, and may be covered where it is zero."""
     winding = {}
+    signs = {}
     for draw_id, points in result.notes.get("polygons", []):
+        signs.setdefault(draw_id, set()).add(area_sign(points))
         for j in range(1, len(points) - 1):
             samples, sign = covered([points[0][:2], points[j][:2], points[j + 1][:2]])
             for sample in samples:
                 key = (draw_id,) + sample
                 winding[key] = winding.get(key, 0) + sign
+    for draw_id, facing in signs.items():
+        if len(facing) != 1 or 0 in facing:
+            raise AssertionError(f"draw {draw_id} has polygons of mixed or zero area: {facing}")
     count = {}
     for t in result.tris:
         if t["kind"] == gm.ITEM_TRIANGLE:
@@ -537,13 +543,18 @@ def polygon_coverage(result):
             for sample in samples:
                 key = (t["draw_id"],) + sample
                 count[key] = count.get(key, 0) + 1
+    checked = extra = 0
     for key in set(winding) | set(count):
-        if count.get(key, 0) != abs(winding.get(key, 0)) or count.get(key, 0) > 1:
-            raise AssertionError(f"sample {key} covered {count.get(key, 0)} times, winding"
-                                 f" {winding.get(key, 0)}")
+        covers, turns = count.get(key, 0), winding.get(key, 0)
+        if exact:
+            good = covers == abs(turns) and covers <= 1
+        else:
+            good = covers <= 1 and (covers == 1 or turns * min(signs[key[0]]) <= 0)
+            extra += covers == 1 and turns == 0
+        if not good:
+            raise AssertionError(f"sample {key} covered {covers} times, winding {turns}")
         checked += 1
-    return checked
-
+    return checked, extra
 
 def rate_draws(stream, length):
     """A long list, which measures assembly, then a long strip, which measures projection."""
@@ -688,7 +699,9 @@ def main():
             if args.scenario == "clip" and sizes.count(MAX_POLYGON) == 0:
                 raise AssertionError(f"no polygon of {MAX_POLYGON} vertices")
             if args.scenario in ("reversed", "nofan") and not args.no_coverage:
-                print(f"reversed: {polygon_coverage(result)} samples covered once")
+                checked, extra = polygon_coverage(result, exact=args.scenario == "reversed")
+                print(f"coverage: {checked} samples checked, {extra} covered where the snapped"
+                      f" polygons wind zero times")
         write_outputs(prefix or "", stream, slots, result)
         notes.pop("clip_sizes", None)
         notes.pop("polygons", None)

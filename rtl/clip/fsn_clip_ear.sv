@@ -29,11 +29,17 @@ module fsn_clip_ear
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [VERTICES-1:0] mask_t;
 
-  // area tags: the ear itself, then the three edges of the ear against one vertex
+  // area tags: the ear itself, the three edges of the ear against one vertex, then the three
+  // vertices of one triangle against an edge of the other
   localparam index_t TagEar = index_t'(0);
   localparam index_t TagEdge0 = index_t'(1);
   localparam index_t TagEdge1 = index_t'(2);
   localparam index_t TagEdge2 = index_t'(3);
+  localparam index_t TagSide0 = index_t'(4);
+  localparam index_t TagSide1 = index_t'(5);
+  localparam index_t TagSide2 = index_t'(6);
+  localparam index_t TagSideLast = index_t'(7);
+  localparam int unsigned MaxSent = VERTICES - 3;
 
   typedef enum logic [2:0] {
     EAR_IDLE,
@@ -104,7 +110,15 @@ module fsn_clip_ear
   logic ear_ok_q;
   logic contained_q;
   logic run_q;
-  logic final_zero_q;
+  index_t [MaxSent-1:0][2:0] sent_q;
+  index_t sent_count_q;
+  logic separate_q;
+  index_t pick_q;
+  logic [2:0] side_edge_q;
+  logic [1:0] side_vertex_q;
+  logic side_run_q;
+  logic side_found_q;
+  logic overlap_q;
 
   index_t prev;
   index_t next;
@@ -112,6 +126,14 @@ module fsn_clip_ear
   logic nonnegative;
   mask_t removed;
   logic [2**INDEX_W-1:0] alive_flags;
+  index_t [2:0] ear;
+  index_t [2:0] sent;
+  index_t [2:0] side_index;
+  index_t side_tag;
+  logic outside;
+  logic side_scan_end;
+  logic [1:0] side_first;
+  logic [1:0] side_second;
 
   assign prev = earlier_alive(alive_q, tip_q);
   assign next = later_alive(alive_q, tip_q);
@@ -120,13 +142,41 @@ module fsn_clip_ear
                      && vertex_q != tip_q && vertex_q != next;
   assign nonnegative = positive_q ? (area_i >= 0) : (area_i <= 0);
   assign removed = alive_q & ~(mask_t'(1) << tip_q);
+  assign ear = {next, tip_q, prev};
+  assign outside = positive_q ? (area_i <= 0) : (area_i >= 0);
+
+  // one vertex of a sent sub-triangle against an edge of the ear, or the reverse
+  always_comb begin
+    sent = '0;
+    for (int i = 0; i < MaxSent; i++) begin
+      if (pick_q == index_t'(i)) begin
+        sent = sent_q[i];
+      end
+    end
+    side_first  = (side_edge_q < 3'd3) ? side_edge_q[1:0] : 2'(side_edge_q - 3'd3);
+    side_second = (side_first == 2'd2) ? 2'd0 : side_first + 2'd1;
+    if (side_edge_q < 3'd3) begin
+      side_index = {sent[side_vertex_q], ear[side_second], ear[side_first]};
+    end else begin
+      side_index = {ear[side_vertex_q], sent[side_second], sent[side_first]};
+    end
+    case (side_vertex_q)
+      2'd0: side_tag = TagSide0;
+      2'd1: side_tag = TagSide1;
+      default: side_tag = (side_edge_q == 3'd5) ? TagSideLast : TagSide2;
+    endcase
+  end
 
   // area requests
   always_comb begin
     area_valid_o = 1'b0;
     area_tag_o   = TagEar;
     area_index_o = {next, tip_q, prev};
-    if (!abort_i && state_q == EAR_TEST) begin
+    if (!abort_i && (state_q == EAR_TEST || state_q == EAR_FINAL) && scan_q && separate_q) begin
+      area_valid_o = 1'b1;
+      area_tag_o   = side_tag;
+      area_index_o = side_index;
+    end else if (!abort_i && state_q == EAR_TEST) begin
       if (!scan_q) begin
         area_valid_o = 1'b1;
       end else if (candidate) begin
@@ -164,7 +214,7 @@ module fsn_clip_ear
       EAR_FINAL_SEND: begin
         push_valid_o = !abort_i;
         push_last_o  = 1'b1;
-        push_empty_o = final_zero_q;
+        push_empty_o = !ear_ok_q || overlap_q;
       end
       EAR_GIVE_UP: begin
         push_valid_o = !abort_i;
@@ -176,7 +226,10 @@ module fsn_clip_ear
     endcase
   end
 
-  assign done_o   = push_valid_o && push_ready_i && push_last_o;
+  assign side_scan_end = (side_vertex_q == 2'd2) && (side_edge_q == 3'd5)
+                         && (pick_q == sent_count_q - 1'b1);
+
+  assign done_o = push_valid_o && push_ready_i && push_last_o;
   assign culled_o = push_valid_o && push_ready_i && state_q == EAR_GIVE_UP;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +247,15 @@ module fsn_clip_ear
       ear_ok_q <= 1'b0;
       contained_q <= 1'b0;
       run_q <= 1'b0;
-      final_zero_q <= 1'b0;
+      sent_q <= '0;
+      sent_count_q <= '0;
+      separate_q <= 1'b0;
+      pick_q <= '0;
+      side_edge_q <= '0;
+      side_vertex_q <= '0;
+      side_run_q <= 1'b0;
+      side_found_q <= 1'b0;
+      overlap_q <= 1'b0;
     end else if (abort_i) begin
       state_q <= EAR_IDLE;
     end else begin
@@ -203,18 +264,38 @@ module fsn_clip_ear
       // results
       if (area_valid_i) begin
         case (area_tag_i)
-          TagEar: begin
-            ear_ok_q <= positive_q ? (area_i > 0) : (area_i < 0);
-            final_zero_q <= (area_i == 0);
-          end
+          TagEar:   ear_ok_q <= positive_q ? (area_i > 0) : (area_i < 0);
           TagEdge0: run_q <= nonnegative;
           TagEdge1: run_q <= run_q && nonnegative;
-          default: begin
+          TagEdge2: begin
             if (run_q && nonnegative) begin
               contained_q <= 1'b1;
             end
           end
+          TagSide0: side_run_q <= outside;
+          TagSide1: side_run_q <= side_run_q && outside;
+          TagSide2: side_found_q <= side_found_q || (side_run_q && outside);
+          default: begin
+            if (!side_found_q && !(side_run_q && outside)) begin
+              overlap_q <= 1'b1;
+            end
+            side_found_q <= 1'b0;
+          end
         endcase
+      end
+
+      if (scan_q && separate_q && (state_q == EAR_TEST || state_q == EAR_FINAL)) begin
+        if (side_vertex_q != 2'd2) begin
+          side_vertex_q <= side_vertex_q + 1'b1;
+        end else begin
+          side_vertex_q <= '0;
+          if (side_edge_q != 3'd5) begin
+            side_edge_q <= side_edge_q + 1'b1;
+          end else begin
+            side_edge_q <= '0;
+            pick_q <= pick_q + 1'b1;
+          end
+        end
       end
 
       case (state_q)
@@ -228,6 +309,7 @@ module fsn_clip_ear
             tip_q <= '0;
             scan_q <= 1'b0;
             pending_q <= '0;
+            sent_count_q <= '0;
           end
         end
 
@@ -237,8 +319,23 @@ module fsn_clip_ear
             vertex_q <= '0;
             edge_q <= '0;
             contained_q <= 1'b0;
+            separate_q <= 1'b0;
+            pick_q <= '0;
+            side_edge_q <= '0;
+            side_vertex_q <= '0;
+            side_found_q <= 1'b0;
+            overlap_q <= 1'b0;
+          end else if (separate_q) begin
+            if (side_scan_end) begin
+              separate_q <= 1'b0;
+              state_q <= EAR_WAIT;
+            end
           end else if (vertex_q >= count_q) begin
-            state_q <= EAR_WAIT;
+            if (sent_count_q == '0) begin
+              state_q <= EAR_WAIT;
+            end else begin
+              separate_q <= 1'b1;
+            end
           end else if (candidate && edge_q != 2'd2) begin
             edge_q <= edge_q + 1'b1;
           end else begin
@@ -255,7 +352,7 @@ module fsn_clip_ear
 
         EAR_DECIDE: begin
           scan_q <= 1'b0;
-          if (ear_ok_q && !contained_q) begin
+          if (ear_ok_q && !contained_q && !overlap_q) begin
             state_q <= EAR_SEND;
           end else if (later_exists(alive_q, tip_q)) begin
             tip_q   <= later_alive(alive_q, tip_q);
@@ -267,6 +364,12 @@ module fsn_clip_ear
 
         EAR_SEND: begin
           if (push_ready_i) begin
+            for (int i = 0; i < MaxSent; i++) begin
+              if (sent_count_q == index_t'(i)) begin
+                sent_q[i] <= ear;
+              end
+            end
+            sent_count_q <= sent_count_q + 1'b1;
             alive_q <= removed;
             remaining_q <= remaining_q - 1'b1;
             if (remaining_q == index_t'(4)) begin
@@ -280,8 +383,19 @@ module fsn_clip_ear
         end
 
         EAR_FINAL: begin
-          scan_q <= 1'b1;
-          if (scan_q && pending_q == 3'(area_valid_i)) begin
+          if (!scan_q) begin
+            scan_q <= 1'b1;
+            separate_q <= 1'b1;
+            pick_q <= '0;
+            side_edge_q <= '0;
+            side_vertex_q <= '0;
+            side_found_q <= 1'b0;
+            overlap_q <= 1'b0;
+          end else if (separate_q) begin
+            if (side_scan_end) begin
+              separate_q <= 1'b0;
+            end
+          end else if (pending_q == 3'(area_valid_i)) begin
             scan_q  <= 1'b0;
             state_q <= EAR_FINAL_SEND;
           end

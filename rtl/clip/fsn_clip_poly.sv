@@ -68,6 +68,8 @@ module fsn_clip_poly
     STATE_COMPACT,
     STATE_FAN,
     STATE_FAN_END,
+    STATE_PAIR,
+    STATE_PAIR_END,
     STATE_EMIT,
     STATE_EAR,
     STATE_CULL,
@@ -327,6 +329,11 @@ module fsn_clip_poly
   index_t apex_q;
   index_t step_q;
   logic area_issue;
+  logic pair_issue;
+  index_t pair_first_q;
+  index_t pair_second_q;
+  index_t take_first_q;
+  index_t take_second_q;
   fsn_snap_vertex_t corner_a;
   fsn_snap_vertex_t corner_b;
   fsn_snap_vertex_t corner_c;
@@ -354,6 +361,10 @@ module fsn_clip_poly
     corner[0] = apex_q;
     corner[1] = wrap({1'b0, apex_q} + {1'b0, step_q}, kept_q);
     corner[2] = wrap({1'b0, apex_q} + {1'b0, step_q} + 1'b1, kept_q);
+    if (state_q == STATE_PAIR) begin
+      corner[1] = wrap({1'b0, apex_q} + {1'b0, pair_first_q}, kept_q);
+      corner[2] = wrap({1'b0, apex_q} + {1'b0, pair_second_q}, kept_q);
+    end
     if (ear_state && ear_push_valid) begin
       corner = ear_push_index;
     end else if (ear_state) begin
@@ -364,8 +375,9 @@ module fsn_clip_poly
   assign corner_a = snapped_at(snapped_q, corner[0]);
   assign corner_b = snapped_at(snapped_q, corner[1]);
   assign corner_c = snapped_at(snapped_q, corner[2]);
+  assign pair_issue = (state_q == STATE_PAIR) && (pair_second_q < kept_q) && !abort_i;
   assign area_issue = ((state_q == STATE_FAN) && (step_q < kept_q - 1'b1) && !abort_i)
-                      || (ear_state && ear_area_valid);
+                      || pair_issue || (ear_state && ear_area_valid);
 
   fsn_clip_area #(
       .tag_t(index_t)
@@ -392,6 +404,11 @@ module fsn_clip_poly
   logic polygon_positive;
   logic fan_usable;
   logic facing_cull;
+  logic [MaxVertices-1:0][MaxVertices-1:0] pair_positive_q;
+  logic [MaxVertices-1:0][MaxVertices-1:0] pair_negative_q;
+  logic [MaxVertices-1:0][MaxVertices-1:0] pair_ahead;
+  logic [MaxVertices-1:0][MaxVertices-1:0] pair_behind;
+  logic fan_separated;
 
   assign zero_flags = Slots'(zero_q);
   assign polygon_positive = (apex_q == '0) ? (sum_q > 0) : sign_q;
@@ -399,6 +416,26 @@ module fsn_clip_poly
   assign facing_cull = (cull_i == CULL_BOTH)
                        || (cull_i == CULL_FRONT && ((sum_q > 0) == front_ccw_i))
                        || (cull_i == CULL_BACK && ((sum_q > 0) != front_ccw_i));
+
+  // Two fan triangles j < k can only be separated by an edge through the apex, so the signs of
+  // the areas (apex, Pa, Pb) of every pair of rays decide it. Neighbouring triangles always are.
+  assign pair_ahead = sign_q ? pair_positive_q : pair_negative_q;
+  assign pair_behind = sign_q ? pair_negative_q : pair_positive_q;
+
+  always_comb begin
+    fan_separated = 1'b1;
+    for (int j = 1; j < MaxVertices - 1; j++) begin
+      for (int k = j + 2; k < MaxVertices - 1; k++) begin
+        if (index_t'(k) < kept_q - 1'b1 && !zero_q[j] && !zero_q[k]
+            && !(!pair_behind[j+1][k] && !pair_behind[j+1][k+1])
+            && !(!pair_ahead[j][k] && !pair_ahead[j][k+1])
+            && !(!pair_ahead[j][k+1] && !pair_ahead[j+1][k+1])
+            && !(!pair_behind[j][k] && !pair_behind[j+1][k])) begin
+          fan_separated = 1'b0;
+        end
+      end
+    end
+  end
 
   // sub-triangles
   logic   out_push;
@@ -518,6 +555,10 @@ module fsn_clip_poly
       kept_q <= '0;
       apex_q <= '0;
       step_q <= '0;
+      pair_first_q <= '0;
+      pair_second_q <= '0;
+      take_first_q <= '0;
+      take_second_q <= '0;
       drain_q <= '0;
       cull_facing_q <= 1'b0;
       sum_q <= '0;
@@ -669,6 +710,44 @@ module fsn_clip_poly
             cull_facing_q <= 1'b1;
             state_q <= STATE_CULL;
           end else if (fan_usable) begin
+            state_q <= (kept_q > index_t'(3)) ? STATE_PAIR : STATE_EMIT;
+            pair_first_q <= index_t'(1);
+            pair_second_q <= index_t'(3);
+            take_first_q <= index_t'(1);
+            take_second_q <= index_t'(3);
+          end else if (apex_q == kept_q - 1'b1) begin
+            state_q <= STATE_EAR;
+          end else begin
+            apex_q  <= apex_q + 1'b1;
+            zero_q  <= '0;
+            state_q <= STATE_FAN;
+          end
+        end
+
+        STATE_PAIR: begin
+          if (pair_issue) begin
+            if (pair_second_q == kept_q - 1'b1) begin
+              pair_first_q  <= pair_first_q + 1'b1;
+              pair_second_q <= pair_first_q + index_t'(3);
+            end else begin
+              pair_second_q <= pair_second_q + 1'b1;
+            end
+          end
+          if (area_valid) begin
+            if (take_second_q == kept_q - 1'b1) begin
+              take_first_q  <= take_first_q + 1'b1;
+              take_second_q <= take_first_q + index_t'(3);
+            end else begin
+              take_second_q <= take_second_q + 1'b1;
+            end
+          end
+          if (take_second_q >= kept_q) begin
+            state_q <= STATE_PAIR_END;
+          end
+        end
+
+        STATE_PAIR_END: begin
+          if (fan_separated) begin
             state_q <= STATE_EMIT;
           end else if (apex_q == kept_q - 1'b1) begin
             state_q <= STATE_EAR;
@@ -773,11 +852,25 @@ module fsn_clip_poly
     if (state_q == STATE_COMPACT && index_q < count_q && !repeated) begin
       snapped_q[kept_q] <= snapped_index;
     end
+    for (int a = 1; a < MaxVertices - 1; a++) begin
+      if (state_q == STATE_FAN && area_valid && area_step == index_t'(a)) begin
+        pair_positive_q[a][a+1] <= (area > 0);
+        pair_negative_q[a][a+1] <= (area < 0);
+      end
+      for (int b = a + 2; b < MaxVertices; b++) begin
+        if (state_q == STATE_PAIR && area_valid && take_first_q == index_t'(a)
+            && take_second_q == index_t'(b)) begin
+          pair_positive_q[a][b] <= (area > 0);
+          pair_negative_q[a][b] <= (area < 0);
+        end
+      end
+    end
   end
 
-  assign ear_start = (state_q == STATE_FAN_END) && !abort_i && !(apex_q == '0 && sum_q == '0)
-                     && !(apex_q == '0 && facing_cull) && !fan_usable
-                     && (apex_q == kept_q - 1'b1);
+  assign ear_start = !abort_i && (apex_q == kept_q - 1'b1)
+                     && (((state_q == STATE_FAN_END) && !(apex_q == '0 && sum_q == '0)
+                          && !(apex_q == '0 && facing_cull) && !fan_usable)
+                         || (state_q == STATE_PAIR_END && !fan_separated));
   assign job_done_o = !abort_i && (ear_done || (state_q == STATE_CULL && out_room)
                                    || (state_q == STATE_EMIT && out_room && !zero_flags[step_q]
                                        && step_q == last_step));
