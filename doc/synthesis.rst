@@ -760,9 +760,11 @@ largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
    * - Edge cut (``u_cut``, with its reciprocal)
      - 3,238
      - Yes
-   * - Other polygon logic (``u_area``, ``u_ear``, ``u_out`` and the control state)
+   * - Other polygon logic (``u_fan`` with its area unit and ear clipping, ``u_out`` and the
+       control state)
      - 2,259
-     - Yes
+     - Yes. The figure was taken before the apex search kept the area signs of its ray pairs
+       (56 bits in use) and ear clipping the corners of the sub-triangles it has sent (72 bits).
    * - Output queue head and write-through (``u_queue``)
      - 928
      - Yes. The queue of 28 entries is in RAM macros.

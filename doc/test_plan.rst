@@ -665,7 +665,7 @@ The largest missed areas, with the test that would reach them:
 
    * - Area
      - Missing test
-   * - ``fsn_clip_ear``, and the apex search in ``fsn_clip_poly``
+   * - ``fsn_clip_ear``, and the apex search in ``fsn_clip_fan``
      - A top-level scene of clipped polygons that no fan vertex suits, as in ``geom_clip_ears``
    * - Tail-cache eviction and segment links in ``fsn_bin_tile``, ``fsn_bin_tail`` and ``fsn_bin_write``
      - A pass that touches more tiles than the 1,024-entry tail cache holds, and a tile whose

@@ -10,11 +10,13 @@ rtl/cfe/fsn_cfe.sv
 rtl/pa/fsn_pa_delay.sv
 rtl/pa/fsn_pa_det.sv
 rtl/pa/fsn_pa.sv
+rtl/clip/fsn_clip_pick.sv
 rtl/clip/fsn_clip_vertex.sv
 rtl/clip/fsn_clip_cut.sv
 rtl/clip/fsn_clip_area.sv
 rtl/clip/fsn_clip_viewport.sv
 rtl/clip/fsn_clip_ear.sv
+rtl/clip/fsn_clip_fan.sv
 rtl/clip/fsn_clip_poly.sv
 rtl/clip/fsn_clip.sv
 rtl/pbm/fsn_pbm_burst.sv

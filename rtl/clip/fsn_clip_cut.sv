@@ -22,14 +22,6 @@ module fsn_clip_cut
 
   typedef logic [IndexWidth-1:0] index_t;
 
-  // component reads with an index past the last component give zero
-  function automatic f32_t component_at(f32_t [COMPONENTS-1:0] list, index_t index);
-    component_at = '0;
-    for (int i = 0; i < COMPONENTS; i++) begin
-      if (index == index_t'(i)) component_at = list[i];
-    end
-  endfunction
-
   // one intersection is in flight at a time, and its components take turns on one adder and one
   // multiplier, so the operands wait in plain registers
   logic busy_q;
@@ -90,13 +82,57 @@ module fsn_clip_cut
   f32_t product;
   logic sum_valid;
   f32_t sum;
+  f32_t span_picked;
+  f32_t inner_summed;
+  f32_t inner_differenced;
+  f32_t outer_differenced;
+
+  fsn_clip_pick #(
+      .element_t(f32_t),
+      .COUNT    (COMPONENTS),
+      .INDEX_W  (IndexWidth)
+  ) u_span_pick (
+      .list_i   (span_q),
+      .index_i  (product_index_q),
+      .element_o(span_picked)
+  );
+
+  fsn_clip_pick #(
+      .element_t(f32_t),
+      .COUNT    (COMPONENTS),
+      .INDEX_W  (IndexWidth)
+  ) u_inner_sum_pick (
+      .list_i   (inner_q),
+      .index_i  (sum_index_q),
+      .element_o(inner_summed)
+  );
+
+  fsn_clip_pick #(
+      .element_t(f32_t),
+      .COUNT    (COMPONENTS),
+      .INDEX_W  (IndexWidth)
+  ) u_inner_difference_pick (
+      .list_i   (inner_q),
+      .index_i  (difference_index_q),
+      .element_o(inner_differenced)
+  );
+
+  fsn_clip_pick #(
+      .element_t(f32_t),
+      .COUNT    (COMPONENTS),
+      .INDEX_W  (IndexWidth)
+  ) u_outer_difference_pick (
+      .list_i   (outer_q),
+      .index_i  (difference_index_q),
+      .element_o(outer_differenced)
+  );
 
   fsn_f32_mul u_product (
       .clk_i,
       .rst_ni,
       .valid_i (product_issue_q),
       .a_i     (ratio_q),
-      .b_i     (component_at(span_q, product_index_q)),
+      .b_i     (span_picked),
       .valid_o (product_valid),
       .result_o(product)
   );
@@ -105,12 +141,8 @@ module fsn_clip_cut
       .clk_i,
       .rst_ni,
       .valid_i(difference_issue_q || product_valid),
-      .a_i(product_valid ? component_at(
-          inner_q, sum_index_q
-      ) : component_at(
-          outer_q, difference_index_q
-      )),
-      .b_i(product_valid ? product : component_at(inner_q, difference_index_q)),
+      .a_i(product_valid ? inner_summed : outer_differenced),
+      .b_i(product_valid ? product : inner_differenced),
       .sub_i(!product_valid),
       .valid_o(sum_valid),
       .result_o(sum)

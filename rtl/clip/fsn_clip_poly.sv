@@ -36,11 +36,10 @@ module fsn_clip_poly
   localparam int unsigned Planes = 6;
   localparam int unsigned MulLatency = 5;
   localparam int unsigned DrainCycles = 48;
-  localparam int unsigned AreaWidth = 2 * FIX_W + 6;
   localparam f32_t One = 32'h3f80_0000;
 
   typedef logic [IndexWidth-1:0] index_t;
-  typedef logic signed [AreaWidth-1:0] area_t;
+  typedef fix_t [1:0] point_t;
 
   typedef struct packed {
     f32_t x;
@@ -66,61 +65,13 @@ module fsn_clip_poly
     STATE_CHECK,
     STATE_PROJECT,
     STATE_COMPACT,
-    STATE_FAN,
-    STATE_FAN_END,
-    STATE_PAIR,
-    STATE_PAIR_END,
-    STATE_EMIT,
-    STATE_EAR,
+    STATE_TRIANGLES,
     STATE_CULL,
     STATE_DRAIN
   } state_e;
 
   function automatic logic is_inside(f32_t value);
     return !value[31] || (value[30:0] == '0);
-  endfunction
-
-  // vertex reads with an index past the last vertex give zero
-  function automatic clip_vertex_t vertex_at(clip_vertex_t [MaxVertices-1:0] list, index_t index);
-    vertex_at = '0;
-    for (int i = 0; i < MaxVertices; i++) begin
-      if (index == index_t'(i)) vertex_at = list[i];
-    end
-  endfunction
-
-  function automatic fsn_clip_pos_t position_at(clip_vertex_t [MaxVertices-1:0] list,
-                                                index_t index);
-    position_at = '0;
-    for (int i = 0; i < MaxVertices; i++) begin
-      if (index == index_t'(i))
-        position_at = '{x: list[i].x, y: list[i].y, z: list[i].z, w: list[i].w};
-    end
-  endfunction
-
-  function automatic fix_t [1:0] point_at(fsn_snap_vertex_t [MaxVertices-1:0] list, index_t index);
-    point_at = '0;
-    for (int i = 0; i < MaxVertices; i++) begin
-      if (index == index_t'(i)) point_at = {list[i].x, list[i].y};
-    end
-  endfunction
-
-  function automatic f32_t distance_at(f32_t [MaxVertices-1:0] list, index_t index);
-    distance_at = '0;
-    for (int i = 0; i < MaxVertices; i++) begin
-      if (index == index_t'(i)) distance_at = list[i];
-    end
-  endfunction
-
-  function automatic fsn_snap_vertex_t snapped_at(fsn_snap_vertex_t [MaxVertices-1:0] list,
-                                                  index_t index);
-    snapped_at = '0;
-    for (int i = 0; i < MaxVertices; i++) begin
-      if (index == index_t'(i)) snapped_at = list[i];
-    end
-  endfunction
-
-  function automatic index_t wrap(logic [IndexWidth:0] index, index_t count);
-    return (index >= {1'b0, count}) ? index_t'(index - {1'b0, count}) : index_t'(index);
   endfunction
 
   state_e state_q;
@@ -134,7 +85,6 @@ module fsn_clip_poly
   clip_vertex_t [1:0][MaxVertices-1:0] polygon_q;
   f32_t [MaxVertices-1:0] distance_q;
   logic [5:0] drain_q;
-  logic cull_facing_q;
 
   clip_vertex_t [MaxVertices-1:0] current;
   fsn_clip_pos_t vertex;
@@ -142,8 +92,17 @@ module fsn_clip_poly
   clip_vertex_t indexed;
 
   assign current = polygon_q[side_q];
-  assign indexed = vertex_at(current, index_q);
-  assign vertex  = position_at(current, index_q);
+  assign vertex  = '{x: indexed.x, y: indexed.y, z: indexed.z, w: indexed.w};
+
+  fsn_clip_pick #(
+      .element_t(clip_vertex_t),
+      .COUNT    (MaxVertices),
+      .INDEX_W  (IndexWidth)
+  ) u_indexed (
+      .list_i   (current),
+      .index_i  (index_q),
+      .element_o(indexed)
+  );
 
   // plane distances
   logic distance_issue;
@@ -237,6 +196,9 @@ module fsn_clip_poly
   clip_vertex_t outer;
   f32_t inner_distance;
   f32_t outer_distance;
+  clip_vertex_t following;
+  f32_t distance_this;
+  f32_t distance_next;
   logic cut_issue;
   logic cut_busy;
   logic cut_valid;
@@ -248,17 +210,47 @@ module fsn_clip_poly
   assign next_index = last_edge ? '0 : index_q + 1'b1;
   assign edge_cut   = (inside_flags[index_q] != inside_flags[next_index]);
 
+  fsn_clip_pick #(
+      .element_t(clip_vertex_t),
+      .COUNT    (MaxVertices),
+      .INDEX_W  (IndexWidth)
+  ) u_following (
+      .list_i   (current),
+      .index_i  (next_index),
+      .element_o(following)
+  );
+
+  fsn_clip_pick #(
+      .element_t(f32_t),
+      .COUNT    (MaxVertices),
+      .INDEX_W  (IndexWidth)
+  ) u_distance_this (
+      .list_i   (distance_q),
+      .index_i  (index_q),
+      .element_o(distance_this)
+  );
+
+  fsn_clip_pick #(
+      .element_t(f32_t),
+      .COUNT    (MaxVertices),
+      .INDEX_W  (IndexWidth)
+  ) u_distance_next (
+      .list_i   (distance_q),
+      .index_i  (next_index),
+      .element_o(distance_next)
+  );
+
   always_comb begin
     if (inside_flags[index_q]) begin
       inner = indexed;
-      outer = vertex_at(current, next_index);
-      inner_distance = distance_at(distance_q, index_q);
-      outer_distance = distance_at(distance_q, next_index);
+      outer = following;
+      inner_distance = distance_this;
+      outer_distance = distance_next;
     end else begin
-      inner = vertex_at(current, next_index);
+      inner = following;
       outer = indexed;
-      inner_distance = distance_at(distance_q, next_index);
-      outer_distance = distance_at(distance_q, index_q);
+      inner_distance = distance_next;
+      outer_distance = distance_this;
     end
   end
 
@@ -303,175 +295,121 @@ module fsn_clip_poly
 
   assign inject_valid_o = (state_q == STATE_PROJECT) && (index_q < count_q) && !abort_i;
 
+  fsn_clip_pos_t [MaxVertices-1:0] positions;
+
   always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      logic [IndexWidth:0] source;
-      source = {1'b0, index_q} + (IndexWidth + 1)'(k);
-      if (source >= {1'b0, count_q}) begin
-        source = '0;
-      end
-      inject_pos_o[k] = position_at(current, index_t'(source));
+    for (int i = 0; i < MaxVertices; i++) begin
+      positions[i] = '{x: current[i].x, y: current[i].y, z: current[i].z, w: current[i].w};
     end
+  end
+
+  for (genvar k = 0; k < 3; k++) begin : gen_inject
+    logic [IndexWidth:0] position;
+    index_t source;
+
+    assign position = {1'b0, index_q} + (IndexWidth + 1)'(k);
+    assign source   = (position >= {1'b0, count_q}) ? '0 : index_t'(position);
+
+    fsn_clip_pick #(
+        .element_t(fsn_clip_pos_t),
+        .COUNT    (MaxVertices),
+        .INDEX_W  (IndexWidth)
+    ) u_pick (
+        .list_i   (positions),
+        .index_i  (source),
+        .element_o(inject_pos_o[k])
+    );
   end
 
   // repeated vertices are removed in place after every vertex is back
   fsn_snap_vertex_t snapped_index;
-  fix_t [1:0] kept_point;
+  point_t [MaxVertices-1:0] points;
+  point_t kept_last;
 
   always_comb begin
-    snapped_index = snapped_at(snapped_q, index_q);
-    kept_point = point_at(snapped_q, kept_q - 1'b1);
-    repeated = (kept_q != '0) && ({snapped_index.x, snapped_index.y} == kept_point);
-    closing = (kept_q > index_t'(1)) && ({snapped_q[0].x, snapped_q[0].y} == kept_point);
-  end
-
-  // fan areas
-  index_t apex_q;
-  index_t step_q;
-  logic area_issue;
-  logic pair_issue;
-  index_t pair_first_q;
-  index_t pair_second_q;
-  index_t take_first_q;
-  index_t take_second_q;
-  fsn_snap_vertex_t corner_a;
-  fsn_snap_vertex_t corner_b;
-  fsn_snap_vertex_t corner_c;
-  logic area_valid;
-  index_t area_step;
-  area_t area;
-
-  // ear clipping of a polygon that no fan apex suits
-  logic ear_start;
-  logic ear_area_valid;
-  index_t [2:0] ear_area_index;
-  index_t ear_area_tag;
-  logic ear_push_valid;
-  index_t [2:0] ear_push_index;
-  logic ear_push_last;
-  logic ear_push_empty;
-  logic ear_done;
-  logic ear_culled;
-  logic ear_state;
-  index_t [2:0] corner;
-
-  assign ear_state = (state_q == STATE_EAR);
-
-  always_comb begin
-    corner[0] = apex_q;
-    corner[1] = wrap({1'b0, apex_q} + {1'b0, step_q}, kept_q);
-    corner[2] = wrap({1'b0, apex_q} + {1'b0, step_q} + 1'b1, kept_q);
-    if (state_q == STATE_PAIR) begin
-      corner[1] = wrap({1'b0, apex_q} + {1'b0, pair_first_q}, kept_q);
-      corner[2] = wrap({1'b0, apex_q} + {1'b0, pair_second_q}, kept_q);
-    end
-    if (ear_state && ear_push_valid) begin
-      corner = ear_push_index;
-    end else if (ear_state) begin
-      corner = ear_area_index;
+    for (int i = 0; i < MaxVertices; i++) begin
+      points[i] = {snapped_q[i].x, snapped_q[i].y};
     end
   end
 
-  assign corner_a = snapped_at(snapped_q, corner[0]);
-  assign corner_b = snapped_at(snapped_q, corner[1]);
-  assign corner_c = snapped_at(snapped_q, corner[2]);
-  assign pair_issue = (state_q == STATE_PAIR) && (pair_second_q < kept_q) && !abort_i;
-  assign area_issue = ((state_q == STATE_FAN) && (step_q < kept_q - 1'b1) && !abort_i)
-                      || pair_issue || (ear_state && ear_area_valid);
-
-  fsn_clip_area #(
-      .tag_t(index_t)
-  ) u_area (
-      .clk_i,
-      .rst_ni,
-      .valid_i(area_issue),
-      .tag_i  (ear_state ? ear_area_tag : step_q),
-      .x_i    ({corner_c.x, corner_b.x, corner_a.x}),
-      .y_i    ({corner_c.y, corner_b.y, corner_a.y}),
-      .valid_o(area_valid),
-      .tag_o  (area_step),
-      .area_o (area)
+  fsn_clip_pick #(
+      .element_t(fsn_snap_vertex_t),
+      .COUNT    (MaxVertices),
+      .INDEX_W  (IndexWidth)
+  ) u_snapped_index (
+      .list_i   (snapped_q),
+      .index_i  (index_q),
+      .element_o(snapped_index)
   );
 
-  // fan bookkeeping
-  area_t sum_q;
-  logic positive_q;
-  logic negative_q;
-  logic [MaxVertices-1:0] zero_q;
-  logic [Slots-1:0] zero_flags;
-  logic sign_q;
-  logic front_q;
-  logic polygon_positive;
-  logic fan_usable;
-  logic facing_cull;
-  logic [MaxVertices-1:0][MaxVertices-1:0] pair_positive_q;
-  logic [MaxVertices-1:0][MaxVertices-1:0] pair_negative_q;
-  logic [MaxVertices-1:0][MaxVertices-1:0] pair_ahead;
-  logic [MaxVertices-1:0][MaxVertices-1:0] pair_behind;
-  logic fan_separated;
+  fsn_clip_pick #(
+      .element_t(point_t),
+      .COUNT    (MaxVertices),
+      .INDEX_W  (IndexWidth)
+  ) u_kept_last (
+      .list_i   (points),
+      .index_i  (kept_q - 1'b1),
+      .element_o(kept_last)
+  );
 
-  assign zero_flags = Slots'(zero_q);
-  assign polygon_positive = (apex_q == '0) ? (sum_q > 0) : sign_q;
-  assign fan_usable = polygon_positive ? !negative_q : !positive_q;
-  assign facing_cull = (cull_i == CULL_BOTH)
-                       || (cull_i == CULL_FRONT && ((sum_q > 0) == front_ccw_i))
-                       || (cull_i == CULL_BACK && ((sum_q > 0) != front_ccw_i));
-
-  // Two fan triangles j < k can only be separated by an edge through the apex, so the signs of
-  // the areas (apex, Pa, Pb) of every pair of rays decide it. Neighbouring triangles always are.
-  assign pair_ahead = sign_q ? pair_positive_q : pair_negative_q;
-  assign pair_behind = sign_q ? pair_negative_q : pair_positive_q;
-
-  always_comb begin
-    fan_separated = 1'b1;
-    for (int j = 1; j < MaxVertices - 1; j++) begin
-      for (int k = j + 2; k < MaxVertices - 1; k++) begin
-        if (index_t'(k) < kept_q - 1'b1 && !zero_q[j] && !zero_q[k]
-            && !(!pair_behind[j+1][k] && !pair_behind[j+1][k+1])
-            && !(!pair_ahead[j][k] && !pair_ahead[j][k+1])
-            && !(!pair_ahead[j][k+1] && !pair_ahead[j+1][k+1])
-            && !(!pair_behind[j][k] && !pair_behind[j+1][k])) begin
-          fan_separated = 1'b0;
-        end
-      end
-    end
-  end
+  assign repeated = (kept_q != '0) && ({snapped_index.x, snapped_index.y} == kept_last);
+  assign closing  = (kept_q > index_t'(1)) && (points[0] == kept_last);
 
   // sub-triangles
-  logic   out_push;
-  logic   out_room;
-  logic   out_empty;
-  out_t   out_data;
-  out_t   out_head;
-  index_t last_step;
+  logic fan_start;
+  logic fan_push_valid;
+  fsn_snap_vertex_t [2:0] fan_push_vertex;
+  logic fan_push_front;
+  logic fan_push_last;
+  logic fan_push_empty;
+  logic fan_done;
+  logic fan_culled_degenerate;
+  logic fan_culled_facing;
+  logic out_push;
+  logic out_room;
+  logic out_empty;
+  out_t out_data;
+  out_t out_head;
 
-  always_comb begin
-    last_step = '0;
-    for (int j = 1; j < MaxVertices - 1; j++) begin
-      if (index_t'(j) < kept_q - 1'b1 && !zero_q[j]) begin
-        last_step = index_t'(j);
-      end
-    end
-  end
+  assign fan_start = (state_q == STATE_COMPACT) && !(index_q < count_q)
+                     && !(kept_q - index_t'(closing) < index_t'(3)) && !abort_i;
+
+  fsn_clip_fan #(
+      .VERTICES(MaxVertices),
+      .INDEX_W (IndexWidth)
+  ) u_fan (
+      .clk_i,
+      .rst_ni,
+      .abort_i,
+      .start_i            (fan_start),
+      .count_i            (kept_q - index_t'(closing)),
+      .vertex_i           (snapped_q),
+      .cull_i,
+      .front_ccw_i,
+      .push_valid_o       (fan_push_valid),
+      .push_vertex_o      (fan_push_vertex),
+      .push_front_o       (fan_push_front),
+      .push_last_o        (fan_push_last),
+      .push_empty_o       (fan_push_empty),
+      .push_ready_i       (out_room),
+      .done_o             (fan_done),
+      .culled_degenerate_o(fan_culled_degenerate),
+      .culled_facing_o    (fan_culled_facing)
+  );
 
   always_comb begin
     out_push = 1'b0;
     out_data = '0;
-    if (state_q == STATE_EMIT && !zero_flags[step_q]) begin
-      out_push = out_room;
-      out_data.vertex = {corner_c, corner_b, corner_a};
-      out_data.front = front_q;
-      out_data.last = (step_q == last_step);
-    end else if (state_q == STATE_CULL) begin
+    if (state_q == STATE_CULL) begin
       out_push = out_room;
       out_data.last = 1'b1;
       out_data.empty = 1'b1;
-    end else if (ear_state && ear_push_valid) begin
+    end else if (state_q == STATE_TRIANGLES && fan_push_valid) begin
       out_push = out_room;
-      out_data.vertex = {corner_c, corner_b, corner_a};
-      out_data.front = front_q;
-      out_data.last = ear_push_last;
-      out_data.empty = ear_push_empty;
+      out_data.vertex = fan_push_vertex;
+      out_data.front = fan_push_front;
+      out_data.last = fan_push_last;
+      out_data.empty = fan_push_empty;
     end
   end
 
@@ -496,31 +434,6 @@ module fsn_clip_poly
   assign out_front_o  = out_head.front;
   assign out_last_o   = out_head.last;
   assign out_empty_o  = out_head.empty;
-
-  fsn_clip_ear #(
-      .VERTICES(MaxVertices),
-      .INDEX_W (IndexWidth)
-  ) u_ear (
-      .clk_i,
-      .rst_ni,
-      .abort_i,
-      .start_i     (ear_start),
-      .count_i     (kept_q),
-      .positive_i  (sign_q),
-      .area_valid_o(ear_area_valid),
-      .area_index_o(ear_area_index),
-      .area_tag_o  (ear_area_tag),
-      .area_valid_i(area_valid && ear_state),
-      .area_tag_i  (area_step),
-      .area_i      (area),
-      .push_valid_o(ear_push_valid),
-      .push_index_o(ear_push_index),
-      .push_last_o (ear_push_last),
-      .push_empty_o(ear_push_empty),
-      .push_ready_i(out_room),
-      .done_o      (ear_done),
-      .culled_o    (ear_culled)
-  );
 
   // control
   index_t next_count;
@@ -553,20 +466,7 @@ module fsn_clip_poly
       index_q <= '0;
       received_q <= '0;
       kept_q <= '0;
-      apex_q <= '0;
-      step_q <= '0;
-      pair_first_q <= '0;
-      pair_second_q <= '0;
-      take_first_q <= '0;
-      take_second_q <= '0;
       drain_q <= '0;
-      cull_facing_q <= 1'b0;
-      sum_q <= '0;
-      positive_q <= 1'b0;
-      negative_q <= 1'b0;
-      zero_q <= '0;
-      sign_q <= 1'b0;
-      front_q <= 1'b0;
     end else if (abort_i && state_q != STATE_IDLE && state_q != STATE_DRAIN) begin
       state_q <= STATE_DRAIN;
       drain_q <= 6'(DrainCycles);
@@ -599,7 +499,6 @@ module fsn_clip_poly
           index_q <= '0;
           out_count_q <= '0;
           overflow_q <= 1'b0;
-          cull_facing_q <= 1'b0;
           if (none_inside) begin
             state_q <= STATE_CULL;
           end else if (!all_inside) begin
@@ -660,115 +559,20 @@ module fsn_clip_poly
               kept_q <= kept_q + 1'b1;
             end
           end else begin
-            apex_q <= '0;
-            step_q <= index_t'(1);
             received_q <= '0;
-            sum_q <= '0;
-            positive_q <= 1'b0;
-            negative_q <= 1'b0;
-            zero_q <= '0;
             if (closing) begin
               kept_q <= kept_q - 1'b1;
             end
             if (kept_q - index_t'(closing) < index_t'(3)) begin
               state_q <= STATE_CULL;
             end else begin
-              state_q <= STATE_FAN;
+              state_q <= STATE_TRIANGLES;
             end
           end
         end
 
-        STATE_FAN: begin
-          if (area_issue) begin
-            step_q <= step_q + 1'b1;
-          end
-          if (area_valid) begin
-            received_q <= received_q + 1'b1;
-            sum_q <= sum_q + area;
-            positive_q <= positive_q || (area > 0);
-            negative_q <= negative_q || (area < 0);
-            zero_q[area_step] <= (area == 0);
-          end
-          if (received_q == kept_q - index_t'(2)) begin
-            state_q <= STATE_FAN_END;
-          end
-        end
-
-        STATE_FAN_END: begin
-          step_q <= index_t'(1);
-          received_q <= '0;
-          sum_q <= '0;
-          positive_q <= 1'b0;
-          negative_q <= 1'b0;
-          if (apex_q == '0) begin
-            sign_q  <= (sum_q > 0);
-            front_q <= ((sum_q > 0) == front_ccw_i);
-          end
-          if (apex_q == '0 && sum_q == '0) begin
-            state_q <= STATE_CULL;
-          end else if (apex_q == '0 && facing_cull) begin
-            cull_facing_q <= 1'b1;
-            state_q <= STATE_CULL;
-          end else if (fan_usable) begin
-            state_q <= (kept_q > index_t'(3)) ? STATE_PAIR : STATE_EMIT;
-            pair_first_q <= index_t'(1);
-            pair_second_q <= index_t'(3);
-            take_first_q <= index_t'(1);
-            take_second_q <= index_t'(3);
-          end else if (apex_q == kept_q - 1'b1) begin
-            state_q <= STATE_EAR;
-          end else begin
-            apex_q  <= apex_q + 1'b1;
-            zero_q  <= '0;
-            state_q <= STATE_FAN;
-          end
-        end
-
-        STATE_PAIR: begin
-          if (pair_issue) begin
-            if (pair_second_q == kept_q - 1'b1) begin
-              pair_first_q  <= pair_first_q + 1'b1;
-              pair_second_q <= pair_first_q + index_t'(3);
-            end else begin
-              pair_second_q <= pair_second_q + 1'b1;
-            end
-          end
-          if (area_valid) begin
-            if (take_second_q == kept_q - 1'b1) begin
-              take_first_q  <= take_first_q + 1'b1;
-              take_second_q <= take_first_q + index_t'(3);
-            end else begin
-              take_second_q <= take_second_q + 1'b1;
-            end
-          end
-          if (take_second_q >= kept_q) begin
-            state_q <= STATE_PAIR_END;
-          end
-        end
-
-        STATE_PAIR_END: begin
-          if (fan_separated) begin
-            state_q <= STATE_EMIT;
-          end else if (apex_q == kept_q - 1'b1) begin
-            state_q <= STATE_EAR;
-          end else begin
-            apex_q  <= apex_q + 1'b1;
-            zero_q  <= '0;
-            state_q <= STATE_FAN;
-          end
-        end
-
-        STATE_EMIT: begin
-          if (zero_flags[step_q] || out_room) begin
-            step_q <= step_q + 1'b1;
-            if (step_q == last_step && !zero_flags[step_q]) begin
-              state_q <= STATE_IDLE;
-            end
-          end
-        end
-
-        STATE_EAR: begin
-          if (ear_done) begin
+        STATE_TRIANGLES: begin
+          if (fan_done) begin
             state_q <= STATE_IDLE;
           end
         end
@@ -852,31 +656,12 @@ module fsn_clip_poly
     if (state_q == STATE_COMPACT && index_q < count_q && !repeated) begin
       snapped_q[kept_q] <= snapped_index;
     end
-    for (int a = 1; a < MaxVertices - 1; a++) begin
-      if (state_q == STATE_FAN && area_valid && area_step == index_t'(a)) begin
-        pair_positive_q[a][a+1] <= (area > 0);
-        pair_negative_q[a][a+1] <= (area < 0);
-      end
-      for (int b = a + 2; b < MaxVertices; b++) begin
-        if (state_q == STATE_PAIR && area_valid && take_first_q == index_t'(a)
-            && take_second_q == index_t'(b)) begin
-          pair_positive_q[a][b] <= (area > 0);
-          pair_negative_q[a][b] <= (area < 0);
-        end
-      end
-    end
   end
 
-  assign ear_start = !abort_i && (apex_q == kept_q - 1'b1)
-                     && (((state_q == STATE_FAN_END) && !(apex_q == '0 && sum_q == '0)
-                          && !(apex_q == '0 && facing_cull) && !fan_usable)
-                         || (state_q == STATE_PAIR_END && !fan_separated));
-  assign job_done_o = !abort_i && (ear_done || (state_q == STATE_CULL && out_room)
-                                   || (state_q == STATE_EMIT && out_room && !zero_flags[step_q]
-                                       && step_q == last_step));
-  assign culled_degenerate_o = (state_q == STATE_CULL && out_room && !abort_i && !cull_facing_q)
-                               || ear_culled;
-  assign culled_facing_o = state_q == STATE_CULL && out_room && !abort_i && cull_facing_q;
+  assign job_done_o = !abort_i && (fan_done || (state_q == STATE_CULL && out_room));
+  assign culled_degenerate_o = (state_q == STATE_CULL && out_room && !abort_i)
+                               || fan_culled_degenerate;
+  assign culled_facing_o = fan_culled_facing;
   assign idle_o = (state_q == STATE_IDLE) && out_empty;
 
   // assertions

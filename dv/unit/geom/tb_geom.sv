@@ -400,8 +400,8 @@ module tb_geom;
         job_start_cycle = cycle;
         first_push = 1'b1;
       end
-      if (u_clip.u_poly.out_push && u_clip.u_poly.out_room
-          && u_clip.u_poly.state_q == u_clip.u_poly.STATE_EMIT) begin
+      if (u_clip.u_poly.u_fan.push_valid_o && u_clip.u_poly.u_fan.push_ready_i
+          && u_clip.u_poly.u_fan.state_q == u_clip.u_poly.u_fan.FAN_EMIT) begin
         if (first_push) begin
           polygons++;
           polygon_latency += cycle - job_start_cycle;
