@@ -557,7 +557,9 @@ def polygon_coverage(result, exact=True):
     return checked, extra
 
 def rate_draws(stream, length):
-    """A long list, which measures assembly, then a long strip, which measures projection."""
+    """A long list, which measures assembly, a long strip, which measures projection, polygons of
+    9 vertices and triangles cut by the near plane alone, which measure the clipper, and strips
+    in which 1% and 5% of the triangles cross the near plane."""
     points = []
     for i in range(length):
         x = -0.9 + 1.8 * (i // 3) / (length // 3) + 0.002 * (i % 3 == 1)
@@ -574,6 +576,23 @@ def rate_draws(stream, length):
     for turn in range(40):
         points += nine_gon(base_slots()[0], turn % 4)
     stream.add(gm.TOPO_LIST, points, 0)
+    # triangles that cross the near plane alone, back to back
+    points = []
+    for i in range(40):
+        x = -0.8 + 0.04 * i
+        points += [(F(x), F(-0.3), F(-0.25), F(1.0)), (F(x + 0.3), F(-0.2), F(0.5), F(1.0)),
+                   (F(x + 0.1), F(0.4), F(0.5), F(1.0))]
+    stream.add(gm.TOPO_LIST, points, 0)
+    # strips whose every 300th or 60th vertex is behind the near plane, so that 1% or 5% of the
+    # triangles cross it
+    for period in (300, 60):
+        points = []
+        for i in range(length):
+            x = -0.9 + 1.8 * (i // 2) / (length // 2)
+            y = 0.2 if i % 2 else -0.2
+            z = -0.2 if i % period == period // 2 else 0.5
+            points.append((F(x), F(y), F(z), F(1.0 + 0.001 * i)))
+        stream.add(gm.TOPO_STRIP, points, 0)
 
 
 def write_outputs(prefix, stream, slots, result):

@@ -385,13 +385,39 @@ module tb_geom;
     end
   end
 
-  // clipping path: job start to first sub-triangle, and the gap between sub-triangles
+  // draws after the first, from the first triangle into projection to the last one out
+  localparam int unsigned RateDraws = 6;
+  longint draw_first_in [RateDraws];
+  longint draw_last_out [RateDraws];
+  longint draw_triangles[RateDraws];
+  longint draw_crossing [RateDraws];
+
+  always @(posedge clk) begin
+    if (rst_n && rate_test) begin
+      for (int k = 1; k < RateDraws && k < draws.size(); k++) begin
+        if (prim_valid && prim_ready && prim.kind == ITEM_TRIANGLE
+            && prim.draw_id == draws[k].draw_id) begin
+          if (draw_triangles[k] == 0) draw_first_in[k] = cycle;
+          draw_triangles[k]++;
+          if (prim.needs_clip) draw_crossing[k]++;
+        end
+        if (triangle_valid && triangle_ready && triangle.kind == ITEM_TRIANGLE
+            && triangle.draw_id == draws[k].draw_id) begin
+          draw_last_out[k] = cycle;
+        end
+      end
+    end
+  end
+
+  // clipping path: job start to first sub-triangle by polygon size, and the gap between
+  // sub-triangles
   longint job_start_cycle;
   longint last_push_cycle;
   longint polygons;
-  longint polygon_latency;
   longint sub_triangles;
   longint widest_gap;
+  longint size_polygons[10];
+  longint size_latency[10];
   bit first_push;
 
   always @(posedge clk) begin
@@ -404,7 +430,8 @@ module tb_geom;
           && u_clip.u_poly.u_fan.state_q == u_clip.u_poly.u_fan.FAN_EMIT) begin
         if (first_push) begin
           polygons++;
-          polygon_latency += cycle - job_start_cycle;
+          size_polygons[u_clip.u_poly.u_fan.count_q] += 1;
+          size_latency[u_clip.u_poly.u_fan.count_q] += cycle - job_start_cycle;
         end else if (cycle - last_push_cycle > widest_gap) begin
           widest_gap = cycle - last_push_cycle;
         end
@@ -539,12 +566,44 @@ module tb_geom;
         $error("projection below one triangle per two clocks");
         mismatches++;
       end
-      $display("rate clipping %0d polygons, %0d sub-triangles, %0.1f clocks to the first,"
-               , polygons, sub_triangles, real'(polygon_latency) / real'(polygons),
-               " widest gap %0d clocks", widest_gap);
+      $display("rate clipping %0d polygons, %0d sub-triangles, widest gap %0d clocks", polygons,
+               sub_triangles, widest_gap);
       if (polygons == 0 || widest_gap > 2) begin
         $error("clipped sub-triangles below one per two clocks");
         mismatches++;
+      end
+      foreach (size_polygons[n]) begin
+        if (size_polygons[n] != 0) begin
+          $display("rate clipping %0d polygons of %0d vertices: %0.1f clocks to the first",
+                   size_polygons[n], n, real'(size_latency[n]) / real'(size_polygons[n]));
+        end
+      end
+      if (size_polygons[4] == 0 || size_polygons[9] == 0) begin
+        $error("no polygon of 4 or of 9 vertices was measured");
+        mismatches++;
+      end
+
+      // near-plane list and strips with a share of clipped triangles
+      for (int k = 3; k < RateDraws; k++) begin
+        if (draw_triangles[k] == 0 || draw_crossing[k] == 0 || draw_last_out[k] == 0) begin
+          $error("rate draw %0d was not measured", k);
+          mismatches++;
+        end
+      end
+      if (mismatches == 0) begin
+        $display("rate near plane %0d triangles crossing it alone in %0d cycles: %0.1f clocks each",
+                 draw_triangles[3], draw_last_out[3] - draw_first_in[3] + 1,
+                 real'(draw_last_out[3] - draw_first_in[3] + 1) / real'(draw_triangles[3]));
+        foreach (draw_triangles[k]) begin
+          if (k == 1 || k >= 4) begin
+            $display("rate strip %0d of %0d triangles crossing the near plane (%0.1f%%):",
+                     draw_crossing[k], draw_triangles[k],
+                     100.0 * real'(draw_crossing[k]) / real'(draw_triangles[k]),
+                     " %0d cycles, %0.3f triangles per clock",
+                     draw_last_out[k] - draw_first_in[k] + 1,
+                     real'(draw_triangles[k]) / real'(draw_last_out[k] - draw_first_in[k] + 1));
+          end
+        end
       end
     end
 
