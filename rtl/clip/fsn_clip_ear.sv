@@ -97,6 +97,15 @@ module fsn_clip_ear
     return last_alive(mask);
   endfunction
 
+  // the two-bit corner numbers never reach 3
+  function automatic index_t corner_of(index_t [2:0] corners, logic [1:0] which);
+    case (which)
+      2'd1: return corners[1];
+      2'd2: return corners[2];
+      default: return corners[0];
+    endcase
+  endfunction
+
   state_e state_q;
   mask_t alive_q;
   index_t remaining_q;
@@ -156,9 +165,13 @@ module fsn_clip_ear
     side_first  = (side_edge_q < 3'd3) ? side_edge_q[1:0] : 2'(side_edge_q - 3'd3);
     side_second = (side_first == 2'd2) ? 2'd0 : side_first + 2'd1;
     if (side_edge_q < 3'd3) begin
-      side_index = {sent[side_vertex_q], ear[side_second], ear[side_first]};
+      side_index = {
+        corner_of(sent, side_vertex_q), corner_of(ear, side_second), corner_of(ear, side_first)
+      };
     end else begin
-      side_index = {ear[side_vertex_q], sent[side_second], sent[side_first]};
+      side_index = {
+        corner_of(ear, side_vertex_q), corner_of(sent, side_second), corner_of(sent, side_first)
+      };
     end
     case (side_vertex_q)
       2'd0: side_tag = TagSide0;

@@ -25,6 +25,7 @@ module fsn_clip_fan
 
   localparam int unsigned Slots = 2 ** INDEX_W;
   localparam int unsigned AreaWidth = 2 * FIX_W + 6;
+  localparam int unsigned Pairs = (VERTICES - 1) * (VERTICES - 2) / 2;
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic signed [AreaWidth-1:0] area_t;
@@ -39,6 +40,11 @@ module fsn_clip_fan
     FAN_EARS,
     FAN_CULL
   } state_e;
+
+  // bit of the ray pair (a, b), 1 <= a < b < VERTICES
+  function automatic int unsigned pair_bit(int unsigned a, int unsigned b);
+    return (a - 1) * (2 * VERTICES - 2 - a) / 2 + b - a - 1;
+  endfunction
 
   function automatic index_t wrap(logic [INDEX_W:0] index, index_t count);
     return (index >= {1'b0, count}) ? index_t'(index - {1'b0, count}) : index_t'(index);
@@ -135,10 +141,10 @@ module fsn_clip_fan
   logic polygon_positive;
   logic fan_usable;
   logic facing_cull;
-  logic [VERTICES-1:0][VERTICES-1:0] pair_positive_q;
-  logic [VERTICES-1:0][VERTICES-1:0] pair_negative_q;
-  logic [VERTICES-1:0][VERTICES-1:0] pair_ahead;
-  logic [VERTICES-1:0][VERTICES-1:0] pair_behind;
+  logic [Pairs-1:0] pair_positive_q;
+  logic [Pairs-1:0] pair_negative_q;
+  logic [Pairs-1:0] pair_ahead;
+  logic [Pairs-1:0] pair_behind;
   logic fan_separated;
 
   assign zero_flags = Slots'(zero_q);
@@ -157,11 +163,23 @@ module fsn_clip_fan
     fan_separated = 1'b1;
     for (int j = 1; j < VERTICES - 1; j++) begin
       for (int k = j + 2; k < VERTICES - 1; k++) begin
-        if (index_t'(k) < count_q - 1'b1 && !zero_q[j] && !zero_q[k]
-            && !(!pair_behind[j+1][k] && !pair_behind[j+1][k+1])
-            && !(!pair_ahead[j][k] && !pair_ahead[j][k+1])
-            && !(!pair_ahead[j][k+1] && !pair_ahead[j+1][k+1])
-            && !(!pair_behind[j][k] && !pair_behind[j+1][k])) begin
+        if (index_t'(k) < count_q - 1'b1 && !zero_q[j] && !zero_q[k] && !(!pair_behind[pair_bit(
+                j+1, k
+            )] && !pair_behind[pair_bit(
+                j+1, k+1
+            )]) && !(!pair_ahead[pair_bit(
+                j, k
+            )] && !pair_ahead[pair_bit(
+                j, k+1
+            )]) && !(!pair_ahead[pair_bit(
+                j, k+1
+            )] && !pair_ahead[pair_bit(
+                j+1, k+1
+            )]) && !(!pair_behind[pair_bit(
+                j, k
+            )] && !pair_behind[pair_bit(
+                j+1, k
+            )])) begin
           fan_separated = 1'b0;
         end
       end
@@ -379,14 +397,14 @@ module fsn_clip_fan
   always_ff @(posedge clk_i) begin
     for (int a = 1; a < VERTICES - 1; a++) begin
       if (state_q == FAN_AREAS && area_valid && area_step == index_t'(a)) begin
-        pair_positive_q[a][a+1] <= (area > 0);
-        pair_negative_q[a][a+1] <= (area < 0);
+        pair_positive_q[pair_bit(a, a+1)] <= (area > 0);
+        pair_negative_q[pair_bit(a, a+1)] <= (area < 0);
       end
       for (int b = a + 2; b < VERTICES; b++) begin
         if (state_q == FAN_PAIRS && area_valid && take_first_q == index_t'(a)
             && take_second_q == index_t'(b)) begin
-          pair_positive_q[a][b] <= (area > 0);
-          pair_negative_q[a][b] <= (area < 0);
+          pair_positive_q[pair_bit(a, b)] <= (area > 0);
+          pair_negative_q[pair_bit(a, b)] <= (area < 0);
         end
       end
     end
