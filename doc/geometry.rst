@@ -574,6 +574,13 @@ generation.
    * - ``geom_clip_ears``
      - the strips of ``geom_clip_nofan`` without the coverage check, so that the sub-triangles
        of the ears are compared with the model
+   * - ``geom_clip_cut``
+     - the fan and ear stage (``fsn_clip_fan``) alone, on 3,000 snapped polygons of 3 to 9
+       vertices: small-grid polygons that cross or touch themselves, near-convex polygons with
+       clustered vertices and a few fixed cases, with output stalls. The vector generator fails
+       unless some polygon takes each path: a fan from the first vertex or a later one, an apex
+       refused for its ray pairs, a complete ear cut, an ear refused for overlap, last vertices
+       left out, a cut with no ear, zero area and a facing cull.
    * - ``geom_rate``
      - the rate measurements above, with no stalls, in one stream: the list, the strip, 40
        polygons of 9 vertices, 40 triangles that cross the near plane alone, and the two strips

@@ -2,6 +2,7 @@
 """Writes the stimulus and expected results of one geometry unit test into the current folder."""
 
 import argparse
+import itertools
 import math
 import random
 import sys
@@ -625,6 +626,141 @@ def write_outputs(prefix, stream, slots, result):
         out.write(" ".join(hexw(v) for v in values) + "\n")
 
 
+def cut_polygons(rng, count):
+    """Snapped polygons for the fan and ear unit alone: small-grid polygons that cross or touch
+    themselves, near-convex polygons with clustered vertices, and a few fixed cases."""
+    polygons = [
+        [(0, 0), (-1, 0), (100, 5), (0, 100), (-100, 5), (2, -1)],
+        [(0, 0), (512, -512), (0, 512), (-512, -512)],
+        [(0, 0), (512, 0), (256, 256), (512, 512), (0, 512), (256, 256)],
+        [(23864, 20465), (39525, 33822), (44096, 38884), (23868, 20468)],
+        [(1000, 0), (766, 643), (174, 985), (-500, 866), (-940, 342), (-938, 340), (-941, 343),
+         (174, -985), (766, -643)],
+        [(0, 0), (256, 0), (512, 0), (512, 512), (0, 512)],
+    ]
+    while len(polygons) < count:
+        n = rng.randint(3, MAX_POLYGON)
+        if rng.random() < 0.6:
+            scale = rng.choice([1, 37, 1000])
+            grid = rng.choice([3, 5, 8])
+            points = [(rng.randint(-grid, grid) * scale, rng.randint(-grid, grid) * scale)
+                      for _ in range(n)]
+        else:
+            radius = rng.choice([40, 400, 4000])
+            angles = sorted(rng.uniform(0, 2 * math.pi) for _ in range(n))
+            for k in range(1, n):
+                if rng.random() < 0.4:
+                    angles[k] = angles[k - 1] + rng.uniform(0, 3.0 / radius)
+            points = [(round(radius * math.cos(a) + rng.uniform(-1, 1)),
+                       round(radius * math.sin(a) * rng.choice([1, 0.05]) + rng.uniform(-1, 1)))
+                      for a in angles]
+        kept = []
+        for point in points:
+            if not kept or kept[-1] != point:
+                kept.append(point)
+        while len(kept) > 1 and kept[-1] == kept[0]:
+            kept.pop()
+        if len(kept) >= 3:
+            polygons.append(kept)
+    return polygons
+
+
+def write_cut(rng, count):
+    """Stimulus and expected pushes of the fan and ear unit. Each push is empty, last, front and
+    the indices of its three corners."""
+    paths = {}
+    with open("cut_polygons.txt", "w") as stimulus, open("cut_expect.txt", "w") as expect:
+        for number, points in enumerate(cut_polygons(rng, count)):
+            cull = rng.choice([gm.CULL_NONE] * 5 + [gm.CULL_BACK, gm.CULL_FRONT])
+            front_ccw = rng.randrange(2)
+            n = len(points)
+            words = [n, cull, front_ccw]
+            for k in range(MAX_POLYGON):
+                x, y = points[k] if k < n else (0, 0)
+                words += [x & 0xFFFFFF, y & 0xFFFFFF]
+            stimulus.write(" ".join(format(w, "x") for w in words) + "\n")
+            area = sum(gm.cross(points[0], points[j], points[j + 1]) for j in range(1, n - 1))
+            front = int((area > 0) == bool(front_ccw))
+            pushes, culled = [], ""
+            if area == 0:
+                how, culled = "zero area", "degenerate"
+                pushes.append((1, 1, 0, (0, 0, 0)))
+            elif (cull == gm.CULL_BACK and not front) or (cull == gm.CULL_FRONT and front):
+                how, culled = "facing", "facing"
+                pushes.append((1, 1, 0, (0, 0, 0)))
+            else:
+                triangles, how = gm.cut_polygon(points, 1 if area > 0 else -1)
+                pushes = [(0, 0, front, t) for t in triangles]
+                if how == "ears culled":
+                    culled = "degenerate"
+                if how.startswith("ears") and how != "ears":
+                    pushes.append((1, 1, front, (0, 0, 0)))
+                else:
+                    pushes[-1] = (0, 1, front, pushes[-1][3])
+            paths[how.split()[0] if how.startswith("fan") and how != "fan 0" else how] = \
+                paths.get(how.split()[0] if how.startswith("fan") and how != "fan 0" else how,
+                          0) + 1
+            if how.startswith("fan") or how.startswith("ears"):
+                if fan_rejections(points, 1 if area > 0 else -1):
+                    paths["fan refused for its pairs"] = paths.get("fan refused for its pairs",
+                                                                   0) + 1
+            if how.startswith("ears") and ear_rejections(points, 1 if area > 0 else -1):
+                paths["ear refused for overlap"] = paths.get("ear refused for overlap", 0) + 1
+            expect.write(f"{len(pushes)} {int(culled == 'degenerate')} {int(culled == 'facing')}"
+                         + "".join(f" {e} {l} {f} {a:x} {b:x} {c:x}" for e, l, f, (a, b, c) in
+                                   pushes) + "\n")
+    return paths
+
+
+def fan_rejections(points, sign):
+    """Apexes whose fan triangles all have the polygon's sign or zero area but overlap."""
+    n = len(points)
+    refused = 0
+    for k in range(n):
+        fan = [(k, (k + j) % n, (k + j + 1) % n) for j in range(1, n - 1)]
+        areas = [gm.cross(*[points[i] for i in t]) * sign for t in fan]
+        if any(a < 0 for a in areas):
+            continue
+        kept = [t for t, a in zip(fan, areas) if a > 0]
+        if all(gm.separated(points, sign, a, b) for a, b in itertools.combinations(kept, 2)):
+            break
+        refused += 1
+    return refused
+
+
+def ear_rejections(points, sign):
+    """Ears, or the last three vertices, that qualify but for their overlap with an earlier
+    sub-triangle."""
+    remaining = list(range(len(points)))
+    sent = []
+    refused = 0
+    while len(remaining) > 3:
+        m = len(remaining)
+        for index in range(m):
+            p, i, q = remaining[index - 1], remaining[index], remaining[(index + 1) % m]
+            corners = (points[p], points[i], points[q])
+            if gm.cross(*corners) * sign <= 0:
+                continue
+            if any(all(gm.cross(a, b, points[v]) * sign >= 0 for a, b in
+                       ((corners[0], corners[1]), (corners[1], corners[2]),
+                        (corners[2], corners[0])))
+                   for v in remaining if v not in (p, i, q)):
+                continue
+            if not all(gm.separated(points, sign, (p, i, q), other) for other in sent):
+                refused += 1
+                continue
+            sent.append((p, i, q))
+            remaining.remove(i)
+            break
+        else:
+            return refused
+    last = tuple(remaining)
+    if gm.cross(*[points[k] for k in last]) * sign > 0 and \
+            not all(gm.separated(points, sign, last, other) for other in sent):
+        refused += 1
+    return refused
+
+
 def write_state(slots):
     if len(slots) > 8:
         raise ValueError("more than 8 slots")
@@ -640,7 +776,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("scenario",
                         choices=["basic", "errors", "mesh", "abort", "rate", "clip", "reversed",
-                                 "nofan"])
+                                 "nofan", "cut"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--draws", type=int, default=300)
     parser.add_argument("--no-coverage", action="store_true",
@@ -649,6 +785,14 @@ def main():
     rng = random.Random(args.seed)
 
     batches = []
+    if args.scenario == "cut":
+        paths = write_cut(rng, 3000)
+        print(f"cut: {paths}")
+        for needed in ("fan 0", "fan", "ears", "ears left_out", "ears culled", "zero area",
+                       "facing", "fan refused for its pairs", "ear refused for overlap"):
+            if not paths.get(needed):
+                raise AssertionError(f"no polygon took the path '{needed}'")
+        return
     if args.scenario == "basic":
         slots = base_slots()
         stream = Stream(rng)

@@ -63,3 +63,10 @@ geom_clip_ears_F := dv/unit/geom/geom.f
 geom_clip_ears_TOP := tb_geom
 geom_clip_ears_PRE := $(GEOM_GEN) nofan --no-coverage
 geom_clip_ears_ARGS := +name=geom_clip_ears
+
+# the fan and ear unit alone on snapped polygons that cross or touch themselves, with stalls
+TESTS += geom_clip_cut
+geom_clip_cut_F := dv/unit/geom/clip_fan.f
+geom_clip_cut_TOP := tb_clip_fan
+geom_clip_cut_PRE := $(GEOM_GEN) cut --seed 7
+geom_clip_cut_ARGS := +name=geom_clip_cut +ready_pct=60
