@@ -4,6 +4,9 @@ KNOWN_FAILURES :=
 KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
+# the reference model here still sends the last ear of a polygon that snaps across itself whatever
+# its sign, so it expects a sample covered twice; the geometry chapter's cut leaves that ear out
+KNOWN_FAILURES += tb_clip_ears_large tb_clip_ears_small
 
 # The outstanding-burst scene keeps at most 31 reads and 24 writes outstanding in both builds:
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
