@@ -12,6 +12,7 @@ rtl/pa/fsn_pa_det.sv
 rtl/pa/fsn_pa.sv
 rtl/clip/fsn_clip_pick.sv
 rtl/clip/fsn_clip_vertex.sv
+rtl/clip/fsn_clip_plane.sv
 rtl/clip/fsn_clip_cut.sv
 rtl/clip/fsn_clip_area.sv
 rtl/clip/fsn_clip_viewport.sv

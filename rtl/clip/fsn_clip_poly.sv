@@ -106,69 +106,23 @@ module fsn_clip_poly
 
   // plane distances
   logic distance_issue;
-  f32_t plane_scale;
-  f32_t plane_operand;
-  logic plane_subtract;
-  logic scaled_valid;
-  f32_t scaled;
-  f32_t operand_delayed;
-  logic subtract_delayed;
   logic distance_valid;
   f32_t distance;
 
-  always_comb begin
-    plane_scale = One;
-    plane_operand = vertex.z;
-    plane_subtract = 1'b1;
-    case (plane_q)
-      3'd2, 3'd3: begin
-        plane_scale = guard_x_i;
-        plane_operand = vertex.x;
-        plane_subtract = plane_q[0];
-      end
-      3'd4, 3'd5: begin
-        plane_scale = guard_y_i;
-        plane_operand = vertex.y;
-        plane_subtract = plane_q[0];
-      end
-      default: begin
-      end
-    endcase
-  end
-
   assign distance_issue = (state_q == STATE_DISTANCE) && (index_q < count_q) && !abort_i;
 
-  fsn_f32_mul u_distance_scale (
+  fsn_clip_plane #(
+      .MUL_LATENCY(MulLatency)
+  ) u_plane (
       .clk_i,
       .rst_ni,
-      .valid_i (distance_issue && (plane_q != '0)),
-      .a_i     (vertex.w),
-      .b_i     (plane_scale),
-      .valid_o (scaled_valid),
-      .result_o(scaled)
-  );
-
-  fsn_pa_delay #(
-      .data_t(logic [32:0]),
-      .DEPTH (MulLatency)
-  ) u_operand (
-      .clk_i,
-      .rst_ni,
-      .valid_i(1'b0),
-      .data_i ({plane_subtract, plane_operand}),
-      .valid_o(),
-      .data_o ({subtract_delayed, operand_delayed})
-  );
-
-  fsn_f32_add u_distance (
-      .clk_i,
-      .rst_ni,
-      .valid_i (scaled_valid),
-      .a_i     (scaled),
-      .b_i     (operand_delayed),
-      .sub_i   (subtract_delayed),
-      .valid_o (distance_valid),
-      .result_o(distance)
+      .valid_i   (distance_issue && (plane_q != '0)),
+      .plane_i   (plane_q),
+      .vertex_i  (vertex),
+      .guard_x_i,
+      .guard_y_i,
+      .valid_o   (distance_valid),
+      .distance_o(distance)
   );
 
   // inside flags of the current polygon

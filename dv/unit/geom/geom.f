@@ -13,6 +13,7 @@ rtl/pa/fsn_pa.sv
 rtl/common/fsn_f32_to_fixed.sv
 rtl/clip/fsn_clip_pick.sv
 rtl/clip/fsn_clip_vertex.sv
+rtl/clip/fsn_clip_plane.sv
 rtl/clip/fsn_clip_cut.sv
 rtl/clip/fsn_clip_area.sv
 rtl/clip/fsn_clip_viewport.sv
