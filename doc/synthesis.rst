@@ -123,6 +123,11 @@ and the present write-out were built.
 The front-end units, ``fsn_bary`` and ``fsn_qord`` were run alone as part of the register audits,
 whose sections give their figures before and after the changes.
 
+The clipper was run alone (``make synth-unit UNIT=fsn_clip``) after its cut of self-crossing
+polygons gained the separation tests and ``fsn_clip_poly`` was split into the plane, fan and ear
+modules. It has 154,615 cells and 35,172 registers and meets the clock with 30 ps to spare. Its
+latest path is a normalized-device multiply in ``fsn_clip_vertex``, outside the polygon logic.
+
 .. list-table:: Units in the whole builds (``synth-large``, ``synth-small``)
    :header-rows: 1
 
