@@ -394,25 +394,54 @@ The facing of the whole polygon comes from the sign of its exact snapped doubled
 defined above. A polygon whose area is zero is culled, and the cull modes then act on its facing as
 for an unclipped triangle.
 
-Snapping can bend the polygon, so its diagonals are chosen after snapping. The polygon is sent as
-the fan of the first vertex ``Pk`` (lowest ``k``) for which no fan triangle
-``(Pk, Pk+j, Pk+j+1)``, ``j`` from 1 to ``n - 2`` and indices modulo ``n``, has an area of the
-opposite sign to the polygon. The fan triangles are sent in the order of ``j`` with their vertices
-in that order, and those of zero area are left out. A sub-triangle is never culled on its own sign,
-so every boundary edge of the polygon belongs to exactly one sent sub-triangle or to a left-out
-zero-area one, and a clipped triangle neither overlaps its neighbour on a shared edge nor leaves a
-gap on it.
+Snapping can bend the polygon and can make it cross or touch itself, so its diagonals are chosen
+after snapping. The sub-triangles are chosen so that no two of them overlap. Two triangles
+``(U0, U1, U2)`` and ``(V0, V1, V2)``, each with the polygon's sign in that vertex order, are
+separated when one of the six directed edges ``(U0, U1)``, ``(U1, U2)``, ``(U2, U0)``,
+``(V0, V1)``, ``(V1, V2)`` and ``(V2, V0)`` has the three vertices of the other triangle on its
+outer side or on its line. That is, for that edge ``(E, F)`` and each vertex ``V`` of the other
+triangle, ``A(E, F, V)`` is zero or of the sign opposite to the polygon. Two such triangles are
+separated exactly when their interiors do not meet.
 
-When no vertex qualifies, which needs a polygon that intersects itself after snapping, the polygon
-is cut by ear clipping. Among the remaining vertices, taken in index order and cyclically, the ear
-of a vertex ``Pi`` is the triangle ``(Pp, Pi, Pq)`` of its remaining predecessor and successor. The
-ear of the lowest remaining index whose area has the polygon's sign (not zero) and which contains
-no other remaining vertex is sent with its vertices in that order, and ``Pi`` is removed. A vertex
-``V`` is contained when none of ``A(Pp, Pi, V)``, ``A(Pi, Pq, V)`` and ``A(Pq, Pp, V)`` has the
-opposite sign to the polygon, so the boundary counts as inside. This repeats until three vertices
-remain, which are sent in index order unless their area is zero. If no ear qualifies, the rest of
-the polygon is culled and counted in ``tri_culled_degenerate``, and the sub-triangles already sent
-stay.
+The polygon is sent as the fan of the first vertex ``Pk`` (lowest ``k``) that qualifies as the
+apex. With indices modulo ``n``, ``Pk`` qualifies when no fan triangle ``(Pk, Pk+j, Pk+j+1)``,
+``j`` from 1 to ``n - 2``, has an area of the sign opposite to the polygon, and every two fan
+triangles of nonzero area are separated. The fan triangles are sent in the order of ``j`` with
+their vertices in that order, and those of zero area are left out. A sub-triangle is never culled
+on its own sign.
+
+When no vertex qualifies, the polygon is cut by ear clipping. Among the remaining vertices, taken
+in index order and cyclically, the ear of a vertex ``Pi`` is the triangle ``(Pp, Pi, Pq)`` of its
+remaining predecessor and successor. An ear qualifies when
+
+1. its area has the polygon's sign (not zero),
+2. it contains no other remaining vertex, where a vertex ``V`` is contained when none of
+   ``A(Pp, Pi, V)``, ``A(Pi, Pq, V)`` and ``A(Pq, Pp, V)`` has the sign opposite to the polygon,
+   so the boundary counts as inside, and
+3. it is separated from every sub-triangle of the polygon sent before it.
+
+The qualifying ear of the lowest remaining index is sent with its vertices in the order
+``(Pp, Pi, Pq)``, and ``Pi`` is removed. This repeats until three vertices remain. They are sent in
+index order when their area has the polygon's sign and they are separated from every sub-triangle
+sent before, and are left out otherwise without a count. If no ear qualifies while more than three
+vertices remain, the rest of the polygon is culled and counted in ``tri_culled_degenerate``, and
+the sub-triangles already sent stay.
+
+Every two sub-triangles sent for a polygon are separated, so no sample is covered twice by the
+sub-triangles of one clipped triangle. The cut is complete when the polygon is sent as a fan, or
+as ears followed by its last three vertices. The signed coverages of the triangles of a complete
+cut then add up to the winding number of the snapped polygon at every sample, and because they
+have one sign and do not overlap, a sample is covered exactly when the polygon winds around it
+once. Every polygon edge belongs to exactly one sub-triangle, so a clipped triangle meets each
+neighbour on a shared edge, whose end points are bit-identical, with neither overlap nor gap.
+
+A polygon that neither crosses nor touches itself is always cut completely, because it has an ear
+that contains no other vertex, such an ear lies inside the polygon and so is separated from the
+ears before it, and the last three vertices keep the polygon's sign. A polygon that crosses itself
+after snapping can be cut incompletely, since a lobe wound against its sign cannot be covered by
+triangles of one sign on its own vertices. When the last three vertices are left out for their
+sign, a sample inside them is covered once, by an earlier ear, where the polygon winds zero times,
+and is not covered where the polygon winds against its sign.
 
 Every sub-triangle carries the polygon's facing, the three original handles in the order leaving
 assembly, ``slot``, ``draw_id`` and ``clipped`` set. Each vertex carries its barycentrics in the
@@ -493,11 +522,18 @@ the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 45 for eac
 intersections. The polygon's vertices are then projected by the projection pipeline, three at a
 time. Each group takes the pipeline's input for one clock, in which no triangle is accepted, and
 comes back 37 clocks later. Projection and the removal of repeated vertices take
-``ceil(n / 3) + n + 39`` clocks in all, and each fan apex tried takes ``n + 3`` clocks. By these
-counts a triangle clipped by the near plane alone is sent after about 240 clocks, and a triangle
-clipped to 9 vertices took 726 clocks in the measurement below. The sub-triangles of a fan then leave at one per clock, and a left-out
-zero-area sub-triangle costs one clock. Ear clipping, which is rare, tests one candidate ear at a
-time in about ``3 n + 10`` clocks.
+``ceil(n / 3) + n + 39`` clocks in all. Each fan apex tried takes ``n + 3`` clocks for its fan
+triangles and, when none of them has the wrong sign, ``(n - 2)(n - 3) / 2 + 5`` more for the pairs
+of its rays. The sub-triangles of a fan then leave at one per clock, and a left-out zero-area
+sub-triangle costs one clock. Ear clipping, which is rare, tests one candidate ear at a time in
+about ``3 n + 10`` clocks, plus 18 for each sub-triangle already sent.
+
+A triangle that crosses the near plane alone becomes a polygon of 4 vertices and reaches its first
+sub-triangle 241 clocks after its job starts. Because one polygon is clipped at a time, a run of
+such triangles is clipped at one per 262 clocks, and projection keeps accepting the triangles
+behind a clipped one only until the output queue is full. A strip in which 1% of the triangles
+cross the near plane passes projection at 0.260 triangles per clock, and one with 5% at 0.077,
+against 0.661 with none.
 
 .. list-table:: Rates measured by ``make run-geom_rate``
    :header-rows: 1
@@ -516,7 +552,18 @@ time in about ``3 n + 10`` clocks.
      - 1 clock
    * - clipping, clocks from the start of a polygon of 9 vertices to its first sub-triangle
      - none
-     - 726
+     - 752
+   * - clipping, clocks from the start of a polygon of 4 vertices to its first sub-triangle, 220
+       triangles that cross the near plane alone
+     - none
+     - 241
+   * - clipping, clocks per triangle in a list of 40 triangles that cross the near plane alone
+     - none
+     - 262
+   * - projection, triangles per clock from the first triangle in to the last out, strip of 3,000
+       vertices with none, 1% (30) and 5% (150) of its triangles crossing the near plane
+     - none
+     - 0.661, 0.260, 0.077
 
 Verification
 ------------
@@ -575,10 +622,21 @@ generation.
        generator checks at the 4x sample positions that every sample is covered by the sent
        sub-triangles as often as the winding number of the snapped polygons, and never twice.
    * - ``geom_clip_nofan``
-     - strips as in ``geom_clip_reversed`` whose second triangle snaps to a polygon that no fan
-       apex suits, so it is cut into ears, with the same coverage check
+     - strips as in ``geom_clip_reversed`` whose second triangle snaps to a polygon that crosses
+       itself, so that no fan apex qualifies and it is cut into ears. The vector generator checks
+       at the 4x sample positions that no sample is covered twice in a strip, and that every
+       sample around which the strip's snapped polygons wind with their sign is covered.
    * - ``geom_clip_ears``
      - the strips of ``geom_clip_nofan`` without the coverage check, so that the sub-triangles
        of the ears are compared with the model
+   * - ``geom_clip_cut``
+     - the fan and ear stage (``fsn_clip_fan``) alone, on 3,000 snapped polygons of 3 to 9
+       vertices: small-grid polygons that cross or touch themselves, near-convex polygons with
+       clustered vertices and a few fixed cases, with output stalls. The vector generator fails
+       unless some polygon takes each path: a fan from the first vertex or a later one, an apex
+       refused for its ray pairs, a complete ear cut, an ear refused for overlap, last vertices
+       left out, a cut with no ear, zero area and a facing cull.
    * - ``geom_rate``
-     - the rate measurements above, with no stalls
+     - the rate measurements above, with no stalls, in one stream: the list, the strip, 40
+       polygons of 9 vertices, 40 triangles that cross the near plane alone, and the two strips
+       with triangles behind the near plane

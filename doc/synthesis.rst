@@ -464,6 +464,11 @@ and the present write-out were built.
 The front-end units, ``fsn_bary`` and ``fsn_qord`` were run alone as part of the register audits,
 whose sections give their figures before and after the changes.
 
+The clipper was run alone (``make synth-unit UNIT=fsn_clip``) after its cut of self-crossing
+polygons gained the separation tests and ``fsn_clip_poly`` was split into the plane, fan and ear
+modules. It has 154,615 cells and 35,172 registers and meets the clock with 30 ps to spare. Its
+latest path is a normalized-device multiply in ``fsn_clip_vertex``, outside the polygon logic.
+
 .. list-table:: Units in the whole builds (``synth-large``, ``synth-small``)
    :header-rows: 1
 
@@ -1142,9 +1147,11 @@ largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
    * - Edge cut (``u_cut``, with its reciprocal)
      - 3,238
      - Yes
-   * - Other polygon logic (``u_area``, ``u_ear``, ``u_out`` and the control state)
+   * - Other polygon logic (``u_fan`` with its area unit and ear clipping, ``u_out`` and the
+       control state)
      - 2,259
-     - Yes
+     - Yes. The figure was taken before the apex search kept the area signs of its ray pairs
+       (56 bits in use) and ear clipping the corners of the sub-triangles it has sent (72 bits).
    * - Output queue head and write-through (``u_queue``)
      - 928
      - Yes. The queue of 28 entries is in RAM macros.

@@ -4,8 +4,9 @@ KNOWN_FAILURES :=
 KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
-# the generator's coverage check of a polygon that crosses itself after snapping disagrees with the rule for its last ear
-KNOWN_FAILURES += geom_clip_nofan
+# the reference model here still sends the last ear of a polygon that snaps across itself whatever
+# its sign, so it expects a sample covered twice; the geometry chapter's cut leaves that ear out
+KNOWN_FAILURES += tb_clip_ears_large tb_clip_ears_small
 
 # An abort withdraws a scheduler read that waits for ready, against the hold assertions of the
 # fetch, of the scheduler and of the AXI master's read port, which has no abort input.

@@ -85,3 +85,10 @@ geom_abort_cut_F := dv/unit/geom/geom.f
 geom_abort_cut_TOP := tb_geom
 geom_abort_cut_PRE := $(GEOM_GEN) abort --seed 4
 geom_abort_cut_ARGS := +name=geom_abort_cut +abort +abort_last +late_vertex +ready_pct=60 +gap_pct=10
+
+# the fan and ear unit alone on snapped polygons that cross or touch themselves, with stalls
+TESTS += geom_clip_cut
+geom_clip_cut_F := dv/unit/geom/clip_fan.f
+geom_clip_cut_TOP := tb_clip_fan
+geom_clip_cut_PRE := $(GEOM_GEN) cut --seed 7
+geom_clip_cut_ARGS := +name=geom_clip_cut +ready_pct=60
