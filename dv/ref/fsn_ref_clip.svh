@@ -25,9 +25,26 @@ typedef enum int {
 typedef struct {
   ref_clip_result_e result;
   int area_sign;
+  bit ears;
   bit ears_failed;
+  bit last_left_out;
+  ref_snap_vertex_t polygon[$];
   ref_sub_triangle_t triangles[$];
 } ref_clip_out_t;
+
+// snapped outline of a triangle that reached projection, and what was sent of it
+class ref_outline;
+  int pass_index;
+  int draw_id;
+  logic [31:0] handle[3];
+  bit clipped;
+  bit ears;
+  bit last_left_out;
+  int area_sign;
+  int sent;
+  longint x[$];
+  longint y[$];
+endclass
 
 class fsn_ref_clipper;
 
@@ -161,7 +178,9 @@ class fsn_ref_clipper;
 
     out.result = CLIP_DEGENERATE;
     out.area_sign = 0;
+    out.ears = 0;
     out.ears_failed = 0;
+    out.last_left_out = 0;
     foreach (v[i]) begin
       ref_clip_vertex_t c;
       c.x = v[i].x;
@@ -221,7 +240,10 @@ class fsn_ref_clipper;
     int sign, fan_vertex;
     out.result = CLIP_DEGENERATE;
     out.area_sign = 0;
+    out.ears = 0;
     out.ears_failed = 0;
+    out.last_left_out = 0;
+    out.polygon = snapped;
     out.triangles.delete();
     if (n < 3) return;
 
@@ -234,12 +256,19 @@ class fsn_ref_clipper;
     out.area_sign = sign;
     out.result = CLIP_SENT;
 
-    // fan from the first vertex with no reversed fan triangle
+    // fan from the first vertex with no reversed fan triangle and no two that overlap
     fan_vertex = -1;
     for (int k = 0; k < n && fan_vertex < 0; k++) begin
+      ref_sub_triangle_t fan[$];
       bit good = 1;
-      for (int j = 1; j <= n - 2; j++)
-      if (sign * area3(snapped[k], snapped[(k+j)%n], snapped[(k+j+1)%n]) < 0) good = 0;
+      for (int j = 1; j <= n - 2 && good; j++) begin
+        ref_snap_vertex_t a = snapped[k], b = snapped[(k+j)%n], c = snapped[(k+j+1)%n];
+        longint signed_area = sign * area3(a, b, c);
+        if (signed_area < 0) good = 0;
+        if (signed_area <= 0) continue;
+        foreach (fan[f]) if (!separated(fan[f], make_triangle(a, b, c), sign)) good = 0;
+        fan.push_back(make_triangle(a, b, c));
+      end
       if (good) fan_vertex = k;
     end
     if (fan_vertex >= 0) begin
@@ -252,7 +281,8 @@ class fsn_ref_clipper;
     end
 
     // ear clipping
-    points = snapped;
+    out.ears = 1;
+    points   = snapped;
     while (points.size() > 3) begin
       int m = points.size();
       int ear = -1;
@@ -263,6 +293,8 @@ class fsn_ref_clipper;
           if (r == i || r == (i + m - 1) % m || r == (i + 1) % m) continue;
           if (contains(a, b, c, points[r], sign)) clear = 0;
         end
+        foreach (out.triangles[t])
+        if (clear && !separated(out.triangles[t], make_triangle(a, b, c), sign)) clear = 0;
         if (clear) ear = i;
       end
       if (ear < 0) begin
@@ -272,8 +304,35 @@ class fsn_ref_clipper;
       out.triangles.push_back(make_triangle(points[(ear+m-1)%m], points[ear], points[(ear+1)%m]));
       points.delete(ear);
     end
-    if (area3(points[0], points[1], points[2]) != 0)
-      out.triangles.push_back(make_triangle(points[0], points[1], points[2]));
+
+    // the last three only with the polygon's sign and clear of the ears
+    begin
+      ref_sub_triangle_t last = make_triangle(points[0], points[1], points[2]);
+      bit clear = sign * area3(points[0], points[1], points[2]) > 0;
+      foreach (out.triangles[t]) if (clear && !separated(out.triangles[t], last, sign)) clear = 0;
+      if (clear) out.triangles.push_back(last);
+      else out.last_left_out = 1;
+    end
+  endfunction
+
+  // Some edge of one triangle has every vertex of the other on its outer side
+  // or its line. Both triangles have the polygon's sign.
+  static function automatic bit separated(ref_sub_triangle_t first, ref_sub_triangle_t second,
+                                          int sign);
+    for (int order = 0; order < 2; order++) begin
+      ref_sub_triangle_t one = first, other = second;
+      if (order == 1) begin
+        one   = second;
+        other = first;
+      end
+      for (int k = 0; k < 3; k++) begin
+        bit outside = 1;
+        for (int v = 0; v < 3; v++)
+        if (sign * area3(one.v[k], one.v[(k+1)%3], other.v[v]) > 0) outside = 0;
+        if (outside) return 1;
+      end
+    end
+    return 0;
   endfunction
 
 endclass

@@ -4,6 +4,8 @@ class fsn_ref_model extends fsn_ref_stream;
   ref_quad_t quads[string];
   // triangle of each quad, the sub-triangle for a clipped one
   ref_triangle quad_triangles[string];
+  // snapped outline of every triangle of a drawn pass that reached projection
+  ref_outline outlines[$];
 
   // tile size for the pool bound
   int unsigned tile_size = TB_CFG.tile_size;
@@ -371,6 +373,22 @@ class fsn_ref_model extends fsn_ref_stream;
     bit front;
     counts.needs_clip++;
     clipped = fsn_ref_clipper::clip(v, st);
+    if (!predict_only && clipped.polygon.size() >= 3) begin
+      ref_outline outline = new();
+      outline.pass_index = pass.index;
+      outline.draw_id = draw.draw_id;
+      foreach (v[i]) outline.handle[i] = v[i].handle;
+      outline.clipped = 1;
+      outline.ears = clipped.ears;
+      outline.last_left_out = clipped.last_left_out;
+      outline.area_sign = clipped.area_sign;
+      outline.sent = clipped.triangles.size();
+      foreach (clipped.polygon[i]) begin
+        outline.x.push_back(clipped.polygon[i].x);
+        outline.y.push_back(clipped.polygon[i].y);
+      end
+      outlines.push_back(outline);
+    end
     if (clipped.result == CLIP_DEGENERATE) begin
       counts.degenerate++;
       return;
@@ -458,6 +476,19 @@ class fsn_ref_model extends fsn_ref_stream;
     if (prim.clipped) counts.needs_clip++;
     area = (prim.x[1] - prim.x[0]) * (prim.y[2] - prim.y[0]) -
         (prim.x[2] - prim.x[0]) * (prim.y[1] - prim.y[0]);
+    if (!predict_only) begin
+      ref_outline outline = new();
+      outline.pass_index = pass.index;
+      outline.draw_id = draw.draw_id;
+      outline.handle = prim.handle;
+      outline.area_sign = area > 0 ? 1 : area < 0 ? -1 : 0;
+      outline.sent = area != 0;
+      for (int i = 0; i < 3; i++) begin
+        outline.x.push_back(prim.x[i]);
+        outline.y.push_back(prim.y[i]);
+      end
+      outlines.push_back(outline);
+    end
     if (area == 0) begin
       counts.degenerate++;
       return;
