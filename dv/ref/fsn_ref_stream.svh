@@ -106,12 +106,15 @@ class fsn_ref_stream;
           pending_aborts++;
           void'(field_error(0, data));
         end else begin
+          // an error between passes aborts nothing, so abort_o stays low
           log_error(code, word_index);
           packet_error = 1;
           discard = 1;
           if (opcode == 8'h02) end_in_discard = 1;
-          pending_aborts++;
-          if (in_pass) abort_open_pass();
+          if (in_pass) begin
+            pending_aborts++;
+            abort_open_pass();
+          end
         end
       end
     end
@@ -354,7 +357,6 @@ class fsn_ref_stream;
           e.optional = 0;
           expected_errors.push_back(e);
           discard = 1;
-          pending_aborts++;
           return;
         end
         open_pass = new();
