@@ -16,5 +16,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_tests.svh"
   `include "fsn_tb_color.svh"
   `include "fsn_tb_cover.svh"
+  `include "fsn_tb_slivers.svh"
 
 endpackage

@@ -333,6 +333,8 @@ module tb_top;
       fsn_tb_color::run(test, env);
     end else if (fsn_tb_cover::runs(test)) begin
       fsn_tb_cover::run(test, env);
+    end else if (test == "clip_slivers") begin
+      fsn_tb_slivers::run(env);
     end else begin
       build_scene(test, env);
       env.run_test();

@@ -232,3 +232,13 @@ CLIP_EARS_PRE := mkdir -p fan ears && (cd fan && $(GEOM_GEN) reversed) > /dev/nu
 tb_clip_ears_large_PRE := $(CLIP_EARS_PRE)
 tb_clip_ears_small_PRE := $(CLIP_EARS_PRE)
 tb_clip_planes_large_TIMEOUT := 1200
+
+# Seeded slivers clipped by the near plane and the guard band, about a third of
+# them cut into ears. The regression runs more strips on more seeds.
+$(eval $(call tb_test,clip_slivers,TESTS))
+$(eval $(call tb_test,clip_slivers_long,LONG_TESTS))
+$(foreach build,large small,\
+  $(eval tb_clip_slivers_long_$(build)_ARGS := +TEST=clip_slivers \
+    +NAME=tb_clip_slivers_long_$(build) +STRIPS=60 +TRIES=20000)\
+  $(eval tb_clip_slivers_long_$(build)_SEEDS := $(shell seq 1 10))\
+  $(eval tb_clip_slivers_long_$(build)_TIMEOUT := 3600))
