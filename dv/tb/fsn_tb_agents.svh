@@ -27,6 +27,10 @@ class fsn_tb_cmd_driver;
   int words_sent;
   int packets_dropped;
   bit stop;
+  // a packet that waits, once reached, until the test releases it
+  int hold_packet = -1;
+  bit release_packet;
+  bit waiting;
   local bit current_is_begin;
   local bit header_accepted;
   local bit abort_noted;
@@ -86,6 +90,11 @@ class fsn_tb_cmd_driver;
         dropping = 0;
       end
       if (knobs.hiz >= 0 && p.data[0][7:0] == 8'h13) p.data[0][22] = knobs.hiz[0];
+      if (index == hold_packet) begin
+        waiting = 1;
+        while (!release_packet && !stop) @(posedge vif.clk);
+        waiting = 0;
+      end
       current_is_begin = p.pass_begin;
       header_accepted  = 0;
       foreach (p.data[i]) begin
@@ -111,6 +120,10 @@ class fsn_tb_vertex_driver;
   fsn_tb_vertex_item items[$];
   bit done;
   int dropped;
+  // a vertex that waits, once reached, until the test releases it
+  int hold_item = -1;
+  bit release_item;
+  bit waiting;
 
   function new(virtual fsn_tb_if vif, fsn_tb_knobs knobs, fsn_tb_cmd_driver cmd);
     this.vif   = vif;
@@ -126,6 +139,11 @@ class fsn_tb_vertex_driver;
       if (item.pass_index <= cmd.drop_through) begin
         dropped++;
         index++;
+        continue;
+      end
+      waiting = index == hold_item && !release_item;
+      if (waiting) begin
+        @(posedge vif.clk);
         continue;
       end
       if (item.pass_index > cmd.begun_pass || vif.abort === 1'b1 || $urandom_range(

@@ -17,5 +17,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_color.svh"
   `include "fsn_tb_cover.svh"
   `include "fsn_tb_slivers.svh"
+  `include "fsn_tb_stray.svh"
 
 endpackage

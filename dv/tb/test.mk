@@ -242,3 +242,6 @@ $(foreach build,large small,\
     +NAME=tb_clip_slivers_long_$(build) +STRIPS=60 +TRIES=20000)\
   $(eval tb_clip_slivers_long_$(build)_SEEDS := $(shell seq 1 10))\
   $(eval tb_clip_slivers_long_$(build)_TIMEOUT := 3600))
+
+# a stray DRAW after each pass's PASS_END, at every offset around the pass's last vertex
+$(eval $(call tb_test,stray_draw,TESTS))
