@@ -88,26 +88,44 @@ class fsn_tb_stray;
   // vertex, then released in the wanted order and distance. The releases are
   // made on the falling edge, so both drivers see them at the same rising edge.
   static task steer(fsn_tb_env e, case_t c, output int offset);
-    longint header_cycle = -1, vertex_cycle = -1, release_cycle;
+    longint header_cycle = -1, vertex_cycle = -1, start_cycle = e.vif.cycle;
     bit vertices_released = !c.late_vertices;
+    bit finished = 0;
     int waited = 0;
     e.cmd.release_packet = 0;
     e.vertex.release_item = 0;
     e.cmd.hold_packet = c.packet;
     e.vertex.hold_item = c.late_vertices ? c.first_stray_vertex : c.held_vertex;
-    if (c.late_vertices) begin
-      e.vertex.release_item = 0;
-      // the pass's own vertices run free, and only the stray's wait
-      while (!e.cmd.waiting && waited < 400) begin
+
+    // transfers of the stray header and the pass's last vertex, and the next pass's first draw
+    fork
+      while (!finished) begin
         @(posedge e.vif.clk);
-        waited++;
+        if (e.vif.cmd_valid === 1'b1 && e.vif.cmd_ready === 1'b1 &&
+            e.vif.cmd.data === c.header && header_cycle < 0)
+          header_cycle = e.vif.cycle;
+        if (e.vif.vertex_valid === 1'b1 && e.vif.vertex_ready === 1'b1 &&
+            e.vif.vertex.handle === c.last_handle && vertex_cycle < 0)
+          vertex_cycle = e.vif.cycle;
+        if (!vertices_released && e.vif.cmd_valid === 1'b1 && e.vif.cmd_ready === 1'b1 &&
+            e.vif.cmd.data === c.next_header) begin
+          @(negedge e.vif.clk);
+          e.vertex.release_item = 1;
+          vertices_released = 1;
+        end
       end
+    join_none
+
+    if (c.late_vertices) begin
+      // the pass's own vertices run free, and only the stray's wait
+      while (!e.cmd.waiting) @(posedge e.vif.clk);
       @(negedge e.vif.clk);
       e.cmd.release_packet = 1;
     end else begin
       // The command port may take the stray header only once the pass's vertices have
-      // arrived, so the vertex is let go after a while.
-      while (!(e.cmd.waiting && e.vertex.waiting) && waited < 400) begin
+      // arrived, so the held vertex is let go after a while.
+      while (!e.vertex.waiting) @(posedge e.vif.clk);
+      while (!e.cmd.waiting && waited < 400) begin
         @(posedge e.vif.clk);
         waited++;
       end
@@ -121,23 +139,10 @@ class fsn_tb_stray;
       e.vertex.release_item = 1;
     end
 
-    release_cycle = e.vif.cycle;
     while ((header_cycle < 0 || vertex_cycle < 0 || !vertices_released) &&
-           e.vif.cycle < release_cycle + 200000) begin
+           e.vif.cycle < start_cycle + 200000)
       @(posedge e.vif.clk);
-      if (e.vif.cmd_valid === 1'b1 && e.vif.cmd_ready === 1'b1 && e.vif.cmd.data === c.header &&
-          header_cycle < 0)
-        header_cycle = e.vif.cycle;
-      if (e.vif.vertex_valid === 1'b1 && e.vif.vertex_ready === 1'b1 &&
-          e.vif.vertex.handle === c.last_handle && vertex_cycle < 0)
-        vertex_cycle = e.vif.cycle;
-      if (!vertices_released && e.vif.cmd_valid === 1'b1 && e.vif.cmd_ready === 1'b1 &&
-          e.vif.cmd.data === c.next_header) begin
-        @(negedge e.vif.clk);
-        e.vertex.release_item = 1;
-        vertices_released = 1;
-      end
-    end
+    finished = 1;
     e.cmd.hold_packet = -1;
     e.vertex.hold_item = -1;
     e.vertex.release_item = 1;
@@ -167,8 +172,15 @@ class fsn_tb_stray;
     add_case(0, 0, 1, 0, 1);
     add_case(-4, 3, 1, 0, 1);
     scene(s);
+    // short latencies, so that each pass renders quickly
     e.knobs.cmd_gap = 0;
     e.knobs.vertex_gap = 0;
+    e.knobs.read_latency_min = 10;
+    e.knobs.read_latency_max = 30;
+    e.knobs.write_latency_min = 10;
+    e.knobs.write_latency_max = 30;
+    e.knobs.shader_latency_min = 10;
+    e.knobs.shader_latency_max = 40;
     if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
     fsn_tb_tests::begin_stream(e, s);
     fork
