@@ -214,6 +214,27 @@ it instantiates, so the RTL is compiled without any define.
      - The near-clipped strips of the geometry generator's ``reversed`` and ``nofan`` streams,
        whose snapped polygons need a fan from a later vertex or ear clipping, drawn with a
        viewport of 256 x 256 over a 128 x 128 target
+   * - ``clip_slivers``
+     - Strips ``(b, c, a, e)`` on a 64 x 64 target whose shared edge from ``c`` to ``a`` is cut by
+       the near plane (``c`` just in front of it, ``a`` behind), by the guard band (``a`` just
+       past it, ``b`` a fraction of a pixel off the line from ``c`` to ``a``), or by both with a
+       small ``w`` at ``a``, 12 strips of each kind with up to a third of them chosen among
+       those that the reference clipper cuts into ears. Besides the comparison of every quad with
+       the model, the dispatched samples are checked against the snapped outlines that the model
+       keeps: no sample of one triangle is covered twice, a triangle whose outline neither
+       crosses nor touches itself covers a sample exactly where the outline winds once round it,
+       and in a strip of such triangles every sample is covered as often as the outlines wind
+       round it in all. The test fails if no outline crosses or touches itself.
+       ``clip_slivers_long`` runs 60 strips of each kind on ten seeds in ``make regress``.
+   * - ``stray_draw``
+     - Passes of one strip, each followed by a stray ``DRAW`` with the next sequence number. The
+       command and vertex drivers hold the stray header and the pass's last vertex and let
+       them go in turn, so that the header is taken from ten cycles ahead of that vertex to ten
+       cycles behind it, and also ahead of the last two and four vertices. Other cases leave
+       out the stray's vertices, hold them until the next pass's first draw has been taken, or
+       add a second draw to the discarded stretch. Every pass must render in full against the
+       model, each stray must be logged once as ``ERR_PHASE`` with ``abort`` clear, ``abort_o``
+       must never rise, and each offset from -8 to 8 cycles must have been reached.
    * - ``short_draw``
      - A draw whose vertices stop two short of its count, then ``PASS_END``, with no later
        vertex. The block must not go idle. ``CONTROL.SOFT_ABORT`` is then written, the abort must

@@ -12,7 +12,7 @@ class fsn_tb_slivers;
   } point_t;
 
   // size of the strips round c, as a factor on their offsets in pixels
-  static real spread = 1.0;
+  static real spread = 6.0;
   static int kept[3];
   static int ear_triangles;
   static int candidates;
@@ -139,8 +139,9 @@ class fsn_tb_slivers;
   endfunction
 
   // Strips of each kind, with up to a third of them chosen among those that
-  // need ear clipping, in one pass per kind.
-  static function void scene(fsn_tb_scene s, int strips, int tries);
+  // need ear clipping, in one pass per kind. The search lets the clock run
+  // now and then, because the simulator restarts a time step that takes too long.
+  static task scene(fsn_tb_env e, fsn_tb_scene s, int strips, int tries);
     for (int kind = 0; kind < 3; kind++) begin
       int with_ears = 0, plain = 0;
       s.begin_pass(SIZE, SIZE);
@@ -153,6 +154,7 @@ class fsn_tb_slivers;
         candidate(kind, strip);
         foreach (strip[i]) v[i] = vertex_of(s, strip[i]);
         candidates++;
+        if (candidates % 16 == 0) @(posedge e.vif.clk);
         if (!judge(v, ears)) continue;
         if (!ears && plain >= strips - strips / 3) continue;
         if (ears) with_ears++;
@@ -165,7 +167,7 @@ class fsn_tb_slivers;
       $display("%s: %0d strips, %0d of them with a polygon cut into ears", KINDS[kind],
                with_ears + plain, with_ears);
     end
-  endfunction
+  endtask
 
   static function string sample_key(int draw_id, int px, int py, int sample);
     return $sformatf("%0d:%0d:%0d:%0d", draw_id, px, py, sample);
@@ -363,9 +365,10 @@ class fsn_tb_slivers;
       end
     end
 
-    $display({"%0d triangles of simple outline checked against their winding, %0d outlines ",
-              "cross or touch themselves, %0d cut into ears, %0d with the last three left out"},
-               checked, crossed, ear_triangles, left_out);
+    $display("%0d triangles of simple outline checked against their winding", checked);
+    $display(
+        "%0d outlines cross or touch themselves, %0d cut into ears, %0d without the last three",
+        crossed, ear_triangles, left_out);
     if (twice > 0)
       e.fail($sformatf("%0d samples covered twice by the sub-triangles of one triangle", twice));
     if (wrong > 0)
@@ -378,12 +381,12 @@ class fsn_tb_slivers;
   static task run(fsn_tb_env e);
     fsn_tb_scene s = new();
     int partials, primitive_entries;
-    int strips = 24, tries = 6000;
+    int strips = 12, tries = 6000;
     void'($value$plusargs("STRIPS=%d", strips));
     void'($value$plusargs("TRIES=%d", tries));
     void'($value$plusargs("SPREAD=%f", spread));
     if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
-    scene(s, strips, tries);
+    scene(e, s, strips, tries);
     $display("%0d candidate strips judged by the reference clipper", candidates);
     foreach (kept[k]) if (kept[k] == 0) e.fail({"no strip of kind ", KINDS[k], " was kept"});
     fsn_tb_tests::begin_stream(e, s);

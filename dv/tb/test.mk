@@ -149,8 +149,8 @@ $(eval $(call tb_test,dram_extreme,TESTS))
 tb_dram_extreme_large_ARGS := +TEST=list +NAME=tb_dram_extreme_large +DRAM_EXTREME
 tb_dram_extreme_small_ARGS := +TEST=list +NAME=tb_dram_extreme_small +DRAM_EXTREME
 
-# the malformed scene with its stream timing moved, so that a stray DRAW's
-# one-cycle abort_o meets the last vertex of the pass before it
+# the malformed scene with its stream timing moved, so that a stray DRAW meets
+# the last vertex of the pass before it
 $(eval $(call tb_test,malformed_shifted,TESTS))
 tb_malformed_shifted_large_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_large +STIMULUS_SHIFT=5
 tb_malformed_shifted_small_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_small +STIMULUS_SHIFT=5
