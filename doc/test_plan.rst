@@ -198,7 +198,13 @@ it instantiates, so the RTL is compiled without any define.
    * - ``return_stall``
      - Six blended layers over per-sample RGBA16F targets, with the shader returning after 1
        to 4 cycles on every lane without gaps and write responses after 1,500 to 2,000 cycles.
-       The test fails unless the block holds a return with ``ret_ready_o`` low at least once.
+       Then, with the block idle and the log not read, 24 returns a lane of tags not in flight
+       on every lane in every cycle: the log must hold 16 ``ERR_TAG_UNKNOWN`` entries with its
+       overflow flag set. Then a return on every lane offered through a reset, which the block
+       must hold in the first cycle after it and then take and log as ``ERR_TAG_UNKNOWN``, and
+       the smoke scene on the reset block. The test fails unless some return meets
+       ``ret_ready_o`` low. The reset is the only case in which :doc:`interface` requires it,
+       and the other two show whether the block holds returns while blending or logging.
    * - ``scissor``
      - One pass for each scissor edge, placed off the quad and tile grid, a scissor on tile
        boundaries that leaves one tile (with triangles lying only in removed tiles), an inner

@@ -139,12 +139,10 @@ class fsn_tb_cover;
 
   // Blending on every target in RGBA16F at once, with returns as fast as the
   // shader model gives them and write-out held back by slow writes.
-  static task return_stall(fsn_tb_env e);
+  static task blended_returns(fsn_tb_env e, ref int stalls);
     fsn_tb_scene s = new();
     int partials, primitive_entries;
-    int stalls = 0;
     bit done = 0;
-    if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
     traffic_scene(s, 1);
     e.knobs.shader_latency_min = 1;
     e.knobs.shader_latency_max = 4;
@@ -163,7 +161,140 @@ class fsn_tb_cover;
         if (e.vif.rst_n === 1'b1 && |(e.vif.ret_valid & ~e.vif.ret_ready)) stalls++;
       end
     join
-    $display("%0d cycles with a return held", stalls);
+    $display("blended returns: %0d cycles with a return held", stalls);
+  endtask
+
+  // a return of an index that is not in flight, on its own lane
+  static function fsn_return_t unknown_return(int lane, int serial);
+    fsn_return_t r = '0;
+    r.tag.idx = lane + LANES * (serial % (TB_CFG.tags / LANES));
+    r.tag.gen = serial / 7;
+    r.keep = 16'hFFFF;
+    return r;
+  endfunction
+
+  // Returns on every lane in every cycle, with the block idle and the error
+  // log not read. Each one taken is logged, or dropped with the overflow flag
+  // set once the 16 entries are full.
+  static task bogus_burst(fsn_tb_env e, int count, ref int stalls);
+    int taken = 0, offered = 0;
+    logic [31:0] head;
+    e.shader.paused = 1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      e.vif.ret[lane] <= unknown_return(lane, offered++);
+      e.vif.ret_valid[lane] <= 1'b1;
+    end
+    while (taken < offered) begin
+      @(posedge e.vif.clk);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (e.vif.ret_valid[lane] !== 1'b1) continue;
+        if (e.vif.ret_ready[lane] !== 1'b1) begin
+          stalls++;
+          continue;
+        end
+        taken++;
+        if (offered < count) e.vif.ret[lane] <= unknown_return(lane, offered++);
+        else e.vif.ret_valid[lane] <= 1'b0;
+      end
+    end
+    e.vif.ret_valid <= '0;
+    e.shader.paused = 0;
+    repeat (100) @(posedge e.vif.clk);
+    e.apb.read(REG_LOG_HEAD, head);
+    e.log_entries.delete();
+    e.read_log();
+    $display("bogus burst: %0d returns taken, %0d log entries, overflow %0d, %0d held so far",
+             taken, e.log_entries.size(), head[17], stalls);
+    if (e.log_entries.size() != (taken < 16 ? taken : 16) || head[17] != (taken > 16))
+      e.fail($sformatf(
+             "%0d unknown tags taken gave %0d log entries and overflow %0d",
+             taken,
+             e.log_entries.size(),
+             head[17]
+             ));
+    foreach (e.log_entries[i])
+      if (e.log_entries[i].code != ERR_TAG_UNKNOWN || e.log_entries[i].source != 5 ||
+          e.log_entries[i].abort)
+        e.fail($sformatf(
+               "log entry %s source %0d abort %0d after the burst",
+               e.log_entries[i].code.name(),
+               e.log_entries[i].source,
+               e.log_entries[i].abort
+               ));
+    e.log_entries.delete();
+    e.apb.write(REG_LOG_HEAD, 32'h0002_0000);
+    e.apb.write(REG_IRQ_STATUS, 32'hF);
+  endtask
+
+  // A return on every lane stays offered through a reset. The block must hold
+  // it in the first cycle after the reset, then take it and log its unknown tag.
+  static task return_across_reset(fsn_tb_env e, ref int stalls);
+    int held_after = 0, taken = 0;
+    e.shader.paused = 1;
+    e.vif.rst_n <= 0;
+    e.vif.cmd_valid <= 0;
+    e.vif.vertex_valid <= 0;
+    repeat (3) @(posedge e.vif.clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      e.vif.ret[lane] <= unknown_return(lane, 3 * lane + 1);
+      e.vif.ret_valid[lane] <= 1'b1;
+    end
+    repeat (7) @(posedge e.vif.clk);
+    e.vif.rst_n <= 1;
+    while (taken < LANES) begin
+      @(posedge e.vif.clk);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (e.vif.ret_valid[lane] !== 1'b1 || e.vif.rst_n !== 1'b1) continue;
+        if (e.vif.ret_ready[lane] !== 1'b1) begin
+          held_after++;
+          continue;
+        end
+        taken++;
+        e.vif.ret_valid[lane] <= 1'b0;
+      end
+    end
+    e.shader.paused = 0;
+    stalls += held_after;
+    repeat (100) @(posedge e.vif.clk);
+    e.log_entries.delete();
+    e.read_log();
+    $display("return across a reset: held %0d lane cycles after it, %0d log entries", held_after,
+             e.log_entries.size());
+    if (held_after < LANES) e.fail("a return was not held in the first cycle after the reset");
+    if (e.log_entries.size() != LANES)
+      e.fail($sformatf("%0d log entries for %0d unknown tags", e.log_entries.size(), LANES));
+    foreach (e.log_entries[i])
+      if (e.log_entries[i].code != ERR_TAG_UNKNOWN || e.log_entries[i].source != 5)
+        e.fail($sformatf(
+               "log entry %s source %0d after the reset",
+               e.log_entries[i].code.name(),
+               e.log_entries[i].source
+               ));
+    e.log_entries.delete();
+  endtask
+
+  // Cases in which a return can meet ret_ready_o low: blending that keeps the
+  // banks busy, a burst of unknown tags larger than the log, and a return
+  // offered through a reset, which the first cycle after it must hold. A scene
+  // on the reset block then renders as usual.
+  static task return_stall(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    int partials, primitive_entries;
+    int stalls = 0;
+    if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
+    blended_returns(e, stalls);
+    bogus_burst(e, 24 * LANES, stalls);
+    return_across_reset(e, stalls);
+    e.knobs.shader_latency_min = 50;
+    e.knobs.shader_latency_max = 300;
+    e.knobs.ret_gap = 10;
+    e.knobs.disp_stall = 10;
+    e.knobs.write_latency_min = 100;
+    e.knobs.write_latency_max = 400;
+    fsn_tb_tests::smoke(s);
+    fsn_tb_tests::begin_stream(e, s);
+    fsn_tb_tests::finish_stream(e, partials, primitive_entries);
+    $display("%0d lane cycles with a return held", stalls);
     if (stalls == 0) e.fail("no return was held by the block");
   endtask
 

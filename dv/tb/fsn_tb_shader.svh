@@ -25,6 +25,8 @@ class fsn_tb_shader;
   fsn_tag_t last_tag[int];
   int in_flight;
   bit stop;
+  // the return ports are left to the test
+  bit paused;
 
   // latency from a generator of its own when seeded, so that the rest of the run keeps its draws
   int unsigned latency_seed;
@@ -165,6 +167,7 @@ class fsn_tb_shader;
     bit presenting[LANES];
     while (!stop) begin
       @(posedge vif.clk);
+      if (paused) continue;
       if (vif.rst_n !== 1'b1) begin
         reset();
         presenting = '{default: 0};
