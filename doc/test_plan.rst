@@ -240,7 +240,7 @@ it instantiates, so the RTL is compiled without any define.
        out the stray's vertices, hold them until the next pass's first draw has been taken, or
        add a second draw to the discarded stretch. Every pass must render in full against the
        model, each stray must be logged once as ``ERR_PHASE`` with ``abort`` clear, ``abort_o``
-       must never rise, and each offset from -8 to 8 cycles must have been reached.
+       must never rise, and each offset from -10 to 10 cycles must have been reached.
    * - ``short_draw``
      - A draw whose vertices stop two short of its count, then ``PASS_END``, with no later
        vertex. The block must not go idle. ``CONTROL.SOFT_ABORT`` is then written, the abort must

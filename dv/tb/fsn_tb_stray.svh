@@ -153,8 +153,20 @@ class fsn_tb_stray;
       return;
     end
     offset = int'(header_cycle - vertex_cycle);
-    $display("[%0d] stray header %0d cycles after the pass's last vertex (wanted %0d, %0d held)",
-             e.vif.cycle, offset, c.offset, c.held);
+    if (c.late_vertices)
+      $display(
+          "[%0d] stray header %0d cycles after the pass's last vertex, its vertices late",
+          e.vif.cycle,
+          offset
+      );
+    else
+      $display(
+          "[%0d] stray header %0d cycles after the pass's last vertex (wanted %0d, %0d held)",
+          e.vif.cycle,
+          offset,
+          c.offset,
+          c.held
+      );
   endtask
 
   static task run(fsn_tb_env e);
@@ -192,12 +204,12 @@ class fsn_tb_stray;
         int offset;
         steer(e, cases[k], offset);
         measured.push_back(offset);
-        reached[offset] = 1;
+        if (!cases[k].late_vertices) reached[offset] = 1;
       end
     join
 
     // every offset from the header well ahead to well behind was met
-    for (int offset = -span + 2; offset <= span - 2; offset++)
+    for (int offset = -span; offset <= span; offset++)
       if (!reached.exists(offset))
         e.fail($sformatf("no stray header came %0d cycles after the last vertex", offset));
     if (e.monitor.abort_edges != 0)

@@ -242,6 +242,12 @@ $(foreach build,large small,\
     +NAME=tb_clip_slivers_long_$(build) +STRIPS=60 +TRIES=20000)\
   $(eval tb_clip_slivers_long_$(build)_SEEDS := $(shell seq 1 10))\
   $(eval tb_clip_slivers_long_$(build)_TIMEOUT := 3600))
+# the large build's campaign took about 10 minutes at a load average of 60
+tb_clip_slivers_large_TIMEOUT := 1200
 
 # a stray DRAW after each pass's PASS_END, at every offset around the pass's last vertex
 $(eval $(call tb_test,stray_draw,TESTS))
+# 29 passes, which took the small build about 8 minutes at a load average of 60
+# before the latencies were shortened
+tb_stray_draw_large_TIMEOUT := 1200
+tb_stray_draw_small_TIMEOUT := 1200
