@@ -9,8 +9,6 @@ KNOWN_FAILURES += tb_rate_large tb_rate_small
 # reads of two IDs reach 15 and 16, and writes of the binner's IDs reach 16 and 8 while binning and
 # write-out's 16 while rendering, which never overlap. The limit of 32 is not reached.
 KNOWN_FAILURES += tb_axi_outstanding_large tb_axi_outstanding_small
-# Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either build.
-KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 
 # Units and cover points of make coverage below their goal in its last run, each with the test it
 # lacked then. The tests added since for them have not been measured.
@@ -24,5 +22,7 @@ COVERAGE_KNOWN_MISSES += rast
 COVERAGE_KNOWN_MISSES += axi_read_decerr axi_write_slverr
 # no test kept 32 reads or 32 writes outstanding, nor does tb_axi_outstanding
 COVERAGE_KNOWN_MISSES += axi_reads_at_limit axi_writes_at_limit
-# the block never held ret_ready_o low while a return was offered, nor in tb_return_stall
+# the block never held ret_ready_o low while a return was offered. tb_return_stall now offers
+# returns through a reset and a burst of unknown tags, which the block holds, but has not been run
+# under coverage.
 COVERAGE_KNOWN_MISSES += return_stalled
