@@ -13,7 +13,6 @@ class fsn_tb_stray;
     bit second_draw;
     int packet;
     int held_vertex;
-    int last_vertex;
     int first_stray_vertex;
     int next_draw_packet;
     logic [63:0] header;
@@ -22,7 +21,6 @@ class fsn_tb_stray;
   } case_t;
 
   static case_t cases[$];
-  static int measured[$];
 
   static function void add_case(int offset, int held = 0, bit stray_vertices = 1,
                                 bit late_vertices = 0, bit second_draw = 0);
@@ -68,7 +66,6 @@ class fsn_tb_stray;
         cases[k-1].next_header = s.packets[cases[k-1].next_draw_packet].data[0];
       end
       fsn_tb_tests::random_draw(s, TOPO_STRIP, 8);
-      cases[k].last_vertex = s.vertices.size() - 1;
       cases[k].held_vertex = s.vertices.size() - cases[k].held;
       cases[k].last_handle = s.vertices[$].v.handle;
       s.end_pass();
@@ -203,7 +200,6 @@ class fsn_tb_stray;
       foreach (cases[k]) begin
         int offset;
         steer(e, cases[k], offset);
-        measured.push_back(offset);
         if (!cases[k].late_vertices) reached[offset] = 1;
       end
     join
