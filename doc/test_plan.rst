@@ -681,8 +681,10 @@ The misses of units and cover points are listed in ``COVERAGE_KNOWN_MISSES``.
 The tests ``axi_errors``, ``scissor``, ``clip_planes`` and ``clip_ears`` were written for these
 misses and are in the set now, but ``make coverage`` has not been run with them, so the figures
 above do not include them. ``axi_outstanding`` reached at most 31 reads and 24 writes
-outstanding on the small build, and ``return_stall`` found no held return, so those three cover
-points stay missed. Both tests are known failures and are left out of the set.
+outstanding on the small build, so its two cover points stay missed, and it is a known failure
+left out of the set. ``return_stall`` now offers returns through a reset and a burst of unknown
+tags, which the block holds, but it has not been run under coverage, so ``return_stalled`` is
+still counted as missed.
 
 The largest missed areas, with the test that would reach them:
 
