@@ -243,7 +243,13 @@ it instantiates, so the RTL is compiled without any define.
    * - ``return_stall``
      - Six blended layers over per-sample RGBA16F targets, with the shader returning after 1
        to 4 cycles on every lane without gaps and write responses after 1,500 to 2,000 cycles.
-       The test fails unless the block holds a return with ``ret_ready_o`` low at least once.
+       Then, with the block idle and the log not read, 24 returns a lane of tags not in flight
+       on every lane in every cycle: the log must hold 16 ``ERR_TAG_UNKNOWN`` entries with its
+       overflow flag set. Then a return on every lane offered through a reset, which the block
+       must hold in the first cycle after it and then take and log as ``ERR_TAG_UNKNOWN``, and
+       the smoke scene on the reset block. The test fails unless some return meets
+       ``ret_ready_o`` low. The reset is the only case in which :doc:`interface` requires it,
+       and the other two show whether the block holds returns while blending or logging.
    * - ``scissor``
      - One pass for each scissor edge, placed off the quad and tile grid, a scissor on tile
        boundaries that leaves one tile (with triangles lying only in removed tiles), an inner
@@ -259,6 +265,27 @@ it instantiates, so the RTL is compiled without any define.
      - The near-clipped strips of the geometry generator's ``reversed`` and ``nofan`` streams,
        whose snapped polygons need a fan from a later vertex or ear clipping, drawn with a
        viewport of 256 x 256 over a 128 x 128 target
+   * - ``clip_slivers``
+     - Strips ``(b, c, a, e)`` on a 64 x 64 target whose shared edge from ``c`` to ``a`` is cut by
+       the near plane (``c`` just in front of it, ``a`` behind), by the guard band (``a`` just
+       past it, ``b`` a fraction of a pixel off the line from ``c`` to ``a``), or by both with a
+       small ``w`` at ``a``, 12 strips of each kind with up to a third of them chosen among
+       those that the reference clipper cuts into ears. Besides the comparison of every quad with
+       the model, the dispatched samples are checked against the snapped outlines that the model
+       keeps: no sample of one triangle is covered twice, a triangle whose outline neither
+       crosses nor touches itself covers a sample exactly where the outline winds once round it,
+       and in a strip of such triangles every sample is covered as often as the outlines wind
+       round it in all. The test fails if no outline crosses or touches itself.
+       ``clip_slivers_long`` runs 60 strips of each kind on ten seeds in ``make regress``.
+   * - ``stray_draw``
+     - Passes of one strip, each followed by a stray ``DRAW`` with the next sequence number. The
+       command and vertex drivers hold the stray header and the pass's last vertex and let
+       them go in turn, so that the header is taken from ten cycles ahead of that vertex to ten
+       cycles behind it, and also ahead of the last two and four vertices. Other cases leave
+       out the stray's vertices, hold them until the next pass's first draw has been taken, or
+       add a second draw to the discarded stretch. Every pass must render in full against the
+       model, each stray must be logged once as ``ERR_PHASE`` with ``abort`` clear, ``abort_o``
+       must never rise, and each offset from -10 to 10 cycles must have been reached.
    * - ``short_draw``
      - A draw whose vertices stop two short of its count, then ``PASS_END``, with no later
        vertex. The block must not go idle. ``CONTROL.SOFT_ABORT`` is then written, the abort must
@@ -714,6 +741,10 @@ The last measurement of both builds with every run passing was made on the desig
 hierarchical Z, tile signatures and RGBA16F. It gave 94.4% of the lines and 91.3% of the
 branches in total, with the binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the
 rasterizer's branches (84.9%) below the goal.
+
+``axi_outstanding`` now keeps 32 reads and 32 writes outstanding, and ``return_stall`` offers
+returns through a reset and a burst of unknown tags, which the block holds, but neither is in the
+coverage set, so their three cover points are still counted as missed.
 
 The largest areas that those runs missed, with the stimulus that would reach them:
 

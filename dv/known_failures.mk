@@ -4,16 +4,10 @@ KNOWN_FAILURES :=
 KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
-# the reference model here still sends the last ear of a polygon that snaps across itself whatever
-# its sign, so it expects a sample covered twice; the geometry chapter's cut leaves that ear out
-KNOWN_FAILURES += tb_clip_ears_large tb_clip_ears_small
 
 # An abort withdraws a scheduler read that waits for ready, against the hold assertions of the
 # fetch, of the scheduler and of the AXI master's read port, which has no abort input.
 KNOWN_FAILURES += tsched_abort_offer_large tsched_abort_offer_small
-# Blending on RGBA16F targets with returns on every cycle never finds ret_ready_o low, in either
-# build, because a return lane stalls only while its queue of bogus-tag errors is full.
-KNOWN_FAILURES += tb_return_stall_large tb_return_stall_small
 
 # Units and cover points of make coverage below their goal, each with its reason. The small
 # build's runs of axi_errors and scissor have since hit DECERR on a read, SLVERR on a write and
@@ -31,6 +25,6 @@ COVERAGE_KNOWN_MISSES += clip
 # set.
 COVERAGE_KNOWN_MISSES += axi_reads_at_limit axi_writes_at_limit
 # A return lane holds ret_ready_o low only while its error queue is full of bogus returns, or in
-# the first cycle after reset. No scene sends bogus returns faster than the log drains them, and
-# the blended returns of tb_return_stall never fill it.
+# the first cycle after reset. tb_return_stall offers returns through both, but it is not in the
+# coverage set.
 COVERAGE_KNOWN_MISSES += return_stalled

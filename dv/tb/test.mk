@@ -155,8 +155,8 @@ $(eval $(call tb_test,dram_extreme,TESTS))
 tb_dram_extreme_large_ARGS := +TEST=list +NAME=tb_dram_extreme_large +DRAM_EXTREME
 tb_dram_extreme_small_ARGS := +TEST=list +NAME=tb_dram_extreme_small +DRAM_EXTREME
 
-# the malformed scene with its stream timing moved, so that a stray DRAW's
-# one-cycle abort_o meets the last vertex of the pass before it
+# the malformed scene with its stream timing moved, so that a stray DRAW meets
+# the last vertex of the pass before it
 $(eval $(call tb_test,malformed_shifted,TESTS))
 tb_malformed_shifted_large_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_large +STIMULUS_SHIFT=5
 tb_malformed_shifted_small_ARGS := +TEST=malformed +NAME=tb_malformed_shifted_small +STIMULUS_SHIFT=5
@@ -275,3 +275,22 @@ HIZ_REGRESS += large reverse identity smoke backpressure
 REGRESS_ONLY += $(foreach test,$(HIZ_REGRESS),tb_$(test)_hiz_large tb_$(test)_hiz_small)
 REGRESS_ONLY += $(foreach test,depth backpressure,tb_$(test)_random_start_large \
   tb_$(test)_random_start_small)
+
+# Seeded slivers clipped by the near plane and the guard band, about a third of
+# them cut into ears. The regression runs more strips on more seeds.
+$(eval $(call tb_test,clip_slivers,TESTS))
+$(eval $(call tb_test,clip_slivers_long,LONG_TESTS))
+$(foreach build,large small,\
+  $(eval tb_clip_slivers_long_$(build)_ARGS := +TEST=clip_slivers \
+    +NAME=tb_clip_slivers_long_$(build) +STRIPS=60 +TRIES=20000)\
+  $(eval tb_clip_slivers_long_$(build)_SEEDS := $(shell seq 1 10))\
+  $(eval tb_clip_slivers_long_$(build)_TIMEOUT := 3600))
+# the large build's campaign took about 10 minutes at a load average of 60
+tb_clip_slivers_large_TIMEOUT := 1200
+
+# a stray DRAW after each pass's PASS_END, at every offset around the pass's last vertex
+$(eval $(call tb_test,stray_draw,TESTS))
+# 29 passes, which took the small build about 8 minutes at a load average of 60
+# before the latencies were shortened
+tb_stray_draw_large_TIMEOUT := 1200
+tb_stray_draw_small_TIMEOUT := 1200
