@@ -160,7 +160,7 @@ module fsn_pbm
   logic [BeatAddrWidth-1:0] beat_addr;
   logic [AXI_DATA_W-1:0] beat_data;
   logic [AXI_STRB_W-1:0] beat_strb;
-  logic beat_close;
+  logic burst_close;
   logic burst_busy;
 
   // pool restart at the start of a pass and on release, not on the return from a partial render
@@ -372,7 +372,7 @@ module fsn_pbm
         record_busy_q <= 1'b0;
       end
       if (bank_done) begin
-        bank_busy_q[fifo_job.bank] <= 1'b0;
+        bank_busy_q[pack_index_bank] <= 1'b0;
       end
 
       case (step_q)
@@ -542,9 +542,8 @@ module fsn_pbm
       push_job[2+k].kind = JobVertex;
       push_job[2+k].payload = vertex_q[k];
       push_job[2+k].bary = !plain_q;
-      push_job[2+k].addr = same_block ?
-          ({open_base_q, 4'd0} + 36'(IndexBytes) + 36'(stride) * 36'(vertex_index[k])) :
-          (36'({new_block_chunk, block_at[7:0], 4'd0}) + 36'(IndexBytes) + 36'(stride) * 36'(k));
+      push_job[2+k].bank = same_block ? bank_q : (open_q ? !bank_q : bank_q);
+      push_job[2+k].addr = 36'(stride) * 36'(same_block ? vertex_index[k] : 7'(k));
     end
     if (push_now) begin
       case (req_q.kind)
@@ -634,11 +633,16 @@ module fsn_pbm
       .beat_addr_o(beat_addr),
       .beat_data_o(beat_data),
       .beat_strb_o(beat_strb),
-      .close_o(beat_close),
       .busy_o(pack_busy)
   );
 
-  fsn_pbm_burst u_burst (
+  // consecutive blocks share their bursts, so an open burst waits longer and the flush ends it
+  assign burst_close = ((step_q == STEP_FLUSH) && (job_count_q == '0) && !pack_busy) ||
+      ctrl_i.abort;
+
+  fsn_pbm_burst #(
+      .IDLE_CLOSE(256)
+  ) u_burst (
       .clk_i,
       .rst_ni,
       .beat_valid_i(beat_valid),
@@ -647,7 +651,7 @@ module fsn_pbm
       .beat_data_i(beat_data),
       .beat_strb_i(beat_strb),
       .beat_mark_i(1'b0),
-      .close_i(beat_close || ctrl_i.abort),
+      .close_i(burst_close),
       .wr_req_valid_o,
       .wr_req_o,
       .wr_req_ready_i,

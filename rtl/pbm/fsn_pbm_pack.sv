@@ -25,117 +25,117 @@ module fsn_pbm_pack
     output logic [BeatAddrWidth-1:0] beat_addr_o,
     output logic [AXI_DATA_W-1:0] beat_data_o,
     output logic [AXI_STRB_W-1:0] beat_strb_o,
-    output logic close_o,
 
     output logic busy_o
 );
 
   localparam int unsigned WindowBytes = 48;
+  localparam int unsigned OffsetWidth = 12;
+  localparam int unsigned BlockBeats = 168;
+  localparam int unsigned HeadBeats = 9;
+  localparam int unsigned BufferAddrWidth = $clog2(2 * BlockBeats);
   localparam logic [1:0] JobVertex = 2'd0;
   localparam logic [1:0] JobState = 2'd1;
   localparam logic [1:0] JobClose = 2'd2;
 
+  typedef struct packed {
+    logic [BeatAddrWidth-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } beat_t;
+
+  // vertex window
   logic [WindowBytes*8-1:0] window_q;
   logic [WindowBytes-1:0] strobe_q;
-  logic [31:0] window_beat_q;
-  logic [3:0] count_q;
+  logic [7:0] window_beat_q;
+  logic window_bank_q;
 
-  logic [BeatAddrWidth-1:0] pool_beat;
   logic window_empty;
   logic head_vertex;
   logic head_other;
   logic drain;
   logic emit_window;
-  logic emit_job;
   logic shift;
   logic [WindowBytes*8-1:0] shifted_data;
   logic [WindowBytes-1:0] shifted_strobe;
-  logic [31:0] shifted_beat;
+  logic [7:0] shifted_beat;
   logic shifted_empty;
-  logic [35:0] vertex_offset;
+  logic [OffsetWidth:0] vertex_offset;
   logic [5:0] vertex_bytes;
   logic [5:0] insert_at;
   logic insert;
-  logic [3:0] job_beats;
   logic [WindowBytes*8-1:0] keep_mask;
-  logic job_last;
 
-  assign pool_beat = BeatAddrWidth'(pool_base_i >> 4);
+  // block buffers
+  logic buffer_we;
+  logic [BufferAddrWidth-1:0] buffer_waddr;
+  logic buffer_re;
+  logic [BufferAddrWidth-1:0] buffer_raddr;
+  logic [AXI_DATA_W-1:0] buffer_rdata;
+
+  // block and record writer
+  logic op_push;
+  logic op_push_ready;
+  logic op_valid;
+  job_t op;
+  logic op_pop;
+  logic [7:0] op_beat_q;
+  logic [7:0] op_last;
+  logic [11:0] vertex_section;
+  logic [7:0] vertex_beats;
+  logic issue;
+  logic issue_last;
+  beat_t issue_beat;
+  logic issue_buffer;
+  logic stage_valid_q;
+  logic stage_buffer_q;
+  beat_t stage_q;
+  beat_t staged;
+  logic out_valid;
+  logic out_pop;
+  beat_t out_beat;
+  logic [1:0] out_count;
+
   assign window_empty = (strobe_q == '0);
   assign head_vertex = job_valid_i && (job_i.kind == JobVertex);
   assign head_other = job_valid_i && (job_i.kind != JobVertex);
   assign drain = head_other || abort_i;
 
-  // window output
+  // full beats of the window go to the block buffer, and a drain writes the last part beat
   assign emit_window = !abort_i && ((&strobe_q[15:0]) || (drain && (strobe_q[15:0] != '0)));
-  assign job_beats = (job_i.kind == JobState) ? 4'd3 :
-      4'(job_i.count >> 2) + 4'(job_i.count[1:0] != 2'd0);
-  assign emit_job = !abort_i && head_other && window_empty;
-  assign job_last = (count_q == job_beats);
+  assign buffer_we = emit_window;
+  assign buffer_waddr = window_bank_q ? BufferAddrWidth'(BlockBeats + window_beat_q) :
+      BufferAddrWidth'(window_beat_q);
 
-  always_comb begin
-    beat_valid_o = 1'b0;
-    beat_addr_o = '0;
-    beat_data_o = '0;
-    beat_strb_o = '0;
-    close_o = 1'b0;
-    index_bank_o = job_i.bank;
-    index_beat_o = 3'(count_q - 4'd1);
-    if (emit_window) begin
-      beat_valid_o = 1'b1;
-      beat_addr_o  = pool_beat + BeatAddrWidth'(window_beat_q);
-      beat_data_o  = window_q[127:0];
-      beat_strb_o  = strobe_q[15:0];
-    end else if (emit_job) begin
-      beat_valid_o = 1'b1;
-      beat_addr_o = pool_beat + (job_i.addr >> 4) + BeatAddrWidth'(count_q);
-      close_o = job_last;
-      beat_strb_o = '1;
-      if (job_i.kind == JobState) begin
-        beat_data_o = record_i[count_q[1:0]*128+:128];
-      end else if (count_q == 4'd0) begin
-        beat_data_o = job_i.payload[127:0];
-      end else begin
-        beat_data_o = index_data_i;
-      end
-    end
-  end
-
-  assign shift = (emit_window && beat_ready_i) || (abort_i && !window_empty);
+  assign shift = emit_window || (abort_i && !window_empty);
   assign shifted_data = shift ? {128'd0, window_q[WindowBytes*8-1:128]} : window_q;
   assign shifted_strobe = abort_i ? '0 : (shift ? {16'd0, strobe_q[WindowBytes-1:16]} : strobe_q);
-  assign shifted_beat = shift ? window_beat_q + 32'd1 : window_beat_q;
+  assign shifted_beat = shift ? window_beat_q + 8'd1 : window_beat_q;
   assign shifted_empty = (shifted_strobe == '0);
 
-  // vertex insertion
+  // vertex insertion, at a byte offset into the vertex section of the block
   assign vertex_bytes = job_i.bary ? 6'd28 : 6'd20;
-  assign vertex_offset = job_i.addr - {shifted_beat, 4'd0};
+  assign vertex_offset = (OffsetWidth + 1)'(job_i.addr[OffsetWidth-1:0]) -
+      (OffsetWidth + 1)'({shifted_beat, 4'd0});
   assign insert_at = shifted_empty ? {2'd0, job_i.addr[3:0]} : vertex_offset[5:0];
-  assign insert = head_vertex && !abort_i && (shifted_empty || vertex_offset[35:6] == '0) &&
+  assign insert = head_vertex && !abort_i &&
+      (shifted_empty || vertex_offset[OffsetWidth:6] == '0) &&
       (7'(insert_at) + 7'(vertex_bytes) <= 7'(WindowBytes));
-
-  assign job_ready_o = abort_i || insert || (emit_job && beat_ready_i && job_last);
-  assign bank_done_o = emit_job && beat_ready_i && job_last && (job_i.kind == JobClose);
-  assign record_done_o = emit_job && beat_ready_i && job_last && (job_i.kind == JobState);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strobe_q <= '0;
       window_beat_q <= '0;
-      count_q <= '0;
+      window_bank_q <= 1'b0;
     end else begin
       strobe_q <= shifted_strobe;
       window_beat_q <= shifted_beat;
       if (insert) begin
         strobe_q <= shifted_strobe | (WindowBytes'((64'd1 << vertex_bytes) - 64'd1) << insert_at);
         if (shifted_empty) begin
-          window_beat_q <= job_i.addr[35:4];
+          window_beat_q <= job_i.addr[11:4];
+          window_bank_q <= job_i.bank;
         end
-      end
-      if (abort_i) begin
-        count_q <= '0;
-      end else if (emit_job && beat_ready_i) begin
-        count_q <= job_last ? 4'd0 : count_q + 4'd1;
       end
     end
   end
@@ -153,7 +153,135 @@ module fsn_pbm_pack
     end
   end
 
-  assign busy_o = !window_empty || job_valid_i;
+  fsn_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(2 * BlockBeats)
+  ) u_buffers (
+      .clk_i,
+      .rst_ni,
+      .we_i(buffer_we),
+      .waddr_i(buffer_waddr),
+      .wdata_i(window_q[127:0]),
+      .wmask_i(1'b1),
+      .re_i(buffer_re),
+      .raddr_i(buffer_raddr),
+      .rdata_o(buffer_rdata)
+  );
+
+  // a block close or a state record waits until the window has reached the buffer
+  assign op_push = head_other && window_empty && !abort_i;
+  assign job_ready_o = abort_i || insert || (op_push && op_push_ready);
+
+  fsn_fifo #(
+      .data_t(job_t),
+      .DEPTH (2)
+  ) u_ops (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(op_push),
+      .in_ready_o(op_push_ready),
+      .in_data_i(job_i),
+      .out_valid_o(op_valid),
+      .out_ready_i(op_pop),
+      .out_data_o(op),
+      .count_o(),
+      .full_o(),
+      .empty_o()
+  );
+
+  // a closed block goes out whole in address order: header, index records, then vertices
+  assign vertex_section = 12'(op.payload[46:40]) * (op.bary ? 12'd28 : 12'd20);
+  assign vertex_beats = 8'((vertex_section + 12'd15) >> 4);
+  assign op_last = (op.kind == JobState) ? 8'd3 : 8'(HeadBeats - 1) + vertex_beats;
+
+  assign issue = op_valid && !abort_i &&
+      ((3'(out_count) + 3'(stage_valid_q) - 3'(out_pop)) <= 3'd1);
+  assign issue_last = (op_beat_q == op_last);
+  assign op_pop = (issue && issue_last) || (abort_i && op_valid);
+
+  assign index_bank_o = op.bank;
+  assign index_beat_o = 3'(op_beat_q - 8'd1);
+  assign buffer_re = issue && (op.kind == JobClose) && (op_beat_q >= 8'(HeadBeats));
+  assign buffer_raddr = BufferAddrWidth'(op_beat_q - 8'(HeadBeats)) +
+      (op.bank ? BufferAddrWidth'(BlockBeats) : '0);
+
+  always_comb begin
+    issue_beat = '0;
+    issue_buffer = 1'b0;
+    issue_beat.addr = BeatAddrWidth'(pool_base_i >> 4) + BeatAddrWidth'(op.addr >> 4) +
+        BeatAddrWidth'(op_beat_q);
+    issue_beat.strb = '1;
+    if (op.kind == JobState) begin
+      issue_beat.data = record_i[op_beat_q[1:0]*128+:128];
+    end else if (op_beat_q == 8'd0) begin
+      issue_beat.data = op.payload[127:0];
+    end else if (op_beat_q < 8'(HeadBeats)) begin
+      issue_beat.data = index_data_i;
+      for (int k = 0; k < 4; k++) begin
+        issue_beat.strb[4*k+:4] = {4{(6'(op_beat_q - 8'd1) * 6'd4 + 6'(k)) < op.count}};
+      end
+    end else begin
+      issue_buffer = 1'b1;
+    end
+  end
+
+  assign bank_done_o   = issue && issue_last && (op.kind == JobClose);
+  assign record_done_o = issue && issue_last && (op.kind == JobState);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_beat_q <= '0;
+      stage_valid_q <= 1'b0;
+      stage_buffer_q <= 1'b0;
+    end else begin
+      stage_valid_q  <= issue;
+      stage_buffer_q <= issue && issue_buffer;
+      if (abort_i) begin
+        op_beat_q <= '0;
+      end else if (issue) begin
+        op_beat_q <= issue_last ? 8'd0 : op_beat_q + 8'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      stage_q <= issue_beat;
+    end
+  end
+
+  // buffer data arrives one clock after its read
+  always_comb begin
+    staged = stage_q;
+    if (stage_buffer_q) begin
+      staged.data = buffer_rdata;
+    end
+  end
+
+  fsn_fifo #(
+      .data_t(beat_t),
+      .DEPTH (2)
+  ) u_out (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(stage_valid_q && !abort_i),
+      .in_ready_o(),
+      .in_data_i(staged),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o(out_beat),
+      .count_o(out_count),
+      .full_o(),
+      .empty_o()
+  );
+
+  assign out_pop = out_valid && (beat_ready_i || abort_i);
+  assign beat_valid_o = out_valid && !abort_i;
+  assign beat_addr_o = out_beat.addr;
+  assign beat_data_o = out_beat.data;
+  assign beat_strb_o = out_beat.strb;
+
+  assign busy_o = !window_empty || job_valid_i || op_valid || stage_valid_q || out_valid;
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -161,6 +289,10 @@ module fsn_pbm_pack
       beat_addr_o
   )) || abort_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   head_vertex && !shifted_empty |-> vertex_offset[35:6] == '0 || !insert);
+                   head_vertex && !shifted_empty |-> vertex_offset[OffsetWidth:6] == '0 || !insert);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q && !abort_i |-> out_count != 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_we |-> window_beat_q < 8'(BlockBeats));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   buffer_we && buffer_re |-> buffer_waddr != buffer_raddr);
 
 endmodule
