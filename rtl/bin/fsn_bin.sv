@@ -208,7 +208,16 @@ module fsn_bin
   logic [AXI_STRB_W-1:0] merged_strb;
   logic merged_mark;
   logic merged_close;
+  logic merged_run;
   logic merge_busy;
+  logic gathered_valid;
+  logic gathered_ready;
+  logic [BeatAddrWidth-1:0] gathered_addr;
+  logic [AXI_DATA_W-1:0] gathered_data;
+  logic [AXI_STRB_W-1:0] gathered_strb;
+  logic gathered_mark;
+  logic gathered_close;
+  logic gather_busy;
   logic burst_busy;
 
   assign abort = ctrl_i.abort;
@@ -480,7 +489,7 @@ module fsn_bin
       .item_ready_i(item_ready),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
-      .writer_busy_i(writer_busy || merge_busy || burst_busy),
+      .writer_busy_i(writer_busy || merge_busy || gather_busy || burst_busy),
       .header_accepted_i(header_accepted),
       .header_hold_i(header_hold),
       .drain_o(drain),
@@ -584,6 +593,7 @@ module fsn_bin
       .beat_strb_o(merged_strb),
       .beat_mark_o(merged_mark),
       .beat_close_o(merged_close),
+      .beat_run_o(merged_run),
       .check_window_i(read_beat[BeatAddrWidth-1:4]),
       .check_hit_o(header_hit),
       .accepted_o(header_accepted),
@@ -606,16 +616,40 @@ module fsn_bin
     end
   end
 
-  fsn_pbm_burst u_burst (
+  // segment and link writes of neighbouring segments wait here to leave as one burst
+  fsn_bin_gather u_gather (
       .clk_i,
       .rst_ni,
+      .abort_i(abort),
+      .drain_i(drain),
       .beat_valid_i(merged_valid),
       .beat_ready_o(merged_ready),
       .beat_addr_i(merged_addr),
       .beat_data_i(merged_data),
       .beat_strb_i(merged_strb),
       .beat_mark_i(merged_mark),
-      .close_i(abort || merged_close),
+      .beat_close_i(merged_close),
+      .beat_run_i(merged_run),
+      .beat_valid_o(gathered_valid),
+      .beat_ready_i(gathered_ready),
+      .beat_addr_o(gathered_addr),
+      .beat_data_o(gathered_data),
+      .beat_strb_o(gathered_strb),
+      .beat_mark_o(gathered_mark),
+      .beat_close_o(gathered_close),
+      .busy_o(gather_busy)
+  );
+
+  fsn_pbm_burst u_burst (
+      .clk_i,
+      .rst_ni,
+      .beat_valid_i(gathered_valid),
+      .beat_ready_o(gathered_ready),
+      .beat_addr_i(gathered_addr),
+      .beat_data_i(gathered_data),
+      .beat_strb_i(gathered_strb),
+      .beat_mark_i(gathered_mark),
+      .close_i(abort || gathered_close),
       .wr_req_valid_o,
       .wr_req_o,
       .wr_req_ready_i,
@@ -645,7 +679,7 @@ module fsn_bin
     status_o = '0;
     status_o.idle = tile_idle && !walker_busy && (walk_count == '0) && (visit_count == '0) &&
         (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !merge_busy &&
-        !burst_busy && !setup_busy;
+        !gather_busy && !burst_busy && !setup_busy;
     status_o.overflow = overflow_q;
     status_o.flush_done = flush_ended && ctrl_i.flush;
     status_o.binning_done = done;

@@ -26,6 +26,7 @@ module fsn_bin_merge
     output logic [AXI_STRB_W-1:0] beat_strb_o,
     output logic beat_mark_o,
     output logic beat_close_o,
+    output logic beat_run_o,
 
     input logic [WindowWidth-1:0] check_window_i,
     output logic check_hit_o,
@@ -90,6 +91,7 @@ module fsn_bin_merge
     beat_strb_o  = beat_strb_i;
     beat_mark_o  = 1'b0;
     beat_close_o = beat_close_i;
+    beat_run_o   = 1'b0;
     if (draining_q && !abort_i) begin
       beat_valid_o = 1'b1;
       beat_addr_o  = {window_q, drain_beat_q};
@@ -97,6 +99,7 @@ module fsn_bin_merge
       beat_strb_o  = valid_q[drain_beat_q] ? '1 : '0;
       beat_mark_o  = valid_q[drain_beat_q];
       beat_close_o = (drain_beat_q == drain_last_q);
+      beat_run_o   = 1'b1;
     end else if (beat_valid_i && !beat_mark_i) begin
       beat_valid_o = 1'b1;
     end
