@@ -69,8 +69,8 @@ module fsn_bin_tile
 );
 
   localparam int unsigned TagWidth = TileIndexWidth - TailWidth;
-  localparam int unsigned MergeDepth = 16;
-  localparam int unsigned ReadDepth = 8;
+  localparam int unsigned MergeDepth = 32;
+  localparam int unsigned ReadDepth = 16;
   localparam logic [1:0] VisitTile = 2'd0;
   localparam logic [1:0] VisitPassEnd = 2'd1;
   localparam logic [1:0] VisitFail = 2'd2;
