@@ -18,6 +18,7 @@ rtl/clip/fsn_clip_ear.sv
 rtl/clip/fsn_clip_poly.sv
 rtl/clip/fsn_clip.sv
 rtl/pbm/fsn_pbm_burst.sv
+rtl/bin/fsn_bin_pkg.sv
 rtl/bin/fsn_bin_setup.sv
 rtl/bin/fsn_bin_walk.sv
 rtl/bin/fsn_bin_fetch.sv
@@ -26,6 +27,7 @@ rtl/bin/fsn_bin_lines.sv
 rtl/bin/fsn_bin_tail.sv
 rtl/bin/fsn_bin_buffers.sv
 rtl/bin/fsn_bin_items.sv
+rtl/bin/fsn_bin_sequence.sv
 rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv

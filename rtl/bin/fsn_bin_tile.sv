@@ -1,5 +1,6 @@
 module fsn_bin_tile
   import fsn_pkg::*;
+  import fsn_bin_pkg::*;
 #(
     parameter fsn_cfg_t CFG = FSN_CFG_LARGE,
     parameter type visit_t = logic,
@@ -72,9 +73,7 @@ module fsn_bin_tile
   localparam int unsigned MergeDepth = 32;
   localparam int unsigned ReadDepth = 16;
   localparam logic [1:0] VisitTile = 2'd0;
-  localparam logic [1:0] VisitPassEnd = 2'd1;
   localparam logic [1:0] VisitFail = 2'd2;
-  localparam logic [1:0] VisitSkip = 2'd3;
 
   typedef struct packed {
     logic [TagWidth-1:0] tag;
@@ -85,28 +84,10 @@ module fsn_bin_tile
     logic pending;
   } entry_t;
 
-  typedef enum logic [3:0] {
-    S_INIT,
-    S_IDLE,
-    S_DECIDE,
-    S_MERGE_LOOK,
-    S_MERGE_WRITE,
-    S_FLUSH_MERGES,
-    S_FLUSH_LINES,
-    S_FLUSH_READ,
-    S_FLUSH_CAPTURE,
-    S_FLUSH_HEADER,
-    S_FLUSH_PBM,
-    S_FLUSH_WAIT,
-    S_DONE,
-    S_ABORT
-  } state_e;
-
-  state_e state_q;
-  state_e return_q;
-  logic   overflow_mode_q;
-  logic   done_q;
-  logic   overflow_q;
+  tile_state_e state_q;
+  logic overflow_mode_q;
+  logic done_q;
+  logic overflow_q;
 
   typedef struct packed {
     logic valid;
@@ -451,174 +432,45 @@ module fsn_bin_tile
   );
 
   // main sequence
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= S_INIT;
-      return_q <= S_IDLE;
-      overflow_mode_q <= 1'b0;
-      done_q <= 1'b0;
-      overflow_q <= 1'b0;
-      scan_q <= '0;
-      line_scan_q <= '0;
-      fresh_q <= 1'b0;
-    end else begin
-      fresh_q <= 1'b0;
-
-      case (state_q)
-        S_INIT: begin
-          if (init_done) begin
-            state_q <= S_IDLE;
-          end
-        end
-
-        S_IDLE: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (merge_valid && !merge_in_line) begin
-            state_q  <= S_MERGE_LOOK;
-            return_q <= S_IDLE;
-          end else if (visit_valid_i && !merge_blocks_visit) begin
-            case (visit_i.kind)
-              VisitTile: begin
-                if (visit_failed) begin
-                  overflow_mode_q <= 1'b1;
-                  state_q <= S_FLUSH_MERGES;
-                end else if (!line_hit) begin
-                  state_q <= S_DECIDE;
-                  fresh_q <= 1'b1;
-                end else if (!merge_last && line_full && !have_segment_q && segment_failed_q) begin
-                  overflow_mode_q <= 1'b1;
-                  state_q <= S_FLUSH_MERGES;
-                end
-              end
-              VisitPassEnd: begin
-                overflow_mode_q <= 1'b0;
-                state_q <= S_FLUSH_MERGES;
-              end
-              VisitSkip: ;
-              default: begin
-                overflow_mode_q <= 1'b1;
-                state_q <= S_FLUSH_MERGES;
-              end
-            endcase
-          end
-        end
-
-        S_DECIDE: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (decide_stall) begin
-            state_q <= S_IDLE;
-          end else if (decide_need_segment && !have_segment_q) begin
-            if (segment_failed_q) begin
-              overflow_mode_q <= 1'b1;
-              state_q <= S_FLUSH_MERGES;
-            end
-          end else begin
-            state_q <= S_IDLE;
-          end
-        end
-
-        S_MERGE_LOOK: begin
-          state_q <= S_MERGE_WRITE;
-        end
-
-        S_MERGE_WRITE: begin
-          if (queue_room) begin
-            state_q <= return_q == S_FLUSH_MERGES ? S_FLUSH_MERGES : S_IDLE;
-          end
-        end
-
-        S_FLUSH_MERGES: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (merge_valid && !merge_in_line) begin
-            state_q  <= S_MERGE_LOOK;
-            return_q <= S_FLUSH_MERGES;
-          end else if (!read_queue_valid && !reads_pending) begin
-            state_q <= S_FLUSH_LINES;
-            line_scan_q <= '0;
-          end
-        end
-
-        S_FLUSH_LINES: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (line_close) begin
-            line_scan_q <= line_scan_q + 1'b1;
-            if (line_scan_q == LineWidth'(Lines - 1)) begin
-              state_q <= S_FLUSH_READ;
-              scan_q  <= '0;
-            end
-          end
-        end
-
-        S_FLUSH_READ: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (tail_scan_valid) begin
-            state_q <= S_FLUSH_CAPTURE;
-          end else begin
-            scan_q <= scan_q + 1'b1;
-            if (scan_q == TailWidth'(TailEntries - 1)) begin
-              state_q <= S_FLUSH_PBM;
-            end
-          end
-        end
-
-        S_FLUSH_CAPTURE: begin
-          state_q <= S_FLUSH_HEADER;
-        end
-
-        S_FLUSH_HEADER: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (queue_room) begin
-            scan_q  <= scan_q + 1'b1;
-            state_q <= (scan_q == TailWidth'(TailEntries - 1)) ? S_FLUSH_PBM : S_FLUSH_READ;
-          end
-        end
-
-        S_FLUSH_PBM: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (response_valid_i && response_kind_i == PBM_FLUSH) begin
-            state_q <= S_FLUSH_WAIT;
-          end
-        end
-
-        S_FLUSH_WAIT: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (queue_empty && !writer_busy_i) begin
-            state_q <= S_DONE;
-            done_q <= !overflow_mode_q;
-            overflow_q <= overflow_mode_q;
-          end
-        end
-
-        S_DONE: begin
-          if (abort_i) begin
-            state_q <= S_ABORT;
-          end else if (start_i || (visit_valid_i && !overflow_q)) begin
-            done_q <= 1'b0;
-            overflow_q <= 1'b0;
-            overflow_mode_q <= 1'b0;
-            state_q <= S_IDLE;
-          end
-        end
-
-        default: begin
-          done_q <= 1'b0;
-          overflow_q <= 1'b0;
-          overflow_mode_q <= 1'b0;
-          if (!abort_i && drained) begin
-            state_q <= S_INIT;
-          end
-        end
-      endcase
-    end
-  end
+  fsn_bin_sequence #(
+      .Lines(Lines),
+      .TailEntries(TailEntries)
+  ) u_sequence (
+      .clk_i,
+      .rst_ni,
+      .abort_i,
+      .start_i,
+      .init_done_i(init_done),
+      .drained_i(drained),
+      .visit_valid_i,
+      .visit_kind_i(visit_i.kind),
+      .visit_failed_i(visit_failed),
+      .line_hit_i(line_hit),
+      .merge_last_i(merge_last),
+      .line_full_i(line_full),
+      .have_segment_i(have_segment_q),
+      .segment_failed_i(segment_failed_q),
+      .decide_stall_i(decide_stall),
+      .decide_need_segment_i(decide_need_segment),
+      .merge_valid_i(merge_valid),
+      .merge_in_line_i(merge_in_line),
+      .merge_blocks_visit_i(merge_blocks_visit),
+      .queue_room_i(queue_room),
+      .queue_empty_i(queue_empty),
+      .writer_busy_i,
+      .read_queue_valid_i(read_queue_valid),
+      .reads_pending_i(reads_pending),
+      .line_close_i(line_close),
+      .tail_scan_valid_i(tail_scan_valid),
+      .pbm_flushed_i(response_valid_i && response_kind_i == PBM_FLUSH),
+      .state_o(state_q),
+      .fresh_o(fresh_q),
+      .overflow_mode_o(overflow_mode_q),
+      .done_o(done_q),
+      .overflow_o(overflow_q),
+      .scan_o(scan_q),
+      .line_scan_o(line_scan_q)
+  );
 
   // spare buffers
   assign free_take = entry_write_o && ((state_q == S_IDLE) ? (!merge_last && line_full) : 1'b1);

@@ -11,6 +11,7 @@ rtl/axi/fsn_axi.sv
 rtl/pbm/fsn_pbm_burst.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
+rtl/bin/fsn_bin_pkg.sv
 rtl/bin/fsn_bin_setup.sv
 rtl/bin/fsn_bin_walk.sv
 rtl/bin/fsn_bin_fetch.sv
@@ -19,6 +20,7 @@ rtl/bin/fsn_bin_lines.sv
 rtl/bin/fsn_bin_tail.sv
 rtl/bin/fsn_bin_buffers.sv
 rtl/bin/fsn_bin_items.sv
+rtl/bin/fsn_bin_sequence.sv
 rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv
