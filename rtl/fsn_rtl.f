@@ -32,6 +32,7 @@ rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv
 rtl/bin/fsn_bin_gather.sv
+rtl/bin/fsn_bin_writes.sv
 rtl/bin/fsn_bin.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv

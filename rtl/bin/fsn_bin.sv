@@ -169,15 +169,8 @@ module fsn_bin
   logic item_ready;
   logic buffer_free_valid;
   logic [BufferWidth-1:0] buffer_free;
-  logic writer_busy;
-  logic [4:0] header_issued;
-  logic header_issued_valid;
   logic header_accepted;
-  logic header_drained;
-  logic header_hit;
   logic header_hold;
-  logic [7:0] header_drained_q;
-  logic [7:0] header_issued_q;
   logic drain;
   logic read_valid;
   logic [BeatAddrWidth-1:0] read_beat;
@@ -194,31 +187,7 @@ module fsn_bin
   logic line_read;
   logic [BufferWidth-1:0] line_read_buffer;
   logic [LineWidth-1:0] line_read_data;
-  logic beat_valid;
-  logic beat_ready;
-  logic [BeatAddrWidth-1:0] beat_addr;
-  logic [AXI_DATA_W-1:0] beat_data;
-  logic [AXI_STRB_W-1:0] beat_strb;
-  logic beat_mark;
-  logic beat_close;
-  logic merged_valid;
-  logic merged_ready;
-  logic [BeatAddrWidth-1:0] merged_addr;
-  logic [AXI_DATA_W-1:0] merged_data;
-  logic [AXI_STRB_W-1:0] merged_strb;
-  logic merged_mark;
-  logic merged_close;
-  logic merged_run;
-  logic merge_busy;
-  logic gathered_valid;
-  logic gathered_ready;
-  logic [BeatAddrWidth-1:0] gathered_addr;
-  logic [AXI_DATA_W-1:0] gathered_data;
-  logic [AXI_STRB_W-1:0] gathered_strb;
-  logic gathered_mark;
-  logic gathered_close;
-  logic gather_busy;
-  logic burst_busy;
+  logic writes_busy;
 
   assign abort = ctrl_i.abort;
 
@@ -489,7 +458,7 @@ module fsn_bin
       .item_ready_i(item_ready),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
-      .writer_busy_i(writer_busy || merge_busy || gather_busy || burst_busy),
+      .writer_busy_i(writes_busy),
       .header_accepted_i(header_accepted),
       .header_hold_i(header_hold),
       .drain_o(drain),
@@ -546,12 +515,15 @@ module fsn_bin
       .rdata_o(line_read_data)
   );
 
-  fsn_bin_write #(
+  // segment, link and header writes
+  fsn_bin_writes #(
       .item_t(item_t),
       .BufferWidth(BufferWidth)
-  ) u_write (
+  ) u_writes (
       .clk_i,
       .rst_ni,
+      .abort_i(abort),
+      .drain_i(drain),
       .pool_base_i(ctrl_i.pool_base),
       .header_base_i(pass_i.header_base),
       .epoch_i(ctrl_i.epoch),
@@ -563,93 +535,9 @@ module fsn_bin
       .line_data_i(line_read_data),
       .buffer_free_valid_o(buffer_free_valid),
       .buffer_free_o(buffer_free),
-      .beat_valid_o(beat_valid),
-      .beat_ready_i(beat_ready),
-      .beat_addr_o(beat_addr),
-      .beat_data_o(beat_data),
-      .beat_strb_o(beat_strb),
-      .beat_mark_o(beat_mark),
-      .beat_close_o(beat_close),
-      .busy_o(writer_busy)
-  );
-
-  // neighbouring header writes wait here to leave as one burst
-  fsn_bin_merge u_merge (
-      .clk_i,
-      .rst_ni,
-      .abort_i(abort),
-      .drain_i(drain),
-      .beat_valid_i(beat_valid),
-      .beat_ready_o(beat_ready),
-      .beat_addr_i(beat_addr),
-      .beat_data_i(beat_data),
-      .beat_strb_i(beat_strb),
-      .beat_mark_i(beat_mark),
-      .beat_close_i(beat_close),
-      .beat_valid_o(merged_valid),
-      .beat_ready_i(merged_ready),
-      .beat_addr_o(merged_addr),
-      .beat_data_o(merged_data),
-      .beat_strb_o(merged_strb),
-      .beat_mark_o(merged_mark),
-      .beat_close_o(merged_close),
-      .beat_run_o(merged_run),
-      .check_window_i(read_beat[BeatAddrWidth-1:4]),
-      .check_hit_o(header_hit),
-      .accepted_o(header_accepted),
-      .drained_o(header_drained),
-      .busy_o(merge_busy)
-  );
-
-  // a header read waits for a write of its tile in the merge stage or on its way to the master
-  assign header_hold = header_hit || (header_drained_q != header_issued_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      header_drained_q <= '0;
-      header_issued_q  <= '0;
-    end else begin
-      header_drained_q <= header_drained_q + 8'(header_drained);
-      if (header_issued_valid) begin
-        header_issued_q <= header_issued_q + 8'(header_issued);
-      end
-    end
-  end
-
-  // segment and link writes of neighbouring segments wait here to leave as one burst
-  fsn_bin_gather u_gather (
-      .clk_i,
-      .rst_ni,
-      .abort_i(abort),
-      .drain_i(drain),
-      .beat_valid_i(merged_valid),
-      .beat_ready_o(merged_ready),
-      .beat_addr_i(merged_addr),
-      .beat_data_i(merged_data),
-      .beat_strb_i(merged_strb),
-      .beat_mark_i(merged_mark),
-      .beat_close_i(merged_close),
-      .beat_run_i(merged_run),
-      .beat_valid_o(gathered_valid),
-      .beat_ready_i(gathered_ready),
-      .beat_addr_o(gathered_addr),
-      .beat_data_o(gathered_data),
-      .beat_strb_o(gathered_strb),
-      .beat_mark_o(gathered_mark),
-      .beat_close_o(gathered_close),
-      .busy_o(gather_busy)
-  );
-
-  fsn_pbm_burst u_burst (
-      .clk_i,
-      .rst_ni,
-      .beat_valid_i(gathered_valid),
-      .beat_ready_o(gathered_ready),
-      .beat_addr_i(gathered_addr),
-      .beat_data_i(gathered_data),
-      .beat_strb_i(gathered_strb),
-      .beat_mark_i(gathered_mark),
-      .close_i(abort || gathered_close),
+      .read_window_i(read_beat[BeatAddrWidth-1:4]),
+      .header_accepted_o(header_accepted),
+      .header_hold_o(header_hold),
       .wr_req_valid_o,
       .wr_req_o,
       .wr_req_ready_i,
@@ -659,10 +547,7 @@ module fsn_bin
       .wr_rsp_valid_i,
       .wr_rsp_i,
       .wr_rsp_ready_o,
-      .issued_valid_o(header_issued_valid),
-      .issued_marks_o(header_issued),
-      .error_o(),
-      .busy_o(burst_busy)
+      .busy_o(writes_busy)
   );
 
   assign tile_fail = tile_err_valid;
@@ -678,8 +563,8 @@ module fsn_bin
   always_comb begin
     status_o = '0;
     status_o.idle = tile_idle && !walker_busy && (walk_count == '0) && (visit_count == '0) &&
-        (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !merge_busy &&
-        !gather_busy && !burst_busy && !setup_busy;
+        (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !writes_busy &&
+        !setup_busy;
     status_o.overflow = overflow_q;
     status_o.flush_done = flush_ended && ctrl_i.flush;
     status_o.binning_done = done;

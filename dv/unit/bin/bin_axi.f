@@ -25,6 +25,7 @@ rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv
 rtl/bin/fsn_bin_gather.sv
+rtl/bin/fsn_bin_writes.sv
 rtl/bin/fsn_bin.sv
 dv/unit/bin/bin_axi_mem.sv
 dv/unit/bin/bin_tb.sv
