@@ -34,6 +34,8 @@ rtl/bin/fsn_bin_merge.sv
 rtl/bin/fsn_bin_gather.sv
 rtl/bin/fsn_bin_writes.sv
 rtl/bin/fsn_bin.sv
+rtl/pbm/fsn_pbm_vertices.sv
+rtl/pbm/fsn_pbm_place.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv

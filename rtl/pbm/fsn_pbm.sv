@@ -34,15 +34,12 @@ module fsn_pbm
 
   localparam int unsigned VertexWidth = 224;
   localparam int unsigned BlockTriangles = 32;
-  localparam int unsigned ChunkUnits = CHUNK_BYTES / 16;
   localparam int unsigned ChunkSegments = CHUNK_BYTES / 64;
   localparam int unsigned IndexBytes = 144;
-  localparam int unsigned StateUnits = 4;
   localparam int unsigned BeatAddrWidth = ADDR_W - 4;
   localparam logic [1:0] JobVertex = 2'd0;
   localparam logic [1:0] JobState = 2'd1;
   localparam logic [1:0] JobClose = 2'd2;
-  localparam logic [31:0] FloatOne = 32'h3f80_0000;
 
   typedef logic [VertexWidth-1:0] vertex_t;
 
@@ -67,8 +64,8 @@ module fsn_pbm
   fsn_bin_req_t req_q;
   fsn_render_state_t render_q;
   logic [2:0][2:0] same_q;
-  logic [2:0][2:0] same_position;
-  logic [2:0][2:0] same_bary;
+  logic [2:0][2:0] same_in;
+  vertex_t [2:0] ahead;
   vertex_t [2:0] vertex_in;
   vertex_t [2:0] vertex_q;
   logic plain_in;
@@ -116,13 +113,11 @@ module fsn_pbm
   logic same_block;
   logic need_record;
   logic [8:0] position;
-  logic position_in_chunk;
   logic [1:0] chunks_needed;
   logic [CHUNK_W-1:0] record_chunk;
   logic [CHUNK_W-1:0] new_block_chunk;
   logic [7:0] record_at;
   logic [8:0] block_at;
-  logic block_fits_here;
   logic segment_left;
   logic triangle_ok;
   logic segment_ok;
@@ -174,47 +169,17 @@ module fsn_pbm
   assign start = ctrl_i.pool_release || ((ctrl_i.phase == PHASE_BIN) && (phase_q != PHASE_BIN) &&
                                          (phase_q != PHASE_PARTIAL));
 
-  // vertex records
-  function automatic vertex_t vertex_record(fsn_snap_vertex_t vertex, logic [31:0] handle,
-                                            logic bary);
-    vertex_t record;
-    record = '0;
-    record[31:0] = 32'(signed'(vertex.x));
-    record[63:32] = 32'(signed'(vertex.y));
-    record[95:64] = vertex.z;
-    record[127:96] = vertex.inv_w;
-    record[159:128] = handle;
-    if (bary) begin
-      record[191:160] = vertex.bary[0];
-      record[223:192] = vertex.bary[1];
-    end
-    return record;
-  endfunction
-
-  assign plain_in = (pbm_req_i.triangle.vertex[0].bary[0] == '0) &&
-      (pbm_req_i.triangle.vertex[0].bary[1] == '0) &&
-      (pbm_req_i.triangle.vertex[1].bary[0] == FloatOne) &&
-      (pbm_req_i.triangle.vertex[1].bary[1] == '0) &&
-      (pbm_req_i.triangle.vertex[2].bary[0] == '0) &&
-      (pbm_req_i.triangle.vertex[2].bary[1] == FloatOne);
-
-  for (genvar k = 0; k < 3; k++) begin : g_vertex
-    assign vertex_in[k] = vertex_record(
-        pbm_req_i.triangle.vertex[k], pbm_req_i.triangle.handle[k], !plain_in
-    );
-  end
-
+  // vertex records and their match with the triangle ahead
   // a request is taken while the one ahead is decided, so compare with that one
-  always_comb begin
-    vertex_t [2:0] ahead;
-    ahead = (step_q == STEP_DECIDE && req_q.kind == PBM_TRIANGLE) ? vertex_q : previous_q;
-    for (int k = 0; k < 3; k++) begin
-      for (int m = 0; m < 3; m++) begin
-        same_position[k][m] = (vertex_in[k][159:0] == ahead[m][159:0]);
-        same_bary[k][m] = (vertex_in[k][223:160] == ahead[m][223:160]);
-      end
-    end
-  end
+  assign ahead = (step_q == STEP_DECIDE && req_q.kind == PBM_TRIANGLE) ? vertex_q : previous_q;
+
+  fsn_pbm_vertices u_vertices (
+      .triangle_i(pbm_req_i.triangle),
+      .ahead_i(ahead),
+      .vertex_o(vertex_in),
+      .plain_o(plain_in),
+      .same_o(same_in)
+  );
 
   assign push_now = (step_q == STEP_DECIDE) && !decide_stall && !ctrl_i.abort;
   assign accept = pbm_req_valid_i && pbm_req_ready_o;
@@ -227,11 +192,7 @@ module fsn_pbm
       render_q <= state_i[pbm_req_i.triangle.slot].render;
       vertex_q <= vertex_in;
       plain_q <= plain_in;
-      for (int k = 0; k < 3; k++) begin
-        for (int m = 0; m < 3; m++) begin
-          same_q[k][m] <= same_position[k][m] && (plain_in || same_bary[k][m]);
-        end
-      end
+      same_q <= same_in;
     end
   end
 
@@ -268,40 +229,20 @@ module fsn_pbm
   // placement of a new state record and block in the block stream
   assign free_chunks = {1'b0, ctrl_i.pool_chunks} - next_chunk_q;
   assign position = 9'((block_end_q + 13'd15) >> 4);
-  assign position_in_chunk = block_has_q;
 
-  always_comb begin
-    logic [12:0] block_bytes;
-    logic [CHUNK_W-1:0] chunk;
-    logic has;
-    logic [8:0] at;
-    chunks_needed = '0;
-    chunk = block_chunk_q;
-    has = position_in_chunk;
-    at = position;
-    record_chunk = chunk;
-    record_at = 8'(at);
-    if (need_record) begin
-      if (!has || (at + 9'(StateUnits) > 9'(ChunkUnits))) begin
-        chunk = next_chunk_q[CHUNK_W-1:0];
-        chunks_needed = chunks_needed + 2'd1;
-        has = 1'b1;
-        at = '0;
-      end
-      record_chunk = chunk;
-      record_at = 8'(at);
-      at = at + 9'(StateUnits);
-    end
-    block_bytes = 13'(IndexBytes) + 13'(stride) * 13'd3;
-    block_fits_here = has && ((13'(at) << 4) + block_bytes <= 13'(CHUNK_BYTES));
-    if (!block_fits_here) begin
-      chunk = next_chunk_q[CHUNK_W-1:0] + CHUNK_W'(chunks_needed);
-      chunks_needed = chunks_needed + 2'd1;
-      at = '0;
-    end
-    new_block_chunk = chunk;
-    block_at = at;
-  end
+  fsn_pbm_place u_place (
+      .need_record_i(need_record),
+      .block_has_i(block_has_q),
+      .block_chunk_i(block_chunk_q),
+      .position_i(position),
+      .next_chunk_i(next_chunk_q[CHUNK_W-1:0]),
+      .stride_i(stride),
+      .chunks_needed_o(chunks_needed),
+      .record_chunk_o(record_chunk),
+      .record_at_o(record_at),
+      .block_chunk_o(new_block_chunk),
+      .block_at_o(block_at)
+  );
 
   assign segment_left = segment_has_q && (segment_next_q != 7'(ChunkSegments));
   assign needed = same_block ? '0 : (CHUNK_W + 1)'(chunks_needed);

@@ -3,6 +3,8 @@ rtl/common/fsn_fifo.sv
 rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/pbm/fsn_pbm_burst.sv
+rtl/pbm/fsn_pbm_vertices.sv
+rtl/pbm/fsn_pbm_place.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/bin/fsn_bin_pkg.sv

@@ -9,6 +9,8 @@ rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv
 rtl/axi/fsn_axi.sv
 rtl/pbm/fsn_pbm_burst.sv
+rtl/pbm/fsn_pbm_vertices.sv
+rtl/pbm/fsn_pbm_place.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/bin/fsn_bin_pkg.sv
