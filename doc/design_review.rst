@@ -166,8 +166,8 @@ lost quad or a hang, and medium for a missed performance target. A test marked
      - A tail cache of 1,024 tiles, header reads only on its misses, segment
        appends by strobed writes, and a transaction budget per client.
      - ``bin_strip`` and ``bin_strip_small`` run the binner workload at memory
-       latency 100 to 400. They measure 0.413 and 0.485 triangles per clock
-       against 0.5, so the budget is still not met (known issue).
+       latency 100 to 400. They measure 0.552 and 0.561 triangles per clock
+       against 0.5, with no write client at its limit.
    * - 14
      - A quad whose return never comes keeps its position and tile busy, so
        the block never becomes idle.
@@ -214,18 +214,22 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        has not been shown to fail on a copy without the merge-stage check
        (known issue). ``tb_axi_hold_*`` runs the same pattern at the top
        level, and every ``tb_bin_*`` test checks that no render reads the pool
-       while a binning write is unanswered. Block buffers are not built, so
-       no read is checked against them.
+       while a binning write is unanswered. The pool is read only by the
+       render, so the block buffers and the gather stage of segment writes
+       need no read check of their own (:doc:`parameter_buffer`).
    * - 18
      - A block opened 600 bytes before its chunk end and filled by a list of
        clipped triangles runs past the chunk into a chunk of the other
        stream.
      - high
      - A triangle joins the open block only when its vertex records fit in
-       the block's chunk. The two block buffers of the plan are not built.
+       the block's chunk. Each block is assembled in one of two block
+       buffers, which hold the 96 vertex records that 32 triangles can have,
+       and is written whole when it closes.
      - The decoders of the ``bin_*`` tests check that no block crosses its
-       chunk and that no chunk holds both streams. ``pbm_alloc-write`` proves
-       every block write inside a block chunk of the pool. At the top level,
+       chunk and that no chunk holds both streams. ``pbm_alloc-write`` proved
+       every block write inside a block chunk of the pool before the block
+       buffers were built, and has not been run on them. At the top level,
        ``tb_bin_decode_*`` decodes every epoch of independent and clipped
        triangles on pools of 3 to 4,096 chunks with the same checks.
    * - 19

@@ -399,16 +399,24 @@ earlier write that overlaps it. While a tile waits for its header read, its tail
 replaced, and a tile that needs the entry waits for the read. The kept window is forgotten on every
 ``pool_release``, at the start of a pass and on ``abort``.
 
-The tile stage of the binner is divided into the modules below. The state machine of
-``fsn_bin_tile`` passes decoded requests to the others, and each of them owns its storage.
+The binner and the manager are divided into the modules below. In the tile stage,
+``fsn_bin_tile`` decodes each visit and passes the decoded requests to the others, and each of them
+owns its storage.
 
-.. list-table:: Modules of the tile stage
+.. list-table:: Modules of the binner and the manager
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``fsn_bin``
+     - Triangle tags, manager requests and answers, the replay after a release, and the queues
+       between the stages
+   * - ``fsn_bin_setup``, ``fsn_bin_walk``
+     - Edge setup and clamp rectangle, and the walk over the candidate tiles
    * - ``fsn_bin_tile``
-     - Visit sequence, tail-cache decision, pass-end flush and failure handling
+     - Visit decode, the tail-cache decision, the entry written into a line and failure handling
+   * - ``fsn_bin_sequence``
+     - State machine of the tile stage: visits, header merges, the flush and pass-end scans, abort
    * - ``fsn_bin_lines``
      - Open lines, their lookup by visit, merge and flush scan, and their allocation
    * - ``fsn_bin_tail``
@@ -421,6 +429,18 @@ The tile stage of the binner is divided into the modules below. The state machin
      - Segments reserved ahead of need, and the flush request
    * - ``fsn_bin_fetch``
      - Header reads and the kept window
+   * - ``fsn_bin_writes``
+     - Write path: ``fsn_bin_write`` (beats of an item), ``fsn_bin_merge`` (header merge stage),
+       ``fsn_bin_gather`` (gather stage) and the burst former
+   * - ``fsn_pbm``
+     - Request stage, allocator, open block, index records and the job queue
+   * - ``fsn_pbm_vertices``, ``fsn_pbm_place``
+     - Vertex records and their match with the triangle ahead, and the placement of a new state
+       record and block
+   * - ``fsn_pbm_pack``
+     - Vertex packing into the block buffers, and the writer of closed blocks and state records
+   * - ``fsn_pbm_burst``
+     - Burst former of both units
 
 Pass end
 --------
@@ -468,10 +488,10 @@ of the header it read, as described in the tail-cache section.
 Abort
 -----
 
-On ``abort`` both units drop their triangles, lines, open block and queued reservations without
-writing them, clear the tail cache and the copies kept for a replay, finish every burst already
-started, wait for every outstanding read and write response, and then assert ``idle``. Writes
-already queued for the burst former are completed. An abort has the same effect in binning, in the
+On ``abort`` both units drop their triangles, lines, open block, block buffers, gather windows and
+queued reservations without writing them, clear the tail cache and the copies kept for a replay,
+finish every burst already started, wait for every outstanding read and write response, and then
+assert ``idle``. Writes already queued for the burst former are completed. An abort has the same effect in binning, in the
 flush and during a replay after ``pool_release``. ``abort`` must stay asserted until both units are
 idle. A request between the two units can be withdrawn in the first cycle of an abort, because the
 manager takes no request while ``abort`` is asserted.
@@ -529,10 +549,43 @@ never crossing a 256-byte boundary and so never a 4 KB one. A burst is requested
 are queued, so the AXI unit is given an address only for a burst whose data is complete, and an
 abort or a reset never leaves a burst half sent on the port (an abort lets every requested burst
 finish). An open burst is closed by a beat at another address, by the end of its 256 bytes, by the
-end of a run of the header merge stage, or after 64 idle clocks. Blocks are written as their vertex
-records arrive, and the header and index records of a block follow when the block is closed.
-Segment and link writes are one or a few beats each, and header writes leave the merge stage in
-runs of up to 16 beats.
+end of a run of the header merge stage or of a window of the gather stage, by the end of a flush, or
+after an idle time of 64 clocks in the binner and 256 clocks in the manager.
+
+Block buffers
+~~~~~~~~~~~~~
+
+The manager assembles a primitive block in one of two block buffers while the block before it is
+written from the other. A buffer holds the vertex section of one block, 168 beats (2,688 bytes, 96
+records of 28 bytes), and both sit in one 1R1W RAM of 336 beats. The header fields and the index
+records of both blocks are kept in registers. Vertex records are packed into beats as their
+triangles are admitted, and each beat is written to the buffer once.
+
+When a block closes, it is written whole and in address order: the header, the eight beats of index
+records, then its vertex beats. The index beats carry strobes only on the records of the block's
+triangles, so the block leaves as one run of beats. A state record needed by the next block is
+written after the closed block, and the next block follows the record, so the block stream reaches
+the burst former in address order and consecutive blocks and records of a chunk share full bursts.
+A triangle that opens a block waits while the buffer it needs is still being written. A block never
+outgrows its buffer, because 32 triangles have at most 96 vertex records.
+
+Gather stage
+~~~~~~~~~~~~
+
+The binner's segment and link writes pass a gather stage that holds two 256-byte windows of the pool
+(four segments each). A write to a held window is merged into it byte by byte, and a later byte
+replaces an earlier one. A window is sent as one burst, from its lowest to its highest beat that
+holds a write, with no strobe on the beats between. It is sent when a write lands in its last
+segment, when a write needs a third window (the older one goes), after 64 clocks without a write, and
+during the flush and the pass end. A write to a window that is being sent waits until it has gone.
+Segments are handed out in address order and the next tile row evicts the lines of the row before
+it in order, so the segment writes of neighbouring tiles share a window, and so do their link
+writes. Header runs of the merge stage pass the gather stage unchanged, and no window is sent
+while a run is on its way.
+
+Neither the block buffers nor the gather stage is checked against reads. The binner reads only the
+header array, and the tile scheduler reads the pool only after ``binning_done`` or ``flush_done``,
+which wait until every write of both units has been answered. An abort drops both.
 
 Verification
 ------------
@@ -616,74 +669,76 @@ to the last one taken at the input.
    * - Make target
      - Triangles a clock
      - Bytes written a triangle
-     - Write bursts a triangle
+     - Write bursts a triangle (binner, manager)
      - Header reads a triangle
      - Clocks a write client was at its limit
    * - ``run-bin_strip``
-     - 0.413
-     - 30.8
-     - 0.351
+     - 0.552
+     - 37.1
+     - 0.054, 0.104
      - 0.005
-     - 42 % binner, 17 % manager
+     - none
    * - ``run-bin_strip_small``
-     - 0.485
-     - 30.0
-     - 0.293
+     - 0.561
+     - 34.6
+     - 0.039, 0.103
      - 0.006
-     - 0.5 % binner, 25 % manager
+     - none
    * - ``run-bin_strip_fast``
-     - 0.596
-     - 30.8
-     - 0.341
+     - 0.557
+     - 37.2
+     - 0.052, 0.104
      - 0.005
      - none
    * - ``run-bin_strip_fast_small``
-     - 0.598
-     - 30.0
-     - 0.289
+     - 0.561
+     - 34.6
+     - 0.039, 0.103
      - 0.006
      - none
    * - ``run-bin_pair``
-     - 0.115
-     - 44.3
-     - 0.962
+     - 0.278
+     - 69.4
+     - 0.209, 0.107
      - 0.019
-     - 76 % binner
+     - none
    * - ``run-bin_pair_small``
-     - 0.128
-     - 41.2
-     - 0.741
+     - 0.264
+     - 59.5
+     - 0.152, 0.108
      - 0.023
-     - 34 % binner
+     - none
 
-The units reach the target when memory answers within 30 clocks and miss it at 100 to 400 clocks.
-A client's writes are answered in order, so with 32 outstanding a write is held close to the
-longest latency rather than the mean, and one client carries between 0.08 (400 clocks) and 0.13
-(250 clocks) write bursts a clock. On the binner workload each tile visit makes one segment write,
-because the next row evicts the line, and a tile that returns after its tail-cache entry was taken
-adds a link write, so the binner sends 0.19 (large) and 0.13 (small) bursts a triangle. In the large
-build it is at its limit for 42 % of the clocks. The manager sends 0.16 bursts a triangle, because a
-block's index records are written after its vertex records and break the run, and in the small
-build it is the manager that is at its limit. Header reads hardly count once a window serves the
-next 15 tiles of a row.
+Bytes count every beat sent, including the beats without strobes inside a gathered window, and a
+burst counts once whatever its length. A client's writes are answered in order, so with 32
+outstanding a write is held close to the longest latency rather than the mean, and one client
+carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a clock.
 
-The pair workload is bounded by the memory interface. A visit of two triangles makes at least one
-segment write, so the binner sends at least 0.5 bursts a triangle, and 32 outstanding writes carry
-at most 0.13 bursts a clock, which bounds the rate at 0.26 triangles a clock at a mean latency of
-250 clocks and at 0.16 at the in-order latency near 400. With 32 writes for the whole AXI unit, as at
-the top level, the manager's 0.2 bursts a triangle come on top, and the bound falls to about 0.18.
-Header reads (0.02 a triangle) do not bound it.
+On the binner workload both units reach the target at memory latency 100 to 400, and neither client
+reaches its limit of outstanding writes. The rates at 10 to 30 clocks are the same within 1 %, so
+the binner itself, not memory, sets them. The manager's blocks leave in full bursts of 16 beats,
+and the manager writes 26.6 bytes a triangle. The binner's segment writes of four
+neighbouring tiles, and likewise their link writes, share one burst, so it sends 0.05 (large) and
+0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a write. Header reads hardly
+count once a window serves the next 15 tiles of a row, provided that the tile visits behind a window
+read are not held: the binner queues up to 16 header reads and 32 returned headers.
+
+The pair workload is bounded by the memory interface. Its traffic is 69.4 (large) and 59.5 (small)
+bytes a triangle, so the single write channel of 16 bytes a clock at the top level bounds it at
+0.23 and 0.27 triangles a clock. In the unit tests each unit has a write data channel of its own,
+and the bound of the binner's write bursts, 0.21 and 0.15 a triangle against 0.08 to 0.13 a clock,
+is 0.38 to 0.62 (large) and 0.53 to 0.86 (small), above the measured rate. Header reads (0.02 a
+triangle) do not bound it.
 
 Known limits
 ------------
 
-* At the memory latency of the budgets the binner rate is below its target (0.413 and 0.485
-  triangles a clock against 0.5), as measured above.
-* Blocks are not assembled in on-chip block buffers and written whole, so the manager's bursts
-  average 10 beats. The binner's segment and link writes, one or two a tile visit, hold the large
-  build below the target whatever the manager does.
 * The AXI unit budgets the binner 16 and the manager 8 outstanding writes at the top level, so the
-  rate there is lower than in the unit tests, which give each 32.
+  rate there is lower than in the unit tests, which give each 32. By the figures above, 8 writes
+  carry 0.02 to 0.03 bursts a clock, so the manager's 0.10 bursts a triangle bound the top level
+  near 0.2 to 0.3 triangles a clock on the binner workload. This is computed, not measured.
+* Gathered windows send beats without strobes between the segments they hold, and these count
+  against the write channel. Their share of the binner's beats has not been measured.
 * No test shows that the check of a window read against the merge stage, the wait for runs on their
   way to the AXI unit, the exclusion of headers whose writes had not reached the merge stage, or the
   dropping of a kept header when it is written are needed: the tests that could see them passed on
