@@ -25,6 +25,7 @@ rtl/clip/fsn_clip_fan.sv
 rtl/clip/fsn_clip_poly.sv
 rtl/clip/fsn_clip.sv
 rtl/pbm/fsn_pbm_burst.sv
+rtl/bin/fsn_bin_pkg.sv
 rtl/bin/fsn_bin_setup.sv
 rtl/bin/fsn_bin_walk.sv
 rtl/bin/fsn_bin_fetch.sv
@@ -33,10 +34,15 @@ rtl/bin/fsn_bin_lines.sv
 rtl/bin/fsn_bin_tail.sv
 rtl/bin/fsn_bin_buffers.sv
 rtl/bin/fsn_bin_items.sv
+rtl/bin/fsn_bin_sequence.sv
 rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv
+rtl/bin/fsn_bin_gather.sv
+rtl/bin/fsn_bin_writes.sv
 rtl/bin/fsn_bin.sv
+rtl/pbm/fsn_pbm_vertices.sv
+rtl/pbm/fsn_pbm_place.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
 rtl/tsched/fsn_tsched_walk.sv

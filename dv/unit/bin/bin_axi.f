@@ -9,8 +9,11 @@ rtl/axi/fsn_axi_rd.sv
 rtl/axi/fsn_axi_wr.sv
 rtl/axi/fsn_axi.sv
 rtl/pbm/fsn_pbm_burst.sv
+rtl/pbm/fsn_pbm_vertices.sv
+rtl/pbm/fsn_pbm_place.sv
 rtl/pbm/fsn_pbm_pack.sv
 rtl/pbm/fsn_pbm.sv
+rtl/bin/fsn_bin_pkg.sv
 rtl/bin/fsn_bin_setup.sv
 rtl/bin/fsn_bin_walk.sv
 rtl/bin/fsn_bin_fetch.sv
@@ -19,9 +22,12 @@ rtl/bin/fsn_bin_lines.sv
 rtl/bin/fsn_bin_tail.sv
 rtl/bin/fsn_bin_buffers.sv
 rtl/bin/fsn_bin_items.sv
+rtl/bin/fsn_bin_sequence.sv
 rtl/bin/fsn_bin_tile.sv
 rtl/bin/fsn_bin_write.sv
 rtl/bin/fsn_bin_merge.sv
+rtl/bin/fsn_bin_gather.sv
+rtl/bin/fsn_bin_writes.sv
 rtl/bin/fsn_bin.sv
 dv/unit/bin/bin_axi_mem.sv
 dv/unit/bin/bin_tb.sv
