@@ -339,8 +339,8 @@ Segment chains read ahead and write-out's write limit
 
 The change of :doc:`performance` was reviewed from its text by a reviewer who
 had no part in it. No fault was shown, and the six cases that the text left
-open were settled as follows. A second review, of the RTL, showed the two
-faults of rows 7 and 8. Severity low marks a fault of the text alone.
+open were settled as follows. A second review, of the RTL, showed the
+faults of rows 7 to 9, and the AXI master's unit test showed row 6.
 
 .. list-table::
    :header-rows: 1
@@ -371,9 +371,9 @@ faults of rows 7 and 8. Severity low marks a fault of the text alone.
      - The chain of that slot reads no further, the fetch reports the error
        when it reaches the segment, and the abort empties every slot as in
        case 1.
-     - ``tsched_large`` and ``tsched_small`` (a read error during a render,
-       then a checked render), ``tb_axi_read_error_*``. No test aims the
-       error at a segment of a tile ahead.
+     - ``tsched_segment_error_*`` (the error on a segment read of a tile
+       ahead while four slots read, then a checked render),
+       ``tsched_large``, ``tsched_small`` and ``tb_axi_read_error_*``.
    * - 3
      - A tile with a chain of four or more segments at latency 400, and a
        segment linked to itself.
@@ -382,18 +382,20 @@ faults of rows 7 and 8. Severity low marks a fault of the text alone.
        chain-length bound is checked before every segment read, with the
        same count as the fetch, which reports ``ERR_CHAIN`` at the same
        segment.
-     - ``tb_bin_corrupt_*`` (a self-linked segment gives ``ERR_CHAIN``), and
-       the long lists of ``tsched_*``.
+     - ``tsched_long_chains_*`` (lists of up to nine segments at latency 100
+       to 400), ``tb_bin_corrupt_*`` (a self-linked segment gives
+       ``ERR_CHAIN``).
    * - 4
      - A reset with segment reads in flight.
      - high
      - The slots and the read queue are reset with the block, and ``rst_ni``
        resets the AXI peer too, so no segment of before the reset returns.
-     - ``tb_reset_*`` and ``tb_partial_reset_*``, resets in mid-render
-       followed by a checked pass, and ``tsched_random_init``.
+     - ``tsched_reset_slots_*`` (a reset with three slots reading, then a
+       checked pass), ``tb_reset_*``, ``tb_partial_reset_*`` and
+       ``tsched_random_init``.
    * - 5
      - Tiles without a list in the current epoch, and reloads behind
-       write-out's 32 writes.
+       write-out's writes.
      - medium
      - A tile without a list in the epoch takes a slot but sends no read.
        Reads and writes have separate limits, and a reload never overlaps a
@@ -402,13 +404,14 @@ faults of rows 7 and 8. Severity low marks a fault of the text alone.
      - ``tb_partial_*`` (spilled tiles with and without new work, reloaded
        in the final render).
    * - 6
-     - Another client writes while write-out holds more than its former
-       budget of 16.
-     - medium
-     - No fix. Every binning write is answered before a render starts, and a
-       client that wrote anyway would wait for one of the master's 32 slots,
-       which write-out's responses free, so only the rate could suffer.
-     - ``tb_axi_outstanding_*`` checks each ID against its budget.
+     - Write-out's write budget is raised to 32, the master's whole limit.
+       With one client at 32, the read-after-write phase of the AXI master's
+       unit test reads stale data.
+     - high
+     - The budget is back at 16. The cause in the master has not been found,
+       and the outstanding-burst scene reaches 24 writes, not 32.
+     - ``axi_random`` (fails with the budget at 32), ``tb_axi_outstanding_*``
+       (a known failure).
    * - 7
      - Write-out's read budget is raised to 32 for loads and reloads at long
        memory latency, but the outstanding-burst scene shows at most 16 reads
@@ -427,3 +430,10 @@ faults of rows 7 and 8. Severity low marks a fault of the text alone.
        generation bit as a second guard.
      - ``tsched_abort_*``, aborts with reads in flight, each followed by a
        checked render.
+   * - 9
+     - An abort meets a segment read that waits for ready. The read is
+       withdrawn, against the hold assertions of the fetch, of the scheduler
+       and of the AXI master's read port, which has no abort input.
+     - medium
+     - Not fixed. The read was never accepted, so no data is lost.
+     - ``tsched_abort_offer_*`` (a known failure).

@@ -145,9 +145,8 @@ words (``upper`` clear, then set). Each quad is resolved or copied per sample
 and packed into a row store that holds two quad rows, so the reads of one quad
 row overlap the writes of the one before. Every pixel row of the surface goes
 out as one burst, or as two where the row crosses a 4 KB boundary, and a beat
-is sent as soon as the row store holds it. Write-out may have up to 32 bursts
-awaiting their responses, the AXI master's whole write limit, because no other
-unit writes while tiles are rendered (:doc:`performance`).
+is sent as soon as the row store holds it. Write-out may have up to 16 bursts
+awaiting their responses (:doc:`performance`).
 
 The row store sits in ``fsn_ram_1r1w`` with ``4 * T`` entries of 256 bits (32
 Kbit in the large build and 16 Kbit in the small one). An entry holds the beat

@@ -219,15 +219,14 @@ and 1,317 cycles that this takes, 423 and 272 pass between the tile start and
 the tile's first quad, while the rasterizer still works on the tile before.
 That part shrinks when the buffers are short, because the list reader then
 starts the tile later, so the pairs turn around in about 50 cycles plus the
-rasterizer's time plus write-out. Write-out takes 85 cycles a small tile and
-355 a large one, where the 32 bursts of a tile wait for responses at a memory
-latency of 100 to 400. Write-out may keep 32 writes in flight, the whole of
-the AXI master's write limit, because no other unit writes during a render. A
-render, partial or final, starts only when every binning write has been
-answered, and binning resumes only when the render has ended. Should another
-client write meanwhile, it would wait for a free slot of the master's 32 and
-get it as write-out's responses return, so the budget affects the rate only.
-The load engine keeps up to 16 reads in flight, the depth of its queue of
+rasterizer's time plus write-out. In the runs of the tables above write-out
+could keep 32 writes in flight, and it took 85 cycles a small tile and 355 a
+large one, where the 32 bursts of a tile wait for responses at a memory
+latency of 100 to 400. Its budget is now 16 writes, as before, because with a
+budget of 32 for one client the AXI master's unit test (``axi_random``) read
+stale data in its read-after-write phase, and the cause has not been found.
+A render, partial or final, starts only when every binning write has been
+answered, and binning resumes only when the render has ended. The load engine keeps up to 16 reads in flight, the depth of its queue of
 read owners. Its reads and write-out's writes have separate limits, and a reload reads another tile, or a
 spill surface whose writes were answered before the render started, so the
 read-after-write hold of the AXI master does not hold a reload behind

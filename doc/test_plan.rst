@@ -239,7 +239,7 @@ it instantiates, so the RTL is compiled without any define.
        second pass that bins behind the first, with memory answering after 1,000 to 1,100
        cycles. The most bursts outstanding, in all and per AXI ID, are printed. The test fails
        unless 32 reads and 32 writes are outstanding at some time, or when an ID exceeds the
-       budget of its unit (8, 16 and 16 reads, 16, 8 and 32 writes).
+       budget of its unit (8, 16 and 16 reads, 16, 8 and 16 writes).
    * - ``return_stall``
      - Six blended layers over per-sample RGBA16F targets, with the shader returning after 1
        to 4 cycles on every lane without gaps and write responses after 1,500 to 2,000 cycles.
@@ -742,7 +742,7 @@ hierarchical Z, tile signatures and RGBA16F. It gave 94.4% of the lines and 91.3
 branches in total, with the binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the
 rasterizer's branches (84.9%) below the goal.
 
-``axi_outstanding`` now keeps 32 reads and 32 writes outstanding, and ``return_stall`` offers
+``axi_outstanding`` keeps 32 reads but only 24 writes outstanding, and ``return_stall`` offers
 returns through a reset and a burst of unknown tags, which the block holds, but neither is in the
 coverage set, so their three cover points are still counted as missed.
 

@@ -32,7 +32,7 @@ module fsn_axi
 
   // transaction budgets per client: bin, scheduler, write-out and bin, manager, write-out
   localparam int unsigned ReadBudget[RD_CLIENTS] = '{8, 16, 16};
-  localparam int unsigned WriteBudget[WR_CLIENTS] = '{16, 8, 32};
+  localparam int unsigned WriteBudget[WR_CLIENTS] = '{16, 8, 16};
 
   logic [CFG.axi_writes-1:0] pending_valid;
   logic [CFG.axi_writes-1:0][ADDR_W-13:0] pending_page;
