@@ -264,6 +264,16 @@ def sign_of(value):
     return (value > 0) - (value < 0)
 
 
+def separated(first, second, s):
+    """Two triangles of the polygon's sign whose interiors do not meet."""
+    for u, v in ((first, second), (second, first)):
+        for e in range(3):
+            a, b = u[e], u[(e + 1) % 3]
+            if all(s * doubled_area(a, b, p) <= 0 for p in v):
+                return True
+    return False
+
+
 def split_polygon(points):
     """Facing and sub-triangles of a snapped polygon: (sent, sign, ears failed, triangles)."""
     n = len(points)
@@ -276,8 +286,12 @@ def split_polygon(points):
     s = sign_of(total)
     for k in range(n):
         fan = [(points[k], points[(k + j) % n], points[(k + j + 1) % n]) for j in range(1, n - 1)]
-        if all(s * doubled_area(*tri) >= 0 for tri in fan):
-            return 1, s, 0, [tri for tri in fan if doubled_area(*tri) != 0]
+        if any(s * doubled_area(*tri) < 0 for tri in fan):
+            continue
+        solid = [tri for tri in fan if doubled_area(*tri) != 0]
+        if all(separated(solid[i], solid[j], s)
+               for i in range(len(solid)) for j in range(i + 1, len(solid))):
+            return 1, s, 0, solid
     left = list(points)
     triangles = []
     while len(left) > 3:
@@ -291,14 +305,17 @@ def split_polygon(points):
             if any(s * doubled_area(a, b, p) >= 0 and s * doubled_area(b, c, p) >= 0 and
                    s * doubled_area(c, a, p) >= 0 for p in others):
                 continue
+            if not all(separated((a, b, c), sent, s) for sent in triangles):
+                continue
             chosen = i
             break
         if chosen is None:
             return 1, s, 1, triangles
         triangles.append((left[chosen - 1], left[chosen], left[(chosen + 1) % m]))
         del left[chosen]
-    if doubled_area(*left) != 0:
-        triangles.append(tuple(left))
+    last = tuple(left)
+    if s * doubled_area(*last) > 0 and all(separated(last, sent, s) for sent in triangles):
+        triangles.append(last)
     return 1, s, 0, triangles
 
 
