@@ -225,6 +225,9 @@ large one, where the 32 bursts of a tile wait for responses at a memory
 latency of 100 to 400. Its budget is now 16 writes, as before, because with a
 budget of 32 for one client the AXI master's unit test (``axi_random``) read
 stale data in its read-after-write phase, and the cause has not been found.
+With the budget at 16 the sustained rates on the 10 x 8 tile scene are 2.883
+(large) and 0.892 (small), and the whole-pass rates 2.768 and 0.864
+(``make test TESTS="tb_rate_large tb_rate_small"``).
 A render, partial or final, starts only when every binning write has been
 answered, and binning resumes only when the render has ended. The load engine keeps up to 16 reads in flight, the depth of its queue of
 read owners. Its reads and write-out's writes have separate limits, and a reload reads another tile, or a

@@ -88,7 +88,7 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   the box filter of `doc/numerics.rst`, clear elision of quads never written, CRC-32 tile
   signatures with compare and skip and the `write_all` bit, the spill of a tile's color, depth
   and stencil at full precision with the header's spilled flag, and the reload from a spill or
-  a load of the target, with up to 32 writes in flight (`doc/memory.rst`).
+  a load of the target (`doc/memory.rst`).
 - FIFOs and RAMs over 4,096 bits sit in the RAM wrappers, which map them to the PDK's macros,
   except the command front end's state table (see known issues).
 
@@ -125,13 +125,13 @@ builds and of each unit, and `make model` the protocol models (it needs the Debi
 | rasterizer, quads per clock on tile-sized triangle pairs | | 3.702 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 14 and 7.0 | `make test TESTS="tsched_large tsched_small"` |
-| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.174 large, 0.889 small | `make test TESTS="tb_rate_large tb_rate_small"` |
-| the same over the whole pass, from the first list read to the last write response | | 3.055 large, 0.860 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 2.883 large, 0.892 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| the same over the whole pass, from the first list read to the last write response | | 2.768 large, 0.864 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 1.99, 2.01, 0.93 large; 1.00, 0.51, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
 | blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 | at the bound | 1.838 large, 0.493 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
 | advanced blend equations, clocks per sample | reduced rate | 27.0 to 131.2 in both builds | `make test TESTS="blend_advanced_large blend_advanced_small"` |
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
-| AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
+| AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 24 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by 44 of the 45 top-level scenes of the coverage set, small build | 90% on each build | 97.8% lines, 96.3% branches (large build not measured, see known issues) | `make coverage` (its runs merged by `dv/coverage/report.py`) |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 728 s of processor time | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds (the large run without the last rasterizer and ordering changes, the small one also without the depth-step split and the multiplier change) | met | missed by 1,021 ps large and 644 ps small | `make synth-large`, `make synth-small` |
@@ -147,10 +147,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 
 ## Known issues
 
-- The system quad rate misses its targets on the opaque workload (3.174 and 0.889 against 3.6 and
-  0.9 quads per clock, sustained, `tb_rate_*`). The images are correct. With the segment chains
-  read ahead, the rasterizer with the ordering unit behind it is the slowest step, at 689 and 651
-  cycles a tile against 544 and 576 cycles of work. The first layer of a tile has more visible
+- The system quad rate misses its targets on the opaque workload (2.883 and 0.892 against 3.6 and
+  0.9 quads per clock, sustained, `tb_rate_*`). The images are correct. The best figures, 3.174
+  and 0.889, were measured with write-out's write budget at 32, which is back at 16 (see the AXI
+  item below), so the large build's write-out again holds its buffer pairs. With the segment
+  chains read ahead, the rasterizer with the ordering unit behind it is otherwise the slowest
+  step, at 689 and 651 cycles a tile against 544 and 576 cycles of work. The first layer of a tile has more visible
   quads than the build has tags, so its last quads wait for shader returns, and the quads of later
   layers that the early test will kill queue behind them (`doc/performance.rst`). This is the
   third attempt at the rate.
@@ -161,6 +163,11 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   tile's stored-signature read that shares a 16-byte word with the previous tile's signature
   write waits for that write's response, which can slow compared tiles. That was found by
   reading the design and has no test.
+- With a write budget of 32 for one client, the AXI master's unit test (`axi_random`) read stale
+  data in its read-after-write phase, and the cause has not been found. Write-out's budget is
+  therefore 16 writes, and `tb_axi_outstanding_*` reaches 32 reads but only 24 writes (a known
+  failure), because the binner's writes and write-out's never overlap. At the top level no client
+  other than write-out writes during a render, but the fault stands until it is understood.
 - An abort withdraws a list read of the tile scheduler that is still waiting for ready, which the
   hold assertions of the scheduler, its fetch and the AXI master's read port forbid
   (`tsched_abort_offer_*`, a known failure). The read was never accepted, so no data is lost, and
