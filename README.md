@@ -150,7 +150,7 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 - The system quad rate misses its targets on the opaque workload (2.883 and 0.892 against 3.6 and
   0.9 quads per clock, sustained, `tb_rate_*`). The images are correct. The best figures, 3.174
   and 0.889, were measured with write-out's write budget at 32, which is back at 16 (see the AXI
-  item below), so the large build's write-out again holds its buffer pairs. With the segment
+  item below). The breakdown of the large build's loss at 16 was not measured. With the segment
   chains read ahead, the rasterizer with the ordering unit behind it is otherwise the slowest
   step, at 689 and 651 cycles a tile against 544 and 576 cycles of work. The first layer of a tile has more visible
   quads than the build has tags, so its last quads wait for shader returns, and the quads of later
