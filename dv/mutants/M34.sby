@@ -21,11 +21,11 @@ miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 
 [file cut.ys]
-blackbox fsn_bin_setup$* fsn_bin_walk$* fsn_bin_tile$* fsn_bin_write$* fsn_bin_merge$* fsn_pbm_burst$* fsn_fifo$* fsn_ram_1r1w$*
+blackbox fsn_bin_setup$* fsn_bin_walk$* fsn_bin_tile$* fsn_bin_writes$* fsn_bin_write$* fsn_bin_merge$* fsn_pbm_burst$* fsn_fifo$* fsn_ram_1r1w$*
 hierarchy -top fsn_bin_unit
 proc
 flatten
-expose -evert fsn_bin_unit/t:fsn_bin_setup$* fsn_bin_unit/t:fsn_bin_walk$* fsn_bin_unit/t:fsn_bin_tile$* fsn_bin_unit/t:fsn_bin_write$* fsn_bin_unit/t:fsn_bin_merge$* fsn_bin_unit/t:fsn_pbm_burst$* fsn_bin_unit/t:fsn_fifo$* fsn_bin_unit/t:fsn_ram_1r1w$*
+expose -evert fsn_bin_unit/t:fsn_bin_setup$* fsn_bin_unit/t:fsn_bin_walk$* fsn_bin_unit/t:fsn_bin_tile$* fsn_bin_unit/t:fsn_bin_writes$* fsn_bin_unit/t:fsn_bin_write$* fsn_bin_unit/t:fsn_bin_merge$* fsn_bin_unit/t:fsn_pbm_burst$* fsn_bin_unit/t:fsn_fifo$* fsn_bin_unit/t:fsn_ram_1r1w$*
 opt_clean
 setundef -init -zero
 
