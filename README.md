@@ -170,8 +170,9 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   other than write-out writes during a render, but the fault stands until it is understood.
 - An abort withdraws a list read of the tile scheduler that is still waiting for ready, which the
   hold assertions of the scheduler, its fetch and the AXI master's read port forbid
-  (`tsched_abort_offer_*`, a known failure). The read was never accepted, so no data is lost, and
-  the existing abort scenes, whose memory never stalls the request, do not reach it.
+  (`tsched_abort_offer_*`, a known failure). The read was never accepted, so no data is lost. The
+  coverage build's run of `tb_axi_errors_small` reaches the same withdrawal on a DECERR, and is a
+  known failure too.
 - Timing: neither whole build meets 2,222 ps (missed by 1,021 ps large and 644 ps small,
   `make synth-large` and `make synth-small`). This is the third attempt. Synthesis relaxes every
   path once one misses by more than 15%, so the latest reported paths are slowed adds that meet
