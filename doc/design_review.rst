@@ -56,7 +56,7 @@ lost quad or a hang, and medium for a missed performance target. A test marked
        ``tb_axi_hold`` fail on a copy without the hold
        (``make bin-without``), the latter with wrong images and lost quads.
        A write that overlaps a read accepted before it also waits until the
-       read has left on AR, and ``axi_random`` has two directed cases of
+       read's last beat is in, and ``axi_random`` has three directed cases of
        this, which fail when writes do not wait. The binner's AXI memory
        flags a read that leaves with or after an overlapping write that has
        no response. ``tb_axi_hold_small`` passes on seed 1.

@@ -445,13 +445,14 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
   8 for the binner (ID 0), 16 for the tile scheduler (ID 1) and 16 for
   write-out (ID 2), and writes 16 for the binner (ID 0), 8 for the
   parameter-buffer manager (ID 1) and 32 for write-out (ID 2).
-- Overlapping bursts leave in the order in which the master accepted them
-  from its clients. A read is not issued on AR until every overlapping write
-  accepted before it, or in the same cycle, has received its response. A
-  write is not accepted while an overlapping read accepted before it has not
-  yet been handshaken on AR, because its AW could otherwise reach the slave
-  first. A read therefore returns the data of every overlapping write that was
-  accepted before it.
+- Overlapping bursts take effect in the order in which the master accepted
+  them from its clients. A read is not issued on AR until every overlapping
+  write accepted before it, or in the same cycle, has received its response.
+  A write is not accepted while an overlapping read accepted before it is
+  still waiting or has beats to come, because AXI does not order a read and a
+  write, and the slave could complete the write first. A read therefore
+  returns the data of every overlapping write that was accepted before it,
+  and of no write accepted after it.
 - ``SLVERR`` and ``DECERR`` on any beat or response are errors (see Errors).
   ``EXOKAY`` is never requested and is taken as ``OKAY``.
 - A read beat or write response whose ID the master never issued is taken
@@ -811,6 +812,8 @@ resource, and its outcome.
        reads of the next render follow it
    * - any read overlapping an outstanding write
      - the read waits for the write's response
+   * - any write overlapping an earlier read that is waiting or outstanding
+     - the write is accepted only after the read's last beat
    * - signature read and write of one tile and target
      - the stored signature is read before the new one is written
    * - render target load and write of one tile

@@ -38,8 +38,10 @@ module fsn_axi
   logic [CFG.axi_writes-1:0][ADDR_W-13:0] pending_page;
   logic [CFG.axi_writes-1:0][7:0] pending_first;
   logic [CFG.axi_writes-1:0][8:0] pending_end;
-  logic [RD_CLIENTS:0] read_waiting_valid;
-  fsn_mem_req_t [RD_CLIENTS:0] read_waiting;
+  logic [RD_CLIENTS+CFG.axi_reads-1:0] read_valid;
+  logic [RD_CLIENTS+CFG.axi_reads-1:0][ADDR_W-13:0] read_page;
+  logic [RD_CLIENTS+CFG.axi_reads-1:0][7:0] read_first;
+  logic [RD_CLIENTS+CFG.axi_reads-1:0][8:0] read_end;
 
   logic read_error_valid;
   fsn_err_t read_error;
@@ -55,7 +57,7 @@ module fsn_axi
       .CLIENTS(WR_CLIENTS),
       .OUTSTANDING(CFG.axi_writes),
       .BUDGET(WriteBudget),
-      .READS(RD_CLIENTS + 1)
+      .READS(RD_CLIENTS + CFG.axi_reads)
   ) u_wr (
       .clk_i,
       .rst_ni,
@@ -81,8 +83,10 @@ module fsn_axi
       .pending_page_o(pending_page),
       .pending_first_o(pending_first),
       .pending_end_o(pending_end),
-      .read_valid_i(read_waiting_valid),
-      .read_i(read_waiting),
+      .read_valid_i(read_valid),
+      .read_page_i(read_page),
+      .read_first_i(read_first),
+      .read_end_i(read_end),
       .error_valid_o(write_error_valid),
       .error_o(write_error),
       .idle_o(write_idle)
@@ -113,8 +117,10 @@ module fsn_axi
       .pending_page_i(pending_page),
       .pending_first_i(pending_first),
       .pending_end_i(pending_end),
-      .waiting_valid_o(read_waiting_valid),
-      .waiting_o(read_waiting),
+      .read_valid_o(read_valid),
+      .read_page_o(read_page),
+      .read_first_o(read_first),
+      .read_end_o(read_end),
       .error_valid_o(read_error_valid),
       .error_o(read_error),
       .idle_o(read_idle)

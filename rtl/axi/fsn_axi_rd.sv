@@ -5,6 +5,7 @@ module fsn_axi_rd
     parameter int unsigned OUTSTANDING = 32,
     parameter int unsigned WRITE_SLOTS = 32,
     parameter int unsigned BUDGET[CLIENTS] = '{8, 16, 16},
+    localparam int unsigned SlotWidth = $clog2(OUTSTANDING),
     localparam int unsigned CountWidth = $clog2(OUTSTANDING + 1)
 ) (
     input logic clk_i,
@@ -28,8 +29,10 @@ module fsn_axi_rd
     input logic [WRITE_SLOTS-1:0][ADDR_W-13:0] pending_page_i,
     input logic [WRITE_SLOTS-1:0][7:0] pending_first_i,
     input logic [WRITE_SLOTS-1:0][8:0] pending_end_i,
-    output logic [CLIENTS:0] waiting_valid_o,
-    output fsn_mem_req_t [CLIENTS:0] waiting_o,
+    output logic [CLIENTS+OUTSTANDING-1:0] read_valid_o,
+    output logic [CLIENTS+OUTSTANDING-1:0][ADDR_W-13:0] read_page_o,
+    output logic [CLIENTS+OUTSTANDING-1:0][7:0] read_first_o,
+    output logic [CLIENTS+OUTSTANDING-1:0][8:0] read_end_o,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -37,6 +40,7 @@ module fsn_axi_rd
 );
 
   typedef logic [$clog2(CLIENTS)-1:0] client_t;
+  typedef logic [SlotWidth-1:0] slot_t;
 
   logic [CLIENTS-1:0] hold_valid_q;
   fsn_mem_req_t [CLIENTS-1:0] hold_q;
@@ -50,10 +54,16 @@ module fsn_axi_rd
   fsn_mem_req_t issue_req;
   logic ar_free;
 
-  logic [CLIENTS-1:0] addr_fifo_ready;
-  logic [CLIENTS-1:0] addr_fifo_valid;
-  addr_t [CLIENTS-1:0] addr_head;
+  logic table_free;
+  slot_t free_slot;
+  logic [OUTSTANDING-1:0] entry_valid_q;
+  addr_t [OUTSTANDING-1:0] entry_addr_q;
+  logic [OUTSTANDING-1:0][8:0] entry_end_q;
+  logic [CLIENTS-1:0] slot_fifo_ready;
+  logic [CLIENTS-1:0] slot_fifo_valid;
+  slot_t [CLIENTS-1:0] slot_head;
   logic [CLIENTS-1:0] burst_done;
+  slot_t done_slot;
 
   logic r_skid_valid;
   logic r_skid_ready;
@@ -103,13 +113,13 @@ module fsn_axi_rd
   ) u_issue_arb (
       .clk_i,
       .rst_ni,
-      .req_i  (hold_valid_q & ~blocked & under_budget & addr_fifo_ready),
-      .ready_i(ar_free && (total_count_q < CountWidth'(OUTSTANDING))),
+      .req_i  (hold_valid_q & ~blocked & under_budget & slot_fifo_ready),
+      .ready_i(ar_free && table_free),
       .hold_i (1'b0),
       .gnt_o  (grant)
   );
 
-  assign issue = (grant != '0) && ar_free && (total_count_q < CountWidth'(OUTSTANDING));
+  assign issue = (grant != '0) && ar_free && table_free;
 
   always_comb begin
     issue_client = '0;
@@ -142,22 +152,53 @@ module fsn_axi_rd
     end
   end
 
-  // outstanding bursts and their addresses, per client in order
+  // Issued reads stay in this table until their last beat is in, and writes are checked against
+  // it. AXI does not order a read and a write, so a write issued while an overlapping read is
+  // still outstanding can land before the read's data is taken.
+  always_comb begin
+    table_free = 1'b0;
+    free_slot  = '0;
+    for (int s = OUTSTANDING - 1; s >= 0; s--) begin
+      if (!entry_valid_q[s]) begin
+        table_free = 1'b1;
+        free_slot  = slot_t'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_addr_q  <= '0;
+      entry_end_q   <= '0;
+    end else begin
+      if (burst_done != '0) begin
+        entry_valid_q[done_slot] <= 1'b0;
+      end
+      if (issue) begin
+        entry_valid_q[free_slot] <= 1'b1;
+        entry_addr_q[free_slot]  <= issue_req.addr;
+        entry_end_q[free_slot]   <= 9'(issue_req.addr[11:4]) + 9'(issue_req.len) + 9'd1;
+      end
+    end
+  end
+
+  // slots in response order, per client
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     assign burst_done[c] = r_done && r_skid.last && r_select[c];
 
     fsn_fifo #(
-        .data_t(addr_t),
+        .data_t(slot_t),
         .DEPTH (BUDGET[c])
-    ) u_addr_fifo (
+    ) u_slot_fifo (
         .clk_i,
         .rst_ni,
         .in_valid_i (issue && grant[c]),
-        .in_ready_o (addr_fifo_ready[c]),
-        .in_data_i  (hold_q[c].addr),
-        .out_valid_o(addr_fifo_valid[c]),
+        .in_ready_o (slot_fifo_ready[c]),
+        .in_data_i  (free_slot),
+        .out_valid_o(slot_fifo_valid[c]),
         .out_ready_i(burst_done[c]),
-        .out_data_o (addr_head[c]),
+        .out_data_o (slot_head[c]),
         .count_o    (),
         .full_o     (),
         .empty_o    ()
@@ -181,11 +222,19 @@ module fsn_axi_rd
     end
   end
 
-  // reads not yet handshaken on AR, which overlapping writes must not pass
-  always_comb begin
-    waiting_valid_o = {ar_valid_o, hold_valid_q};
-    waiting_o[CLIENTS-1:0] = hold_q;
-    waiting_o[CLIENTS] = '{addr: ar_o.addr, len: ar_o.len};
+  // reads that overlapping writes must not pass, waiting or outstanding
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_waiting
+    assign read_valid_o[c] = hold_valid_q[c];
+    assign read_page_o[c]  = hold_q[c].addr[ADDR_W-1:12];
+    assign read_first_o[c] = hold_q[c].addr[11:4];
+    assign read_end_o[c]   = 9'(hold_q[c].addr[11:4]) + 9'(hold_q[c].len) + 9'd1;
+  end
+
+  for (genvar s = 0; s < OUTSTANDING; s++) begin : g_outstanding
+    assign read_valid_o[CLIENTS+s] = entry_valid_q[s];
+    assign read_page_o[CLIENTS+s]  = entry_addr_q[s][ADDR_W-1:12];
+    assign read_first_o[CLIENTS+s] = entry_addr_q[s][11:4];
+    assign read_end_o[CLIENTS+s]   = entry_end_q[s];
   end
 
   // read data
@@ -205,16 +254,18 @@ module fsn_axi_rd
   // A beat with an ID that was never issued is taken and dropped, so that it cannot stall the
   // channel or reach a client past the end of the client arrays.
   always_comb begin
-    r_addr = '0;
+    done_slot = '0;
     r_error_seen = 1'b0;
     for (int c = 0; c < CLIENTS; c++) begin
       r_select[c] = (r_skid.id == AXI_ID_W'(c));
       if (r_select[c]) begin
-        r_addr = addr_head[c];
+        done_slot = slot_head[c];
         r_error_seen = error_seen_q[c];
       end
     end
   end
+
+  assign r_addr = entry_addr_q[done_slot];
 
   assign r_known = (r_select != '0);
   assign r_skid_ready = r_known ? ((data_ready_i & r_select) != '0) : 1'b1;
@@ -264,8 +315,13 @@ module fsn_axi_rd
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_skid_valid |-> r_known);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_skid_valid |-> (addr_fifo_valid & r_select) != '0);
+      r_skid_valid |-> (slot_fifo_valid & r_select) != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_done != '0 |-> entry_valid_q[done_slot]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) total_count_q <= CountWidth'(OUTSTANDING));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total_count_q == CountWidth'($countones(
+      entry_valid_q
+  )));
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
       ar_o
   ));

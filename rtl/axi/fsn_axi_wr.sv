@@ -4,7 +4,7 @@ module fsn_axi_wr
     parameter int unsigned CLIENTS = WR_CLIENTS,
     parameter int unsigned OUTSTANDING = 32,
     parameter int unsigned BUDGET[CLIENTS] = '{8, 16, 16},
-    parameter int unsigned READS = RD_CLIENTS + 1,
+    parameter int unsigned READS = RD_CLIENTS + 32,
     localparam int unsigned SlotWidth = $clog2(OUTSTANDING),
     localparam int unsigned CountWidth = $clog2(OUTSTANDING + 1)
 ) (
@@ -36,7 +36,9 @@ module fsn_axi_wr
     output logic [OUTSTANDING-1:0][7:0] pending_first_o,
     output logic [OUTSTANDING-1:0][8:0] pending_end_o,
     input logic [READS-1:0] read_valid_i,
-    input fsn_mem_req_t [READS-1:0] read_i,
+    input logic [READS-1:0][ADDR_W-13:0] read_page_i,
+    input logic [READS-1:0][7:0] read_first_i,
+    input logic [READS-1:0][8:0] read_end_i,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -98,8 +100,9 @@ module fsn_axi_wr
     assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
   end
 
-  // A write waits while an overlapping read that was accepted before it has not left on AR.
-  // Accepted at once, its AW could be handshaken ahead of that read.
+  // A write waits while an overlapping read accepted before it is still waiting or outstanding.
+  // The slave may complete a read and a write in either order, so a write issued before the read's
+  // last beat could change the data that the read returns.
   for (genvar c = 0; c < CLIENTS; c++) begin : g_read_clash
     logic [READS-1:0] clash;
     logic [8:0] write_end;
@@ -107,13 +110,8 @@ module fsn_axi_wr
     assign write_end = 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
 
     for (genvar r = 0; r < READS; r++) begin : g_read
-      logic [8:0] read_end;
-
-      assign read_end = 9'(read_i[r].addr[11:4]) + 9'(read_i[r].len) + 9'd1;
-      assign clash[r] = read_valid_i[r]
-          && (read_i[r].addr[ADDR_W-1:12] == req_i[c].addr[ADDR_W-1:12])
-          && (9'(req_i[c].addr[11:4]) < read_end)
-          && (9'(read_i[r].addr[11:4]) < write_end);
+      assign clash[r] = read_valid_i[r] && (read_page_i[r] == req_i[c].addr[ADDR_W-1:12])
+          && (9'(req_i[c].addr[11:4]) < read_end_i[r]) && (9'(read_first_i[r]) < write_end);
     end
 
     assign read_clash[c] = |clash;

@@ -145,6 +145,23 @@ module tb_axi;
       end
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         automatic burst_t b;
+
+        // no write leaves while an overlapping read has beats to come
+        foreach (ar_queue[i]) begin
+          if (bursts_overlap(ar_queue[i].ax, axi_req.aw)) begin
+            order_errors++;
+            $error("write at %h overtakes the outstanding read at %h", axi_req.aw.addr,
+                   ar_queue[i].ax.addr);
+          end
+        end
+        if (r_busy && !(axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) && bursts_overlap(
+                r_cur.ax, axi_req.aw
+            )) begin
+          order_errors++;
+          $error("write at %h overtakes the read at %h in its data phase", axi_req.aw.addr,
+                 r_cur.ax.addr);
+        end
+
         b.ax   = axi_req.aw;
         b.resp = pick_resp();
         aw_queue.push_back(b);
@@ -265,6 +282,7 @@ module tb_axi;
   } range_t;
 
   range_t reads_in_flight[RD_CLIENTS][$];
+  range_t reads_accepted[RD_CLIENTS][$];
   range_t writes_in_flight[$];
   logic [127:0] read_expect[RD_CLIENTS][$];
   logic read_expect_error[RD_CLIENTS][$];
@@ -297,13 +315,13 @@ module tb_axi;
       end else begin
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           automatic int unsigned first = word_of(rd_req[c].addr);
-          for (int i = 0; i <= int'(rd_req[c].len); i++) read_expect[c].push_back(shadow[first+i]);
+          reads_accepted[c].push_back('{first, int'(rd_req[c].len) + 1});
           reads_in_flight[c].push_back('{first, int'(rd_req[c].len) + 1});
           rd_req_valid[c] <= 1'b0;
         end else if (!rd_req_valid[c] && running && $urandom_range(0, 3) == 0) begin
           automatic fsn_mem_req_t r = random_burst(0, 3 * 1024);
           automatic logic clash = 1'b0;
-          // a read and a write that meet in one cycle may go in either order
+          // reads keep off a write on offer, but both can still start in one cycle
           for (int k = 0; k < WR_CLIENTS; k++)
           if (wr_req_valid[k] && overlaps(
                   word_of(r.addr), int'(r.len) + 1, word_of(wr_req[k].addr), int'(wr_req[k].len) + 1
@@ -314,6 +332,15 @@ module tb_axi;
             rd_req[c] <= r;
           end
         end
+      end
+    end
+
+    // A write accepted in the same cycle as the read counts as earlier, so the expected data is
+    // taken once every write of that edge has updated the shadow.
+    always @(negedge clk) begin
+      while (reads_accepted[c].size() > 0) begin
+        automatic range_t r = reads_accepted[c].pop_front();
+        for (int i = 0; i < int'(r.len); i++) read_expect[c].push_back(shadow[r.first+i]);
       end
     end
 
@@ -540,6 +567,37 @@ module tb_axi;
     $display("%s: read and write done, %0d order errors", name, order_errors);
   endtask
 
+  // A write of client 0 is offered once an overlapping read has left on AR. Its response comes
+  // long before the read data, so the read returns the written data if the write is let go.
+  task automatic overtake(string name);
+    int unsigned reads_before = read_bursts;
+    int unsigned writes_before = write_bursts;
+    read_lat_min = 300;
+    read_lat_max = 400;
+    write_lat_min = 1;
+    write_lat_max = 5;
+    error_every = 0;
+    stall_percent = 0;
+    keep_data = 1'b0;
+    ar_block = 1'b0;
+    @(posedge clk);
+    rd_req_valid[0] <= 1'b1;
+    rd_req[0] <= '{addr: addr_t'(200) << 4, len: 8'd3};
+    do @(posedge clk); while (!(axi_req.ar_valid && axi_rsp.ar_ready));
+    wr_req_valid[0] <= 1'b1;
+    wr_req[0] <= '{addr: addr_t'(202) << 4, len: 8'd3};
+    drain(name);
+    if (read_bursts != reads_before + 1 || write_bursts != writes_before + 1)
+      $fatal(
+          1,
+          "%s: %0d reads and %0d writes done",
+          name,
+          read_bursts - reads_before,
+          write_bursts - writes_before
+      );
+    $display("%s: read and write done, %0d order errors", name, order_errors);
+  endtask
+
   initial begin
     ar_block = 1'b0;
     keep_data = 1'b0;
@@ -571,8 +629,9 @@ module tb_axi;
     // overlapping write offered while the read has not left on AR
     clash("clash at issue", 1'b0);
     clash("clash on AR", 1'b1);
+    overtake("write after an outstanding read");
     if (order_errors != 0)
-      $fatal(1, "%0d reads left with or after an overlapping write", order_errors);
+      $fatal(1, "%0d bursts left ahead of an overlapping earlier one", order_errors);
 
     $display("PASS axi_random");
     $finish;
