@@ -433,7 +433,11 @@ faults of rows 7 to 9, and the AXI master's unit test showed row 6.
    * - 9
      - An abort meets a segment read that waits for ready. The read is
        withdrawn, against the hold assertions of the fetch, of the scheduler
-       and of the AXI master's read port, which has no abort input.
+       and of the AXI master's read port, which has no abort input. A DECERR
+       that ends the render does the same.
      - medium
-     - Not fixed. The read was never accepted, so no data is lost.
-     - ``tsched_abort_offer_*`` (a known failure).
+     - A stop drops only the reads not yet offered. The header walk, the
+       segment chain, the fetch and the list reader's state read keep an
+       offered read until it is taken, and its data is dropped as that of
+       any read of the stopped render.
+     - ``tsched_abort_offer_*`` (fails on a copy without the fix).

@@ -552,6 +552,12 @@ index records arrive, and set both the vertex read and the reader's cut of the
 vertex records. A render state record that the scheduler has not cached is
 read when its block is reached, and the reader waits for it.
 
+An abort, or a fault that ends the render, stops the reads that the scheduler
+has not yet offered. A read that is already offered stays offered, unchanged,
+until it is taken, and its data is dropped when it returns, as is the data of
+every other read of the stopped render. The scheduler is idle only when every
+such read has returned.
+
 Partial renders
 ~~~~~~~~~~~~~~~
 

@@ -5,9 +5,6 @@ KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 
-# An abort withdraws a scheduler read that waits for ready, against the hold assertions of the
-# fetch, of the scheduler and of the AXI master's read port, which has no abort input.
-KNOWN_FAILURES += tsched_abort_offer_large tsched_abort_offer_small
 # The same fault under the coverage build: on the DECERR of axi_errors the scheduler's fetch
 # withdraws a list read that waits for ready, and its request-hold assertion fails. The run in the
 # simulator of make test passes.

@@ -342,7 +342,7 @@ module fsn_tsched
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_valid_o && !rd_req_ready_i && !ctrl_i.abort && !list_drain |=> rd_req_valid_o && $stable(
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_pop |-> span_valid);

@@ -39,6 +39,7 @@ module fsn_tsched_chain
 
     output logic           req_valid_o,
     output fsn_mem_req_t   req_o,
+    input  logic           offered_i,
     input  logic           req_ready_i,
     input  logic           rsp_valid_i,
     input  fsn_mem_rdata_t rsp_i,
@@ -138,7 +139,7 @@ module fsn_tsched_chain
     end
   end
 
-  assign req_valid_o = request_q && !stop_i;
+  assign req_valid_o = request_q;
   assign req_o = '{addr: request_addr_q, len: 8'd3};
 
   // reads return in order, so the slot of each read waits in a queue
@@ -279,7 +280,8 @@ module fsn_tsched_chain
         more_q <= '0;
         reading_q <= '0;
         full_q <= '0;
-        request_q <= 1'b0;
+        // a request that the fetch shows on the read port stays until it is taken
+        request_q <= request_q && offered_i && !req_ready_i;
       end
       if (start_i) generation_q <= !generation_q;
     end
@@ -294,9 +296,9 @@ module fsn_tsched_chain
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o && !req_ready_i |=> stop_i || (req_valid_o && $stable(
+      req_valid_o && !req_ready_i && (offered_i || !stop_i) |=> req_valid_o && $stable(
       req_o
-  )));
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tile_valid_o && !tile_ready_i |=> stop_i || halt_i || start_i ||
       (tile_valid_o && $stable(

@@ -207,6 +207,7 @@ module fsn_tsched_fetch
       .segment_ready_i(chain_pop),
       .req_valid_o(chain_req_valid),
       .req_o(chain_req),
+      .offered_i(req_valid_o && req_kind_o == KindSegment),
       .req_ready_i(segment_issue),
       .rsp_valid_i(segment_valid_i),
       .rsp_i,
@@ -510,9 +511,11 @@ module fsn_tsched_fetch
   assign block_room = (32'(block_reserved_q) + 32'(block_head.len) + 1) <= BLOCK_BEATS &&
       (32'(span_count) + 32'(vertex_count) + 1) < READS;
 
-  assign vertex_ok = vertex_head_valid && vertex_room && !stop_i;
-  assign block_ok = block_head_valid && block_room && (!halted || lock_q) && !stop_i;
-  assign segment_ok = chain_req_valid && !stop_i;
+  // A stop withdraws no read that is already on offer, because the read port holds its client to
+  // it. Such a read is still made, and its data is dropped with the rest of the stopped render.
+  assign vertex_ok = vertex_head_valid && vertex_room && (!stop_i || lock_q);
+  assign block_ok = block_head_valid && block_room && (!halted || lock_q) && (!stop_i || lock_q);
+  assign segment_ok = chain_req_valid && (!stop_i || lock_q);
 
   always_comb begin
     if (lock_q) req_kind_o = lock_kind_q;
@@ -540,7 +543,7 @@ module fsn_tsched_fetch
       lock_q <= 1'b0;
       lock_kind_q <= KindSegment;
     end else begin
-      lock_q <= req_valid_o && !req_ready_i && !stop_i;
+      lock_q <= req_valid_o && !req_ready_i;
       lock_kind_q <= req_kind_o;
     end
   end
@@ -548,8 +551,10 @@ module fsn_tsched_fetch
   assign vertex_issue = req_valid_o && req_ready_i && req_kind_o == KindVertex;
   assign block_issue = req_valid_o && req_ready_i && req_kind_o == KindBlock;
   assign segment_issue = req_valid_o && req_ready_i && req_kind_o == KindSegment;
-  assign vertex_drop = vertex_head_valid && (state_q == FETCH_STOP);
-  assign block_drop = block_head_valid && (state_q == FETCH_STOP);
+  assign vertex_drop = vertex_head_valid && (state_q == FETCH_STOP) &&
+      !(lock_q && lock_kind_q == KindVertex);
+  assign block_drop = block_head_valid && (state_q == FETCH_STOP) &&
+      !(lock_q && lock_kind_q == KindBlock);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -578,6 +583,8 @@ module fsn_tsched_fetch
                    32'(block_reserved_q) <= BLOCK_BEATS && 32'(vertex_reserved_q) <= VERTEX_BEATS);
   assert property (@(posedge clk_i) disable iff (!rst_ni) vertex_push |-> 32'(vertex_count) < READS);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !req_ready_i && !stop_i |=> req_valid_o);
+                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ));
 
 endmodule

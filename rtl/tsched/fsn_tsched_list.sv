@@ -421,10 +421,12 @@ module fsn_tsched_list
       endcase
 
       // a reload request on offer is kept until it is taken
-      if (ctrl_i.abort && !(state_q inside {LIST_IDLE, LIST_DRAIN, LIST_RELOAD})) begin
+      if (ctrl_i.abort && !(state_q inside {LIST_IDLE, LIST_DRAIN, LIST_RELOAD, LIST_STATE_READ}))
+      begin
         state_q <= LIST_DRAIN;
       end
       if (ctrl_i.abort && state_q == LIST_RELOAD && reload_ready_i) state_q <= LIST_DRAIN;
+      if (ctrl_i.abort && state_q == LIST_STATE_READ && state_req_accept_i) state_q <= LIST_DRAIN;
     end
   end
 

@@ -127,7 +127,8 @@ module fsn_tsched_walk
         };
         req_tile_q <= '{x: decode_x, y: decode_y, last: (remaining_q == 1)};
       end
-      if (start_i || stop_i) req_valid_q <= 1'b0;
+      // a read on offer is kept through a stop until it is taken
+      if (start_i || stop_i) req_valid_q <= req_valid_q && !req_ready_i;
     end
   end
 
@@ -202,7 +203,7 @@ module fsn_tsched_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) header_fifo_valid |-> tile_fifo_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) credits_q <= CountWidth'(AHEAD));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_q && !req_ready_i && !stop_i |=> req_valid_q && $stable(
+                   req_valid_q && !req_ready_i |=> req_valid_q && $stable(
       req_q
   ));
 
