@@ -449,10 +449,13 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
   them from its clients. A read is not issued on AR until every overlapping
   write accepted before it, or in the same cycle, has received its response.
   A write is not accepted while an overlapping read accepted before it is
-  still waiting or has beats to come, because AXI does not order a read and a
-  write, and the slave could complete the write first. A read therefore
-  returns the data of every overlapping write that was accepted before it,
-  and of no write accepted after it.
+  still waiting for AR, or, if the read belongs to another unit, has beats to
+  come, because AXI does not order a read and a write, and the slave could
+  complete the write first. The binner and write-out order their own reads
+  and writes (the binner drops its copy of a header that it writes while the
+  header is read), so a write of theirs waits for their own reads only until
+  AR. A read therefore returns the data of every overlapping write that was
+  accepted before it, and of no write of another unit accepted after it.
 - ``SLVERR`` and ``DECERR`` on any beat or response are errors (see Errors).
   ``EXOKAY`` is never requested and is taken as ``OKAY``.
 - A read beat or write response whose ID the master never issued is taken
@@ -818,8 +821,11 @@ resource, and its outcome.
        reads of the next render follow it
    * - any read overlapping an outstanding write
      - the read waits for the write's response
-   * - any write overlapping an earlier read that is waiting or outstanding
+   * - any write overlapping an earlier read of another unit
      - the write is accepted only after the read's last beat
+   * - a binner or write-out write overlapping its own earlier read
+     - the write is accepted once the read has been handshaken on AR, and the
+       read may return the old or the written data
    * - signature read and write of one tile and target
      - the stored signature is read before the new one is written
    * - render target load and write of one tile

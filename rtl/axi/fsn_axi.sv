@@ -34,14 +34,19 @@ module fsn_axi
   localparam int unsigned ReadBudget[RD_CLIENTS] = '{8, 16, 16};
   localparam int unsigned WriteBudget[WR_CLIENTS] = '{16, 8, 16};
 
+  // read client of the same unit as each write client, RD_CLIENTS for none
+  localparam int unsigned SameUnitRead[WR_CLIENTS] = '{0, RD_CLIENTS, 2};
+
   logic [CFG.axi_writes-1:0] pending_valid;
   logic [CFG.axi_writes-1:0][ADDR_W-13:0] pending_page;
   logic [CFG.axi_writes-1:0][7:0] pending_first;
   logic [CFG.axi_writes-1:0][8:0] pending_end;
-  logic [RD_CLIENTS+CFG.axi_reads-1:0] read_valid;
-  logic [RD_CLIENTS+CFG.axi_reads-1:0][ADDR_W-13:0] read_page;
-  logic [RD_CLIENTS+CFG.axi_reads-1:0][7:0] read_first;
-  logic [RD_CLIENTS+CFG.axi_reads-1:0][8:0] read_end;
+  logic [RD_CLIENTS+CFG.axi_reads:0] read_valid;
+  logic [RD_CLIENTS+CFG.axi_reads:0][ADDR_W-13:0] read_page;
+  logic [RD_CLIENTS+CFG.axi_reads:0][7:0] read_first;
+  logic [RD_CLIENTS+CFG.axi_reads:0][8:0] read_end;
+  logic [RD_CLIENTS+CFG.axi_reads:0][$clog2(RD_CLIENTS)-1:0] read_client;
+  logic [RD_CLIENTS+CFG.axi_reads:0] read_issued;
 
   logic read_error_valid;
   fsn_err_t read_error;
@@ -57,7 +62,8 @@ module fsn_axi
       .CLIENTS(WR_CLIENTS),
       .OUTSTANDING(CFG.axi_writes),
       .BUDGET(WriteBudget),
-      .READS(RD_CLIENTS + CFG.axi_reads)
+      .READS(RD_CLIENTS + CFG.axi_reads + 1),
+      .SAME_UNIT_READ(SameUnitRead)
   ) u_wr (
       .clk_i,
       .rst_ni,
@@ -87,6 +93,8 @@ module fsn_axi
       .read_page_i(read_page),
       .read_first_i(read_first),
       .read_end_i(read_end),
+      .read_client_i(read_client),
+      .read_issued_i(read_issued),
       .error_valid_o(write_error_valid),
       .error_o(write_error),
       .idle_o(write_idle)
@@ -121,6 +129,8 @@ module fsn_axi
       .read_page_o(read_page),
       .read_first_o(read_first),
       .read_end_o(read_end),
+      .read_client_o(read_client),
+      .read_issued_o(read_issued),
       .error_valid_o(read_error_valid),
       .error_o(read_error),
       .idle_o(read_idle)

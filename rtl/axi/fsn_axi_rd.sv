@@ -29,10 +29,12 @@ module fsn_axi_rd
     input logic [WRITE_SLOTS-1:0][ADDR_W-13:0] pending_page_i,
     input logic [WRITE_SLOTS-1:0][7:0] pending_first_i,
     input logic [WRITE_SLOTS-1:0][8:0] pending_end_i,
-    output logic [CLIENTS+OUTSTANDING-1:0] read_valid_o,
-    output logic [CLIENTS+OUTSTANDING-1:0][ADDR_W-13:0] read_page_o,
-    output logic [CLIENTS+OUTSTANDING-1:0][7:0] read_first_o,
-    output logic [CLIENTS+OUTSTANDING-1:0][8:0] read_end_o,
+    output logic [CLIENTS+OUTSTANDING:0] read_valid_o,
+    output logic [CLIENTS+OUTSTANDING:0][ADDR_W-13:0] read_page_o,
+    output logic [CLIENTS+OUTSTANDING:0][7:0] read_first_o,
+    output logic [CLIENTS+OUTSTANDING:0][8:0] read_end_o,
+    output logic [CLIENTS+OUTSTANDING:0][$clog2(CLIENTS)-1:0] read_client_o,
+    output logic [CLIENTS+OUTSTANDING:0] read_issued_o,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -58,6 +60,7 @@ module fsn_axi_rd
   slot_t free_slot;
   logic [OUTSTANDING-1:0] entry_valid_q;
   addr_t [OUTSTANDING-1:0] entry_addr_q;
+  client_t [OUTSTANDING-1:0] entry_client_q;
   logic [OUTSTANDING-1:0][8:0] entry_end_q;
   logic [CLIENTS-1:0] slot_fifo_ready;
   logic [CLIENTS-1:0] slot_fifo_valid;
@@ -169,16 +172,18 @@ module fsn_axi_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
-      entry_addr_q  <= '0;
-      entry_end_q   <= '0;
+      entry_addr_q <= '0;
+      entry_end_q <= '0;
+      entry_client_q <= '0;
     end else begin
       if (burst_done != '0) begin
         entry_valid_q[done_slot] <= 1'b0;
       end
       if (issue) begin
         entry_valid_q[free_slot] <= 1'b1;
-        entry_addr_q[free_slot]  <= issue_req.addr;
-        entry_end_q[free_slot]   <= 9'(issue_req.addr[11:4]) + 9'(issue_req.len) + 9'd1;
+        entry_addr_q[free_slot] <= issue_req.addr;
+        entry_client_q[free_slot] <= issue_client;
+        entry_end_q[free_slot] <= 9'(issue_req.addr[11:4]) + 9'(issue_req.len) + 9'd1;
       end
     end
   end
@@ -222,19 +227,30 @@ module fsn_axi_rd
     end
   end
 
-  // reads that overlapping writes must not pass, waiting or outstanding
+  // reads that overlapping writes must not pass: waiting, on AR, or issued with beats to come
   for (genvar c = 0; c < CLIENTS; c++) begin : g_waiting
-    assign read_valid_o[c] = hold_valid_q[c];
-    assign read_page_o[c]  = hold_q[c].addr[ADDR_W-1:12];
-    assign read_first_o[c] = hold_q[c].addr[11:4];
-    assign read_end_o[c]   = 9'(hold_q[c].addr[11:4]) + 9'(hold_q[c].len) + 9'd1;
+    assign read_valid_o[c]  = hold_valid_q[c];
+    assign read_page_o[c]   = hold_q[c].addr[ADDR_W-1:12];
+    assign read_first_o[c]  = hold_q[c].addr[11:4];
+    assign read_end_o[c]    = 9'(hold_q[c].addr[11:4]) + 9'(hold_q[c].len) + 9'd1;
+    assign read_client_o[c] = client_t'(c);
+    assign read_issued_o[c] = 1'b0;
   end
 
+  assign read_valid_o[CLIENTS]  = ar_valid_o;
+  assign read_page_o[CLIENTS]   = ar_o.addr[ADDR_W-1:12];
+  assign read_first_o[CLIENTS]  = ar_o.addr[11:4];
+  assign read_end_o[CLIENTS]    = 9'(ar_o.addr[11:4]) + 9'(ar_o.len) + 9'd1;
+  assign read_client_o[CLIENTS] = client_t'(ar_o.id);
+  assign read_issued_o[CLIENTS] = 1'b0;
+
   for (genvar s = 0; s < OUTSTANDING; s++) begin : g_outstanding
-    assign read_valid_o[CLIENTS+s] = entry_valid_q[s];
-    assign read_page_o[CLIENTS+s]  = entry_addr_q[s][ADDR_W-1:12];
-    assign read_first_o[CLIENTS+s] = entry_addr_q[s][11:4];
-    assign read_end_o[CLIENTS+s]   = entry_end_q[s];
+    assign read_valid_o[CLIENTS+1+s]  = entry_valid_q[s];
+    assign read_page_o[CLIENTS+1+s]   = entry_addr_q[s][ADDR_W-1:12];
+    assign read_first_o[CLIENTS+1+s]  = entry_addr_q[s][11:4];
+    assign read_end_o[CLIENTS+1+s]    = entry_end_q[s];
+    assign read_client_o[CLIENTS+1+s] = entry_client_q[s];
+    assign read_issued_o[CLIENTS+1+s] = 1'b1;
   end
 
   // read data

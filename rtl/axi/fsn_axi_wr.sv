@@ -4,7 +4,8 @@ module fsn_axi_wr
     parameter int unsigned CLIENTS = WR_CLIENTS,
     parameter int unsigned OUTSTANDING = 32,
     parameter int unsigned BUDGET[CLIENTS] = '{8, 16, 16},
-    parameter int unsigned READS = RD_CLIENTS + 32,
+    parameter int unsigned READS = RD_CLIENTS + 33,
+    parameter int unsigned SAME_UNIT_READ[CLIENTS] = '{0, RD_CLIENTS, 2},
     localparam int unsigned SlotWidth = $clog2(OUTSTANDING),
     localparam int unsigned CountWidth = $clog2(OUTSTANDING + 1)
 ) (
@@ -39,6 +40,8 @@ module fsn_axi_wr
     input logic [READS-1:0][ADDR_W-13:0] read_page_i,
     input logic [READS-1:0][7:0] read_first_i,
     input logic [READS-1:0][8:0] read_end_i,
+    input logic [READS-1:0][$clog2(RD_CLIENTS)-1:0] read_client_i,
+    input logic [READS-1:0] read_issued_i,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -100,9 +103,11 @@ module fsn_axi_wr
     assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
   end
 
-  // A write waits while an overlapping read accepted before it is still waiting or outstanding.
+  // A write waits while an overlapping read accepted before it is waiting, or has beats to come.
   // The slave may complete a read and a write in either order, so a write issued before the read's
-  // last beat could change the data that the read returns.
+  // last beat could change the data that the read returns. The binner and write-out order their
+  // own reads and writes past AR, and the binner holds back read data while its write waits, so
+  // their writes wait for their own reads only until AR.
   for (genvar c = 0; c < CLIENTS; c++) begin : g_read_clash
     logic [READS-1:0] clash;
     logic [8:0] write_end;
@@ -110,7 +115,11 @@ module fsn_axi_wr
     assign write_end = 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
 
     for (genvar r = 0; r < READS; r++) begin : g_read
-      assign clash[r] = read_valid_i[r] && (read_page_i[r] == req_i[c].addr[ADDR_W-1:12])
+      logic own;
+
+      assign own = read_issued_i[r] && (32'(read_client_i[r]) == SAME_UNIT_READ[c]);
+      assign clash[r] = read_valid_i[r] && !own
+          && (read_page_i[r] == req_i[c].addr[ADDR_W-1:12])
           && (9'(req_i[c].addr[11:4]) < read_end_i[r]) && (9'(read_first_i[r]) < write_end);
     end
 

@@ -101,6 +101,11 @@ module tb_axi;
     return int'(addr[17:4]);
   endfunction
 
+  // the binner and write-out read and write on the same ID, the scheduler and the manager do not
+  function automatic logic same_unit(int unsigned read_client, int unsigned write_client);
+    return read_client == write_client && read_client != 1;
+  endfunction
+
   function automatic logic bursts_overlap(fsn_axi_ax_t a, fsn_axi_ax_t b);
     return (a.addr[ADDR_W-1:12] == b.addr[ADDR_W-1:12])
         && ({1'b0, a.addr[11:4]} < {1'b0, b.addr[11:4]} + 9'(b.len) + 9'd1)
@@ -146,15 +151,21 @@ module tb_axi;
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         automatic burst_t b;
 
-        // no write leaves while an overlapping read has beats to come
+        // no write leaves while an overlapping read of another unit has beats to come
         foreach (ar_queue[i]) begin
-          if (bursts_overlap(ar_queue[i].ax, axi_req.aw)) begin
+          if (!same_unit(
+                  ar_queue[i].ax.id, axi_req.aw.id
+              ) && bursts_overlap(
+                  ar_queue[i].ax, axi_req.aw
+              )) begin
             order_errors++;
             $error("write at %h overtakes the outstanding read at %h", axi_req.aw.addr,
                    ar_queue[i].ax.addr);
           end
         end
-        if (r_busy && !(axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) && bursts_overlap(
+        if (r_busy && !(axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) && !same_unit(
+                r_cur.ax.id, axi_req.aw.id
+            ) && bursts_overlap(
                 r_cur.ax, axi_req.aw
             )) begin
           order_errors++;
@@ -321,9 +332,11 @@ module tb_axi;
         end else if (!rd_req_valid[c] && running && $urandom_range(0, 3) == 0) begin
           automatic fsn_mem_req_t r = random_burst(0, 3 * 1024);
           automatic logic clash = 1'b0;
-          // reads keep off a write on offer, but both can still start in one cycle
+          // a unit never reads over its own write on offer
           for (int k = 0; k < WR_CLIENTS; k++)
-          if (wr_req_valid[k] && overlaps(
+          if (same_unit(
+                  c, k
+              ) && wr_req_valid[k] && overlaps(
                   word_of(r.addr), int'(r.len) + 1, word_of(wr_req[k].addr), int'(wr_req[k].len) + 1
               ))
             clash = 1'b1;
@@ -390,29 +403,6 @@ module tb_axi;
           writes_in_flight.push_back('{first, int'(wr_req[c].len) + 1});
           write_responses_due[c]++;
           wr_req_valid[c] <= 1'b0;
-        end else if (!wr_req_valid[c] && running && $urandom_range(0, 2) == 0) begin
-          automatic fsn_mem_req_t r = random_burst(c * 1024, 1024);
-          automatic logic clash = 1'b0;
-          for (int k = 0; k < RD_CLIENTS; k++)
-          foreach (reads_in_flight[k][i])
-          if (overlaps(
-                  word_of(
-                      r.addr
-                  ),
-                  int'(r.len) + 1,
-                  reads_in_flight[k][i].first,
-                  reads_in_flight[k][i].len
-              ))
-            clash = 1'b1;
-          for (int k = 0; k < RD_CLIENTS; k++)
-          if (rd_req_valid[k] && overlaps(
-                  word_of(r.addr), int'(r.len) + 1, word_of(rd_req[k].addr), int'(rd_req[k].len) + 1
-              ))
-            clash = 1'b1;
-          if (!clash) begin
-            wr_req_valid[c] <= 1'b1;
-            wr_req[c] <= r;
-          end
         end
 
         if (wr_data_valid[c] && wr_data_ready[c]) wr_data_valid[c] <= 1'b0;
@@ -422,6 +412,47 @@ module tb_axi;
             ) >= stall_percent)) begin
           wr_data_valid[c] <= 1'b1;
           wdata_q[c] <= write_payload[c].pop_front();
+        end
+      end
+    end
+  end
+
+  // A unit never writes over its own read in flight or on offer, which it orders itself. Writes
+  // are offered at the falling edge, so that they see every read offered at the rising edge
+  // before, and reads of other units meet them in any order.
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_write_offer
+    always @(negedge clk) begin
+      if (rst_n && !wr_req_valid[c] && running && $urandom_range(0, 2) == 0) begin
+        automatic fsn_mem_req_t r = random_burst(c * 1024, 1024);
+        automatic logic clash = 1'b0;
+        for (int k = 0; k < RD_CLIENTS; k++) begin
+          if (same_unit(k, c)) begin
+            foreach (reads_in_flight[k][i])
+            if (overlaps(
+                    word_of(
+                        r.addr
+                    ),
+                    int'(r.len) + 1,
+                    reads_in_flight[k][i].first,
+                    reads_in_flight[k][i].len
+                ))
+              clash = 1'b1;
+            if (rd_req_valid[k] && overlaps(
+                    word_of(
+                        r.addr
+                    ),
+                    int'(r.len) + 1,
+                    word_of(
+                        rd_req[k].addr
+                    ),
+                    int'(rd_req[k].len) + 1
+                ))
+              clash = 1'b1;
+          end
+        end
+        if (!clash) begin
+          wr_req_valid[c] <= 1'b1;
+          wr_req[c] <= r;
         end
       end
     end
@@ -567,8 +598,8 @@ module tb_axi;
     $display("%s: read and write done, %0d order errors", name, order_errors);
   endtask
 
-  // A write of client 0 is offered once an overlapping read has left on AR. Its response comes
-  // long before the read data, so the read returns the written data if the write is let go.
+  // A binner write is offered once an overlapping scheduler read has left on AR. Its response
+  // comes long before the read data, so the read returns the written data if the write is let go.
   task automatic overtake(string name);
     int unsigned reads_before = read_bursts;
     int unsigned writes_before = write_bursts;
@@ -581,8 +612,8 @@ module tb_axi;
     keep_data = 1'b0;
     ar_block = 1'b0;
     @(posedge clk);
-    rd_req_valid[0] <= 1'b1;
-    rd_req[0] <= '{addr: addr_t'(200) << 4, len: 8'd3};
+    rd_req_valid[1] <= 1'b1;
+    rd_req[1] <= '{addr: addr_t'(200) << 4, len: 8'd3};
     do @(posedge clk); while (!(axi_req.ar_valid && axi_rsp.ar_ready));
     wr_req_valid[0] <= 1'b1;
     wr_req[0] <= '{addr: addr_t'(202) << 4, len: 8'd3};
