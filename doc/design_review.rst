@@ -408,10 +408,19 @@ faults of rows 7 to 9, and the AXI master's unit test showed row 6.
        With one client at 32, the read-after-write phase of the AXI master's
        unit test reads stale data.
      - high
-     - The budget is back at 16. The cause in the master has not been found,
-       and the outstanding-burst scene reaches 24 writes, not 32.
-     - ``axi_random`` (fails with the budget at 32), ``tb_axi_outstanding_*``
-       (a known failure).
+     - The data was newer than expected, not stale. The master let a write
+       go once an overlapping earlier read had left on AR, and the slave
+       completed the write before it sent the read data. The fault does not
+       depend on the budget, as the unit test also failed with 16 on seeds 2,
+       3 and 5. A write now waits for the last beat of every overlapping
+       earlier read of another unit. The binner's own reads keep the earlier
+       rule, because the binner holds back read data while its write waits,
+       which deadlocked ``bin_axi_cut_small`` under the stricter one. The
+       budget is 32.
+     - ``axi_random`` (random reads and writes of different units over one
+       another, a check of every AW against the reads with beats to come, and
+       a directed case that fails without the fix), ``bin_axi_cut_small``,
+       ``tb_axi_outstanding_*``.
    * - 7
      - Write-out's read budget is raised to 32 for loads and reloads at long
        memory latency, but the outstanding-burst scene shows at most 16 reads
@@ -441,3 +450,5 @@ faults of rows 7 to 9, and the AXI master's unit test showed row 6.
        offered read until it is taken, and its data is dropped as that of
        any read of the stopped render.
      - ``tsched_abort_offer_*`` (fails on a copy without the fix).
+       ``tb_axi_errors_small`` passes in the simulator. Its run in the
+       coverage build, which showed the fault, has not been repeated.
