@@ -190,10 +190,10 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - -140
      - ``cbuf_req_ready_i`` to ``rd_data_ready_o``
    * - ``fsn_axi``
-     - 22,913
-     - 4,632
-     - 3,535
-     - -391
+     - 31,519
+     - 4,979
+     - 4,763
+     - -599
      - ``wr_req_i`` to ``wr_req_ready_o``
 
 Four runs were taken before the last change of the budgets or of the RTL, and each change
@@ -209,10 +209,14 @@ Three units still miss under these budgets, on paths that cross to a neighbour a
 changed here:
 
 * ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
-  same cycle, so ``wr_req_ready_o`` follows ``wr_req_i`` (-391 ps), and a read client's ready
-  follows the compare of its hold register with the pending writes (-127 ps). A skid register on
+  same cycle, so ``wr_req_ready_o`` follows ``wr_req_i`` (-599 ps). Since a write also waits for
+  the outstanding reads of other units, each write request is compared with 36 reads instead of
+  four, which took the path from -391 ps to -599 ps. A read client's ready follows the compare
+  of its hold register with the pending writes (-127 ps in the run before). A skid register on
   the write requests would break the first path, but a write in it would not yet be seen by the
-  read hold, so a read accepted after it could overtake it. It was therefore not changed.
+  read hold, so a read accepted after it could overtake it. Registering the clash a cycle ahead,
+  with the reads accepted in that cycle included, would also break it, at the cost of a cycle
+  before each write is taken. Neither was done.
 * ``fsn_bin`` misses on ``err_valid_o`` and ``triangle_ready_o`` from the visit queue, on
   ``events_o`` and on adds of its setup stage (-192 ps at worst).
 * ``fsn_wout`` passes ``cbuf_req_ready_i`` through to ``rd_data_ready_o`` (-140 ps), and misses
