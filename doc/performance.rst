@@ -222,10 +222,10 @@ starts the tile later, so the pairs turn around in about 50 cycles plus the
 rasterizer's time plus write-out. In the runs of the tables above write-out
 could keep 32 writes in flight, and it took 85 cycles a small tile and 355 a
 large one, where the 32 bursts of a tile wait for responses at a memory
-latency of 100 to 400. Its budget is 32 writes. With it the sustained rate of
-the small build on the 10 x 8 tile scene is 0.892, and its whole-pass rate
-0.864 (``make test TESTS="tb_rate_large tb_rate_small"``), as with a budget
-of 16.
+latency of 100 to 400. Its budget is 32 writes. With it the sustained rates on
+the 10 x 8 tile scene are 3.189 (large) and 0.892 (small), and the whole-pass
+rates 3.073 and 0.864 (``make test TESTS="tb_rate_large tb_rate_small"``).
+With a budget of 16 they were 2.883 and 0.892, and 2.768 and 0.864.
 A render, partial or final, starts only when every binning write has been
 answered, and binning resumes only when the render has ended. The load engine keeps up to 16 reads in flight, the depth of its queue of
 read owners. Its reads and write-out's writes have separate limits, and a reload reads another tile, or a
