@@ -189,6 +189,12 @@ it instantiates, so the RTL is compiled without any define.
        groups were reversed.
    * - ``rate``
      - The opaque quad-rate workload (below), with the image checked and the rate printed
+   * - ``wout_rate``
+     - Write-out's bandwidth on per-sample RGBA16F targets (see Write-out bandwidth and binner
+       rate)
+   * - ``bin_rate``
+     - The binner's rate on one-tile strips, with the parameter buffer decoded (see Write-out
+       bandwidth and binner rate)
    * - ``identity``
      - One stream run with two shader-latency seeds. The images must match the model and each
        other, and each image's CRC-32 is printed as an ``IMAGE_CRC`` line, which
@@ -348,6 +354,36 @@ outside the sustained window reach 5% of it, or when the pass renders in part.
 Tile signatures are checked twice. The testbench compares each stored signature with the
 model's CRC-32, and after the run ``dv/scripts/check_signatures.py`` recomputes every one with
 ``zlib.crc32`` over the bytes that the model expects the tile to write.
+
+Write-out bandwidth and binner rate
+-----------------------------------
+
+Both tests count handshakes at the AXI and vertex ports only. Memory answers after 100 to 400
+cycles, no port model stalls, and each image is compared with the model.
+
+``wout_rate`` covers 3 x 2 tiles (large) or 6 x 4 tiles (small) with one opaque pair, on every
+render target of the build, each per-sample RGBA16F. Each write burst is assigned to its tile by
+its address, and its data beats are taken from the write data channel in the order of the
+write addresses. A tile's bandwidth is its bytes divided by the cycles from its first beat to
+its last, and the pass's bandwidth is every beat of the channel in the cycles from the first
+target beat to the last. The test fails when the pass or any tile is below 14.4 bytes a clock,
+90% of the 16-byte channel.
+
+``bin_rate`` draws the workload of the binner's unit test ``bin_strip``. Each strip runs along
+one tile row with four vertex columns a tile, so a tile visit brings eight triangles that touch
+that tile alone. Bands of two rows are drawn twice, and then whole layers cover every row (two
+layers large, one small). Each strip is a draw of its own behind a depth packet, so every draw
+has a new state version. The target is as wide as that of ``bin_strip`` (60 tiles large, 120
+small) but only eight tile rows high, so fewer tiles are visited than the tail cache holds. The
+strips are two pixels high, so they touch the same tiles as strips a tile high while the render
+stays short. The viewport is 2,048 pixels wide and high, so every vertex lands exactly on the
+subpixel grid.
+
+The binning pass runs from the first vertex accepted to the last write response before the
+first read of the pool. The rate over the cycles from the first vertex to the last is printed
+too, with the write bytes and bursts a triangle and the writes outstanding on each AXI ID while
+binning. The test fails when the rate over the binning pass is below 0.5 triangles a clock, and
+the parameter buffer is decoded and compared as described in Parameter buffer.
 
 Malformed streams
 -----------------

@@ -294,3 +294,12 @@ $(eval $(call tb_test,stray_draw,TESTS))
 # before the latencies were shortened
 tb_stray_draw_large_TIMEOUT := 1200
 tb_stray_draw_small_TIMEOUT := 1200
+
+# Write-out's bandwidth on per-sample RGBA16F targets and the binner's rate on
+# one-tile strips, both at memory latencies of 100 to 400 cycles
+$(eval $(call tb_test,wout_rate,TESTS))
+$(eval $(call tb_test,bin_rate,TESTS))
+tb_wout_rate_large_TIMEOUT := 1800
+tb_wout_rate_small_TIMEOUT := 1200
+tb_bin_rate_large_TIMEOUT := 2400
+tb_bin_rate_small_TIMEOUT := 2400
