@@ -1,7 +1,5 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
-# the large build's spills of a triangle over 129 tiles outlast the time limit (make regress)
-KNOWN_FAILURES += tb_partial_span_large
 # the quad rate is below its target on the opaque workload
 KNOWN_FAILURES += tb_rate_large tb_rate_small
 

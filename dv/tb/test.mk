@@ -72,11 +72,13 @@ tb_partial_seed2_large_TIMEOUT := 1800
 # A triangle over more tiles than a 3-chunk pool holds. The small build took
 # about 4 minutes on a loaded machine, and more than 7 once the parameter buffer
 # was decoded at every render. The large build's spills take longer than CI
-# allows, so it runs in the regression and partial_midway stands in for it.
+# allows, so it runs in the regression and partial_midway stands in for it. Its
+# 678,479 cycles took 14.6 minutes of processor time and 17.6 of wall clock at a
+# load average near 40.
 $(eval $(call tb_test,partial_span,TESTS))
 REGRESS_ONLY += tb_partial_span_large
 tb_partial_span_small_TIMEOUT := 1200
-tb_partial_span_large_TIMEOUT := 1200
+tb_partial_span_large_TIMEOUT := 2400
 
 # targets at the width and height limits, about 4 minutes a run
 $(eval $(call tb_test,large_limit,TESTS))
