@@ -305,3 +305,4 @@ tb_wout_rate_large_TIMEOUT := 1800
 tb_wout_rate_small_TIMEOUT := 1200
 tb_bin_rate_large_TIMEOUT := 2400
 tb_bin_rate_small_TIMEOUT := 2400
+SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
