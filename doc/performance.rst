@@ -62,6 +62,34 @@ Measured rates
 Both builds miss their targets. The image is checked against the model in
 every run.
 
+Write-out bandwidth
+-------------------
+
+Write-out sends every pixel row of a tile's surface as one burst, so a per-sample RGBA16F row
+is a burst of 1,024 bytes (large) or 512 bytes (small), and up to 16 such bursts can await
+their responses. The scene ``wout_rate`` (:doc:`test_plan`) measures the bandwidth on the
+write data channel with every render target of the build in that format.
+
+.. list-table:: Write bandwidth on per-sample RGBA16F targets at memory latency 100 to 400,
+   seed 1 (``make test TESTS="tb_wout_rate_large tb_wout_rate_small"``)
+   :header-rows: 1
+
+   * - figure
+     - target
+     - large
+     - small
+   * - bytes a clock over the pass
+     - 14.4
+     - 15.88
+     - 15.34
+   * - bytes a clock over a tile, mean and lowest
+     - 14.4
+     - 15.91 and 15.91
+     - 15.58 and 14.87
+
+Both builds meet the target with write-out's budget of 16 writes outstanding. The scene
+covers 6 large and 24 small tiles.
+
 Tile timeline
 -------------
 
