@@ -437,3 +437,40 @@ faults of rows 7 to 9, and the AXI master's unit test showed row 6.
      - medium
      - Not fixed. The read was never accepted, so no data is lost.
      - ``tsched_abort_offer_*`` (a known failure).
+
+Draws left waiting for vertices
+-------------------------------
+
+The long fuzz run showed the first case below on the small build (seed 2,
+streams 78 and 84). The second was a known issue of the block. Both left a
+draw open with nothing more to arrive on the vertex port, so the pass held
+until a soft abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - case
+     - severity
+     - fix or reason
+     - test or run
+   * - 1
+     - A ``DRAW`` whose ``seq`` has a flipped bit lies ahead of its vertices,
+       which are dropped as left over. The pass aborts with the discard mark
+       at the corrupted number, the next pass's vertices that arrive before
+       their header lie behind the mark and are dropped, and its draw waits
+       for ever.
+     - high
+     - A cut draw that dropped left-over vertices sets the mark to the newest
+       left-over number, and its own number is dropped only exactly until an
+       open draw takes a vertex (:doc:`geometry`, Discard mark).
+     - ``tb_fuzz_seed2_stream78_small``, ``tb_fuzz_seed2_stream84_small``
+   * - 2
+     - A draw whose vertices stop short of its count, with no later vertex,
+       waits for ever.
+     - high
+     - The vertex wait limit (``VERTEX_LIMIT``) ends such a draw as malformed,
+       and the pass aborts.
+     - ``tb_short_draw_*``, which checks the limit's log entry and that the
+       next pass renders.

@@ -106,11 +106,16 @@ clear after reset. It is set to the ``seq`` of:
 * the draw that is open, or has ended without its ``ITEM_DRAW_END`` out yet, when
   ``ctrl_i.abort`` rises. When a header is taken in that cycle, the header's ``seq`` is kept.
 
+In the last case, a draw that has dropped a left-over vertex by the last vertex rule below sets
+the mark to the ``seq`` of the newest such vertex instead, and its own ``seq`` becomes the cut
+number. Its header may carry a number ahead of its vertices, and a mark at that number would
+capture the next pass's vertices, which can arrive before their header is taken.
+
 The mark is cleared when, with ``ctrl_i.abort`` low, a vertex is taken whose ``seq`` is ahead of the
 mark, that is with ``m = vertex.seq - mark`` modulo 2\ :sup:`16` in 1 to 32,767. Because the
 vertices arrive in the order of their ``DRAW`` packets, no vertex of a discarded draw can follow
 such a vertex, and clearing the mark keeps an old mark from capturing later draws when the
-numbers wrap.
+numbers wrap. The cut number is cleared, for the same reason, when an open draw takes a vertex.
 
 Vertex rules
 ~~~~~~~~~~~~
@@ -128,7 +133,7 @@ Each vertex at the port is handled by the first of these rules that applies.
    * - a draw is open and ``vertex.seq`` equals its ``seq``
      - taken by the draw
    * - the mark is set and ``m`` is 0 or 32,768 to 65,535, so the vertex belongs to a discarded
-       draw or an older one
+       draw or an older one, or the cut number is set and equals ``vertex.seq``
      - taken and dropped without a log entry, whether or not a draw is open
    * - no draw is open
      - waits on the port until a header is taken
@@ -146,10 +151,22 @@ streams, except where an abort drops them.
 
 A draw is malformed when ``last`` and ``count`` disagree (``last`` on a vertex before the
 ``count``-th, or the ``count``-th vertex without ``last``), when it ends because a later vertex
-arrived, or when it drops a left-over vertex by the last rule. A malformed draw is reported once
-with ``ERR_VERTEX_COUNT`` and ``abort`` set, and ``info[31:16]`` holding ``draw_id`` and
-``info[15:0]`` holding ``seq``. Its triangles assembled so far are still sent. The front end is
-expected to abort the pass.
+arrived, when it drops a left-over vertex by the last rule, or when it reaches the vertex wait
+limit. A malformed draw is reported once with ``ERR_VERTEX_COUNT`` and ``abort`` set,
+``info[32]`` set only for the wait limit, ``info[31:16]`` holding ``draw_id`` and ``info[15:0]``
+holding ``seq``. Its triangles assembled so far are still sent. The front end is expected to
+abort the pass.
+
+The wait limit keeps a draw whose vertices never come from holding the pass until a soft abort.
+A draw reaches it when it is open, assembly has room for a vertex, and no vertex has been offered
+on the port for ``VERTEX_LIMIT`` cycles in a row (:doc:`registers`). Cycles in which assembly has
+no room do not count, and any vertex offered, also one dropped through the mark, starts the count
+again. A value of 0 turns the limit off. The reset value of 4,096 cycles keeps the idle bound of
+an injected error with room for the abort's drain, and a vertex source that may pause for longer
+within a draw needs a larger value. Two cases reach the limit with numbered streams that break
+the command stream's rules: a draw whose vertices stop short of its count with no later vertex,
+and a pass whose early vertices were dropped through a mark that a corrupted ``seq`` set ahead of
+them.
 
 An abort cuts the draw in progress. Its triangles still in primitive assembly are dropped, it
 produces no ``ITEM_DRAW_END`` and no log entry, and the headers taken during the abort are dropped.

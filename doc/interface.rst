@@ -700,7 +700,7 @@ information.
      - as ``ERR_OPCODE``
    * - ``ERR_VERTEX_COUNT``
      - 0x07
-     - vertices of a draw disagree with its count, ``last`` or ``seq``
+     - vertices of a draw disagree with its count, ``last`` or ``seq``, or stop coming
      - as ``ERR_OPCODE``
    * - ``ERR_NONFINITE``
      - 0x10

@@ -79,6 +79,11 @@ Register map
      - RO
      - 0
      - Epoch of the most recent pass, bits 15:0
+   * - 0x034
+     - ``VERTEX_LIMIT``
+     - RW
+     - 4096
+     - Cycles that an open draw may wait for a vertex, bits 15:0, 0 for no limit
    * - 0x040
      - ``LOG_HEAD``
      - RW
@@ -440,7 +445,7 @@ Writes while a pass runs
      - immediate
    * - ``CONTROL.EPOCH_RESTART``
      - ignored unless the phase is idle
-   * - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``LOG_HEAD``
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``, ``LOG_HEAD``, ``VERTEX_LIMIT``
      - immediate
    * - ``DRAM_T_*``, ``DRAM_WIDTH``
      - immediate, from the next clock's accounting on

@@ -39,8 +39,3 @@ COVERAGE_KNOWN_MISSES += return_stalled
 # cycles (large), so the AXI master's write budgets bound the rate.
 KNOWN_FAILURES += tb_bin_rate_large tb_bin_rate_small
 
-# Seed 2 of the long fuzz run on the small build ends 98 of 100 streams correctly. Streams 78 and
-# 84 flip a bit of a DRAW's sequence number. The pass aborts with the discard mark at that number,
-# the next pass's vertices are then older than the mark and dropped, and its draw stays open until
-# a soft abort, as the vertex rules of the geometry chapter give. Both streams fail alone too.
-KNOWN_FAILURES += tb_fuzz_long_small tb_fuzz_seed2_stream78_small tb_fuzz_seed2_stream84_small

@@ -64,6 +64,7 @@ module fsn_top
   logic slot_release_valid;
   slot_t slot_release;
   fsn_ctrl_t ctrl;
+  logic [15:0] vertex_limit;
   fsn_pass_t pass;
   fsn_status_t [UNITS-1:0] status;
   logic [ERR_SOURCES-1:0] err_valid;
@@ -188,6 +189,7 @@ module fsn_top
       .slot_release_i(slot_release),
       .ctrl_o(ctrl),
       .pass_o(pass),
+      .vertex_limit_o(vertex_limit),
       .status_i(status),
       .err_valid_i(err_valid),
       .err_i(err),
@@ -210,6 +212,7 @@ module fsn_top
       .draw_ready_o(draw_ready),
       .state_i(state),
       .ctrl_i(ctrl),
+      .vertex_limit_i(vertex_limit),
       .prim_valid_o(prim_valid),
       .prim_o(prim),
       .prim_ready_i(prim_ready),

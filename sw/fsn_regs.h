@@ -15,6 +15,7 @@
 #define FSN_POOL_CHUNKS     0x028u
 #define FSN_AGE_LIMIT       0x02Cu
 #define FSN_LAST_EPOCH      0x030u
+#define FSN_VERTEX_LIMIT    0x034u
 #define FSN_LOG_HEAD        0x040u
 #define FSN_LOG_INFO_LO     0x044u
 #define FSN_LOG_INFO_HI     0x048u

@@ -201,12 +201,15 @@ class fsn_ref_model extends fsn_ref_stream;
       ref_vertex_t v;
       logic [15:0] d;
       // A later draw's vertex that waits on the port can end the draw just before the
-      // abort, and is accepted only after it, so that entry may or may not be logged.
+      // abort, and is accepted only after it, so that entry may or may not be logged. A draw
+      // left with no vertex to come may have been ended by the vertex wait limit instead.
       if (pass.abort_vertex >= 0 && next >= pass.abort_vertex) begin
         cut = 1;
         if (next < vertices.size()) begin
           d = vertices[next].seq - draw.seq;
           if (d != 0 && d <= 16'd32767) malformed_late = 1;
+        end else begin
+          malformed_late = 1;
         end
         break;
       end

@@ -548,16 +548,15 @@ class fsn_tb_cover;
   // short draw
 
   // A draw whose vertices stop two short of its count, then the pass end, with
-  // no later vertex. The draw stays open, so the driver aborts the pass from the
-  // control register. The abort must drain without a further vertex, and the
-  // next pass, sent only then, must render with assembly restarted.
+  // no later vertex. The vertex wait limit must end the draw as malformed and
+  // abort the pass by itself within the idle bound, and the next pass must
+  // render with assembly restarted.
   static task short_draw(fsn_tb_env e);
     fsn_tb_scene s = new();
     fsn_tb_scene after = new();
     ref_vertex_t list[$];
     int partials, primitive_entries;
-    logic [31:0] status;
-    bit idle = 0;
+    bit limit_entry = 0;
 
     s.begin_pass(40, 24);
     fsn_tb_tests::triangle(s, -0.9, -0.8, 0.7, -0.6, 0.1, 0.9);
@@ -569,25 +568,16 @@ class fsn_tb_cover;
     fsn_tb_tests::begin_stream(e, s);
     e.targets_defined_after_abort = 0;
     e.expect_error_bound = 1;
-    fork
-      begin
-        e.run_streams();
-        e.wait_idle();
-        idle = 1;
-      end
-      begin
-        do @(posedge e.vif.clk); while (!(e.vertex.done && e.cmd.done));
-        repeat (5000) @(posedge e.vif.clk);
-        e.apb.read(REG_STATUS, status);
-        $display("[%0d] STATUS %h with the short draw open", e.vif.cycle, status);
-        if (idle) e.fail("the block went idle with the short draw open");
-        e.apb.write(REG_CONTROL, 32'h3);
-        $display("[%0d] soft abort written", e.vif.cycle);
-      end
-    join
+    e.run_streams();
+    e.wait_idle();
     fsn_tb_tests::expect_partials(e, partials, primitive_entries);
     e.finish_checks();
     if (!e.model.passes[0].aborted) e.fail("the pass with the short draw was not aborted");
+    foreach (e.log_entries[i])
+      if (e.log_entries[i].code == ERR_VERTEX_COUNT && e.log_entries[i].abort &&
+          e.log_entries[i].info[32])
+        limit_entry = 1;
+    if (!limit_entry) e.fail("no ERR_VERTEX_COUNT entry of the vertex wait limit");
 
     // the driver's numbering goes on, so the next vertex is ahead of the short draw
     after.next_address = s.next_address + 40'h100_0000;
@@ -601,7 +591,7 @@ class fsn_tb_cover;
     e.wait_idle();
     e.finish_checks();
     if (e.model.passes.size() < 1 || !e.model.passes[0].ended || e.model.passes[0].aborted)
-      e.fail("the pass after the soft abort did not run to its end");
+      e.fail("the pass after the short draw did not run to its end");
   endtask
 
   // abort with a pool release pending

@@ -16,6 +16,7 @@ localparam logic [11:0] REG_POOL_BASE_LO = 12'h020;
 localparam logic [11:0] REG_POOL_BASE_HI = 12'h024;
 localparam logic [11:0] REG_POOL_CHUNKS = 12'h028;
 localparam logic [11:0] REG_AGE_LIMIT = 12'h02C;
+localparam logic [11:0] REG_VERTEX_LIMIT = 12'h034;
 localparam logic [11:0] REG_LAST_EPOCH = 12'h030;
 localparam logic [11:0] REG_LOG_HEAD = 12'h040;
 localparam logic [11:0] REG_LOG_INFO_LO = 12'h044;

@@ -224,6 +224,8 @@ module tb_top;
     if (value !== 32'h1) e.fail($sformatf("CONTROL %h after reset, expected 1", value));
     e.apb.read(REG_AGE_LIMIT, value);
     if (value !== 32'd1024) e.fail($sformatf("AGE_LIMIT %h after reset, expected 1024", value));
+    e.apb.read(REG_VERTEX_LIMIT, value);
+    if (value !== 32'd4096) e.fail($sformatf("VERTEX_LIMIT %h after reset, expected 4096", value));
     e.apb.read(REG_LOG_HEAD, value);
     if (value !== 32'h0001_0000) e.fail($sformatf("LOG_HEAD %h after reset", value));
     e.apb.read(REG_LAST_EPOCH, value);

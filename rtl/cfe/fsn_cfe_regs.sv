@@ -27,6 +27,7 @@ module fsn_cfe_regs
     output addr_t pool_base_o,
     output logic [CHUNK_W-1:0] pool_chunks_o,
     output logic [15:0] age_limit_o,
+    output logic [15:0] vertex_limit_o,
     output logic [15:0] t_rp_o,
     output logic [15:0] t_rcd_o,
     output logic [15:0] t_ac_o,
@@ -81,6 +82,7 @@ module fsn_cfe_regs
   localparam logic [11:0] RegPoolChunks = 12'h028;
   localparam logic [11:0] RegAgeLimit = 12'h02C;
   localparam logic [11:0] RegLastEpoch = 12'h030;
+  localparam logic [11:0] RegVertexLimit = 12'h034;
   localparam logic [11:0] RegLogHead = 12'h040;
   localparam logic [11:0] RegLogInfoLo = 12'h044;
   localparam logic [11:0] RegLogInfoHi = 12'h048;
@@ -129,6 +131,7 @@ module fsn_cfe_regs
   logic [ADDR_W-1:12] pool_base_q;
   logic [CHUNK_W-1:0] pool_chunks_q;
   logic [15:0] age_limit_q;
+  logic [15:0] vertex_limit_q;
   logic [15:0] t_rp_q;
   logic [15:0] t_rcd_q;
   logic [15:0] t_ac_q;
@@ -194,6 +197,7 @@ module fsn_cfe_regs
       RegPoolBaseHi: read_data = 32'(pool_base_q[ADDR_W-1:32]);
       RegPoolChunks: read_data = 32'(pool_chunks_q);
       RegAgeLimit: read_data = 32'(age_limit_q);
+      RegVertexLimit: read_data = 32'(vertex_limit_q);
       RegLastEpoch: begin
         read_data   = 32'(last_epoch_i);
         write_error = 1'b1;
@@ -320,6 +324,7 @@ module fsn_cfe_regs
       pool_base_q <= '0;
       pool_chunks_q <= '0;
       age_limit_q <= 16'd1024;
+      vertex_limit_q <= 16'd4096;
       t_rp_q <= 16'd15000;
       t_rcd_q <= 16'd15000;
       t_ac_q <= 16'd5000;
@@ -342,6 +347,9 @@ module fsn_cfe_regs
           pool_chunks_q <= CHUNK_W'(merge(32'(pool_chunks_q), strobe_mask, apb_req_i.pwdata));
         end
         RegAgeLimit: age_limit_q <= 16'(merge(32'(age_limit_q), strobe_mask, apb_req_i.pwdata));
+        RegVertexLimit: begin
+          vertex_limit_q <= 16'(merge(32'(vertex_limit_q), strobe_mask, apb_req_i.pwdata));
+        end
         RegTrp: t_rp_q <= 16'(merge(32'(t_rp_q), strobe_mask, apb_req_i.pwdata));
         RegTrcd: t_rcd_q <= 16'(merge(32'(t_rcd_q), strobe_mask, apb_req_i.pwdata));
         RegTac: t_ac_q <= 16'(merge(32'(t_ac_q), strobe_mask, apb_req_i.pwdata));
@@ -381,6 +389,7 @@ module fsn_cfe_regs
   assign pool_base_o = {pool_base_q, 12'd0};
   assign pool_chunks_o = pool_chunks_q;
   assign age_limit_o = age_limit_q;
+  assign vertex_limit_o = vertex_limit_q;
   assign t_rp_o = t_rp_q;
   assign t_rcd_o = t_rcd_q;
   assign t_ac_o = t_ac_q;

@@ -15,6 +15,7 @@ module fsn_pa
     output logic draw_ready_o,
     input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_ctrl_t ctrl_i,
+    input logic [15:0] vertex_limit_i,
     output logic prim_valid_o,
     output fsn_prim_t prim_o,
     input logic prim_ready_i,
@@ -111,6 +112,10 @@ module fsn_pa
   // that a stray draw's vertices never end a draw of the next pass. The mark clears once a later
   // vertex is taken, because vertices come in draw order and an old mark would capture new draws
   // after the numbers wrap.
+  // A cut draw that had dropped left-over vertices may carry a number ahead of its vertices, so
+  // the mark then goes to the newest left-over number, and the cut draw's own number is dropped
+  // only exactly, until an open draw takes a vertex. Otherwise the next pass's vertices, which
+  // can arrive ahead of their header, would lie behind the mark and be lost.
   logic draw_take;
   logic header_dropped;
   logic draw_cut;
@@ -118,6 +123,11 @@ module fsn_pa
   logic mark_valid_q;
   logic [DRAW_SEQ_W-1:0] mark_diff;
   logic mark_behind;
+  logic [DRAW_SEQ_W-1:0] cut_seq_q;
+  logic cut_valid_q;
+  logic [DRAW_SEQ_W-1:0] leftover_seq_q;
+  logic leftover_valid_q;
+  logic leftover_take;
   logic own;
   logic stray;
   logic vertex_take;
@@ -128,20 +138,44 @@ module fsn_pa
   assign mark_diff = vertex_i.seq - mark_q;
   assign mark_behind = (mark_diff == '0) || mark_diff[DRAW_SEQ_W-1];
   assign own = (state_q == DRAW_ACTIVE) && seq_match;
-  assign stray = mark_valid_q && mark_behind && !own;
+  assign stray = ((mark_valid_q && mark_behind) || (cut_valid_q && (vertex_i.seq == cut_seq_q)))
+      && !own;
+  assign leftover_take = vertex_take && (state_q == DRAW_ACTIVE) && !seq_match && !stray;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_q <= '0;
       mark_valid_q <= 1'b0;
+      cut_seq_q <= '0;
+      cut_valid_q <= 1'b0;
     end else if (header_dropped) begin
       mark_q <= draw_i.seq;
       mark_valid_q <= 1'b1;
     end else if (draw_cut) begin
-      mark_q <= draw_q.seq;
+      mark_q <= leftover_valid_q ? leftover_seq_q : draw_q.seq;
       mark_valid_q <= 1'b1;
-    end else if (vertex_take && !mark_behind) begin
-      mark_valid_q <= 1'b0;
+      cut_seq_q <= draw_q.seq;
+      cut_valid_q <= leftover_valid_q;
+    end else if (vertex_take) begin
+      if (!mark_behind) begin
+        mark_valid_q <= 1'b0;
+      end
+      if (own) begin
+        cut_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // newest left-over number of the open draw
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leftover_seq_q   <= '0;
+      leftover_valid_q <= 1'b0;
+    end else if (draw_take) begin
+      leftover_valid_q <= 1'b0;
+    end else if (leftover_take) begin
+      leftover_seq_q   <= vertex_i.seq;
+      leftover_valid_q <= 1'b1;
     end
   end
 
@@ -153,6 +187,24 @@ module fsn_pa
   logic count_reached;
   logic count_mismatch;
   logic err_set;
+
+  // vertex wait limit
+  // An open draw that is offered no vertex for vertex_limit_i cycles while assembly has room
+  // is malformed, so a draw whose vertices never come cannot hold the pass for ever.
+  logic [15:0] wait_q;
+  logic wait_expired;
+
+  assign wait_expired = !vertex_valid_i && (vertex_limit_i != '0) && (wait_q >= vertex_limit_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (abort || (state_q != DRAW_ACTIVE) || vertex_valid_i) begin
+      wait_q <= '0;
+    end else if (space && !wait_expired) begin
+      wait_q <= wait_q + 16'd1;
+    end
+  end
 
   assign draw_take = draw_valid_i && draw_ready_o && !abort;
   assign vertex_take = vertex_valid_i && vertex_ready_o && !abort;
@@ -249,6 +301,8 @@ module fsn_pa
             if (vertex_ends) begin
               state_q <= DRAW_ENDING;
             end
+          end else if (wait_expired) begin
+            state_q <= DRAW_ENDING;
           end
           if (err_set) begin
             logged_q <= 1'b1;
@@ -264,8 +318,9 @@ module fsn_pa
   end
 
   // malformed draw report
-  assign err_set = !abort && (state_q == DRAW_ACTIVE) && !logged_q && vertex_valid_i && space
-                   && !stray && (seq_ahead || (vertex_take && (!seq_match || count_mismatch)));
+  assign err_set = !abort && (state_q == DRAW_ACTIVE) && !logged_q && (wait_expired ||
+      (vertex_valid_i && space && !stray &&
+       (seq_ahead || (vertex_take && (!seq_match || count_mismatch)))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +331,7 @@ module fsn_pa
       if (err_set) begin
         err_o.code  <= ERR_VERTEX_COUNT;
         err_o.abort <= 1'b1;
-        err_o.info  <= {8'd0, draw_q.draw_id, draw_q.seq};
+        err_o.info  <= {7'd0, wait_expired, draw_q.draw_id, draw_q.seq};
       end
     end
   end

@@ -77,6 +77,7 @@ module tb_cfe;
       .slot_release_i(release_slot),
       .ctrl_o(ctrl),
       .pass_o(pass),
+      .vertex_limit_o(),
       .status_i(status),
       .err_valid_i(err_valid),
       .err_i(err),

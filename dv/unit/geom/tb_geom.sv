@@ -170,6 +170,7 @@ module tb_geom;
       .draw_ready_o(draw_ready),
       .state_i(state),
       .ctrl_i(ctrl),
+      .vertex_limit_i(16'd0),
       .prim_valid_o(prim_valid),
       .prim_o(prim),
       .prim_ready_i(prim_ready),
