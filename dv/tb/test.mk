@@ -72,11 +72,13 @@ tb_partial_seed2_large_TIMEOUT := 1800
 # A triangle over more tiles than a 3-chunk pool holds. The small build took
 # about 4 minutes on a loaded machine, and more than 7 once the parameter buffer
 # was decoded at every render. The large build's spills take longer than CI
-# allows, so it runs in the regression and partial_midway stands in for it.
+# allows, so it runs in the regression and partial_midway stands in for it. Its
+# 678,479 cycles took 14.6 minutes of processor time and 17.6 of wall clock at a
+# load average near 40.
 $(eval $(call tb_test,partial_span,TESTS))
 REGRESS_ONLY += tb_partial_span_large
 tb_partial_span_small_TIMEOUT := 1200
-tb_partial_span_large_TIMEOUT := 1200
+tb_partial_span_large_TIMEOUT := 2400
 
 # targets at the width and height limits, about 4 minutes a run
 $(eval $(call tb_test,large_limit,TESTS))
@@ -110,6 +112,8 @@ $(eval $(call fuzz_stream,small,13,20))
 $(eval $(call fuzz_stream,large,13,53))
 $(eval $(call fuzz_stream,large,13,2))
 $(eval $(call fuzz_stream,large,19,78))
+$(eval $(call fuzz_stream,small,2,78))
+$(eval $(call fuzz_stream,small,2,84))
 
 # Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
 # run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
@@ -294,3 +298,13 @@ $(eval $(call tb_test,stray_draw,TESTS))
 # before the latencies were shortened
 tb_stray_draw_large_TIMEOUT := 1200
 tb_stray_draw_small_TIMEOUT := 1200
+
+# Write-out's bandwidth on per-sample RGBA16F targets and the binner's rate on
+# one-tile strips, both at memory latencies of 100 to 400 cycles
+$(eval $(call tb_test,wout_rate,TESTS))
+$(eval $(call tb_test,bin_rate,TESTS))
+tb_wout_rate_large_TIMEOUT := 1800
+tb_wout_rate_small_TIMEOUT := 1200
+tb_bin_rate_large_TIMEOUT := 2400
+tb_bin_rate_small_TIMEOUT := 2400
+SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
