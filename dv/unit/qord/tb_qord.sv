@@ -981,6 +981,11 @@ module tb_qord;
       int qx, qy, first, wait_cycles;
       qx = 2 * (trial % 8);
       qy = 4 + 2 * ((trial / 8) % 4);
+      // the small build has one lane and 8 quads a side
+      if (Lanes == 1) begin
+        qx = trial % 8;
+        qy = 4 + (trial / 8) % 4;
+      end
       first = quads.size();
       park[first] = 1;
       send_beat(one_quad(tile, 2, qx, qy, 32'h400000));
@@ -1009,7 +1014,10 @@ module tb_qord;
       int qx, qy, first, second, wait_cycles;
       qx = 2 * (trial % 8);
       qy = 12 + 2 * ((trial / 8) % 2);
-      if (Lanes == 1) qy = qy / 2;
+      if (Lanes == 1) begin
+        qx = trial % 8;
+        qy = qy / 2;
+      end
       first = quads.size();
       send_beat(one_quad(tile, 2, qx, qy, 32'h300000));
       second = quads.size();
