@@ -37,7 +37,17 @@ generation.
 Each lane allocates from its own free list, which holds the tags of that lane.
 A quad is always dispatched on the lane of its color bank, so every quad of one
 sample position uses one lane, and a position's chain, ready queue and bank
-stay in one lane. Tag exhaustion on a lane stalls that lane's dispatch.
+stay in one lane.
+
+A late or demoted quad takes its tag at the early stage, when its mode is
+decided, and an early quad takes its tag at dispatch, after the early test.
+An early quad that no sample passed leaves the lane at the early stage and
+never takes a tag. Every other quad waits for dispatch in the lane's hold
+queue of 8 quads, in rasterization order, and joins its position's chain when
+it leaves the queue. Tag exhaustion on a lane stalls the lane's dispatch at the
+head of the hold queue, while the early tests and kills of the quads behind it
+go on until the queue is full. A quad that the early test kills therefore never
+waits for a quad that waits for a tag.
 
 The generation of an index advances by one when its quad retires and when an
 abort reclaims it. A quad that the early test culls after its tag was taken
@@ -457,6 +467,10 @@ The models leave out the following.
   marked overdue, and the watchdog fires only on an overdue quad.
 * The pipeline model has an honest shader (each dispatched tag returns once),
   no generations, no abort, and no hierarchical Z.
+* The pipeline model has no hold queue. A quad that passes the early test is
+  dispatched from the early stage, and a kill waits behind it. The hold queue
+  keeps the order of the quads that pass, so the chains that the model builds
+  are the same.
 * Progress is checked as reachability of a drained state from every state,
   without fairness.
 

@@ -66,6 +66,7 @@ module fsn_qord_lane
   localparam int unsigned LaneTags = CFG.tags / CFG.lanes;
   localparam int unsigned LocalWidth = $clog2(LaneTags);
   localparam int unsigned PendDepth = 6;
+  localparam int unsigned HoldDepth = 8;
   localparam int unsigned RetireDepth = 4;
   localparam int unsigned ErrDepth = 2;
   localparam int unsigned OutstandingWidth = 4;
@@ -159,6 +160,12 @@ module fsn_qord_lane
   pending_t pend_in;
   pending_t pend;
   logic pend_pop;
+  logic hold_in_ready;
+  logic hold_push;
+  pending_t hold_in;
+  logic hold_valid;
+  pending_t hold;
+  logic hold_take;
 
   // op register towards the depth unit
   logic op_load;
@@ -214,7 +221,7 @@ module fsn_qord_lane
   logic unused_inputs;
   logic pipe_empty;
 
-  assign unused_inputs = ^{alloc_beat_i, pend, abs_x, abs_y, answer.retire};
+  assign unused_inputs = ^{alloc_beat_i, pend, hold, abs_x, abs_y, answer.retire};
 
   // free tags, the lowest for a late quad at the early stage and the highest for an early
   // quad at dispatch, so a culled early quad never holds a tag
@@ -382,51 +389,78 @@ module fsn_qord_lane
       .empty_o()
   );
 
-  // dispatch, or kill when no sample passed
-  assign early_free = !early_valid_q || early_ready_i;
+  // A quad that no sample passed leaves at once. The others wait for dispatch in order in the
+  // hold queue, so a quad that waits for a tag never holds up the early kills behind it.
   assign early_kill = !pend.late && (answer.pass == '0);
-  assign early_take = answer_valid && (abort_i || early_kill || (early_free && (pend.late || free_any)));
-  assign early_tag = early_take && !abort_i && !early_kill && !pend.late;
-  assign disp_tag = pend.late ? pend.tag : high_tag;
-  assign pend_pop = early_take;
+  assign early_take = answer_valid && (abort_i || early_kill || hold_in_ready);
+  assign pend_pop   = early_take;
+  assign hold_push  = early_take && !abort_i && !early_kill;
+
+  always_comb begin
+    hold_in = pend;
+    hold_in.coverage = answer.pass;
+  end
+
+  fsn_fifo #(
+      .data_t(pending_t),
+      .DEPTH (HoldDepth)
+  ) u_hold (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(hold_push),
+      .in_ready_o(hold_in_ready),
+      .in_data_i(hold_in),
+      .out_valid_o(hold_valid),
+      .out_ready_i(hold_take),
+      .out_data_o(hold),
+      .count_o(),
+      .full_o(),
+      .empty_o()
+  );
+
+  // dispatch, an early quad takes its tag here
+  assign early_free = !early_valid_q || early_ready_i;
+  assign hold_take = hold_valid && (abort_i || (early_free && (hold.late || free_any)));
+  assign early_tag = hold_take && !abort_i && !hold.late;
+  assign disp_tag = hold.late ? hold.tag : high_tag;
 
   assign ctx_in = '{
-          coverage: answer.pass,
-          slot: pend.slot,
-          front_facing: pend.front_facing,
-          flags: pend.flags,
-          quad_x: pend.quad_x,
-          quad_y: pend.quad_y,
-          loosen: pend.loosen
+          coverage: hold.coverage,
+          slot: hold.slot,
+          front_facing: hold.front_facing,
+          flags: hold.flags,
+          quad_x: hold.quad_x,
+          quad_y: hold.quad_y,
+          loosen: hold.loosen
       };
 
   // quads join their position's chain at dispatch, in rasterization order
   if (BankBits == 0) begin : g_link_one
-    assign link_pos = {pend.quad_y, pend.quad_x};
+    assign link_pos = {hold.quad_y, hold.quad_x};
   end else begin : g_link_banks
-    assign link_pos = {pend.quad_y[TILE_W-2:BankBits/2], pend.quad_x[TILE_W-2:BankBits/2]};
+    assign link_pos = {hold.quad_y[TILE_W-2:BankBits/2], hold.quad_x[TILE_W-2:BankBits/2]};
   end
 
-  assign link_fire = early_take && !abort_i && !early_kill;
+  assign link_fire = hold_take && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_valid_q <= 1'b0;
     end else if (early_free) begin
-      early_valid_q <= early_take && !abort_i && !early_kill;
+      early_valid_q <= link_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (early_free && early_take) begin
+    if (early_free && hold_take) begin
       early_q.tag <= {gen[disp_tag], tag_index(disp_tag)};
-      early_q.quad_x <= pend.abs_x;
-      early_q.quad_y <= pend.abs_y;
-      early_q.coverage <= answer.pass;
-      early_q.interp <= pend.interp;
-      early_q.handle <= pend.handle;
-      early_q.front_facing <= pend.front_facing;
-      early_q.draw_id <= pend.draw_id;
+      early_q.quad_x <= hold.abs_x;
+      early_q.quad_y <= hold.abs_y;
+      early_q.coverage <= hold.coverage;
+      early_q.interp <= hold.interp;
+      early_q.handle <= hold.handle;
+      early_q.front_facing <= hold.front_facing;
+      early_q.draw_id <= hold.draw_id;
     end
   end
 
@@ -602,7 +636,7 @@ module fsn_qord_lane
   // tag table
   // a quad already offered to dispatch keeps its tag until it is taken, so the
   // reclaim waits for it rather than withdraw the offer
-  assign pipe_empty = !op_valid_q && (outstanding_q == '0) && !pend_valid && !read_valid &&
+  assign pipe_empty = !op_valid_q && (outstanding_q == '0) && !pend_valid && !hold_valid && !read_valid &&
       !issue_valid && !retiring_valid && !early_valid_q;
   assign reclaim = abort_i && pipe_empty;
 
@@ -620,8 +654,8 @@ module fsn_qord_lane
       .alloc_pending_o(alloc_pending),
       .link_i(link_fire),
       .link_tag_i(disp_tag),
-      .link_late_i(pend.late),
-      .link_buffer_i(pend.buffer),
+      .link_late_i(hold.late),
+      .link_buffer_i(hold.buffer),
       .link_pos_i(link_pos),
       .select_i(select_fire),
       .select_tag_i(select_tag),

@@ -135,31 +135,28 @@ module fsn_qord_formal
     end
   end
 
-  // submission order per tag: the stand-in answers in order, so a quad's place among the
-  // answers is its place in submission order, and it is recorded when the quad is dispatched
-  logic [7:0] answered_q;
+  // Each tag records its place in dispatch order, which follows submission order because the
+  // quads that pass the early stage wait for dispatch in order.
+  logic [7:0] linked_q;
   logic [Tags-1:0][7:0] order_q;
   logic [Tags-1:0] live_q;
   logic [Tags-1:0][6:0] place_q;
-  logic answer;
-
-  assign answer = zs_rsp_valid_q && zs_rsp_ready && !zs_rsp_q.retire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answered_q <= '0;
-      live_q <= '0;
+      linked_q <= '0;
+      live_q   <= '0;
     end else begin
-      if (answer) begin
-        answered_q <= answered_q + 1'b1;
+      if (dut.link_fire) begin
+        linked_q <= linked_q + 1'b1;
       end
       if (dut.issue_fire) begin
         live_q[dut.issue.tag] <= 1'b0;
       end
       if (dut.link_fire) begin
-        order_q[dut.disp_tag] <= answered_q;
+        order_q[dut.disp_tag] <= linked_q;
         live_q[dut.disp_tag]  <= 1'b1;
-        place_q[dut.disp_tag] <= {dut.pend.buffer, dut.link_pos};
+        place_q[dut.disp_tag] <= {dut.hold.buffer, dut.link_pos};
       end
       if (dut.reclaim) begin
         live_q <= '0;

@@ -778,7 +778,7 @@ module tb_qord;
       if (rst_n) begin
         if (dut_qord.g_lane[l].u_lane.u_tags.issue_i && dut_qord.g_lane[l].u_lane.u_tags.issue_last &&
             dut_qord.g_lane[l].u_lane.link_fire &&
-            dut_qord.g_lane[l].u_lane.issue.buffer == dut_qord.g_lane[l].u_lane.pend.buffer &&
+            dut_qord.g_lane[l].u_lane.issue.buffer == dut_qord.g_lane[l].u_lane.hold.buffer &&
             dut_qord.g_lane[l].u_lane.issue.pos == dut_qord.g_lane[l].u_lane.link_pos)
           link_race++;
         if (dut_qord.g_lane[l].u_lane.u_tags.issue_i && !dut_qord.g_lane[l].u_lane.u_tags.issue_last &&
