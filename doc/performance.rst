@@ -17,8 +17,11 @@ Quad-rate workload
 The workload and its checks are given in :doc:`test_plan` (Quad rate). Each of
 its eight layers covers a tile with two triangles, and the quads on their
 shared diagonal are rasterized for both, so a tile has 576 quads in the small
-build and 2,176 in the large one. That is 576 and 544 rasterizer cycles, and the
-targets of 0.9 and 3.6 quads per clock allow 640 and 604 cycles a tile. Two
+build and 2,176 in the large one. The rasterizer issues one group of quads a
+cycle (2x2 quads in the large build, one quad in the small one), and a
+triangle pair takes 72 groups in both builds, because the groups on the
+diagonal are issued for both triangles. That is 576 rasterizer cycles a tile,
+and the targets of 0.9 and 3.6 quads per clock allow 640 and 604 cycles. Two
 figures are reported:
 
 * the sustained rate, the quads dispatched plus those killed early, divided by
@@ -44,23 +47,26 @@ Measured rates
      - small
    * - sustained, quads per clock
      - 3.6 and 0.9
-     - 3.174
-     - 0.889
+     - 2.937
+     - 0.996
    * - whole pass, quads per clock
      -
-     - 3.055
-     - 0.860
+     - 2.807
+     - 0.963
    * - cycles outside the sustained window, share of it
      - below 5%
-     - 3.9%
-     - 3.3%
+     - 4.7%
+     - 3.5%
    * - mean cycles from tile to tile
      - 604 and 640
-     - 689
-     - 651
+     - 745
+     - 580
 
-Both builds miss their targets. The image is checked against the model in
-every run.
+The small build meets its target and the large build misses it. The
+rasterizer and the ordering unit of the large build take 575 cycles a tile,
+but each buffer pair is held for about 1,500 cycles, most of them in
+write-out at its budget of 16 writes (see Buffer turnaround). The image is
+checked against the model in every run.
 
 Tile timeline
 -------------
@@ -166,14 +172,73 @@ pass waiting for them, and the list reader then waited for the vertex spans
 behind them. The time a tile was about the same in both builds for that reason.
 Once the chains are read ahead, the list reader waits for setup instead, and
 the rasterizer with the ordering unit behind it is the slowest step, at 653 and
-681 cycles a tile against 576 and 544.
+681 cycles a tile against 576.
 
-About 75 of these cycles a tile are the ordering unit's. The first layer of a
-tile has more visible quads than the build has tags (272 against 256, and 72
-against 64), so its last quads wait for the first returns of the shader, 50
-cycles or more, and the quads of the next layers, which the early test will
-kill, wait behind them in the unit's pending queue. The remaining 60 to 80
-cycles a tile are spent in setup and the rasterizer between triangles.
+The ordering unit and the rasterizer then lost two more amounts, which are
+now removed.
+
+* The first layer of a tile has more visible quads than the build has tags
+  (272 against 256, and 72 against 64), so its last quads wait for the first
+  returns of the shader, 50 cycles or more. The quads of the next layers, which
+  the early test kills, used to wait behind them. They now leave at the early
+  stage while the visible quads wait in the hold queue (:doc:`quad_ordering`,
+  Tags).
+* The rasterizer lost a few cycles at the start of some triangles. The walk
+  tests one 8x8 block a cycle and used to hand every live block straight to the
+  group stage, so the empty blocks at the end of one triangle and at the start
+  of the next left the group stage idle (see Rasterizer walk).
+
+.. list-table:: Mean cycles a tile and stalls on the 10 x 8 tile scene with
+   seed 1 and write-out's budget at 16, before and after these two changes
+   (``make test TESTS="tb_rate_large tb_rate_small"``)
+   :header-rows: 1
+
+   * - figure
+     - large, before
+     - large
+     - small, before
+     - small
+   * - first to last quad
+     - 684
+     - 575
+     - 647
+     - 577
+   * - tile to tile
+     - 759
+     - 745
+     - 650
+     - 580
+   * - write-out
+     - 726
+     - 750
+     - 274
+     - 303
+   * - beat held by the ordering unit, over the pass
+     - 6,166
+     - 2
+     - 5,719
+     - 158
+   * - sustained rate, quads per clock
+     - 2.883
+     - 2.937
+     - 0.892
+     - 0.996
+
+Rasterizer walk
+---------------
+
+The walk tests one 8x8 block of the triangle's bounding box a cycle, and the
+group stage issues one group of a live block a cycle. Live blocks pass from
+the walk to the group stage through a queue of four blocks, and go straight
+to the group stage when the queue is empty. The walk therefore steps over
+empty blocks while the group stage issues the groups of earlier ones, and the
+first group of a triangle follows the last group of the previous triangle in
+the next cycle. A queued block carries no triangle. The first block of each
+triangle is marked, and the walk keeps its triangle until the group stage has
+taken that block, so at most two triangles are in the walk and group stages at
+once. On the rate scene the rasterizer issues a group in every cycle of a
+tile (``raster_rate_large`` measures 17,408 quads of tile-sized triangle pairs
+in 4,638 cycles, where 4,608 is the least).
 
 Segment chains read ahead
 -------------------------
@@ -225,9 +290,11 @@ large one, where the 32 bursts of a tile wait for responses at a memory
 latency of 100 to 400. Its budget is now 16 writes, as before, because with a
 budget of 32 for one client the AXI master's unit test (``axi_random``) read
 stale data in its read-after-write phase, and the cause has not been found.
-With the budget at 16 the sustained rates on the 10 x 8 tile scene are 2.883
-(large) and 0.892 (small), and the whole-pass rates 2.768 and 0.864
-(``make test TESTS="tb_rate_large tb_rate_small"``).
+With the budget at 16 the sustained rates on the 10 x 8 tile scene are 2.937
+(large) and 0.996 (small), and the whole-pass rates 2.807 and 0.963
+(``make test TESTS="tb_rate_large tb_rate_small"``). A large tile then holds
+its buffer pair for about 1,500 cycles, 750 of them in write-out, so the pairs
+turn around every 745 cycles while the rasterizer needs 576.
 A render, partial or final, starts only when every binning write has been
 answered, and binning resumes only when the render has ended. The load engine keeps up to 16 reads in flight, the depth of its queue of
 read owners. Its reads and write-out's writes have separate limits, and a reload reads another tile, or a

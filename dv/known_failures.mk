@@ -2,8 +2,9 @@
 KNOWN_FAILURES :=
 # the large build's spills of a triangle over 129 tiles outlast the time limit (make regress)
 KNOWN_FAILURES += tb_partial_span_large
-# the quad rate is below its target on the opaque workload
-KNOWN_FAILURES += tb_rate_large tb_rate_small
+# the large build's quad rate is below its target on the opaque workload, because the buffer
+# pairs wait for write-out at its budget of 16 writes
+KNOWN_FAILURES += tb_rate_large
 
 # An abort withdraws a scheduler read that waits for ready, against the hold assertions of the
 # fetch, of the scheduler and of the AXI master's read port, which has no abort input.

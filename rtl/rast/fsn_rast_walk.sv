@@ -40,8 +40,19 @@ module fsn_rast_walk
   localparam int unsigned BlockW = ColW - GroupsSideW;
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned RectW = PIXEL_W + 3;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
 
   typedef logic signed [RectW-1:0] rect_t;
+
+  // a live block between the walk and the group stage
+  typedef struct packed {
+    logic marker;
+    logic first;
+    logic [Groups-1:0] mask;
+    logic [BlockW-1:0] bx;
+    logic [BlockW-1:0] by;
+  } block_t;
 
   // load stage
   logic load_valid_q;
@@ -133,6 +144,8 @@ module fsn_rast_walk
   // walk stage, one 8x8 block per cycle
   logic walk_valid_q;
   logic walk_marker_q;
+  logic walk_first_q;
+  logic walk_spent_q;
   logic walk_skip_q;
   tri_t walk_tri_q;
   logic [2:0][EdgeW-1:0] walk_reach_q;
@@ -190,24 +203,71 @@ module fsn_rast_walk
   assign group_last = (group_rest == '0);
   assign group_free = !group_valid_q || group_last;
 
+  // block queue
+  // The walk runs ahead of the group stage through a short queue, so that the empty blocks at the
+  // end of one triangle and the start of the next are stepped over while the group stage still
+  // issues. A block goes straight to the group stage when the queue is empty. The queue names
+  // its triangle only by the first-block flag, because the walk keeps that triangle until the
+  // group stage has taken its first block.
+  block_t [QueueDepth-1:0] queue_q;
+  logic [QueuePtrW-1:0] queue_rptr_q;
+  logic [QueuePtrW-1:0] queue_wptr_q;
+  logic [QueuePtrW:0] queue_count_q;
+  logic queue_first_q;
+  logic queue_valid;
+  logic queue_full;
+  block_t queue_head;
+  block_t walk_block;
+  logic walk_live;
+  logic direct;
+  logic queue_push;
+  logic queue_pop;
+  logic walk_handoff;
+  logic walk_tri_free;
+
+  assign queue_valid = (queue_count_q != '0);
+  assign queue_full = (queue_count_q == (QueuePtrW + 1)'(QueueDepth));
+  assign queue_head = queue_q[queue_rptr_q];
+
+  assign walk_block = '{
+          marker: walk_marker_q,
+          first: walk_first_q,
+          mask: walk_marker_q ? Groups'(1) : block_mask,
+          bx: walk_bx_q,
+          by: walk_by_q
+      };
+
+  assign walk_live = walk_valid_q && !walk_spent_q &&
+      (walk_marker_q || (!walk_skip_q && (block_mask != '0)));
+  assign queue_pop = queue_valid && group_free;
+  assign direct = walk_live && !queue_valid && group_free;
+  assign queue_push = walk_live && !direct && !queue_full;
+  assign walk_handoff = direct || queue_push;
+
+  // the walk moves to the next item only once no queued block needs its triangle
+  assign walk_tri_free = !(queue_first_q && !(queue_pop && queue_head.first)) &&
+      !(queue_push && walk_first_q);
+
   // stepping decisions
-  logic walk_load_m;
   logic walk_block_done;
+  logic walk_end;
   logic walk_move;
   logic load_move;
 
   always_comb begin
-    walk_load_m = 1'b0;
     walk_block_done = 1'b0;
+    walk_end = 1'b0;
     walk_move = 1'b1;
     if (walk_valid_q) begin
-      if (walk_marker_q) begin
-        walk_load_m = group_free;
-        walk_move   = group_free;
+      if (walk_spent_q) begin
+        walk_move = walk_tri_free;
+      end else if (walk_marker_q) begin
+        walk_end  = walk_handoff;
+        walk_move = walk_handoff && walk_tri_free;
       end else if (!walk_skip_q) begin
-        walk_load_m = (block_mask != '0) && group_free;
-        walk_block_done = (block_mask == '0) || group_free;
-        walk_move = walk_block_done && walk_last_block;
+        walk_block_done = !walk_live || walk_handoff;
+        walk_end = walk_block_done && walk_last_block;
+        walk_move = walk_end && walk_tri_free;
       end
     end
   end
@@ -249,13 +309,23 @@ module fsn_rast_walk
       skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
+      walk_spent_q  <= 1'b0;
       group_valid_q <= 1'b0;
+      queue_rptr_q  <= '0;
+      queue_wptr_q  <= '0;
+      queue_count_q <= '0;
+      queue_first_q <= 1'b0;
     end else if (abort_i) begin
       ready_q       <= 1'b1;
       skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
+      walk_spent_q  <= 1'b0;
       group_valid_q <= 1'b0;
+      queue_rptr_q  <= '0;
+      queue_wptr_q  <= '0;
+      queue_count_q <= '0;
+      queue_first_q <= 1'b0;
     end else begin
       ready_q <= !skid_next;
       skid_valid_q <= skid_next;
@@ -264,11 +334,28 @@ module fsn_rast_walk
       end
       if (adv_i && walk_move) begin
         walk_valid_q <= load_valid_q;
+        walk_spent_q <= 1'b0;
+      end else if (adv_i && walk_end) begin
+        walk_spent_q <= 1'b1;
       end
-      if (adv_i && walk_load_m) begin
+      if (adv_i && (direct || queue_pop)) begin
         group_valid_q <= 1'b1;
       end else if (adv_i && group_valid_q && group_last) begin
         group_valid_q <= 1'b0;
+      end
+      if (adv_i) begin
+        if (queue_push) begin
+          queue_wptr_q <= (queue_wptr_q == QueuePtrW'(QueueDepth - 1)) ? '0 : queue_wptr_q + 1'b1;
+        end
+        if (queue_pop) begin
+          queue_rptr_q <= (queue_rptr_q == QueuePtrW'(QueueDepth - 1)) ? '0 : queue_rptr_q + 1'b1;
+        end
+        queue_count_q <= queue_count_q + (QueuePtrW + 1)'(queue_push) - (QueuePtrW + 1)'(queue_pop);
+        if (queue_push && walk_first_q) begin
+          queue_first_q <= 1'b1;
+        end else if (queue_pop && queue_head.first) begin
+          queue_first_q <= 1'b0;
+        end
       end
     end
   end
@@ -284,6 +371,7 @@ module fsn_rast_walk
 
     if (adv_i) begin
       if (walk_move) begin
+        walk_first_q <= 1'b1;
         walk_marker_q <= load_marker;
         walk_skip_q <= load_skip;
         walk_tri_q <= load_tri;
@@ -292,19 +380,37 @@ module fsn_rast_walk
         walk_row_step_q <= load_row_step;
         walk_bx_q <= BlockW'(load_tri.lo_x >> 3);
         walk_by_q <= BlockW'(load_tri.lo_y >> 3);
-      end else if (walk_block_done) begin
-        if (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3)) begin
-          walk_bx_q <= BlockW'(walk_tri_q.lo_x >> 3);
-          walk_by_q <= walk_by_q + 1'b1;
-        end else begin
-          walk_bx_q <= walk_bx_q + 1'b1;
+      end else begin
+        if (walk_handoff) begin
+          walk_first_q <= 1'b0;
+        end
+        if (walk_block_done) begin
+          if (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3)) begin
+            walk_bx_q <= BlockW'(walk_tri_q.lo_x >> 3);
+            walk_by_q <= walk_by_q + 1'b1;
+          end else begin
+            walk_bx_q <= walk_bx_q + 1'b1;
+          end
         end
       end
 
-      if (walk_load_m) begin
-        group_marker_q <= walk_marker_q;
-        group_mask_q <= walk_marker_q ? Groups'(1) : block_mask;
-        group_pick_q <= walk_marker_q ? '0 : lowest(block_mask);
+      if (queue_push) begin
+        queue_q[queue_wptr_q] <= walk_block;
+      end
+
+      if (queue_pop) begin
+        group_marker_q <= queue_head.marker;
+        group_mask_q <= queue_head.mask;
+        group_pick_q <= lowest(queue_head.mask);
+        group_bx_q <= queue_head.bx;
+        group_by_q <= queue_head.by;
+        if (queue_head.first) begin
+          group_tri_q <= walk_tri_q;
+        end
+      end else if (direct) begin
+        group_marker_q <= walk_block.marker;
+        group_mask_q <= walk_block.mask;
+        group_pick_q <= lowest(walk_block.mask);
         group_bx_q <= walk_bx_q;
         group_by_q <= walk_by_q;
         group_tri_q <= walk_tri_q;
@@ -322,7 +428,7 @@ module fsn_rast_walk
   assign issue_col_o = {group_bx_q, GroupsSideW'(group_pick_q % GroupsSide)};
   assign issue_row_o = {group_by_q, GroupsSideW'(group_pick_q / GroupsSide)};
   assign issue_tri_o = group_tri_q;
-  assign idle_o = !skid_valid_q && !load_valid_q && !walk_valid_q && !group_valid_q;
+  assign idle_o = !skid_valid_q && !load_valid_q && !walk_valid_q && !queue_valid && !group_valid_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{pass_i, group_tri_q.kind};
@@ -332,6 +438,8 @@ module fsn_rast_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    setup_ready_o == (started_i && !skid_valid_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_mask_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_first_q |-> queue_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> !queue_full);
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid_q |-> group_pick_q == lowest(
       group_mask_q
   ));
