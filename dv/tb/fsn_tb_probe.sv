@@ -160,6 +160,9 @@ module fsn_tb_timeline_probe
     input logic beat_ready_i,
     input logic beat_quads_i,
     input fsn_tile_t beat_tile_i,
+    input logic raster_issue_i,
+    input logic raster_walking_i,
+    input logic raster_setup_wait_i,
     input logic [CFG.lanes-1:0] alloc_blocked_i,
     input logic [CFG.lanes-1:0] zs_req_valid_i,
     input logic [CFG.lanes-1:0] zs_req_ready_i,
@@ -288,6 +291,9 @@ module fsn_tb_timeline_probe
 
       // rasterizer to ordering
       count("raster: beat held by ordering", beat_valid_i && !beat_ready_i);
+      count("raster: no group issued while a triangle is walked",
+            !raster_issue_i && raster_walking_i);
+      count("raster: idle, no triangle from setup", raster_setup_wait_i);
       if (beat_valid_i === 1'b1 && beat_ready_i === 1'b1 && beat_quads_i === 1'b1) begin
         i = find(beat_tile_i);
         if (i >= 0) begin

@@ -81,6 +81,10 @@ module tb_top;
       .beat_ready_i(beat_ready),
       .beat_quads_i(beat.kind == RITEM_TRIANGLE && |beat.lane_valid),
       .beat_tile_i(beat.tile),
+      .raster_issue_i(u_rast.u_walk.group_valid_q && u_rast.adv),
+      .raster_walking_i((u_rast.u_walk.walk_valid_q && !u_rast.u_walk.walk_marker_q &&
+                         !u_rast.u_walk.walk_skip_q || u_rast.u_walk.queue_valid) && u_rast.adv),
+      .raster_setup_wait_i(u_rast.u_walk.idle_o && !setup_valid),
       .alloc_blocked_i({CFG.lanes{u_qord.beat_valid && u_qord.is_quads}} & u_qord.beat.lane_valid &
                        ~u_qord.alloc_ready),
       .zs_req_valid_i(zs_req_valid),
