@@ -49,6 +49,13 @@ head of the hold queue, while the early tests and kills of the quads behind it
 go on until the queue is full. A quad that the early test kills therefore never
 waits for a quad that waits for a tag.
 
+The late and demoted quads that hold a tag but are not yet dispatched sit in
+the pending queue of the early stage (6 quads) or in the hold queue, so there
+are at most 14 of them in a lane. This must stay below the lane's 64 tags,
+because an early quad at the head of the hold queue takes a tag that a
+dispatched quad gives back, and a lane whose tags were all held behind that
+quad could never dispatch again.
+
 The generation of an index advances by one when its quad retires and when an
 abort reclaims it. A quad that the early test culls after its tag was taken
 gives the tag back unchanged, because the shader never saw it.
