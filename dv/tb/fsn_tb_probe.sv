@@ -293,7 +293,7 @@ module fsn_tb_timeline_probe
       count("raster: beat held by ordering", beat_valid_i && !beat_ready_i);
       count("raster: no group issued while a triangle is walked",
             !raster_issue_i && raster_walking_i);
-      count("raster: idle, no triangle from setup", raster_setup_wait_i);
+      count("raster: idle, no triangle from setup, binning included", raster_setup_wait_i);
       if (beat_valid_i === 1'b1 && beat_ready_i === 1'b1 && beat_quads_i === 1'b1) begin
         i = find(beat_tile_i);
         if (i >= 0) begin
