@@ -4,8 +4,9 @@ Formal proofs
 Two blocks are proved with SymbiYosys at small sizes: the chunk allocator of the parameter-buffer
 manager (``fsn_pbm``) and the quad interlock of one ordering lane (``fsn_qord_lane``). Each proof
 puts the unit in a wrapper whose inputs are free, and a checker holds the properties and the
-assumptions of the legal protocol. ``make formal`` runs every proof, and the simulator runs the
-same checkers in two tests of ``make test``.
+assumptions of the legal protocol. ``make formal`` runs every proof. The simulator runs the same
+checkers in two tests of ``make test``, and a bind places them in every top-level test of both
+builds.
 
 Structure
 ---------
@@ -34,6 +35,9 @@ Structure
      - Runs one proof on a copy of the ``rtl`` folder with a planted fault in one file
    * - ``tb_pbm_alloc.sv``, ``tb_qord_order.sv`` and their file lists
      - Random testbenches that run the two wrappers in the simulator
+   * - ``dv/tb/fsn_tb_proof_binds.sv``
+     - Binds of both checkers into ``fsn_pbm`` and every ``fsn_qord_lane`` of the top-level
+       testbench
 
 Both proof files copy the ``rtl`` folder and read the design through ``rtl/fsn_rtl.f``, so a
 source file added to a unit is read without a change to the proofs. The allocator task drops the
@@ -347,6 +351,83 @@ Each test fails when an assertion or an assumption of its checker fails, and whe
 falls below a minimum count of grants, pool exhaustions, aborts or retirements. With the first and
 the fifth fault above, each test fails on the corresponding assertion in both of its forms.
 
+Top-level tests
+---------------
+
+``dv/tb/fsn_tb_proof_binds.sv`` binds the allocator checker into ``fsn_pbm`` and the interlock
+checker into every ``fsn_qord_lane``, so both run as concurrent SVA in every top-level test of
+both builds. The coverage build reads the same file list. A failed property or assumption fails
+the test. The top
+level breaks two assumptions of the proofs, and the properties are narrowed there to what the
+design must still guarantee.
+
+.. list-table:: Checkers at the top level
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Difference from the proof
+   * - interlock, per lane
+     - 64 tags (the lane's own share in both builds) and the lane's full set of positions. The
+       testbench's shader returns unknown, stale, duplicate and wrong-lane tags, so the honest
+       shader is not assumed (``HONEST_SHADER`` is 0). ``back_ok`` then states that the lane
+       takes a return only for a live tag that was sent and has not returned, and drops every
+       other one. A forged return that names a sent tag with its current generation cannot be
+       told from the real one. It is taken, and the real return is dropped as a duplicate.
+   * - interlock progress
+     - Every consumer is not always ready here, so the checker counts only the clocks in which
+       no output of the lane (retirement, depth request, error report) is held back and no abort
+       runs. A returned quad that is the oldest at its place must leave its chain within 96 such
+       clocks. The bound gives the round-robin selection one grant for each of the 64 tags and
+       32 clocks for the read queue and the retirement path. It was chosen from that structure,
+       not from a requirement.
+   * - allocator
+     - The ownership model holds 4,096 chunks, the largest pool of any top-level scene. The
+       assumption ``pool_small`` is then a check that the pool fits the model, so a scene with a
+       larger pool fails instead of leaving chunks unchecked. Within the model every property
+       holds for every chunk of the pool.
+
+The other assumptions (the pool starts only when the manager is idle, known request kinds,
+``abort`` held until idle, a pool that changes only at its start, write responses only for
+outstanding writes) are checked against the real binner, front end and AXI master. The
+properties avoid ``or``, ``within`` and ``[->N]``, which Verilator accepts without checking.
+
+With the binds, these top-level tests passed on seed 1 (``make test TESTS=...``):
+``tb_smoke_large``, ``tb_bogus_large``, ``tb_bogus_small``, ``tb_lost_large``,
+``tb_reverse_depth_large``, ``tb_reverse_depth_small``, ``tb_partial_midway_small`` and
+``tb_partial_reset_large``. The suite has no scene named for quad ordering beyond these. A lint
+of the small build's testbench with the binds in Verilator (``--lint-only --timing --assert``)
+passed.
+
+Each planted fault below was applied to a copy of the repository, and one top-level test was run
+there. These are deliberate test bugs, never switches in the design.
+
+.. list-table:: Deliberate test bugs at the top level
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Fault
+     - Test
+     - First failure
+   * - ``qord_every_quad_head`` of the proof's list
+     - ``tb_reverse_depth_small``
+     - the lane's own ``heads_unique`` assertion, then ``order_ok`` and ``a_oldest_retires``
+       at time 7,693
+   * - ``pbm_segment_chunk_kept`` of the proof's list
+     - ``tb_smoke_small``
+     - ``exclusive_ok``, ``once_ok`` and ``restart_ok`` in both forms at time 351
+   * - M23 of the mutant table (``push_count`` counts down)
+     - ``tb_smoke_small``
+     - an assertion of the packer's op queue at time 2,579, then ``write_ok`` and
+       ``a_write_owned`` at time 3,099
+   * - a ready quad at the lane's highest tag is never selected (``fsn_qord_tags``)
+     - ``tb_smoke_small``
+     - ``a_progress`` at time 6,057
+   * - M25 of the mutant table (the retiring queue pops only during an abort)
+     - ``tb_smoke_small``
+     - only the testbench's cycle watchdog. The quads stop after they leave their chains, and
+       no checker follows a quad beyond that point.
+
 Limits
 ------
 
@@ -360,17 +441,19 @@ Limits
 * The allocator proof does not check the byte layout inside a block or that vertex records fit
   in their chunk, beyond ``write_ok``.
 * The lane proof has one lane with 4 tags. Wrong-lane returns, spoofed and stale returns, and
-  hierarchical Z are outside it.
+  hierarchical Z are outside it, and only the top-level tests run the lane's properties with
+  them.
 * No planted fault has been shown to fail ``inside_ok``, ``exclusive_ok``, ``order_ok`` of the
   allocator, ``segment_order_ok``, ``sticky_ok``, ``triangle_ok``, ``unchanged_ok``,
   ``quiet_ok``, ``take_ok``, ``back_ok`` or ``step_ok``, so it is not shown that these can fail
   within their depth.
 * The proofs read the units with their own assertions removed, so those assertions are checked
   only in simulation.
-* The checkers run in the simulator only in ``pbm_alloc_sim`` and ``qord_order_sim``, around the
-  two wrappers. They are not bound into the top-level tests, whose shader returns spoofed and
-  stale tags and whose pools exceed eight chunks, so the checkers' assumptions would not hold
-  there.
+* At the top level the progress property ends where a quad leaves its chain, so a stall in the
+  retirement path behind it is caught only by the testbench's watchdog (M25 above). Its bound of
+  96 clocks is not a requirement of the specification.
+* A top-level scene with a pool of more than 4,096 chunks fails on ``pool_small`` until the bind
+  gives the allocator checker a larger model.
 * A task stopped at the time limit can leave its ABC process running after sby has ended,
   because ABC outlived the stop signal that sby passed on to it. Such a process was seen to run
   on for several minutes in an empty folder, until it was ended by its process id.

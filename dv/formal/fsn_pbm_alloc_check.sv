@@ -290,7 +290,7 @@ module fsn_pbm_alloc_check
   endproperty
   property p_grant_owner;
     @(posedge clk_i) disable iff (!rst_ni)
-    grant && chunk_in_model |-> owner_q[slot] inside {OwnerNone, stream};
+    grant && chunk_in_model |-> owner_q[slot] == OwnerNone || owner_q[slot] == stream;
   endproperty
   property p_fresh_in_order;
     @(posedge clk_i) disable iff (!rst_ni) grant && fresh |-> (IndexWidth + 1)'(slot) == handed_q;

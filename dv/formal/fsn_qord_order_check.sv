@@ -1,11 +1,12 @@
-module fsn_qord_order_check
-  import fsn_pkg::*;
-  import fsn_formal_pkg::*;
-#(
+module fsn_qord_order_check #(
     parameter int unsigned TAGS = 4,
     parameter int unsigned PLACE_W = 8,
     parameter int unsigned PROGRESS_BOUND = 4,
-    localparam int unsigned TagWidth = $clog2(TAGS)
+    parameter int unsigned RET_IDX_W = $clog2(TAGS),
+    parameter bit HONEST_SHADER = 1'b1,
+    parameter bit PROGRESS = 1'b0,
+    localparam int unsigned TagWidth = $clog2(TAGS),
+    localparam int unsigned WaitWidth = $clog2(PROGRESS_BOUND + 2) + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,12 +23,23 @@ module fsn_qord_order_check
     input logic [TagWidth-1:0] send_tag_i,
     input logic [1:0] send_gen_i,
     input logic ret_valid_i,
-    input fsn_tag_t ret_tag_i,
+    input logic [RET_IDX_W-1:0] ret_idx_i,
+    input logic [1:0] ret_gen_i,
     input logic back_i,
     input logic [TagWidth-1:0] back_tag_i,
     input logic step_i,
     input logic [TagWidth-1:0] step_tag_i,
-    input logic reclaim_i
+    input logic reclaim_i,
+    input logic flow_i,
+
+    // tag model, for the invariants of the induction proof
+    output logic [TAGS-1:0] taken_o,
+    output logic [TAGS-1:0] live_o,
+    output logic [TAGS-1:0] sent_o,
+    output logic [TAGS-1:0] back_o,
+    output logic [TAGS-1:0][1:0] gen_o,
+    output logic [TAGS-1:0][PLACE_W-1:0] place_o,
+    output logic [TAGS-1:0][TAGS-1:0] older_o
 );
 
   // tag model
@@ -86,6 +98,14 @@ module fsn_qord_order_check
     end
   end
 
+  assign taken_o = taken_q;
+  assign live_o  = live_q;
+  assign sent_o  = sent_q;
+  assign back_o  = back_q;
+  assign gen_o   = gen_q;
+  assign place_o = place_q;
+  assign older_o = older_q;
+
   // live quads older than the retiring one at its place
   logic [TAGS-1:0] elders;
 
@@ -97,8 +117,10 @@ module fsn_qord_order_check
   end
 
   // clocks that a returned quad waits while it is the oldest at its place
+  // Only clocks in which no consumer holds back an output of the lane and no abort runs are
+  // counted, so that a stall downstream does not count against the lane.
   logic [TAGS-1:0] due;
-  logic [TAGS-1:0][5:0] wait_q;
+  logic [TAGS-1:0][WaitWidth-1:0] wait_q;
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
@@ -117,13 +139,21 @@ module fsn_qord_order_check
     end else begin
       for (int t = 0; t < TAGS; t++) begin
         if (due[t] && !reclaim_i && !(step_i && step_tag_i == TagWidth'(t))) begin
-          wait_q[t] <= (wait_q[t] == '1) ? wait_q[t] : wait_q[t] + 6'd1;
+          if (flow_i && (wait_q[t] != '1)) begin
+            wait_q[t] <= wait_q[t] + 1'b1;
+          end
         end else begin
           wait_q[t] <= '0;
         end
       end
     end
   end
+
+`ifdef FSN_QORD_PROGRESS
+  localparam bit CheckProgress = 1'b1;
+`else
+  localparam bit CheckProgress = PROGRESS;
+`endif
 
   // properties
   logic order_ok;
@@ -148,7 +178,7 @@ module fsn_qord_order_check
   always_comb begin
     progress_ok = 1'b1;
     for (int t = 0; t < TAGS; t++) begin
-      if (wait_q[t] > 6'(PROGRESS_BOUND)) progress_ok = 1'b0;
+      if (wait_q[t] > WaitWidth'(PROGRESS_BOUND)) progress_ok = 1'b0;
     end
   end
 
@@ -178,12 +208,16 @@ module fsn_qord_order_check
   end
 
   assign abort_held = !(abort_q && !idle_i) || abort_i;
-  assign honest = !ret_valid_i || ((32'(ret_tag_i.idx) < TAGS) &&
-      live_q[TagWidth'(ret_tag_i.idx)] && sent_q[TagWidth'(ret_tag_i.idx)] &&
-      !back_q[TagWidth'(ret_tag_i.idx)] && (ret_tag_i.gen == gen_q[TagWidth'(ret_tag_i.idx)]));
+  assign honest = !ret_valid_i || ((32'(ret_idx_i) < TAGS) &&
+      live_q[TagWidth'(ret_idx_i)] && sent_q[TagWidth'(ret_idx_i)] &&
+      !back_q[TagWidth'(ret_idx_i)] && (ret_gen_i == gen_q[TagWidth'(ret_idx_i)]));
 
+  // A shader that spoofs tags is allowed where the lane must drop them itself, and back_ok then
+  // checks that it does.
   assume property (@(posedge clk_i) disable iff (!rst_ni) abort_held);
-  assume property (@(posedge clk_i) disable iff (!rst_ni) honest);
+  if (HONEST_SHADER) begin : g_honest
+    assume property (@(posedge clk_i) disable iff (!rst_ni) honest);
+  end
 
 `ifdef FORMAL
   // one clock of reset, then none
@@ -242,10 +276,10 @@ module fsn_qord_order_check
   assert property (p_link_generation);
   a_idle_drained :
   assert property (p_idle_drained);
-`ifdef FSN_QORD_PROGRESS
-  a_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) due != '0 |-> progress_ok);
-`endif
+  if (CheckProgress) begin : g_progress
+    a_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) due != '0 |-> progress_ok);
+  end
 `endif
 
 endmodule

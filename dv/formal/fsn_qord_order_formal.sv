@@ -154,6 +154,14 @@ module fsn_qord_order_formal
     end
   end
 
+  logic [Tags-1:0] shadow_taken;
+  logic [Tags-1:0] shadow_live;
+  logic [Tags-1:0] shadow_sent;
+  logic [Tags-1:0] shadow_back;
+  logic [Tags-1:0][1:0] shadow_gen;
+  logic [Tags-1:0][7:0] shadow_place;
+  logic [Tags-1:0][Tags-1:0] shadow_older;
+
   fsn_qord_order_check u_check (
       .clk_i,
       .rst_ni,
@@ -170,12 +178,21 @@ module fsn_qord_order_formal
       .send_tag_i(2'(early.tag.idx)),
       .send_gen_i(early.tag.gen),
       .ret_valid_i,
-      .ret_tag_i(ret_i.tag),
+      .ret_idx_i(ret_i.tag.idx),
+      .ret_gen_i(ret_i.tag.gen),
       .back_i(dut.ret_accept),
       .back_tag_i(dut.ret_local),
       .step_i(dut.issue_fire),
       .step_tag_i(dut.issue.tag),
-      .reclaim_i(dut.reclaim)
+      .reclaim_i(dut.reclaim),
+      .flow_i(1'b1),
+      .taken_o(shadow_taken),
+      .live_o(shadow_live),
+      .sent_o(shadow_sent),
+      .back_o(shadow_back),
+      .gen_o(shadow_gen),
+      .place_o(shadow_place),
+      .older_o(shadow_older)
   );
 
 endmodule

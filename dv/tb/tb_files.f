@@ -7,4 +7,7 @@ dv/tb/fsn_tb_cmd_pkg.sv
 dv/tb/fsn_tb_if.sv
 dv/tb/fsn_tb_pkg.sv
 dv/tb/fsn_tb_probe.sv
+dv/formal/fsn_qord_order_check.sv
+dv/formal/fsn_pbm_alloc_check.sv
+dv/tb/fsn_tb_proof_binds.sv
 dv/tb/tb_top.sv
