@@ -19,11 +19,13 @@ formal:
 	[ $$fail -eq 0 ]
 
 # formal-run-FILE-TASK runs task TASK of dv/formal/FILE.sby
+# The job server is hidden from sby, which would otherwise take a slot of its own.
 formal-run-%:
 	@proof=$*; file=$${proof%-*}; task=$${proof##*-}; \
 	dir=$(ROOT)/$(BUILD)/formal/$$proof; log=$$dir.log; result=$(BUILD)/formal/$$proof.result; \
 	rm -rf $$dir $$result; start=$$(date +%s); \
-	(cd dv/formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f $$file.sby -d $$dir $$task) > $$log 2>&1; \
+	(cd dv/formal && timeout -k 10 $(FORMAL_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  sby -f $$file.sby -d $$dir $$task) > $$log 2>&1; \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
 	  echo "PASS $$proof ($$(grep -h -m1 -o '^mode [a-z]*' $$dir/config.sby)$$(grep -h -m1 -o '^depth [0-9]*' $$dir/config.sby | sed 's/^/, /'), $$seconds s)" > $$result; \
