@@ -27,6 +27,9 @@ Structure
      - Wrapper of ``fsn_qord_lane`` with an in-order stand-in for the depth unit
    * - ``fsn_qord_order_check.sv``
      - Tag model of the lane, interlock properties and protocol assumptions
+   * - ``fsn_qord_order_inv.sv``
+     - Invariants that tie the tag model of the interlock checker to the lane's registers, for
+       the induction task
    * - ``pbm_alloc.sby``, ``qord_order.sby``
      - Proof tasks
    * - ``formal.mk``
@@ -238,6 +241,12 @@ FORMAL_TIMEOUT=1500`` at a load average of 33 to 57, passed all four in 1,114 s 
 378 s and 283 s for the tasks in the table's order). CI on a shared host therefore needs a
 larger ``FORMAL_TIMEOUT`` than the default. The time of one step roughly doubles beyond these depths.
 
+After the interlock checker took the return tag as index and generation and gained its
+progress input, ``qord_order-bmc`` and ``qord_order-progress`` were run again and passed, in
+171 s and 351 s of processor time (955 s and 1,748 s of wall time at a load average of 55 to
+90). The allocator tasks were not run again, because the proof form of their checker did not
+change.
+
 The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
 error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
 (``run_mutant.sh`` shows how to find the source line). For a waveform, the task is run again with
@@ -247,10 +256,72 @@ Every proof of ``make formal`` is bounded. The tasks ``pbm_alloc-prove``, ``qord
 and ``qord_order-progress_prove`` run the same properties with abc pdr for an unbounded proof.
 None of them decided within 15 minutes, and ``qord_order-prove`` was still undecided after 25
 minutes in a later run, so they are not part of ``make formal``. k-induction (smtbmc with
-yices, depth 6) was tried on the interlock properties of ``qord_order``: the base case passed, and
-the induction step failed on ``drained_ok`` from a state that reset cannot reach. The tag model of
-the checker is not tied to the lane's registers by invariants, and without them the induction
-step has such states.
+yices, depth 6) on the interlock properties alone failed its induction step on ``drained_ok``
+from a state that reset cannot reach, because the tag model of the checker was not tied to the
+lane's registers.
+
+Unbounded proof of the interlock
+--------------------------------
+
+The task ``qord_order-induct`` adds ``fsn_qord_order_inv.sv``, whose invariants tie the checker
+to the lane. They are immediate assertions, so the induction step assumes them on the state it
+starts from, and each is proved together with the properties.
+
+.. list-table:: Invariants of the interlock
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Invariant
+     - Statement
+   * - ``state_ok``
+     - A tag is taken in the model exactly when the lane holds it at the early stage, live
+       exactly when it waits, has returned or is selected, and returned exactly when it has
+       returned or is selected.
+   * - ``gen_ok``
+     - Every generation of the model equals the lane's.
+   * - ``sent_ok``
+     - A live tag has been sent unless it is the one in the dispatch register, and a sent tag is
+       live.
+   * - ``early_ok``
+     - The dispatch register holds a waiting tag with its current generation.
+   * - ``chain_ok``
+     - A live tag has the place of the model, its place has a tail, and of two live tags at one
+       place exactly one is older. The age order is transitive, the head is the oldest live tag
+       at its place, the successor of a tag is the next younger one, and a selected tag is a
+       head.
+   * - ``tail_ok``
+     - A valid tail names a live tag at its own place.
+   * - ``pend_ok``
+     - The early-stage queue and the answer queue have consistent counts and pointers. Every late
+       entry holds a distinct tag that the lane holds at the early stage, and these are all such
+       tags outside an abort. The queue holds as many entries as there are answers queued, early
+       tests in the op register and answers in the depth unit.
+   * - ``read_ok``
+     - The selected tags on their way to retirement are distinct, selected in the table, and
+       carry the table's late flag and place. Outside an abort they are all the selected tags.
+
+An abort drains the queues without retiring their quads, and their tags wait for the reclaim.
+The invariants allow fewer tags in the queues than in the table from an abort until the reclaim,
+with the checker's assumption that ``abort`` is held until the lane is idle restated in the same
+clock.
+
+The task is run by hand (``make formal-run-qord_order-induct``) and is not part of ``make
+formal``, because its induction step has not closed. With smtbmc and yices at depth 2, the base
+case passes. Each earlier run of the induction step ended in a state that the invariants did not
+yet exclude, which led to the present set: invariants written as clocked assertions, which the
+step checks one clock late, queues drained by an abort, answers queued without an entry in the
+early-stage queue, an answer queue count beyond its depth, and the selection arbiter in its
+locked state, which the lane never uses. These runs took 44 s to 204 s of processor time each.
+The run with every invariant above cleared the first of its two induction steps after 7 minutes
+and was stopped, undecided, after a further 20 minutes on the second, with about 9 minutes of
+the solver's processor time on a host at a load average of 55 to 90.
+
+The task ``qord_order-induct_pdr`` runs abc pdr on the same properties and invariants.
+Run with every invariant but the arbiter's, it reached frame 13 and was stopped, undecided,
+at a wall-clock limit of 25 minutes, after 460 s of ABC's own time.
+
+The bounded task ``qord_order-bmc`` therefore stays in ``make formal``. The allocator has no
+invariants yet, so ``pbm_alloc-prove`` is as before.
 
 Fault found
 -----------

@@ -195,4 +195,98 @@ module fsn_qord_order_formal
       .older_o(shadow_older)
   );
 
+`ifdef FSN_QORD_INVARIANTS
+  // queue entries in order, head first
+  logic [5:0] pend_late;
+  logic [5:0][1:0] pend_tag;
+  logic [2:0][1:0] read_tag;
+  logic [2:0] read_late;
+  logic [2:0][6:0] read_place;
+  logic [127:0] tail_valid;
+  logic [127:0][1:0] tail_tag;
+
+  always_comb begin
+    pend_late[0] = dut.u_pending.head_q.late;
+    pend_tag[0]  = dut.u_pending.head_q.tag;
+    for (int k = 1; k < 6; k++) begin
+      pend_late[k] = dut.u_pending.g_ring.ring_q[(32'(dut.u_pending.g_ring.read_ptr_q)+k-1)%5].late;
+      pend_tag[k] = dut.u_pending.g_ring.ring_q[(32'(dut.u_pending.g_ring.read_ptr_q)+k-1)%5].tag;
+    end
+    read_tag[0]   = dut.u_reorder.u_read.head_q.tag;
+    read_late[0]  = dut.u_reorder.u_read.head_q.late;
+    read_place[0] = {dut.u_reorder.u_read.head_q.buffer, dut.u_reorder.u_read.head_q.pos};
+    for (int k = 1; k < 3; k++) begin
+      read_tag[k] = dut.u_reorder.u_read.g_ring.ring_q[(32'(dut.u_reorder.u_read.g_ring.read_ptr_q)+k-1)%2].tag;
+      read_late[k] = dut.u_reorder.u_read.g_ring.ring_q[(32'(dut.u_reorder.u_read.g_ring.read_ptr_q)+k-1)%2].late;
+      read_place[k] = {
+        dut.u_reorder.u_read.g_ring.ring_q[(32'(dut.u_reorder.u_read.g_ring.read_ptr_q)+k-1)%2].buffer,
+        dut.u_reorder.u_read.g_ring.ring_q[(32'(dut.u_reorder.u_read.g_ring.read_ptr_q)+k-1)%2].pos
+      };
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int p = 0; p < 64; p++) begin
+        tail_valid[b*64+p] = dut.u_tags.tail_q[b][p].valid;
+        tail_tag[b*64+p]   = dut.u_tags.tail_q[b][p].tag;
+      end
+    end
+  end
+
+  fsn_qord_order_inv u_inv (
+      .clk_i,
+      .rst_ni,
+      .abort_i(abort),
+      .reclaim_i(dut.reclaim),
+      .idle_i(idle),
+      .taken_i(shadow_taken),
+      .live_i(shadow_live),
+      .sent_i(shadow_sent),
+      .back_i(shadow_back),
+      .shadow_gen_i(shadow_gen),
+      .shadow_place_i(shadow_place),
+      .older_i(shadow_older),
+      .state_i(dut.u_tags.state_q),
+      .gen_i(dut.u_tags.gen_q),
+      .head_i(dut.u_tags.head_q),
+      .late_i(dut.u_tags.late_q),
+      .place_i({
+        dut.u_tags.buffer_q[3],
+        dut.u_tags.pos_q[3],
+        dut.u_tags.buffer_q[2],
+        dut.u_tags.pos_q[2],
+        dut.u_tags.buffer_q[1],
+        dut.u_tags.pos_q[1],
+        dut.u_tags.buffer_q[0],
+        dut.u_tags.pos_q[0]
+      }),
+      .succ_i(dut.u_tags.succ_q),
+      .tail_valid_i(tail_valid),
+      .tail_tag_i(tail_tag),
+      .early_valid_i(dut.early_valid_q),
+      .early_tag_i(dut.early_q.tag.idx),
+      .early_gen_i(dut.early_q.tag.gen),
+      .pend_count_i(dut.u_pending.count_q),
+      .pend_read_ptr_i(dut.u_pending.g_ring.read_ptr_q),
+      .pend_write_ptr_i(dut.u_pending.g_ring.write_ptr_q),
+      .pend_head_valid_i(dut.u_pending.head_valid_q),
+      .pend_late_i(pend_late),
+      .pend_tag_i(pend_tag),
+      .early_op_i(dut.op_valid_q && (dut.op_q.op inside {ZS_EARLY, ZS_STORE})),
+      .early_rsp_i(zs_rsp_valid_q && !zs_rsp_q.retire),
+      .answer_count_i(dut.u_answer.count_q),
+      .answer_head_valid_i(dut.u_answer.head_valid_q),
+      .answer_read_ptr_i(dut.u_answer.g_ring.read_ptr_q),
+      .answer_write_ptr_i(dut.u_answer.g_ring.write_ptr_q),
+      .select_locked_i(dut.u_reorder.u_select.locked_q),
+      .select_valid_i(dut.u_reorder.read_valid_q),
+      .select_tag_i(dut.u_reorder.read_tag_q),
+      .read_count_i(dut.u_reorder.u_read.count_q),
+      .read_read_ptr_i(dut.u_reorder.u_read.g_ring.read_ptr_q),
+      .read_write_ptr_i(dut.u_reorder.u_read.g_ring.write_ptr_q),
+      .read_head_valid_i(dut.u_reorder.u_read.head_valid_q),
+      .read_tag_i(read_tag),
+      .read_late_i(read_late),
+      .read_place_i(read_place)
+  );
+`endif
+
 endmodule
