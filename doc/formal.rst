@@ -465,10 +465,13 @@ properties avoid ``or``, ``within`` and ``[->N]``, which Verilator accepts witho
 
 With the binds, these top-level tests passed on seed 1 (``make test TESTS=...``):
 ``tb_smoke_large``, ``tb_bogus_large``, ``tb_bogus_small``, ``tb_lost_large``,
-``tb_reverse_depth_large``, ``tb_reverse_depth_small``, ``tb_partial_midway_small`` and
-``tb_partial_reset_large``. The suite has no scene named for quad ordering beyond these. A lint
-of the small build's testbench with the binds in Verilator (``--lint-only --timing --assert``)
-passed.
+``tb_reverse_depth_large``, ``tb_reverse_depth_small``, ``tb_partial_midway_small``,
+``tb_partial_reset_large``, ``tb_partial_small`` and ``tb_reset_large``. ``tb_rate_small`` failed
+only on its listed shortfall of the quad rate (0.892 against 0.9 quads per clock, as in a run
+without the binds). The suite has no scene named for quad ordering beyond these. In
+Verilator the small build's coverage build (``make coverage-build-small``) compiled with the
+binds, and its run of ``tb_bogus_small`` passed. The large build's coverage build was not run
+with them.
 
 Each planted fault below was applied to a copy of the repository, and one top-level test was run
 there. These are deliberate test bugs, never switches in the design.
