@@ -4,8 +4,9 @@ Formal proofs
 Two blocks are proved with SymbiYosys at small sizes: the chunk allocator of the parameter-buffer
 manager (``fsn_pbm``) and the quad interlock of one ordering lane (``fsn_qord_lane``). Each proof
 puts the unit in a wrapper whose inputs are free, and a checker holds the properties and the
-assumptions of the legal protocol. ``make formal`` runs every proof, and the simulator runs the
-same checkers in two tests of ``make test``.
+assumptions of the legal protocol. ``make formal`` runs every proof. The simulator runs the same
+checkers in two tests of ``make test``, and a bind places them in every top-level test of both
+builds.
 
 Structure
 ---------
@@ -26,6 +27,9 @@ Structure
      - Wrapper of ``fsn_qord_lane`` with an in-order stand-in for the depth unit
    * - ``fsn_qord_order_check.sv``
      - Tag model of the lane, interlock properties and protocol assumptions
+   * - ``fsn_qord_order_inv.sv``
+     - Invariants that tie the tag model of the interlock checker to the lane's registers, for
+       the induction task
    * - ``pbm_alloc.sby``, ``qord_order.sby``
      - Proof tasks
    * - ``formal.mk``
@@ -34,6 +38,9 @@ Structure
      - Runs one proof on a copy of the ``rtl`` folder with a planted fault in one file
    * - ``tb_pbm_alloc.sv``, ``tb_qord_order.sv`` and their file lists
      - Random testbenches that run the two wrappers in the simulator
+   * - ``dv/tb/fsn_tb_proof_binds.sv``
+     - Binds of both checkers into ``fsn_pbm`` and every ``fsn_qord_lane`` of the top-level
+       testbench
 
 Both proof files copy the ``rtl`` folder and read the design through ``rtl/fsn_rtl.f``, so a
 source file added to a unit is read without a change to the proofs. The allocator task drops the
@@ -234,6 +241,12 @@ FORMAL_TIMEOUT=1500`` at a load average of 33 to 57, passed all four in 1,114 s 
 378 s and 283 s for the tasks in the table's order). CI on a shared host therefore needs a
 larger ``FORMAL_TIMEOUT`` than the default. The time of one step roughly doubles beyond these depths.
 
+After the interlock checker took the return tag as index and generation and gained its
+progress input, ``qord_order-bmc`` and ``qord_order-progress`` were run again and passed, in
+171 s and 351 s of processor time (955 s and 1,748 s of wall time at a load average of 55 to
+90). The allocator tasks were not run again, because the proof form of their checker did not
+change.
+
 The bounded tasks use ABC. The conversion of its failure traces to signal names stopped with an
 error on both designs, so ``aigsmt none`` is set and a failed task names only the assertion and the frame
 (``run_mutant.sh`` shows how to find the source line). For a waveform, the task is run again with
@@ -243,10 +256,72 @@ Every proof of ``make formal`` is bounded. The tasks ``pbm_alloc-prove``, ``qord
 and ``qord_order-progress_prove`` run the same properties with abc pdr for an unbounded proof.
 None of them decided within 15 minutes, and ``qord_order-prove`` was still undecided after 25
 minutes in a later run, so they are not part of ``make formal``. k-induction (smtbmc with
-yices, depth 6) was tried on the interlock properties of ``qord_order``: the base case passed, and
-the induction step failed on ``drained_ok`` from a state that reset cannot reach. The tag model of
-the checker is not tied to the lane's registers by invariants, and without them the induction
-step has such states.
+yices, depth 6) on the interlock properties alone failed its induction step on ``drained_ok``
+from a state that reset cannot reach, because the tag model of the checker was not tied to the
+lane's registers.
+
+Unbounded proof of the interlock
+--------------------------------
+
+The task ``qord_order-induct`` adds ``fsn_qord_order_inv.sv``, whose invariants tie the checker
+to the lane. They are immediate assertions, so the induction step assumes them on the state it
+starts from, and each is proved together with the properties.
+
+.. list-table:: Invariants of the interlock
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Invariant
+     - Statement
+   * - ``state_ok``
+     - A tag is taken in the model exactly when the lane holds it at the early stage, live
+       exactly when it waits, has returned or is selected, and returned exactly when it has
+       returned or is selected.
+   * - ``gen_ok``
+     - Every generation of the model equals the lane's.
+   * - ``sent_ok``
+     - A live tag has been sent unless it is the one in the dispatch register, and a sent tag is
+       live.
+   * - ``early_ok``
+     - The dispatch register holds a waiting tag with its current generation.
+   * - ``chain_ok``
+     - A live tag has the place of the model, its place has a tail, and of two live tags at one
+       place exactly one is older. The age order is transitive, the head is the oldest live tag
+       at its place, the successor of a tag is the next younger one, and a selected tag is a
+       head.
+   * - ``tail_ok``
+     - A valid tail names a live tag at its own place.
+   * - ``pend_ok``
+     - The early-stage queue and the answer queue have consistent counts and pointers. Every late
+       entry holds a distinct tag that the lane holds at the early stage, and these are all such
+       tags outside an abort. The queue holds as many entries as there are answers queued, early
+       tests in the op register and answers in the depth unit.
+   * - ``read_ok``
+     - The selected tags on their way to retirement are distinct, selected in the table, and
+       carry the table's late flag and place. Outside an abort they are all the selected tags.
+
+An abort drains the queues without retiring their quads, and their tags wait for the reclaim.
+The invariants allow fewer tags in the queues than in the table from an abort until the reclaim,
+with the checker's assumption that ``abort`` is held until the lane is idle restated in the same
+clock.
+
+The task is run by hand (``make formal-run-qord_order-induct``) and is not part of ``make
+formal``, because its induction step has not closed. With smtbmc and yices at depth 2, the base
+case passes. Each earlier run of the induction step ended in a state that the invariants did not
+yet exclude, which led to the present set: invariants written as clocked assertions, which the
+step checks one clock late, queues drained by an abort, answers queued without an entry in the
+early-stage queue, an answer queue count beyond its depth, and the selection arbiter in its
+locked state, which the lane never uses. These runs took 44 s to 204 s of processor time each.
+The run with every invariant above cleared the first of its two induction steps after 7 minutes
+and was stopped, undecided, after a further 20 minutes on the second, with about 9 minutes of
+the solver's processor time on a host at a load average of 55 to 90.
+
+The task ``qord_order-induct_pdr`` runs abc pdr on the same properties and invariants.
+Run with every invariant but the arbiter's, it reached frame 13 and was stopped, undecided,
+at a wall-clock limit of 25 minutes, after 460 s of ABC's own time.
+
+The bounded task ``qord_order-bmc`` therefore stays in ``make formal``. The allocator has no
+invariants yet, so ``pbm_alloc-prove`` is as before.
 
 Fault found
 -----------
@@ -347,6 +422,86 @@ Each test fails when an assertion or an assumption of its checker fails, and whe
 falls below a minimum count of grants, pool exhaustions, aborts or retirements. With the first and
 the fifth fault above, each test fails on the corresponding assertion in both of its forms.
 
+Top-level tests
+---------------
+
+``dv/tb/fsn_tb_proof_binds.sv`` binds the allocator checker into ``fsn_pbm`` and the interlock
+checker into every ``fsn_qord_lane``, so both run as concurrent SVA in every top-level test of
+both builds. The coverage build reads the same file list. A failed property or assumption fails
+the test. The top
+level breaks two assumptions of the proofs, and the properties are narrowed there to what the
+design must still guarantee.
+
+.. list-table:: Checkers at the top level
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Difference from the proof
+   * - interlock, per lane
+     - 64 tags (the lane's own share in both builds) and the lane's full set of positions. The
+       testbench's shader returns unknown, stale, duplicate and wrong-lane tags, so the honest
+       shader is not assumed (``HONEST_SHADER`` is 0). ``back_ok`` then states that the lane
+       takes a return only for a live tag that was sent and has not returned, and drops every
+       other one. A forged return that names a sent tag with its current generation cannot be
+       told from the real one. It is taken, and the real return is dropped as a duplicate.
+   * - interlock progress
+     - Every consumer is not always ready here, so the checker counts only the clocks in which
+       no output of the lane (retirement, depth request, error report) is held back and no abort
+       runs. A returned quad that is the oldest at its place must leave its chain within 96 such
+       clocks. The bound gives the round-robin selection one grant for each of the 64 tags and
+       32 clocks for the read queue and the retirement path. It was chosen from that structure,
+       not from a requirement.
+   * - allocator
+     - The ownership model holds 4,096 chunks, the largest pool of any top-level scene. The
+       assumption ``pool_small`` is then a check that the pool fits the model, so a scene with a
+       larger pool fails instead of leaving chunks unchecked. Within the model every property
+       holds for every chunk of the pool.
+
+The other assumptions (the pool starts only when the manager is idle, known request kinds,
+``abort`` held until idle, a pool that changes only at its start, write responses only for
+outstanding writes) are checked against the real binner, front end and AXI master. The
+properties avoid ``or``, ``within`` and ``[->N]``, which Verilator accepts without checking.
+
+With the binds, these top-level tests passed on seed 1 (``make test TESTS=...``):
+``tb_smoke_large``, ``tb_bogus_large``, ``tb_bogus_small``, ``tb_lost_large``,
+``tb_reverse_depth_large``, ``tb_reverse_depth_small``, ``tb_partial_midway_small``,
+``tb_partial_reset_large``, ``tb_partial_small`` and ``tb_reset_large``. ``tb_rate_small`` failed
+only on its listed shortfall of the quad rate (0.892 against 0.9 quads per clock, as in a run
+without the binds). The suite has no scene named for quad ordering beyond these. In
+Verilator the small build's coverage build (``make coverage-build-small``) compiled with the
+binds, and its run of ``tb_bogus_small`` passed. The large build's coverage build was not run
+with them.
+
+Each planted fault below was applied to a copy of the repository, and one top-level test was run
+there. These are deliberate test bugs, never switches in the design.
+
+.. list-table:: Deliberate test bugs at the top level
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Fault
+     - Test
+     - First failure
+   * - ``qord_every_quad_head`` of the proof's list
+     - ``tb_reverse_depth_small``
+     - the lane's own ``heads_unique`` assertion, then ``order_ok`` and ``a_oldest_retires``
+       at time 7,693
+   * - ``pbm_segment_chunk_kept`` of the proof's list
+     - ``tb_smoke_small``
+     - ``exclusive_ok``, ``once_ok`` and ``restart_ok`` in both forms at time 351
+   * - M23 of the mutant table (``push_count`` counts down)
+     - ``tb_smoke_small``
+     - an assertion of the packer's op queue at time 2,579, then ``write_ok`` and
+       ``a_write_owned`` at time 3,099
+   * - a ready quad at the lane's highest tag is never selected (``fsn_qord_tags``)
+     - ``tb_smoke_small``
+     - ``a_progress`` at time 6,057
+   * - M25 of the mutant table (the retiring queue pops only during an abort)
+     - ``tb_smoke_small``
+     - only the testbench's cycle watchdog. The quads stop after they leave their chains, and
+       no checker follows a quad beyond that point.
+
 Limits
 ------
 
@@ -360,17 +515,19 @@ Limits
 * The allocator proof does not check the byte layout inside a block or that vertex records fit
   in their chunk, beyond ``write_ok``.
 * The lane proof has one lane with 4 tags. Wrong-lane returns, spoofed and stale returns, and
-  hierarchical Z are outside it.
+  hierarchical Z are outside it, and only the top-level tests run the lane's properties with
+  them.
 * No planted fault has been shown to fail ``inside_ok``, ``exclusive_ok``, ``order_ok`` of the
   allocator, ``segment_order_ok``, ``sticky_ok``, ``triangle_ok``, ``unchanged_ok``,
   ``quiet_ok``, ``take_ok``, ``back_ok`` or ``step_ok``, so it is not shown that these can fail
   within their depth.
 * The proofs read the units with their own assertions removed, so those assertions are checked
   only in simulation.
-* The checkers run in the simulator only in ``pbm_alloc_sim`` and ``qord_order_sim``, around the
-  two wrappers. They are not bound into the top-level tests, whose shader returns spoofed and
-  stale tags and whose pools exceed eight chunks, so the checkers' assumptions would not hold
-  there.
+* At the top level the progress property ends where a quad leaves its chain, so a stall in the
+  retirement path behind it is caught only by the testbench's watchdog (M25 above). Its bound of
+  96 clocks is not a requirement of the specification.
+* A top-level scene with a pool of more than 4,096 chunks fails on ``pool_small`` until the bind
+  gives the allocator checker a larger model.
 * A task stopped at the time limit can leave its ABC process running after sby has ended,
   because ABC outlived the stop signal that sby passed on to it. Such a process was seen to run
   on for several minutes in an empty folder, until it was ended by its process id.
