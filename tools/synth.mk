@@ -7,6 +7,8 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_UNITS := cfe pa clip bin pbm tsched setup rast qord zs bary cbe wout axi
 SYNTH_UNIT_BUILD ?= large
 SYNTH_TIMEOUT ?= 3600
+# a folder for the inner stages of a run, which the equivalence check reads
+SYNTH_STAGES ?=
 SYNTH_EMPTY :=
 SYNTH_SPACE := $(SYNTH_EMPTY) $(SYNTH_EMPTY)
 SYNTH_COMMA := ,
@@ -32,7 +34,7 @@ define synth_run
 	@rm -rf $(SYNTH_DIR)/$(1); mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synthesis of $(2) from $(3) in $(SYNTH_DIR)/$(1)"
 	@dir=$(SYNTH_DIR)/$(1); \
-	TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) gatesyn tools/synth.tcl $(2) $(3) $(5) \
+	TMPDIR=/tmp SYNTH_STAGES=$(SYNTH_STAGES) timeout $(SYNTH_TIMEOUT) gatesyn tools/synth.tcl $(2) $(3) $(5) \
 	  $$dir $(SYNTH_THREADS) $(4) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $$dir/log 2>&1; \
 	rc=$$?; \
 	note=$$(grep -h '\[FLOW-040\]' $$dir/log | tail -n 1); \

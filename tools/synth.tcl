@@ -62,7 +62,13 @@ if {$keep ne "" && $keep ne "-"} {
 }
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize
+
+# The inner stages guide the equivalence check and leave the netlist as it is.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # reports
 write_netlist $out/netlist.v
