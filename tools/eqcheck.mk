@@ -3,7 +3,10 @@
 EQ_DIR := $(BUILD)/eq
 EQ_THREADS ?= 2
 EQ_BUDGET ?= 3600
-EQ_CELL_LIBS = $(SYNTH_CELL_LIBS)
+# The macros are black boxes of the reference, and their libraries give their
+# pins to both designs and to the stages. A boxes file beside the reference
+# would clash with those libraries.
+EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
 # A routed netlist is given as NETLIST, with NETLIST_TOP where its top is not
 # the synthesized one. The unit is still synthesized, for the inner stages that
@@ -33,17 +36,17 @@ eqcheck:
 	@dir=$(EQ_DIR)/$(UNIT); \
 	list=$(or $(EQ_LIST),$(SYNTH_DIR)/tops/$(UNIT).f); \
 	top=$(or $(EQ_TOP),$(UNIT)_unit); \
-	gatesyn ref --top $$top --lib $(word 1,$(EQ_CELL_LIBS)) $(EQ_MACRO_BOXES) --hierarchical \
+	gatesyn ref --top $$top --lib $(word 1,$(EQ_LIBS)) $(EQ_MACRO_BOXES) --hierarchical \
 	  -o $$dir/in/ref.v --findings $$dir/findings.txt -f $$list $(MACRO_MODELS) > $$dir/ref.log 2>&1 || \
 	  { cat $$dir/ref.log; echo "no reference for $$top" >&2; exit 1; }; \
 	cp $(or $(NETLIST),$(SYNTH_DIR)/$(UNIT)/netlist.v) $$dir/in/net.v; \
 	if grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' $$dir/findings.txt; then xs=dont_care; else xs=free; fi; \
 	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - in/ref.v"; \
+	  echo "  - in/net.v"; \
 	  echo "verilog_design1_top: $$top"; \
 	  echo "verilog_design2_top: $(or $(NETLIST_TOP),$$top)"; \
-	  echo "liberty_files: [$(subst $(SYNTH_SPACE),$(SYNTH_COMMA) ,$(strip $(EQ_CELL_LIBS)))]"; \
+	  echo "liberty_files: [$(subst $(SYNTH_SPACE),$(SYNTH_COMMA) ,$(strip $(EQ_LIBS)))]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$xs"; \
 	  echo "coarse_cells: true"; \
