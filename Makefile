@@ -16,6 +16,7 @@ TIMEOUT_SCALE ?= 1
 include tools/tools.mk
 include tools/synth.mk
 include tools/eqcheck.mk
+include tools/gate.mk
 include syn/sta.mk
 
 # test registration

@@ -16,6 +16,33 @@ module tb_top;
 
   fsn_tb_if vif (.clk(clk));
 
+  // The synthesized netlist of the small build has no parameters and no
+  // inner signals for the probes, so the update log is not checked on it.
+`ifdef GATE_LEVEL
+  fsn_top_small dut (
+      .clk_i         (clk),
+      .rst_ni        (vif.rst_n),
+      .cmd_valid_i   (vif.cmd_valid),
+      .cmd_i         (vif.cmd),
+      .cmd_ready_o   (vif.cmd_ready),
+      .vertex_valid_i(vif.vertex_valid),
+      .vertex_i      (vif.vertex),
+      .vertex_ready_o(vif.vertex_ready),
+      .disp_valid_o  (vif.disp_valid),
+      .disp_o        (vif.disp),
+      .disp_ready_i  (vif.disp_ready),
+      .ret_valid_i   (vif.ret_valid),
+      .ret_i         (vif.ret),
+      .ret_ready_o   (vif.ret_ready),
+      .apb_req_i     (vif.apb_req),
+      .apb_rsp_o     (vif.apb_rsp),
+      .axi_req_o     (vif.axi_req),
+      .axi_rsp_i     (vif.axi_rsp),
+      .irq_o         (vif.irq),
+      .abort_o       (vif.abort)
+  );
+
+`else
   fsn_top #(
       .CFG(TB_CFG)
   ) dut (
@@ -111,6 +138,8 @@ module tb_top;
       .rst_ni (rst_n),
       .abort_i(ctrl.abort)
   );
+
+`endif
 
   initial vif.cycle = 0;
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
@@ -360,6 +389,9 @@ module tb_top;
     fsn_ref_planes::scaled_rule = !$test$plusargs("PLANES_ORIGINAL");
     env = new(vif, name);
     env.check_signatures_enabled = $test$plusargs("SIGNATURES");
+`ifdef GATE_LEVEL
+    env.check_updates_enabled = 0;
+`endif
     void'($value$plusargs("SIGNATURE_DUMP=%s", env.signature_dump));
     void'($value$plusargs("HIZ=%d", env.knobs.hiz));
     void'($value$plusargs("WATCHDOG=%d", env.watchdog_cycles));
