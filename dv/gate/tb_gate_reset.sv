@@ -151,8 +151,13 @@ module tb_gate_reset;
     apb_req = 'x;
     axi_rsp = 'x;
 
+    // Registered outputs must start unknown, or the run would not show that
+    // the reset alone makes them known.
+    #0.25;
+    if (!$isunknown(control)) fail("control outputs known before the reset");
+
     // reset from an unknown state, with every valid and ready of the inputs low
-    #0.5;
+    #0.25;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     vertex_valid = 1'b0;
