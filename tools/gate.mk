@@ -13,10 +13,19 @@ GATE_SIM_ARGS = -nospecify --timescale 1ns/1ps --threads $(GATE_THREADS)
 
 .PHONY: gate-test gate-reset gate-netlist gate-lists
 
+# The scene runs twice. gate_smoke_small starts the cells' flip-flops at values
+# drawn from the seed and the macro arrays at 0, as power-up leaves them
+# known. gate_smoke_x_small starts them all at x, and its watchdog ends a hang
+# after 20,000 cycles, five times the scene's length.
 gate_smoke_small_F := $(GATE_DIR)/tb_small.f
 gate_smoke_small_TOP := tb_top
-gate_smoke_small_ARGS = +TEST=$(GATE_SCENE) +NAME=gate_smoke_small $(GATE_SIM_ARGS)
-gate_smoke_small_TIMEOUT ?= 14400
+gate_smoke_small_ARGS = +TEST=$(GATE_SCENE) +NAME=gate_smoke_small $(GATE_SIM_ARGS) \
+  -initreg random:$$seed --x-initial 0
+gate_smoke_small_TIMEOUT ?= 7200
+gate_smoke_x_small_F := $(GATE_DIR)/tb_small.f
+gate_smoke_x_small_TOP := tb_top
+gate_smoke_x_small_ARGS = +TEST=$(GATE_SCENE) +NAME=gate_smoke_x_small +WATCHDOG=20000 $(GATE_SIM_ARGS)
+gate_smoke_x_small_TIMEOUT ?= 7200
 gate_reset_small_F := $(GATE_DIR)/reset_small.f
 gate_reset_small_TOP := tb_gate_reset
 gate_reset_small_ARGS = $(GATE_SIM_ARGS)
@@ -39,8 +48,9 @@ gate-lists: gate-netlist
 	  for cell in $(GATE_CELLS); do echo "-v $$cell"; done; \
 	  echo "$(GATE_NETLIST)"; echo "dv/gate/tb_gate_reset.sv"; } > $(GATE_DIR)/reset_small.f
 
+# one at a time, as each takes about 2.5 GB
 gate-test: gate-lists
-	@$(MAKE) --no-print-directory test TESTS=gate_smoke_small JOBS=1
+	@$(MAKE) --no-print-directory test TESTS="gate_smoke_small gate_smoke_x_small" JOBS=1
 
 gate-reset: gate-lists
 	@$(MAKE) --no-print-directory test TESTS=gate_reset_small JOBS=1
