@@ -22,5 +22,6 @@ finished tile once.
    library
    formal
    synthesis
+   signoff
    test_plan
    design_review

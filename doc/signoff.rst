@@ -1,0 +1,152 @@
+Equivalence and gate level
+==========================
+
+Every netlist that goes to layout or comes back from it is proved equal to the
+RTL it was built from, unit by unit, and the small build's synthesized netlist
+is simulated whole at gate level. The commands, options and settings of the
+tools are given in ``tools/README.rst``.
+
+Equivalence
+-----------
+
+``make eqcheck UNIT=fsn_NAME`` synthesizes one unit under the top that
+``syn/unit_top.py`` writes (the large build by default, ``SYNTH_UNIT_BUILD``),
+writes a flat reference of the same RTL, and proves the netlist equal to it.
+The memory macros are black boxes on both sides and are compared at their pins.
+Registers need not pair one to one, because synthesis merges and duplicates
+them, but every state that the netlist can power up in must act as a state of
+the RTL. Where the RTL assigns ``x`` (default arms of case statements), the
+netlist may hold any value there. The run fails on any answer other than a
+proof, so a run that ends without an answer or reaches its budget of one hour
+fails too.
+
+A routed netlist is checked by the same target with ``NETLIST=FILE``. The unit
+is still synthesized, because the inner stages of that run guide the search.
+Tap, filler and decap cells are dropped from a routed netlist, since they have
+no function, and the buffers and resized cells that layout adds are part of the
+proof.
+
+The whole builds are not checked in one run (1.4 million cells for the small
+build). Each unit is checked alone, so the connections between units in
+``fsn_top`` are covered by the gate-level runs below and not by a proof.
+
+.. list-table:: Equivalence runs (``make eqcheck``, large build)
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Cells
+     - Result
+     - Time of the proof (s)
+   * - ``fsn_cfe``
+     - routed
+     - 47,101
+     - equivalent
+     - 296
+   * - ``fsn_setup``
+     - synthesized
+     - 231,472
+     - equivalent
+     - 1,199
+
+The other units were not checked in the time available. Times are wall-clock
+times of the proof alone, on a machine shared with other jobs, and the
+synthesis before it is not counted.
+
+Gate level
+----------
+
+``make gate-test`` runs the top-level testbench on the synthesized netlist of
+the small build (``make synth-small``) in place of the RTL. The standard cells
+are the PDK's functional models with their timing paths and checks switched
+off, so the run shows logic and reset behaviour and not timing. The memory
+macros are the models of ``rtl/macro``. The scene is ``smoke``
+(``GATE_SCENE``), the shortest that renders an image: one triangle in a pass
+of 16 by 16 pixels, which is one tile of the small build. Its dispatches and
+the image in memory are compared against the reference model, and the error
+log, interrupt, epoch and counters are read back and checked. The
+testbench's per-sample update log is not checked, because its probes read
+signals inside the units that the netlist no longer has.
+
+The scene runs twice. ``gate_smoke_small`` starts every flip-flop of the
+netlist at a value drawn from the seed and every macro array at 0, so that
+every bit is known from the start. ``gate_smoke_x_small`` starts them
+all unknown. The second run fails and is listed as a known failure (see Known
+issues below), so ``make gate-test`` passes on the first alone.
+
+``make gate-reset`` starts the netlist with every register, memory and input
+unknown. Reset is then asserted for 10 cycles, with the valid and ready
+inputs low and every data input left unknown. The check requires that the
+registered control outputs are unknown before the reset, so that the run does
+show the reset making them known. From the first cycle of the reset to the
+end of the run every control output must be 0 or 1, and while the reset is
+asserted and in the cycles up to the first one after the synchronized release
+the outputs named low in :doc:`interface` must be low. After 300 idle cycles
+an APB read of ``ID`` must return ``0x46534E01``.
+
+.. list-table:: Control outputs of ``gate-reset``
+   :header-rows: 1
+
+   * - Output
+     - Low in reset
+   * - ``cmd_ready_o``, ``vertex_ready_o``, ``ret_ready_o``
+     - yes
+   * - ``disp_valid_o``
+     - yes
+   * - ``apb_rsp_o.pready``
+     - yes
+   * - ``apb_rsp_o.pslverr``
+     - no
+   * - ``axi_req_o.aw_valid``, ``w_valid``, ``ar_valid``
+     - yes
+   * - ``axi_req_o.b_ready``, ``r_ready``
+     - no
+   * - ``irq_o``, ``abort_o``
+     - yes
+
+:doc:`interface` gives no shortest reset, so the length of 10 cycles is the
+one that the top-level testbench uses.
+
+.. list-table:: Gate-level runs of the small build (1,448,525 cells, 270,803 registers)
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Result
+     - Cycles
+     - Wall time
+     - Memory
+   * - ``gate_smoke_small``
+     - ``make gate-test``
+     - pass
+     - 4,040
+     - 71 s to 3.4 min
+     - not measured
+   * - ``gate_smoke_x_small``
+     - ``make gate-test``
+     - fails, known issue
+     - 20,003 (watchdog)
+     - 2.7 min
+     - 2.8 GB
+   * - ``gate_reset_small``
+     - ``make gate-reset``
+     - pass
+     - 320
+     - 66 s to 3 min
+     - 2.3 GB
+
+The wall times span runs on a loaded machine, with the compilation of the
+netlist included. The synthesis of the small build (``make synth-small``,
+three threads) took 17 minutes and 4.5 GB.
+
+Known issues
+------------
+
+Started with every register and memory unknown, the netlist fails the smoke
+scene. Near cycle 1,290 the error valids of the tile scheduler and then of
+quad ordering turn unknown at the inputs of the error log, which then holds
+unknown entries and never reads as empty. The RTL started the same way shows
+no unknown on these inputs, so an ``if`` or ``case`` statement of the RTL
+takes an unknown condition as false where the gates carry it on. The source
+was not traced. From a drawn start, where every bit is known, the same
+netlist passes the scene.
