@@ -38,11 +38,21 @@ build). Each unit is checked alone, so the connections between units in
      - Cells
      - Result
      - Time of the proof (s)
+   * - ``fsn_axi``
+     - synthesized
+     - 23,637
+     - equivalent
+     - 57
    * - ``fsn_cfe``
      - routed
      - 47,101
      - equivalent
      - 296
+   * - ``fsn_pa``
+     - synthesized
+     - 52,696
+     - equivalent
+     - 120
    * - ``fsn_setup``
      - synthesized
      - 231,472
@@ -106,6 +116,13 @@ an APB read of ``ID`` must return ``0x46534E01``.
 
 :doc:`interface` gives no shortest reset, so the length of 10 cycles is the
 one that the top-level testbench uses.
+
+Two deliberately broken copies of the testbench, run once by hand and not
+kept, showed that its checks can fail. One kept the outputs required low
+to the end of the run, and on the netlist it failed at cycle 13, when
+``cmd_ready_o`` and ``ret_ready_o`` rose in the second cycle after the
+synchronized release. The other was run on the RTL from a drawn two-state
+start, and failed because the control outputs were known before the reset.
 
 .. list-table:: Gate-level runs of the small build (1,448,525 cells, 270,803 registers)
    :header-rows: 1
