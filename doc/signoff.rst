@@ -43,6 +43,11 @@ build). Each unit is checked alone, so the connections between units in
      - 23,637
      - equivalent
      - 57
+   * - ``fsn_bary``
+     - synthesized
+     - 165,177
+     - equivalent
+     - 340
    * - ``fsn_cfe``
      - routed
      - 47,101
@@ -53,13 +58,25 @@ build). Each unit is checked alone, so the connections between units in
      - 52,696
      - equivalent
      - 120
+   * - ``fsn_wout``
+     - synthesized
+     - 82,737
+     - equivalent
+     - 275
+   * - ``fsn_zs``
+     - synthesized
+     - 176,071
+     - equivalent
+     - 306
    * - ``fsn_setup``
      - synthesized
      - 231,472
      - equivalent
      - 1,199
 
-The other units were not checked in the time available. Times are wall-clock
+The other units (``fsn_bin``, ``fsn_cbe``, ``fsn_clip``, ``fsn_pbm``, ``fsn_qord``,
+``fsn_rast``, ``fsn_tsched``) were not checked in the time available, and no
+other unit had a routed netlist. Times are wall-clock
 times of the proof alone, on a machine shared with other jobs, and the
 synthesis before it is not counted.
 
