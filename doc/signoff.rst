@@ -182,5 +182,7 @@ quad ordering turn unknown at the inputs of the error log, which then holds
 unknown entries and never reads as empty. The RTL started the same way shows
 no unknown on these inputs, so an ``if`` or ``case`` statement of the RTL
 takes an unknown condition as false where the gates carry it on. The source
-was not traced. From a drawn start, where every bit is known, the same
+was not traced. The tile scheduler's error flag is set from the code of a
+record read out of its record queue and from a comparison of the block header
+register, which has no reset, so these are the first places to look. From a drawn start, where every bit is known, the same
 netlist passes the scene.
