@@ -58,6 +58,16 @@ build). Each unit is checked alone, so the connections between units in
      - 52,696
      - equivalent
      - 120
+   * - ``fsn_qord``
+     - synthesized
+     - 309,897
+     - equivalent
+     - 693
+   * - ``fsn_tsched``
+     - synthesized
+     - 66,997
+     - no answer, fails
+     - 2
    * - ``fsn_wout``
      - synthesized
      - 82,737
@@ -74,9 +84,13 @@ build). Each unit is checked alone, so the connections between units in
      - equivalent
      - 1,199
 
-The other units (``fsn_bin``, ``fsn_cbe``, ``fsn_clip``, ``fsn_pbm``, ``fsn_qord``,
-``fsn_rast``, ``fsn_tsched``) were not checked in the time available, and no
-other unit had a routed netlist. Times are wall-clock
+The other units (``fsn_bin``, ``fsn_cbe``, ``fsn_clip``, ``fsn_pbm`` and
+``fsn_rast``) were not checked in the time available, and no other unit had a
+routed netlist. The check of ``fsn_tsched`` ends without an answer, because
+its netlist holds 12 of the 13 memory macros of the reference. Synthesis left
+out slice 2 of the block beat RAM (``u_block_beats``), and the checker finds no
+partner for that box. The same happens with a reference that keeps every box
+and one that drops unread ones. Times are wall-clock
 times of the proof alone, on a machine shared with other jobs, and the
 synthesis before it is not counted.
 
