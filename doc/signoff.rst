@@ -89,8 +89,7 @@ The other units (``fsn_bin``, ``fsn_cbe``, ``fsn_clip``, ``fsn_pbm`` and
 routed netlist. The check of ``fsn_tsched`` ends without an answer, because
 its netlist holds 12 of the 13 memory macros of the reference. Synthesis left
 out slice 2 of the block beat RAM (``u_block_beats``), and the checker finds no
-partner for that box. The same happens with a reference that keeps every box
-and one that drops unread ones. Times are wall-clock
+partner for that box. A run that ends without an answer counts as failed. Times are wall-clock
 times of the proof alone, on a machine shared with other jobs, and the
 synthesis before it is not counted.
 
