@@ -316,8 +316,8 @@ rasterizer's time plus write-out. In the runs of the tables above write-out
 could keep 32 writes in flight, and it took 85 cycles a small tile and 355 a
 large one, where the 32 bursts of a tile wait for responses at a memory
 latency of 100 to 400. Its budget is 32 writes. With it the sustained rates on
-the 10 x 8 tile scene are RATE_LARGE (large) and RATE_SMALL (small), and the whole-pass
-rates PASS_LARGE and PASS_SMALL (``make test TESTS="tb_rate_large tb_rate_small"``).
+the 10 x 8 tile scene are 3.765 (large) and 0.996 (small), and the whole-pass
+rates 3.609 and 0.964 (``make test TESTS="tb_rate_large tb_rate_small"``).
 With a budget of 16 they were 2.937 and 0.996, and 2.807 and 0.963. A large tile
 then held its buffer pair for about 1,500 cycles, 750 of them in write-out, so
 the pairs turned around every 745 cycles while the rasterizer needs 576.

@@ -1,8 +1,5 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
-# the large build's quad rate is below its target on the opaque workload, because the buffer
-# pairs wait for write-out
-KNOWN_FAILURES += tb_rate_large
 
 # Under the coverage build, on the DECERR of axi_errors, the scheduler's fetch withdrew a list read
 # that waited for ready. The scheduler now keeps such a read on offer, and the run in the
