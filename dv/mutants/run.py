@@ -185,7 +185,7 @@ def run_row(row, timeout, test=None):
     failed = [line for line in results if not line.startswith("PASS ")]
     if not failed:
         seeds = f"{len(results)} seed" + ("s" if len(results) > 1 else "")
-        return ident, "survived", f"{test} passed on {seeds}{where}"
+        return ident, "survived", f"{test} passed on {seeds} in {seconds:.0f} s{where}"
     first = failed[0]
     if "time limit" in first:
         return ident, "timeout", f"{first}{where}"
@@ -247,6 +247,18 @@ def prove(disposition):
     return False, f"{command[0]} exit {done.returncode} after {seconds:.0f} s"
 
 
+def expected_seconds(row, dispositions):
+    """Seconds the row took in the committed record, with a proof counted as the longest."""
+    disposition = dispositions.get(row["id"])
+    if disposition and disposition["disposition"] == "equivalent":
+        return PROOF_TIMEOUT
+    for record in read_tsv(RECORD):
+        if record["id"] == row["id"]:
+            found = re.search(r" in (\d+) s", record.get("note", ""))
+            return int(found.group(1)) if found else 0
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
@@ -264,35 +276,40 @@ def main():
     dispositions = {d["id"]: d for d in read_tsv(DISPOSITIONS)}
     waivers = [d for d in dispositions.values() if d["disposition"] == "waived"]
 
+    # The rows that took longest last time start first, a row with a proof ahead of all, so that
+    # the slowest do not end the run. A proof runs in the worker of its row as soon as the row
+    # has survived its test.
+    chosen.sort(key=lambda row: expected_seconds(row, dispositions), reverse=True)
+
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # a survivor of its drawn test runs against the test added for it
         def run(row):
             disposition = dispositions.get(row["id"])
+            # a survivor of its drawn test runs against the test added for it
             extra = disposition["proof"] if disposition and disposition["disposition"] == "test" else None
-            return run_row(row, args.timeout, extra)
+            ident, result, note = run_row(row, args.timeout, extra)
+            ok = result in ("caught", "removed")
+            shown = result
+            if result in ("survived", "timeout", "unclear") and disposition:
+                if disposition["disposition"] == "equivalent":
+                    ok, proof = prove(disposition)
+                    shown = "equivalent" if ok else f"{result}, proof failed"
+                    note = f"{note}; {proof}; {disposition['reason']}"
+                elif disposition["disposition"] == "waived":
+                    ok = True
+                    shown = "waived"
+                    note = f"{note}; {disposition['reason']}"
+            print(f"{ident}\t{shown}\t{note}", flush=True)
+            return ident, shown, note, ok
 
         outcomes = sorted(pool.map(run, chosen))
 
     failures = 0
     lines = []
-    for ident, result, note in outcomes:
-        disposition = dispositions.get(ident)
-        ok = result in ("caught", "removed")
-        shown = result
-        if result in ("survived", "timeout", "unclear") and disposition:
-            if disposition["disposition"] == "equivalent":
-                ok, proof = prove(disposition)
-                shown = "equivalent" if ok else f"{result}, proof failed"
-                note = f"{note}; {proof}; {disposition['reason']}"
-            elif disposition["disposition"] == "waived":
-                ok = True
-                shown = "waived"
-                note = f"{note}; {disposition['reason']}"
+    for ident, shown, note, ok in outcomes:
         if not ok:
             failures += 1
         lines.append((ident, shown, note))
-        print(f"{ident}\t{shown}\t{note}")
     if len(waivers) > MAX_WAIVERS:
         print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         failures += 1
