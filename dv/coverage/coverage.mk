@@ -5,20 +5,17 @@ COVERAGE_SEED ?= 1
 COVERAGE_TIMEOUT ?= 1800
 COVERAGE_DIR := $(BUILD)/coverage
 
-# Top-level tests run for coverage, each on both builds, the longest first. The set holds a
-# scene of every unit and error of make test. To save run time it leaves out the topology,
-# smoke, edge, identity and plain reverse-order scenes, whose units the others also drive, and
-# the hold scene, whose small run took over 400 s of processor time. The random-start
-# runs are left out because their start state is an option of the simulator, the kept fuzz
-# streams because their stream depends on the simulator's seed, and the known failures because
-# only passing runs are merged.
-COVERAGE_TB := partial_midway bin_decode blend_advanced_rgba8 clip_planes partial_error
-COVERAGE_TB += partial_reset rgba16f blend_rgb565 blend_rgba16f bin_tail fuzz clip reset
-COVERAGE_TB += backpressure malformed stretch lost bogus axi_read_error axi_write_error
-COVERAGE_TB += reverse_depth large sizes formats load depth stencil wmask pool dram_extreme
-COVERAGE_TB += regs odd_edge bin_abort bin_corrupt signature_frames signature_abort
-COVERAGE_TB += clear_elision hiz_stall hiz_late hiz_reject axi_errors scissor clip_ears
-COVERAGE_TB += short_draw release_abort
+# Top-level scenes run for coverage, each on both builds, the longest first. Every scene still
+# runs in make test. A scene is kept here only if its run hit a line, branch or cover point of
+# rtl/ that no other kept run hit, in a coverage run of a former set of 45 scenes on both builds
+# (partial_midway, reset, fuzz and 15 more were dropped that way). The random-start runs are left
+# out because their start state is an option of the simulator, the kept fuzz streams because
+# their stream depends on the simulator's seed, and the known failures because only passing runs
+# are merged.
+COVERAGE_TB := bin_corrupt bin_decode bin_tail rgba16f bin_abort blend_advanced_rgba8 clip
+COVERAGE_TB += clip_ears blend_rgba16f scissor malformed clip_planes hiz_late release_abort
+COVERAGE_TB += formats signature_abort backpressure partial_reset partial_error load lost
+COVERAGE_TB += axi_errors stretch axi_write_error axi_read_error pool regs
 COVERAGE_TESTS := $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
 
 VERILATOR_COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user
