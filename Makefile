@@ -32,13 +32,14 @@ include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 REGRESS_ONLY += $(LONG_TESTS)
 
 # Tests named on the command line run as given, whichever set they belong to.
-# Those named in SLOW_TESTS start first, so that the longest runs do not end the set.
+# Those named in SLOW_TESTS start first, in the order of that list, so that the longest runs
+# do not end the set.
 ifeq ($(origin TESTS),command line)
 RUN_TESTS := $(TESTS)
 else
 RUN_TESTS := $(filter-out $(REGRESS_ONLY),$(TESTS))
 endif
-RUN_TESTS := $(filter $(SLOW_TESTS),$(RUN_TESTS)) $(filter-out $(SLOW_TESTS),$(RUN_TESTS))
+RUN_TESTS := $(filter $(RUN_TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(RUN_TESTS))
 REGRESS_TESTS := $(sort $(filter $(REGRESS_ONLY),$(TESTS) $(LONG_TESTS)))
 
 .PHONY: all check lint lint-builds elab test regress model clean format format-check tools-check mutants
@@ -58,7 +59,7 @@ ci: $(addprefix ci-,$(CI_TARGETS))
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
 	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/$*.rc; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
-	echo "$* ended with exit $$(cat $(BUILD)/ci/$*.rc) after $$(( ($$(date +%s) - start) / 60 )) minutes"
+	echo "$* ended with exit $$(cat $(BUILD)/ci/$*.rc) after $$(( $$(date +%s) - start )) s"
 
 # lint
 lint: $(addprefix lint-,$(BUILDS)) lint-builds format-check
@@ -186,7 +187,7 @@ run-%:
 	  result "FAIL $* (preparation failed: $$dir/pre.log)"; exit 0; \
 	fi;) \
 	for seed in $(or $($*_SEEDS),$(SEED)); do \
-	  log=$$dir/seed$$seed.log; \
+	  log=$$dir/seed$$seed.log; start=$$(date +%s); \
 	  (cd $$dir && timeout -k 10 $$timeout $(call sim_cmd,files.f,$($*_TOP),$$seed,$($*_ARGS))) > $$log 2>&1; \
 	  rc=$$?; \
 	  if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then result "FAIL $* seed $$seed (time limit of $$timeout s)"; \
@@ -194,7 +195,7 @@ run-%:
 	  elif ! grep -qx 'PASS $*' $$log; then result "FAIL $* seed $$seed (no PASS line, see $$log)"; \
 	  $(if $($*_POST),elif ! (cd $$dir && $($*_POST)) > $$dir/post$$seed.log 2>&1; then \
 	    result "FAIL $* seed $$seed (check after the run failed: $$dir/post$$seed.log)";) \
-	  else result "PASS $* seed $$seed"; fi; \
+	  else result "PASS $* seed $$seed ($$(( $$(date +%s) - start )) s)"; fi; \
 	done
 
 # protocol models

@@ -254,12 +254,20 @@ $(foreach build,large small,\
 endef
 $(call tb_seed,partial_error,2)
 
-# the longest scenes of make test, started first
-SLOW_TESTS += $(foreach test,bin_decode bin_decode_hiz axi_outstanding partial_midway clip_planes \
-  blend_advanced_rgba8 rgba16f return_stall bin_tail fuzz depth sizes backpressure bogus formats \
-  load,tb_$(test)_large)
-SLOW_TESTS += tb_partial_span_small tb_bin_decode_small tb_bin_decode_hiz_small
-SLOW_TESTS += tb_axi_outstanding_small tb_fuzz_small
+# The runs of make test that took 95 s or more in the last CI run, the longest first, so that
+# they start first.
+SLOW_TESTS += tb_axi_outstanding_large tb_bin_corrupt_large tb_partial_midway_large
+SLOW_TESTS += tb_bin_tail_large tb_bin_decode_large tb_rgba16f_large tb_bin_decode_hiz_large
+SLOW_TESTS += tb_partial_span_small tb_blend_advanced_rgba8_large tb_bin_corrupt_small
+SLOW_TESTS += tb_rate_large tb_bin_abort_large tb_clip_large tb_malformed_large
+SLOW_TESTS += tb_blend_rgba16f_large tb_clip_ears_large tb_scissor_large tb_return_stall_large
+SLOW_TESTS += tb_bin_decode_small tb_clip_ears_small tb_bin_decode_hiz_small
+SLOW_TESTS += tb_blend_rgb565_large tb_clear_elision_large tb_axi_outstanding_small
+SLOW_TESTS += tb_partial_reset_large tb_bin_tail_small tb_blend_rgba8_large
+SLOW_TESTS += tb_partial_error_large tb_release_abort_large tb_formats_large tb_clip_small
+SLOW_TESTS += tb_blend_rgb10a2_large tb_identity_large raster_rate_large tb_backpressure_large
+SLOW_TESTS += tb_blend_rate_large tb_clip_planes_large tb_partial_midway_small color_blend_large
+SLOW_TESTS += tb_stray_draw_large tb_bin_abort_small tb_clip_planes_small
 
 # Scenes that run only in make regress. Each feature keeps a scene in CI on both builds:
 # partial renders in partial_midway, bin_decode, bin_tail, release_abort and rgba16f, the
