@@ -50,7 +50,8 @@ all: check
 check: lint elab test coverage formal mutants
 
 # The checks of CI side by side under one job server, so that the runs of every
-# target share the cores. Each target's output and exit code go to build/ci.
+# target share the cores. Each target's output, exit code and processor time go to build/ci.
+# The processor time counts only the processes that the target waited for.
 CI_TARGETS := coverage test mutants formal lint elab
 
 .PHONY: ci $(addprefix ci-,$(CI_TARGETS))
@@ -59,7 +60,9 @@ ci: $(addprefix ci-,$(CI_TARGETS))
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
 	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/$*.rc; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc; \
-	echo "$* ended with exit $$(cat $(BUILD)/ci/$*.rc) after $$(( $$(date +%s) - start )) s"
+	times > $(BUILD)/ci/$*.times; \
+	echo "$* ended with exit $$(cat $(BUILD)/ci/$*.rc) after $$(( $$(date +%s) - start )) s," \
+	  "processor time (user, system) $$(tail -n 1 $(BUILD)/ci/$*.times)"
 
 # lint
 lint: $(addprefix lint-,$(BUILDS)) lint-builds format-check
