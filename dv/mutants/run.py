@@ -231,9 +231,12 @@ def prove(disposition):
         command, where = ["sby", "-f", script, "-d", folder], HERE
     else:
         command, where = ["eqy", "-j", "2", "-f", script, "-d", folder], ROOT
+    # sby takes job slots from a make job server that it finds in MAKEFLAGS, which would take
+    # them from the other targets of make ci, so the proof runs on the runner's own jobs.
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     start = time.time()
     try:
-        done = subprocess.run(command, cwd=where, capture_output=True, text=True,
+        done = subprocess.run(command, cwd=where, capture_output=True, text=True, env=env,
                               timeout=PROOF_TIMEOUT)
     except (OSError, subprocess.TimeoutExpired) as failure:
         return False, f"{command[0]} did not finish: {failure}"
