@@ -20,6 +20,7 @@ include syn/sta.mk
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.
 # NAME_PRE, NAME_POST, NAME_ARGS, NAME_SEEDS and NAME_TIMEOUT are optional.
+# With STOP_ON_FAILURE set, a test's seeds stop at the first that fails.
 # NAME_POST runs in the test's folder after each passing seed, and its failure
 # fails that seed.
 # A registered test that is also named in REGRESS_ONLY runs in make regress and
@@ -199,6 +200,7 @@ run-%:
 	  $(if $($*_POST),elif ! (cd $$dir && $($*_POST)) > $$dir/post$$seed.log 2>&1; then \
 	    result "FAIL $* seed $$seed (check after the run failed: $$dir/post$$seed.log)";) \
 	  else result "PASS $* seed $$seed ($$(( $$(date +%s) - start )) s)"; fi; \
+	  $(if $(STOP_ON_FAILURE),tail -n 1 $$dir/result | grep -q '^PASS ' || break;) \
 	done
 
 # protocol models

@@ -164,7 +164,7 @@ def run_row(row, timeout, test=None):
     start = time.time()
     subprocess.run(
         ["make", "--no-print-directory", "-C", ROOT, f"run-{test}", f"ROOT={tree}", f"BUILD={out}",
-         f"TEST_TIMEOUT={timeout}"],
+         f"TEST_TIMEOUT={timeout}", "STOP_ON_FAILURE=1"],
         capture_output=True, text=True, env=env,
     )
     seconds = time.time() - start
