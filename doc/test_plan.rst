@@ -56,6 +56,113 @@ first, so that the longest runs do not come last.
    * - ``depth_random_start``, ``backpressure_random_start``
      - ``smoke_random_start`` and ``reset_random_start``
 
+CI run time
+~~~~~~~~~~~
+
+``make ci``, which ``.ci/run`` calls, runs ``lint``, ``elab``, ``test``, ``coverage``,
+``formal`` and ``mutants`` side by side under one job server, so that their runs share the
+cores. Each target's log, exit code and processor time go to ``build/ci``. The processor time
+counts the processes that the target waited for. The two coverage compiles and the mutant runner
+take jobs beyond the server's (``COVERAGE_BUILD_JOBS`` and ``JOBS``, three each on eight cores),
+because the large coverage build and the mutants' proofs are the longest single jobs. The runs of
+``make test`` start in the order of ``SLOW_TESTS``, the longest first.
+
+In the last full CI run (``make ci`` on eight cores of a host that other jobs also loaded),
+the jobs of each target took the wall-clock seconds below, each job counted from its start to
+its end. A loaded host stretches every job, so these sums are upper bounds of processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 18 40
+
+   * - Target
+     - Jobs
+     - Seconds in sum
+     - Longest job
+   * - ``test``
+     - 275 runs
+     - 14,361
+     - ``tb_axi_outstanding_large``, 530 s
+   * - ``coverage``, builds
+     - 2 builds, 2 compile jobs each
+     - 4,810 of wall time
+     - the large build, 2,898 s
+   * - ``coverage``, runs
+     - 89 runs (54 now)
+     - 12,129 (8,839 now)
+     - ``tb_partial_midway_large``, 1,048 s (now ``tb_bin_corrupt_large``, 752 s)
+   * - ``mutants``
+     - 37 rows, 2 workers
+     - 2,509 of wall time
+     - the proof of ``M34``, stopped after 1,200 s
+   * - ``formal``
+     - 4 proofs
+     - 1,686
+     - ``qord_order-progress``, 597 s
+   * - ``lint``
+     - 6 tool runs and the format check
+     - about 420 of wall time
+     - Verilator on ``fsn_builds``, 230 s
+   * - ``elab``
+     - 2 runs
+     - under 10
+     -
+
+With the present coverage set, and the builds and mutant rows counted at their wall time times
+their jobs, these add up to about 40,000 job-seconds. That is about 84 minutes on eight cores and
+five and a half hours on two, if every job kept a core to itself. The 42 runs
+of ``make test`` that took 95 s or more make up 62% of that target. Half an hour on eight cores,
+and likewise 120 minutes on two, needs ``make ci`` cut to about 14,000 s of processor time. The
+order and placement of jobs cannot give that. It needs shorter long scenes, each still reaching
+the cover points and checks for which it is kept.
+
+The measures taken, with the figures that decided them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Figures
+   * - Coverage set of 27 scenes in place of 45
+     - The runs of the 45 scenes took 12,129 s in the last full CI run, and those of the 27
+       that are kept 8,839 s. The longest run left out was ``partial_midway`` on the large
+       build (1,048 s).
+   * - Proofs of equivalent mutants in the workers of their rows
+     - The three proofs ran one after another once every row had run: 134 s, 589 s and a
+       stop after 1,200 s, which is 1,923 s of the 2,509 s that the target took.
+   * - A mutant's test stopped at its first failing seed
+     - ``cfe_random`` runs four seeds and ``geom_basic`` three. The four rows of
+       ``geom_basic`` took 51 to 62 s each in the recorded mutant run, all three seeds
+       included.
+   * - Rows and runs started longest first
+     - In the last full CI run, 42 runs of ``make test`` took 95 to 530 s each, against a
+       median of 23 s.
+   * - Three coverage compile jobs per build
+     - The large build's C++ compile took 2,577 s of wall time with two jobs, and its runs
+       could start only after it.
+
+Two further means were measured and not taken:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Means
+     - Figures
+   * - One compile of the simulator for every scene of a build
+     - The simulator can run several scenes from one compile. The top-level testbench takes
+       about 1.6 s of processor time to compile (one run of ``regs`` against four from one
+       compile: 4.9 s and 14.8 s), while the median run of ``make test`` took 23 s. Across
+       its 275 runs that saves about 7 minutes of processor time, about 3% of the target,
+       and the runs of one build would end together as one job.
+   * - Lower optimisation or another compiler for the coverage build
+     - Verilator already splits the large build into 341 files (208 MB of C++), and its
+       largest functions have 18,000 to 90,000 lines. The cold code is compiled at ``-O0``
+       and the rest at ``-O1``. A 3.1 MB file of the model took 11.4 s at ``-O1``, 7.2 s at
+       ``-O0`` and 16.0 s with clang 14 at ``-O1``. The run time at ``-O0`` was not
+       measured, and the runs take more processor time than the compile, so ``-O1`` stays.
+
 Top-level tests
 ---------------
 
@@ -552,6 +659,15 @@ merges the passing runs of each build with ``verilator_coverage`` and writes the
 scenes there than in the simulator. The unit tests are not run for coverage. CI runs the target
 beside the others, so that its runs share the cores with those of ``make test``.
 
+The coverage set holds 27 of the top-level scenes, on both builds. A scene is kept only when its
+run hits a line, branch or cover point that no other kept run hits. The set was chosen from the
+per-run data of a coverage run of a former set of 45 scenes, by taking at each step the scene
+with the most points not yet hit per second of its run, and then leaving out every chosen scene
+whose points the others all hit. The 18 scenes that were dropped (among them
+``partial_midway``, ``reset``, ``fuzz``, ``depth`` and ``clear_elision``) still run in
+``make test``. A change of the design or of a scene can move a point to a scene outside the set,
+and the report then shows it as missed.
+
 A line counts as covered when a statement on it has run. A branch is every point that
 Verilator 5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional
 operator, and the false side of an ``if`` without an ``else`` has a point only in some blocks.
@@ -611,152 +727,131 @@ zero area) are given by the stimulus of the directed tests ``clip``, ``edges``, 
 Results
 ~~~~~~~
 
-The set of this version was measured in part only, on the small build, at a load average of 30
-to 115 on eight cores, with ``make coverage-build-small`` and ``make coverage-run-<test>
-COVERAGE_REUSE=1``. The compile took 23 minutes of processor time (Verilator and the C++
-compiler, user and system). The large build emits 311 C++ files against the small build's 233,
-and its compile was stopped unfinished. The runs below took from under a second to 270 seconds
-of processor time each as Verilator reports it, 33 minutes in all, and the clipped-strip
-generator of ``clip_ears`` about 100 seconds more. The small run of the hold scene passed 400
-seconds and that of ``bin_corrupt`` 300 seconds without ending, and both were stopped. The hold
-scene then left the set.
-
-The figures below merge the passing runs of 44 of the 45 scenes in the set, all but
-``bin_corrupt``, on the small build, with ``verilator_coverage`` and ``dv/coverage/report.py``.
-They are not the target's result, which needs every run of both builds. ``make coverage``
-itself was not run.
+The last complete measurement is the ``make coverage`` of a CI run of the former set of 45
+scenes, on the design before write-out's write budget went back from 32 to 16. Every run of both
+builds passed but the small build's ``axi_errors``, which is a known failure of the coverage
+build (``KNOWN_FAILURES``) and is left out of the figures. Every unit met the goal on both builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 21 12 21 12 18
+   :widths: 20 20 20 20 20
 
    * - Unit
-     - Lines
-     - %
-     - Branches
-     - %
-     - Goal
+     - Large lines %
+     - Large branches %
+     - Small lines %
+     - Small branches %
    * - ``axi``
-     - 163 of 166
      - 98.2
-     - 62 of 66
      - 93.9
-     - met
+     - 98.2
+     - 93.9
    * - ``bary``
-     - 12 of 12
      - 100.0
-     - 4 of 4
      - 100.0
-     - met
+     - 100.0
+     - 100.0
    * - ``bin``
-     - 1,005 of 1,047
-     - 96.0
-     - 402 of 419
-     - 95.9
-     - met
-   * - ``cbe``
-     - 635 of 641
-     - 99.1
-     - 294 of 305
      - 96.4
-     - met
-   * - ``cfe``
-     - 682 of 694
-     - 98.3
-     - 255 of 263
-     - 97.0
-     - met
-   * - ``clip``
-     - 598 of 628
-     - 95.2
-     - 243 of 263
-     - 92.4
-     - met
-   * - ``common``
-     - 451 of 453
-     - 99.6
-     - 191 of 196
-     - 97.4
-     - met
-   * - ``pa``
-     - 239 of 244
-     - 98.0
-     - 100 of 104
-     - 96.2
-     - met
-   * - ``pbm``
-     - 384 of 386
-     - 99.5
-     - 143 of 145
-     - 98.6
-     - met
-   * - ``qord``
-     - 277 of 281
-     - 98.6
-     - 122 of 124
-     - 98.4
-     - met
-   * - ``rast``
-     - 417 of 418
-     - 99.8
-     - 157 of 160
-     - 98.1
-     - met
-   * - ``setup``
-     - 331 of 334
-     - 99.1
-     - 86 of 88
-     - 97.7
-     - met
-   * - ``tsched``
-     - 613 of 654
-     - 93.7
-     - 298 of 320
-     - 93.1
-     - met
-   * - ``wout``
-     - 666 of 668
-     - 99.7
-     - 342 of 350
-     - 97.7
-     - met
-   * - ``zs``
-     - 193 of 193
-     - 100.0
-     - 92 of 92
-     - 100.0
-     - met
-   * - total
-     - 6,666 of 6,819
-     - 97.8
-     - 2,791 of 2,899
      - 96.3
-     - met
+     - 96.4
+     - 96.5
+   * - ``cbe``
+     - 98.9
+     - 96.7
+     - 99.1
+     - 96.4
+   * - ``cfe``
+     - 98.5
+     - 97.3
+     - 98.5
+     - 97.3
+   * - ``clip``
+     - 94.1
+     - 91.4
+     - 94.1
+     - 91.4
+   * - ``common``
+     - 100.0
+     - 98.5
+     - 99.6
+     - 97.4
+   * - ``pa``
+     - 97.2
+     - 95.3
+     - 97.2
+     - 95.3
+   * - ``pbm``
+     - 99.5
+     - 98.7
+     - 99.5
+     - 98.7
+   * - ``qord``
+     - 99.3
+     - 99.2
+     - 98.3
+     - 97.7
+   * - ``rast``
+     - 99.8
+     - 98.2
+     - 99.8
+     - 98.2
+   * - ``setup``
+     - 99.1
+     - 97.7
+     - 99.1
+     - 97.7
+   * - ``top``
+     - 100.0
+     - 100.0
+     - 100.0
+     - 100.0
+   * - ``tsched``
+     - 96.1
+     - 95.1
+     - 96.1
+     - 95.1
+   * - ``wout``
+     - 99.7
+     - 96.9
+     - 99.7
+     - 97.1
+   * - ``zs``
+     - 100.0
+     - 100.0
+     - 100.0
+     - 100.0
+   * - total
+     - 97.9
+     - 96.4
+     - 97.8
+     - 96.3
 
-Of the 21 cover points those runs hit every one except ``axi_reads_at_limit``,
-``axi_writes_at_limit`` and ``return_stalled``, which ``COVERAGE_KNOWN_MISSES`` lists with
-their reasons. Every unit of the small build meets the goal in these runs.
+Every one of the 21 cover points was hit. ``axi_reads_at_limit`` was hit by ``bin_tail``,
+``bin_decode`` and ``rgba16f``, ``axi_writes_at_limit`` by ``bin_tail``, ``bin_corrupt``,
+``clip`` and others, and ``return_stalled`` only by the large build's ``bin_corrupt``. All of
+these scenes are in the present set. ``COVERAGE_KNOWN_MISSES`` is therefore empty. With
+write-out's budget at 16, 32 writes are outstanding only when the binner's or the manager's
+writes add to write-out's, so ``axi_writes_at_limit`` is the cover point most likely to be lost.
 
-The last measurement of both builds with every run passing was made on the design before
-hierarchical Z, tile signatures and RGBA16F. It gave 94.4% of the lines and 91.3% of the
-branches in total, with the binner (89.7% and 87.7%), the clipper (79.8% and 71.7%) and the
-rasterizer's branches (84.9%) below the goal.
-
-``axi_outstanding`` keeps 32 reads but only 24 writes outstanding, and ``return_stall`` offers
-returns through a reset and a burst of unknown tags, which the block holds, but neither is in the
-coverage set, so their three cover points are still counted as missed.
-
-The largest areas that those runs missed, with the stimulus that would reach them:
+The largest runs of lines missed on both builds, as the report lists them:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 50 15 35
 
-   * - Area
-     - Missing stimulus
-   * - Segment items in ``fsn_bin_items``
+   * - Lines
+     - Count
+     - Stimulus that would reach them
+   * - ``rtl/bin/fsn_bin_items.sv``, 98 to 107
+     - 10
      - A tile list that fills its segment while its line is evicted
-   * - Pointer and chain faults in ``fsn_tsched_fetch`` and ``fsn_tsched_list``
-     - ``bin_corrupt``, whose run was stopped before it ended
-   * - Epoch wrap in ``fsn_cfe_seq`` (``ERR_RANGE``)
-     - A partial render with the epoch counter at its largest value
+   * - ``rtl/tsched/fsn_tsched_list.sv``, 272 to 278
+     - 7
+     - Not analysed
+   * - ``rtl/cfe/fsn_cfe_seq.sv``, 130 to 135
+     - 6
+     - A partial render with the epoch counter at its largest value (``ERR_RANGE``)
+   * - ``rtl/clip/fsn_clip_fan.sv``, 359 to 364
+     - 6
+     - Not analysed
