@@ -69,7 +69,7 @@ because the large coverage build and the mutants' proofs are the longest single 
 
 In the last full CI run (``make ci`` on eight cores of a host that other jobs also loaded),
 the jobs of each target took the wall-clock seconds below, each job counted from its start to
-its end. A loaded host stretches every job, so these sums are upper bounds of processor time.
+its end.
 
 .. list-table::
    :header-rows: 1
@@ -108,12 +108,16 @@ its end. A loaded host stretches every job, so these sums are upper bounds of pr
      - under 10
      -
 
-With the present coverage set, and the builds and mutant rows counted at their wall time times
-their jobs, these add up to about 40,000 job-seconds. That is about 84 minutes on eight cores and
-five and a half hours on two, if every job kept a core to itself. The 42 runs
-of ``make test`` that took 95 s or more make up 62% of that target. Half an hour on eight cores,
-and likewise 120 minutes on two, needs ``make ci`` cut to about 14,000 s of processor time. The
-order and placement of jobs cannot give that. It needs shorter long scenes, each still reaching
+A loaded host stretches every job, so these sums are upper bounds of processor time. In a run of ``make ci`` on this version at a
+load average of 50 to 65 from other jobs, ``lint`` took 383 s of processor time against 2,813 s
+of wall time, ``elab`` 8 s against 72 s and ``mutants`` 914 s against 2,505 s. The runs of
+``make test`` in the last full run took about their processor time (``tb_smoke_large`` 41 s
+against 40 s measured alone, ``tb_regs_large`` 8 s against 6 s), so ``make test`` needs about
+12,000 to 14,000 s of processor time and ``make ci`` an estimated 25,000 to 33,000 s in all.
+That is 50 to 70 minutes on eight idle cores and 3.5 to 4.5 hours on two. Half an hour on eight
+cores, and likewise 120 minutes on two, needs ``make ci`` cut to about 14,000 s of processor
+time. The order and placement of jobs cannot give that. The 42 runs of ``make test`` that took
+95 s or more make up 62% of that target, so it needs shorter long scenes, each still reaching
 the cover points and checks for which it is kept.
 
 The measures taken, with the figures that decided them:
