@@ -108,17 +108,17 @@ its end.
      - under 10
      -
 
-A loaded host stretches every job, so these sums are upper bounds of processor time. In a run of ``make ci`` on this version at a
-load average of 50 to 65 from other jobs, ``lint`` took 383 s of processor time against 2,813 s
-of wall time, ``elab`` 8 s against 72 s and ``mutants`` 914 s against 2,505 s. The runs of
-``make test`` in the last full run took about their processor time (``tb_smoke_large`` 41 s
-against 40 s measured alone, ``tb_regs_large`` 8 s against 6 s), so ``make test`` needs about
-12,000 to 14,000 s of processor time and ``make ci`` an estimated 25,000 to 33,000 s in all.
-That is 50 to 70 minutes on eight idle cores and 3.5 to 4.5 hours on two. Half an hour on eight
-cores, and likewise 120 minutes on two, needs ``make ci`` cut to about 14,000 s of processor
-time. The order and placement of jobs cannot give that. The 42 runs of ``make test`` that took
-95 s or more make up 62% of that target, so it needs shorter long scenes, each still reaching
-the cover points and checks for which it is kept.
+A loaded host stretches every job, so these sums are upper bounds of processor time. In a run of
+``make ci`` on this version at a load average of 50 to 65 from other jobs, ``lint`` took 383 s
+of processor time against 2,813 s of wall time, ``elab`` 8 s against 72 s and ``mutants`` 914 s
+against 2,505 s. The runs of ``make test`` in the last full run took about their processor time
+(``tb_smoke_large`` 41 s against 40 s measured alone, ``tb_regs_large`` 8 s against 6 s), so
+``make test`` needs about 12,000 to 14,000 s of processor time and ``make ci`` an estimated
+25,000 to 33,000 s in all. That is 50 to 70 minutes on eight idle cores and 3.5 to 4.5 hours on
+two. Half an hour on eight cores, and likewise 120 minutes on two, needs ``make ci`` cut to
+about 14,000 s of processor time. The order and placement of jobs cannot give that. The 42 runs
+of ``make test`` that took 95 s or more make up 62% of that target, so it needs shorter long
+scenes, each still reaching the cover points and checks for which it is kept.
 
 The measures taken, with the figures that decided them:
 
