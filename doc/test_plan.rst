@@ -62,10 +62,10 @@ CI run time
 ``make ci``, which ``.ci/run`` calls, runs ``lint``, ``elab``, ``test``, ``coverage``,
 ``formal`` and ``mutants`` side by side under one job server, so that their runs share the
 cores. Each target's log, exit code and processor time go to ``build/ci``. The processor time
-counts the processes that the target waited for. The two coverage compiles and the mutant runner
-take jobs beyond the server's (``COVERAGE_BUILD_JOBS`` and ``JOBS``, three each on eight cores),
-because the large coverage build and the mutants' proofs are the longest single jobs. The runs of
-``make test`` start in the order of ``SLOW_TESTS``, the longest first.
+counts the processes that the target waited for. The C++ compiles of the coverage builds join the
+job server (``COVERAGE_BUILD_JOBS`` applies only outside it). The mutant runner takes jobs beyond
+the server's (``JOBS``, three on eight cores), because the mutants' proofs are among the longest
+single jobs. The runs of ``make test`` start in the order of ``SLOW_TESTS``, the longest first.
 
 In the last full CI run (``make ci`` on eight cores of a host that other jobs also loaded),
 the jobs of each target took the wall-clock seconds below, each job counted from its start to
@@ -142,9 +142,6 @@ The measures taken, with the figures that decided them:
    * - Rows and runs started longest first
      - In the last full CI run, 42 runs of ``make test`` took 95 to 530 s each, against a
        median of 23 s.
-   * - Three coverage compile jobs per build
-     - The large build's C++ compile took 2,577 s of wall time with two jobs, and its runs
-       could start only after it.
 
 Two further means were measured and not taken:
 

@@ -22,7 +22,8 @@ VERILATOR_COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverag
 VERILATOR_COVERAGE_FLAGS += --top-module tb_top -Wno-fatal --output-groups 0
 VERILATOR_COVERAGE_FLAGS += -MAKEFLAGS "-k OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# Each build compiles with its own share of jobs, and its runs start as soon as it is built.
+# Each build's runs start as soon as it is built. Under a make job server, as in make ci, Verilator
+# leaves out its own job count and the C++ compile takes the server's slots instead.
 COVERAGE_BUILD_JOBS ?= 2
 
 .PHONY: coverage coverage-build coverage-runs coverage-report $(addprefix coverage-build-,$(BUILDS))
