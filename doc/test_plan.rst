@@ -84,7 +84,7 @@ its end.
      - 14,361
      - ``tb_axi_outstanding_large``, 530 s
    * - ``coverage``, builds
-     - 2 builds, 2 compile jobs each
+     - 2 builds
      - 4,810 of wall time
      - the large build, 2,898 s
    * - ``coverage``, runs
