@@ -331,10 +331,10 @@ module fsn_bin_setup
       left_y[3]  = dx_q2[0];
       right_y[3] = ay_q2;
       for (int i = 0; i < 4; i++) begin
-        product_q3.low_x[i]  <= edge_t'(left_x[i]) * edge_t'({1'b0, right_x[i][HalfWidth-1:0]});
-        product_q3.high_x[i] <= edge_t'(left_x[i]) * (edge_t'(right_x[i]) >>> HalfWidth);
-        product_q3.low_y[i]  <= edge_t'(left_y[i]) * edge_t'({1'b0, right_y[i][HalfWidth-1:0]});
-        product_q3.high_y[i] <= edge_t'(left_y[i]) * (edge_t'(right_y[i]) >>> HalfWidth);
+        product_q3.low_x[i]  <= edge_t'(times_low(left_x[i], right_x[i][HalfWidth-1:0]));
+        product_q3.high_x[i] <= edge_t'(times_high(left_x[i], right_x[i][CoordWidth-1:HalfWidth]));
+        product_q3.low_y[i]  <= edge_t'(times_low(left_y[i], right_y[i][HalfWidth-1:0]));
+        product_q3.high_y[i] <= edge_t'(times_high(left_y[i], right_y[i][CoordWidth-1:HalfWidth]));
       end
       product_q3.range.empty <= empty_q2;
       product_q3.range.tx0 <= tx0_q2;
@@ -364,9 +364,9 @@ module fsn_bin_setup
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int i = 0; i < 3; i++) begin
-        edge_q5[i] <= first_sum_q4[i] - second_sum_q4[i];
+        edge_q5[i] <= split_difference(first_sum_q4[i], second_sum_q4[i]);
       end
-      area_q5 <= first_sum_q4[3] - second_sum_q4[3];
+      area_q5 <= split_difference(first_sum_q4[3], second_sum_q4[3]);
       range_q5 <= range_q4;
       dx_q5 <= dx_q4;
       dy_q5 <= dy_q4;
@@ -434,6 +434,36 @@ module fsn_bin_setup
     low = {1'b0, low_product[SumLow-1:0]} + {1'b0, shifted[SumLow-1:0]};
     high = low_product[EdgeWidth-1:SumLow] + shifted[EdgeWidth-1:SumLow];
     high_carry = low_product[EdgeWidth-1:SumLow] + shifted[EdgeWidth-1:SumLow] + 1'b1;
+    return {low[SumLow] ? high_carry : high, low[SumLow-1:0]};
+  endfunction
+
+  // The products are sized to their operands, as a product of the full edge width was
+  // built as a wider multiplier than the stage has time for.
+  localparam int unsigned LowWidth = CoordWidth + HalfWidth + 1;
+  localparam int unsigned HighWidth = 2 * CoordWidth - HalfWidth;
+
+  function automatic logic signed [LowWidth-1:0] times_low(coord_t left,
+                                                           logic [HalfWidth-1:0] right);
+    logic signed [HalfWidth:0] low;
+    low = {1'b0, right};
+    return LowWidth'(left) * LowWidth'(low);
+  endfunction
+
+  function automatic logic signed [HighWidth-1:0] times_high(
+      coord_t left, logic signed [CoordWidth-HalfWidth-1:0] right);
+    return HighWidth'(left) * HighWidth'(right);
+  endfunction
+
+  // difference of two sums as a carry-select pair of halves
+  function automatic edge_t split_difference(edge_t minuend, edge_t subtrahend);
+    edge_t inverted;
+    logic [SumLow:0] low;
+    logic [SumHigh-1:0] high;
+    logic [SumHigh-1:0] high_carry;
+    inverted = ~subtrahend;
+    low = {1'b0, minuend[SumLow-1:0]} + {1'b0, inverted[SumLow-1:0]} + 1'b1;
+    high = minuend[EdgeWidth-1:SumLow] + inverted[EdgeWidth-1:SumLow];
+    high_carry = minuend[EdgeWidth-1:SumLow] + inverted[EdgeWidth-1:SumLow] + 1'b1;
     return {low[SumLow] ? high_carry : high, low[SumLow-1:0]};
   endfunction
 
