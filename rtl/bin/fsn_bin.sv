@@ -105,6 +105,8 @@ module fsn_bin
 
   logic abort;
   logic start;
+  logic halt_q;
+  logic [BeatAddrWidth-1:0] header_beat_q;
   logic pass_start;
   fsn_phase_e phase_q;
   logic halt;
@@ -211,7 +213,7 @@ module fsn_bin
       .clk_i,
       .rst_ni,
       .flush_i(abort),
-      .hold_i(halt || resume_wait_q),
+      .hold_i(halt_q || resume_wait_q),
       .start_i(pass_start),
       .triangle_valid_i,
       .triangle_i,
@@ -465,7 +467,7 @@ module fsn_bin
       .read_valid_o(read_valid),
       .read_beat_o(read_beat),
       .read_len_o(read_len),
-      .header_beat_i(BeatAddrWidth'(pass_i.header_base >> 4)),
+      .header_beat_i(header_beat_q),
       .header_last_i(header_last_q),
       .read_ready_i(rd_req_ready_i),
       .read_data_valid_i(rd_data_valid_i),
@@ -551,13 +553,26 @@ module fsn_bin
   );
 
   assign tile_fail = tile_err_valid;
-  assign err_valid_o = tile_err_valid;
-  assign err_o = tile_err;
 
-  always_comb begin
-    events_o = '0;
-    events_o.bin_entry = entry_event;
-    events_o.tri_binned = walk_valid && walk_ready && !walk.pass_end && !abort;
+  // registered outputs and setup hold
+  // Setup can still take one triangle in the cycle of a reservation failure. It is replayed
+  // with the other triangles behind the failed one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o <= '0;
+      events_o <= '0;
+      halt_q <= 1'b0;
+      header_beat_q <= '0;
+    end else begin
+      err_valid_o <= tile_err_valid;
+      if (tile_err_valid) err_o <= tile_err;
+      events_o <= '0;
+      events_o.bin_entry <= entry_event;
+      events_o.tri_binned <= walk_valid && walk_ready && !walk.pass_end && !abort;
+      halt_q <= halt;
+      header_beat_q <= BeatAddrWidth'(pass_i.header_base >> 4);
+    end
   end
 
   always_comb begin

@@ -137,6 +137,12 @@ module fsn_bin_setup
   logic is_triangle;
   logic pass_end_q;
 
+  logic spare_valid_q;
+  fsn_tri_t spare_q;
+  logic triangle_valid;
+  fsn_tri_t triangle;
+  logic triangle_take;
+
   // the pipeline moves as a whole
   assign out_valid = valid_q[Stages-1];
   assign is_triangle = (marker_q[Stages-1].kind == ITEM_TRIANGLE);
@@ -155,7 +161,29 @@ module fsn_bin_setup
     advance = !out_valid || done;
   end
 
-  assign triangle_ready_o = (advance && !hold_i && !pass_end_q) || flush_i;
+  assign triangle_take = (advance && !hold_i && !pass_end_q) || flush_i;
+
+  // The input takes a triangle into a spare register when the pipeline cannot, so that
+  // the ready of the port does not follow the manager's ready. Hold and the pass end still
+  // stop the port at once.
+  assign triangle_ready_o = (!spare_valid_q && !hold_i && !pass_end_q) || flush_i;
+  assign triangle_valid = spare_valid_q || triangle_valid_i;
+  assign triangle = spare_valid_q ? spare_q : triangle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_valid_q <= 1'b0;
+    end else if (flush_i || triangle_take) begin
+      spare_valid_q <= 1'b0;
+    end else if (triangle_valid_i && triangle_ready_o) begin
+      spare_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!spare_valid_q && !triangle_take) spare_q <= triangle_i;
+  end
+
   assign request_valid_o = out_valid && keep && walk_ready_i && !flush_i;
   assign request_o = ring_data;
   assign walk_valid_o = out_valid && !flush_i &&
@@ -170,7 +198,7 @@ module fsn_bin_setup
       pass_end_q <= 1'b0;
     end else if (flush_i || start_i) begin
       pass_end_q <= 1'b0;
-    end else if (triangle_valid_i && triangle_ready_o && triangle_i.kind == ITEM_PASS_END) begin
+    end else if (triangle_valid && triangle_take && triangle.kind == ITEM_PASS_END) begin
       pass_end_q <= 1'b1;
     end
   end
@@ -181,7 +209,7 @@ module fsn_bin_setup
     end else if (flush_i) begin
       valid_q <= '0;
     end else if (advance) begin
-      valid_q <= {valid_q[Stages-2:0], triangle_valid_i && triangle_ready_o};
+      valid_q <= {valid_q[Stages-2:0], triangle_valid && triangle_take};
     end
   end
 
@@ -189,7 +217,7 @@ module fsn_bin_setup
     if (advance) begin
       marker_q <= {
         marker_q[Stages-2:0],
-        marker_t'{kind: triangle_i.kind, slot: triangle_i.slot, draw_id: triangle_i.draw_id}
+        marker_t'{kind: triangle.kind, slot: triangle.slot, draw_id: triangle.draw_id}
       };
     end
   end
@@ -214,7 +242,7 @@ module fsn_bin_setup
       .rst_ni,
       .we_i   (advance),
       .waddr_i(ring_write_q),
-      .wdata_i(triangle_i),
+      .wdata_i(triangle),
       .wmask_i(1'b1),
       .re_i   (1'b1),
       .raddr_i(ring_read),
@@ -233,9 +261,9 @@ module fsn_bin_setup
       logic [PIXEL_W:0] y1;
       coord_t [2:0] x;
       coord_t [2:0] y;
-      viewport = state_i[triangle_i.slot].render.viewport_rect;
-      scissor = state_i[triangle_i.slot].render.scissor;
-      scissor_enable = state_i[triangle_i.slot].render.scissor_enable;
+      viewport = state_i[triangle.slot].render.viewport_rect;
+      scissor = state_i[triangle.slot].render.scissor;
+      scissor_enable = state_i[triangle.slot].render.scissor_enable;
       x0 = viewport.x0;
       y0 = viewport.y0;
       x1 = (viewport.x1 < pass_i.width) ? viewport.x1 : pass_i.width;
@@ -247,8 +275,8 @@ module fsn_bin_setup
         y1 = (scissor.y1 < y1) ? scissor.y1 : y1;
       end
       for (int i = 0; i < 3; i++) begin
-        x[i] = coord_t'(triangle_i.vertex[i].x);
-        y[i] = coord_t'(triangle_i.vertex[i].y);
+        x[i] = coord_t'(triangle.vertex[i].x);
+        y[i] = coord_t'(triangle.vertex[i].y);
       end
       first_q.clamp_x0 <= x0;
       first_q.clamp_y0 <= y0;
@@ -418,7 +446,7 @@ module fsn_bin_setup
     end
   end
 
-  assign busy_o = (valid_q != '0);
+  assign busy_o = (valid_q != '0) || spare_valid_q;
 
   // The partial products are summed as a carry-select pair of halves, because
   // one 42-bit adder left the stage without margin.
