@@ -115,26 +115,33 @@ module fsn_wout_load
   end
 
   // Pixels a beat holds, as a power of two. A resolved beat holds 4 pixels,
-  // or 8 of RGB565, and a per-sample beat 1 pixel, or 2 of RGB565.
-  logic [(1 << SurfaceWidth)-1:0] resolved;
-  logic [(1 << SurfaceWidth)-1:0] narrow;
+  // or 8 of RGB565, and a per-sample beat 1 pixel, or 2 of RGB565. The
+  // surface kinds are registered at the accept, to keep the pass port off
+  // the read data ready.
+  logic [(1 << SurfaceWidth)-1:0] resolved_q;
+  logic [(1 << SurfaceWidth)-1:0] narrow_q;
+  logic [(1 << SurfaceWidth)-1:0] float_q;
   logic [(1 << SurfaceWidth)-1:0][1:0] pixel_shift;
-  logic [(1 << SurfaceWidth)-1:0] float;
 
-  always_comb begin
-    resolved = '0;
-    narrow   = '0;
-    float    = '0;
-    for (int t = 0; t < Targets; t++) begin
-      resolved[t] = !tile_q.reload && !pass_i.target[t].per_sample;
-      narrow[t]   = (pass_i.target[t].format == FMT_RGB565);
-      float[t]    = (pass_i.target[t].format == FMT_RGBA16F);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolved_q <= '0;
+      narrow_q   <= '0;
+      float_q    <= '0;
+    end else if (accept) begin
+      for (int t = 0; t < Targets; t++) begin
+        resolved_q[t] <= !reload_i.reload && !pass_i.target[t].per_sample;
+        narrow_q[t]   <= (pass_i.target[t].format == FMT_RGB565);
+        float_q[t]    <= (pass_i.target[t].format == FMT_RGBA16F);
+      end
     end
+  end
 
-    // An RGBA16F surface is read twice, once for each word of its quads. A
-    // resolved beat then holds 2 pixels, and two per-sample beats make one.
+  // An RGBA16F surface is read twice, once for each word of its quads. A
+  // resolved beat then holds 2 pixels, and two per-sample beats make one.
+  always_comb begin
     for (int t = 0; t < (1 << SurfaceWidth); t++) begin
-      pixel_shift[t] = float[t] ? {1'b0, resolved[t]} : {resolved[t], narrow[t]};
+      pixel_shift[t] = float_q[t] ? {1'b0, resolved_q[t]} : {resolved_q[t], narrow_q[t]};
     end
   end
 
@@ -178,7 +185,7 @@ module fsn_wout_load
   logic [TILE_POS_W-1:0] tiles_x;
 
   assign tiles_x = TILE_POS_W'((pass_i.width + (PIXEL_W + 1)'(Tile - 1)) >> TileWidth);
-  assign gen_row_beats = (float[gen_surface_q] && !resolved[gen_surface_q]) ? columns_q << 1
+  assign gen_row_beats = (float_q[gen_surface_q] && !resolved_q[gen_surface_q]) ? columns_q << 1
       : (columns_q + BeatWidth'((1 << pixel_shift[gen_surface_q]) - 1)) >> pixel_shift[gen_surface_q];
   assign gen_room = 13'd4096 - 13'(gen_row_addr_q[11:0]);
   assign gen_more = more_surfaces(todo_q, gen_surface_q);
@@ -215,7 +222,7 @@ module fsn_wout_load
           gen_second_q <= 1'b0;
           if (gen_row_q < rows_q) begin
             gen_state_q <= GEN_ISSUE;
-          end else if (float[gen_surface_q] && !gen_half_q) begin
+          end else if (float_q[gen_surface_q] && !gen_half_q) begin
             gen_half_q  <= 1'b1;
             gen_state_q <= GEN_BASE;
           end else if (gen_more) begin
@@ -248,14 +255,14 @@ module fsn_wout_load
       if (tile_q.reload) begin
         gen_surface_base_q <= (int'(gen_surface_q) >= Targets) ? pass_i.depth_spill_base
             : pass_i.target[TargetWidth'(gen_surface_q)].spill_base;
-        gen_offset_q <= addr_t'(tile_index_q) << (SpillShift - (narrow[gen_surface_q] ? 1 : 0)
-                                                  + (float[gen_surface_q] ? 1 : 0));
-        gen_step_q <= addr_t'(Tile * 16) >> narrow[gen_surface_q] << float[gen_surface_q];
+        gen_offset_q <= addr_t'(tile_index_q) << (SpillShift - (narrow_q[gen_surface_q] ? 1 : 0)
+                                                  + (float_q[gen_surface_q] ? 1 : 0));
+        gen_step_q <= addr_t'(Tile * 16) >> narrow_q[gen_surface_q] << float_q[gen_surface_q];
       end else begin
         gen_surface_base_q <= pass_i.target[TargetWidth'(gen_surface_q)].base
-            + (addr_t'(tile_q.tile_x) << (TileWidth + (resolved[gen_surface_q] ? 2 : 4)
-                                           - (narrow[gen_surface_q] ? 1 : 0)
-                                           + (float[gen_surface_q] ? 1 : 0)));
+            + (addr_t'(tile_q.tile_x) << (TileWidth + (resolved_q[gen_surface_q] ? 2 : 4)
+                                           - (narrow_q[gen_surface_q] ? 1 : 0)
+                                           + (float_q[gen_surface_q] ? 1 : 0)));
         gen_offset_q <= addr_t'(ProductWidth'((PIXEL_W + 1)'(tile_q.tile_y) << TileWidth)
             * ProductWidth'(pass_i.target[TargetWidth'(gen_surface_q)].pitch));
         gen_step_q <= addr_t'(pass_i.target[TargetWidth'(gen_surface_q)].pitch);
@@ -306,6 +313,8 @@ module fsn_wout_load
   logic con_odd_row;
   logic con_emit;
   logic con_step;
+  logic con_beat_end;
+  logic con_row_end;
   logic con_beat_done;
   logic con_row_done;
   logic [BeatWidth-1:0] con_row_beats;
@@ -315,33 +324,43 @@ module fsn_wout_load
   quad_samples_t word_samples;
   logic [QuadWidth-1:0] word_x;
 
-  logic out_valid_q;
-  logic out_depth_q;
+  typedef struct packed {
+    logic depth;
+    logic [TargetWidth-1:0] target;
+    logic [7:0] word;
+    logic half;
+    logic last;
+    quad_samples_t samples;
+  } out_word_t;
+
   logic out_ready;
-  logic [TargetWidth-1:0] out_target_q;
-  logic [7:0] out_word_q;
-  quad_samples_t out_samples_q;
-  logic out_last_q;
-  logic out_half_q;
+  logic con_more;
+  logic out_last;
+  out_word_t out_in;
+  logic out_valid;
+  logic out_take;
+  out_word_t out;
   logic con_float;
   logic con_split;
   logic con_last_half;
   logic pair_valid_q;
   logic [127:0] pair_q;
+  logic pair_ready;
   logic pair_take;
+  logic beat_ready;
   logic [127:0] beat_data;
 
   assign con_shift = pixel_shift[con_surface_q];
   assign con_row_beats = BeatWidth'(Tile) >> con_shift;
   assign con_from_memory = (con_row_q < rows_q)
       && (con_beat_q < ((columns_q + BeatWidth'((1 << con_shift) - 1)) >> con_shift));
-  assign con_float = float[con_surface_q];
-  assign con_split = con_float && !resolved[con_surface_q];
+  assign con_float = float_q[con_surface_q];
+  assign con_split = con_float && !resolved_q[con_surface_q];
   assign con_last_half = !con_float || con_half_q;
 
   // the first beat of a per-sample RGBA16F pixel waits for the second
-  assign pair_take = con_active_q && con_split && con_from_memory && !pair_valid_q
-      && rd_data_valid_i;
+  assign pair_ready = con_active_q && con_split && con_from_memory && !pair_valid_q;
+  assign pair_take = pair_ready && rd_data_valid_i;
 
   always_comb begin
     beat_data = rd_data_i.data;
@@ -415,11 +434,15 @@ module fsn_wout_load
 
   assign con_emit = con_odd_row && ((con_shift != 2'd0) || con_beat_q[0]);
   assign con_last_part = (con_shift < 2'd2) || (con_part_q == 2'((1 << (con_shift - 2'd1)) - 1));
-  assign out_ready = !out_valid_q || (out_depth_q ? zbuf_ready_i : cbuf_ready_i);
   assign con_step = con_active_q && con_available && (!con_emit || out_ready);
-  assign con_beat_done = con_step && (!con_odd_row || con_last_part);
-  assign con_row_done = con_beat_done && (con_beat_q == con_row_beats - 1'b1);
-  assign rd_data_ready_o = pair_take || (con_beat_done && con_from_memory);
+  assign con_beat_end = !con_odd_row || con_last_part;
+  assign con_row_end = con_beat_end && (con_beat_q == con_row_beats - 1'b1);
+  assign con_beat_done = con_step && con_beat_end;
+  assign con_row_done = con_step && con_row_end;
+  // The read data ready does not wait for its valid, to keep the input off the output.
+  assign beat_ready = con_active_q && con_from_memory && (!con_split || pair_valid_q)
+      && (!con_emit || out_ready) && con_beat_end;
+  assign rd_data_ready_o = pair_ready || beat_ready;
 
   // read errors reach the log through the AXI master, and the data is written as it came
   logic unused_data;
@@ -475,41 +498,42 @@ module fsn_wout_load
   end
 
   // buffer writes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_depth_q  <= 1'b0;
-      out_target_q <= '0;
-      out_word_q   <= '0;
-      out_last_q   <= 1'b0;
-      out_half_q   <= 1'b0;
-    end else if (out_ready) begin
-      out_valid_q <= con_step && con_emit;
-      if (con_step && con_emit) begin
-        out_depth_q <= (int'(con_surface_q) >= Targets);
-        out_target_q <= TargetWidth'(con_surface_q);
-        out_word_q <= 8'({QuadWidth'(con_row_q >> 1), word_x});
-        out_half_q <= con_half_q;
-        out_last_q <= con_row_done && (con_row_q == RowWidth'(Tile - 1)) && con_last_half
-            && !more_surfaces(
-            todo_q, con_surface_q
-        );
-      end
-    end
-  end
+  // The words pass a skid buffer, so the buffer ports' ready does not reach the read data
+  // ready of the same cycle.
+  assign con_more = more_surfaces(todo_q, con_surface_q);
+  assign out_last = con_row_end && (con_row_q == RowWidth'(Tile - 1)) && con_last_half && !con_more;
+  assign out_in = '{
+          depth: (int'(con_surface_q) >= Targets),
+          target: TargetWidth'(con_surface_q),
+          word: 8'({QuadWidth'(con_row_q >> 1), word_x}),
+          half: con_half_q,
+          last: out_last,
+          samples: word_samples
+      };
 
-  always_ff @(posedge clk_i) begin
-    if (out_ready && con_step && con_emit) out_samples_q <= word_samples;
-  end
+  fsn_skid #(
+      .data_t(out_word_t)
+  ) u_out (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (con_active_q && con_available && con_emit),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_take),
+      .out_data_o (out)
+  );
 
-  assign cbuf_valid_o = out_valid_q && !out_depth_q;
+  assign out_take = out.depth ? zbuf_ready_i : cbuf_ready_i;
+
+  assign cbuf_valid_o = out_valid && !out.depth;
   assign cbuf_o = '{
           write: 1'b1,
           buffer: tile_q.buffer,
-          target: 2'(out_target_q),
-          upper: out_half_q,
-          word: out_word_q,
-          data: out_samples_q
+          target: 2'(out.target),
+          upper: out.half,
+          word: out.word,
+          data: out.samples
       };
 
   // depth samples as stored, D24S8 keeps depth below its stencil
@@ -517,10 +541,10 @@ module fsn_wout_load
     zbuf_o = '0;
     zbuf_o.write = 1'b1;
     zbuf_o.buffer = tile_q.buffer;
-    zbuf_o.word = out_word_q;
+    zbuf_o.word = out.word;
     for (int p = 0; p < 4; p++) begin
       for (int s = 0; s < SAMPLES; s++) begin
-        automatic logic [31:0] stored = out_samples_q[p][s];
+        automatic logic [31:0] stored = out.samples[p][s];
         if (pass_i.depth_format == DEPTH_D32F) begin
           zbuf_o.data[40*(4*p+s)+:40] = {8'h00, stored};
         end else begin
@@ -530,7 +554,7 @@ module fsn_wout_load
     end
   end
 
-  assign zbuf_valid_o = out_valid_q && out_depth_q;
+  assign zbuf_valid_o = out_valid && out.depth;
 
   // done once the last word is written
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -544,7 +568,7 @@ module fsn_wout_load
         todo_q <= todo;
         busy_q <= (todo != '0);
         done_q <= (todo == '0);
-      end else if (out_valid_q && out_last_q && (out_depth_q ? zbuf_ready_i : cbuf_ready_i)) begin
+      end else if (out_valid && out.last && out_take) begin
         busy_q <= 1'b0;
         done_q <= 1'b1;
       end
