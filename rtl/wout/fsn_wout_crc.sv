@@ -12,6 +12,7 @@ module fsn_wout_crc (
 
   localparam logic [31:0] Polynomial = 32'hedb8_8320;
   localparam int unsigned Counts = 8;
+  localparam int unsigned Parts = 4;
 
   // The register is linear, so a beat of n bytes is the state advanced over n
   // zero bytes plus the beat's own contribution from a zero state. That
@@ -50,10 +51,12 @@ module fsn_wout_crc (
   end
 
   // data term
+  // Each word of the beat is advanced alone and the four are summed a cycle later, because
+  // the xor tree of a whole beat does not fit one cycle.
   logic term_valid_q;
   logic term_last_q;
   logic [2:0] term_count_q;
-  logic [31:0] term_q;
+  logic [Parts-1:0][31:0] term_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,7 +71,32 @@ module fsn_wout_crc (
   always_ff @(posedge clk_i) begin
     if (align_valid_q) begin
       term_count_q <= align_count_q;
-      term_q <= advance('0, align_data_q, 16);
+      for (int p = 0; p < Parts; p++) begin
+        term_q[p] <= advance('0, align_data_q & (128'(32'hffff_ffff) << (32 * p)), 16);
+      end
+    end
+  end
+
+  // sum of the words
+  logic sum_valid_q;
+  logic sum_last_q;
+  logic [2:0] sum_count_q;
+  logic [31:0] sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      sum_last_q  <= 1'b0;
+    end else begin
+      sum_valid_q <= term_valid_q && !start_i;
+      sum_last_q  <= term_last_q && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (term_valid_q) begin
+      sum_count_q <= term_count_q;
+      sum_q <= (term_q[0] ^ term_q[1]) ^ (term_q[2] ^ term_q[3]);
     end
   end
 
@@ -85,9 +113,9 @@ module fsn_wout_crc (
       state_q <= '1;
       done_o  <= 1'b0;
     end else begin
-      done_o <= term_valid_q && term_last_q && !start_i;
+      done_o <= sum_valid_q && sum_last_q && !start_i;
       if (start_i) state_q <= '1;
-      else if (term_valid_q) state_q <= shifted[term_count_q] ^ term_q;
+      else if (sum_valid_q) state_q <= shifted[sum_count_q] ^ sum_q;
     end
   end
 
