@@ -177,14 +177,14 @@ entry before its fill.
      - 0.973
      - 0.955
    * - cycles a tile with ``write_all`` (256 and 64 beats)
+     - 282
+     - 86
+   * - cycles a tile that is written after its CRC pass
+     - 554
+     - 162
+   * - cycles a tile that is skipped on its signature
      - 281
      - 85
-   * - cycles a tile that is written after its CRC pass
-     - 553
-     - 161
-   * - cycles a tile that is skipped on its signature
-     - 280
-     - 84
 
 A tile end without ``partial`` writes the enabled targets, resolved or per
 sample and clipped at the target's edges, with the signatures described below.

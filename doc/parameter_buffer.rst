@@ -456,9 +456,10 @@ every triangle of the draw.
 Overflow and partial renders
 ----------------------------
 
-When a reservation fails, the binner stops at the failure point and takes no new item. The entry
-that failed and every entry behind it stay queued, and the tile walk pauses at its position. The
-binner logs the error with ``abort`` clear and asserts ``overflow`` until ``flush`` is seen. The
+When a reservation fails, the binner stops at the failure point and takes no new item from the
+next cycle on. The entry that failed and every entry behind it stay queued, and the tile walk
+pauses at its position. The binner logs the error with ``abort`` clear and asserts ``overflow``
+until ``flush`` is seen. The
 error is ``ERR_POOL_PRIMITIVE`` when the failing triangle is the first triangle reserved after the
 last ``pool_release`` of the pass, which is the triangle that was being binned at that release, so
 it fills the pool by itself. Otherwise it is ``ERR_POOL_OVERFLOW``. ``info`` holds the triangle's

@@ -130,11 +130,11 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 80
      - polygon area, ``delta_q`` to ``low_q``
    * - ``fsn_bin``
-     - 117,841
-     - 26,854
-     - 27,745
-     - -192
-     - ``u_visits.head_q`` to ``err_valid_o``
+     - 138,294
+     - 33,202
+     - 31,367
+     - 45
+     - edge product of setup, ``dy_q2`` to ``product_q3``
    * - ``fsn_pbm``
      - 33,813
      - 7,062
@@ -183,12 +183,12 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      -
      -
      -
-   * - ``fsn_wout`` (2)
-     - 83,051
-     - 16,613
-     - 12,887
-     - -140
-     - ``cbuf_req_ready_i`` to ``rd_data_ready_o``
+   * - ``fsn_wout``
+     - 87,218
+     - 17,324
+     - 13,575
+     - 10
+     - ``u_read.u_load.con_surface_q`` to ``rd_data_ready_o``
    * - ``fsn_axi``
      - 22,913
      - 4,632
@@ -198,14 +198,22 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
 
 Four runs were taken before the last change of the budgets or of the RTL, and each change
 can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
-of input delay on ``ctrl`` and ``state``. (2) The tile scheduler and write-out ran before the read
+of input delay on ``ctrl`` and ``state``. (2) The tile scheduler ran before the read
 requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge instead of 600 ps.
 (3) The barycentric unit ran before the low half of a binary32 product moved in front of the last
 add. (4) Quad ordering ran before its event counts were registered, which takes its two latest
 paths (``early_ready_i`` to ``events_o``, -25 ps and -19 ps) off the output. Its next path had
 5 ps to spare. It was not run again. The colour back end (1,260,665 cells in its last run) was not run under the unit budgets.
 
-Three units still miss under these budgets, on paths that cross to a neighbour and were not
+The binner and write-out met after the changes listed under Timing changes in the RTL. A run of
+the binner of this tree before them missed by 250 ps, with 32,478 registers, on ``err_valid_o``
+and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header base to
+``rd_req_valid_o`` and on the edge products and differences of its setup stage. The changes add
+724 registers, 647 of them in the spare triangle register of setup. Write-out missed by 140 ps in
+the run that the table replaces, as it passed ``cbuf_req_ready_i`` through to
+``rd_data_ready_o``, and by 32 ps inside its CRC.
+
+One unit still misses under these budgets, on a path that crosses to a neighbour and was not
 changed here:
 
 * ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
@@ -213,10 +221,6 @@ changed here:
   follows the compare of its hold register with the pending writes (-127 ps). A skid register on
   the write requests would break the first path, but a write in it would not yet be seen by the
   read hold, so a read accepted after it could overtake it. It was therefore not changed.
-* ``fsn_bin`` misses on ``err_valid_o`` and ``triangle_ready_o`` from the visit queue, on
-  ``events_o`` and on adds of its setup stage (-192 ps at worst).
-* ``fsn_wout`` passes ``cbuf_req_ready_i`` through to ``rd_data_ready_o`` (-140 ps), and misses
-  on ``pass_i`` to ``wr_req_o`` (-86 ps) and inside its CRC (-32 ps).
 
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
@@ -716,6 +720,42 @@ change.
        ``events_o`` of ``fsn_tsched``), through the event merge to the counters
      - The merged events are registered in the top. The counters see every event one cycle
        later.
+   * - ``fsn_wout_load``
+     - ready of the colour and depth buffer ports (``cbuf_req_ready_i``) through the output
+       register of a reload to ``rd_data_ready_o``, 140 ps late under the unit budgets. After
+       that change, ``rd_data_valid_i`` (51 ps late) and the formats of ``pass_i`` (93 ps late)
+       to the same output.
+     - The buffer words leave through a skid buffer (``fsn_skid``), so the ports' ready reaches
+       only its registers. The read data ready no longer waits for its valid, and the format
+       and layout of each surface are registered when the reload is accepted. The latency is
+       unchanged.
+   * - ``fsn_wout_crc``
+     - data term of a beat (``align_data_q`` to ``term_q``), a 128-bit xor tree, 32 ps late
+       under the unit budgets
+     - Each 32-bit word of the beat is advanced alone into a register of its own, and the four
+       are summed in the next stage. A pass ends one cycle later, which adds one cycle to every
+       tile that is written, compared or skipped (``wout_large`` and ``wout_small``).
+   * - ``fsn_bin``
+     - the visit at the head of the visit queue through the tail and line lookups of
+       ``fsn_bin_tile`` to ``err_valid_o`` (247 ps late) and ``events_o`` (27 ps late), and
+       ``pass_i.header_base`` through the header window to ``rd_req_valid_o`` (79 ps late)
+     - ``err_valid_o``, ``err_o`` and ``events_o`` are registered, so an overflow is logged and
+       its entries are counted one cycle later. The header base is registered, as it holds
+       still through a pass.
+   * - ``fsn_bin_setup``
+     - the halt of a failing visit (137 ps late) and then the ready of the manager
+       (``pbm_req_ready_i``, 92 ps late) through the advance of the setup pipeline to
+       ``triangle_ready_o``
+     - The halt reaches setup from a register, so setup can take one more triangle in the cycle
+       of a reservation failure. That triangle is reserved again with the others behind the
+       failure point. A spare register takes a triangle that arrives while the pipeline stalls,
+       and ``triangle_ready_o`` follows only that register, the halt and the pass end.
+   * - ``fsn_bin_setup``
+     - partial products of the edge values (``dx_q2`` and ``dy_q2`` to ``product_q3``, 85 ps
+       late) and the difference of the two sums (``first_sum_q4`` to ``edge_q5``, 77 ps late)
+     - Each product is formed at the width of its operands (27 x 15 and 27 x 13 bits) and then
+       sign-extended, and the difference is a carry-select pair of halves. The latency is
+       unchanged.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.
