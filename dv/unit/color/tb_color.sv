@@ -560,7 +560,7 @@ module tb_color;
           u_wout.u_read.u_load.gen_state_q, u_wout.u_read.u_load.gen_row_q,
           u_wout.u_read.u_load.gen_surface_q, u_wout.u_read.u_load.con_active_q,
           u_wout.u_read.u_load.con_surface_q, u_wout.u_read.u_load.con_row_q,
-          u_wout.u_read.u_load.con_beat_q, u_wout.u_read.u_load.out_valid_q, read_bursts.size());
+          u_wout.u_read.u_load.con_beat_q, u_wout.u_read.u_load.out_valid, read_bursts.size());
       $fatal(1, "reload of tile %0d,%0d not done", tx, ty);
     end
   endtask
