@@ -321,10 +321,18 @@ module fsn_cbe
   end
 
   // clear flags of one quad row, for write-out to skip the reads of untouched quads
+  // The flags are registered, so they answer the row asked for in the previous cycle.
   logic [TILE_QUADS-1:0] clear_target_flags;
 
   assign clear_target_flags = cleared_q[clear_buffer_i][clear_target_i[TargetWidth-1:0]];
-  assign clear_flags_o = clear_target_flags[clear_row_i*(CFG.tile_size/2)+:CFG.tile_size/2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_flags_o <= '0;
+    end else begin
+      clear_flags_o <= clear_target_flags[clear_row_i*(CFG.tile_size/2)+:CFG.tile_size/2];
+    end
+  end
 
   // the request carries two target bits whatever the build
   logic unused_clear_target;

@@ -94,6 +94,9 @@ module fsn_wout_fill
   logic port_ready;
   logic begin_row;
   logic begin_next;
+  logic lookup_valid_q;
+  logic [QuadWidth-1:0] lookup_row_q;
+  logic flags_match;
 
   assign slot = row_q[0];
   assign next_slot = !row_q[0];
@@ -104,9 +107,25 @@ module fsn_wout_fill
   assign want = active_q && started_q && (gap_q == '0);
   assign port_ready = pass_i.depth ? zbuf_req_ready_i : cbuf_req_ready_i;
   assign issue = want && (elide || port_ready);
-  assign begin_row = active_q && !started_q && !owned_q[slot];
-  assign begin_next = issue && last_word && last_quad && !last_row && !owned_q[next_slot];
+  assign begin_row = active_q && !started_q && !owned_q[slot] && flags_match;
+  assign begin_next = issue && last_word && last_quad && !last_row && !owned_q[next_slot] &&
+      flags_match;
   assign clear_row_o = started_q ? row_q + 1'b1 : row_q;
+
+  // The colour back end answers the clear flags of the row asked for a cycle earlier, so a
+  // row begins only once the row asked for has stood for a cycle. The walk returns to row 0
+  // at the end of a pass, so the first row of the next pass is asked for before its start.
+  assign flags_match = lookup_valid_q && (lookup_row_q == clear_row_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+      lookup_row_q   <= '0;
+    end else begin
+      lookup_valid_q <= start_i || active_q;
+      lookup_row_q   <= clear_row_o;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,8 +160,9 @@ module fsn_wout_fill
         end
         if (last_word && last_quad) begin
           if (last_row) begin
-            active_q  <= 1'b0;
+            active_q <= 1'b0;
             started_q <= 1'b0;
+            row_q <= '0;
           end else begin
             row_q <= row_q + 1'b1;
             started_q <= begin_next;
