@@ -98,7 +98,8 @@ Results under the unit budgets
 ------------------------------
 
 Each unit was synthesized alone from the large build under the unit budgets with the margin,
-``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``. A slack of 0 or more
+``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``, and the colour back end
+from the small build with ``SYNTH_UNIT_BUILD=small`` added. A slack of 0 or more
 therefore keeps 50 ps against the clock on every path. Areas are in square micrometres and
 include the memory macros, and slacks are in picoseconds by the layout estimate.
 
@@ -177,17 +178,17 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 30,884
      - 3
      - last add of a binary32 product (``s2_carry`` to ``s3_product``)
-   * - ``fsn_cbe``
-     - not run
-     -
-     -
-     -
-     -
+   * - ``fsn_cbe`` (5)
+     - 366,331
+     - 63,582
+     - 62,330
+     - -81
+     - ``cbuf_req_i`` to ``cbuf_req_ready_o``
    * - ``fsn_wout``
-     - 87,218
-     - 17,324
-     - 13,575
-     - 10
+     - 86,663
+     - 17,329
+     - 13,569
+     - 3
      - ``u_read.u_load.con_surface_q`` to ``rd_data_ready_o``
    * - ``fsn_axi``
      - 22,913
@@ -203,7 +204,9 @@ requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge in
 (3) The barycentric unit ran before the low half of a binary32 product moved in front of the last
 add. (4) Quad ordering ran before its event counts were registered, which takes its two latest
 paths (``early_ready_i`` to ``events_o``, -25 ps and -19 ps) off the output. Its next path had
-5 ps to spare. It was not run again. The colour back end (1,260,665 cells in its last run) was not run under the unit budgets.
+5 ps to spare. It was not run again. (5) The colour back end was synthesized from the small build
+(``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
+large build was not run under the unit budgets.
 
 The binner and write-out met after the changes listed under Timing changes in the RTL. A run of
 the binner of this tree before them missed by 250 ps, with 32,478 registers, on ``err_valid_o``
@@ -213,7 +216,7 @@ and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header ba
 the run that the table replaces, as it passed ``cbuf_req_ready_i`` through to
 ``rd_data_ready_o``, and by 32 ps inside its CRC.
 
-One unit still misses under these budgets, on a path that crosses to a neighbour and was not
+Two units still miss under these budgets, on paths that cross to a neighbour and were not
 changed here:
 
 * ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
@@ -221,6 +224,12 @@ changed here:
   follows the compare of its hold register with the pending writes (-127 ps). A skid register on
   the write requests would break the first path, but a write in it would not yet be seen by the
   read hold, so a read accepted after it could overtake it. It was therefore not changed.
+* ``fsn_cbe`` takes a buffer request and a retirement through to their ready in the same cycle
+  (``cbuf_req_i`` to ``cbuf_req_ready_o``, -83 ps, and ``retire_valid_i`` to
+  ``retire_ready_o``, -78 ps), and its ``status_o.idle`` follows ``retire_valid_i`` (-74 ps).
+  Skid registers on the buffer port and on each retire lane would break these paths, and have
+  not been made. A run before its clear flags were registered missed by 286 ps, from
+  ``clear_target_i`` to ``clear_flags_o``.
 
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
@@ -735,6 +744,14 @@ change.
      - Each 32-bit word of the beat is advanced alone into a register of its own, and the four
        are summed in the next stage. A pass ends one cycle later, which adds one cycle to every
        tile that is written, compared or skipped (``wout_large`` and ``wout_small``).
+   * - ``fsn_cbe``, ``fsn_wout_fill``
+     - clear flags of a quad row, from ``clear_target_i`` of the colour back end through the
+       flag select to ``clear_flags_o``, 286 ps late in the small build under the unit budgets
+     - The colour back end registers the flags, which then answer the row asked for a cycle
+       earlier. The fill begins a row only once the row that it asks for has stood a cycle,
+       and returns to row 0 at the end of a pass, so that the first row of the next pass is
+       asked for before it starts. A row that takes one cycle costs one more. The rates of
+       ``wout_large`` and ``wout_small`` are unchanged.
    * - ``fsn_bin``
      - the visit at the head of the visit queue through the tail and line lookups of
        ``fsn_bin_tile`` to ``err_valid_o`` (247 ps late) and ``events_o`` (27 ps late), and
