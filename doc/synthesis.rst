@@ -750,7 +750,8 @@ change.
      - The colour back end registers the flags, which then answer the row asked for a cycle
        earlier. The fill begins a row only once the row that it asks for has stood a cycle,
        and returns to row 0 at the end of a pass, so that the first row of the next pass is
-       asked for before it starts. A row that takes one cycle costs one more. The rates of
+       asked for before it starts. By the design, a row that takes one cycle costs one more, which
+       no test measures. The rates of
        ``wout_large`` and ``wout_small`` are unchanged.
    * - ``fsn_bin``
      - the visit at the head of the visit queue through the tail and line lookups of
@@ -764,8 +765,8 @@ change.
        (``pbm_req_ready_i``, 92 ps late) through the advance of the setup pipeline to
        ``triangle_ready_o``
      - The halt reaches setup from a register, so setup can take one more triangle in the cycle
-       of a reservation failure. That triangle is reserved again with the others behind the
-       failure point. A spare register takes a triangle that arrives while the pipeline stalls,
+       of a reservation failure. That triangle is handled as the triangles that were already in
+       setup at the failure. A spare register takes a triangle that arrives while the pipeline stalls,
        and ``triangle_ready_o`` follows only that register, the halt and the pass end.
    * - ``fsn_bin_setup``
      - partial products of the edge values (``dx_q2`` and ``dy_q2`` to ``product_q3``, 85 ps
