@@ -98,7 +98,8 @@ Results under the unit budgets
 ------------------------------
 
 Each unit was synthesized alone from the large build under the unit budgets with the margin,
-``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``. A slack of 0 or more
+``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``, and the colour back end
+from the small build with ``SYNTH_UNIT_BUILD=small`` added. A slack of 0 or more
 therefore keeps 50 ps against the clock on every path. Areas are in square micrometres and
 include the memory macros, and slacks are in picoseconds by the layout estimate.
 
@@ -130,11 +131,11 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 80
      - polygon area, ``delta_q`` to ``low_q``
    * - ``fsn_bin``
-     - 117,841
-     - 26,854
-     - 27,745
-     - -192
-     - ``u_visits.head_q`` to ``err_valid_o``
+     - 138,294
+     - 33,202
+     - 31,367
+     - 45
+     - edge product of setup, ``dy_q2`` to ``product_q3``
    * - ``fsn_pbm``
      - 33,813
      - 7,062
@@ -177,18 +178,18 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 30,884
      - 3
      - last add of a binary32 product (``s2_carry`` to ``s3_product``)
-   * - ``fsn_cbe``
-     - not run
-     -
-     -
-     -
-     -
-   * - ``fsn_wout`` (2)
-     - 83,051
-     - 16,613
-     - 12,887
-     - -140
-     - ``cbuf_req_ready_i`` to ``rd_data_ready_o``
+   * - ``fsn_cbe`` (5)
+     - 366,331
+     - 63,582
+     - 62,330
+     - -81
+     - ``cbuf_req_i`` to ``cbuf_req_ready_o``
+   * - ``fsn_wout``
+     - 86,663
+     - 17,329
+     - 13,569
+     - 3
+     - ``u_read.u_load.con_surface_q`` to ``rd_data_ready_o``
    * - ``fsn_axi``
      - 31,519
      - 4,979
@@ -198,14 +199,24 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
 
 Four runs were taken before the last change of the budgets or of the RTL, and each change
 can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
-of input delay on ``ctrl`` and ``state``. (2) The tile scheduler and write-out ran before the read
+of input delay on ``ctrl`` and ``state``. (2) The tile scheduler ran before the read
 requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge instead of 600 ps.
 (3) The barycentric unit ran before the low half of a binary32 product moved in front of the last
 add. (4) Quad ordering ran before its event counts were registered, which takes its two latest
 paths (``early_ready_i`` to ``events_o``, -25 ps and -19 ps) off the output. Its next path had
-5 ps to spare. It was not run again. The colour back end (1,260,665 cells in its last run) was not run under the unit budgets.
+5 ps to spare. It was not run again. (5) The colour back end was synthesized from the small build
+(``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
+large build was not run under the unit budgets.
 
-Three units still miss under these budgets, on paths that cross to a neighbour and were not
+The binner and write-out met after the changes listed under Timing changes in the RTL. A run of
+the binner of this tree before them missed by 250 ps, with 32,478 registers, on ``err_valid_o``
+and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header base to
+``rd_req_valid_o`` and on the edge products and differences of its setup stage. The changes add
+724 registers, 647 of them in the spare triangle register of setup. Write-out missed by 140 ps in
+the run that the table replaces, as it passed ``cbuf_req_ready_i`` through to
+``rd_data_ready_o``, and by 32 ps inside its CRC.
+
+Two units still miss under these budgets, on paths that cross to a neighbour and were not
 changed here:
 
 * ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
@@ -217,10 +228,12 @@ changed here:
   read hold, so a read accepted after it could overtake it. Registering the clash a cycle ahead,
   with the reads accepted in that cycle included, would also break it, at the cost of a cycle
   before each write is taken. Neither was done.
-* ``fsn_bin`` misses on ``err_valid_o`` and ``triangle_ready_o`` from the visit queue, on
-  ``events_o`` and on adds of its setup stage (-192 ps at worst).
-* ``fsn_wout`` passes ``cbuf_req_ready_i`` through to ``rd_data_ready_o`` (-140 ps), and misses
-  on ``pass_i`` to ``wr_req_o`` (-86 ps) and inside its CRC (-32 ps).
+* ``fsn_cbe`` takes a buffer request and a retirement through to their ready in the same cycle
+  (``cbuf_req_i`` to ``cbuf_req_ready_o``, -83 ps, and ``retire_valid_i`` to
+  ``retire_ready_o``, -78 ps), and its ``status_o.idle`` follows ``retire_valid_i`` (-74 ps).
+  Skid registers on the buffer port and on each retire lane would break these paths, and have
+  not been made. A run before its clear flags were registered missed by 286 ps, from
+  ``clear_target_i`` to ``clear_flags_o``.
 
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
@@ -720,6 +733,51 @@ change.
        ``events_o`` of ``fsn_tsched``), through the event merge to the counters
      - The merged events are registered in the top. The counters see every event one cycle
        later.
+   * - ``fsn_wout_load``
+     - ready of the colour and depth buffer ports (``cbuf_req_ready_i``) through the output
+       register of a reload to ``rd_data_ready_o``, 140 ps late under the unit budgets. After
+       that change, ``rd_data_valid_i`` (51 ps late) and the formats of ``pass_i`` (93 ps late)
+       to the same output.
+     - The buffer words leave through a skid buffer (``fsn_skid``), so the ports' ready reaches
+       only its registers. The read data ready no longer waits for its valid, and the format
+       and layout of each surface are registered when the reload is accepted. The latency is
+       unchanged.
+   * - ``fsn_wout_crc``
+     - data term of a beat (``align_data_q`` to ``term_q``), a 128-bit xor tree, 32 ps late
+       under the unit budgets
+     - Each 32-bit word of the beat is advanced alone into a register of its own, and the four
+       are summed in the next stage. A pass ends one cycle later, which adds one cycle to every
+       tile that is written, compared or skipped (``wout_large`` and ``wout_small``).
+   * - ``fsn_cbe``, ``fsn_wout_fill``
+     - clear flags of a quad row, from ``clear_target_i`` of the colour back end through the
+       flag select to ``clear_flags_o``, 286 ps late in the small build under the unit budgets
+     - The colour back end registers the flags, which then answer the row asked for a cycle
+       earlier. The fill begins a row only once the row that it asks for has stood a cycle,
+       and returns to row 0 at the end of a pass, so that the first row of the next pass is
+       asked for before it starts. By the design, a row that takes one cycle costs one more, which
+       no test measures. The rates of
+       ``wout_large`` and ``wout_small`` are unchanged.
+   * - ``fsn_bin``
+     - the visit at the head of the visit queue through the tail and line lookups of
+       ``fsn_bin_tile`` to ``err_valid_o`` (247 ps late) and ``events_o`` (27 ps late), and
+       ``pass_i.header_base`` through the header window to ``rd_req_valid_o`` (79 ps late)
+     - ``err_valid_o``, ``err_o`` and ``events_o`` are registered, so an overflow is logged and
+       its entries are counted one cycle later. The header base is registered, as it holds
+       still through a pass.
+   * - ``fsn_bin_setup``
+     - the halt of a failing visit (137 ps late) and then the ready of the manager
+       (``pbm_req_ready_i``, 92 ps late) through the advance of the setup pipeline to
+       ``triangle_ready_o``
+     - The halt reaches setup from a register, so setup can take one more triangle in the cycle
+       of a reservation failure. That triangle is handled as the triangles that were already in
+       setup at the failure. A spare register takes a triangle that arrives while the pipeline stalls,
+       and ``triangle_ready_o`` follows only that register, the halt and the pass end.
+   * - ``fsn_bin_setup``
+     - partial products of the edge values (``dx_q2`` and ``dy_q2`` to ``product_q3``, 85 ps
+       late) and the difference of the two sums (``first_sum_q4`` to ``edge_q5``, 77 ps late)
+     - Each product is formed at the width of its operands (27 x 15 and 27 x 13 bits) and then
+       sign-extended, and the difference is a carry-select pair of halves. The latency is
+       unchanged.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.
