@@ -382,8 +382,9 @@ subpixel grid.
 The binning pass runs from the first vertex accepted to the last write response before the
 first read of the pool. The rate over the cycles from the first vertex to the last is printed
 too, with the write bytes and bursts a triangle and the writes outstanding on each AXI ID while
-binning. The test fails when the rate over the binning pass is below 0.5 triangles a clock, and
-the parameter buffer is decoded and compared as described in Parameter buffer.
+binning. The test fails when the rate over the binning pass is below 0.5 triangles a clock, or
+unless the model lists every triangle on exactly one tile and every tile of the target. The
+parameter buffer is decoded and compared as described in Parameter buffer.
 
 Malformed streams
 -----------------

@@ -223,8 +223,8 @@ class fsn_tb_bandwidth;
 
   // A strip along one tile row, one new vertex a triangle and four vertex columns
   // a tile, so that each tile visit brings eight triangles that touch that tile
-  // alone. The strip is two pixels high, which leaves the binning as it is and
-  // keeps the render short.
+  // alone. The strip is two pixels high, so it touches the same tiles as a strip a
+  // tile high and keeps the render short.
   static function int strip_row(fsn_tb_scene s, int row, real z, int tiles_x, int extent);
     ref_vertex_t list[$];
     real step = s.tile / 4.0;
@@ -280,6 +280,22 @@ class fsn_tb_bandwidth;
     fsn_tb_tests::finish_decoded_stream(e, partials, primitive_entries);
     measuring = 0;
     if (partials != 0) e.fail($sformatf("%0d partial renders, none expected", partials));
+
+    // every triangle on exactly one tile, and every tile visited
+    if (e.model.passes.size() > 0) begin
+      int entries = 0;
+      foreach (e.model.passes[0].tile_triangles[n])
+      entries += e.model.passes[0].tile_triangles[n].size();
+      if (entries != triangles || e.model.passes[0].tile_triangles.size() != tiles_x * tiles_y)
+        e.fail($sformatf(
+               "the model lists %0d entries on %0d tiles for %0d triangles on %0d tiles",
+               entries,
+               e.model.passes[0].tile_triangles.size(),
+               triangles,
+               tiles_x * tiles_y
+               ));
+    end else e.fail("the model has no pass");
+
     if (!render_seen || vertices == 0 || last_response_before_render <= first_vertex) begin
       e.fail("no vertex, or no write response before the first read of the pool");
       return;
