@@ -114,6 +114,7 @@ $(eval $(call fuzz_stream,large,13,2))
 $(eval $(call fuzz_stream,large,19,78))
 $(eval $(call fuzz_stream,small,2,78))
 $(eval $(call fuzz_stream,small,2,84))
+$(eval $(call fuzz_stream,small,4,28))
 
 # Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
 # run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
