@@ -739,7 +739,7 @@ Known limits
   near 0.2 to 0.3 triangles a clock on the binner workload. The top-level scene ``bin_rate``
   measures 0.217 (large) and 0.216 (small) triangles a clock over the binning pass, against the
   target of 0.5 (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``, :doc:`test_plan`).
-  In the large run the manager's AXI ID holds 8 writes outstanding in 78% of the binning cycles
+  In both builds the manager's AXI ID holds 8 writes outstanding in 78% of the binning cycles
   and 7.4 on average, while the binner's holds 2.9 on average.
 * Gathered windows send beats without strobes between the segments they hold, and these count
   against the write channel. Their share of the binner's beats has not been measured.
