@@ -47,26 +47,26 @@ Measured rates
      - small
    * - sustained, quads per clock
      - 3.6 and 0.9
-     - 2.937
+     - 3.765
      - 0.996
    * - whole pass, quads per clock
      -
-     - 2.807
-     - 0.963
+     - 3.609
+     - 0.964
    * - cycles outside the sustained window, share of it
      - below 5%
-     - 4.7%
-     - 3.5%
-   * - mean cycles from tile to tile
+     - 4.3%
+     - 3.3%
+   * - mean cycles from tile start to tile start
      - 604 and 640
-     - 745
      - 580
+     - 578
 
-The small build meets its target and the large build misses it. The
-rasterizer and the ordering unit of the large build take 575 cycles a tile,
-but each buffer pair is held for about 1,500 cycles, most of them in
-write-out at its budget of 16 writes (see Buffer turnaround). The image is
-checked against the model in every run.
+Both builds meet their targets, with write-out's budget at 32 writes. The
+rasterizer needs 576 cycles a tile in both builds, because the groups on the
+shared diagonal are only partly covered, so a triangle pair takes 72 groups,
+and the tiles now follow each other at that pace. The image is checked against
+the model in every run.
 
 Write-out bandwidth
 -------------------
