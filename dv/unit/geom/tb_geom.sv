@@ -137,6 +137,7 @@ module tb_geom;
   endtask
 
   // device under test
+  int vertex_limit = 0;
   logic vertex_valid;
   fsn_vertex_t vertex;
   logic vertex_ready;
@@ -170,7 +171,7 @@ module tb_geom;
       .draw_ready_o(draw_ready),
       .state_i(state),
       .ctrl_i(ctrl),
-      .vertex_limit_i(16'd0),
+      .vertex_limit_i(16'(vertex_limit)),
       .prim_valid_o(prim_valid),
       .prim_o(prim),
       .prim_ready_i(prim_ready),
@@ -206,6 +207,8 @@ module tb_geom;
   bit reset_test = 1'b0;
   int mismatches = 0;
   bit rate_test = 1'b0;
+  bit limit_test = 1'b0;
+  bit pause = 1'b0;
   string name = "geom";
 
   // handshakes seen at the clock edge
@@ -259,7 +262,9 @@ module tb_geom;
         vertex_index++;
       end
       if (!vertex_valid || vertex_fire) begin
-        vertex_valid <= (vertex_index < vertices.size()) && ($urandom_range(99) >= gap_pct);
+        vertex_valid <= (vertex_index < vertices.size()) && !pause && ($urandom_range(
+            99
+        ) >= gap_pct);
         if (vertex_index < vertices.size()) begin
           vertex <= vertices[vertex_index];
         end
@@ -354,6 +359,8 @@ module tb_geom;
           $error("unexpected error from assembly: %s", pa_err.code.name());
           mismatches++;
         end
+        $display("assembly logged %s, info %h, at cycle %0d", pa_err.code.name(), pa_err.info,
+                 cycle);
         counts[6]++;
       end
       if (clip_err_valid) begin
@@ -507,20 +514,48 @@ module tb_geom;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     abort_test = $test$plusargs("abort");
-    late_test = $test$plusargs("late_vertex");
+    late_test  = $test$plusargs("late_vertex");
     abort_last = $test$plusargs("abort_last");
     reset_test = $test$plusargs("reset");
-    rate_test = $test$plusargs("rate");
+    rate_test  = $test$plusargs("rate");
+    limit_test = $test$plusargs("limit_pause");
+    void'($value$plusargs("vertex_limit=%d", vertex_limit));
     ctrl = '0;
     triangle_ready = 1'b0;
     load_state();
-    load_batch((abort_test || reset_test) ? "b1_" : "");
+    load_batch((abort_test || reset_test || limit_test) ? "b1_" : "");
     draw_index   = 0;
     vertex_index = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    if (abort_test) begin
+    if (limit_test) begin
+      // the vertex source pauses in the batch's last draw until the wait limit ends it, the front
+      // end aborts on the error, and the draw's next vertex comes after the abort
+      wait (draw_index >= draws.size() && u_pa.state_q == u_pa.DRAW_ACTIVE &&
+            vertex_index + 4 < vertices.size());
+      @(negedge clk);
+      pause = 1'b1;
+      cut_seq = u_pa.draw_q.seq;
+      abort_cycle = cycle;
+      while (u_pa.state_q == u_pa.DRAW_ACTIVE) begin
+        @(posedge clk);
+        if (cycle - abort_cycle > 4 * vertex_limit + 64) begin
+          $fatal(1, "the wait limit did not end the draw within %0d cycles", cycle - abort_cycle);
+        end
+      end
+      $display("wait limit ended draw %0d after %0d cycles", cut_seq, cycle - abort_cycle);
+      repeat (4) @(negedge clk);
+      ctrl.abort = 1'b1;
+      wait (pa_status.idle && clip_status.idle);
+      repeat (8) @(negedge clk);
+      ctrl.abort = 1'b0;
+      pause = 1'b0;
+      next_batch("b2_", 1'b1, cut_seq);
+      tris_seen  = 0;
+      prims_seen = 0;
+      wait_idle();
+    end else if (abort_test) begin
       // abort in the middle of a draw, drain the rest of the batch, then run the second batch
       // with abort_last the draw is the batch's last one, so no header is dropped by the abort
       abort_after = vertices.size() / 2;

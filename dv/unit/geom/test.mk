@@ -92,3 +92,11 @@ geom_clip_cut_F := dv/unit/geom/clip_fan.f
 geom_clip_cut_TOP := tb_clip_fan
 geom_clip_cut_PRE := $(GEOM_GEN) cut --seed 7
 geom_clip_cut_ARGS := +name=geom_clip_cut +ready_pct=60
+
+# the batch's last draw ended by the vertex wait limit instead of the abort, with its next vertex
+# sent after the abort
+TESTS += geom_limit_late
+geom_limit_late_F := dv/unit/geom/geom.f
+geom_limit_late_TOP := tb_geom
+geom_limit_late_PRE := $(GEOM_GEN) abort --seed 4
+geom_limit_late_ARGS := +name=geom_limit_late +limit_pause +vertex_limit=64 +ready_pct=60 +gap_pct=10
