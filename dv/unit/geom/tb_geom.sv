@@ -209,6 +209,8 @@ module tb_geom;
   bit rate_test = 1'b0;
   bit limit_test = 1'b0;
   bit pause = 1'b0;
+  bit abort_at_limit = 1'b0;
+  int limit_entries = 0;
   string name = "geom";
 
   // handshakes seen at the clock edge
@@ -361,6 +363,7 @@ module tb_geom;
         end
         $display("assembly logged %s, info %h, at cycle %0d", pa_err.code.name(), pa_err.info,
                  cycle);
+        if (pa_err.info[32]) limit_entries++;
         counts[6]++;
       end
       if (clip_err_valid) begin
@@ -514,11 +517,12 @@ module tb_geom;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
     abort_test = $test$plusargs("abort");
-    late_test  = $test$plusargs("late_vertex");
+    late_test = $test$plusargs("late_vertex");
     abort_last = $test$plusargs("abort_last");
     reset_test = $test$plusargs("reset");
-    rate_test  = $test$plusargs("rate");
+    rate_test = $test$plusargs("rate");
     limit_test = $test$plusargs("limit_pause");
+    abort_at_limit = $test$plusargs("abort_at_limit");
     void'($value$plusargs("vertex_limit=%d", vertex_limit));
     ctrl = '0;
     triangle_ready = 1'b0;
@@ -538,17 +542,35 @@ module tb_geom;
       pause = 1'b1;
       cut_seq = u_pa.draw_q.seq;
       abort_cycle = cycle;
-      while (u_pa.state_q == u_pa.DRAW_ACTIVE) begin
-        @(posedge clk);
-        if (cycle - abort_cycle > 4 * vertex_limit + 64) begin
-          $fatal(1, "the wait limit did not end the draw within %0d cycles", cycle - abort_cycle);
+      if (abort_at_limit) begin
+        // the abort rises in the cycle in which the limit is reached, and wins
+        while (!u_pa.wait_expired) begin
+          @(negedge clk);
+          if (cycle - abort_cycle > 4 * vertex_limit + 64) begin
+            $fatal(1, "the wait limit was not reached within %0d cycles", cycle - abort_cycle);
+          end
         end
+        ctrl.abort = 1'b1;
+        $display("abort raised at cycle %0d as the wait limit is reached in draw %0d", cycle,
+                 cut_seq);
+      end else begin
+        while (u_pa.state_q == u_pa.DRAW_ACTIVE) begin
+          @(posedge clk);
+          if (cycle - abort_cycle > 4 * vertex_limit + 64) begin
+            $fatal(1, "the wait limit did not end the draw within %0d cycles", cycle - abort_cycle);
+          end
+        end
+        $display("wait limit ended draw %0d after %0d cycles", cut_seq, cycle - abort_cycle);
+        repeat (4) @(negedge clk);
+        ctrl.abort = 1'b1;
       end
-      $display("wait limit ended draw %0d after %0d cycles", cut_seq, cycle - abort_cycle);
-      repeat (4) @(negedge clk);
-      ctrl.abort = 1'b1;
       wait (pa_status.idle && clip_status.idle);
       repeat (8) @(negedge clk);
+      if (limit_entries != (abort_at_limit ? 0 : 1)) begin
+        $error("%0d log entries of the wait limit, expected %0d", limit_entries,
+               abort_at_limit ? 0 : 1);
+        mismatches++;
+      end
       ctrl.abort = 1'b0;
       pause = 1'b0;
       next_batch("b2_", 1'b1, cut_seq);

@@ -100,3 +100,10 @@ geom_limit_late_F := dv/unit/geom/geom.f
 geom_limit_late_TOP := tb_geom
 geom_limit_late_PRE := $(GEOM_GEN) abort --seed 4
 geom_limit_late_ARGS := +name=geom_limit_late +limit_pause +vertex_limit=64 +ready_pct=60 +gap_pct=10
+
+# the same with the abort in the cycle in which the limit is reached, which cuts the draw unlogged
+TESTS += geom_limit_abort
+geom_limit_abort_F := dv/unit/geom/geom.f
+geom_limit_abort_TOP := tb_geom
+geom_limit_abort_PRE := $(GEOM_GEN) abort --seed 4
+geom_limit_abort_ARGS := +name=geom_limit_abort +limit_pause +abort_at_limit +vertex_limit=64 +ready_pct=60 +gap_pct=10
