@@ -489,3 +489,147 @@ until a soft abort.
        and the pass aborts.
      - ``tb_short_draw_*``, which checks the limit's log entry and that the
        next pass renders.
+
+Hold queue, read and write order, and vertex wait limit
+-------------------------------------------------------
+
+Three changes were reviewed by a reviewer who had no part in them: the hold
+queue of the ordering lane (:doc:`quad_ordering`), the AXI master's order of a
+write behind an overlapping read (:doc:`interface`, AXI master), and the
+vertex wait limit and cut number of primitive assembly (:doc:`geometry`,
+Discard mark and Vertex rules). Each case below was worked through cycle by
+cycle against the text and the RTL. The unit tests named were run once with
+seed 1 on the small build, except those of primitive assembly and the AXI
+master, which have no build. The rasterizer's walk ahead was not reviewed.
+One fault was shown (row 12). It is not fixed, and its test is a known
+failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - case
+     - severity
+     - fix or reason
+     - test or run
+   * - 1
+     - An abort while the hold queue is full, with late quads in it that
+       hold tags and a quad on offer to the shader.
+     - high
+     - No fault. Under the abort the answers and the hold queue drain one
+       quad a cycle without joining a chain, the quad on offer stays until
+       it is taken, and the tags are reclaimed only once the lane is empty,
+       hold queue included.
+     - ``qord_lost_small`` (an abort after a lost quad with traffic in
+       flight, then checked tiles). The test does not report how full the
+       hold queue was at the abort.
+   * - 2
+     - A reset in the middle of a tile.
+     - high
+     - No fault. The hold queue is reset with the other queues of the lane.
+     - ``qord_reset_small``
+   * - 3
+     - Hierarchical Z or the early test kills quads while earlier quads of
+       the same position wait in the hold queue.
+     - high
+     - No fault. A killed quad has no tag and changes nothing at
+       retirement, and the quads that pass leave the hold queue in
+       rasterization order, so every chain is built as before. The depth of
+       a held early quad was written at the early stage.
+     - ``qord_hiz_tighten_small``, ``qord_races_small``,
+       ``qord_random_small``
+   * - 4
+     - A late quad (blended or depth-writing) behind an early-killed quad of
+       the same position, and an early quad behind a held late quad.
+     - high
+     - No fault. The late quad takes its tag and raises the position's
+       pending count at the early stage, so a later quad of the position is
+       demoted although the late quad has not yet joined the chain.
+     - ``qord_races_small``, ``qord_random_small``
+   * - 5
+     - Two tile buffers alternating, with quads of both in the hold queue.
+     - high
+     - No fault. Tail entries and pending counts are kept per buffer. A
+       buffer's count of quads in flight drops for a kill at the early stage
+       and for a retirement, and its tile is reported done only at zero, so a
+       held quad keeps its buffer from being reused.
+     - ``qord_random_small`` (eight tiles on two buffers)
+   * - 6
+     - Every tag taken, the hold queue full and the shader slow.
+     - high
+     - No fault in either build. At most 14 undispatched quads hold a tag,
+       and every dispatched quad is older than each held one, so it retires
+       and gives its tag to the early quad at the head. A late quad takes a
+       tag in the cycle of a dispatch only when two are free. The rule that
+       the 14 stay below a lane's tags is not checked at elaboration, so a
+       build with 14 or fewer tags a lane would build and could hang.
+     - ``qord_random_small``, whose exhaustion phase holds every return
+       (394 stalled beat cycles, 39 quads held by the shader)
+   * - 7
+     - A bogus tag and a lost tag.
+     - high
+     - No fault. The return checks are unchanged, and a quad's age starts
+       when it joins its chain, so a held quad is never overdue.
+     - ``qord_bogus_small``, ``qord_lost_small``
+   * - 8
+     - A write-out write overlapping its own reload read of the same address.
+     - high
+     - No fault. The write waits only until the read's AR, but a spill of a
+       tile follows its reload through ``reload_done`` and the render. A
+       signature write shares its beat with three other tiles' signatures
+       and writes only its own bytes.
+     - ``axi_random``
+   * - 9
+     - The binner's header write against its own header read in flight.
+     - high
+     - No fault. Each header read waits until the header writes pushed
+       before it are accepted, and a header write pushed after it makes the
+       binner's copy of the window stale, so the old and the written data
+       are both handled.
+     - ``bin_axi_hold_small``, ``bin_abort_small``
+   * - 10
+     - An abort with writes waiting for the last beats of reads of another
+       unit.
+     - high
+     - No fault shown. Offered reads are never withdrawn and every issued
+       read returns its last beat. The read channel has one skid buffer, so
+       a client that holds back read data stalls the reads of every client.
+       A binner write that waited for another unit's read while the binner
+       held back its own data would therefore hang, but the binner's writes
+       meet other units' reads only where memory regions overlap, which is
+       not allowed, and binning stops while a render runs.
+     - ``axi_random``, ``tsched_abort_offer_small``. Worked through from
+       the RTL only.
+   * - 11
+     - A soft abort in the cycle in which the vertex wait limit is reached.
+     - high
+     - No fault. The abort wins, so the draw is cut without a log entry and
+       its number becomes the mark.
+     - ``geom_limit_abort``
+   * - 12
+     - A pass's last draw whose vertices pause beyond the wait limit (64
+       cycles in the test). The limit ends it as malformed and the pass
+       aborts, as the text says. The draw's next vertex comes after the
+       abort, and the first draw of the next pass takes it as left over,
+       logs ``ERR_VERTEX_COUNT`` and aborts that pass too.
+     - high
+     - Not fixed. The draw's ``ITEM_DRAW_END`` is out before the abort
+       rises, so the draw is not cut and no mark is set. Setting the mark to
+       the draw's number when the limit ends it would drop such vertices.
+     - ``geom_limit_late``, a known failure
+   * - 13
+     - A stray ``DRAW`` followed by a cut draw with left-over vertices.
+     - high
+     - No fault. The stray header sets the mark, and the cut draw moves it
+       to its newest left-over number and keeps its own number as the cut
+       number, which the next open draw's first vertex clears.
+     - ``geom_stray``, ``geom_abort_cut``. The top-level fuzz tests of this
+       case were not run in this review.
+   * - 14
+     - Sequence numbers that wrap through zero, and a mark 32,767 numbers
+       behind a draw.
+     - high
+     - No fault. The mark is compared modulo 2\ :sup:`16` and cleared by the
+       first later vertex taken.
+     - ``geom_errors``, ``geom_stray``
