@@ -615,8 +615,11 @@ failure.
        logs ``ERR_VERTEX_COUNT`` and aborts that pass too.
      - high
      - Not fixed. The draw's ``ITEM_DRAW_END`` is out before the abort
-       rises, so the draw is not cut and no mark is set. Setting the mark to
-       the draw's number when the limit ends it would drop such vertices.
+       rises, so the draw is not cut and no mark is set. Setting the mark
+       when the limit ends the draw, as for a cut draw, would drop such
+       vertices. A copy of the RTL with that change passed
+       ``geom_limit_late``, ``geom_limit_abort``, ``geom_errors`` and
+       ``geom_stray``, and no top-level test was run on it.
      - ``geom_limit_late``, a known failure
    * - 13
      - A stray ``DRAW`` followed by a cut draw with left-over vertices.
