@@ -500,7 +500,12 @@ vertex wait limit and cut number of primitive assembly (:doc:`geometry`,
 Discard mark and Vertex rules). Each case below was worked through cycle by
 cycle against the text and the RTL. The unit tests named were run once with
 seed 1 on the small build, except those of primitive assembly and the AXI
-master, which have no build. The rasterizer's walk ahead was not reviewed.
+master, which have no build. The ordering unit's testbench now reports the
+hold queue's largest fill, its fill when an abort rises, and the cycles in
+which it is full while the lane has no free tag. In the ordering unit tests
+that were run, the queue was full with no free tag in one cycle of
+``qord_bogus_small`` only, and held at most one quad when an abort rose, so no
+test reaches row 1 with a full queue. The rasterizer's walk ahead was not reviewed.
 One fault was shown (row 12). It is not fixed, and its test is a known
 failure.
 
@@ -521,9 +526,9 @@ failure.
        quad a cycle without joining a chain, the quad on offer stays until
        it is taken, and the tags are reclaimed only once the lane is empty,
        hold queue included.
-     - ``qord_lost_small`` (an abort after a lost quad with traffic in
-       flight, then checked tiles). The test does not report how full the
-       hold queue was at the abort.
+     - Worked through from the RTL only for a full queue.
+       ``qord_lost_small`` aborts after a lost quad with traffic in flight,
+       with one quad in the hold queue at the abort.
    * - 2
      - A reset in the middle of a tile.
      - high
@@ -564,8 +569,9 @@ failure.
        tag in the cycle of a dispatch only when two are free. The rule that
        the 14 stay below a lane's tags is not checked at elaboration, so a
        build with 14 or fewer tags a lane would build and could hang.
-     - ``qord_random_small``, whose exhaustion phase holds every return
-       (394 stalled beat cycles, 39 quads held by the shader)
+     - ``qord_bogus_small``, whose hold queue was full with no free tag in
+       one cycle. The exhaustion phase of ``qord_random_small``, which holds
+       every return, did not fill the queue.
    * - 7
      - A bogus tag and a lost tag.
      - high

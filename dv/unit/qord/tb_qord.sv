@@ -1172,6 +1172,12 @@ module tb_qord;
   endtask
 
 
+  // hold queue fill, with the fill when an abort rises and the cycles full with no free tag
+  int hold_peak = 0;
+  int hold_at_abort = 0;
+  int hold_full_no_tag = 0;
+  logic abort_q = 1'b0;
+
   // lost quad: abort, reclaim, and late returns read as unknown
   longint abort_start;
   always @(posedge clk) begin
@@ -1454,10 +1460,31 @@ module tb_qord;
                       undeclared_early == 0 || undeclared_demoted == 0))
       fail("a same-cycle case of the interlock or an undeclared return was not reached");
     if (Mode == 4 && first_cycle_offers == 0) fail("no request in the first cycle after the reset");
+    $display("hold queue: at most %0d quads, %0d at the abort, %0d cycles full with no free tag",
+             hold_peak, hold_at_abort, hold_full_no_tag);
     $display("%0d tiles and %0d quads checked, %0d reloaded, %0d dispatched", tiles_checked,
              quads_checked, reloads, dispatch_count);
     if (errors == 0) $display("PASS %s", test_name());
     $finish;
+  end
+
+  // after every other process, so that their random streams stay as they were
+  always @(posedge clk) abort_q <= ctrl.abort;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_hold_probe
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (int'(dut_qord.g_lane[l].u_lane.u_hold.count_q) > hold_peak) begin
+          hold_peak = int'(dut_qord.g_lane[l].u_lane.u_hold.count_q);
+        end
+        if (ctrl.abort && !abort_q) begin
+          hold_at_abort += int'(dut_qord.g_lane[l].u_lane.u_hold.count_q);
+        end
+        if (dut_qord.g_lane[l].u_lane.u_hold.full_o && !dut_qord.g_lane[l].u_lane.free_any) begin
+          hold_full_no_tag++;
+        end
+      end
+    end
   end
 
 endmodule
