@@ -498,16 +498,14 @@ queue of the ordering lane (:doc:`quad_ordering`), the AXI master's order of a
 write behind an overlapping read (:doc:`interface`, AXI master), and the
 vertex wait limit and cut number of primitive assembly (:doc:`geometry`,
 Discard mark and Vertex rules). Each case below was worked through cycle by
-cycle against the text and the RTL. The unit tests named were run once with
-seed 1 on the small build, except those of primitive assembly and the AXI
-master, which have no build. The ordering unit's testbench now reports the
-hold queue's largest fill, its fill when an abort rises, and the cycles in
-which it is full while the lane has no free tag. In the ordering unit tests
-that were run, the queue was full with no free tag in one cycle of
-``qord_bogus_small`` only, and held at most one quad when an abort rose, so no
-test reaches row 1 with a full queue. The rasterizer's walk ahead was not reviewed.
-One fault was shown (row 12). It is not fixed, and its test is a known
-failure.
+cycle against the text and the RTL. Each unit test named was run once, with
+seed 1. The ordering unit's testbench now reports the hold queue's largest
+fill, its fill when an abort rises, and the cycles in which it is full while
+the lane has no free tag. Of the ordering unit tests that were run, only
+``qord_bogus_small`` and ``qord_stall_abort_small`` filled the queue while
+the lane had no free tag, and only ``qord_stall_abort_*`` had a full queue at
+an abort. The rasterizer's walk ahead was not reviewed. One fault was shown
+(row 12). It is not fixed, and its test is a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -519,16 +517,16 @@ failure.
      - fix or reason
      - test or run
    * - 1
-     - An abort while the hold queue is full, with late quads in it that
-       hold tags and a quad on offer to the shader.
+     - An abort while the hold queue is full and a quad is on offer to the
+       shader.
      - high
-     - No fault. Under the abort the answers and the hold queue drain one
-       quad a cycle without joining a chain, the quad on offer stays until
+     - No fault. Under the abort the answers and the hold queue, late quads
+       with tags included, drain one quad a cycle without joining a chain, the quad on offer stays until
        it is taken, and the tags are reclaimed only once the lane is empty,
        hold queue included.
-     - Worked through from the RTL only for a full queue.
-       ``qord_lost_small`` aborts after a lost quad with traffic in flight,
-       with one quad in the hold queue at the abort.
+     - ``qord_stall_abort_*``, in which the shader takes no quad from the
+       lost quad's dispatch until 50 cycles into the abort, so every hold
+       queue is full at the abort, and a checked pass follows.
    * - 2
      - A reset in the middle of a tile.
      - high
@@ -569,8 +567,9 @@ failure.
        tag in the cycle of a dispatch only when two are free. The rule that
        the 14 stay below a lane's tags is not checked at elaboration, so a
        build with 14 or fewer tags a lane would build and could hang.
-     - ``qord_bogus_small``, whose hold queue was full with no free tag in
-       one cycle. The exhaustion phase of ``qord_random_small``, which holds
+     - ``qord_bogus_small`` and ``qord_stall_abort_small``, whose hold
+       queues were full with no free tag in 1 and 4 cycles. The exhaustion
+       phase of ``qord_random_small``, which holds
        every return, did not fill the queue.
    * - 7
      - A bogus tag and a lost tag.

@@ -619,6 +619,13 @@ generation.
    * - ``geom_abort_cut``
      - ``geom_abort_late`` with the abort in the last draw of the first stream, so that no header
        is dropped by the abort and only the cut draw sets the discard mark
+   * - ``geom_limit_late``
+     - the first stream's last draw ended by the vertex wait limit (64 cycles) while the vertex
+       source pauses, the abort 4 cycles later, and one more vertex of that draw sent after the
+       abort, which must be dropped without a log entry (a known issue)
+   * - ``geom_limit_abort``
+     - the same with the abort in the cycle in which the limit is reached, which must cut the
+       draw without the limit's log entry
    * - ``geom_stray``
      - passes each followed by a discarded draw whose vertices arrive while the next pass's first
        draw is open, with counts and ``last`` that disagree, two discarded draws in a row, draws

@@ -27,6 +27,11 @@ module tb_qord;
   // modes: 0 random mix, 1 bogus returns, 2 lost quad, 3 one pixel in reverse order,
   // 4 reset in mid-traffic, 5 same-cycle races of the interlock and forwarding, 6 quad rate
   localparam int Mode = `QORD_MODE;
+`ifdef QORD_STALL_ABORT
+  localparam bit StallAbort = 1'b1;
+`else
+  localparam bit StallAbort = 1'b0;
+`endif
   localparam int Lanes = CFG.lanes;
   localparam int Tags = CFG.tags;
   localparam int LaneTags = Tags / Lanes;
@@ -208,7 +213,11 @@ module tb_qord;
 
   function automatic string test_name();
     string kinds[7] = '{"random", "bogus", "lost", "reverse", "reset", "races", "rate"};
-    return $sformatf("qord_%s_%s", (Float ? "d32f" : kinds[Mode]), (Lanes > 1) ? "large" : "small");
+    return $sformatf(
+        "qord_%s_%s",
+        (Float ? "d32f" : (StallAbort ? "stall_abort" : kinds[Mode])),
+        (Lanes > 1) ? "large" : "small"
+    );
   endfunction
 
   function automatic void fail(string msg);
@@ -522,6 +531,7 @@ module tb_qord;
   pending_ret_t inject_q[Lanes][$];
   bit shader_hold = 0;
   int lost_id = -1;
+  bit dispatch_stall = 0;
   longint lost_time = 0;
   pending_ret_t lost_ret;
   bit stale_done = 0;
@@ -590,7 +600,7 @@ module tb_qord;
   for (genvar l = 0; l < Lanes; l++) begin : g_shader
     // dispatch side
     always @(posedge clk) begin
-      if (rst_n) early_ready[l] <= (Mode == 6) || ($urandom_range(99) < 75);
+      if (rst_n) early_ready[l] <= !dispatch_stall && ((Mode == 6) || ($urandom_range(99) < 75));
       if (rst_n && early_valid[l] && early_ready[l]) begin
         int id;
         pending_ret_t pr;
@@ -624,8 +634,10 @@ module tb_qord;
           pr.due = now + $urandom_range(50, 300);
           // the lost quad takes a low index, which the next pass reuses soon
           if (Mode == 2 && dispatch_count >= 700 && lost_id < 0 && early[l].tag.idx / Lanes < 4) begin
-            lost_id = id;
+            lost_id   = id;
             lost_time = now;
+            // with the shader taking no quad, the hold queue fills before the abort
+            if (StallAbort) dispatch_stall = 1;
             lost_ret = pr;
             lost_ret.kind = 0;
           end else if (park.exists(id)) begin
@@ -1186,6 +1198,14 @@ module tb_qord;
       shader_hold = 1;
       abort_start = now;
       ctrl.abort <= 1'b1;
+    end
+  end
+
+  // the quad on offer is taken only 50 cycles into the abort
+  always @(posedge clk) begin
+    if (dispatch_stall && ctrl.abort) begin
+      repeat (50) @(posedge clk);
+      dispatch_stall = 0;
     end
   end
 

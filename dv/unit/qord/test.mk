@@ -33,3 +33,10 @@ qord_d32f_small_F := dv/unit/qord/qord_d32f_small.f
 qord_d32f_small_TOP := tb_qord
 qord_interlock_sim_F := dv/unit/qord/qord_interlock_sim.f
 qord_interlock_sim_TOP := tb_qord_formal
+
+# the lost quad's abort with the shader taking no quad, so that the hold queue is full at the abort
+TESTS += qord_stall_abort_large qord_stall_abort_small
+qord_stall_abort_large_F := dv/unit/qord/qord_stall_abort_large.f
+qord_stall_abort_large_TOP := tb_qord
+qord_stall_abort_small_F := dv/unit/qord/qord_stall_abort_small.f
+qord_stall_abort_small_TOP := tb_qord
