@@ -27,6 +27,11 @@ module tb_qord;
   // modes: 0 random mix, 1 bogus returns, 2 lost quad, 3 one pixel in reverse order,
   // 4 reset in mid-traffic, 5 same-cycle races of the interlock and forwarding, 6 quad rate
   localparam int Mode = `QORD_MODE;
+`ifdef QORD_STALL_ABORT
+  localparam bit StallAbort = 1'b1;
+`else
+  localparam bit StallAbort = 1'b0;
+`endif
   localparam int Lanes = CFG.lanes;
   localparam int Tags = CFG.tags;
   localparam int LaneTags = Tags / Lanes;
@@ -208,7 +213,11 @@ module tb_qord;
 
   function automatic string test_name();
     string kinds[7] = '{"random", "bogus", "lost", "reverse", "reset", "races", "rate"};
-    return $sformatf("qord_%s_%s", (Float ? "d32f" : kinds[Mode]), (Lanes > 1) ? "large" : "small");
+    return $sformatf(
+        "qord_%s_%s",
+        (Float ? "d32f" : (StallAbort ? "stall_abort" : kinds[Mode])),
+        (Lanes > 1) ? "large" : "small"
+    );
   endfunction
 
   function automatic void fail(string msg);
@@ -522,6 +531,7 @@ module tb_qord;
   pending_ret_t inject_q[Lanes][$];
   bit shader_hold = 0;
   int lost_id = -1;
+  bit dispatch_stall = 0;
   longint lost_time = 0;
   pending_ret_t lost_ret;
   bit stale_done = 0;
@@ -590,7 +600,7 @@ module tb_qord;
   for (genvar l = 0; l < Lanes; l++) begin : g_shader
     // dispatch side
     always @(posedge clk) begin
-      if (rst_n) early_ready[l] <= (Mode == 6) || ($urandom_range(99) < 75);
+      if (rst_n) early_ready[l] <= !dispatch_stall && ((Mode == 6) || ($urandom_range(99) < 75));
       if (rst_n && early_valid[l] && early_ready[l]) begin
         int id;
         pending_ret_t pr;
@@ -624,8 +634,10 @@ module tb_qord;
           pr.due = now + $urandom_range(50, 300);
           // the lost quad takes a low index, which the next pass reuses soon
           if (Mode == 2 && dispatch_count >= 700 && lost_id < 0 && early[l].tag.idx / Lanes < 4) begin
-            lost_id = id;
+            lost_id   = id;
             lost_time = now;
+            // with the shader taking no quad, the hold queue fills before the abort
+            if (StallAbort) dispatch_stall = 1;
             lost_ret = pr;
             lost_ret.kind = 0;
           end else if (park.exists(id)) begin
@@ -1172,6 +1184,12 @@ module tb_qord;
   endtask
 
 
+  // hold queue fill, with the fill when an abort rises and the cycles full with no free tag
+  int hold_peak = 0;
+  int hold_at_abort = 0;
+  int hold_full_no_tag = 0;
+  logic abort_q = 1'b0;
+
   // lost quad: abort, reclaim, and late returns read as unknown
   longint abort_start;
   always @(posedge clk) begin
@@ -1180,6 +1198,14 @@ module tb_qord;
       shader_hold = 1;
       abort_start = now;
       ctrl.abort <= 1'b1;
+    end
+  end
+
+  // the quad on offer is taken only 50 cycles into the abort
+  always @(posedge clk) begin
+    if (dispatch_stall && ctrl.abort) begin
+      repeat (50) @(posedge clk);
+      dispatch_stall = 0;
     end
   end
 
@@ -1454,10 +1480,31 @@ module tb_qord;
                       undeclared_early == 0 || undeclared_demoted == 0))
       fail("a same-cycle case of the interlock or an undeclared return was not reached");
     if (Mode == 4 && first_cycle_offers == 0) fail("no request in the first cycle after the reset");
+    $display("hold queue: at most %0d quads, %0d at the abort, %0d cycles full with no free tag",
+             hold_peak, hold_at_abort, hold_full_no_tag);
     $display("%0d tiles and %0d quads checked, %0d reloaded, %0d dispatched", tiles_checked,
              quads_checked, reloads, dispatch_count);
     if (errors == 0) $display("PASS %s", test_name());
     $finish;
+  end
+
+  // after every other process, so that their random streams stay as they were
+  always @(posedge clk) abort_q <= ctrl.abort;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_hold_probe
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (int'(dut_qord.g_lane[l].u_lane.u_hold.count_q) > hold_peak) begin
+          hold_peak = int'(dut_qord.g_lane[l].u_lane.u_hold.count_q);
+        end
+        if (ctrl.abort && !abort_q) begin
+          hold_at_abort += int'(dut_qord.g_lane[l].u_lane.u_hold.count_q);
+        end
+        if (dut_qord.g_lane[l].u_lane.u_hold.full_o && !dut_qord.g_lane[l].u_lane.free_any) begin
+          hold_full_no_tag++;
+        end
+      end
+    end
   end
 
 endmodule
