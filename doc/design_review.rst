@@ -619,13 +619,11 @@ an abort. The rasterizer's walk ahead was not reviewed. One fault was shown
        abort, and the first draw of the next pass takes it as left over,
        logs ``ERR_VERTEX_COUNT`` and aborts that pass too.
      - high
-     - Not fixed. The draw's ``ITEM_DRAW_END`` is out before the abort
-       rises, so the draw is not cut and no mark is set. Setting the mark
-       when the limit ends the draw, as for a cut draw, would drop such
-       vertices. A copy of the RTL with that change passed
-       ``geom_limit_late``, ``geom_limit_abort``, ``geom_errors`` and
-       ``geom_stray``, and no top-level test was run on it.
-     - ``geom_limit_late``, a known failure
+     - The draw's ``ITEM_DRAW_END`` is out before the abort rises, so the
+       draw was not cut and set no mark. A draw that the limit ends now sets
+       the mark and the cut number as a cut draw does (:doc:`geometry`,
+       Discard mark).
+     - ``geom_limit_late``
    * - 13
      - A stray ``DRAW`` followed by a cut draw with left-over vertices.
      - high

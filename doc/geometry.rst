@@ -105,8 +105,10 @@ clear after reset. It is set to the ``seq`` of:
   asserted,
 * the draw that is open, or has ended without its ``ITEM_DRAW_END`` out yet, when
   ``ctrl_i.abort`` rises. When a header is taken in that cycle, the header's ``seq`` is kept.
+* the draw that the vertex wait limit ends, in that cycle, because its ``ITEM_DRAW_END`` leaves
+  before the abort that its error raises.
 
-In the last case, a draw that has dropped a left-over vertex by the last vertex rule below sets
+In the last two cases, a draw that has dropped a left-over vertex by the last vertex rule below sets
 the mark to the ``seq`` of the newest such vertex instead, and its own ``seq`` becomes the cut
 number. Its header may carry a number ahead of its vertices, and a mark at that number would
 capture the next pass's vertices, which can arrive before their header is taken.

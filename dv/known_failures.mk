@@ -17,12 +17,6 @@ KNOWN_FAILURES += gate_smoke_x_small
 # cycles (large), so the AXI master's write budgets bound the rate.
 KNOWN_FAILURES += tb_bin_rate_large tb_bin_rate_small
 
-# A draw that the vertex wait limit ends sets no discard mark, because its ITEM_DRAW_END is out
-# before the abort that its error causes. A vertex of that draw sent after the abort is then
-# dropped as left over by the first draw of the next pass, which is logged as malformed and
-# aborts that pass as well.
-KNOWN_FAILURES += geom_limit_late
-
 # Units and cover points of make coverage below their goal, each with its reason. None is
 # listed, since every unit reached the goal on both builds and every cover point was hit.
 COVERAGE_KNOWN_MISSES :=

@@ -128,6 +128,9 @@ module fsn_pa
   logic [DRAW_SEQ_W-1:0] leftover_seq_q;
   logic leftover_valid_q;
   logic leftover_take;
+  logic [15:0] wait_q;
+  logic wait_expired;
+  logic limit_end;
   logic own;
   logic stray;
   logic vertex_take;
@@ -142,6 +145,10 @@ module fsn_pa
       && !own;
   assign leftover_take = vertex_take && (state_q == DRAW_ACTIVE) && !seq_match && !stray;
 
+  // A draw that the wait limit ends has its ITEM_DRAW_END out before the abort that its error
+  // raises, so it sets the mark here as a cut draw would.
+  assign limit_end = !abort && (state_q == DRAW_ACTIVE) && wait_expired;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_q <= '0;
@@ -151,7 +158,7 @@ module fsn_pa
     end else if (header_dropped) begin
       mark_q <= draw_i.seq;
       mark_valid_q <= 1'b1;
-    end else if (draw_cut) begin
+    end else if (draw_cut || limit_end) begin
       mark_q <= leftover_valid_q ? leftover_seq_q : draw_q.seq;
       mark_valid_q <= 1'b1;
       cut_seq_q <= draw_q.seq;
@@ -191,9 +198,6 @@ module fsn_pa
   // vertex wait limit
   // An open draw that is offered no vertex for vertex_limit_i cycles while assembly has room
   // is malformed, so a draw whose vertices never come cannot hold the pass for ever.
-  logic [15:0] wait_q;
-  logic wait_expired;
-
   assign wait_expired = !vertex_valid_i && (vertex_limit_i != '0) && (wait_q >= vertex_limit_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
