@@ -16,6 +16,8 @@ TIMEOUT_SCALE ?= 1
 include tools/tools.mk
 include tools/synth.mk
 include syn/sta.mk
+include pnr/units.mk
+include tools/pnr.mk
 
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.

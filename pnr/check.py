@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+"""Check the reports of a unit's layout, or print the table of several.
+
+usage: check.py RUN_DIR
+       check.py --table RUN_DIR...
+
+A run passes when the flow ended without error, every signal net is routed,
+the router left no DRC violation and no setup or hold path has a negative
+slack at either corner. A report, line or figure that is missing fails the run.
+"""
+
+import glob
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+class Missing(Exception):
+    pass
+
+
+def one_file(run, pattern):
+    paths = glob.glob(os.path.join(run, pattern))
+    if len(paths) != 1:
+        raise Missing(f"{len(paths)} files match {pattern} in {run}")
+    return paths[0]
+
+
+def read(path):
+    with open(path) as handle:
+        return handle.read()
+
+
+def figure(text, pattern, path):
+    match = re.search(pattern, text, re.M)
+    if match is None:
+        raise Missing(f"no line matching '{pattern}' in {path}")
+    return match
+
+
+def parse(run):
+    result = {}
+    status_path = os.path.join(run, "flow_status")
+    if not os.path.exists(status_path):
+        raise Missing(f"no {status_path}")
+    result["flow_status"] = int(read(status_path).strip())
+    config_path = os.path.join(run, "config.txt")
+    result["config"] = figure(read(config_path), r"^config (\w+)$", config_path).group(1)
+
+    # router DRC: the count at the end of the log and the report must agree
+    path = one_file(run, "logs/asap7/*/base/5_2_route.log")
+    counts = re.findall(r"Number of violations = ([0-9]+)", read(path))
+    if not counts:
+        raise Missing(f"no violation count in {path}")
+    result["drc"] = int(counts[-1])
+    path = one_file(run, "reports/asap7/*/base/5_route_drc.rpt")
+    listed = len(re.findall(r"^\s*violation type:", read(path), re.M))
+    if listed != result["drc"]:
+        raise Missing(f"{path} lists {listed} violations, the router log {result['drc']}")
+
+    # timing, nets and cells of the final layout
+    try:
+        path = one_file(run, "reports/asap7/*/base/signoff.rpt")
+        text = read(path)
+        for corner in CORNERS:
+            for check in CHECKS:
+                match = figure(
+                    text,
+                    rf"^corner {corner} {check} wns (-?[0-9.]+) tns (-?[0-9.]+) "
+                    rf"failing ([0-9]+) endpoints ([0-9]+)$",
+                    path,
+                )
+                wns, tns, failing, endpoints = match.groups()
+                if int(endpoints) == 0:
+                    raise Missing(f"no timed endpoint for {check} at {corner} in {path}")
+                result[corner, check] = (float(wns), float(tns), int(failing))
+        match = figure(text, r"^nets ([0-9]+) unrouted ([0-9]+)$", path)
+        result["nets"], result["unrouted"] = int(match.group(1)), int(match.group(2))
+        if result["nets"] == 0:
+            raise Missing(f"no signal net in {path}")
+        match = figure(text, r"^cells ([0-9]+) area ([0-9.]+)$", path)
+        result["cells"], result["area"] = int(match.group(1)), float(match.group(2))
+    except Missing as error:
+        raise Missing(f"{error}, with {result['drc']} DRC violations left by the router")
+
+    one_file(run, "results/asap7/*/base/6_final.v")
+    one_file(run, "results/asap7/*/base/6_final.gds")
+    return result
+
+
+def faults(result):
+    found = []
+    if result["flow_status"] != 0:
+        found.append(f"flow exit {result['flow_status']}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if result[corner, check][2] > 0:
+                found.append(f"{check} at {corner}")
+    if result["unrouted"] > 0:
+        found.append(f"{result['unrouted']} unrouted nets")
+    if result["drc"] > 0:
+        found.append(f"{result['drc']} DRC violations")
+    return found
+
+
+def row(run):
+    name = os.path.basename(os.path.normpath(run))
+    try:
+        result = parse(run)
+    except (Missing, OSError, ValueError) as error:
+        return [name] + ["-"] * 12 + [f"FAIL ({error})"], False
+    timing = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            wns, tns, _ = result[corner, check]
+            timing += [f"{wns:.1f}", f"{tns:.1f}"]
+    found = faults(result)
+    verdict = "FAIL (" + ", ".join(found) + ")" if found else "pass"
+    cells = [name, result["config"], str(result["cells"]), f"{result['area']:.0f}"]
+    return cells + timing + [str(result["drc"]), verdict], not found
+
+
+def main():
+    args = sys.argv[1:]
+    table = bool(args) and args[0] == "--table"
+    runs = args[1:] if table else args
+    if not runs or (not table and len(runs) != 1):
+        sys.exit(__doc__)
+    header = ["unit", "config", "cells", "area",
+              "WC setup WNS", "TNS", "WC hold WNS", "TNS",
+              "BC setup WNS", "TNS", "BC hold WNS", "TNS", "DRC", "result"]
+    rows = []
+    passed = True
+    for run in runs:
+        cells, ok = row(run)
+        rows.append(cells)
+        passed = passed and ok
+    widths = [max(len(line[i]) for line in [header] + rows) for i in range(len(header) - 1)]
+    for line in [header] + rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(line, widths)) + "  " + line[-1])
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()

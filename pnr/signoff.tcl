@@ -1,0 +1,61 @@
+# every check, recovery and removal included
+set sta_recovery_removal_checks_enabled 1
+
+set handle [open $::env(REPORTS_DIR)/signoff.rpt w]
+
+# setup and hold at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1000000 \
+      -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $handle "corner $corner $check none"
+      continue
+    }
+    set worst [get_property [lindex $ends 0] slack]
+    set total 0.0
+    set failing 0
+    foreach end $ends {
+      set slack [get_property $end slack]
+      if {$slack < 0} {
+        set total [expr {$total + $slack}]
+        incr failing
+      }
+    }
+    puts $handle [format "corner %s %s wns %.1f tns %.1f failing %d endpoints %d" \
+      $corner $check [expr {min($worst, 0.0)}] $total $failing [llength $ends]]
+    puts $handle [format "corner %s %s worst %.1f" $corner $check $worst]
+  }
+}
+
+# signal nets with two or more pins and no wire
+set block [ord::get_db_block]
+set open 0
+set nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getBTermCount] + [llength [$net getITerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr open
+  }
+}
+puts $handle "nets $nets unrouted $open"
+
+# cells and area without taps, decaps and fill
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [regexp {^(TAPCELL|DECAP|FILLER)} [$master getName]]} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + [$block dbuAreaToMicrons [$master getArea]]}]
+}
+puts $handle [format "cells %d area %.1f" $cells $area]
+close $handle
