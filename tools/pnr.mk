@@ -41,6 +41,7 @@ $(addprefix pnr-fsn_,$(SYNTH_UNITS)): pnr-fsn_%:
 	cp $(SYNTH_UNIT_SDC) $$results/1_2_yosys.sdc; \
 	echo "layout of fsn_$* ($(PNR_CFG_$*)) in $(PNR_DIR)/fsn_$*"; \
 	echo "config $(PNR_CFG_$*)" > $(PNR_DIR)/fsn_$*/config.txt; \
+	cp $(SYNTH_DIR)/layout_fsn_$*/summary.txt $(PNR_DIR)/fsn_$*/synth_summary.txt; \
 	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/pnr/config.mk WORK_HOME=$(ROOT)/$(PNR_DIR)/fsn_$* \
 	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) DETAILED_ROUTE_ARGS="$(PNR_ROUTE_ARGS)" \
