@@ -4,9 +4,6 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 5400
 PNR_ROUTER = $(shell command -v laypnr)
-# -spread_off_track lets the router's wires leave the tracks to reach pins that are off
-# them, as the edge pins of the memory macros are.
-PNR_ROUTE_ARGS ?= -droute_end_iter 64 -verbose 1 -spread_off_track
 
 .PHONY: pnr pnr-unit pnr-table $(addprefix pnr-fsn_,$(SYNTH_UNITS))
 
@@ -44,7 +41,7 @@ $(addprefix pnr-fsn_,$(SYNTH_UNITS)): pnr-fsn_%:
 	cp $(SYNTH_DIR)/layout_fsn_$*/summary.txt $(PNR_DIR)/fsn_$*/synth_summary.txt; \
 	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/pnr/config.mk WORK_HOME=$(ROOT)/$(PNR_DIR)/fsn_$* \
-	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) DETAILED_ROUTE_ARGS="$(PNR_ROUTE_ARGS)" \
+	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
 	  PNR_TOP=fsn_$*_unit PNR_NETLIST=$$results/1_2_yosys.v PNR_SDC=$(ROOT)/$(SYNTH_UNIT_SDC) \
 	  PNR_HOOKS=$(ROOT)/pnr \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
