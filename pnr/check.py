@@ -49,6 +49,8 @@ def parse(run):
     result["flow_status"] = int(read(status_path).strip())
     config_path = os.path.join(run, "config.txt")
     result["config"] = figure(read(config_path), r"^config (\w+)$", config_path).group(1)
+    synth_path = os.path.join(run, "synth_summary.txt")
+    result["synth_cells"] = int(figure(read(synth_path), r"^cells ([0-9]+)$", synth_path).group(1))
 
     # router DRC: the count at the end of the log and the report must agree
     path = one_file(run, "logs/asap7/*/base/5_2_route.log")
@@ -111,7 +113,7 @@ def row(run):
     try:
         result = parse(run)
     except (Missing, OSError, ValueError) as error:
-        return [name] + ["-"] * 12 + [f"FAIL ({error})"], False
+        return [name] + ["-"] * 13 + [f"FAIL ({error})"], False
     timing = []
     for corner in CORNERS:
         for check in CHECKS:
@@ -119,7 +121,8 @@ def row(run):
             timing += [f"{wns:.1f}", f"{tns:.1f}"]
     found = faults(result)
     verdict = "FAIL (" + ", ".join(found) + ")" if found else "pass"
-    cells = [name, result["config"], str(result["cells"]), f"{result['area']:.0f}"]
+    cells = [name, result["config"], str(result["synth_cells"]), str(result["cells"]),
+             f"{result['area']:.0f}"]
     return cells + timing + [str(result["drc"]), verdict], not found
 
 
@@ -129,7 +132,7 @@ def main():
     runs = args[1:] if table else args
     if not runs or (not table and len(runs) != 1):
         sys.exit(__doc__)
-    header = ["unit", "config", "cells", "area",
+    header = ["unit", "config", "synthesized", "cells", "area",
               "WC setup WNS", "TNS", "WC hold WNS", "TNS",
               "BC setup WNS", "TNS", "BC hold WNS", "TNS", "DRC", "result"]
     rows = []

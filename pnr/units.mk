@@ -1,5 +1,13 @@
 # units laid out by make pnr, and the configuration of each
-PNR_UNITS := pbm cfe
+PNR_UNITS := pbm cfe zs pa
 
 PNR_CFG_pbm := FSN_CFG_LARGE
 PNR_CFG_cfe := FSN_CFG_LARGE
+
+# The depth unit is far past 40,000 cells in the large build and below it in the
+# small one.
+PNR_CFG_zs := FSN_CFG_SMALL
+
+# Primitive assembly takes no field of the configuration, so it has the same
+# size in every build and is laid out whole, past 40,000 cells.
+PNR_CFG_pa := FSN_CFG_LARGE
