@@ -22,5 +22,6 @@ finished tile once.
    library
    formal
    synthesis
+   layout
    test_plan
    design_review

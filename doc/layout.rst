@@ -1,0 +1,197 @@
+Layout
+======
+
+Fussen-TBR is laid out unit by unit. The whole builds (3.1 M cells large and 1.4 M small) are far
+past the 40,000 cells up to which a block is laid out whole, so each unit is placed and routed
+alone, from the same flow settings and the same constraints. Every unit is synthesized under its own top, as in
+:doc:`synthesis`, and then taken through the stock OpenROAD-flow-scripts flow on ASAP7 from
+floorplan to GDS. A unit that still has more than 40,000 cells is laid out at a reduced
+configuration of ``fsn_cfg_t``, where one makes it smaller. The tools that run each step are listed in ``tools/README.rst``.
+
+Running the flow
+----------------
+
+``make pnr`` lays out every unit of ``PNR_UNITS`` in ``pnr/units.mk`` one after the other and
+then prints the table of results. ``make pnr-unit UNIT=fsn_pbm`` runs one unit. The run folder
+is ``build/pnr/fsn_NAME``, with the flow's ``logs``, ``reports`` and ``results`` below it and
+the routed netlist in ``results/asap7/fsn_NAME_unit/base/6_final.v``. The synthesized netlist
+and the unit's top are kept in ``build/synth/layout_fsn_NAME`` and ``build/synth/tops``. A run
+takes 3 cores (``PNR_CORES``).
+
+Settings
+--------
+
+``pnr/config.mk`` is the one flow configuration of every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``WC BC``
+     - Slow corner (SS, 0.63 V, 100 C) and fast corner (FF, 0.77 V, 25 C). Placement and
+       repair time the slow corner (``CORNER = WC``).
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the platform's RVT NLDM libraries of the corner and ``ADDITIONAL_LIBS``
+     - The memory macros have one timing library, which is read at both corners.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - every fakeram and fakeregfile macro of ``rtl/macro``
+     -
+   * - ``MACRO_PLACE_HALO``
+     - 2 2
+     - Halo in micrometres around every macro.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The macros have no layout of their own.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45 %, 0.60
+     -
+   * - ``PLACE_PINS_ARGS``
+     - ``-min_distance 1 -min_distance_in_tracks``
+     - A unit has several thousand ports, more than its die takes at every second track.
+   * - ``PRE_*_TCL`` of floorplan, macro placement and placement
+     - ``pnr/data_pins.tcl``
+     - Recovery and removal checks are switched off until the clock tree is built, because
+       the asynchronous resets are unbuffered until the placement repair. From the clock
+       tree on, every check is timed.
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``pnr/signoff.tcl``
+     - Writes ``signoff.rpt`` with the figures below.
+
+Constraints
+-----------
+
+Every unit is constrained by ``syn/fsn_unit.sdc``, the file of the unit runs of synthesis. It
+sets the clock of 2,222 ps (450 MHz) on ``clk_i`` and a maximum and a minimum delay on every
+input and output, with the port budgets given in :doc:`synthesis`. Minimum delays are 50 ps on
+inputs and 0 on outputs. ``rst_ni`` is asynchronous and has no timing relation to the clock.
+After the clock tree, clocks are propagated.
+
+Pass criterion
+--------------
+
+``pnr/check.py`` reads the reports of a run and passes it only when all of the following hold:
+
+* the flow ended without error,
+* no setup or hold endpoint has a negative slack at WC or at BC,
+* every signal net with two or more pins has wire,
+* the router left no DRC violation, by the last count of its log, and ``5_route_drc.rpt``
+  lists the same number,
+* the routed netlist and the GDS were written.
+
+A missing report, line or figure fails the run. ``signoff.rpt`` is written by the final report
+step after extraction, and gives for each corner and each of setup and hold the worst negative
+slack, the total negative slack, the count of failing endpoints and of timed endpoints. It also
+counts the signal nets without wire, and the cells and the area without taps, decaps and fill.
+
+Configurations
+--------------
+
+Every unit below 40,000 cells in the large build is laid out at ``FSN_CFG_LARGE``. The depth
+unit is laid out at ``FSN_CFG_SMALL`` (one lane, tiles of 16 pixels, 64 tags), where it is below
+40,000 cells. Primitive assembly reads no field of ``fsn_cfg_t``, so no configuration makes it
+smaller, and it is laid out whole. ``pnr/units.mk`` gives the configuration of each unit.
+
+Results
+-------
+
+Each unit was laid out by ``make pnr-unit UNIT=fsn_NAME`` with the settings above, and the
+table was printed by ``make pnr-table``. Cells and area are those of the final layout without
+taps, decaps and fill, and the synthesized count is that of the netlist that the flow read.
+Areas are in square micrometres and include the memory macros, slacks in picoseconds. WNS and
+TNS are 0 where no endpoint fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Configuration
+     - Cells (synthesized)
+     - Cells (layout)
+     - Area
+     - Setup WC (WNS / TNS)
+     - Hold WC (WNS / TNS)
+     - Setup BC (WNS / TNS)
+     - Hold BC (WNS / TNS)
+     - DRC
+     - Result
+   * - ``fsn_cfe``
+     - ``FSN_CFG_LARGE``
+     - 34,200
+     - 47,101
+     - 6,599
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - pass
+   * - ``fsn_pbm``
+     - ``FSN_CFG_LARGE``
+     - 35,959
+     - 52,997
+     - 8,880
+     - not extracted
+     -
+     -
+     -
+     - 407
+     - fail (DRC)
+   * - ``fsn_zs``
+     - ``FSN_CFG_SMALL``
+     - 38,826
+     - not reached
+     -
+     - not reached
+     -
+     -
+     -
+     - 2,129
+     - fail (DRC, one net unrouted)
+
+The front end passes with 54.9 ps of setup slack and 68.1 ps of hold slack left at WC, and
+311.3 ps and 31.8 ps at BC, with every one of its 14,350 endpoints timed at both corners.
+
+Units with memory macros
+------------------------
+
+Every unit with memory macros that was laid out ends the detailed route with violations, most
+of them at the macro pins. The signal pins of the fakeram and fakeregfile macros are squares of
+24 nm on M4 at the edge of the macro, and the macro's own M4 power shapes and obstruction begin
+a few tens of nanometres inside it. A wire that ends on such a pin comes within the spacing or
+end-of-line distance of those shapes. In ``fsn_pbm`` nearly all violations (metal spacing,
+shorts and end-of-line rules between a signal net and ``VDD`` or ``VSS``) lie along the pin
+edges of its ``fakeregfile_128x64`` macros, and in ``fsn_zs`` more than half are against the
+power shapes or the obstruction of its ``fakeregfile_64x64`` macros. The depth unit also
+overflows the global route in places (``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and
+its route ends with one net unrouted, which stops the flow before the final report.
+
+Three changes were tried on these units, and none closed the route:
+
+* moving each macro by less than a pitch so that its pins sit on the M5 tracks, which gave
+  ``fsn_pbm`` 1,049 violations after five rounds, most of them between the wires and the macro
+  obstructions, against 386 after four rounds without the move, when it was stopped,
+* letting the detailed route leave the tracks, which left 392 violations on ``fsn_pbm`` and one
+  net unrouted,
+* keeping the vias inside the M4 pins, which still left more than 1,600 violations on
+  ``fsn_zs`` after six rounds, when it was stopped.
+
+Without a clean route the flow does not extract parasitics, so these units have no timing of
+the final layout. The cells and area of ``fsn_pbm`` were counted on ``6_final.odb``, which the
+flow writes before extraction. Their timing after global route, with the wires estimated, is given by
+``reports/asap7/fsn_NAME_unit/base/5_global_route.rpt``: ``fsn_pbm`` had no setup or hold
+violation there, with 63.75 ps of setup slack at worst, and ``fsn_zs`` had no setup violation
+and one hold violation.
+
+Units not laid out
+------------------
+
+The rasterizer has 119,752 cells even at ``FSN_CFG_SMALL`` and missed the clock by 18 ps in that
+synthesis, and no smaller configuration is defined. Setup, the clipper, the binner, the tile
+scheduler, quad ordering, the barycentric unit, the colour back end, write-out and the AXI
+master were not laid out. The binner, write-out and the AXI master miss the clock already in
+synthesis under the unit budgets (:doc:`synthesis`).
+
+The memory macros have one timing library, so their timing is the same at both corners.
