@@ -150,9 +150,30 @@ TNS are 0 where no endpoint fails.
      -
      - 2,129
      - fail (DRC, one net unrouted)
+   * - ``fsn_pa``
+     - ``FSN_CFG_LARGE``
+     - 52,696
+     - 60,880
+     - 10,156
+     - -5.8 / -10.7
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 0
+     - fail (setup at WC)
 
 The front end passes with 54.9 ps of setup slack and 68.1 ps of hold slack left at WC, and
 311.3 ps and 31.8 ps at BC, with every one of its 14,350 endpoints timed at both corners.
+
+Primitive assembly routes clean, with its eight memory macros, but misses setup at WC by 5.8 ps
+on three endpoints. Each of them is a path from ``vertex_i`` to ``stage_q``, and on the worst
+one eight buffers inserted by the hold repair delay the input by about 300 ps at WC before the
+logic starts. The minimum input delay of 50 ps is taken from the ideal clock edge, while the
+registers of the unit see the latency of the clock tree (about 275 ps at WC), so the hold repair
+pads each input by roughly that latency. In a whole build the driving register sees a similar
+latency, so this padding belongs to the unit run, but the constraints do not yet give the port
+delays the latency of the tree, and the unit is listed as failing. Synthesis had left this path
+1 ps of slack under the unit budgets.
 
 Units with memory macros
 ------------------------
