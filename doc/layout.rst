@@ -172,14 +172,15 @@ logic starts. The minimum input delay of 50 ps is taken from the ideal clock edg
 registers of the unit see the latency of the clock tree (about 275 ps at WC), so the hold repair
 pads each input by roughly that latency. In a whole build the driving register sees a similar
 latency, so this padding belongs to the unit run, but the constraints do not yet give the port
-delays the latency of the tree, and the unit is listed as failing. Synthesis had left this path
-1 ps of slack under the unit budgets.
+delays the latency of the tree, and the unit is listed as failing. The synthesis of this netlist
+met the clock with 1 ps to spare, on a path inside the unit.
 
 Units with memory macros
 ------------------------
 
-Every unit with memory macros that was laid out ends the detailed route with violations, most
-of them at the macro pins. The signal pins of the fakeram and fakeregfile macros are squares of
+The buffer manager and the depth unit end the detailed route with violations, most of them at
+the macro pins, while primitive assembly, with eight ``fakeregfile_64x64`` macros set apart
+from each other, routes clean. The signal pins of the fakeram and fakeregfile macros are squares of
 24 nm on M4 at the edge of the macro, and the macro's own M4 power shapes and obstruction begin
 a few tens of nanometres inside it. A wire that ends on such a pin comes within the spacing or
 end-of-line distance of those shapes. In ``fsn_pbm`` nearly all violations (metal spacing,
