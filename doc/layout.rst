@@ -179,8 +179,8 @@ Units with memory macros
 ------------------------
 
 The buffer manager and the depth unit end the detailed route with violations, most of them at
-the macro pins, while primitive assembly, with eight ``fakeregfile_64x64`` macros set apart
-from each other, routes clean. The signal pins of the fakeram and fakeregfile macros are squares of
+the macro pins, while primitive assembly, with eight ``fakeregfile_64x64`` macros, routes clean.
+What sets the two failing units apart from it was not found. The signal pins of the fakeram and fakeregfile macros are squares of
 24 nm on M4 at the edge of the macro, and the macro's own M4 power shapes and obstruction begin
 a few tens of nanometres inside it. A wire that ends on such a pin comes within the spacing or
 end-of-line distance of those shapes. In ``fsn_pbm`` nearly all violations (metal spacing,
