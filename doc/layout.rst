@@ -31,8 +31,8 @@ Settings
      - Reason
    * - ``CORNERS``
      - ``WC BC``
-     - Slow corner (SS, 0.63 V, 100 C) and fast corner (FF, 0.77 V, 25 C). Placement and
-       repair time the slow corner (``CORNER = WC``).
+     - Slow corner (SS, 0.63 V, 100 C) and fast corner (FF, 0.77 V, 25 C). ``CORNER = WC``
+       selects the slow libraries wherever the flow reads a single corner.
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - the platform's RVT NLDM libraries of the corner and ``ADDITIONAL_LIBS``
      - The memory macros have one timing library, which is read at both corners.
@@ -41,7 +41,9 @@ Settings
      -
    * - ``MACRO_PLACE_HALO``
      - 2 2
-     - Halo in micrometres around every macro.
+     - Halo in micrometres around every macro. The macro placer keeps it on the pin side of
+       a macro and leaves 0.135 um on the other sides
+       (``results/asap7/fsn_NAME_unit/base/2_2_floorplan_macro.tcl``).
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The macros have no layout of their own.
