@@ -1,11 +1,12 @@
 # Read by the flow's Makefile for one unit. The caller sets PNR_TOP, PNR_NETLIST,
-# PNR_SDC and PNR_HOOKS.
+# PNR_SDC, PNR_UNIT_SDC and PNR_HOOKS.
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
+export PNR_UNIT_SDC
 
 # slow and fast corners
 export CORNER = WC
