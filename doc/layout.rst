@@ -65,11 +65,24 @@ Settings
 Constraints
 -----------
 
-Every unit is constrained by ``syn/fsn_unit.sdc``, the file of the unit runs of synthesis. It
-sets the clock of 2,222 ps (450 MHz) on ``clk_i`` and a maximum and a minimum delay on every
-input and output, with the port budgets given in :doc:`synthesis`. Minimum delays are 50 ps on
-inputs and 0 on outputs. ``rst_ni`` is asynchronous and has no timing relation to the clock.
-After the clock tree, clocks are propagated.
+Every unit is constrained by ``pnr/layout.sdc``, which reads ``syn/fsn_unit.sdc``, the file of
+the unit runs of synthesis. That file sets the clock of 2,222 ps (450 MHz) on ``clk_i`` and a
+maximum and a minimum delay on every input and output, with the port budgets given in
+:doc:`synthesis`. Minimum delays are 50 ps on inputs and 0 on outputs. ``rst_ni`` is
+asynchronous and has no timing relation to the clock. After the clock tree, clocks are
+propagated.
+
+Once the clock is propagated, the registers of a unit see the latency of the clock tree, up to
+about 300 ps at WC. A port delay taken from the ideal clock edge would then reach every register that
+much early, and the hold repair would pad every input by the latency of the tree. The layout
+constraints therefore take every input and output delay from the clock pin of one register of
+the unit (``-reference_pin``, the first clock pin in name order), with the values of
+``syn/fsn_unit.sdc``. While the clock is ideal this pin has no latency, and once the tree is
+built its arrival follows the tree, as that of the driving and receiving registers in a whole
+build does. The skew of the chosen register against the other registers of the unit enters
+every port path. In primitive assembly the chosen pin sees the clock 308 ps after the edge at WC,
+while the worst pair of the clock skew report is a register at 310 ps and the read clock of a
+memory macro at 102 ps (``reports/asap7/fsn_pa_unit/base/6_finish.rpt``).
 
 Pass criterion
 --------------
@@ -122,8 +135,8 @@ TNS are 0 where no endpoint fails.
    * - ``fsn_cfe``
      - ``FSN_CFG_LARGE``
      - 34,200
-     - 47,101
-     - 6,599
+     - 43,571
+     - 6,326
      - 0 / 0
      - 0 / 0
      - 0 / 0
@@ -155,44 +168,65 @@ TNS are 0 where no endpoint fails.
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
      - 52,696
-     - 60,880
-     - 10,156
-     - -5.8 / -10.7
+     - 56,382
+     - 9,750
+     - 0 / 0
      - 0 / 0
      - 0 / 0
      - 0 / 0
      - 0
-     - fail (setup at WC)
+     - pass
 
-The front end passes with 54.9 ps of setup slack and 68.1 ps of hold slack left at WC, and
-311.3 ps and 31.8 ps at BC, with every one of its 14,350 endpoints timed at both corners.
+The front end passes with 100.1 ps of setup slack and 39.6 ps of hold slack left at WC, and
+392.7 ps and 34.5 ps at BC, with every one of its 14,350 endpoints timed at both corners.
+Primitive assembly passes with 86.2 ps and 37.6 ps at WC, and 478.0 ps and 19.9 ps at BC, over
+10,863 endpoints, and routes clean with its eight memory macros.
 
-Primitive assembly routes clean, with its eight memory macros, but misses setup at WC by 5.8 ps
-on three endpoints. Each of them is a path from ``vertex_i`` to ``stage_q``, and on the worst
-one eight buffers inserted by the hold repair delay the input by about 300 ps at WC before the
-logic starts. The minimum input delay of 50 ps is taken from the ideal clock edge, while the
-registers of the unit see the latency of the clock tree (about 275 ps at WC), so the hold repair
-pads each input by roughly that latency. In a whole build the driving register sees a similar
-latency, so this padding belongs to the unit run, but the constraints do not yet give the port
-delays the latency of the tree, and the unit is listed as failing. The synthesis of this netlist
-met the clock with 1 ps to spare, on a path inside the unit.
+Before the port delays were taken from a register clock pin, the hold repair padded the inputs
+of both units by the latency of the tree. Primitive assembly then had 60,880 cells and missed
+setup at WC by 5.8 ps on paths from ``vertex_i`` to ``stage_q``, behind eight hold buffers, and
+the front end had 47,101 cells.
 
 Units with memory macros
 ------------------------
 
-The buffer manager and the depth unit end the detailed route with violations, most of them at
-the macro pins, while primitive assembly, with eight ``fakeregfile_64x64`` macros, routes clean.
-What sets the two failing units apart from it was not found. The signal pins of the fakeram and fakeregfile macros are squares of
-24 nm on M4 at the edge of the macro, and the macro's own M4 power shapes and obstruction begin
-a few tens of nanometres inside it. A wire that ends on such a pin comes within the spacing or
-end-of-line distance of those shapes. In ``fsn_pbm`` nearly all violations (metal spacing,
-shorts and end-of-line rules between a signal net and ``VDD`` or ``VSS``) lie along the pin
-edges of its ``fakeregfile_128x64`` macros, and in ``fsn_zs`` more than half are against the
-power shapes or the obstruction of its ``fakeregfile_64x64`` macros. The depth unit also
-overflows the global route in places (``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and
-its route ends with one net unrouted, which stops the flow before the final report.
+The buffer manager and the depth unit end the detailed route with violations at the pins of their
+``fakeregfile_128x64`` macros, and the cause lies in the abstract of that macro. Its signal pins
+are squares of 24 nm on M4 at the edge of the macro, and its M4 power straps, 96 nm wide, begin
+24 nm inside that edge and repeat every 384 nm. M4 needs 72 nm between a wire wider than 24 nm
+and any other shape, at any parallel run length. 131 of the 210 signal pins of
+``fakeregfile_128x64`` lie closer than 72 nm to one of its straps, so a wire or via that lands
+on such a pin breaks the spacing to the strap. In ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` the straps begin 96 nm inside the edge and every pin is 72 nm or more from
+them, and primitive assembly, with eight ``fakeregfile_64x64`` macros, routes clean. Every
+fakeram macro of ``rtl/macro`` has pins closer than 72 nm to its straps as well (between 19 and
+327 of them), so a unit that uses one of them is expected to fail the route in the same way.
 
-Three changes were tried on these units, and none closed the route:
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - DRC
+     - At a pin closer than 72 nm to a strap
+     - At other pins or between pins
+     - Elsewhere
+   * - ``fsn_pbm``
+     - 407
+     - 353
+     - 46
+     - 8
+   * - ``fsn_zs``
+     - 2,129
+     - 1,818
+     - 285
+     - 26
+
+The markers of ``5_route_drc.rpt`` were mapped into the frame of the macro that they lie on, and
+counted as at a pin when they lie within 30 nm of its centre line. Every marker at a pin lies
+at a ``fakeregfile_128x64``. The orientation and halo of the macro, the routing layers and the
+power grid around it leave the distance between a pin and a strap of the same macro unchanged,
+so they were not tried. Three changes were tried before the cause was found, and none closed
+the route:
 
 * moving each macro by less than a pitch so that its pins sit on the M5 tracks, which gave
   ``fsn_pbm`` 1,049 violations after five rounds, most of them between the wires and the macro
@@ -202,12 +236,16 @@ Three changes were tried on these units, and none closed the route:
 * keeping the vias inside the M4 pins, which still left more than 1,600 violations on
   ``fsn_zs`` after six rounds, when it was stopped.
 
-Without a clean route the flow does not extract parasitics, so these units have no timing of
-the final layout. The cells and area of ``fsn_pbm`` were counted on ``6_final.odb``, which the
-flow writes before extraction. Their timing after global route, with the wires estimated, is given by
+The depth unit also overflows the global route in places
+(``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and its route ends with one net unrouted,
+which stops the flow before the final report. Without a clean route the flow does not extract
+parasitics, so these units have no timing of the final layout. The cells and area of
+``fsn_pbm`` were counted on ``6_final.odb``, which the flow writes before extraction. Their
+timing after global route, with the wires estimated, is given by
 ``reports/asap7/fsn_NAME_unit/base/5_global_route.rpt``: ``fsn_pbm`` had no setup or hold
 violation there, with 63.75 ps of setup slack at worst, and ``fsn_zs`` had no setup violation
-and one hold violation.
+and one hold violation. Both units were laid out under ``syn/fsn_unit.sdc`` alone, before the
+port delays were taken from a register clock pin.
 
 Units not laid out
 ------------------
