@@ -236,6 +236,14 @@ the route:
 * keeping the vias inside the M4 pins, which still left more than 1,600 violations on
   ``fsn_zs`` after six rounds, when it was stopped.
 
+The fix lies in the choice of macros. In a run on a copy of the RTL in which
+``macro_count`` of ``rtl/common/fsn_ram_pkg.sv`` offers only the first two register file macros,
+so that a memory of 128 words takes two banks of ``fakeregfile_64x64``, ``fsn_pbm`` was laid out
+with no DRC violation and no failing endpoint at WC or BC. It had 35,807 cells after synthesis,
+44,050 cells and 9,201 square micrometres after layout, and 176.5 ps of setup slack and 34.1 ps
+of hold slack at WC. The RTL still offers ``fakeregfile_128x64``, because the change moves the
+macros of every memory of 128 words in both builds.
+
 The depth unit also overflows the global route in places
 (``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and its route ends with one net unrouted,
 which stops the flow before the final report. Without a clean route the flow does not extract
@@ -251,9 +259,14 @@ Units not laid out
 ------------------
 
 The rasterizer has 119,752 cells even at ``FSN_CFG_SMALL`` and missed the clock by 18 ps in that
-synthesis, and no smaller configuration is defined. Setup, the clipper, the binner, the tile
-scheduler, quad ordering, the barycentric unit, the colour back end, write-out and the AXI
-master were not laid out. The binner, write-out and the AXI master miss the clock already in
-synthesis under the unit budgets (:doc:`synthesis`).
+synthesis, and no smaller configuration is defined. The AXI master reads only the request counts
+of ``fsn_cfg_t``, which are the same in both builds, and is listed in ``pnr/units.mk`` at
+``FSN_CFG_LARGE``. Its synthesis for the layout had 23,637 cells and missed the clock by 394 ps
+on a path from ``wr_req_i`` to ``wr_req_ready_o``, and ``make pnr-unit UNIT=fsn_axi`` stops
+there, before the layout. Setup, the clipper, the binner, the tile scheduler, quad ordering, the
+barycentric unit, the colour back end and write-out were not laid out. Setup has 234,125 cells
+in the large build and reads only the tile size of the configuration, and it was not synthesized
+at ``FSN_CFG_SMALL``. The binner and write-out miss the clock already in synthesis under the unit
+budgets (:doc:`synthesis`).
 
 The memory macros have one timing library, so their timing is the same at both corners.

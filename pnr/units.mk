@@ -1,5 +1,5 @@
 # units laid out by make pnr, and the configuration of each
-PNR_UNITS := pbm cfe zs pa
+PNR_UNITS := pbm cfe zs pa axi
 
 PNR_CFG_pbm := FSN_CFG_LARGE
 PNR_CFG_cfe := FSN_CFG_LARGE
@@ -11,3 +11,7 @@ PNR_CFG_zs := FSN_CFG_SMALL
 # Primitive assembly takes no field of the configuration, so it has the same
 # size in every build and is laid out whole, past 40,000 cells.
 PNR_CFG_pa := FSN_CFG_LARGE
+
+# The AXI master reads only the AXI request counts, which are the same in both
+# builds.
+PNR_CFG_axi := FSN_CFG_LARGE
