@@ -176,6 +176,17 @@ TNS are 0 where no endpoint fails.
      - 0 / 0
      - 0
      - pass
+   * - ``fsn_axi``
+     - ``FSN_CFG_LARGE``
+     - 23,637
+     - not reached
+     -
+     - not reached
+     -
+     -
+     -
+     -
+     - fail (synthesis misses the clock by 394 ps)
 
 The front end passes with 100.1 ps of setup slack and 39.6 ps of hold slack left at WC, and
 392.7 ps and 34.5 ps at BC, with every one of its 14,350 endpoints timed at both corners.
