@@ -146,13 +146,13 @@ TNS are 0 where no endpoint fails.
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
      - 35,959
-     - 52,997
-     - 8,880
+     - not counted
+     -
      - not extracted
      -
      -
      -
-     - 407
+     - 435
      - fail (DRC)
    * - ``fsn_zs``
      - ``FSN_CFG_SMALL``
@@ -222,10 +222,10 @@ fakeram macro of ``rtl/macro`` has pins closer than 72 nm to its straps as well 
      - At other pins or between pins
      - Elsewhere
    * - ``fsn_pbm``
-     - 407
-     - 353
-     - 46
-     - 8
+     - 435
+     - 406
+     - 27
+     - 2
    * - ``fsn_zs``
      - 2,129
      - 1,818
@@ -258,13 +258,13 @@ macros of every memory of 128 words in both builds.
 The depth unit also overflows the global route in places
 (``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and its route ends with one net unrouted,
 which stops the flow before the final report. Without a clean route the flow does not extract
-parasitics, so these units have no timing of the final layout. The cells and area of
-``fsn_pbm`` were counted on ``6_final.odb``, which the flow writes before extraction. Their
-timing after global route, with the wires estimated, is given by
-``reports/asap7/fsn_NAME_unit/base/5_global_route.rpt``: ``fsn_pbm`` had no setup or hold
-violation there, with 63.75 ps of setup slack at worst, and ``fsn_zs`` had no setup violation
-and one hold violation. Both units were laid out under ``syn/fsn_unit.sdc`` alone, before the
-port delays were taken from a register clock pin.
+parasitics, so these units have no timing of the final layout. Their timing after global
+route, with the wires estimated, is given by
+``reports/asap7/fsn_NAME_unit/base/5_global_route.rpt``: ``fsn_pbm`` had no setup violation
+there, with 247.65 ps of setup slack at worst, and ``fsn_zs`` had no setup violation and one
+hold violation. The depth unit was laid out under ``syn/fsn_unit.sdc`` alone, before the port
+delays were taken from a register clock pin, and the buffer manager under both. Its first run
+ended with 407 violations, 353 of them at the pins closer than 72 nm to a strap.
 
 Units not laid out
 ------------------
