@@ -263,8 +263,8 @@ route, with the wires estimated, is given by
 ``reports/asap7/fsn_NAME_unit/base/5_global_route.rpt``: ``fsn_pbm`` had no setup violation
 there, with 247.65 ps of setup slack at worst, and ``fsn_zs`` had no setup violation and one
 hold violation. The depth unit was laid out under ``syn/fsn_unit.sdc`` alone, before the port
-delays were taken from a register clock pin, and the buffer manager under both. Its first run
-ended with 407 violations, 353 of them at the pins closer than 72 nm to a strap.
+delays were taken from a register clock pin, and the buffer manager under both. The first run
+of the buffer manager ended with 407 violations, 353 of them at the pins closer than 72 nm to a strap.
 
 Units not laid out
 ------------------
