@@ -252,8 +252,12 @@ The fix lies in the choice of macros. In a run on a copy of the RTL in which
 so that a memory of 128 words takes two banks of ``fakeregfile_64x64``, ``fsn_pbm`` was laid out
 with no DRC violation and no failing endpoint at WC or BC. It had 35,807 cells after synthesis,
 44,050 cells and 9,201 square micrometres after layout, and 176.5 ps of setup slack and 34.1 ps
-of hold slack at WC. The RTL still offers ``fakeregfile_128x64``, because the change moves the
-macros of every memory of 128 words in both builds.
+of hold slack at WC. ``fsn_zs`` at ``FSN_CFG_SMALL`` took 28 ``fakeregfile_64x64`` macros in
+that copy and was laid out clean as well, with no failing endpoint at WC or BC, 91.1 ps of setup
+slack and 53.9 ps of hold slack at WC, 49,125 cells and 12,265 square micrometres, but its
+synthesis had 40,031 cells, just past the limit of 40,000. Both runs used the layout constraints
+above. The RTL still offers ``fakeregfile_128x64``, because the change moves the macros of every
+memory of 128 words in both builds.
 
 The depth unit also overflows the global route in places
 (``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and its route ends with one net unrouted,
