@@ -18,6 +18,8 @@ include tools/synth.mk
 include tools/eqcheck.mk
 include tools/gate.mk
 include syn/sta.mk
+include pnr/units.mk
+include tools/pnr.mk
 
 # test registration
 # A fragment appends its tests to TESTS and sets NAME_F and NAME_TOP for each.

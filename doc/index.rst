@@ -22,6 +22,7 @@ finished tile once.
    library
    formal
    synthesis
+   layout
    signoff
    test_plan
    design_review
