@@ -245,9 +245,12 @@ module fsn_tsched
   assign walk_rsp_valid  = rsp_header;
   assign rd_data_ready_o = 1'b1;
 
-  // block and vertex data wait in their own buffers, whose room the fetch reserves
+  // Block and vertex data wait in their own buffers, whose room the fetch reserves.
+  // The top two bits of a block beat are never read by the list reader and are not
+  // stored, so a block beat fits two RAM slices and no slice is built for nothing.
   fsn_tsched_beats #(
-      .DEPTH(BlockBeats)
+      .DEPTH(BlockBeats),
+      .DATA_WIDTH(AXI_DATA_W - 2)
   ) u_block_beats (
       .clk_i,
       .rst_ni,

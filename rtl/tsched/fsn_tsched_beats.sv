@@ -2,6 +2,7 @@ module fsn_tsched_beats
   import fsn_pkg::*;
 #(
     parameter int unsigned DEPTH = 256,
+    parameter int unsigned DATA_WIDTH = AXI_DATA_W,
     localparam int unsigned AddrWidth = $clog2(DEPTH),
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
 ) (
@@ -16,7 +17,7 @@ module fsn_tsched_beats
     output logic           [CountWidth-1:0] count_o
 );
 
-  localparam int unsigned Width = $bits(fsn_mem_rdata_t);
+  localparam int unsigned Width = DATA_WIDTH + 2;
 
   logic [AddrWidth-1:0] write_q;
   logic [AddrWidth-1:0] read_q;
@@ -24,13 +25,15 @@ module fsn_tsched_beats
   logic [CountWidth-1:0] count_q;
   logic reading_q;
   logic [1:0] held_q;
-  fsn_mem_rdata_t [1:0] hold_q;
+  logic [1:0][Width-1:0] hold_q;
+  logic [Width-1:0] write_data;
   logic [Width-1:0] read_data;
   logic read;
   logic pop;
 
   // the ram gives data a cycle after the read, so two output registers keep a beat a cycle
-  assign pop  = out_valid_o && out_ready_i;
+  assign pop = out_valid_o && out_ready_i;
+  assign write_data = {in_data_i.data[DATA_WIDTH-1:0], in_data_i.last, in_data_i.error};
   assign read = (stored_q != '0) && (2'(held_q) + 2'(reading_q) - 2'(pop) < 2'd2);
 
   fsn_ram_1r1w #(
@@ -41,7 +44,7 @@ module fsn_tsched_beats
       .rst_ni,
       .we_i(in_valid_i),
       .waddr_i(write_q),
-      .wdata_i(in_data_i),
+      .wdata_i(write_data),
       .wmask_i(1'b1),
       .re_i(read),
       .raddr_i(read_q),
@@ -77,7 +80,11 @@ module fsn_tsched_beats
   end
 
   assign out_valid_o = (held_q != '0);
-  assign out_data_o = hold_q[0];
+  assign out_data_o = '{
+          data: AXI_DATA_W'(hold_q[0][Width-1:2]),
+          last: hold_q[0][1],
+          error: hold_q[0][0]
+      };
   assign count_o = count_q;
 
   // assertions
