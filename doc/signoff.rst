@@ -66,8 +66,8 @@ build). Each unit is checked alone, so the connections between units in
    * - ``fsn_tsched``
      - synthesized
      - 66,997
-     - no answer, fails
-     - 2
+     - equivalent
+     - 135
    * - ``fsn_wout``
      - synthesized
      - 82,737
@@ -86,12 +86,8 @@ build). Each unit is checked alone, so the connections between units in
 
 The other units (``fsn_bin``, ``fsn_cbe``, ``fsn_clip``, ``fsn_pbm`` and
 ``fsn_rast``) were not checked in the time available, and no other unit had a
-routed netlist. The check of ``fsn_tsched`` ends without an answer, because
-its netlist holds 12 of the 13 memory macros of the reference. Synthesis left
-out slice 2 of the block beat RAM (``u_block_beats``), and the checker finds no
-partner for that box. A run that ends without an answer counts as failed. Times are wall-clock
-times of the proof alone, on a machine shared with other jobs, and the
-synthesis before it is not counted.
+routed netlist. Times are wall-clock times of the proof alone, on a machine
+shared with other jobs, and the synthesis before it is not counted.
 
 Gate level
 ----------
