@@ -107,8 +107,10 @@ signals inside the units that the netlist no longer has.
 The scene runs twice. ``gate_smoke_small`` starts every flip-flop of the
 netlist at a value drawn from the seed and every macro array at 0, so that
 every bit is known from the start. ``gate_smoke_x_small`` starts them
-all unknown. The second run fails and is listed as a known failure (see Known
-issues below), so ``make gate-test`` passes on the first alone.
+all unknown, and fails where a control decision reads a register or memory word
+before it was written. The RTL started the same way can hide such a decision,
+because an ``if`` or ``case`` statement takes an unknown condition as false
+where the gates carry the unknown on.
 
 ``make gate-reset`` starts the netlist with every register, memory and input
 unknown. Reset is then asserted for 10 cycles, with the valid and ready
@@ -167,10 +169,10 @@ start, and failed because the control outputs were known before the reset.
      - not measured
    * - ``gate_smoke_x_small``
      - ``make gate-test``
-     - fails, known issue
-     - 20,003 (watchdog)
-     - 2.7 min
-     - 2.8 GB
+     - pass
+     - 4,040
+     - 96 s
+     - not measured
    * - ``gate_reset_small``
      - ``make gate-reset``
      - pass
@@ -181,17 +183,3 @@ start, and failed because the control outputs were known before the reset.
 The wall times span runs on a loaded machine, with the compilation of the
 netlist included. The synthesis of the small build (``make synth-small``,
 three threads) took 17 minutes and 4.5 GB.
-
-Known issues
-------------
-
-Started with every register and memory unknown, the netlist fails the smoke
-scene. Near cycle 1,290 the error valids of the tile scheduler and then of
-quad ordering turn unknown at the inputs of the error log, which then holds
-unknown entries and never reads as empty. The RTL started the same way shows
-no unknown on these inputs, so an ``if`` or ``case`` statement of the RTL
-takes an unknown condition as false where the gates carry it on. The source
-was not traced. The tile scheduler's error flag is set from the code of a
-record read out of its record queue and from a comparison of the block header
-register, which has no reset, so these are the first places to look. From a drawn start, where every bit is known, the same
-netlist passes the scene.

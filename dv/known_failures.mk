@@ -16,12 +16,6 @@ KNOWN_FAILURES += tb_axi_errors_small
 # with 32 the AXI master's unit test read stale data in its read-after-write phase.
 KNOWN_FAILURES += tb_axi_outstanding_large tb_axi_outstanding_small
 
-# The small build's netlist started at x: in the smoke scene the error valids of the tile scheduler
-# and of quad ordering turn unknown near cycle 1,290, and the error log fills with unknown entries.
-# The RTL started at x shows no unknown there, so an if or case statement hides it. Its source
-# was not traced.
-KNOWN_FAILURES += gate_smoke_x_small
-
 # Units and cover points of make coverage below their goal, each with its reason. The small
 # build's runs of axi_errors and scissor have since hit DECERR on a read, SLVERR on a write and
 # the rasterizer's branches, so those misses are no longer listed. The large build was not
