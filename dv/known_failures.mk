@@ -6,12 +6,6 @@ KNOWN_FAILURES :=
 # simulator passes, but the coverage build has not been run since.
 KNOWN_FAILURES += tb_axi_errors_small
 
-# The small build's netlist started at x: in the smoke scene the error valids of the tile scheduler
-# and of quad ordering turn unknown near cycle 1,290, and the error log fills with unknown entries.
-# The RTL started at x shows no unknown there, so an if or case statement hides it. Its source
-# was not traced.
-KNOWN_FAILURES += gate_smoke_x_small
-
 # The binner's rate at the top level is 0.217 triangles a clock in both builds against 0.5. While
 # binning the parameter-buffer manager holds its budget of 8 writes outstanding in 78% of the
 # cycles (large), so the AXI master's write budgets bound the rate.
