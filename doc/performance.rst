@@ -72,7 +72,7 @@ Write-out bandwidth
 -------------------
 
 Write-out sends every pixel row of a tile's surface as one burst, so a per-sample RGBA16F row
-is a burst of 1,024 bytes (large) or 512 bytes (small), and up to 16 such bursts can await
+is a burst of 1,024 bytes (large) or 512 bytes (small), and up to 32 such bursts can await
 their responses. The scene ``wout_rate`` (:doc:`test_plan`) measures the bandwidth on the
 write data channel with every render target of the build in that format.
 
@@ -87,14 +87,15 @@ write data channel with every render target of the build in that format.
    * - bytes a clock over the pass
      - 14.4
      - 15.88
-     - 15.34
+     - 15.48
    * - bytes a clock over a tile, mean and lowest
      - 14.4
-     - 15.91 and 15.91
-     - 15.58 and 14.87
+     - 15.90 and 15.90
+     - 15.74 and 15.74
 
-Both builds meet the target with write-out's budget of 16 writes outstanding. The scene
-covers 6 large and 24 small tiles.
+Both builds meet the target with write-out's budget of 32 writes outstanding. With a budget of
+16 they gave 15.88 and 15.34 over the pass, so 16 bursts of a row already cover the memory
+latency. The scene covers 6 large and 24 small tiles.
 
 Tile timeline
 -------------
