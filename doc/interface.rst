@@ -456,6 +456,14 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
   header is read), so a write of theirs waits for their own reads only until
   AR. A read therefore returns the data of every overlapping write that was
   accepted before it, and of no write of another unit accepted after it.
+- A write request is taken into a queue of two entries for its client, whose
+  ready comes from a register, and it is compared with the reads from the
+  next cycle on. Its handshake on the queue is the point at which it is
+  accepted in the rules above. A read accepted in the same cycle or later
+  waits for the queued write, and the write waits only for the reads that
+  were already held or issued at its handshake. A write therefore reaches
+  AW one cycle later than a request that is ready at once, and a client can
+  still hand over one write a cycle.
 - ``SLVERR`` and ``DECERR`` on any beat or response are errors (see Errors).
   ``EXOKAY`` is never requested and is taken as ``OKAY``.
 - A read beat or write response whose ID the master never issued is taken

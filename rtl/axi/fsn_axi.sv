@@ -47,6 +47,8 @@ module fsn_axi
   logic [RD_CLIENTS+CFG.axi_reads:0][8:0] read_end;
   logic [RD_CLIENTS+CFG.axi_reads:0][$clog2(RD_CLIENTS)-1:0] read_client;
   logic [RD_CLIENTS+CFG.axi_reads:0] read_issued;
+  logic [RD_CLIENTS-1:0] read_taken;
+  logic [RD_CLIENTS-1:0] read_blocked;
 
   logic read_error_valid;
   fsn_err_t read_error;
@@ -95,6 +97,8 @@ module fsn_axi
       .read_end_i(read_end),
       .read_client_i(read_client),
       .read_issued_i(read_issued),
+      .read_taken_i(read_taken),
+      .read_blocked_o(read_blocked),
       .error_valid_o(write_error_valid),
       .error_o(write_error),
       .idle_o(write_idle)
@@ -131,6 +135,8 @@ module fsn_axi
       .read_end_o(read_end),
       .read_client_o(read_client),
       .read_issued_o(read_issued),
+      .read_taken_o(read_taken),
+      .read_blocked_i(read_blocked),
       .error_valid_o(read_error_valid),
       .error_o(read_error),
       .idle_o(read_idle)

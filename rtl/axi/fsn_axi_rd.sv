@@ -35,6 +35,8 @@ module fsn_axi_rd
     output logic [CLIENTS+OUTSTANDING:0][8:0] read_end_o,
     output logic [CLIENTS+OUTSTANDING:0][$clog2(CLIENTS)-1:0] read_client_o,
     output logic [CLIENTS+OUTSTANDING:0] read_issued_o,
+    output logic [CLIENTS-1:0] read_taken_o,
+    input logic [CLIENTS-1:0] read_blocked_i,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -46,6 +48,7 @@ module fsn_axi_rd
 
   logic [CLIENTS-1:0] hold_valid_q;
   fsn_mem_req_t [CLIENTS-1:0] hold_q;
+  logic [CLIENTS-1:0][8:0] hold_end_q;
   logic [CLIENTS-1:0] blocked;
   logic [CLIENTS-1:0] under_budget;
   logic [CLIENTS-1:0][CountWidth-1:0] client_count_q;
@@ -54,6 +57,7 @@ module fsn_axi_rd
   logic issue;
   client_t issue_client;
   fsn_mem_req_t issue_req;
+  logic [8:0] issue_end;
   logic ar_free;
 
   logic table_free;
@@ -81,17 +85,14 @@ module fsn_axi_rd
   // requests wait here until no pending write overlaps them
   for (genvar c = 0; c < CLIENTS; c++) begin : g_hold
     logic [WRITE_SLOTS-1:0] overlap;
-    logic [8:0] read_end;
-
-    assign read_end = 9'(hold_q[c].addr[11:4]) + 9'(hold_q[c].len) + 9'd1;
 
     for (genvar s = 0; s < WRITE_SLOTS; s++) begin : g_slot
       assign overlap[s] = pending_valid_i[s] && (pending_page_i[s] == hold_q[c].addr[ADDR_W-1:12])
           && (9'(hold_q[c].addr[11:4]) < pending_end_i[s])
-          && (9'(pending_first_i[s]) < read_end);
+          && (9'(pending_first_i[s]) < hold_end_q[c]);
     end
 
-    assign blocked[c] = |overlap;
+    assign blocked[c] = (|overlap) || read_blocked_i[c];
     assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
     assign req_ready_o[c] = !hold_valid_q[c] || (issue && grant[c]);
 
@@ -99,9 +100,11 @@ module fsn_axi_rd
       if (!rst_ni) begin
         hold_valid_q[c] <= 1'b0;
         hold_q[c] <= '0;
+        hold_end_q[c] <= '0;
       end else if (req_valid_i[c] && req_ready_o[c]) begin
         hold_valid_q[c] <= 1'b1;
         hold_q[c] <= req_i[c];
+        hold_end_q[c] <= 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
       end else if (issue && grant[c]) begin
         hold_valid_q[c] <= 1'b0;
       end
@@ -127,10 +130,12 @@ module fsn_axi_rd
   always_comb begin
     issue_client = '0;
     issue_req = '0;
+    issue_end = '0;
     for (int c = 0; c < CLIENTS; c++) begin
       if (grant[c]) begin
         issue_client = client_t'(c);
         issue_req = hold_q[c];
+        issue_end = hold_end_q[c];
       end
     end
   end
@@ -183,7 +188,7 @@ module fsn_axi_rd
         entry_valid_q[free_slot] <= 1'b1;
         entry_addr_q[free_slot] <= issue_req.addr;
         entry_client_q[free_slot] <= issue_client;
-        entry_end_q[free_slot] <= 9'(issue_req.addr[11:4]) + 9'(issue_req.len) + 9'd1;
+        entry_end_q[free_slot] <= issue_end;
       end
     end
   end
@@ -232,9 +237,10 @@ module fsn_axi_rd
     assign read_valid_o[c]  = hold_valid_q[c];
     assign read_page_o[c]   = hold_q[c].addr[ADDR_W-1:12];
     assign read_first_o[c]  = hold_q[c].addr[11:4];
-    assign read_end_o[c]    = 9'(hold_q[c].addr[11:4]) + 9'(hold_q[c].len) + 9'd1;
+    assign read_end_o[c]    = hold_end_q[c];
     assign read_client_o[c] = client_t'(c);
     assign read_issued_o[c] = 1'b0;
+    assign read_taken_o[c]  = issue && grant[c];
   end
 
   assign read_valid_o[CLIENTS]  = ar_valid_o;

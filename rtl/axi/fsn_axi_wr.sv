@@ -42,6 +42,8 @@ module fsn_axi_wr
     input logic [READS-1:0][8:0] read_end_i,
     input logic [READS-1:0][$clog2(RD_CLIENTS)-1:0] read_client_i,
     input logic [READS-1:0] read_issued_i,
+    input logic [RD_CLIENTS-1:0] read_taken_i,
+    output logic [RD_CLIENTS-1:0] read_blocked_o,
 
     output logic error_valid_o,
     output fsn_err_t error_o,
@@ -57,10 +59,21 @@ module fsn_axi_wr
     logic [BURST_LEN_W-1:0] len;
   } aw_entry_t;
 
+  logic [CLIENTS-1:0][1:0] queue_valid_q;
+  fsn_mem_req_t [CLIENTS-1:0][1:0] queue_q;
+  logic [CLIENTS-1:0][1:0][8:0] queue_end_q;
+  logic [CLIENTS-1:0][8:0] request_end;
+  logic [CLIENTS-1:0][1:0][RD_CLIENTS-1:0] queue_older_q;
+  logic [CLIENTS-1:0] queue_head;
+  logic [CLIENTS-1:0] queue_push;
+  logic [CLIENTS-1:0] queue_pop;
+  logic [RD_CLIENTS-1:0] read_kept;
+
   logic [CLIENTS-1:0] grant;
   logic accept;
   client_t accept_client;
   fsn_mem_req_t accept_req;
+  logic [8:0] accept_end;
   logic [CLIENTS-1:0][CountWidth-1:0] client_count_q;
   logic [CLIENTS-1:0] under_budget;
   logic [CLIENTS-1:0] read_clash;
@@ -103,6 +116,54 @@ module fsn_axi_wr
     assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
   end
 
+  // Write requests are queued two deep so that the ready is a flop and the compare starts from
+  // registers. A write is ordered at its handshake here. Each entry notes which read holds were
+  // already full then, as only those reads are older than it, and a younger read waits for the
+  // queued write as for an accepted one.
+  assign read_kept = read_valid_i[RD_CLIENTS-1:0] & ~read_taken_i;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_queue
+    assign req_ready_o[c] = !queue_valid_q[c][1];
+    assign queue_head[c]  = queue_valid_q[c][0];
+    assign queue_push[c]  = req_valid_i[c] && req_ready_o[c];
+    assign queue_pop[c]   = accept && grant[c];
+    assign request_end[c] = 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        queue_valid_q[c] <= '0;
+        queue_q[c] <= '0;
+        queue_end_q[c] <= '0;
+        queue_older_q[c] <= '0;
+      end else begin
+        queue_older_q[c][0] <= queue_older_q[c][0] & ~read_taken_i;
+        queue_older_q[c][1] <= queue_older_q[c][1] & ~read_taken_i;
+        if (queue_pop[c]) begin
+          queue_valid_q[c] <= {1'b0, queue_valid_q[c][1] || queue_push[c]};
+          if (queue_valid_q[c][1]) begin
+            queue_q[c][0] <= queue_q[c][1];
+            queue_end_q[c][0] <= queue_end_q[c][1];
+            queue_older_q[c][0] <= queue_older_q[c][1] & ~read_taken_i;
+          end else begin
+            queue_q[c][0] <= req_i[c];
+            queue_end_q[c][0] <= request_end[c];
+            queue_older_q[c][0] <= read_kept;
+          end
+        end else if (queue_push[c] && queue_valid_q[c][0]) begin
+          queue_valid_q[c][1] <= 1'b1;
+          queue_q[c][1] <= req_i[c];
+          queue_end_q[c][1] <= request_end[c];
+          queue_older_q[c][1] <= read_kept;
+        end else if (queue_push[c]) begin
+          queue_valid_q[c][0] <= 1'b1;
+          queue_q[c][0] <= req_i[c];
+          queue_end_q[c][0] <= request_end[c];
+          queue_older_q[c][0] <= read_kept;
+        end
+      end
+    end
+  end
+
   // A write waits while an overlapping read accepted before it is waiting, or has beats to come.
   // The slave may complete a read and a write in either order, so a write issued before the read's
   // last beat could change the data that the read returns. The binner and write-out order their
@@ -110,20 +171,40 @@ module fsn_axi_wr
   // their writes wait for their own reads only until AR.
   for (genvar c = 0; c < CLIENTS; c++) begin : g_read_clash
     logic [READS-1:0] clash;
-    logic [8:0] write_end;
-
-    assign write_end = 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
 
     for (genvar r = 0; r < READS; r++) begin : g_read
       logic own;
+      logic older;
 
       assign own = read_issued_i[r] && (32'(read_client_i[r]) == SAME_UNIT_READ[c]);
-      assign clash[r] = read_valid_i[r] && !own
-          && (read_page_i[r] == req_i[c].addr[ADDR_W-1:12])
-          && (9'(req_i[c].addr[11:4]) < read_end_i[r]) && (9'(read_first_i[r]) < write_end);
+      if (r < RD_CLIENTS) begin : g_hold
+        assign older = queue_older_q[c][0][r];
+      end else begin : g_issued
+        assign older = 1'b1;
+      end
+      assign clash[r] = read_valid_i[r] && older && !own
+          && (read_page_i[r] == queue_q[c][0].addr[ADDR_W-1:12])
+          && (9'(queue_q[c][0].addr[11:4]) < read_end_i[r])
+          && (9'(read_first_i[r]) < queue_end_q[c][0]);
     end
 
     assign read_clash[c] = |clash;
+  end
+
+  // younger reads in the read holds wait for the queued writes
+  for (genvar h = 0; h < RD_CLIENTS; h++) begin : g_read_blocked
+    logic [CLIENTS-1:0][1:0] overlap;
+
+    for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+      for (genvar e = 0; e < 2; e++) begin : g_entry
+        assign overlap[c][e] = queue_valid_q[c][e] && !queue_older_q[c][e][h]
+            && (read_page_i[h] == queue_q[c][e].addr[ADDR_W-1:12])
+            && (9'(queue_q[c][e].addr[11:4]) < read_end_i[h])
+            && (9'(read_first_i[h]) < queue_end_q[c][e]);
+      end
+    end
+
+    assign read_blocked_o[h] = |overlap;
   end
 
   always_comb begin
@@ -142,22 +223,23 @@ module fsn_axi_wr
   ) u_accept_arb (
       .clk_i,
       .rst_ni,
-      .req_i  (req_valid_i & under_budget & slot_fifo_ready & ~read_clash),
+      .req_i  (queue_head & under_budget & slot_fifo_ready & ~read_clash),
       .ready_i(table_free && aw_fifo_ready && order_fifo_ready),
       .hold_i (1'b0),
       .gnt_o  (grant)
   );
 
   assign accept = (grant != '0) && table_free && aw_fifo_ready && order_fifo_ready;
-  assign req_ready_o = accept ? grant : '0;
 
   always_comb begin
     accept_client = '0;
     accept_req = '0;
+    accept_end = '0;
     for (int c = 0; c < CLIENTS; c++) begin
       if (grant[c]) begin
         accept_client = client_t'(c);
-        accept_req = req_i[c];
+        accept_req = queue_q[c][0];
+        accept_end = queue_end_q[c][0];
       end
     end
   end
@@ -175,7 +257,7 @@ module fsn_axi_wr
       if (accept) begin
         entry_valid_q[free_slot] <= 1'b1;
         entry_addr_q[free_slot]  <= accept_req.addr;
-        entry_end_q[free_slot]   <= 9'(accept_req.addr[11:4]) + 9'(accept_req.len) + 9'd1;
+        entry_end_q[free_slot]   <= accept_end;
       end
     end
   end
@@ -346,8 +428,8 @@ module fsn_axi_wr
     end
   end
 
-  assign idle_o = (total_count_q == '0) && !aw_fifo_valid && !order_fifo_valid && !w_valid_o
-      && !b_skid_valid;
+  assign idle_o = (queue_valid_q == '0) && (total_count_q == '0) && !aw_fifo_valid
+      && !order_fifo_valid && !w_valid_o && !b_skid_valid;
 
   // assertions
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client_checks
@@ -358,7 +440,7 @@ module fsn_axi_wr
         req_valid_i[c] && !req_ready_o[c] |=> req_valid_i[c] && $stable(
         req_i[c]
     ));
-    assert property (@(posedge clk_i) disable iff (!rst_ni) req_ready_o[c] |-> !read_clash[c]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_pop[c] |-> !read_clash[c]);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_skid_valid |-> b_known);

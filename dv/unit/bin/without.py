@@ -19,13 +19,13 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 CASES = {
     "axi_read_hold": (
         "rtl/axi/fsn_axi_rd.sv",
-        "assign blocked[c] = |overlap;",
+        "assign blocked[c] = (|overlap) || read_blocked_i[c];",
         "assign blocked[c] = 1'b0;",
         ["bin_axi_hold", "bin_axi_hold_small"],
     ),
     "axi_read_hold_top": (
         "rtl/axi/fsn_axi_rd.sv",
-        "assign blocked[c] = |overlap;",
+        "assign blocked[c] = (|overlap) || read_blocked_i[c];",
         "assign blocked[c] = 1'b0;",
         ["tb_axi_hold_small", "tb_axi_hold_large"],
     ),
