@@ -190,11 +190,11 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - -140
      - ``cbuf_req_ready_i`` to ``rd_data_ready_o``
    * - ``fsn_axi``
-     - 31,519
-     - 4,979
-     - 4,763
-     - -599
-     - ``wr_req_i`` to ``wr_req_ready_o``
+     - 31,282
+     - 5,372
+     - 4,664
+     - 28
+     - ``u_rd.hold_q`` to ``rd_req_ready_o``
 
 Four runs were taken before the last change of the budgets or of the RTL, and each change
 can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
@@ -205,22 +205,24 @@ add. (4) Quad ordering ran before its event counts were registered, which takes 
 paths (``early_ready_i`` to ``events_o``, -25 ps and -19 ps) off the output. Its next path had
 5 ps to spare. It was not run again. The colour back end (1,260,665 cells in its last run) was not run under the unit budgets.
 
-Three units still miss under these budgets, on paths that cross to a neighbour and were not
+Two units still miss under these budgets, on paths that cross to a neighbour and were not
 changed here:
 
-* ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
-  same cycle, so ``wr_req_ready_o`` follows ``wr_req_i`` (-599 ps). Since a write also waits for
-  the outstanding reads of other units, each write request is compared with 36 reads instead of
-  four, which took the path from -391 ps to -599 ps. A read client's ready follows the compare
-  of its hold register with the pending writes (-127 ps in the run before). A skid register on
-  the write requests would break the first path, but a write in it would not yet be seen by the
-  read hold, so a read accepted after it could overtake it. Registering the clash a cycle ahead,
-  with the reads accepted in that cycle included, would also break it, at the cost of a cycle
-  before each write is taken. Neither was done.
 * ``fsn_bin`` misses on ``err_valid_o`` and ``triangle_ready_o`` from the visit queue, on
   ``events_o`` and on adds of its setup stage (-192 ps at worst).
 * ``fsn_wout`` passes ``cbuf_req_ready_i`` through to ``rd_data_ready_o`` (-140 ps), and misses
   on ``pass_i`` to ``wr_req_o`` (-86 ps) and inside its CRC (-32 ps).
+
+The AXI master used to accept a write request through its read-clash compares and its arbiter
+in the same cycle, so ``wr_req_ready_o`` followed ``wr_req_i`` and missed by 599 ps. Write
+requests now enter a queue of two entries per client whose ready is a register, and the clash
+is decided from there a cycle later (see the ordering rules of the AXI port in the interface
+manual). The next two runs missed by 23 ps and 7 ps on ``rd_req_ready_o``, whose path now also
+compares each read hold with the queued writes. The burst ends of the queued writes and of the
+read holds are therefore added before they are registered, which puts a 9-bit add between
+``rd_req`` and its register. The table gives the third run. The add passes by the layout
+estimate there, but it is 4.5 ps late under ideal clocks (``ideal_slack``), which does not
+decide.
 
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
