@@ -443,8 +443,9 @@ on). Data is little-endian: byte ``b`` of a beat is ``data[8*b+7:8*b]``.
   responses of different IDs.
 - Each client has a budget of outstanding bursts within those limits: reads
   8 for the binner (ID 0), 16 for the tile scheduler (ID 1) and 16 for
-  write-out (ID 2), and writes 16 for the binner (ID 0), 8 for the
-  parameter-buffer manager (ID 1) and 32 for write-out (ID 2).
+  write-out (ID 2), and writes 32 for each of the binner (ID 0), the
+  parameter-buffer manager (ID 1) and write-out (ID 2). The write budgets
+  therefore share the master's limit of 32 rather than divide it.
 - Overlapping bursts take effect in the order in which the master accepted
   them from its clients. A read is not issued on AR until every overlapping
   write accepted before it, or in the same cycle, has received its response.

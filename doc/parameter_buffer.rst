@@ -733,10 +733,8 @@ triangle) do not bound it.
 Known limits
 ------------
 
-* The AXI unit budgets the binner 16 and the manager 8 outstanding writes at the top level, so the
-  rate there is lower than in the unit tests, which give each 32. By the figures above, 8 writes
-  carry 0.02 to 0.03 bursts a clock, so the manager's 0.10 bursts a triangle bound the top level
-  near 0.2 to 0.3 triangles a clock on the binner workload. This is computed, not measured.
+* The AXI unit gives the binner and the manager 32 outstanding writes each at the top level, as
+  the unit tests do, but the two share the master's limit of 32 with write-out.
 * Gathered windows send beats without strobes between the segments they hold, and these count
   against the write channel. Their share of the binner's beats has not been measured.
 * No test shows that the check of a window read against the merge stage, the wait for runs on their

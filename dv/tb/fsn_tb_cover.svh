@@ -76,7 +76,7 @@ class fsn_tb_cover;
     int partials, primitive_entries;
     int reads = 0, writes = 0, most_reads = 0, most_writes = 0;
     int reads_by_id[int], writes_by_id[int], most_reads_by_id[int], most_writes_by_id[int];
-    int read_budget[3] = '{8, 16, 16}, write_budget[3] = '{16, 8, 32};
+    int read_budget[3] = '{8, 16, 16}, write_budget[3] = '{32, 32, 32};
     bit done = 0;
     if (e.watchdog_cycles < 3000000) e.watchdog_cycles = 3000000;
     busy_scene(s);

@@ -32,7 +32,7 @@ module fsn_axi
 
   // transaction budgets per client: bin, scheduler, write-out and bin, manager, write-out
   localparam int unsigned ReadBudget[RD_CLIENTS] = '{8, 16, 16};
-  localparam int unsigned WriteBudget[WR_CLIENTS] = '{16, 8, 32};
+  localparam int unsigned WriteBudget[WR_CLIENTS] = '{32, 32, 32};
 
   // read client of the same unit as each write client, RD_CLIENTS for none
   localparam int unsigned SameUnitRead[WR_CLIENTS] = '{0, RD_CLIENTS, 2};
