@@ -190,10 +190,10 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - -140
      - ``cbuf_req_ready_i`` to ``rd_data_ready_o``
    * - ``fsn_axi``
-     - 31,282
-     - 5,372
-     - 4,664
-     - 28
+     - 31,746
+     - 5,581
+     - 4,790
+     - 34
      - ``u_rd.hold_q`` to ``rd_req_ready_o``
 
 Four runs were taken before the last change of the budgets or of the RTL, and each change
@@ -213,16 +213,18 @@ changed here:
 * ``fsn_wout`` passes ``cbuf_req_ready_i`` through to ``rd_data_ready_o`` (-140 ps), and misses
   on ``pass_i`` to ``wr_req_o`` (-86 ps) and inside its CRC (-32 ps).
 
-The AXI master used to accept a write request through its read-clash compares and its arbiter
-in the same cycle, so ``wr_req_ready_o`` followed ``wr_req_i`` and missed by 599 ps. Write
-requests now enter a queue of two entries per client whose ready is a register, and the clash
-is decided from there a cycle later (see the ordering rules of the AXI port in the interface
-manual). The next two runs missed by 23 ps and 7 ps on ``rd_req_ready_o``, whose path now also
-compares each read hold with the queued writes. The burst ends of the queued writes and of the
-read holds are therefore added before they are registered, which puts a 9-bit add between
-``rd_req`` and its register. The table gives the third run. The add passes by the layout
-estimate there, but it is 4.5 ps late under ideal clocks (``ideal_slack``), which does not
-decide.
+The AXI master used to accept a write request through its read-clash compares and its arbiter in
+the same cycle, so ``wr_req_ready_o`` followed ``wr_req_i`` and missed by 599 ps. Write requests
+now enter a queue of two entries per client whose ready is a register, and the clash is decided
+from there a cycle later (see the ordering rules of the AXI port in the interface manual). The
+first two runs after that change missed by 23 ps and 7 ps on ``rd_req_ready_o``, whose path now
+also compares each read hold with the queued writes. The burst ends of the queued writes and of
+the read holds are therefore added before they are registered, which puts a 9-bit add between
+``rd_req`` and its register. The third run met with 28 ps to spare (31,282 cells). The table
+gives the fourth, taken after every write client's budget was raised to 32, which deepens the
+slot queues of the binner and the manager. Under ideal clocks (``ideal_slack``, which does not
+decide) that run is 15 ps late from ``wr_rsp_ready_i`` into the manager's slot queue and 9 ps
+late on the add behind ``rd_req``.
 
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
