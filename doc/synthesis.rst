@@ -191,11 +191,11 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 3
      - ``u_read.u_load.con_surface_q`` to ``rd_data_ready_o``
    * - ``fsn_axi``
-     - 31,519
-     - 4,979
-     - 4,763
-     - -599
-     - ``wr_req_i`` to ``wr_req_ready_o``
+     - 31,746
+     - 5,581
+     - 4,790
+     - 34
+     - ``u_rd.hold_q`` to ``rd_req_ready_o``
 
 Four runs were taken before the last change of the budgets or of the RTL, and each change
 can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
@@ -216,24 +216,28 @@ and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header ba
 the run that the table replaces, as it passed ``cbuf_req_ready_i`` through to
 ``rd_data_ready_o``, and by 32 ps inside its CRC.
 
-Two units still miss under these budgets, on paths that cross to a neighbour and were not
+One unit still misses under these budgets, on paths that cross to a neighbour and were not
 changed here:
 
-* ``fsn_axi`` accepts a write request through its read-clash compares and its arbiter in the
-  same cycle, so ``wr_req_ready_o`` follows ``wr_req_i`` (-599 ps). Since a write also waits for
-  the outstanding reads of other units, each write request is compared with 36 reads instead of
-  four, which took the path from -391 ps to -599 ps. A read client's ready follows the compare
-  of its hold register with the pending writes (-127 ps in the run before). A skid register on
-  the write requests would break the first path, but a write in it would not yet be seen by the
-  read hold, so a read accepted after it could overtake it. Registering the clash a cycle ahead,
-  with the reads accepted in that cycle included, would also break it, at the cost of a cycle
-  before each write is taken. Neither was done.
 * ``fsn_cbe`` takes a buffer request and a retirement through to their ready in the same cycle
   (``cbuf_req_i`` to ``cbuf_req_ready_o``, -83 ps, and ``retire_valid_i`` to
   ``retire_ready_o``, -78 ps), and its ``status_o.idle`` follows ``retire_valid_i`` (-74 ps).
   Skid registers on the buffer port and on each retire lane would break these paths, and have
   not been made. A run before its clear flags were registered missed by 286 ps, from
   ``clear_target_i`` to ``clear_flags_o``.
+
+The AXI master used to accept a write request through its read-clash compares and its arbiter in
+the same cycle, so ``wr_req_ready_o`` followed ``wr_req_i`` and missed by 599 ps. Write requests
+now enter a queue of two entries per client whose ready is a register, and the clash is decided
+from there a cycle later (see the ordering rules of the AXI port in the interface manual). The
+first two runs after that change missed by 23 ps and 7 ps on ``rd_req_ready_o``, whose path now
+also compares each read hold with the queued writes. The burst ends of the queued writes and of
+the read holds are therefore added before they are registered, which puts a 9-bit add between
+``rd_req`` and its register. The third run met with 28 ps to spare (31,282 cells). The table
+gives the fourth, taken after every write client's budget was raised to 32, which deepens the
+slot queues of the binner and the manager. Under ideal clocks (``ideal_slack``, which does not
+decide) that run is 15 ps late from ``wr_rsp_ready_i`` into the manager's slot queue and 9 ps
+late on the add behind ``rd_req``.
 
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
