@@ -650,6 +650,7 @@ module tb_axi;
     // long latency, full outstanding windows
     run("latency", 100, 400, 100, 400, 0, 0);
     if (max_reads_out < 24) $fatal(1, "read window not used: peak %0d", max_reads_out);
+    if (max_writes_out < 32) $fatal(1, "write window not used: peak %0d", max_writes_out);
 
     // injected slave and decode errors
     errors_seen = 0;
