@@ -1225,6 +1225,9 @@ module tb_qord;
     for (int i = 0; i < 8; i++) depth_levels[i] = $urandom_range(16'hffff) << 8;
     depth_levels[0] = 32'h00c00000;
     for (int s = 0; s < STATE_SETS; s++) rstate[s] = random_state(s % 4);
+    // the never-passing depth test in every run, which the draws above can miss
+    rstate[STATE_SETS-1].depth.enable = 1'b1;
+    rstate[STATE_SETS-1].depth.func   = CMP_NEVER;
     if (Mode == 3) begin
       rstate[0].depth.func = CMP_ALWAYS;
       rstate[0].depth.early_enable = 1;
