@@ -1,7 +1,8 @@
 // proof checkers in every top-level test
 
 // The shader spoofs and replays tags here, so the lane must drop them itself, and pools are
-// larger than the proof's.
+// larger than the proof's. The lane counts as idle without its error reports, because a return
+// of a tag that the abort reclaimed can be reported after the abort has ended.
 bind fsn_qord_lane fsn_qord_order_check #(
     .TAGS(LaneTags),
     .PLACE_W(PosWidth + 1),
@@ -13,7 +14,8 @@ bind fsn_qord_lane fsn_qord_order_check #(
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .abort_i(abort_i),
-    .idle_i(idle_o),
+    .idle_i(pipe_empty && (free_vec == '1) && !early_valid_q && !retire_valid_q &&
+            !retire_spare_valid_q),
     .take_i(alloc_fire && alloc_late),
     .take_tag_i(free_tag),
     .link_i(link_fire),
