@@ -51,7 +51,6 @@ module fsn_bin_tile
     output logic drain_o,
 
     output logic read_valid_o,
-    output logic read_queued_o,
     output logic [ADDR_W-5:0] read_beat_o,
     output logic [BURST_LEN_W-1:0] read_len_o,
     input logic [ADDR_W-5:0] header_beat_i,
@@ -534,8 +533,6 @@ module fsn_bin_tile
   assign drain_o = (state_q == S_FLUSH_PBM) || (state_q == S_FLUSH_WAIT);
   assign done_o = done_q;
   assign flush_ended_o = overflow_q;
-  assign read_queued_o = read_queue_valid;
-
   assign drained = !request_owed && !reads_pending && !read_queue_valid &&
       !writer_busy_i && queue_empty;
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&
