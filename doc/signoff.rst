@@ -169,7 +169,7 @@ start, and failed because the control outputs were known before the reset.
      - not measured
    * - ``gate_smoke_x_small``
      - ``make gate-test``
-     - pass
+     - passed with the binner's compare qualified, not run since (see below)
      - 4,040
      - 96 s
      - not measured
@@ -179,6 +179,14 @@ start, and failed because the control outputs were known before the reset.
      - 320
      - 66 s to 3 min
      - 2.3 GB
+
+``gate_smoke_x_small`` passed on a netlist whose binner compared its header window with the
+read queue's head only while a read waited. Started at x, the head of the empty queue holds an
+unknown window, which reaches the merge stage's run close on the gates and from there the
+binner's writer and the front end's render start. That qualification hung the binner's unit test
+``bin_partial`` once the binner's timing changes were in, so it was taken out again, and the run
+from x is a known failure until the window is qualified in a way that keeps every run closing.
+It has not been run on the present netlist.
 
 The wall times span runs on a loaded machine, with the compilation of the
 netlist included. The synthesis of the small build (``make synth-small``,
