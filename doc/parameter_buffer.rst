@@ -736,8 +736,8 @@ Known limits
 
 * The AXI unit gives the binner and the manager 32 outstanding writes each at the top level, as
   the unit tests do, but the two share the master's limit of 32 with write-out, and the block has
-  one write channel of 16 bytes a clock. The top-level scene ``bin_rate`` measures BIN_RATE_DOC
-  triangles a clock over the binning pass, against the target of 0.5
+  one write channel of 16 bytes a clock. The top-level scene ``bin_rate`` measures 0.447 (large) and
+  0.445 (small) triangles a clock over the binning pass, against the target of 0.5
   (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``, :doc:`test_plan`). With the
   manager held to 8 writes it measured 0.217 (large) and 0.216 (small), with the manager's ID at
   its limit in 78% of the binning cycles.

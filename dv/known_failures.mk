@@ -12,9 +12,9 @@ KNOWN_FAILURES += tb_axi_errors_small
 # changes, so it was taken out again.
 KNOWN_FAILURES += gate_smoke_x_small
 
-# The binner's rate at the top level is 0.217 triangles a clock in both builds against 0.5. While
-# binning the parameter-buffer manager holds its budget of 8 writes outstanding in 78% of the
-# cycles (large), so the AXI master's write budgets bound the rate.
+# The binner's rate at the top level is 0.447 (large) and 0.445 (small) triangles a clock against
+# 0.5. The block's one write channel of 16 bytes a clock bounds it below 0.48 at 33.5 bytes a
+# triangle.
 KNOWN_FAILURES += tb_bin_rate_large tb_bin_rate_small
 
 # Units and cover points of make coverage below their goal, each with its reason. None is
