@@ -1,11 +1,6 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
 
-# Under the coverage build, on the DECERR of axi_errors, the scheduler's fetch withdrew a list read
-# that waited for ready. The scheduler now keeps such a read on offer, and the run in the
-# simulator passes, but the coverage build has not been run since.
-KNOWN_FAILURES += tb_axi_errors_small
-
 # The small build's netlist started at x (make gate-test, not part of make test): the head of the
 # binner's empty read queue holds an unknown window that reaches the merge stage's run close on
 # the gates. Qualifying the compare by a queued read hung bin_partial with the binner's timing
