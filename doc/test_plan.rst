@@ -704,9 +704,7 @@ with the most points not yet hit per second of its run, and then leaving out eve
 whose points the others all hit. The 18 scenes that were dropped (among them
 ``partial_midway``, ``reset``, ``fuzz``, ``depth`` and ``clear_elision``) still run in
 ``make test``. A change of the design or of a scene can move a point to a scene outside the set,
-and the report then shows it as missed. That happened to ``return_stalled`` in the first run of
-the set, after the ordering unit's hold queue came in, so ``return_stall`` was added back as the
-28th scene.
+and the report then shows it as missed.
 
 A line counts as covered when a statement on it has run. A branch is every point that
 Verilator 5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional
