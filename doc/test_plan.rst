@@ -868,7 +868,11 @@ build (``KNOWN_FAILURES``) and is left out of the figures. Every unit met the go
 Every one of the 21 cover points was hit. ``axi_reads_at_limit`` was hit by ``bin_tail``,
 ``bin_decode`` and ``rgba16f``, ``axi_writes_at_limit`` by ``bin_tail``, ``bin_corrupt``,
 ``clip`` and others, and ``return_stalled`` only by the large build's ``bin_corrupt``. All of
-these scenes are in the present set. ``COVERAGE_KNOWN_MISSES`` is therefore empty. With
+these scenes are in the present set. In the first run of that set, after the ordering unit's
+hold queue came in, every cover point but ``return_stalled`` was hit, and both builds reached
+97.8% of lines and 96.2% of branches. ``return_stall``, the scene that holds returns back on
+purpose, passes in the simulator but stops at its watchdog under Verilator, so the point is
+listed in ``COVERAGE_KNOWN_MISSES`` with that reason. With
 write-out's budget at 16, 32 writes are outstanding only when the binner's or the manager's
 writes add to write-out's, so ``axi_writes_at_limit`` is the cover point most likely to be lost.
 

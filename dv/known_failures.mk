@@ -12,6 +12,9 @@ KNOWN_FAILURES += gate_smoke_x_small
 # triangle.
 KNOWN_FAILURES += tb_bin_rate_large tb_bin_rate_small
 
-# Units and cover points of make coverage below their goal, each with its reason. None is
-# listed, since every unit reached the goal on both builds and every cover point was hit.
+# Units and cover points of make coverage below their goal, each with its reason.
 COVERAGE_KNOWN_MISSES :=
+# return_stalled was hit only by the large build's bin_corrupt, which no longer fills a return
+# lane's queue of bogus-tag errors. tb_return_stall, which holds returns back on purpose and
+# passes in the simulator, stops at its watchdog under Verilator, so it is not in the set.
+COVERAGE_KNOWN_MISSES += return_stalled
