@@ -151,6 +151,14 @@ package fsn_pkg;
     logic last;
   } fsn_axi_r_t;
 
+  // Two bursts of 16-byte beats overlap when they share a 4 KiB page and their beat ranges
+  // [first, end) meet. A burst never crosses a page, so the end fits in 9 bits.
+  function automatic logic fsn_beats_overlap(logic [ADDR_W-13:0] page_a, logic [7:0] first_a,
+                                             logic [8:0] end_a, logic [ADDR_W-13:0] page_b,
+                                             logic [7:0] first_b, logic [8:0] end_b);
+    return (page_a == page_b) && (9'(first_a) < end_b) && (9'(first_b) < end_a);
+  endfunction
+
   typedef struct packed {
     fsn_axi_ax_t aw;
     logic aw_valid;

@@ -87,9 +87,14 @@ module fsn_axi_rd
     logic [WRITE_SLOTS-1:0] overlap;
 
     for (genvar s = 0; s < WRITE_SLOTS; s++) begin : g_slot
-      assign overlap[s] = pending_valid_i[s] && (pending_page_i[s] == hold_q[c].addr[ADDR_W-1:12])
-          && (9'(hold_q[c].addr[11:4]) < pending_end_i[s])
-          && (9'(pending_first_i[s]) < hold_end_q[c]);
+      assign overlap[s] = pending_valid_i[s] && fsn_beats_overlap(
+          pending_page_i[s],
+          pending_first_i[s],
+          pending_end_i[s],
+          hold_q[c].addr[ADDR_W-1:12],
+          hold_q[c].addr[11:4],
+          hold_end_q[c]
+      );
     end
 
     assign blocked[c] = (|overlap) || read_blocked_i[c];

@@ -182,10 +182,14 @@ module fsn_axi_wr
       end else begin : g_issued
         assign older = 1'b1;
       end
-      assign clash[r] = read_valid_i[r] && older && !own
-          && (read_page_i[r] == queue_q[c][0].addr[ADDR_W-1:12])
-          && (9'(queue_q[c][0].addr[11:4]) < read_end_i[r])
-          && (9'(read_first_i[r]) < queue_end_q[c][0]);
+      assign clash[r] = read_valid_i[r] && older && !own && fsn_beats_overlap(
+          read_page_i[r],
+          read_first_i[r],
+          read_end_i[r],
+          queue_q[c][0].addr[ADDR_W-1:12],
+          queue_q[c][0].addr[11:4],
+          queue_end_q[c][0]
+      );
     end
 
     assign read_clash[c] = |clash;
@@ -197,10 +201,14 @@ module fsn_axi_wr
 
     for (genvar c = 0; c < CLIENTS; c++) begin : g_client
       for (genvar e = 0; e < 2; e++) begin : g_entry
-        assign overlap[c][e] = queue_valid_q[c][e] && !queue_older_q[c][e][h]
-            && (read_page_i[h] == queue_q[c][e].addr[ADDR_W-1:12])
-            && (9'(queue_q[c][e].addr[11:4]) < read_end_i[h])
-            && (9'(read_first_i[h]) < queue_end_q[c][e]);
+        assign overlap[c][e] = queue_valid_q[c][e] && !queue_older_q[c][e][h] && fsn_beats_overlap(
+            read_page_i[h],
+            read_first_i[h],
+            read_end_i[h],
+            queue_q[c][e].addr[ADDR_W-1:12],
+            queue_q[c][e].addr[11:4],
+            queue_end_q[c][e]
+        );
       end
     end
 
