@@ -59,11 +59,15 @@ module fsn_axi_wr
     logic [BURST_LEN_W-1:0] len;
   } aw_entry_t;
 
+  typedef struct packed {
+    fsn_mem_req_t req;
+    logic [8:0] beat_end;
+    logic [RD_CLIENTS-1:0] older;
+  } write_entry_t;
+
   logic [CLIENTS-1:0][1:0] queue_valid_q;
-  fsn_mem_req_t [CLIENTS-1:0][1:0] queue_q;
-  logic [CLIENTS-1:0][1:0][8:0] queue_end_q;
-  logic [CLIENTS-1:0][8:0] request_end;
-  logic [CLIENTS-1:0][1:0][RD_CLIENTS-1:0] queue_older_q;
+  write_entry_t [CLIENTS-1:0][1:0] queue_q;
+  write_entry_t [CLIENTS-1:0] incoming;
   logic [CLIENTS-1:0] queue_head;
   logic [CLIENTS-1:0] queue_push;
   logic [CLIENTS-1:0] queue_pop;
@@ -124,41 +128,36 @@ module fsn_axi_wr
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_queue
     assign req_ready_o[c] = !queue_valid_q[c][1];
-    assign queue_head[c]  = queue_valid_q[c][0];
-    assign queue_push[c]  = req_valid_i[c] && req_ready_o[c];
-    assign queue_pop[c]   = accept && grant[c];
-    assign request_end[c] = 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1;
+    assign queue_head[c] = queue_valid_q[c][0];
+    assign queue_push[c] = req_valid_i[c] && req_ready_o[c];
+    assign queue_pop[c] = accept && grant[c];
+    assign incoming[c] = '{
+            req: req_i[c],
+            beat_end: 9'(req_i[c].addr[11:4]) + 9'(req_i[c].len) + 9'd1,
+            older: read_kept
+        };
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         queue_valid_q[c] <= '0;
         queue_q[c] <= '0;
-        queue_end_q[c] <= '0;
-        queue_older_q[c] <= '0;
       end else begin
-        queue_older_q[c][0] <= queue_older_q[c][0] & ~read_taken_i;
-        queue_older_q[c][1] <= queue_older_q[c][1] & ~read_taken_i;
+        queue_q[c][0].older <= queue_q[c][0].older & ~read_taken_i;
+        queue_q[c][1].older <= queue_q[c][1].older & ~read_taken_i;
         if (queue_pop[c]) begin
           queue_valid_q[c] <= {1'b0, queue_valid_q[c][1] || queue_push[c]};
           if (queue_valid_q[c][1]) begin
             queue_q[c][0] <= queue_q[c][1];
-            queue_end_q[c][0] <= queue_end_q[c][1];
-            queue_older_q[c][0] <= queue_older_q[c][1] & ~read_taken_i;
+            queue_q[c][0].older <= queue_q[c][1].older & ~read_taken_i;
           end else begin
-            queue_q[c][0] <= req_i[c];
-            queue_end_q[c][0] <= request_end[c];
-            queue_older_q[c][0] <= read_kept;
+            queue_q[c][0] <= incoming[c];
           end
         end else if (queue_push[c] && queue_valid_q[c][0]) begin
           queue_valid_q[c][1] <= 1'b1;
-          queue_q[c][1] <= req_i[c];
-          queue_end_q[c][1] <= request_end[c];
-          queue_older_q[c][1] <= read_kept;
+          queue_q[c][1] <= incoming[c];
         end else if (queue_push[c]) begin
           queue_valid_q[c][0] <= 1'b1;
-          queue_q[c][0] <= req_i[c];
-          queue_end_q[c][0] <= request_end[c];
-          queue_older_q[c][0] <= read_kept;
+          queue_q[c][0] <= incoming[c];
         end
       end
     end
@@ -178,7 +177,7 @@ module fsn_axi_wr
 
       assign own = read_issued_i[r] && (32'(read_client_i[r]) == SAME_UNIT_READ[c]);
       if (r < RD_CLIENTS) begin : g_hold
-        assign older = queue_older_q[c][0][r];
+        assign older = queue_q[c][0].older[r];
       end else begin : g_issued
         assign older = 1'b1;
       end
@@ -186,9 +185,9 @@ module fsn_axi_wr
           read_page_i[r],
           read_first_i[r],
           read_end_i[r],
-          queue_q[c][0].addr[ADDR_W-1:12],
-          queue_q[c][0].addr[11:4],
-          queue_end_q[c][0]
+          queue_q[c][0].req.addr[ADDR_W-1:12],
+          queue_q[c][0].req.addr[11:4],
+          queue_q[c][0].beat_end
       );
     end
 
@@ -201,13 +200,13 @@ module fsn_axi_wr
 
     for (genvar c = 0; c < CLIENTS; c++) begin : g_client
       for (genvar e = 0; e < 2; e++) begin : g_entry
-        assign overlap[c][e] = queue_valid_q[c][e] && !queue_older_q[c][e][h] && fsn_beats_overlap(
+        assign overlap[c][e] = queue_valid_q[c][e] && !queue_q[c][e].older[h] && fsn_beats_overlap(
             read_page_i[h],
             read_first_i[h],
             read_end_i[h],
-            queue_q[c][e].addr[ADDR_W-1:12],
-            queue_q[c][e].addr[11:4],
-            queue_end_q[c][e]
+            queue_q[c][e].req.addr[ADDR_W-1:12],
+            queue_q[c][e].req.addr[11:4],
+            queue_q[c][e].beat_end
         );
       end
     end
@@ -246,8 +245,8 @@ module fsn_axi_wr
     for (int c = 0; c < CLIENTS; c++) begin
       if (grant[c]) begin
         accept_client = client_t'(c);
-        accept_req = queue_q[c][0];
-        accept_end = queue_end_q[c][0];
+        accept_req = queue_q[c][0].req;
+        accept_end = queue_q[c][0].beat_end;
       end
     end
   end
