@@ -15,3 +15,11 @@ PNR_CFG_pa := FSN_CFG_LARGE
 # The AXI master reads only the AXI request counts, which are the same in both
 # builds.
 PNR_CFG_axi := FSN_CFG_LARGE
+
+# The clipper, setup, the rasterizer and the colour back end stay past 40,000
+# cells at every configuration, and are laid out at the reduced one.
+PNR_UNITS += clip setup rast cbe
+PNR_CFG_clip := FSN_CFG_REDUCED
+PNR_CFG_setup := FSN_CFG_REDUCED
+PNR_CFG_rast := FSN_CFG_REDUCED
+PNR_CFG_cbe := FSN_CFG_REDUCED
