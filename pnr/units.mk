@@ -1,5 +1,5 @@
 # units laid out by make pnr, and the configuration of each
-PNR_UNITS := pbm cfe zs pa axi
+PNR_UNITS := pbm cfe zs pa axi bary
 
 PNR_CFG_pbm := FSN_CFG_LARGE
 PNR_CFG_cfe := FSN_CFG_LARGE
@@ -15,3 +15,7 @@ PNR_CFG_pa := FSN_CFG_LARGE
 # The AXI master reads only the AXI request counts, which are the same in both
 # builds.
 PNR_CFG_axi := FSN_CFG_LARGE
+
+# The barycentric unit reads only the lane count, which is already one in the
+# small build, so it is laid out whole there.
+PNR_CFG_bary := FSN_CFG_SMALL
