@@ -40,6 +40,22 @@ package fsn_pkg;
       axi_writes: 32
   };
 
+  // Unit layouts only, never a build. Every unit past 40,000 cells in the small
+  // build is laid out at it. Tiles of 16 pixels are the least that the 8x8
+  // blocks of hierarchical Z take, and the list reader needs two tiles ahead.
+  localparam fsn_cfg_t FSN_CFG_REDUCED = '{
+      tile_size: 16,
+      lanes: 1,
+      render_targets: 1,
+      tags: 16,
+      open_lists: 8,
+      tail_entries: 64,
+      list_reads: 4,
+      tiles_ahead: 2,
+      axi_reads: 32,
+      axi_writes: 32
+  };
+
   // state versions in flight, the same in both builds
   localparam int unsigned STATE_SETS = 8;
   localparam int unsigned SLOT_W = $clog2(STATE_SETS);

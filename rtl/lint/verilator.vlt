@@ -11,6 +11,9 @@ lint_off -rule SYMRSVDWORD
 lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_LARGE'"
 lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_SMALL'"
 
+// the reduced configuration of the unit layouts belongs to no build
+lint_off -rule UNUSEDPARAM -file "*rtl/fsn_pkg.sv" -match "*'FSN_CFG_REDUCED'"
+
 // every unit takes the configuration, also one that uses no field of it yet
 lint_off -rule UNUSEDPARAM -file "*rtl/*" -match "Parameter is not used: 'CFG'"
 
