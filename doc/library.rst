@@ -110,18 +110,20 @@ Callers that need the new word forward it themselves. Neither wrapper resets its
 
 An array of at most 4,096 bits (``FLOP_LIMIT``) is kept in flops. A larger one is tiled onto
 the ASAP7 macros. The wrapper of a one-port RAM uses the ``fakeram7_*`` and ``fakeram_*``
-macros, and the wrapper of a 1R1W RAM uses the ``fakeregfile_*`` macros. Both take their choice
-from ``fsn_ram_pkg``, whose tables give the depth, width and area of every macro of each kind
-(``RAM_1RW``, ``RAM_1R1W``). For each macro size, ``best_macro`` counts the depth banks and
-width slices that cover the array and picks the size with the least total area, taking each
-macro's outline grown by its 2 um placement halo. Of sizes with equal area the first in the
-table is taken. The case items that instantiate the macros in each wrapper follow the order of
-its table. Slices of the last column
-are padded, and the read data of the banks is selected by the bank number registered at the
-read. The one-port macros have no write mask, so each lane of a masked ``fsn_ram_1rw`` has its
-own columns of macros, written only when its mask bit is set. A bit mask on a large one-port RAM
-is therefore costly in macros. The register-file macros take a bit mask, to which the lane mask
-is expanded.
+macros, and the wrapper of a 1R1W RAM uses ``fakeregfile_32x46`` and ``fakeregfile_64x64``.
+``fakeregfile_128x64`` is not offered, because most of its pins lie closer to its own M4 power
+straps than wide M4 may, and the detailed route leaves violations at them (:doc:`layout`). A
+1R1W RAM deeper than 64 words is therefore built from banks of one of the two smaller macros.
+Both wrappers take their choice from ``fsn_ram_pkg``, whose tables give the depth, width and
+area of every macro of each kind (``RAM_1RW``, ``RAM_1R1W``). For each macro size,
+``best_macro`` counts the depth banks and width slices that cover the array and picks the size
+with the least total area, taking each macro's outline grown by its 2 um placement halo. Of
+sizes with equal area the first in the table is taken. The case items that instantiate the
+macros in each wrapper follow the order of its table. Slices of the last column are padded, and
+the read data of the banks is selected by the bank number registered at the read. The one-port
+macros have no write mask, so each lane of a masked ``fsn_ram_1rw`` has its own columns of
+macros, written only when its mask bit is set. A bit mask on a large one-port RAM is therefore
+costly in macros. The register-file macros take a bit mask, to which the lane mask is expanded.
 
 The simulation models in ``rtl/macro`` carry the exact pin names of the macros. The register
 file models write the data bits whose mask bit is set, and all models drive unknown read data

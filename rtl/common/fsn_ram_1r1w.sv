@@ -132,22 +132,9 @@ module fsn_ram_1r1w
                 .rdata_out(rd)
             );
           end
-          1: begin : g_m
-            fakeregfile_64x64 u_macro (
-                .rclk(clk_i),
-                .wclk(clk_i),
-                .ren_in(read_enable),
-                .wen_in(write_enable),
-                .raddr_in(read_word),
-                .waddr_in(write_word),
-                .wdata_in(wd),
-                .wmask_in(wm),
-                .rdata_out(rd)
-            );
-          end
           default:
           begin : g_m
-            fakeregfile_128x64 u_macro (
+            fakeregfile_64x64 u_macro (
                 .rclk(clk_i),
                 .wclk(clk_i),
                 .ren_in(read_enable),

@@ -10,17 +10,14 @@ package fsn_ram_pkg;
 
   // macro tables, area in units of 0.01 um2 from the LEF outline grown by the 2 um placement
   // halo, in the order of the case items of the wrappers
+  // fakeregfile_128x64 is left out, because its pins fail the detailed route at its own M4 straps
   function automatic int unsigned macro_count(fsn_ram_kind_e kind);
-    return (kind == RAM_1RW) ? 15 : 3;
+    return (kind == RAM_1RW) ? 15 : 2;
   endfunction
 
   function automatic int unsigned macro_depth(fsn_ram_kind_e kind, int unsigned index);
     if (kind == RAM_1R1W) begin
-      case (index)
-        0: return 32;
-        1: return 64;
-        default: return 128;
-      endcase
+      return (index == 0) ? 32 : 64;
     end
     case (index)
       0: return 64;
@@ -43,10 +40,7 @@ package fsn_ram_pkg;
 
   function automatic int unsigned macro_width(fsn_ram_kind_e kind, int unsigned index);
     if (kind == RAM_1R1W) begin
-      case (index)
-        0: return 46;
-        default: return 64;
-      endcase
+      return (index == 0) ? 46 : 64;
     end
     case (index)
       0: return 21;
@@ -69,11 +63,7 @@ package fsn_ram_pkg;
 
   function automatic int unsigned macro_area(fsn_ram_kind_e kind, int unsigned index);
     if (kind == RAM_1R1W) begin
-      case (index)
-        0: return 20966;
-        1: return 39552;
-        default: return 46474;
-      endcase
+      return (index == 0) ? 20966 : 39552;
     end
     case (index)
       0: return 14455;

@@ -13,6 +13,5 @@ rtl/macro/fakeram_32x46.sv
 rtl/macro/fakeram_512x8.sv
 rtl/macro/fakeram_64x20.sv
 rtl/macro/fakeram_64x22.sv
-rtl/macro/fakeregfile_128x64.sv
 rtl/macro/fakeregfile_32x46.sv
 rtl/macro/fakeregfile_64x64.sv

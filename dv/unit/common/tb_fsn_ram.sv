@@ -1,12 +1,12 @@
 module tb_fsn_ram;
 
-  localparam int unsigned Instances = 12;
+  localparam int unsigned Instances = 13;
   // one-port when OnePort is set, else one read and one write port
   // the last instance is one word deeper than a 64x256 macro, so it must not fit in one
-  localparam bit OnePort[Instances] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 1, 1};
-  localparam int Width[Instances] = '{32, 8, 64, 100, 512, 39, 16, 640, 50, 64, 256, 256};
-  localparam int Depth[Instances] = '{64, 100, 640, 300, 64, 3000, 32, 64, 200, 300, 512, 65};
-  localparam int Lanes[Instances] = '{4, 1, 8, 1, 1, 1, 2, 4, 5, 64, 1, 1};
+  localparam bit OnePort[Instances] = '{1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 1, 1};
+  localparam int Width[Instances] = '{32, 8, 64, 100, 512, 39, 16, 640, 50, 64, 64, 256, 256};
+  localparam int Depth[Instances] = '{64, 100, 640, 300, 64, 3000, 32, 64, 200, 300, 128, 512, 65};
+  localparam int Lanes[Instances] = '{4, 1, 8, 1, 1, 1, 2, 4, 5, 64, 2, 1, 1};
   localparam int unsigned Operations = 4000;
   localparam int unsigned WatchdogCycles = 100_000;
 
@@ -180,6 +180,17 @@ module tb_fsn_ram;
              g_dut[3].g_1rw.u_dut.g_macros.Macro, g_dut[4].g_1rw.u_dut.g_macros.Macro,
              g_dut[5].g_1rw.u_dut.g_macros.Macro, g_dut[7].g_1r1w.u_dut.g_macros.Macro,
              g_dut[8].g_1r1w.u_dut.g_macros.Macro, g_dut[9].g_1r1w.u_dut.g_macros.Macro);
+
+    // a 1R1W memory of 128 words takes two banks of fakeregfile_64x64
+    if (g_dut[10].g_1r1w.u_dut.g_macros.Macro != 1 || g_dut[10].g_1r1w.u_dut.g_macros.Banks != 2)
+    begin
+      fail($sformatf(
+           "128x64 1R1W on macro %0d in %0d banks",
+           g_dut[10].g_1r1w.u_dut.g_macros.Macro,
+           g_dut[10].g_1r1w.u_dut.g_macros.Banks
+           ));
+    end
+
     if (reads_checked < Instances * Operations / 3) begin
       fail($sformatf("only %0d reads checked", reads_checked));
     end
