@@ -27,17 +27,16 @@ $(addprefix pnr-fsn_,$(SYNTH_UNITS)): pnr-fsn_%:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@[ -n "$(PNR_ROUTER)" ] || { echo "laypnr is not on PATH" >&2; exit 1; }
 	@[ -n "$(PNR_CFG_$*)" ] || { echo "no layout configuration for fsn_$* in pnr/units.mk" >&2; exit 1; }
-	@mkdir -p $(SYNTH_DIR)/tops
+	@rm -rf $(PNR_DIR)/fsn_$*; mkdir -p $(SYNTH_DIR)/tops $(PNR_DIR)/fsn_$*
+	@echo "config $(PNR_CFG_$*)" > $(PNR_DIR)/fsn_$*/config.txt
 	python3 syn/unit_top.py rtl/$*/fsn_$*.sv $(PNR_CFG_$*) $(SYNTH_DIR)/tops/fsn_$*_layout.sv
 	@printf -- '-f rtl/fsn_rtl.f\n$(SYNTH_DIR)/tops/fsn_$*_layout.sv\n' > $(SYNTH_DIR)/tops/fsn_$*_layout.f
 	$(call synth_run,layout_fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*_layout.f,fsn_$*,$(SYNTH_UNIT_SDC))
-	@rm -rf $(PNR_DIR)/fsn_$*
 	@results=$(ROOT)/$(PNR_DIR)/fsn_$*/results/asap7/fsn_$*_unit/base; \
 	mkdir -p $$results; \
 	cp $(SYNTH_DIR)/layout_fsn_$*/netlist.v $$results/1_2_yosys.v; \
 	cp pnr/layout.sdc $$results/1_2_yosys.sdc; \
 	echo "layout of fsn_$* ($(PNR_CFG_$*)) in $(PNR_DIR)/fsn_$*"; \
-	echo "config $(PNR_CFG_$*)" > $(PNR_DIR)/fsn_$*/config.txt; \
 	cp $(SYNTH_DIR)/layout_fsn_$*/summary.txt $(PNR_DIR)/fsn_$*/synth_summary.txt; \
 	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(ROOT)/pnr/config.mk WORK_HOME=$(ROOT)/$(PNR_DIR)/fsn_$* \
