@@ -176,6 +176,7 @@ module fsn_bin
   logic drain;
   logic read_valid;
   logic [BeatAddrWidth-1:0] read_beat;
+  logic read_queued;
   logic [BURST_LEN_W-1:0] read_len;
   logic [TileIndexWidth-1:0] header_last_q;
   logic [TilePosWidth-1:0] tiles_across;
@@ -465,6 +466,7 @@ module fsn_bin
       .header_hold_i(header_hold),
       .drain_o(drain),
       .read_valid_o(read_valid),
+      .read_queued_o(read_queued),
       .read_beat_o(read_beat),
       .read_len_o(read_len),
       .header_beat_i(header_beat_q),
@@ -537,6 +539,7 @@ module fsn_bin
       .line_data_i(line_read_data),
       .buffer_free_valid_o(buffer_free_valid),
       .buffer_free_o(buffer_free),
+      .read_queued_i(read_queued),
       .read_window_i(read_beat[BeatAddrWidth-1:4]),
       .header_accepted_o(header_accepted),
       .header_hold_o(header_hold),

@@ -28,6 +28,7 @@ module fsn_bin_merge
     output logic beat_close_o,
     output logic beat_run_o,
 
+    input logic check_valid_i,
     input logic [WindowWidth-1:0] check_window_i,
     output logic check_hit_o,
     output logic accepted_o,
@@ -55,7 +56,9 @@ module fsn_bin_merge
 
   assign empty = (valid_q == '0);
   assign in_window = (beat_addr_i[BeatAddrWidth-1:4] == window_q);
-  assign check_hit_o = !empty && (check_window_i == window_q);
+  // The window of the read queue's head is unknown while the queue is empty, and
+  // would close a run from there on the gates, so it counts only while a read waits.
+  assign check_hit_o = check_valid_i && !empty && (check_window_i == window_q);
 
   // header beats are parked, every other beat passes while no run drains
   // an abort drops header beats and lets the others through, so the writer empties
@@ -155,6 +158,11 @@ module fsn_bin_merge
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> beat_strb_i == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      check_hit_o
+  ) && !$isunknown(
+      close
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) draining_q |-> drain_beat_q <= drain_last_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    draining_q && !abort_i |-> valid_q[drain_last_q]);

@@ -51,6 +51,7 @@ module fsn_bin_tile
     output logic drain_o,
 
     output logic read_valid_o,
+    output logic read_queued_o,
     output logic [ADDR_W-5:0] read_beat_o,
     output logic [BURST_LEN_W-1:0] read_len_o,
     input logic [ADDR_W-5:0] header_beat_i,
@@ -387,7 +388,7 @@ module fsn_bin_tile
       ((state_q == S_MERGE_WRITE) && queue_room) || (state_q == S_ABORT));
 
   // failure of a reservation
-  assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !merge_valid &&
+  assign need_fail_idle = (state_q == S_IDLE) && !abort_i && visit_valid_i && !merge_blocks_visit &&
       ((visit_i.kind == VisitFail) || visit_failed ||
        ((visit_i.kind == VisitTile) && line_hit && !merge_last && line_full && !have_segment_q &&
         segment_failed_q));
@@ -533,12 +534,15 @@ module fsn_bin_tile
   assign drain_o = (state_q == S_FLUSH_PBM) || (state_q == S_FLUSH_WAIT);
   assign done_o = done_q;
   assign flush_ended_o = overflow_q;
+  assign read_queued_o = read_queue_valid;
+
   assign drained = !request_owed && !reads_pending && !read_queue_valid &&
       !writer_busy_i && queue_empty;
   assign idle_o = ((state_q == S_IDLE) || (state_q == S_DONE) || (state_q == S_ABORT)) && drained &&
       !visit_valid_i && !read_queue_valid;
 
   // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !overflow_mode_q && !fail_now |=> !overflow_mode_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == S_MERGE_WRITE |-> entry.tag == merge_tile[TileIndexWidth-1:TailWidth]);
 

@@ -24,6 +24,7 @@ module fsn_bin_writes
     output logic buffer_free_valid_o,
     output logic [BufferWidth-1:0] buffer_free_o,
 
+    input logic read_queued_i,
     input logic [BeatAddrWidth-5:0] read_window_i,
     output logic header_accepted_o,
     output logic header_hold_o,
@@ -125,6 +126,7 @@ module fsn_bin_writes
       .beat_mark_o(merged_mark),
       .beat_close_o(merged_close),
       .beat_run_o(merged_run),
+      .check_valid_i(read_queued_i),
       .check_window_i(read_window_i),
       .check_hit_o(header_hit),
       .accepted_o(header_accepted_o),
