@@ -1,4 +1,6 @@
 // proof checkers in every top-level test
+// The synthesized netlist has none of the units' inner signals, so it runs without them.
+`ifndef GATE_LEVEL
 
 // The shader spoofs and replays tags here, so the lane must drop them itself, and pools are
 // larger than the proof's. The lane counts as idle without its error reports, because a return
@@ -86,3 +88,5 @@ bind fsn_pbm fsn_pbm_alloc_check #(
       previous_valid_q
     }))
 );
+
+`endif
