@@ -126,12 +126,17 @@ Clock and reset
 synchronous to it.
 
 ``rst_ni`` is active low. It is asserted asynchronously and released
-synchronously inside the block. While it is asserted, and in the first cycle
-after its synchronized release, no port accepts a transfer: ``cmd_ready_o``,
-``vertex_ready_o``, ``ret_ready_o`` and ``pready`` are low, and every valid
-output (``disp_valid_o``, AXI ``aw_valid``, ``w_valid``, ``ar_valid``) as well
-as ``irq_o`` and ``abort_o`` are low. An APB access that starts in that cycle
-waits in its access phase until the block is out of reset.
+synchronously inside the block. It must be held low for at least one cycle of
+``clk_i``, so that at least one rising edge of ``clk_i`` finds it low, and
+``clk_i`` must run while it is low and through its release. Every control
+register is reset asynchronously, so one cycle is enough, and the internal
+reset lasts until the second rising edge after the release. While it is
+asserted, and in the first cycle after its synchronized release, no port
+accepts a transfer: ``cmd_ready_o``, ``vertex_ready_o``, ``ret_ready_o`` and
+``pready`` are low, and every valid output (``disp_valid_o``, AXI
+``aw_valid``, ``w_valid``, ``ar_valid``) as well as ``irq_o`` and ``abort_o``
+are low. An APB access that starts in that cycle waits in its access phase
+until the block is out of reset.
 
 A reset loses every pass, queue, counter, error log entry and register value
 (registers return to the reset values of :doc:`registers`). The last-used

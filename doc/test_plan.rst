@@ -202,7 +202,8 @@ it instantiates, so the RTL is compiled without any define.
    * - ``pool``
      - A pool below the minimum, rejected at the start of its pass
    * - ``reset``, ``backpressure``
-     - Reset in mid-traffic, and stalls on every port
+     - Reset in mid-traffic for the shortest time that :doc:`interface` allows, and stalls on
+       every port
    * - ``axi_read_error``, ``axi_write_error``
      - Injected SLVERR and DECERR, the log and idle within 10,000 cycles of the last response
    * - ``lost``, ``bogus``

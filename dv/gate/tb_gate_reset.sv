@@ -3,7 +3,7 @@ module tb_gate_reset;
   import fsn_pkg::*;
 
   localparam fsn_cfg_t CFG = FSN_CFG_SMALL;
-  localparam int ResetCycles = 10;
+  localparam int ResetCycles = 1;
   localparam int IdleCycles = 300;
   localparam logic [APB_ADDR_W-1:0] RegId = '0;
   localparam logic [APB_DATA_W-1:0] IdValue = 32'h4653_4E01;
@@ -158,7 +158,6 @@ module tb_gate_reset;
 
     // reset from an unknown state, with every valid and ready of the inputs low
     #0.25;
-    rst_n = 1'b0;
     cmd_valid = 1'b0;
     vertex_valid = 1'b0;
     disp_ready = '0;
@@ -172,6 +171,8 @@ module tb_gate_reset;
     axi_rsp.b_valid = 1'b0;
     axi_rsp.ar_ready = 1'b0;
     axi_rsp.r_valid = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
 

@@ -16,6 +16,9 @@ module tb_top;
 
   fsn_tb_if vif (.clk(clk));
 
+  // shortest reset that the block accepts
+  localparam int MinimumResetCycles = 1;
+
   // The synthesized netlist of the small build has no parameters and no
   // inner signals for the probes, so the update log is not checked on it.
 `ifdef GATE_LEVEL
@@ -356,7 +359,8 @@ module tb_top;
     join
     $display("reset after %0d cycles, %0d command words sent", wait_cycles, e.cmd.words_sent);
     e.cmd.stop = 1;
-    first_cycle_access(e, 20);
+    // the task holds the reset one cycle beyond its count, for the access phase
+    first_cycle_access(e, MinimumResetCycles - 1);
     fsn_tb_updates::clear();
 
     after = new();
