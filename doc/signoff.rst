@@ -102,7 +102,9 @@ of 16 by 16 pixels, which is one tile of the small build. Its dispatches and
 the image in memory are compared against the reference model, and the error
 log, interrupt, epoch and counters are read back and checked. The
 testbench's per-sample update log is not checked, because its probes read
-signals inside the units that the netlist no longer has.
+signals inside the units that the netlist no longer has. The proof checkers
+that the top-level tests bind into the ordering lanes and the chunk allocator
+are left out for the same reason.
 
 The scene runs twice. ``gate_smoke_small`` starts every flip-flop of the
 netlist at a value drawn from the seed and every macro array at 0, so that
@@ -113,8 +115,9 @@ because an ``if`` or ``case`` statement takes an unknown condition as false
 where the gates carry the unknown on.
 
 ``make gate-reset`` starts the netlist with every register, memory and input
-unknown. Reset is then asserted for 10 cycles, with the valid and ready
-inputs low and every data input left unknown. The check requires that the
+unknown. The valid and ready inputs are then set low, every data input is
+left unknown, and from the next rising edge of the clock the reset is asserted
+for the shortest time that :doc:`interface` allows. The check requires that the
 registered control outputs are unknown before the reset, so that the run does
 show the reset making them known. From the first cycle of the reset to the
 end of the run every control output must be 0 or 1, and while the reset is
@@ -142,17 +145,15 @@ an APB read of ``ID`` must return ``0x46534E01``.
    * - ``irq_o``, ``abort_o``
      - yes
 
-:doc:`interface` gives no shortest reset, so the length of 10 cycles is the
-one that the top-level testbench uses.
-
 Two deliberately broken copies of the testbench, run once by hand and not
-kept, showed that its checks can fail. One kept the outputs required low
-to the end of the run, and on the netlist it failed at cycle 13, when
-``cmd_ready_o`` and ``ret_ready_o`` rose in the second cycle after the
-synchronized release. The other was run on the RTL from a drawn two-state
-start, and failed because the control outputs were known before the reset.
+kept, showed that its checks can fail. One kept the outputs required low to
+the end of the run, and on the netlist with a reset of 10 cycles it failed at
+cycle 13, when ``cmd_ready_o`` and ``ret_ready_o`` rose in the second cycle
+after the synchronized release. The other was run on the RTL from a drawn two-
+state start, and failed because the control outputs were known before the
+reset.
 
-.. list-table:: Gate-level runs of the small build (1,448,525 cells, 270,803 registers)
+.. list-table:: Gate-level runs of the small build (1,484,277 cells, 277,781 registers)
    :header-rows: 1
 
    * - Run
@@ -164,30 +165,32 @@ start, and failed because the control outputs were known before the reset.
    * - ``gate_smoke_small``
      - ``make gate-test``
      - pass
-     - 4,040
-     - 71 s to 3.4 min
+     - 3,622
+     - 200 s
      - not measured
    * - ``gate_smoke_x_small``
      - ``make gate-test``
-     - passed with the binner's compare qualified, not run since (see below)
-     - 4,040
-     - 96 s
+     - pass
+     - 3,622
+     - 176 s
      - not measured
    * - ``gate_reset_small``
      - ``make gate-reset``
      - pass
-     - 320
-     - 66 s to 3 min
-     - 2.3 GB
+     - 312
+     - 52 s
+     - not measured
 
-``gate_smoke_x_small`` passed on a netlist whose binner compared its header window with the
-read queue's head only while a read waited. Started at x, the head of the empty queue holds an
-unknown window, which reaches the merge stage's run close on the gates and from there the
-binner's writer and the front end's render start. That qualification hung the binner's unit test
-``bin_partial`` once the binner's timing changes were in, so it was taken out again, and the run
-from x is a known failure until the window is qualified in a way that keeps every run closing.
-It has not been run on the present netlist.
+The first runs from x stopped in the binner. The head of its empty read queue held an unknown
+window, and the merge stage compared it with the window of its waiting headers, so the unknown
+reached the close of a run and from there the writer and the front end. The compare now counts
+only while a read is queued. With that change the binner's unit test ``bin_partial`` hung, because
+a reservation failure that met a returned header of another line sent the binner into its
+overflow flush without reporting the failure, and the front end never started the partial
+render. The stale compare had closed merge runs early enough to keep that case away. The failure
+is now reported whenever the flush starts, and an assertion in ``fsn_bin_tile`` requires it.
 
-The wall times span runs on a loaded machine, with the compilation of the
-netlist included. The synthesis of the small build (``make synth-small``,
-three threads) took 17 minutes and 4.5 GB.
+The wall times are those of runs on a loaded machine, with the compilation of
+the netlist included. The synthesis of the small build (``make synth-small``,
+three threads) took 21 minutes on the same machine, and its memory was not
+measured.

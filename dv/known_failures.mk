@@ -1,12 +1,6 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
 
-# The small build's netlist started at x (make gate-test, not part of make test): the head of the
-# binner's empty read queue holds an unknown window that reaches the merge stage's run close on
-# the gates. Qualifying the compare by a queued read hung bin_partial with the binner's timing
-# changes, so it was taken out again.
-KNOWN_FAILURES += gate_smoke_x_small
-
 # The binner's rate at the top level is 0.447 (large) and 0.445 (small) triangles a clock against
 # 0.5. The block's one write channel of 16 bytes a clock bounds it below 0.48 at 33.5 bytes a
 # triangle.
