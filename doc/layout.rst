@@ -201,17 +201,21 @@ the front end had 47,101 cells.
 Units with memory macros
 ------------------------
 
-The buffer manager and the depth unit end the detailed route with violations at the pins of their
-``fakeregfile_128x64`` macros, and the cause lies in the abstract of that macro. Its signal pins
-are squares of 24 nm on M4 at the edge of the macro, and its M4 power straps, 96 nm wide, begin
-24 nm inside that edge and repeat every 384 nm. M4 needs 72 nm between a wire wider than 24 nm
-and any other shape, at any parallel run length. 131 of the 210 signal pins of
-``fakeregfile_128x64`` lie closer than 72 nm to one of its straps, so a wire or via that lands
-on such a pin breaks the spacing to the strap. In ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` the straps begin 96 nm inside the edge and every pin is 72 nm or more from
-them, and primitive assembly, with eight ``fakeregfile_64x64`` macros, routes clean. Every
-fakeram macro of ``rtl/macro`` has pins closer than 72 nm to its straps as well (between 19 and
-327 of them), so a unit that uses one of them is expected to fail the route in the same way.
+Every 1R1W memory over 4,096 bits is built from ``fakeregfile_64x64`` and ``fakeregfile_32x46``
+macros, in banks where it is deeper than the macro (:doc:`library`). ``fakeregfile_128x64`` is
+not used, because the detailed route leaves violations at its pins. Its signal pins are squares
+of 24 nm on M4 at the edge of the macro, and its M4 power straps, 96 nm wide, begin 48 nm inside
+that edge and repeat every 384 nm. M4 needs 72 nm between a wire wider than 24 nm and any other
+shape, at any parallel run length. 131 of the 210 signal pins of ``fakeregfile_128x64`` lie
+closer than 72 nm to one of its straps, so a wire or via that lands on such a pin breaks the
+spacing to the strap. In ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the straps begin 96 nm
+inside the edge and every pin is 72 nm or more from them.
+
+With ``fakeregfile_128x64`` the buffer manager (six macros) and the depth unit at
+``FSN_CFG_SMALL`` (ten) ended the detailed route with the violations below. The markers of
+``5_route_drc.rpt`` were mapped into the frame of the macro that they lie on, and counted as at a
+pin when they lie within 30 nm of its centre line. Every marker at a pin lay at a
+``fakeregfile_128x64``.
 
 .. list-table::
    :header-rows: 1
@@ -232,43 +236,75 @@ fakeram macro of ``rtl/macro`` has pins closer than 72 nm to its straps as well 
      - 285
      - 26
 
-The markers of ``5_route_drc.rpt`` were mapped into the frame of the macro that they lie on, and
-counted as at a pin when they lie within 30 nm of its centre line. Every marker at a pin lies
-at a ``fakeregfile_128x64``. The orientation and halo of the macro, the routing layers and the
-power grid around it leave the distance between a pin and a strap of the same macro unchanged,
-so they were not tried. Three changes were tried before the cause was found, and none closed
-the route:
+Three changes of the layout were tried with that macro, and none closed the route. Moving each
+macro by less than a pitch so that its pins sit on the M5 tracks gave ``fsn_pbm`` 1,049
+violations after five rounds. Letting the detailed route leave the tracks left 392 violations
+and one net unrouted. Keeping the vias inside the M4 pins still left more than 1,600 violations
+on ``fsn_zs`` after six rounds.
 
-* moving each macro by less than a pitch so that its pins sit on the M5 tracks, which gave
-  ``fsn_pbm`` 1,049 violations after five rounds, most of them between the wires and the macro
-  obstructions, against 386 after four rounds without the move, when it was stopped,
-* letting the detailed route leave the tracks, which left 392 violations on ``fsn_pbm`` and one
-  net unrouted,
-* keeping the vias inside the M4 pins, which still left more than 1,600 violations on
-  ``fsn_zs`` after six rounds, when it was stopped.
+With banks of ``fakeregfile_64x64`` both units route clean and meet timing at WC and BC. Every
+memory that took ``fakeregfile_128x64`` now takes twice as many ``fakeregfile_64x64``. These
+memories are in the binner, the buffer manager, the tile scheduler, the depth unit and, in the
+large build only, write-out. The table gives the macros of the whole builds, counted in the flat
+netlists of ``make registers-large`` and ``make registers-small``, and their area from the LEF
+outlines.
 
-The fix lies in the choice of macros. In a run on a copy of the RTL in which
-``macro_count`` of ``rtl/common/fsn_ram_pkg.sv`` offers only the first two register file macros,
-so that a memory of 128 words takes two banks of ``fakeregfile_64x64``, ``fsn_pbm`` was laid out
-with no DRC violation and no failing endpoint at WC or BC. It had 35,807 cells after synthesis,
-44,050 cells and 9,201 square micrometres after layout, and 176.5 ps of setup slack and 34.1 ps
-of hold slack at WC. ``fsn_zs`` at ``FSN_CFG_SMALL`` took 28 ``fakeregfile_64x64`` macros in
-that copy and was laid out clean as well, with no failing endpoint at WC or BC, 91.1 ps of setup
-slack and 53.9 ps of hold slack at WC, 49,125 cells and 12,265 square micrometres, but its
-synthesis had 40,031 cells, just past the limit of 40,000. Both runs used the layout constraints
-above. The RTL still offers ``fakeregfile_128x64``, because the change moves the macros of every
-memory of 128 words in both builds.
+.. list-table::
+   :header-rows: 1
 
-The depth unit also overflows the global route in places
-(``reports/asap7/fsn_zs_unit/base/congestion.rpt``), and its route ends with one net unrouted,
-which stops the flow before the final report. Without a clean route the flow does not extract
-parasitics, so these units have no timing of the final layout. Their timing after global
-route, with the wires estimated, is given by
-``reports/asap7/fsn_NAME_unit/base/5_global_route.rpt``: ``fsn_pbm`` had no setup violation
-there, with 247.65 ps of setup slack at worst, and ``fsn_zs`` had no setup violation and one
-hold violation. The depth unit was laid out under ``syn/fsn_unit.sdc`` alone, before the port
-delays were taken from a register clock pin, and the buffer manager under both. The first run
-of the buffer manager ended with 407 violations, 353 of them at the pins closer than 72 nm to a strap.
+   * - Build
+     - Macros with ``fakeregfile_128x64``
+     - Macros now
+     - Macro area with ``fakeregfile_128x64``
+     - Macro area now
+   * - Large
+     - 373
+     - 458
+     - 154,969
+     - 170,887
+   * - Small
+     - 177
+     - 228
+     - 42,313
+     - 51,864
+
+Areas are in square micrometres. The 85 ``fakeregfile_128x64`` of the large build became 170
+``fakeregfile_64x64`` and the 51 of the small build 102, which adds 15,917 and 9,550 square
+micrometres. Every other macro is unchanged. The whole builds were not synthesized again after
+the change.
+
+After synthesis the depth unit has 40,031 cells at ``FSN_CFG_SMALL``, just past the limit of
+40,000, and 39,887 at ``FSN_CFG_REDUCED``, whose 16 tags shorten the late-test buffer of the lane.
+At the reduced configuration it was laid out clean with 48,756 cells and 11,562 square micrometres,
+20 ``fakeregfile_64x64`` and 12 ``fakeregfile_32x46``, with 133.8 ps of setup slack and 53.0 ps of
+hold slack at WC and 424.8 ps and 33.5 ps at BC. At ``FSN_CFG_SMALL`` it routes clean as well, with
+49,125 cells and 12,265 square micrometres, 91.1 ps and 53.9 ps at WC, and 452.0 ps and 34.1 ps at
+BC. The buffer manager was laid out with 35,807 cells after synthesis and 44,050 after layout,
+9,201 square micrometres, 176.5 ps of setup slack and 34.1 ps of hold slack at WC, and 391.5 ps and
+29.1 ps at BC. These figures are from ``make pnr-unit``, with ``PNR_CFG_zs`` set on the command
+line for the configuration that ``pnr/units.mk`` does not name.
+
+One-port memories
+~~~~~~~~~~~~~~~~~
+
+The one-port wrapper uses the ``fakeram7_*`` and ``fakeram_*`` macros, but only one of them is
+chosen for any memory of either build. The tile buffers of the colour back end take
+``fakeram7_256x256``, 32 of them in the large build and 4 in the small. No other unit holds a
+one-port memory over 4,096 bits. The pins of ``fakeram7_256x256`` lie as close to its M4 straps
+as those of ``fakeregfile_128x64`` (327 of its 523 signal pins are closer than 72 nm), and the
+same holds for every other fakeram macro (between 19 and 262 pins each). Its M4 obstruction
+differs, because it covers the whole macro, where that of the register files leaves the first
+100 nm at the pin edge free.
+
+The colour back end is far past 40,000 cells at every configuration, so ``fakeram7_256x256`` was
+tried alone. A test top outside the repository, holding one ``fsn_ram_1rw`` of 512 words of 256
+bits (two ``fakeram7_256x256``) with registers on every port, was laid out once through the
+makefile's ``pnr-fsn_NAME`` target with the settings above. It had 1,313 cells after synthesis and
+1,957 after layout on a die of 117 um square. The detailed route ended with no violation after five
+rounds (67 after the first), every pin of both macros wired, and no failing endpoint at WC or BC.
+The pins of ``fakeram7_256x256`` therefore do not fail the route as those of ``fakeregfile_128x64``
+do, at least at the low density of that test top. Why the obstruction makes the difference was not
+traced. The other fakeram macros are used by no unit and were not laid out.
 
 Units not laid out
 ------------------
