@@ -287,24 +287,49 @@ line for the configuration that ``pnr/units.mk`` does not name.
 One-port memories
 ~~~~~~~~~~~~~~~~~
 
-The one-port wrapper uses the ``fakeram7_*`` and ``fakeram_*`` macros, but only one of them is
-chosen for any memory of either build. The tile buffers of the colour back end take
-``fakeram7_256x256``, 32 of them in the large build and 4 in the small. No other unit holds a
-one-port memory over 4,096 bits. The pins of ``fakeram7_256x256`` lie as close to its M4 straps
-as those of ``fakeregfile_128x64`` (327 of its 523 signal pins are closer than 72 nm), and the
-same holds for every other fakeram macro (between 19 and 262 pins each). Its M4 obstruction
-differs, because it covers the whole macro, where that of the register files leaves the first
-100 nm at the pin edge free.
+The one-port wrapper uses the ``fakeram7_*`` and ``fakeram_*`` macros. The tile buffers of the
+colour back end are the only one-port memories over 4,096 bits. They take ``fakeram7_256x256``,
+32 of them in the large build and 4 in the small, and 16 ``fakeram7_128x64`` at
+``FSN_CFG_REDUCED``. The pins of both macros lie as close to their M4 straps as those of
+``fakeregfile_128x64`` (327 of 523 and 87 of 138 signal pins are closer than 72 nm), and the
+same holds for every other fakeram macro. Their M4 obstruction differs, because it covers the
+whole macro, where that of the register files leaves the first 100 nm at the pin edge free.
 
-The colour back end is far past 40,000 cells at every configuration, so ``fakeram7_256x256`` was
-tried alone. A test top outside the repository, holding one ``fsn_ram_1rw`` of 512 words of 256
-bits (two ``fakeram7_256x256``) with registers on every port, was laid out once through the
-makefile's ``pnr-fsn_NAME`` target with the settings above. It had 1,313 cells after synthesis and
-1,957 after layout on a die of 117 um square. The detailed route ended with no violation after five
-rounds (67 after the first), every pin of both macros wired, and no failing endpoint at WC or BC.
-The pins of ``fakeram7_256x256`` therefore do not fail the route as those of ``fakeregfile_128x64``
-do, at least at the low density of that test top. Why the obstruction makes the difference was not
-traced. The other fakeram macros are used by no unit and were not laid out.
+The colour back end is far past 40,000 cells at every configuration, so each of the two macros
+was tried alone. Two test tops outside the repository, each holding one ``fsn_ram_1rw`` with
+registers on every port, were laid out once each through the makefile's ``pnr-fsn_NAME`` target
+with the settings above. Both routed clean, with every pin of their macros wired and no failing
+endpoint at WC or BC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Macros
+     - Cells (synthesized)
+     - Cells (layout)
+     - Die
+     - DRC after the first round
+     - DRC at the end
+   * - 512 x 256
+     - 2 ``fakeram7_256x256``
+     - 1,313
+     - 1,957
+     - 117 um square
+     - 67
+     - 0 after five rounds
+   * - 128 x 128
+     - 2 ``fakeram7_128x64``
+     - 533
+     - 1,001
+     - 46 um square
+     - 10
+     - 0 after one round
+
+The pins of these two macros therefore do not fail the route as those of ``fakeregfile_128x64``
+do, at least at the low density of a test top. Why the obstruction makes the difference was not
+traced, and the colour back end itself has not been laid out. The other fakeram macros are used
+by no memory and were not laid out.
 
 Units not laid out
 ------------------
