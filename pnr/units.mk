@@ -1,8 +1,19 @@
 # units laid out by make pnr, and the configuration of each
-PNR_UNITS := pbm cfe zs pa axi bary
+PNR_UNITS := pbm cfe zs pa axi bary tsched qord wout bin
 
 PNR_CFG_pbm := FSN_CFG_LARGE
 PNR_CFG_cfe := FSN_CFG_LARGE
+
+# The barycentric unit reads only the lane count, which is already one in the
+# small build, so it is laid out whole there.
+PNR_CFG_bary := FSN_CFG_SMALL
+
+# These units stay past 40,000 cells in the small build and are laid out at the
+# reduced configuration, which no build uses.
+PNR_CFG_tsched := FSN_CFG_REDUCED
+PNR_CFG_qord := FSN_CFG_REDUCED
+PNR_CFG_wout := FSN_CFG_REDUCED
+PNR_CFG_bin := FSN_CFG_REDUCED
 
 # The depth unit is far past 40,000 cells in the large build and below it in the
 # small one.
@@ -15,7 +26,3 @@ PNR_CFG_pa := FSN_CFG_LARGE
 # The AXI master reads only the AXI request counts, which are the same in both
 # builds.
 PNR_CFG_axi := FSN_CFG_LARGE
-
-# The barycentric unit reads only the lane count, which is already one in the
-# small build, so it is laid out whole there.
-PNR_CFG_bary := FSN_CFG_SMALL
