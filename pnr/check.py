@@ -78,7 +78,8 @@ def parse(run):
                 wns, tns, failing, endpoints = match.groups()
                 if int(endpoints) == 0:
                     raise Missing(f"no timed endpoint for {check} at {corner} in {path}")
-                result[corner, check] = (float(wns), float(tns), int(failing))
+                worst = figure(text, rf"^corner {corner} {check} worst (-?[0-9.]+)$", path)
+                result[corner, check] = (float(worst.group(1)), float(tns), int(failing))
         match = figure(text, r"^nets ([0-9]+) unrouted ([0-9]+)$", path)
         result["nets"], result["unrouted"] = int(match.group(1)), int(match.group(2))
         if result["nets"] == 0:
@@ -117,8 +118,8 @@ def row(run):
     timing = []
     for corner in CORNERS:
         for check in CHECKS:
-            wns, tns, _ = result[corner, check]
-            timing += [f"{wns:.1f}", f"{tns:.1f}"]
+            worst, tns, _ = result[corner, check]
+            timing += [f"{worst:.1f}", f"{tns:.1f}"]
     found = faults(result)
     verdict = "FAIL (" + ", ".join(found) + ")" if found else "pass"
     cells = [name, result["config"], str(result["synth_cells"]), str(result["cells"]),
@@ -133,8 +134,8 @@ def main():
     if not runs or (not table and len(runs) != 1):
         sys.exit(__doc__)
     header = ["unit", "config", "synthesized", "cells", "area",
-              "WC setup WNS", "TNS", "WC hold WNS", "TNS",
-              "BC setup WNS", "TNS", "BC hold WNS", "TNS", "DRC", "result"]
+              "WC setup", "TNS", "WC hold", "TNS",
+              "BC setup", "TNS", "BC hold", "TNS", "DRC", "result"]
     rows = []
     passed = True
     for run in runs:
