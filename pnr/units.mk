@@ -15,9 +15,9 @@ PNR_CFG_qord := FSN_CFG_REDUCED
 PNR_CFG_wout := FSN_CFG_REDUCED
 PNR_CFG_bin := FSN_CFG_REDUCED
 
-# The depth unit is far past 40,000 cells in the large build and below it in the
-# small one.
-PNR_CFG_zs := FSN_CFG_SMALL
+# The depth unit is 40,031 cells in the small build, and 16 tags take it below
+# 40,000.
+PNR_CFG_zs := FSN_CFG_REDUCED
 
 # Primitive assembly takes no field of the configuration, so it has the same
 # size in every build and is laid out whole, past 40,000 cells.
