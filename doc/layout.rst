@@ -97,26 +97,125 @@ Pass criterion
 * the routed netlist and the GDS were written.
 
 A missing report, line or figure fails the run. ``signoff.rpt`` is written by the final report
-step after extraction, and gives for each corner and each of setup and hold the worst negative
-slack, the total negative slack, the count of failing endpoints and of timed endpoints. It also
+step after extraction, and gives for each corner and each of setup and hold the worst slack,
+the total negative slack, the count of failing endpoints and of timed endpoints. It also
 counts the signal nets without wire, and the cells and the area without taps, decaps and fill.
 
 Configurations
 --------------
 
-Every unit below 40,000 cells in the large build is laid out at ``FSN_CFG_LARGE``. The depth
-unit is laid out at ``FSN_CFG_SMALL`` (one lane, tiles of 16 pixels, 64 tags), where it is below
-40,000 cells. Primitive assembly reads no field of ``fsn_cfg_t``, so no configuration makes it
-smaller, and it is laid out whole. ``pnr/units.mk`` gives the configuration of each unit.
+A unit is laid out at the largest configuration of ``fsn_pkg`` that keeps it below 40,000
+cells, or at the smallest where none does, and ``pnr/units.mk`` gives the configuration of
+each unit. Units below 40,000 cells in
+the large build are laid out at ``FSN_CFG_LARGE``. A unit that the small build brings below
+40,000 cells is laid out at ``FSN_CFG_SMALL``, and every other unit at ``FSN_CFG_REDUCED``,
+which no build uses. Where a unit reads no field that the smaller configuration lowers, it is
+laid out at the larger one, and it is then past 40,000 cells.
+
+.. list-table:: ``FSN_CFG_REDUCED`` against the small build
+   :header-rows: 1
+
+   * - Field
+     - ``FSN_CFG_SMALL``
+     - ``FSN_CFG_REDUCED``
+   * - ``tile_size``
+     - 16
+     - 16
+   * - ``lanes``
+     - 1
+     - 1
+   * - ``render_targets``
+     - 2
+     - 1
+   * - ``tags``
+     - 64
+     - 16
+   * - ``open_lists``
+     - 64
+     - 8
+   * - ``tail_entries``
+     - 1,024
+     - 64
+   * - ``list_reads``
+     - 16
+     - 4
+   * - ``tiles_ahead``
+     - 4
+     - 2
+   * - ``axi_reads``, ``axi_writes``
+     - 32
+     - 32
+
+Tiles of 16 pixels are the smallest that the 8x8 blocks of hierarchical Z take, and the tile
+scheduler needs two tiles ahead. Both builds and ``FSN_CFG_REDUCED`` are elaborated by
+``make lint-builds``, but no test runs at ``FSN_CFG_REDUCED``. A layout at it therefore shows
+that the logic of the unit can be placed, routed and timed, not that the unit works at that
+size.
+
+The fields below are those that the RTL of a unit names. The widths of the structs at its ports
+follow the configuration as well.
+
+.. list-table:: Configuration of each unit
+   :header-rows: 1
+
+   * - Unit
+     - Configuration
+     - Fields read in the unit's RTL
+     - Reason
+   * - ``fsn_cfe``
+     - ``FSN_CFG_LARGE``
+     - ``lanes``, ``tags``, ``render_targets``, ``tile_size``
+     - Below 40,000 cells in the large build.
+   * - ``fsn_pbm``
+     - ``FSN_CFG_LARGE``
+     - none
+     - Below 40,000 cells.
+   * - ``fsn_axi``
+     - ``FSN_CFG_LARGE``
+     - ``axi_reads``, ``axi_writes``
+     - Below 40,000 cells. Both fields are the same in every configuration.
+   * - ``fsn_pa``
+     - ``FSN_CFG_LARGE``
+     - none
+     - No configuration makes it smaller, so it is laid out whole, past 40,000 cells.
+   * - ``fsn_bary``
+     - ``FSN_CFG_SMALL``
+     - ``lanes``
+     - One lane is the least, so it is laid out whole, just past 40,000 cells.
+   * - ``fsn_zs``
+     - ``FSN_CFG_SMALL``
+     - ``lanes``, ``tags``, ``tile_size``
+     - See Units with memory macros.
+   * - ``fsn_tsched``
+     - ``FSN_CFG_REDUCED``
+     - ``list_reads``, ``tiles_ahead``, ``tile_size``
+     - Past 40,000 cells in the small build, and still past at the reduced configuration.
+   * - ``fsn_qord``
+     - ``FSN_CFG_REDUCED``
+     - ``lanes``, ``tags``, ``render_targets``, ``tile_size``
+     - As above.
+   * - ``fsn_wout``
+     - ``FSN_CFG_REDUCED``
+     - ``render_targets``, ``tile_size``
+     - As above.
+   * - ``fsn_bin``
+     - ``FSN_CFG_REDUCED``
+     - ``open_lists``, ``tail_entries``, ``tile_size``
+     - As above.
+   * - ``fsn_clip``, ``fsn_setup``, ``fsn_rast``, ``fsn_cbe``
+     - ``FSN_CFG_REDUCED``
+     - ``tile_size`` (not the clipper), ``lanes`` (the rasterizer and the colour back end),
+       ``render_targets`` (the colour back end)
+     - Past 40,000 cells at every configuration (Large units).
 
 Results
 -------
 
 Each unit was laid out by ``make pnr-unit UNIT=fsn_NAME`` with the settings above, and the
-table was printed by ``make pnr-table``. Cells and area are those of the final layout without
-taps, decaps and fill, and the synthesized count is that of the netlist that the flow read.
-Areas are in square micrometres and include the memory macros, slacks in picoseconds. WNS and
-TNS are 0 where no endpoint fails.
+figures are those that ``make pnr-table`` prints from its reports. Cells and area are those of
+the final layout without taps, decaps and fill, and the synthesized count is that of the netlist
+that the flow read. Areas are in square micrometres and include the memory macros. Each slack is
+the worst over every timed endpoint of its corner and check, in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -126,10 +225,10 @@ TNS are 0 where no endpoint fails.
      - Cells (synthesized)
      - Cells (layout)
      - Area
-     - Setup WC (WNS / TNS)
-     - Hold WC (WNS / TNS)
-     - Setup BC (WNS / TNS)
-     - Hold BC (WNS / TNS)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
      - DRC
      - Result
    * - ``fsn_cfe``
@@ -137,66 +236,131 @@ TNS are 0 where no endpoint fails.
      - 34,200
      - 43,571
      - 6,326
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
+     - 100.1
+     - 39.6
+     - 392.7
+     - 34.5
      - 0
      - pass
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
-     - 35,959
-     - not counted
-     -
-     - not extracted
-     -
-     -
-     -
-     - 435
-     - fail (DRC)
+     - 35,807
+     - 44,050
+     - 9,201
+     - 176.5
+     - 34.1
+     - 391.5
+     - 29.1
+     - 0
+     - pass
    * - ``fsn_zs``
-     - ``FSN_CFG_SMALL``
-     - 38,826
-     - not reached
-     -
-     - not reached
-     -
-     -
-     -
-     - 2,129
-     - fail (DRC, one net unrouted)
+     - ``FSN_CFG_REDUCED``
+     - 39,887
+     - 48,756
+     - 11,562
+     - 133.8
+     - 53.0
+     - 424.8
+     - 33.5
+     - 0
+     - pass
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
      - 52,696
      - 56,382
      - 9,750
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
-     - 0 / 0
+     - 86.2
+     - 37.6
+     - 478.0
+     - 19.9
      - 0
      - pass
    * - ``fsn_axi``
      - ``FSN_CFG_LARGE``
-     - 23,637
-     - not reached
-     -
-     - not reached
-     -
-     -
-     -
-     -
-     - fail (synthesis misses the clock by 394 ps)
+     - 31,766
+     - 35,569
+     - 5,085
+     - 175.0
+     - 50.4
+     - 330.9
+     - 31.2
+     - 0
+     - pass
+   * - ``fsn_bary``
+     - ``FSN_CFG_SMALL``
+     - 41,106
+     - 44,038
+     - 8,105
+     - 383.8
+     - 30.8
+     - 762.8
+     - 18.4
+     - 0
+     - pass
+   * - ``fsn_tsched``
+     - ``FSN_CFG_REDUCED``
+     - 52,540
+     - 65,677
+     - 15,181
+     - 128.4
+     - 20.5
+     - 428.6
+     - 20.9
+     - 0
+     - pass
+   * - ``fsn_qord``
+     - ``FSN_CFG_REDUCED``
+     - 58,758
+     - 67,627
+     - 10,786
+     - 157.4
+     - 47.4
+     - 371.0
+     - 19.9
+     - 0
+     - pass
+   * - ``fsn_wout``
+     - ``FSN_CFG_REDUCED``
+     - 77,525
+     - 85,190
+     - 12,621
+     - 80.5
+     - 44.5
+     - 404.8
+     - 16.5
+     - 0
+     - pass
+   * - ``fsn_bin``
+     - ``FSN_CFG_REDUCED``
+     - 93,178
+     - 105,601
+     - 20,454
+     - 27.1
+     - 15.8
+     - 308.2
+     - 23.4
+     - 0
+     - pass
 
-The front end passes with 100.1 ps of setup slack and 39.6 ps of hold slack left at WC, and
-392.7 ps and 34.5 ps at BC, with every one of its 14,350 endpoints timed at both corners.
-Primitive assembly passes with 86.2 ps and 37.6 ps at WC, and 478.0 ps and 19.9 ps at BC, over
-10,863 endpoints, and routes clean with its eight memory macros.
+Every unit of the table routed with no DRC violation and no unrouted net, and met setup and hold
+at both corners. The clipper, setup, the rasterizer and the colour back end are given under
+Large units. The rows of the front end and primitive assembly come from
+runs of an earlier tree, which the reduced configuration and the two-bank memories do not
+change. The rows of the buffer manager and the depth unit come from runs of the same command on
+a tree with the same RTL.
+
+Six units of the table stay past 40,000 cells at their configuration. Primitive assembly and the
+barycentric unit read no field that a smaller configuration lowers. The tile scheduler, quad
+ordering, write-out and the binner are past 40,000 cells at ``FSN_CFG_REDUCED`` as well, and
+were laid out there. Of these units the binner is the largest, with 93,178 cells.
 
 Before the port delays were taken from a register clock pin, the hold repair padded the inputs
-of both units by the latency of the tree. Primitive assembly then had 60,880 cells and missed
-setup at WC by 5.8 ps on paths from ``vertex_i`` to ``stage_q``, behind eight hold buffers, and
-the front end had 47,101 cells.
+of the front end and primitive assembly by the latency of the tree. Primitive assembly then had
+60,880 cells and missed setup at WC by 5.8 ps on paths from ``vertex_i`` to ``stage_q``, behind
+eight hold buffers, and the front end had 47,101 cells. The tile scheduler, laid out while its
+128-word memories still took ``fakeregfile_128x64``, had 1,468 DRC violations after six rounds of
+the detailed route, 1,219 of them M4 spacing, and the run was stopped there. With the same
+memories in two banks of ``fakeregfile_64x64`` it routed clean.
 
 Units with memory macros
 ------------------------
@@ -269,19 +433,3 @@ there, with 247.65 ps of setup slack at worst, and ``fsn_zs`` had no setup viola
 hold violation. The depth unit was laid out under ``syn/fsn_unit.sdc`` alone, before the port
 delays were taken from a register clock pin, and the buffer manager under both. The first run
 of the buffer manager ended with 407 violations, 353 of them at the pins closer than 72 nm to a strap.
-
-Units not laid out
-------------------
-
-The rasterizer has 119,752 cells even at ``FSN_CFG_SMALL`` and missed the clock by 18 ps in that
-synthesis, and no smaller configuration is defined. The AXI master reads only the request counts
-of ``fsn_cfg_t``, which are the same in both builds, and is listed in ``pnr/units.mk`` at
-``FSN_CFG_LARGE``. Its synthesis for the layout had 23,637 cells and missed the clock by 394 ps
-on a path from ``wr_req_i`` to ``wr_req_ready_o``, and ``make pnr-unit UNIT=fsn_axi`` stops
-there, before the layout. Setup, the clipper, the binner, the tile scheduler, quad ordering, the
-barycentric unit, the colour back end and write-out were not laid out. Setup has 234,125 cells
-in the large build and reads only the tile size of the configuration, and it was not synthesized
-at ``FSN_CFG_SMALL``. The binner and write-out miss the clock already in synthesis under the unit
-budgets (:doc:`synthesis`).
-
-The memory macros have one timing library, so their timing is the same at both corners.
