@@ -180,25 +180,39 @@ class fsn_tb_cover;
   static task bogus_burst(fsn_tb_env e, int count, ref int stalls);
     int taken = 0, offered = 0;
     logic [31:0] head;
+    fsn_return_t [LANES-1:0] offer;
+    logic [LANES-1:0] valid;
     e.shader.paused = 1;
+
+    // Build the lanes in locals and write each port whole, once a cycle. Verilator
+    // runs a nonblocking write of a static task only once the task waits, so a
+    // write indexed by the loop variable took the index past the last lane.
     for (int lane = 0; lane < LANES; lane++) begin
-      e.vif.ret[lane] <= unknown_return(lane, offered++);
-      e.vif.ret_valid[lane] <= 1'b1;
+      offer[lane] = unknown_return(lane, offered);
+      offered++;
     end
+    valid = '1;
+    e.vif.ret <= offer;
+    e.vif.ret_valid <= valid;
     while (taken < offered) begin
       @(posedge e.vif.clk);
       for (int lane = 0; lane < LANES; lane++) begin
-        if (e.vif.ret_valid[lane] !== 1'b1) continue;
+        if (!valid[lane]) continue;
         if (e.vif.ret_ready[lane] !== 1'b1) begin
           stalls++;
           continue;
         end
         taken++;
-        if (offered < count) e.vif.ret[lane] <= unknown_return(lane, offered++);
-        else e.vif.ret_valid[lane] <= 1'b0;
+        if (offered < count) begin
+          offer[lane] = unknown_return(lane, offered);
+          offered++;
+        end else begin
+          valid[lane] = 1'b0;
+        end
       end
+      e.vif.ret <= offer;
+      e.vif.ret_valid <= valid;
     end
-    e.vif.ret_valid <= '0;
     e.shader.paused = 0;
     repeat (100) @(posedge e.vif.clk);
     e.apb.read(REG_LOG_HEAD, head);
@@ -231,28 +245,31 @@ class fsn_tb_cover;
   // it in the first cycle after the reset, then take it and log its unknown tag.
   static task return_across_reset(fsn_tb_env e, ref int stalls);
     int held_after = 0, taken = 0;
+    fsn_return_t [LANES-1:0] offer;
+    logic [LANES-1:0] valid;
     e.shader.paused = 1;
     e.vif.rst_n <= 0;
     e.vif.cmd_valid <= 0;
     e.vif.vertex_valid <= 0;
     repeat (3) @(posedge e.vif.clk);
-    for (int lane = 0; lane < LANES; lane++) begin
-      e.vif.ret[lane] <= unknown_return(lane, 3 * lane + 1);
-      e.vif.ret_valid[lane] <= 1'b1;
-    end
+    for (int lane = 0; lane < LANES; lane++) offer[lane] = unknown_return(lane, 3 * lane + 1);
+    valid = '1;
+    e.vif.ret <= offer;
+    e.vif.ret_valid <= valid;
     repeat (7) @(posedge e.vif.clk);
     e.vif.rst_n <= 1;
     while (taken < LANES) begin
       @(posedge e.vif.clk);
       for (int lane = 0; lane < LANES; lane++) begin
-        if (e.vif.ret_valid[lane] !== 1'b1 || e.vif.rst_n !== 1'b1) continue;
+        if (!valid[lane] || e.vif.rst_n !== 1'b1) continue;
         if (e.vif.ret_ready[lane] !== 1'b1) begin
           held_after++;
           continue;
         end
         taken++;
-        e.vif.ret_valid[lane] <= 1'b0;
+        valid[lane] = 1'b0;
       end
+      e.vif.ret_valid <= valid;
     end
     e.shader.paused = 0;
     stalls += held_after;
