@@ -871,8 +871,11 @@ Every one of the 21 cover points was hit. ``axi_reads_at_limit`` was hit by ``bi
 these scenes are in the present set. In the first run of that set, after the ordering unit's
 hold queue came in, every cover point but ``return_stalled`` was hit, and both builds reached
 97.8% of lines and 96.2% of branches. ``return_stall``, the scene that holds returns back on
-purpose, passes in the simulator but stops at its watchdog under Verilator, so the point is
-listed in ``COVERAGE_KNOWN_MISSES`` with that reason. With
+purpose, passed in the simulator but stopped at its watchdog under Verilator. Verilator runs a
+nonblocking write of a static task only once the task waits, and then took the lane index of
+the scene's writes past the last lane, so no return was offered. The scene now builds its
+returns in locals and writes each port whole. It has not been run under Verilator since, so
+the point stays listed in ``COVERAGE_KNOWN_MISSES`` and the scene is not yet in the set. With
 write-out's budget at 16, 32 writes are outstanding only when the binner's or the manager's
 writes add to write-out's, so ``axi_writes_at_limit`` is the cover point most likely to be lost.
 
