@@ -45,6 +45,8 @@ module fsn_rast_lane
   localparam int unsigned QuadShift = SUBPIXEL_BITS + 1;
   localparam int unsigned ZeroCountW = $clog2(INTERP_PLANE_W + 1);
   localparam zfix_t DepthTop = zfix_t'(1) << 48;
+  localparam int unsigned DepthLowW = DEPTH_PLANE_W / 2;
+  localparam int unsigned DepthHighW = DEPTH_PLANE_W - DepthLowW;
 
   typedef logic [INTERP_PLANE_W-1:0] interp_t;
 
@@ -135,7 +137,7 @@ module fsn_rast_lane
           pass &= !value[EdgeW-1];
         end
         s3_cover[4*p+s] = pass;
-        s3_depth[4*p+s] = s2_depth_q + depth_off_i[4*p+s];
+        s3_depth[4*p+s] = depth_sum(s2_depth_q, depth_off_i[4*p+s]);
       end
       for (int k = 0; k < 3; k++) begin
         s3_interp[p][k] = s2_interp_q[k] + (p[0] ? interp_dx_i[k] : '0) + (p[1] ? interp_dy_i[k] : '0);
@@ -280,5 +282,18 @@ module fsn_rast_lane
   assign covered_o = |quad_q.coverage;
   assign depth_low_o = low_q;
   assign depth_high_o = high_q;
+
+  // The sample depth add is the latest path of the lanes, so its upper half is formed for both
+  // carries and picked by the carry of the lower half.
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_sum(logic [DEPTH_PLANE_W-1:0] a,
+                                                         logic [DEPTH_PLANE_W-1:0] b);
+    logic [DepthLowW:0] low;
+    logic [DepthHighW-1:0] high;
+    logic [DepthHighW-1:0] high_carry;
+    low = {1'b0, a[DepthLowW-1:0]} + {1'b0, b[DepthLowW-1:0]};
+    high = a[DEPTH_PLANE_W-1:DepthLowW] + b[DEPTH_PLANE_W-1:DepthLowW];
+    high_carry = a[DEPTH_PLANE_W-1:DepthLowW] + b[DEPTH_PLANE_W-1:DepthLowW] + 1'b1;
+    return {low[DepthLowW] ? high_carry : high, low[DepthLowW-1:0]};
+  endfunction
 
 endmodule
