@@ -46,8 +46,6 @@ module fsn_cbe
   localparam int unsigned CountWidth = $clog2(TILE_QUADS + CFG.lanes + 1);
   localparam int unsigned TargetWidth = (RTS > 1) ? $clog2(RTS) : 1;
 
-  logic [Banks-1:0][CFG.lanes-1:0] bank_request;
-  logic [Banks-1:0][CFG.lanes-1:0] bank_grant;
   logic [Banks-1:0] bank_in_valid;
   logic [Banks-1:0] bank_in_ready;
   logic [Banks-1:0] bank_in_buffer;
@@ -61,9 +59,10 @@ module fsn_cbe
   logic [Banks-1:0][RTS-1:0] bank_in_cleared;
   logic [Banks-1:0] bank_done;
   logic [Banks-1:0] bank_done_buffer;
+  logic [Banks-1:0][1:0] bank_write_pending;
+  logic [1:0] write_pending;
   logic [Banks-1:0] bank_idle;
   logic [Banks-1:0] bank_read_valid;
-  logic [Banks-1:0] bank_read_ready;
   logic [Banks-1:0][WordWidth-1:0] bank_read_data;
   logic [Banks-1:0] bank_adv_busy;
   logic [Banks-1:0] bank_adv_grant;
@@ -84,6 +83,11 @@ module fsn_cbe
   logic [3:0][31:0] owner_source;
   logic [3:0][31:0] owner_destination;
 
+  logic live_q;
+  logic [CFG.lanes-1:0] stage_valid_q;
+  retire_t [CFG.lanes-1:0] stage_q;
+  logic [CFG.lanes-1:0] stage_take;
+
   logic [CFG.lanes-1:0][BankSelWidth-1:0] lane_bank;
   logic [CFG.lanes-1:0][BankQuadWidth-1:0] lane_quad;
   logic [RTS-1:0] targets;
@@ -102,7 +106,6 @@ module fsn_cbe
   logic [31:0] read_clear_q;
   logic [31:0] read_clear;
   logic [BankSelWidth-1:0] read_bank_q;
-  logic read_bank_ready;
   logic [WordWidth-1:0] read_bank_data;
 
   // enabled targets and clear values
@@ -112,61 +115,61 @@ module fsn_cbe
     assign clear_value[t] = pass_i.target[t].clear_value;
   end
 
-  // lane decode, a 2x2 group of quads spreads over four banks
-  for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane
-    if (Banks > 1) begin : g_banked
-      assign lane_bank[l] = {retire_i[l].quad_y[0], retire_i[l].quad_x[0]};
-      assign lane_quad[l] = {retire_i[l].quad_y[QuadWidth-1:1], retire_i[l].quad_x[QuadWidth-1:1]};
-    end else begin : g_single
-      assign lane_bank[l] = '0;
-      assign lane_quad[l] = {retire_i[l].quad_y, retire_i[l].quad_x};
+  // no transfer is taken in reset or in the first cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
     end
   end
 
-  // lanes to banks
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    for (genvar l = 0; l < CFG.lanes; l++) begin : g_request
-      assign bank_request[b][l] = retire_valid_i[l] && (lane_bank[l] == BankSelWidth'(b));
-    end
+  // Each lane's retirement waits one cycle in a stage register, so that the ready towards quad
+  // ordering follows registers of this unit and never the valid or the position of a quad.
+  assign retire_ready_o = {CFG.lanes{live_q}} & (~stage_valid_q | stage_take);
 
-    fsn_rr_arb #(
-        .N(CFG.lanes)
-    ) u_arb (
-        .clk_i,
-        .rst_ni,
-        .req_i  (bank_request[b]),
-        .ready_i(bank_in_ready[b]),
-        .hold_i (1'b0),
-        .gnt_o  (bank_grant[b])
-    );
-
-    always_comb begin
-      bank_in_valid[b] = 1'b0;
-      bank_in_buffer[b] = 1'b0;
-      bank_in_quad[b] = '0;
-      bank_in_phase[b] = '0;
-      bank_in_mask[b] = '0;
-      bank_in_blend[b] = '0;
-      bank_in_constant[b] = '0;
-      bank_in_dither[b] = 1'b0;
-      bank_in_color[b] = '0;
-      bank_in_cleared[b] = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
       for (int l = 0; l < CFG.lanes; l++) begin
-        if (bank_grant[b][l]) begin
-          bank_in_valid[b] = 1'b1;
-          bank_in_buffer[b] = retire_i[l].buffer;
-          bank_in_quad[b] = lane_quad[l];
-          bank_in_phase[b] = {retire_i[l].quad_y[0], retire_i[l].quad_x[0]};
-          bank_in_mask[b] = retire_i[l].mask;
-          bank_in_constant[b] = rstate_i[retire_i[l].slot].blend.constant;
-          bank_in_dither[b] = rstate_i[retire_i[l].slot].blend.dither;
-          bank_in_color[b] = retire_i[l].color;
-          for (int t = 0; t < RTS; t++) begin
-            bank_in_blend[b][t] = rstate_i[retire_i[l].slot].blend.target[t];
-            bank_in_cleared[b][t] = cleared_q[retire_i[l].buffer][t][
-                quad_index(retire_i[l].quad_x, retire_i[l].quad_y)];
-          end
-        end
+        if (retire_ready_o[l]) stage_valid_q[l] <= retire_valid_i[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < CFG.lanes; l++) begin
+      if (retire_valid_i[l] && retire_ready_o[l]) stage_q[l] <= retire_i[l];
+    end
+  end
+
+  // Quad ordering retires every quad on the lane of its bank, where a 2x2 group of quads spreads
+  // over four banks, so lane b feeds bank b.
+  for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane
+    if (Banks > 1) begin : g_banked
+      assign lane_bank[l] = {retire_i[l].quad_y[0], retire_i[l].quad_x[0]};
+      assign lane_quad[l] = {stage_q[l].quad_y[QuadWidth-1:1], stage_q[l].quad_x[QuadWidth-1:1]};
+    end else begin : g_single
+      assign lane_bank[l] = '0;
+      assign lane_quad[l] = {stage_q[l].quad_y, stage_q[l].quad_x};
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    always_comb begin
+      bank_in_valid[b] = stage_valid_q[b];
+      bank_in_buffer[b] = stage_q[b].buffer;
+      bank_in_quad[b] = lane_quad[b];
+      bank_in_phase[b] = {stage_q[b].quad_y[0], stage_q[b].quad_x[0]};
+      bank_in_mask[b] = stage_q[b].mask;
+      bank_in_constant[b] = rstate_i[stage_q[b].slot].blend.constant;
+      bank_in_dither[b] = rstate_i[stage_q[b].slot].blend.dither;
+      bank_in_color[b] = stage_q[b].color;
+      for (int t = 0; t < RTS; t++) begin
+        bank_in_blend[b][t] = rstate_i[stage_q[b].slot].blend.target[t];
+        bank_in_cleared[b][t] =
+            cleared_q[stage_q[b].buffer][t][quad_index(stage_q[b].quad_x, stage_q[b].quad_y)];
       end
     end
 
@@ -191,6 +194,7 @@ module fsn_cbe
         .in_ready_o(bank_in_ready[b]),
         .done_o(bank_done[b]),
         .done_buffer_o(bank_done_buffer[b]),
+        .write_pending_o(bank_write_pending[b]),
         .read_valid_i(bank_read_valid[b]),
         .read_write_i(cbuf_req_i.write),
         .read_buffer_i(cbuf_req_i.buffer),
@@ -198,7 +202,6 @@ module fsn_cbe
           cbuf_req_i.target[TargetWidth-1:0], cbuf_req_i.upper, read_quad
         })),
         .read_wdata_i(cbuf_req_i.data),
-        .read_ready_o(bank_read_ready[b]),
         .read_data_o(bank_read_data[b]),
         .adv_busy_o(bank_adv_busy[b]),
         .adv_grant_i(bank_adv_grant[b]),
@@ -213,14 +216,7 @@ module fsn_cbe
     );
   end
 
-  always_comb begin
-    retire_ready_o = '0;
-    for (int b = 0; b < Banks; b++) begin
-      for (int l = 0; l < CFG.lanes; l++) begin
-        if (bank_grant[b][l] && bank_in_ready[b]) retire_ready_o[l] = 1'b1;
-      end
-    end
-  end
+  assign stage_take = bank_in_valid & bank_in_ready;
 
   // One bank at a time owns the advanced unit, from its first request of a quad until its last
   // response, so responses need no routing tag.
@@ -297,11 +293,11 @@ module fsn_cbe
       end
 
       for (int l = 0; l < CFG.lanes; l++) begin
-        if (retire_valid_i[l] && retire_ready_o[l]) begin
+        if (stage_take[l]) begin
           for (int t = 0; t < RTS; t++) begin
             if (targets[t])
-              cleared_q[retire_i[l].buffer][t][quad_index(
-                  retire_i[l].quad_x, retire_i[l].quad_y
+              cleared_q[stage_q[l].buffer][t][quad_index(
+                  stage_q[l].quad_x, stage_q[l].quad_y
               )] <= 1'b0;
           end
         end
@@ -353,7 +349,13 @@ module fsn_cbe
     end
   end
 
-  assign tile_ready_valid_o = tile_pending_q && (busy_q[tile_q.tile.buffer] == '0);
+  always_comb begin
+    write_pending = '0;
+    for (int b = 0; b < Banks; b++) write_pending |= bank_write_pending[b];
+  end
+
+  assign tile_ready_valid_o = tile_pending_q && (busy_q[tile_q.tile.buffer] == '0) &&
+      !write_pending[tile_q.tile.buffer];
   assign tile_ready_o = tile_q;
 
   // write-out reads
@@ -364,22 +366,23 @@ module fsn_cbe
   assign read_clear = cbuf_req_i.upper ? clear_value[cbuf_req_i.target[TargetWidth-1:0]][63:32]
                                        : clear_value[cbuf_req_i.target[TargetWidth-1:0]][31:0];
 
+  // Write-out reads a buffer only once its tile is handed over and loads one only before its
+  // tile starts, so its requests never meet the blend engine on the same buffer. The port is
+  // therefore always ready, and keeps its fixed read latency of one cycle. The banks check this.
+  assign cbuf_req_ready_o = live_q;
+  assign read_accept = cbuf_req_valid_i && cbuf_req_ready_o;
+
   for (genvar b = 0; b < Banks; b++) begin : g_read
-    assign bank_read_valid[b] = cbuf_req_valid_i && (read_bank == BankSelWidth'(b));
+    assign bank_read_valid[b] = read_accept && (read_bank == BankSelWidth'(b));
   end
 
   if (Banks > 1) begin : g_read_banked
-    assign read_bank_ready = bank_read_ready[read_bank];
-    assign read_bank_data  = bank_read_data[read_bank_q];
+    assign read_bank_data = bank_read_data[read_bank_q];
   end else begin : g_read_single
     logic unused_read_bank;
     assign unused_read_bank = ^read_bank_q;
-    assign read_bank_ready  = bank_read_ready[0];
     assign read_bank_data   = bank_read_data[0];
   end
-
-  assign cbuf_req_ready_o = read_bank_ready;
-  assign read_accept = cbuf_req_valid_i && cbuf_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,7 +404,7 @@ module fsn_cbe
 
   assign events_o = '0;
   assign status_o = '{
-          idle: (&bank_idle) && !tile_pending_q && (busy_q == '0) && (retire_valid_i == '0),
+          idle: (&bank_idle) && !tile_pending_q && (busy_q == '0) && (stage_valid_q == '0),
           default: '0
       };
 
@@ -423,6 +426,8 @@ module fsn_cbe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cbuf_req_valid_i && cbuf_req_i.write |-> !(tile_pending_q && (cbuf_req_i.buffer == tile_q.tile.buffer)));
   for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retire_valid_i[l] |-> lane_bank[l] == BankSelWidth'(l));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retire_valid_i[l] && !retire_ready_o[l] |=> retire_valid_i[l] && $stable(
         retire_i[l]

@@ -29,13 +29,13 @@ module fsn_cbe_bank
     output logic                                         in_ready_o,
     output logic                                         done_o,
     output logic                                         done_buffer_o,
+    output logic              [          1:0]            write_pending_o,
 
     input  logic                     read_valid_i,
     input  logic                     read_write_i,
     input  logic                     read_buffer_i,
     input  logic [BankAddrWidth-1:0] read_addr_i,
     input  logic [    WordWidth-1:0] read_wdata_i,
-    output logic                     read_ready_o,
     output logic [    WordWidth-1:0] read_data_o,
 
     output logic adv_busy_o,
@@ -493,15 +493,13 @@ module fsn_cbe_bank
       ram_addr[held_q.buffer] = address(target, serial_upper, held_q.quad);
       ram_wdata[held_q.buffer] = serial_wdata;
     end
-    if (read_valid_i && read_ready_o) begin
+    if (read_valid_i) begin
       ram_req[read_buffer_i]   = 1'b1;
       ram_we[read_buffer_i]    = read_write_i;
       ram_addr[read_buffer_i]  = read_addr_i;
       ram_wdata[read_buffer_i] = read_wdata_i;
     end
   end
-
-  assign read_ready_o = !engine_use[read_buffer_i];
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     fsn_ram_1rw #(
@@ -522,7 +520,7 @@ module fsn_cbe_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_sel_q <= 1'b0;
-    end else if (read_valid_i && read_ready_o && !read_write_i) begin
+    end else if (read_valid_i && !read_write_i) begin
       read_sel_q <= read_buffer_i;
     end
   end
@@ -539,12 +537,22 @@ module fsn_cbe_bank
 
   assign idle_o = !held_valid_q && schedule_empty && !serial_active_q;
 
+  // A quad is done when the write of its last target lands, but an RGBA16F target blended
+  // before it can land later, so a buffer is finished only once no write to it is scheduled.
+  always_comb begin
+    write_pending_o = '0;
+    for (int k = 0; k < Slots; k++) begin
+      if (slot_q[k].valid) write_pending_o[slot_q[k].key[KeyWidth-1]] = 1'b1;
+    end
+  end
+
   function automatic logic [BankAddrWidth-1:0] address(
       logic [TargetWidth-1:0] target_index, logic upper_word, logic [QuadWidth-1:0] quad);
     return BankAddrWidth'({target_index, upper_word, quad});
   endfunction
 
   // assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_i |-> !engine_use[read_buffer_i]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && needs_read |-> match == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (serial_read || serial_write) |-> schedule_empty && !issue);

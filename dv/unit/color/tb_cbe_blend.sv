@@ -225,6 +225,11 @@ module tb_cbe_blend;
     return r;
   endfunction
 
+  // a quad retires on the lane of its bank
+  function automatic void push(retire_t r);
+    queue[(LANES>1)?int'({r.quad_y[0], r.quad_x[0]}) : 0].push_back(r);
+  endfunction
+
   // lanes take from their queues, and the model follows every accepted retirement
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -358,8 +363,7 @@ module tb_cbe_blend;
     for (int i = 0; i < tiles; i++) begin
       automatic logic buffer = 1'(i % 2);
       set_states(i * STATE_SETS, enable_percent, random_masks);
-      for (int n = 0; n < quads; n++)
-      queue[$urandom_range(0, LANES-1)].push_back(random_retire(buffer, spread, 1'b0));
+      for (int n = 0; n < quads; n++) push(random_retire(buffer, spread, 1'b0));
       finish_tile(buffer, $sformatf("%s tile %0d", what, i));
     end
   endtask
@@ -468,7 +472,7 @@ module tb_cbe_blend;
       for (int n = 0; n < 12; n++) begin
         automatic retire_t r = random_retire(1'(i), 2, 1'b0);
         r.slot = slot_t'(n % STATE_SETS);
-        queue[$urandom_range(0, LANES-1)].push_back(r);
+        push(r);
       end
       finish_tile(1'(i), $sformatf("advanced %s tile %0d", format.name(), i));
     end
@@ -494,8 +498,7 @@ module tb_cbe_blend;
         end
       end
     end
-    for (int n = 0; n < 3 * Quads; n++)
-      queue[$urandom_range(0, LANES-1)].push_back(random_retire(1'b0, QuadSide, 1'b0));
+    for (int n = 0; n < 3 * Quads; n++) push(random_retire(1'b0, QuadSide, 1'b0));
     finish_tile(1'b0, "RGBA16F reload and blend");
   endtask
 

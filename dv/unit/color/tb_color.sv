@@ -463,6 +463,11 @@ module tb_color;
           automatic int unsigned qx = $urandom_range(0, Tile / 2 - 1);
           automatic int unsigned qy = $urandom_range(0, Tile / 2 - 1);
           automatic logic clash = 1'b0;
+          // a quad retires on the lane of its bank
+          if (Lanes > 1) begin
+            qx = {qx[31:1], l[0]};
+            qy = {qy[31:1], l[1]};
+          end
           foreach (taken[i])
           if (taken[i] == int'({(TileWidth - 1)'(qy), (TileWidth - 1)'(qx)})) clash = 1'b1;
           if (clash || sent >= quads || $urandom_range(0, 99) < stall) begin
