@@ -135,6 +135,10 @@ Write-out drains a finished tile buffer into memory and fills a free one before
 a tile is rendered into it. It contains two engines that run at the same time
 on different buffers, and they share the color and depth buffer ports of the
 tile (the color back end and the depth unit) with turns taken per request.
+The color back end takes a request in every cycle but the first one after
+reset and returns read data in the next cycle. Write-out reads only a buffer
+whose tile it has been handed and loads only one whose tile has not started,
+so its requests never meet the blend engine on the same buffer.
 
 The write engine takes a tile from the color back end once every update of its
 buffer has landed. It works through the tile one surface at a time, a surface

@@ -155,17 +155,17 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 32
      - corner product ``u_plane.u_corner_zx.p_q`` to ``setup_o``
    * - ``fsn_rast``
-     - 348,042
-     - 58,400
-     - 48,517
-     - 25
-     - ``s4_mag_q`` to ``s5_sticky_q`` of a lane
+     - 346,992
+     - 58,450
+     - 48,162
+     - 12
+     - depth step of a sample offset (``stage1_depth_step_x_q`` to ``stage2_depth_off_q``)
    * - ``fsn_qord`` (4)
-     - 311,400
-     - 89,269
-     - 66,128
-     - -25
-     - ``early_ready_i`` to ``events_o``
+     - 367,754
+     - 107,210
+     - 75,299
+     - -7
+     - ``op_valid_q`` of a lane to ``zs_req_valid_o``
    * - ``fsn_zs``
      - 176,329
      - 24,246
@@ -179,11 +179,11 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 3
      - last add of a binary32 product (``s2_carry`` to ``s3_product``)
    * - ``fsn_cbe`` (5)
-     - 366,331
-     - 63,582
-     - 62,330
-     - -81
-     - ``cbuf_req_i`` to ``cbuf_req_ready_o``
+     - 367,933
+     - 64,121
+     - 62,550
+     - 2
+     - ``u_bank.pending_q`` to ``retire_ready_o``
    * - ``fsn_wout``
      - 86,663
      - 17,329
@@ -197,16 +197,19 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 34
      - ``u_rd.hold_q`` to ``rd_req_ready_o``
 
-Four runs were taken before the last change of the budgets or of the RTL, and each change
+Three runs were taken before the last change of the budgets or of the RTL, and each change
 can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
 of input delay on ``ctrl`` and ``state``. (2) The tile scheduler ran before the read
 requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge instead of 600 ps.
 (3) The barycentric unit ran before the low half of a binary32 product moved in front of the last
-add. (4) Quad ordering ran before its event counts were registered, which takes its two latest
-paths (``early_ready_i`` to ``events_o``, -25 ps and -19 ps) off the output. Its next path had
-5 ps to spare. It was not run again. (5) The colour back end was synthesized from the small build
-(``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
-large build was not run under the unit budgets.
+add. (4) Quad ordering missed by 25 ps, on ``early_ready_i`` to ``events_o``, before its event
+counts were registered. Its run in the table is later, and misses by 7 ps only on registers that
+drive ``zs_req_valid_o`` and ``zs_req_o`` straight, whose budget leaves 550 ps for the clock to
+output time and the port. Its paths between registers keep 7 ps beyond the margin. Without the
+margin (``make synth-unit UNIT=fsn_qord``) it meets with 6 ps to spare (369,055 cells), on the
+tag states of one lane to the pending counts of another. (5) The colour back end was
+synthesized from the small build (``SYNTH_UNIT_BUILD=small``), because its large build had
+1,260,665 cells in its last run. Its large build was not run under the unit budgets.
 
 The binner and write-out met after the changes listed under Timing changes in the RTL. A run of
 the binner of this tree before them missed by 250 ps, with 32,478 registers, on ``err_valid_o``
@@ -216,15 +219,18 @@ and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header ba
 the run that the table replaces, as it passed ``cbuf_req_ready_i`` through to
 ``rd_data_ready_o``, and by 32 ps inside its CRC.
 
-One unit still misses under these budgets, on paths that cross to a neighbour and were not
-changed here:
+The colour back end used to take a buffer request and a retirement through to their ready in
+the same cycle (``cbuf_req_i`` to ``cbuf_req_ready_o``, -83 ps, and ``retire_valid_i`` to
+``retire_ready_o``, -78 ps), and its ``status_o.idle`` followed ``retire_valid_i`` (-74 ps).
+The run in the table, from the small build, has no path from an input to an output left (see
+Timing changes in the RTL). A run before its clear flags were registered missed by 286 ps, from
+``clear_target_i`` to ``clear_flags_o``.
 
-* ``fsn_cbe`` takes a buffer request and a retirement through to their ready in the same cycle
-  (``cbuf_req_i`` to ``cbuf_req_ready_o``, -83 ps, and ``retire_valid_i`` to
-  ``retire_ready_o``, -78 ps), and its ``status_o.idle`` follows ``retire_valid_i`` (-74 ps).
-  Skid registers on the buffer port and on each retire lane would break these paths, and have
-  not been made. A run before its clear flags were registered missed by 286 ps, from
-  ``clear_target_i`` to ``clear_flags_o``.
+The rasterizer meets under the margin in both builds. The run in the table is from the large
+build. The small build (``SYNTH_UNIT_BUILD=small``) gave 118,819 cells, 22,194 registers and an
+area of 16,782 and met with 5 ps to spare, on the depth steps of the sample offsets as well.
+Before the sample depth add of the lanes was split (Timing changes in the RTL), the large build
+missed by 16 ps on that add, and the small build met with 12 ps to spare.
 
 The AXI master used to accept a write request through its read-clash compares and its arbiter in
 the same cycle, so ``wr_req_ready_o`` followed ``wr_req_i`` and missed by 599 ps. Write requests
@@ -273,6 +279,13 @@ The whole builds of this tree were run once each, by ``make synth-small`` and
      - -1,021
      - ``u_setup/u_plane`` sum of the vertex products of a plane (``p_q`` of ``u_y`` to
        ``back4_plane_y_q``)
+   * - Small build, after the retire stages and the always-ready buffer port of the colour back
+       end and the split sample depth add of the rasterizer
+     - 1,480,293
+     - 278,316
+     - 255,303
+     - -606
+     - ``u_setup/u_plane`` last add of a vertex product (``carry_q`` to ``p_q`` of ``u_x``)
 
 The small build missed by more than 15%, so synthesis relaxed every path. Its latest path was
 the four-input sum of the first sample offsets of the rasterizer, which the rasterizer now takes
@@ -297,8 +310,21 @@ follows their relaxed aim and does not point to the path that missed first. That
 unknown. The remainder of the blend's rounding was changed from a product with the channel
 maximum to a shift and a subtract before this was seen, and the change stays, as it is exact.
 
-The units of the two runs are listed below, from ``units.txt`` of each run. A whole build has
-one slack, given above, and no slack of its own for each unit.
+The last small build missed by 606 ps, so synthesis relaxed every path again. Its four latest
+paths between registers are adds that it built as ripple chains on purpose, the last add of a
+setup product (-606 ps) and of an edge gradient (-579 ps) and the depth steps of the
+rasterizer's sample offsets (-592 ps and -590 ps), and all four meet with the margin in the
+unit runs of the table above. The block's vertex port (``vertex_i`` to ``vertex_ready_o``,
+-112 ps) is again its only late path that starts at a port. None of the 16 paths crossed
+between two units. Under
+ideal clocks with unbuffered nets (``ends.txt``, which does not decide), 805 of the latest 1,000
+ends lie on paths inside the binner, setup, the rasterizer, quad ordering and the clipper, 180
+are tag states of quad ordering reached from the block's return port (``ret_i``), and 15 start in
+the parameter-buffer manager and end in the binner. The path that first missed by more than 15%
+is still not known from these reports.
+
+The units of the first two runs are listed below, from ``units.txt`` of each run. A whole
+build has one slack, given above, and no slack of its own for each unit.
 
 .. list-table:: Units in the whole builds of this tree
    :header-rows: 1
@@ -782,6 +808,26 @@ change.
      - Each product is formed at the width of its operands (27 x 15 and 27 x 13 bits) and then
        sign-extended, and the difference is a carry-select pair of halves. The latency is
        unchanged.
+   * - ``fsn_cbe``
+     - ``retire_valid_i`` and the quad position through the lane arbiter of each bank to
+       ``retire_ready_o`` (78 ps late) and to ``status_o.idle`` (74 ps late), in the small build
+       under the unit budgets
+     - Each lane takes its retirement into a stage register, whose ready follows only that
+       register and the bank's own state, and the idle flag reads the stage registers. Quad
+       ordering retires every quad on the lane of its bank, so lane b feeds bank b and the
+       arbiters are gone. A retirement reaches its bank one cycle later.
+   * - ``fsn_cbe``
+     - ``cbuf_req_i.buffer`` through the bank's check for a blend access to the same buffer to
+       ``cbuf_req_ready_o``, 83 ps late in the small build under the unit budgets
+     - Write-out reads a buffer only after its tile is handed over and loads one only before its
+       tile starts, so its requests never meet the blend engine on one buffer. The port is
+       ready in every cycle after the first one out of reset, and the check is an assertion of
+       the bank. The read latency stays at one cycle, as write-out expects.
+   * - ``fsn_rast_lane``
+     - sample depth, the 68-bit sum of the quad corner and a sample offset (``s2_depth_q`` to
+       ``s3_depth_q``), 16 ps late in the large build under the margin
+     - The upper half is added for both carries of the lower half and picked by that carry. The
+       latency is unchanged.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.
@@ -830,7 +876,9 @@ Units that missed the clock alone
 
 Under the 660 ps budgets the rasterizer missed by 17 ps after its issue register was removed
 (55 ps before), on the lane paths and on the path from the walk's block test to
-``setup_ready_o``, and ``fsn_tsched`` met by less than 1 ps. The binner, which missed by 27 ps,
+``setup_ready_o``, and ``fsn_tsched`` met by less than 1 ps. Under the present unit budgets the
+rasterizer meets with the margin in both builds, and ``setup_ready_o`` leaves from a register
+with more than 50 ps to spare. The binner, which missed by 27 ps,
 met by 48 ps after its audit. The present figures are under Results under the unit budgets.
 
 Pipeline registers and storage
