@@ -639,3 +639,175 @@ an abort. The rasterizer's walk ahead was not reviewed. One fault was shown
      - No fault. The mark is compared modulo 2\ :sup:`16` and cleared by the
        first later vertex taken.
      - ``geom_errors``, ``geom_stray``
+
+Colour back end lanes, binner failure report, AXI queue and memory banks
+------------------------------------------------------------------------
+
+Six RTL changes were read against their parents by a reviewer who had no part
+in them. They are the binner's failure report and window compare, the AXI
+master's overlap function and write queue entry, the 1R1W memory built from
+64-word banks, the colour back end's retire stage and always-ready buffer port,
+and the rasterizer's split depth add. For the colour back end, ``fsn_qord``,
+``fsn_qord_lane`` and ``fsn_qord_reorder`` were read for every path that hands
+a quad to retirement. The other units' callers were not read beyond the
+signals named below, and no change was checked by the equivalence checker in
+this review. The testbench changes of the same commits were read, and their
+document changes only where a row cites them. Each case was worked through
+from the RTL, and the tests named in the last column were run on the changed
+code once, with seed 1, where the column says so. No fault of the RTL was
+shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - case
+     - severity
+     - fix or reason
+     - test or run
+   * - 1
+     - The binner's line stage meets a failed reservation (``VisitFail``, a
+       visit with its fail bit, or a full line without a segment after a
+       failed one) while a returned header of another line waits to merge,
+       with room in the write queue. The sequencer enters overflow mode on
+       that visit, but before the change the error was held back by any
+       waiting merge, so the pass spilled without ``ERR_POOL_OVERFLOW`` or
+       ``ERR_POOL_PRIMITIVE``.
+     - high
+     - No fault after the change. The error now waits on the same condition
+       as the sequencer's visit branch (``merge_blocks_visit``), so a merge
+       of a header outside the lines, which the sequencer serves first,
+       still holds both back, and the four visit kinds all reach the error
+       or no overflow. A merge of another line applied in the same cycle
+       only moves that line. The new assertion that overflow mode is never
+       entered without the error covers every entry, including the one from
+       the segment decision.
+     - ``bin_partial_small`` and ``bin_partial_abort_small`` pass on this
+       landing in this review.
+   * - 2
+     - The binner's header window compare while no header read is queued,
+       when the head of the read queue is old or, at gate level, unknown.
+     - high
+     - No fault. A read is offered only while it is queued (``read_valid_o``
+       implies ``queued_o``), and an offered read stays until it is taken,
+       so every read that leaves is still checked against the merge stage
+       and held while it hits. Without a queued read, the compare only
+       closed merge runs early, which no longer happens. The new assertion
+       that the hit and the close are never unknown is the only check of the
+       gate-level case in RTL simulation.
+     - ``bin_axi_hold_small`` passes on this landing in this review. The
+       merge-stage check itself has still not been shown to fail on a copy
+       without it (known issue of finding 17 of the first table).
+   * - 3
+     - The AXI master's three beat-range compares (read hold against pending
+       writes, write against reads of other units, younger read against
+       queued writes) replaced by ``fsn_beats_overlap``.
+     - high
+     - No fault. Each call passes the page, first beat and end of one burst
+       and then of the other, the test is symmetric in the two bursts, and
+       the widths equal those of the ports (page of ``ADDR_W`` - 12 bits,
+       first beat of 8, end of 9). The 4 KB rule that the 9-bit end relies on
+       is asserted at every request port of both channels.
+     - ``axi_random`` passes on this landing in this review.
+   * - 4
+     - The AXI master's write queue kept as an entry of request, beat end and
+       older reads, in each of its moves (push into an empty queue, push
+       behind an entry, pop with and without a second entry, pop and push in
+       one cycle) and at reset.
+     - high
+     - No fault. Every branch writes the same fields as before. On a pop the
+       second entry moves whole and its older-read mask is then cleared by
+       the reads taken in that cycle, as before, because the later field
+       assignment overrides the whole-entry move. The incoming entry takes
+       ``read_kept`` exactly as the separate array did.
+     - ``axi_random``, as row 3.
+   * - 5
+     - A 128-word 1R1W memory as two banks of ``fakeregfile_64x64``, with a
+       read of one bank and a write of the other in one cycle, a read and a
+       write of one word, and cycles without a read.
+     - high
+     - No fault. Each bank has its own enables, the read data is selected by
+       the bank number registered at the read, and a read of the word being
+       written returns the old word, as in one macro and in the flops. In a
+       cycle without a read the selected macro model drives unknown data,
+       as the one-bank build did, so a caller must keep read data itself.
+       The macro area of such a memory rises from 46,474 to 79,104 (units
+       of 0.01 um2 per 64-bit column, halo included), which
+       :doc:`layout` states per build.
+     - ``common_ram`` passes on this landing in this review. It checks that
+       a 128-word 1R1W memory takes two banks.
+   * - 6
+     - The colour back end drops its lane-to-bank arbiter, and lane *l* feeds
+       bank *l* (bank = ``{quad_y[0], quad_x[0]}``), on the rule that quad
+       ordering retires every quad on the lane of its bank. Worked through
+       for every path that hands a quad to retirement, in both builds:
+       dispatch from the hold queue, early and late kills, late quads with
+       the depth unit's pass mask, returns with a tag of another lane, an
+       abort with retirements waiting, and the retire register's spare
+       entry.
+     - high
+     - No fault. A quad enters lane *l* only from beat slot *l*, whose bank
+       ``fsn_qord`` asserts at its input. Its tag, context and retirement
+       stay in that lane, because the tag index carries the lane number, a
+       return with another lane's tag is dropped as ``ERR_TAG_LANE``, and
+       retirements leave only from the lane's own retiring queue with the
+       position stored at dispatch. An early-killed quad never takes a tag
+       and never retires. A late quad whose samples all fail retires on its
+       lane with an empty mask. Under an abort no quad enters the retire
+       register, its spare entry is dropped, and the quad already in it is
+       handed over on its lane. The small build and the reduced layout
+       configuration have one lane and one bank. The back end now asserts
+       the rule at its input as well.
+       Both checks are simulation assertions only. A quad that the
+       rasterizer put on another lane would now be written into the wrong
+       bank in silicon, where the arbiter used to route it by position,
+       although the position interlock of quad ordering would already be
+       wrong for it.
+     - ``tb_release_abort_small`` (an abort with the pool's release
+       pending) and ``tb_partial_reset_large`` (resets during a spill and a
+       reload) pass on the change, with every assertion on, in this review.
+       The colour unit tests, which the change makes send each quad on the
+       lane of its bank, were not run in this review.
+   * - 7
+     - The tile buffer port is always ready, on the rule that write-out never
+       meets the blend engine on one buffer. Worked through for a tile handed
+       over with blend writes still scheduled (an RGBA16F target blended
+       before a fixed-point one), the second read of an RGBA16F quad, a
+       reload into a free buffer while the other buffer blends, and an abort
+       with a retirement in the new stage register.
+     - high
+     - No fault shown. A tile is now handed to write-out only when its
+       buffer's count of quads in the back end is zero and no slot of any
+       bank holds a write to that buffer. The second read of an RGBA16F quad
+       follows an issue that fills two slots, so it is covered by the same
+       condition. The count is raised when a quad enters the stage register,
+       so a staged quad keeps its buffer busy, and the idle status waits for
+       the stage to empty. The rule is checked by a new assertion in each
+       bank (``read_valid_i`` never meets ``engine_use`` of its buffer).
+       Before the change, a tile could be handed over while its RGBA16F
+       write was still scheduled, and the old ready only stalled write-out
+       in cycles of a port clash, so a read could take the word before that
+       write. :doc:`synthesis` still lists the back end's ready and idle
+       paths as failing and the skid registers as not made.
+     - As row 6. Not traced: write-out's own ordering of reloads against
+       tile starts, which the rule also rests on, was taken from
+       :doc:`memory` and not read in the RTL.
+   * - 8
+     - The rasterizer lane's 68-bit sample depth add split into a lower half
+       and two upper sums, one with the carry in.
+     - high
+     - No fault. Both operands and the result are 68 bits unsigned, the
+       upper sum is picked by the lower half's carry, and the carry out of
+       the top is dropped as in the plain add, so the result is the same
+       sum modulo 2\ :sup:`68` for every input.
+     - Read only. The rasterizer tests were not run in this review.
+   * - 9
+     - The rule that a lane's pending queue (6 quads) and hold queue (8)
+       hold fewer quads than its tags, which row 6 of the previous table
+       found unchecked at elaboration.
+     - high
+     - Not reviewed, because the elaboration check had not been committed
+       when this table was written. Both builds have 64 tags a lane, and the
+       reduced layout configuration has 16, two more than the queues hold.
+     - None.
