@@ -492,17 +492,16 @@ def rows_left(rows):
     import run
 
     removed = {r["id"] for r in run.read_tsv(run.RECORD) if r["result"] == "removed"}
+    moves = run.read_moves()
     left, places = [], set()
     for row in rows:
-        path = os.path.join(ROOT, row[2])
-        index = None
-        if os.path.exists(path):
-            with open(path) as handle:
-                index, _ = run.locate(handle.read().split("\n"), int(row[3]), row[6], row[2], row[0])
-        if index is None or row[0] in removed:
+        relative, index, _, verdict, note = run.place_row(dict(zip(COLUMNS, row)), moves)
+        if verdict in ("lost", "error"):
+            sys.exit(f"draw.py: {row[0]}: {note}; follow it or list it as gone in moves.tsv first")
+        if relative is None or row[0] in removed:
             left.append(row)
         else:
-            places.add((row[2], index + 1))
+            places.add((relative, index + 1))
     return left, places
 
 

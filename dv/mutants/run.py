@@ -13,6 +13,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 DISPOSITIONS = os.path.join(HERE, "dispositions.tsv")
+MOVES = os.path.join(HERE, "moves.tsv")
 RECORD = os.path.join(HERE, "results.tsv")
 BUILD = os.path.join("build", "mutants")
 UNIT_TOP = os.path.join(ROOT, "syn", "unit_top.py")
@@ -24,7 +25,8 @@ def read_tsv(path):
     if not os.path.exists(path):
         return []
     with open(path) as handle:
-        lines = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+        lines = [line.rstrip("\n").split("\t") for line in handle
+                 if line.strip() and not line.startswith("#")]
     header, rows = lines[0], lines[1:]
     return [dict(zip(header, row)) for row in rows]
 
@@ -37,9 +39,8 @@ def drawn_commit(ident):
     return commits[0] if done.returncode == 0 and commits else None
 
 
-def follow(path, number, ident):
-    """The line's number now, from the diff since the row was drawn, or None if it changed."""
-    commit = drawn_commit(ident)
+def follow(path, number, commit):
+    """The line's number now, from the diff since the commit, or None if it changed."""
     if commit is None:
         return None
     done = subprocess.run(["git", "diff", "-U0", commit, "--", path], cwd=ROOT, capture_output=True,
@@ -61,20 +62,59 @@ def follow(path, number, ident):
     return number + shift
 
 
-def locate(lines, number, old, path=None, ident=None):
+def locate(lines, number, old, path=None, commit=None):
     if 0 < number <= len(lines) and lines[number - 1].strip() == old:
         return number - 1, ""
     matches = [k for k, text in enumerate(lines) if text.strip() == old]
     if not matches:
         return None, "line is gone"
-    # edits since the draw move the line, which the diff since then follows
-    if path and ident:
-        moved = follow(path, number, ident)
+    # edits since the draw or the move shift the line, which the diff since then follows
+    if path and commit:
+        moved = follow(path, number, commit)
         if moved is not None and 0 < moved <= len(lines) and lines[moved - 1].strip() == old:
             return moved - 1, f"line moved to {moved}"
     if len(matches) == 1:
         return matches[0], f"line moved to {matches[0] + 1}"
     return None, f"old text is on {len(matches)} lines and the edits since the draw do not place it"
+
+
+def read_moves():
+    """The last entry of moves.tsv for each row, which holds the row's present place."""
+    return {move["id"]: move for move in read_tsv(MOVES)}
+
+
+def place_row(row, moves, tree=ROOT):
+    """File, line index, mutant text and note of a row, or None for the file with the verdict.
+
+    A row listed in moves.tsv is placed from its entry there, and one that is not listed is placed
+    from its own file and line. A row whose line is not found is lost unless moves.tsv lists it as
+    gone, with the commit that removed the line."""
+    move = moves.get(row["id"])
+    if move and move["status"] == "gone":
+        path = os.path.join(tree, row["file"])
+        if os.path.exists(path):
+            with open(path) as handle:
+                index, _ = locate(handle.read().split("\n"), int(row["line"]), row["old"])
+            if index is not None:
+                return None, None, None, "error", f"moves.tsv lists the row as gone, but its line is {index + 1}"
+        return None, None, None, "gone", f"line removed by {move['commit'][:7]}: {move['reason']}"
+    if move:
+        relative, number, old, new, commit = (move["file"], int(move["line"]), move["old"],
+                                              move["new"], move["commit"])
+    else:
+        relative, number, old, new, commit = (row["file"], int(row["line"]), row["old"], row["new"],
+                                              drawn_commit(row["id"]))
+    path = os.path.join(tree, relative)
+    if not os.path.exists(path):
+        return None, None, None, "lost", f"{relative} is gone and moves.tsv does not follow the row"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index, note = locate(lines, number, old, relative, commit)
+    if index is None:
+        return None, None, None, "lost", f"{note}, and moves.tsv does not follow the row"
+    if move:
+        note = f"followed to {relative}:{index + 1}, moved by {commit[:7]}"
+    return relative, index, new, "", note
 
 
 def slang(files, tree):
@@ -145,16 +185,14 @@ def run_row(row, timeout, test=None):
     shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(tree, "dv"), ignore=ignore)
 
     # the one-line change, in the copy only
-    target = os.path.join(tree, row["file"])
-    if not os.path.exists(target):
-        return ident, "removed", "file is gone"
+    relative, index, new, verdict, note = place_row(row, read_moves(), tree)
+    if relative is None:
+        return ident, verdict, note
+    target = os.path.join(tree, relative)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index, note = locate(lines, int(row["line"]), row["old"], row["file"], ident)
-    if index is None:
-        return ident, "removed", note
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    lines[index] = indent + new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
@@ -177,7 +215,7 @@ def run_row(row, timeout, test=None):
     files_list = os.path.join(ROOT, out, "test", test, "files.f")
     if not os.path.exists(files_list):
         return ident, "error", f"{test} has no file list: {results[0] if results else ''}"
-    verdict, detail = build_check(files_list, tree, target, os.path.join(ROOT, row["file"]))
+    verdict, detail = build_check(files_list, tree, target, os.path.join(ROOT, relative))
     if verdict != "ok":
         return ident, verdict, detail
 
@@ -291,7 +329,7 @@ def main():
             # a survivor of its drawn test runs against the test added for it
             extra = disposition["proof"] if disposition and disposition["disposition"] == "test" else None
             ident, result, note = run_row(row, args.timeout, extra)
-            ok = result in ("caught", "removed")
+            ok = result in ("caught", "removed", "gone")
             shown = result
             if result in ("survived", "timeout", "unclear") and disposition:
                 if disposition["disposition"] == "equivalent":
@@ -329,6 +367,7 @@ def main():
     targets = [output] + ([RECORD] if args.record else [])
     for path in targets:
         with open(path, "w") as handle:
+            handle.write(f"# generated by dv/mutants/run.py from {' '.join(sys.argv[1:])}\n")
             handle.write("id\tresult\tnote\n")
             for line in lines:
                 handle.write("\t".join(line) + "\n")
