@@ -40,6 +40,22 @@ package fsn_pkg;
       axi_writes: 32
   };
 
+  // Unit layouts only, never a build. Every unit past 40,000 cells in the small
+  // build is laid out at it. Tiles of 16 pixels are the least that the 8x8
+  // blocks of hierarchical Z take, and the list reader needs two tiles ahead.
+  localparam fsn_cfg_t FSN_CFG_REDUCED = '{
+      tile_size: 16,
+      lanes: 1,
+      render_targets: 1,
+      tags: 16,
+      open_lists: 8,
+      tail_entries: 64,
+      list_reads: 4,
+      tiles_ahead: 2,
+      axi_reads: 32,
+      axi_writes: 32
+  };
+
   // state versions in flight, the same in both builds
   localparam int unsigned STATE_SETS = 8;
   localparam int unsigned SLOT_W = $clog2(STATE_SETS);
@@ -150,6 +166,14 @@ package fsn_pkg;
     fsn_axi_resp_e resp;
     logic last;
   } fsn_axi_r_t;
+
+  // Two bursts of 16-byte beats overlap when they share a 4 KiB page and their beat ranges
+  // [first, end) meet. A burst never crosses a page, so the end fits in 9 bits.
+  function automatic logic fsn_beats_overlap(logic [ADDR_W-13:0] page_a, logic [7:0] first_a,
+                                             logic [8:0] end_a, logic [ADDR_W-13:0] page_b,
+                                             logic [7:0] first_b, logic [8:0] end_b);
+    return (page_a == page_b) && (9'(first_a) < end_b) && (9'(first_b) < end_a);
+  endfunction
 
   typedef struct packed {
     fsn_axi_ax_t aw;
