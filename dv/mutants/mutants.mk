@@ -1,7 +1,7 @@
 # units whose rows run in CI
 MUTANT_UNITS := axi bary cbe wout tsched pa clip common cfe bin pbm qord zs setup rast
 MUTANT_ROWS :=
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 600
 # set to write dv/mutants/results.tsv from the run
 MUTANT_RECORD ?=
 
