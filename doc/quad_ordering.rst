@@ -54,7 +54,8 @@ the pending queue of the early stage (6 quads) or in the hold queue, so there
 are at most 14 of them in a lane. This must stay below the lane's 64 tags,
 because an early quad at the head of the hold queue takes a tag that a
 dispatched quad gives back, and a lane whose tags were all held behind that
-quad could never dispatch again.
+quad could never dispatch again. Elaboration of ``fsn_qord`` stops with an
+error for a configuration that breaks this rule.
 
 The generation of an index advances by one when its quad retires and when an
 abort reclaims it. A quad that the early test culls after its tag was taken

@@ -364,6 +364,12 @@ module fsn_qord
       (count_q == '0) && (err_req == '0) && !err_valid_o;
   assign status_o = '{idle: idle, default: '0};
 
+  // A late quad waiting for dispatch already holds its tag. A lane must keep one tag beyond
+  // all of them, or the early quad at the head of its hold queue could never get one.
+  if (fsn_qord_pkg::PEND_DEPTH + fsn_qord_pkg::HOLD_DEPTH >= CFG.tags / CFG.lanes) begin : g_tags_check
+    $fatal(1, "fsn_qord: the pending and hold queues must hold fewer quads than a lane's tags");
+  end
+
   // assertions
   for (genvar l = 0; l < Lanes; l++) begin : g_check
     if (BankBits > 0) begin : g_bank

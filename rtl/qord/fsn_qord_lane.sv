@@ -65,8 +65,8 @@ module fsn_qord_lane
 
   localparam int unsigned LaneTags = CFG.tags / CFG.lanes;
   localparam int unsigned LocalWidth = $clog2(LaneTags);
-  localparam int unsigned PendDepth = 6;
-  localparam int unsigned HoldDepth = 8;
+  localparam int unsigned PendDepth = PEND_DEPTH;
+  localparam int unsigned HoldDepth = HOLD_DEPTH;
   localparam int unsigned RetireDepth = 4;
   localparam int unsigned ErrDepth = 2;
   localparam int unsigned OutstandingWidth = 4;

@@ -1,5 +1,9 @@
 package fsn_qord_pkg;
 
+  // lane queues ahead of dispatch
+  localparam int unsigned PEND_DEPTH = 6;
+  localparam int unsigned HOLD_DEPTH = 8;
+
   typedef enum logic [2:0] {
     TAG_FREE   = 3'd0,
     TAG_ALLOC  = 3'd1,
