@@ -643,11 +643,12 @@ an abort. The rasterizer's walk ahead was not reviewed. One fault was shown
 Colour back end lanes, binner failure report, AXI queue and memory banks
 ------------------------------------------------------------------------
 
-Six RTL changes were read against their parents by a reviewer who had no part
-in them. They are the binner's failure report and window compare, the AXI
-master's overlap function and write queue entry, the 1R1W memory built from
+Seven RTL changes were read against their parents by a reviewer who had no
+part in them. They are the binner's failure report and window compare, the
+AXI master's overlap function and write queue entry, the 1R1W memory built from
 64-word banks, the colour back end's retire stage and always-ready buffer port,
-and the rasterizer's split depth add. For the colour back end, ``fsn_qord``,
+the rasterizer's split depth add, and the elaboration check of the tag rule in
+quad ordering. For the colour back end, ``fsn_qord``,
 ``fsn_qord_lane`` and ``fsn_qord_reorder`` were read for every path that hands
 a quad to retirement. The other units' callers were not read beyond the
 signals named below, and no change was checked by the equivalence checker in
@@ -766,9 +767,9 @@ shown.
        wrong for it.
      - ``tb_release_abort_small`` (an abort with the pool's release
        pending) and ``tb_partial_reset_large`` (resets during a spill and a
-       reload) pass on the change, with every assertion on, in this review.
-       The colour unit tests, which the change makes send each quad on the
-       lane of its bank, were not run in this review.
+       reload) pass on the change, with every assertion on, in this review,
+       and so does ``color_large``, whose quads now come on the lane of their
+       bank. The other colour unit tests were not run in this review.
    * - 7
      - The tile buffer port is always ready, on the rule that write-out never
        meets the blend engine on one buffer. Worked through for a tile handed
@@ -790,9 +791,10 @@ shown.
        in cycles of a port clash, so a read could take the word before that
        write. :doc:`synthesis` still lists the back end's ready and idle
        paths as failing and the skid registers as not made.
-     - As row 6. Not traced: write-out's own ordering of reloads against
-       tile starts, which the rule also rests on, was taken from
-       :doc:`memory` and not read in the RTL.
+     - ``tb_rgba16f_large`` passes on the change in this review, with the
+       tests of row 6. Write-out's own ordering of reloads against tile
+       starts, which the rule also rests on, was taken from :doc:`memory`
+       and not read in the RTL.
    * - 8
      - The rasterizer lane's 68-bit sample depth add split into a lower half
        and two upper sums, one with the carry in.
@@ -801,13 +803,22 @@ shown.
        upper sum is picked by the lower half's carry, and the carry out of
        the top is dropped as in the plain add, so the result is the same
        sum modulo 2\ :sup:`68` for every input.
-     - Read only. The rasterizer tests were not run in this review.
+     - ``raster_random_large`` and ``raster_random_small`` pass on the change
+       in this review.
    * - 9
      - The rule that a lane's pending queue (6 quads) and hold queue (8)
        hold fewer quads than its tags, which row 6 of the previous table
-       found unchecked at elaboration.
+       found unchecked at elaboration. Worked through for a lane whose hold
+       queue has an early quad at its head and every other tag held by late
+       quads that wait for dispatch.
      - high
-     - Not reviewed, because the elaboration check had not been committed
-       when this table was written. Both builds have 64 tags a lane, and the
-       reduced layout configuration has 16, two more than the queues hold.
-     - None.
+     - No fault. At most 6 late quads wait in the pending queue and 7 behind
+       the early head, and the quad on offer to the shader and every
+       dispatched quad give their tags back without waiting for the held
+       quads, so a lane with more than 13 tags always frees one. Elaboration
+       of ``fsn_qord`` now stops where the two queues hold as many quads as
+       a lane's tags or more, one tag stricter than needed. Both builds have
+       64 tags a lane, and the reduced layout configuration has 16.
+     - Lint of the small build on a copy with 14 tags stops with the check's
+       message, in this review. Synthesis and the other elaborating tools
+       were not run on that copy.
