@@ -197,6 +197,9 @@ $(foreach test,$(HIZ_TESTS) $(HIZ_LONG_TESTS),$(foreach build,large small,\
   $(eval tb_$(test)_hiz_$(build)_POST := $(tb_$(test)_$(build)_POST))\
   $(eval tb_$(test)_hiz_$(build)_TIMEOUT := $(tb_$(test)_$(build)_TIMEOUT))\
   $(eval tb_$(test)_hiz_$(build)_SEEDS := $(tb_$(test)_$(build)_SEEDS))))
+# The large build's clip run took 253 s alone and passed 600 s beside another large scene at a
+# load average near 50.
+tb_clip_hiz_large_TIMEOUT := 1200
 
 # The advanced scenes take 98,000 to 108,000 cycles in either build. The large
 # build's runs took 2 to 4 minutes at a load average between 13 and 21, and the
