@@ -29,8 +29,10 @@ EQ_PHYSICAL_CELLS := 'TAPCELL*', 'FILLER*', 'DECAP*'
 
 EQ_MACRO_BOXES = $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model))))
 
-# cell instances of a flat netlist, without the physical cells
-EQ_COUNT_CELLS = awk '/^ *[A-Za-z_][A-Za-z0-9_$$]* +[^ ]+ +\(/ && $$1 != "module" && \
+# cell instances of a netlist, without the physical cells and the instances of
+# its own modules
+EQ_COUNT_CELLS = awk 'FNR == NR { if ($$1 == "module") { sub(/\(.*/, "", $$2); own[$$2] = 1 } next } \
+  /^ *[A-Za-z_][A-Za-z0-9_$$]* +[^ ]+ +\(/ && $$1 != "module" && !($$1 in own) && \
   $$1 !~ /^(TAPCELL|FILLER|DECAP)/ { n++ } END { print n + 0 }'
 
 .PHONY: eqcheck eqcheck-commit eqcheck-synth
@@ -59,7 +61,7 @@ eqcheck:
 	  -o $$dir/in/ref.v --findings $$dir/findings.txt -f $(EQ_LIST) $(MACRO_MODELS) > $$dir/ref.log 2>&1 || \
 	  { cat $$dir/ref.log; echo "no reference for $$top" >&2; exit 1; }; \
 	if [ -n "$(NETLIST)" ]; then \
-	  cp $(NETLIST) $$dir/in/net.v; kind=routed; cells=$$($(EQ_COUNT_CELLS) $$dir/in/net.v); \
+	  cp $(NETLIST) $$dir/in/net.v; kind=routed; cells=$$($(EQ_COUNT_CELLS) $$dir/in/net.v $$dir/in/net.v); \
 	else \
 	  cp $(SYNTH_DIR)/$(EQ_RUN)/netlist.v $$dir/in/net.v; kind=synthesized; \
 	  cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYNTH_DIR)/$(EQ_RUN)/summary.txt); \
