@@ -9,85 +9,196 @@ tools are given in ``tools/README.rst``.
 Equivalence
 -----------
 
-``make eqcheck UNIT=fsn_NAME`` synthesizes one unit under the top that
-``syn/unit_top.py`` writes (the large build by default, ``SYNTH_UNIT_BUILD``),
-writes a flat reference of the same RTL, and proves the netlist equal to it.
-The memory macros are black boxes on both sides and are compared at their pins.
-Registers need not pair one to one, because synthesis merges and duplicates
-them, but every state that the netlist can power up in must act as a state of
-the RTL. Where the RTL assigns ``x`` (default arms of case statements), the
-netlist may hold any value there. The run fails on any answer other than a
-proof, so a run that ends without an answer or reaches its budget of one hour
-fails too.
+``make eqcheck UNIT=fsn_NAME`` proves one unit's netlist equal to its RTL. The
+unit is built at the configuration that ``pnr/units.mk`` gives its layout
+(``PNR_CFG_NAME``), so that a routed netlist is always compared with the RTL at
+its own configuration. A unit with no layout configuration is built at that of
+``SYNTH_UNIT_BUILD`` (the large build by default), and a routed netlist of such
+a unit is refused. The unit's top is written by ``syn/unit_top.py`` and
+synthesized as for layout, and a flat reference of the same RTL is written
+beside it. The memory macros are black boxes on both sides and are compared at
+their pins. Registers need not pair one to one, because synthesis merges and
+duplicates them, but every state that the netlist can power up in must act as
+a state of the RTL. Where the RTL assigns ``x`` (default arms of case
+statements), the netlist may hold any value there.
 
 A routed netlist is checked by the same target with ``NETLIST=FILE``. The unit
 is still synthesized, because the inner stages of that run guide the search.
 Tap, filler and decap cells are dropped from a routed netlist, since they have
 no function, and the buffers and resized cells that layout adds are part of the
-proof.
+proof. A netlist laid out from another commit is checked with ``make
+eqcheck-commit COMMIT=HASH UNIT=fsn_NAME NETLIST=FILE``, which runs the same
+check in a copy of that commit's tree, so that the RTL, the macro choice and
+the configuration are those that the layout was built from.
 
-The whole builds are not checked in one run (1.4 million cells for the small
-build). Each unit is checked alone, so the connections between units in
-``fsn_top`` are covered by the gate-level runs below and not by a proof.
+Only a proof passes. A run that ends without an answer, or reaches its budget
+of one hour, fails and is listed as undecided. The whole builds are not checked
+in one run (1.4 million cells for the small build). Each unit is checked alone,
+so the connections between units in ``fsn_top`` are covered by the gate-level
+runs below and not by a proof.
 
-.. list-table:: Equivalence runs (``make eqcheck``, large build)
+.. list-table:: Equivalence runs
    :header-rows: 1
 
    * - Unit
+     - Configuration
      - Netlist
      - Cells
      - Result
-     - Time of the proof (s)
+     - Time (s)
+     - Target
    * - ``fsn_axi``
-     - synthesized
-     - 23,637
-     - equivalent
-     - 57
-   * - ``fsn_bary``
-     - synthesized
-     - 165,177
-     - equivalent
-     - 340
-   * - ``fsn_cfe``
+     - ``FSN_CFG_LARGE``
      - routed
-     - 47,101
+     - 35,407
+     - equivalent (4)
+     - 112
+     - ``eqcheck``
+   * - ``fsn_bary``
+     - ``FSN_CFG_SMALL``
+     - routed
+     - 44,038
      - equivalent
-     - 296
+     - 116
+     - ``eqcheck-commit``
+   * - ``fsn_bin``
+     - ``FSN_CFG_REDUCED``
+     - synthesized
+     - 93,178
+     - equivalent
+     - 225
+     - ``eqcheck-commit``
+   * - ``fsn_cfe``
+     - ``FSN_CFG_LARGE``
+     - routed
+     - 43,571
+     - rejected (2)
+     - 5
+     - ``eqcheck``
+   * - ``fsn_clip``
+     - ``FSN_CFG_LARGE``
+     - synthesized
+     - 153,709
+     - equivalent
+     - 399
+     - ``eqcheck``
    * - ``fsn_pa``
+     - ``FSN_CFG_LARGE``
      - synthesized
      - 52,696
-     - equivalent
+     - equivalent (1)
      - 120
+     - ``eqcheck``
+   * - ``fsn_pbm``
+     - ``FSN_CFG_LARGE``
+     - synthesized
+     - 35,959
+     - equivalent (5)
+     - 128
+     - ``eqcheck``
+   * - ``fsn_pbm``
+     - ``FSN_CFG_LARGE``
+     - routed
+     - 44,050
+     - equivalent
+     - 231
+     - ``eqcheck-commit``
    * - ``fsn_qord``
-     - synthesized
-     - 309,897
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 67,627
      - equivalent
-     - 693
-   * - ``fsn_tsched``
-     - synthesized
-     - 66,997
+     - 111
+     - ``eqcheck-commit``
+   * - ``fsn_rast``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 129,952
      - equivalent
-     - 135
-   * - ``fsn_wout``
-     - synthesized
-     - 82,737
-     - equivalent
-     - 275
-   * - ``fsn_zs``
-     - synthesized
-     - 176,071
-     - equivalent
-     - 306
+     - 670
+     - ``eqcheck-commit``
    * - ``fsn_setup``
+     - ``FSN_CFG_LARGE``
      - synthesized
      - 231,472
-     - equivalent
+     - equivalent (1)
      - 1,199
+     - ``eqcheck``
+   * - ``fsn_tsched``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 65,677
+     - equivalent
+     - 138
+     - ``eqcheck-commit``
+   * - ``fsn_wout``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 85,190
+     - equivalent
+     - 177
+     - ``eqcheck-commit``
+   * - ``fsn_zs``
+     - ``FSN_CFG_LARGE``
+     - synthesized
+     - 176,071
+     - equivalent (1)
+     - 306
+     - ``eqcheck``
+   * - ``fsn_zs``
+     - ``FSN_CFG_SMALL``
+     - routed
+     - 49,125
+     - undecided (3)
+     - 895
+     - ``eqcheck-commit``
+   * - ``fsn_zs``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 48,756
+     - undecided (3)
+     - 943
+     - ``eqcheck-commit``
 
-The other units (``fsn_bin``, ``fsn_cbe``, ``fsn_clip``, ``fsn_pbm`` and
-``fsn_rast``) were not checked in the time available, and no other unit had a
-routed netlist. Times are wall-clock times of the proof alone, on a machine
-shared with other jobs, and the synthesis before it is not counted.
+Cells are those of the netlist that was checked, without tap, filler and decap
+cells. Times are wall-clock times of the proof alone, on a machine shared with
+other jobs, and the synthesis before it is not counted. The target
+``eqcheck-commit`` names a run on the tree that the layout was built from, with
+the layout configuration given on the command line where the ``pnr/units.mk``
+of that tree did not yet name the unit.
+
+The notes of the table are these:
+
+1. Run on an earlier tree in the large build, before the configuration was
+   taken from ``pnr/units.mk``, and not run again.
+2. The routed netlist of ``fsn_cfe`` was laid out before the vertex wait limit
+   was added to the RTL. The RTL's output ``vertex_limit_o`` is no port of the
+   netlist, so the check rejects it at once (exit 3). The unit must be laid out
+   again from the present RTL.
+3. Neither layout of the depth unit had an answer, after 895 s of search at
+   ``FSN_CFG_SMALL`` and 943 s at ``FSN_CFG_REDUCED``, on a machine that other
+   runs kept at a load of about 50. Both runs were stopped to leave time for the
+   other units, so both stand as undecided. The layout moved to
+   ``FSN_CFG_REDUCED`` because the unit has 40,031 cells at ``FSN_CFG_SMALL``.
+4. Checked against the RTL that the layout was built from, which is older than
+   the changes to the AXI master's write queue and beat-range test in this tree.
+   The routed netlist has not been checked against the present AXI master.
+5. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
+   built from banks of ``fakeregfile_64x64``, so with ``fakeregfile_128x64``
+   macros. The routed netlist of the row below has the banks.
+
+The colour back end (``fsn_cbe``) was not checked. Its synthesis at
+``FSN_CFG_REDUCED`` has 360,768 cells and misses the clock, and it had no
+routed netlist.
+
+To show that the check can fail, one cell of the synthesized netlist of
+``fsn_pbm`` was changed in a copy (a deliberate test fault, never part of the
+product), and the copy was given as ``NETLIST``. The cell that drives
+``pbm_req_ready_o`` was changed from an AO21 to an OA21, and the check
+answered not equivalent (exit 1) after 656 s. A first copy, in which a
+two-input AND deep in the unit was made an OR, had no answer after about 14
+minutes and was stopped. A fault far from the outputs can therefore take the
+whole budget and end undecided, which fails as well.
 
 Gate level
 ----------
