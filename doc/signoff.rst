@@ -50,10 +50,10 @@ runs below and not by a proof.
    * - ``fsn_axi``
      - ``FSN_CFG_LARGE``
      - routed
-     - 35,407
-     - equivalent (4)
-     - 112
-     - ``eqcheck``
+     - 35,569
+     - equivalent
+     - 101
+     - ``eqcheck-commit``
    * - ``fsn_bary``
      - ``FSN_CFG_SMALL``
      - routed
@@ -93,7 +93,7 @@ runs below and not by a proof.
      - ``FSN_CFG_LARGE``
      - synthesized
      - 35,959
-     - equivalent (5)
+     - equivalent (4)
      - 128
      - ``eqcheck``
    * - ``fsn_pbm``
@@ -180,10 +180,7 @@ The notes of the table are these:
    runs kept at a load of about 50. Both runs were stopped to leave time for the
    other units, so both stand as undecided. The layout moved to
    ``FSN_CFG_REDUCED`` because the unit has 40,031 cells at ``FSN_CFG_SMALL``.
-4. Checked against the RTL that the layout was built from, which is older than
-   the changes to the AXI master's write queue and beat-range test in this tree.
-   The routed netlist has not been checked against the present AXI master.
-5. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
+4. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
    built from banks of ``fakeregfile_64x64``, so with ``fakeregfile_128x64``
    macros. The routed netlist of the row below has the banks.
 
