@@ -65,16 +65,23 @@ runs below and not by a proof.
      - ``FSN_CFG_REDUCED``
      - synthesized
      - 93,178
-     - equivalent
+     - equivalent (4)
      - 225
+     - ``eqcheck-commit``
+   * - ``fsn_bin``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 105,601
+     - equivalent (4)
+     - 210
      - ``eqcheck-commit``
    * - ``fsn_cfe``
      - ``FSN_CFG_LARGE``
      - routed
-     - 43,571
-     - rejected (2)
-     - 5
-     - ``eqcheck``
+     - 43,851
+     - equivalent
+     - 65
+     - ``eqcheck-commit``
    * - ``fsn_clip``
      - ``FSN_CFG_LARGE``
      - synthesized
@@ -93,7 +100,7 @@ runs below and not by a proof.
      - ``FSN_CFG_LARGE``
      - synthesized
      - 35,959
-     - equivalent (4)
+     - equivalent (3)
      - 128
      - ``eqcheck``
    * - ``fsn_pbm``
@@ -114,7 +121,7 @@ runs below and not by a proof.
      - ``FSN_CFG_REDUCED``
      - routed
      - 129,952
-     - equivalent
+     - equivalent (4)
      - 670
      - ``eqcheck-commit``
    * - ``fsn_setup``
@@ -149,14 +156,14 @@ runs below and not by a proof.
      - ``FSN_CFG_SMALL``
      - routed
      - 49,125
-     - undecided (3)
+     - undecided (2)
      - 895
      - ``eqcheck-commit``
    * - ``fsn_zs``
      - ``FSN_CFG_REDUCED``
      - routed
      - 48,756
-     - undecided (3)
+     - undecided (2)
      - 943
      - ``eqcheck-commit``
 
@@ -171,18 +178,21 @@ The notes of the table are these:
 
 1. Run on an earlier tree in the large build, before the configuration was
    taken from ``pnr/units.mk``, and not run again.
-2. The routed netlist of ``fsn_cfe`` was laid out before the vertex wait limit
-   was added to the RTL. The RTL's output ``vertex_limit_o`` is no port of the
-   netlist, so the check rejects it at once (exit 3). The unit must be laid out
-   again from the present RTL.
-3. Neither layout of the depth unit had an answer, after 895 s of search at
+2. Neither layout of the depth unit had an answer, after 895 s of search at
    ``FSN_CFG_SMALL`` and 943 s at ``FSN_CFG_REDUCED``, on a machine that other
    runs kept at a load of about 50. Both runs were stopped to leave time for the
    other units, so both stand as undecided. The layout moved to
    ``FSN_CFG_REDUCED`` because the unit has 40,031 cells at ``FSN_CFG_SMALL``.
-4. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
+3. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
    built from banks of ``fakeregfile_64x64``, so with ``fakeregfile_128x64``
    macros. The routed netlist of the row below has the banks.
+4. Run on the tree that the layout was built from. The binner (reservation
+   failure report and header window compare) and the rasterizer (the add of
+   each lane's sample depth) have changed since, and their netlists of the
+   present RTL were not checked.
+
+The clipper reads no field of the configuration, so its RTL at
+``FSN_CFG_REDUCED``, where it is laid out, is the same as at ``FSN_CFG_LARGE``.
 
 The colour back end (``fsn_cbe``) was not checked. Its synthesis at
 ``FSN_CFG_REDUCED`` has 360,768 cells and misses the clock, and it had no
