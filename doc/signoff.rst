@@ -89,13 +89,20 @@ runs below and not by a proof.
      - equivalent
      - 399
      - ``eqcheck``
+   * - ``fsn_clip``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 164,259
+     - equivalent
+     - 181
+     - ``eqcheck-commit``
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
-     - synthesized
-     - 52,696
-     - equivalent (1)
-     - 120
-     - ``eqcheck``
+     - routed
+     - 56,287
+     - equivalent
+     - 51
+     - ``eqcheck-commit``
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
      - synthesized
@@ -191,12 +198,14 @@ The notes of the table are these:
    each lane's sample depth) have changed since, and their netlists of the
    present RTL were not checked.
 
-The clipper reads no field of the configuration, so its RTL at
-``FSN_CFG_REDUCED``, where it is laid out, is the same as at ``FSN_CFG_LARGE``.
+The clipper reads no field of the configuration, so its RTL is the same at
+``FSN_CFG_LARGE`` and at ``FSN_CFG_REDUCED``, where it is laid out. Its
+synthesis has 153,709 cells at both.
 
 The colour back end (``fsn_cbe``) was not checked. Its synthesis at
 ``FSN_CFG_REDUCED`` has 360,768 cells and misses the clock, and it had no
-routed netlist.
+routed netlist. The routed netlist of setup at ``FSN_CFG_REDUCED`` was not
+checked in the time available, and setup's row is that of the large build.
 
 To show that the check can fail, one cell of the synthesized netlist of
 ``fsn_pbm`` was changed in a copy (a deliberate test fault, never part of the
