@@ -233,13 +233,13 @@ the worst over every timed endpoint of its corner and check, in picoseconds.
      - Result
    * - ``fsn_cfe``
      - ``FSN_CFG_LARGE``
-     - 34,200
-     - 43,571
-     - 6,326
-     - 100.1
-     - 39.6
-     - 392.7
-     - 34.5
+     - 34,389
+     - 43,851
+     - 6,350
+     - 112.5
+     - 42.5
+     - 399.7
+     - 34.4
      - 0
      - pass
    * - ``fsn_pbm``
@@ -266,13 +266,13 @@ the worst over every timed endpoint of its corner and check, in picoseconds.
      - pass
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
-     - 52,696
-     - 56,382
-     - 9,750
-     - 86.2
-     - 37.6
-     - 478.0
-     - 19.9
+     - 53,044
+     - 56,287
+     - 9,748
+     - 58.7
+     - 48.5
+     - 460.6
+     - 18.7
      - 0
      - pass
    * - ``fsn_axi``
@@ -344,10 +344,8 @@ the worst over every timed endpoint of its corner and check, in picoseconds.
 
 Every unit of the table routed with no DRC violation and no unrouted net, and met setup and hold
 at both corners. The clipper, setup, the rasterizer and the colour back end are given under
-Large units. The rows of the front end and primitive assembly come from
-runs of an earlier tree, which the reduced configuration and the two-bank memories do not
-change. The rows of the buffer manager and the depth unit come from runs of the same command on
-a tree with the same RTL.
+Large units. The rows of the buffer manager and the depth unit come from runs of the same
+command on a tree with the same RTL of those units.
 
 Six units of the table stay past 40,000 cells at their configuration. Primitive assembly and the
 barycentric unit read no field that a smaller configuration lowers. The tile scheduler, quad
