@@ -345,7 +345,10 @@ the worst over every timed endpoint of its corner and check, in picoseconds.
 Every unit of the table routed with no DRC violation and no unrouted net, and met setup and hold
 at both corners. The clipper, setup, the rasterizer and the colour back end are given under
 Large units. The rows of the buffer manager and the depth unit come from runs of the same
-command on a tree with the same RTL of those units.
+command on a tree with the same RTL of those units. The binner was laid out before its report
+of a reservation failure beside a merge and its window compare only while a read is queued,
+and was not laid out again after that change. Quad ordering was laid out before its check of
+the tag count at elaboration, which leaves its logic as it was.
 
 Six units of the table stay past 40,000 cells at their configuration. Primitive assembly and the
 barycentric unit read no field that a smaller configuration lowers. The tile scheduler, quad
