@@ -332,28 +332,26 @@ the worst over every timed endpoint of its corner and check, in picoseconds.
      - pass
    * - ``fsn_bin``
      - ``FSN_CFG_REDUCED``
-     - 93,178
-     - 105,601
-     - 20,454
-     - 27.1
-     - 15.8
-     - 308.2
-     - 23.4
+     - 93,475
+     - 106,202
+     - 20,474
+     - 101.4
+     - 13.6
+     - 322.3
+     - 19.2
      - 0
      - pass
 
 Every unit of the table routed with no DRC violation and no unrouted net, and met setup and hold
 at both corners. The clipper, setup, the rasterizer and the colour back end are given under
 Large units. The rows of the buffer manager and the depth unit come from runs of the same
-command on a tree with the same RTL of those units. The binner was laid out before its report
-of a reservation failure beside a merge and its window compare only while a read is queued,
-and was not laid out again after that change. Quad ordering was laid out before its check of
+command on a tree with the same RTL of those units. Quad ordering was laid out before its check of
 the tag count at elaboration, which leaves its logic as it was.
 
 Six units of the table stay past 40,000 cells at their configuration. Primitive assembly and the
 barycentric unit read no field that a smaller configuration lowers. The tile scheduler, quad
 ordering, write-out and the binner are past 40,000 cells at ``FSN_CFG_REDUCED`` as well, and
-were laid out there. Of these units the binner is the largest, with 93,178 cells.
+were laid out there. Of these units the binner is the largest, with 93,475 cells.
 
 Before the port delays were taken from a register clock pin, the hold repair padded the inputs
 of the front end and primitive assembly by the latency of the tree. Primitive assembly then had
