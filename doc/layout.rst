@@ -285,3 +285,109 @@ at ``FSN_CFG_SMALL``. The binner and write-out miss the clock already in synthes
 budgets (:doc:`synthesis`).
 
 The memory macros have one timing library, so their timing is the same at both corners.
+
+Large units
+-----------
+
+The clipper, setup, the rasterizer and the colour back end are past 40,000 cells in both builds,
+and no value of ``fsn_cfg_t`` brings any of them below it. Their arithmetic is sized by the
+numerics of the specification, not by the configuration. Each is laid out whole at
+``FSN_CFG_REDUCED``, the smallest configuration that the RTL elaborates for the units that read
+it.
+
+``FSN_CFG_REDUCED`` is a constant of ``rtl/fsn_pkg.sv`` that no build uses. It has tiles of 16
+pixels, one lane and one render target, and 16 tags, 8 open lists, 64 tail entries, 4 list reads
+and 2 tiles ahead, with 32 reads and 32 writes outstanding as in both builds. ``make lint-builds``
+elaborates and lints ``fsn_top`` at it beside the two builds. Tiles of 8 pixels are refused by the
+rasterizer, whose block index of hierarchical Z would have no bits, and one tile ahead is refused
+by the list reader. No other field is checked at elaboration. The fields that none of these
+four units reads are set with a margin above the least values that elaborate (4 tags, 2 open
+lists, 16 tail entries and 2 list reads). No test runs at this configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Fields read
+     - Cells, small build
+     - Cells, ``FSN_CFG_REDUCED``
+   * - ``fsn_clip``
+     - none
+     - 152,276
+     - 153,709
+   * - ``fsn_setup``
+     - ``tile_size``
+     - 240,869
+     - 231,623
+   * - ``fsn_rast``
+     - ``tile_size``, ``lanes``
+     - 126,396
+     - 118,570
+   * - ``fsn_cbe``
+     - ``tile_size``, ``lanes``, ``render_targets``
+     - 376,179
+     - 360,768
+
+The small build's counts are those of its units in :doc:`synthesis`. The reduced counts are
+those of the synthesis that ``make pnr-unit`` runs before the layout.
+
+.. list-table:: Results at ``FSN_CFG_REDUCED``
+   :header-rows: 1
+
+   * - Unit
+     - Cells (layout)
+     - Area
+     - Setup WC (worst)
+     - Hold WC (worst)
+     - Setup BC (worst)
+     - Hold BC (worst)
+     - DRC
+     - Result
+   * - ``fsn_clip``
+     - 164,259
+     - 25,308
+     - 160.0
+     - 28.1
+     - 406.3
+     - 17.0
+     - 0
+     - pass
+   * - ``fsn_setup``
+     - 256,288
+     - 38,070
+     - 172.3
+     - 47.0
+     - 406.7
+     - 15.1
+     - 0
+     - pass
+   * - ``fsn_rast``
+     - 129,952
+     - 17,745
+     - 107.3
+     - 51.3
+     - 381.8
+     - 24.5
+     - 0
+     - pass
+   * - ``fsn_cbe``
+     - not reached
+     -
+     -
+     -
+     -
+     -
+     -
+     - fail (synthesis misses the clock by 85 ps)
+
+Each row was taken by ``make pnr-unit UNIT=fsn_NAME``. The worst slacks are those of
+``signoff.rpt``, in picoseconds and positive, and the units that pass have no failing endpoint
+at either corner and every net routed. The clipper has 36,244 timed endpoints,
+10 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` macros, setup 28,135 endpoints and 25
+``fakeregfile_32x46`` macros, and the rasterizer 23,485 endpoints and no macro.
+
+The colour back end stops in synthesis, which misses the clock on paths from port to port:
+``cbuf_req_i`` to ``cbuf_req_ready_o`` by 85.0 ps, ``retire_valid_i`` to ``status_o`` by
+75.8 ps and ``retire_valid_i`` to ``retire_ready_o`` by 59.5 ps. Its worst path between
+registers has 5.1 ps to spare. At this configuration it takes 16 ``fakeram7_128x64`` macros in
+place of the ``fakeram7_256x256`` of the builds.
