@@ -505,10 +505,8 @@ numerics of the specification, not by the configuration. Each is laid out whole 
 ``FSN_CFG_REDUCED``, the smallest configuration that the RTL elaborates for the units that read
 it.
 
-``FSN_CFG_REDUCED`` is a constant of ``rtl/fsn_pkg.sv`` that no build uses. It has tiles of 16
-pixels, one lane and one render target, and 16 tags, 8 open lists, 64 tail entries, 4 list reads
-and 2 tiles ahead, with 32 reads and 32 writes outstanding as in both builds. ``make lint-builds``
-elaborates and lints ``fsn_top`` at it beside the two builds. Tiles of 8 pixels are refused by the
+``FSN_CFG_REDUCED`` (Configurations) is elaborated and linted as a whole ``fsn_top`` by ``make
+lint-builds`` beside the two builds. Tiles of 8 pixels are refused by the
 rasterizer, whose block index of hierarchical Z would have no bits, and one tile ahead is refused
 by the list reader. No other field is checked at elaboration. The fields that none of these
 four units reads are set with a margin above the least values that elaborate (4 tags, 2 open
@@ -536,7 +534,7 @@ lists, 16 tail entries and 2 list reads). No test runs at this configuration.
    * - ``fsn_cbe``
      - ``tile_size``, ``lanes``, ``render_targets``
      - 376,179
-     - 360,768
+     - 360,207
 
 The small build's counts are those of its units in :doc:`synthesis`. The reduced counts are
 those of the synthesis that ``make pnr-unit`` runs before the layout.
@@ -581,14 +579,14 @@ those of the synthesis that ``make pnr-unit`` runs before the layout.
      - 0
      - pass
    * - ``fsn_cbe``
-     - not reached
-     -
-     -
-     -
-     -
-     -
-     -
-     - fail (synthesis misses the clock by 85 ps)
+     - 388,655
+     - 58,957
+     - 186.3
+     - 14.1
+     - 620.0
+     - 11.5
+     - 0
+     - pass
 
 Each row was taken by ``make pnr-unit UNIT=fsn_NAME``. The worst slacks are those of
 ``signoff.rpt``, in picoseconds and positive, and the units that pass have no failing endpoint
@@ -596,8 +594,9 @@ at either corner and every net routed. The clipper has 36,244 timed endpoints,
 10 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` macros, setup 28,135 endpoints and 25
 ``fakeregfile_32x46`` macros, and the rasterizer 23,485 endpoints and no macro.
 
-The colour back end stops in synthesis, which misses the clock on paths from port to port:
-``cbuf_req_i`` to ``cbuf_req_ready_o`` by 85.0 ps, ``retire_valid_i`` to ``status_o`` by
-75.8 ps and ``retire_valid_i`` to ``retire_ready_o`` by 59.5 ps. Its worst path between
-registers has 5.1 ps to spare. At this configuration it takes 16 ``fakeram7_128x64`` macros in
-place of the ``fakeram7_256x256`` of the builds.
+Before its retirements took a stage register and its tile buffer port became always ready
+(:doc:`synthesis`), the colour back end stopped in synthesis on paths from port to port, the
+worst ``cbuf_req_i`` to ``cbuf_req_ready_o`` at -85.0 ps. Its row above was laid out from a tree
+whose colour back end and package are those of this one. At this configuration it takes 16
+``fakeram7_128x64`` macros in place of the ``fakeram7_256x256`` of the builds. The rasterizer was
+laid out before its depth add was split, and not again since.
