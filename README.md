@@ -100,7 +100,11 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   read of another unit waits for that read's last beat. A read once offered stays offered through
   an abort (`doc/interface.rst`).
 - FIFOs and RAMs over 4,096 bits sit in the RAM wrappers, which map them to the PDK's macros,
-  except the command front end's state table (see known issues).
+  except the command front end's state table (see known issues). A 1R1W memory deeper than 64
+  words is built from banks of `fakeregfile_64x64` or `fakeregfile_32x46`, because the pins of
+  `fakeregfile_128x64` fail the detailed route at the macro's own power straps (`doc/layout.rst`,
+  Units with memory macros).
+- The block needs `rst_ni` low for at least one cycle of a running clock (`doc/interface.rst`).
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
 
@@ -118,8 +122,13 @@ scene of `make test` that stands for each. Every top-level test also runs the pr
 the chunk allocator and the quad interlock as concurrent assertions (`doc/formal.rst`).
 
 Outside CI, `make synth` runs the synthesis of both builds and of each unit, `make pnr` lays
-out the units one at a time at the slow and fast corners and checks each run's reports
-(`doc/layout.rst`), `make eqcheck UNIT=fsn_<unit>` proves a unit's synthesized or routed
+out the units one at a time at the slow and fast corners from one flow configuration and one
+SDC, and checks each run's reports (`doc/layout.rst`). The whole builds are far past 40,000
+cells, so the layout runs unit by unit. The front end, the buffer manager, the AXI master and
+primitive assembly are laid out at the large build's configuration, the barycentric unit at the
+small build's, and every other unit at `FSN_CFG_REDUCED` (tiles of 16, one lane, one render
+target, 16 tags), a configuration that no build uses, because the small build leaves them past
+40,000 cells. `make eqcheck UNIT=fsn_<unit>` proves a unit's synthesized or routed
 netlist equal to its RTL, `make gate-test` and `make gate-reset` run the small build's
 synthesized netlist (`doc/signoff.rst`), and `make model` runs the protocol models (it needs the
 Debian package `rumur`). The tools behind each step, and their versions, are listed in
@@ -143,9 +152,9 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | rasterizer, quads per clock on tile-sized triangle pairs (4,608 cycles at the least) | | 3.753 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 14 and 7.0 | `make test TESTS="tsched_large tsched_small"` |
-| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.765 large, 0.996 small | `make test TESTS="tb_rate_large tb_rate_small"` |
-| the same over the whole pass, from the first list read to the last write response | | 3.609 large, 0.964 small | `make test TESTS="tb_rate_large tb_rate_small"` |
-| color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 1.99, 2.01, 0.93 large; 1.00, 0.51, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
+| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.763 large, 0.997 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| the same over the whole pass, from the first list read to the last write response | | 3.619 large, 0.958 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 1.99, 2.01, 0.93 large; 1.00, 0.50, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
 | blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 (measured with write-out's budget at 16) | at the bound | 1.834 large, 0.490 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
 | advanced blend equations, clocks per sample | reduced rate | 27.0 to 131.2 in both builds | `make test TESTS="blend_advanced_large blend_advanced_small"` |
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
@@ -153,11 +162,11 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.8% lines and 96.2% branches on each build, every unit above 90% (clipper 94.1% and 91.4%), every cover point hit but `return_stalled` (known issues) | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 399, 605, 470 and 668 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds (the large run without the last rasterizer and ordering changes, the small one also without the depth-step split and the multiplier change) | met | missed by 1,021 ps large and 644 ps small | `make synth-large`, `make synth-small` |
-| clock, units alone under the unit port budgets with 50 ps margin (`doc/synthesis.rst`) | met | met by axi 34, bin 45, wout 3, setup 32, zs 74, pa 21, cfe 6 and pbm 20 ps (the last five before the latest changes elsewhere); missed by rast 16 and cbe 81 ps (cbe from the small build); tsched, clip, bary and qord last run before later changes | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
-| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by fsn_cfe (43,571 cells, worst setup 100.1 ps at WC) and fsn_pa (56,382 cells, 86.2 ps); fsn_pbm (435 DRC) and fsn_zs at the small configuration (2,129 DRC) fail; other units not laid out | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
-| equivalence of a unit's netlist with its RTL | proved | routed fsn_cfe (296 s); synthesized fsn_axi, fsn_pa, fsn_bary, fsn_zs, fsn_wout, fsn_qord, fsn_setup and fsn_tsched, each before the latest changes of its unit | `make eqcheck UNIT=fsn_<unit>` |
-| gate level: the small build's synthesized netlist (1.4 M cells) in the smoke scene, from drawn values and from unknown values, and its control outputs known after a 10-cycle reset from unknown values | pass | pass from drawn values and after reset, on a netlist synthesized before the ordering, AXI master and assembly changes of the same landing; from unknown values only with a change to the binner that was taken out again (known issues) | `make gate-test`, `make gate-reset` |
+| clock, 2,222 ps at the slow corner, whole builds (the small run on this design before the 1R1W memories took two banks, the large one on an older design) | met | missed by 606 ps small and 1,021 ps large | `make synth-small`, `make synth-large` |
+| clock, units alone under the unit port budgets with 50 ps margin (`doc/synthesis.rst`) | met | met by cbe 2 (small build), rast 12 (large) and 5 (small), axi 34, bin 45, wout 3, setup 32, zs 74, pa 21, cfe 6 and pbm 20 ps (the last seven before later changes elsewhere); missed by qord 7 ps, on registers that drive its depth request port directly, which meet the clock itself by 43 ps; tsched, clip and bary last run before later changes | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
+| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3, laid out before its depth add was split) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
+| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_tsched and fsn_wout proved (51 to 670 s), those of fsn_bin and fsn_rast on the trees of their layouts; fsn_zs undecided (stopped after 943 s); fsn_setup proved only as a synthesized netlist of the large build, fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from this design before the colour back end's retire stage and the two-bank memories | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -188,37 +197,38 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions that the specification forbids. It was found by reading and has no
   test.
-- Timing: neither whole build meets 2,222 ps (missed by 1,021 ps large and 644 ps small, `make
-  synth-large` and `make synth-small`, on older trees; a synthesis of the small build for the
-  gate-level runs missed by 812 ps on a tree before the AXI master's write queue, with its latest
-  path in setup). This is the third attempt. Synthesis relaxes every path once one misses by more
-  than 15%, so the reported paths are slowed adds that meet the clock alone, and the path that
-  first misses has not been found. Under the unit port budgets the colour back end (small build)
-  misses by 81 ps on its buffer port and retire lanes, which take a request through to their ready
-  in the same cycle, and the rasterizer by 16 ps on a lane's depth sum. The best whole-build
-  figure is still -97 ps (large), from before blending, hierarchical Z and the present write-out.
-- Layout (`make pnr-unit`, `doc/layout.rst`): only the front end and primitive assembly are laid
-  out clean. The buffer manager and the depth unit fail the route at the pins of the
-  `fakeregfile_128x64` macro, 131 of whose 210 pins lie closer than the 72 nm wide-metal spacing
-  to the macro's own power straps (every fake macro of the PDK has such pins). With each 128-word
-  memory mapped onto two `fakeregfile_64x64` both routed clean in a run on a modified copy, which
-  is not in the RTL. The AXI master is not laid out because its synthesis misses the clock, and
-  the setup, clipper, binner, tile scheduler, rasterizer (119,752 cells even at the small
-  configuration), quad ordering, barycentric, colour back end and write-out units are not laid
-  out. The layout's port delays are taken from one register's clock pin, whose skew against the
-  rest of the unit enters every port path.
-- Equivalence has not been run for the binner, colour back end, clipper, buffer manager and
-  rasterizer, and the units' proofs were run before their latest changes. Only the front end's
-  routed netlist is proved. Every proof lets an unknown of the RTL take any value. The gate-level
-  smoke scene does not check the update log, because the testbench's probes cannot bind to the
-  netlist, and the wiring of `fsn_top` is checked only by that scene. The specification gives no
-  minimum reset length, and the tests hold reset for 10 cycles.
-- The small build's netlist started at unknown values (`gate_smoke_x_small`, `make gate-test`, a
-  known failure) passed only while the binner compared its header window with the read queue's
-  head just when a read waited. That qualification hung the binner's unit test `bin_partial`
-  together with the binner's timing changes and was taken out again, so the unknown head of the
-  empty queue again reaches the merge stage's run close on the gates. On silicon that head holds a
-  stale window, which can close a merge run early.
+- Timing: neither whole build meets 2,222 ps. The small build missed by 606 ps (`make
+  synth-small`, on this design before the 1R1W memories took two banks) and the large build by
+  1,021 ps on an older design. This is the fourth attempt. Synthesis relaxes every path once one
+  misses by more than 15%, so the reported paths are slowed adds, and the vertex port at -112 ps,
+  none of which crosses units, and the path that first misses has not been found. Every unit
+  alone meets the clock under the unit port budgets. Under the 50 ps margin quad ordering misses
+  by 7 ps on registers that drive its depth request port directly, and the tile scheduler,
+  clipper and barycentric unit were last run before later changes. The best whole-build figure is
+  still -97 ps (large), from before blending, hierarchical Z and the present write-out.
+- Layout (`make pnr-unit`, `doc/layout.rst`): every unit is laid out clean, but not every unit
+  is below 40,000 cells at its layout configuration. Primitive assembly (53,044 cells) and the
+  barycentric unit (41,106) read no field that a smaller configuration lowers, and the tile
+  scheduler, quad ordering, write-out, the binner, the clipper, setup, the rasterizer and the
+  colour back end (up to 360,207 cells) stay past 40,000 at `FSN_CFG_REDUCED`, the smallest
+  configuration that elaborates. Each was laid out whole at those sizes. `FSN_CFG_REDUCED` is
+  elaborated and linted (`make lint-builds`) but no test runs at it. The rasterizer was laid out
+  before its depth add was split, and quad ordering before its tag rule was checked at
+  elaboration, and neither again since. The buffer manager's and depth unit's rows, and the
+  colour back end's, come from runs on other trees whose RTL of those units is that of this one.
+  The layout's port delays are taken from one register's clock pin, whose skew against the rest
+  of the unit enters every port path. The colour back end's fakeram macros have pins as close to
+  their power straps as those of `fakeregfile_128x64`, and route clean all the same, for a reason
+  not traced. The two-bank memories add 15,917 um2 of macro area to the large build and 9,550 um2
+  to the small one (`doc/layout.rst`), and the whole builds were not synthesized again since.
+- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 11 units are proved
+  equal to their RTL. The depth unit's two routed netlists ended undecided after 895 s and 943 s
+  and were stopped, so they count as failed. Setup is proved only as a synthesized netlist of the
+  large build, and the colour back end not at all. The binner and rasterizer proofs ran on the
+  trees their layouts came from, before their latest changes. Every proof lets an unknown of the
+  RTL take any value. The gate-level smoke scene does not check the update log, because the
+  testbench's probes cannot bind to the netlist, and the wiring of `fsn_top` is checked only by
+  that scene.
 - A changed tile whose signature is compared is still read twice by write-out (554 cycles large,
   `wout_large`), because the staging buffer of the plan is not built. A tile's stored-signature
   read that shares a 16-byte word with the previous tile's signature write waits for that write's
@@ -249,11 +259,16 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   `model-hiz-unmoved` shows that counting only quads that move the bound would apply a stale
   tightening (covered by `qord_hiz_tighten_*`). The depth unit's side of the per-block count has
   no unit test.
-- The quad ordering unit's rule that the 14 quads which can hold a tag before dispatch stay below
-  a lane's tags holds in both builds (64 tags a lane) but is not checked at elaboration, and the
-  proofs' wrapper, with 4 tags a lane, breaks it. The Murphi pipeline model has no hold queue.
-  `qord_interlock_sim` now orders quads by dispatch and no longer checks that dispatch follows
-  submission order.
+- The quad ordering unit's rule that the quads which can hold a tag before dispatch (14) stay
+  below a lane's tags stops elaboration where it is broken. The proofs' wrapper, with 4 tags a
+  lane, breaks it and is not stopped, because it instantiates the lane alone. The Murphi pipeline
+  model has no hold queue. `qord_interlock_sim` now orders quads by dispatch and no longer checks
+  that dispatch follows submission order.
+- The colour back end takes each lane's retirements into the bank of that lane, because quad
+  ordering retires every quad on the lane of its bank, and its tile buffer port is always ready,
+  because write-out never uses a buffer while the blend engine does. Both rules are checked by
+  simulation assertions only (`fsn_qord`, `fsn_cbe`, `fsn_cbe_bank`). A retirement now reaches
+  its bank one cycle later than before.
 - The proofs of `make formal` are bounded, at depth 12 for the chunk allocator's two tasks, 14 for
   the quad interlock and 15 for its 4-clock progress bound (`doc/formal.rst`). With invariants
   that tie the interlock's checker to the lane's registers, k-induction at depth 2 passed its
@@ -264,30 +279,43 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   of 4,096 chunks (a larger pool fails the test) and a progress bound of 96 clocks in which no
   output of the lane is held back. That progress property ends where a quad leaves its chain, so a
   stall in the retirement path (mutant M25) is caught only by the testbench's watchdog.
-- Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): M05, M06,
-  M07, M13, M19, M20 and M21 left the table when their lines were rewritten, and M31 to M37 were
-  drawn in their place, so 30 are live. M27, M30 and M34 are proved equivalent on their own
-  modules with the rest of the block cut away, by SymbiYosys miters with abc, because the
-  partitioning of eqy had not finished after 10 minutes. The miters start both copies from zero
-  registers. On a loaded machine the proofs of M30 and M34 ran past their 20-minute limit. M24 and
-  M35 are waived with their reasons (`dv/mutants/dispositions.tsv`): M35, the binner's
-  pool-release flag set instead of cleared on an abort, is equivalent only at block level, where
-  the flag is cleared at the next pass start before it is read.
+- Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): rows whose
+  lines moved or were reworded are followed through `dv/mutants/moves.tsv` and run again (M06,
+  M07, M13, M19 and M20), and M05 and M21 are listed there as gone, with the commits that removed
+  their logic. A row that is neither found nor listed fails the target. The replacements M31 to
+  M37 stay, so 35 rows are live. `make mutants` (CI's settings) passed on a loaded machine in
+  1,298 s: 29 caught, 2 gone, M24 and M35 waived with their reasons
+  (`dv/mutants/dispositions.tsv`), and M07, M27, M30 and M34 proved equivalent. M27, M30 and M34
+  are proved by SymbiYosys miters with abc on their own modules with the rest of the block cut
+  away, starting both copies from zero registers. M07 is proved on the vertex table by
+  k-induction with invariants written for it, each proved as well, and the module's own assertion
+  is left out of both copies. M35, the binner's pool-release flag set instead of cleared on an
+  abort, is equivalent only at block level, where the flag is cleared at the next pass start
+  before it is read. The longest jobs are M30's proof (1,065 s of its 1,200 s limit on a loaded
+  machine) and M26's test (749 s), so a heavily loaded machine can push either past its limit,
+  which fails the target.
 - Coverage (`make coverage`, Verilator) runs a set of 27 scenes on each build, each kept because
   it alone hit a line, branch or cover point in a run of the former set of 45. In a `.ci/run` of
   the set every cover point but `return_stalled` was hit. That point was hit before only by the
-  large build's `bin_corrupt`, and `tb_return_stall`, which holds returns back on purpose and
-  passes in the simulator, stops at its watchdog under Verilator (not traced), so the point is a
-  listed coverage miss. Functions that return are left out of the figures, because Verilator 5.052
-  counts no coverage on them.
+  large build's `bin_corrupt`. `tb_return_stall`, which holds returns back on purpose, stopped at
+  its watchdog under Verilator, because Verilator 5.052 runs a nonblocking write of a static class
+  task only once the task waits, and then took the lane index past the last lane, so no return
+  was offered. The scene now writes its ports whole and passes in the simulator on both builds,
+  but its Verilator run has not been repeated, so it is not yet in the coverage set and the point
+  stays a listed coverage miss. Functions that return are left out of the figures, because
+  Verilator 5.052 counts no coverage on them.
 - The block holds `ret_ready_o` low only in the first cycle after a reset (both builds) and, in
   the large build, while a return lane's queue of bogus-tag errors is full. The specification
   requires the hold only after a reset, and blending alone never holds a return
   (`tb_return_stall_*`).
-- `make regress` was run only in part on this design: `tb_partial_span_large` passed (17.6
-  minutes), `tb_fuzz_long_small` seeds 1 to 4 (400 of 400 streams after the fix of the discard
-  mark, seed 2 run again), `tb_fuzz_long_large` seed 2 (100 of 100) and `tb_clip_slivers_long_*`
-  seeds 1 to 3 on both builds passed. The other seeds and the other long scenes were not run.
+- `make regress` has never been run in full on this design. A run on the tree of the previous
+  landing was stopped after 72 minutes at a load average of 45 to 55, having reached 18 of its 70
+  tests: 19 runs passed, and `tb_clip_hiz_large` ran past its 600 s wall-clock limit (it passed
+  alone in 253 s, and its limit is now 1,200 s). The small build's hierarchical-Z runs of edges,
+  fans, formats, identity, lists, load, lost and malformed passed alone. Earlier, on a slightly
+  older design, `tb_partial_span_large`, `tb_fuzz_long_small` seeds 1 to 4, `tb_fuzz_long_large`
+  seed 2 and `tb_clip_slivers_long_*` seeds 1 to 3 passed. The fuzz, random, partial,
+  large-limit and most hierarchical-Z runs were not reached on this design.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and height
   limits are tested in `make regress` (`tb_large_limit_*`).
 - CI is far above its aim of half an hour. A `.ci/run` on this machine's 8 cores took 73 minutes
