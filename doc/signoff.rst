@@ -138,6 +138,13 @@ runs below and not by a proof.
      - equivalent (1)
      - 1,199
      - ``eqcheck``
+   * - ``fsn_setup``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 256,288
+     - equivalent
+     - 214
+     - ``eqcheck-commit``
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``
      - routed
@@ -204,8 +211,7 @@ synthesis has 153,709 cells at both.
 
 The colour back end (``fsn_cbe``) was not checked. Its synthesis at
 ``FSN_CFG_REDUCED`` has 360,768 cells and misses the clock, and it had no
-routed netlist. The routed netlist of setup at ``FSN_CFG_REDUCED`` was not
-checked in the time available, and setup's row is that of the large build.
+routed netlist.
 
 To show that the check can fail, one cell of the synthesized netlist of
 ``fsn_pbm`` was changed in a copy (a deliberate test fault, never part of the
