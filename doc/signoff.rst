@@ -71,9 +71,9 @@ runs below and not by a proof.
    * - ``fsn_bin``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 105,601
-     - equivalent (4)
-     - 210
+     - 106,202
+     - equivalent
+     - 118
      - ``eqcheck-commit``
    * - ``fsn_cfe``
      - ``FSN_CFG_LARGE``
@@ -200,10 +200,10 @@ The notes of the table are these:
 3. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
    built from banks of ``fakeregfile_64x64``, so with ``fakeregfile_128x64``
    macros. The routed netlist of the row below has the banks.
-4. Run on the tree that the layout was built from. The binner (reservation
-   failure report and header window compare) and the rasterizer (the add of
-   each lane's sample depth) have changed since, and their netlists of the
-   present RTL were not checked.
+4. Run on a tree older than the present RTL. The binner's reservation failure
+   report and header window compare, and the rasterizer's add of each lane's
+   sample depth, have changed since. The binner's routed netlist was checked
+   on the present RTL, and the rasterizer's was not.
 
 The clipper reads no field of the configuration, so its RTL is the same at
 ``FSN_CFG_LARGE`` and at ``FSN_CFG_REDUCED``, where it is laid out. Its
