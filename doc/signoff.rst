@@ -71,9 +71,9 @@ runs below and not by a proof.
    * - ``fsn_bin``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 105,601
-     - equivalent (4)
-     - 210
+     - 106,202
+     - equivalent
+     - 118
      - ``eqcheck-commit``
    * - ``fsn_cfe``
      - ``FSN_CFG_LARGE``
@@ -138,6 +138,13 @@ runs below and not by a proof.
      - equivalent (1)
      - 1,199
      - ``eqcheck``
+   * - ``fsn_setup``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 256,288
+     - equivalent
+     - 214
+     - ``eqcheck-commit``
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``
      - routed
@@ -193,10 +200,10 @@ The notes of the table are these:
 3. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
    built from banks of ``fakeregfile_64x64``, so with ``fakeregfile_128x64``
    macros. The routed netlist of the row below has the banks.
-4. Run on the tree that the layout was built from. The binner (reservation
-   failure report and header window compare) and the rasterizer (the add of
-   each lane's sample depth) have changed since, and their netlists of the
-   present RTL were not checked.
+4. Run on a tree older than the present RTL. The binner's reservation failure
+   report and header window compare, and the rasterizer's add of each lane's
+   sample depth, have changed since. The binner's routed netlist was checked
+   on the present RTL, and the rasterizer's was not.
 
 The clipper reads no field of the configuration, so its RTL is the same at
 ``FSN_CFG_LARGE`` and at ``FSN_CFG_REDUCED``, where it is laid out. Its
@@ -204,8 +211,7 @@ synthesis has 153,709 cells at both.
 
 The colour back end (``fsn_cbe``) was not checked. Its synthesis at
 ``FSN_CFG_REDUCED`` has 360,768 cells and misses the clock, and it had no
-routed netlist. The routed netlist of setup at ``FSN_CFG_REDUCED`` was not
-checked in the time available, and setup's row is that of the large build.
+routed netlist.
 
 To show that the check can fail, one cell of the synthesized netlist of
 ``fsn_pbm`` was changed in a copy (a deliberate test fault, never part of the
