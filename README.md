@@ -165,7 +165,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | clock, 2,222 ps at the slow corner, whole builds (the small run on this design before the 1R1W memories took two banks, the large one on an older design) | met | missed by 606 ps small and 1,021 ps large | `make synth-small`, `make synth-large` |
 | clock, units alone under the unit port budgets with 50 ps margin (`doc/synthesis.rst`) | met | met by cbe 2 (small build), rast 12 (large) and 5 (small), axi 34, bin 45, wout 3, setup 32, zs 74, pa 21, cfe 6 and pbm 20 ps (the last seven before later changes elsewhere); missed by qord 7 ps, on registers that drive its depth request port directly, which meet the clock itself by 43 ps; tsched, clip and bary last run before later changes | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3, laid out before its depth add was split) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
-| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_tsched and fsn_wout proved (51 to 670 s), those of fsn_bin and fsn_rast on the trees of their layouts; fsn_zs undecided (stopped after 943 s); fsn_setup proved only as a synthesized netlist of the large build, fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
+| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s), that of fsn_rast before its depth add was split; fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from this design before the colour back end's retire stage and the two-bank memories | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
@@ -221,11 +221,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   their power straps as those of `fakeregfile_128x64`, and route clean all the same, for a reason
   not traced. The two-bank memories add 15,917 um2 of macro area to the large build and 9,550 um2
   to the small one (`doc/layout.rst`), and the whole builds were not synthesized again since.
-- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 11 units are proved
+- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units are proved
   equal to their RTL. The depth unit's two routed netlists ended undecided after 895 s and 943 s
-  and were stopped, so they count as failed. Setup is proved only as a synthesized netlist of the
-  large build, and the colour back end not at all. The binner and rasterizer proofs ran on the
-  trees their layouts came from, before their latest changes. Every proof lets an unknown of the
+  on a loaded machine and were stopped, so they count as failed. The colour back end's routed
+  netlist was not checked. The rasterizer's proof ran on the tree its layout came from, before its
+  depth add was split. A fault far from the outputs can end undecided rather than with a
+  counterexample, as a planted fault in a copy of a netlist did. Every proof lets an unknown of the
   RTL take any value. The gate-level smoke scene does not check the update log, because the
   testbench's probes cannot bind to the netlist, and the wiring of `fsn_top` is checked only by
   that scene.
