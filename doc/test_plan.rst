@@ -875,8 +875,9 @@ hold queue came in, every cover point but ``return_stalled`` was hit, and both b
 purpose, passed in the simulator but stopped at its watchdog under Verilator. Verilator runs a
 nonblocking write of a static task only once the task waits, and then took the lane index of
 the scene's writes past the last lane, so no return was offered. The scene now builds its
-returns in locals and writes each port whole. It has not been run under Verilator since, so
-the point stays listed in ``COVERAGE_KNOWN_MISSES`` and the scene is not yet in the set. With
+returns in locals and writes each port whole. Run on the coverage builds of a later ``.ci/run``,
+it passed on both builds and hit ``return_stalled`` 3 times (small) and 90 times (large), so it
+is back in the set and the point is no longer a listed miss. With
 write-out's budget at 16, 32 writes are outstanding only when the binner's or the manager's
 writes add to write-out's, so ``axi_writes_at_limit`` is the cover point most likely to be lost.
 

@@ -16,6 +16,7 @@ COVERAGE_TB := bin_corrupt bin_decode bin_tail rgba16f bin_abort blend_advanced_
 COVERAGE_TB += clip_ears blend_rgba16f scissor malformed clip_planes hiz_late release_abort
 COVERAGE_TB += formats signature_abort backpressure partial_reset partial_error load lost
 COVERAGE_TB += axi_errors stretch axi_write_error axi_read_error pool regs
+COVERAGE_TB += return_stall
 COVERAGE_TESTS := $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
 
 VERILATOR_COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user

@@ -160,7 +160,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
 | write-out on per-sample RGBA16F targets (every target of the build), memory latency 100 to 400, bytes per clock over the pass and lowest over a tile | 14.4 | 15.88 and 15.90 large, 15.48 and 15.74 small | `make test TESTS="tb_wout_rate_large tb_wout_rate_small"` |
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
-| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.8% lines and 96.2% branches on each build, every unit above 90% (clipper 94.1% and 91.4%), every cover point hit but `return_stalled` (known issues) | `make coverage` |
+| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.8% lines and 96.1% branches large, 97.7% and 96.1% small, every unit above 90% (clipper 94.1% and 91.4%), every cover point hit, in a `.ci/run` of the set before `return_stall` was added to it; `return_stall` then passed on that run's builds and hit `return_stalled` on both | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 399, 605, 470 and 668 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds (the small run on this design before the 1R1W memories took two banks, the large one on an older design) | met | missed by 606 ps small and 1,021 ps large | `make synth-small`, `make synth-large` |
 | clock, units alone under the unit port budgets with 50 ps margin (`doc/synthesis.rst`) | met | met by cbe 2 (small build), rast 12 (large) and 5 (small), axi 34, bin 45, wout 3, setup 32, zs 74, pa 21, cfe 6 and pbm 20 ps (the last seven before later changes elsewhere); missed by qord 7 ps, on registers that drive its depth request port directly, which meet the clock itself by 43 ps; tsched, clip and bary last run before later changes | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
@@ -295,16 +295,14 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   before it is read. The longest jobs are M30's proof (1,065 s of its 1,200 s limit on a loaded
   machine) and M26's test (749 s), so a heavily loaded machine can push either past its limit,
   which fails the target.
-- Coverage (`make coverage`, Verilator) runs a set of 27 scenes on each build, each kept because
-  it alone hit a line, branch or cover point in a run of the former set of 45. In a `.ci/run` of
-  the set every cover point but `return_stalled` was hit. That point was hit before only by the
-  large build's `bin_corrupt`. `tb_return_stall`, which holds returns back on purpose, stopped at
-  its watchdog under Verilator, because Verilator 5.052 runs a nonblocking write of a static class
-  task only once the task waits, and then took the lane index past the last lane, so no return
-  was offered. The scene now writes its ports whole and passes in the simulator on both builds,
-  but its Verilator run has not been repeated, so it is not yet in the coverage set and the point
-  stays a listed coverage miss. Functions that return are left out of the figures, because
-  Verilator 5.052 counts no coverage on them.
+- Coverage (`make coverage`, Verilator) runs a set of 28 scenes on each build, each kept because
+  it alone hit a line, branch or cover point. `tb_return_stall`, which holds returns back on
+  purpose, had stopped at its watchdog under Verilator, because Verilator 5.052 runs a
+  nonblocking write of a static class task only once the task waits, and then took the lane
+  index past the last lane. The scene now writes its ports whole. It was added to the set after
+  the last full `.ci/run`, once its runs on that run's coverage builds had passed and hit
+  `return_stalled` on both builds, so the figures above do not include it. Functions that return
+  are left out of the figures, because Verilator 5.052 counts no coverage on them.
 - The block holds `ret_ready_o` low only in the first cycle after a reset (both builds) and, in
   the large build, while a return lane's queue of bogus-tag errors is full. The specification
   requires the hold only after a reset, and blending alone never holds a return
