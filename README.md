@@ -317,10 +317,10 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   large-limit and most hierarchical-Z runs were not reached on this design.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and height
   limits are tested in `make regress` (`tb_large_limit_*`).
-- CI is far above its aim of half an hour. A `.ci/run` on this machine's 8 cores took 73 minutes
-  of checks, and its targets used about 530 minutes of processor time (tests 367, coverage 123,
-  mutants 19, formal 16, lint 5), so a 2-core machine would need about four and a half hours, past
-  CI's limit of 120 minutes. About 40 long top-level scenes hold most of the tests' time, and they
+- CI is far above its aim of half an hour. The last `.ci/run` on this machine's 8 cores took 66
+  minutes of checks, and its targets used about 525 minutes of processor time (tests 368, coverage
+  115, mutants 19, formal 16, lint 6), so a 2-core machine would need about four and a half hours,
+  past CI's limit of 120 minutes. About 40 long top-level scenes hold most of the tests' time, and they
   would have to be shortened. This was the second attempt at the time.
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or
   fail per sample, not stored values (the image checks those), and it leaves out a failing depth
