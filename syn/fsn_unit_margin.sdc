@@ -82,6 +82,7 @@ set_load $port_load $outputs
 set_false_path -from [get_ports rst_ni]
 
 # margin check
-# A unit run under these constraints must still meet the clock. The 50 ps stand for the
-# fan-out and wires that the whole builds add to a path and a unit run alone does not see.
-set_clock_uncertainty -setup 50 [get_clocks clk_i]
+# A unit run under these constraints must still meet the clock with a tenth of the period
+# to spare, because a unit that meets by a few picoseconds alone misses inside a whole
+# build, whose fan-out, wires and run-to-run spread a unit run does not see.
+set_clock_uncertainty -setup 222 [get_clocks clk_i]
