@@ -48,7 +48,7 @@ module fsn_setup
     draw_id_t draw_id;
   } context_t;
 
-  localparam int unsigned FrontStages = 6;
+  localparam int unsigned FrontStages = 7;
   localparam int unsigned BackStages = 7;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingW = $clog2(RingDepth);
@@ -173,8 +173,6 @@ module fsn_setup
   );
 
   assign setup_valid_o = back_valid_q[BackStages-1];
-  // The depth-plane sum leaves unregistered, because the rasterizer registers the
-  // item on arrival.
   assign setup_o = back5_out;
   assign status_o = '{idle: !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q), default: '0};
 

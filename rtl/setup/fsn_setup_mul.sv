@@ -7,16 +7,16 @@ module fsn_setup_mul #(
     input  logic          en_i,
     input  logic [AW-1:0] a_i,
     input  logic [BW-1:0] b_i,
-    output logic [PW-1:0] p_o
+    output logic [PW-1:0] sum_o,
+    output logic [PW-1:0] carry_o
 );
 
-  // Signed a times signed b. The partial products are reduced to carry-save form in the
-  // first stage and added in the second, so that both stages hold about half the delay.
+  // Signed a times signed b, left in carry-save form. The user adds the two rows,
+  // together with any other rows of the same sum, a stage later.
   logic [PW-1:0] sum;
   logic [PW-1:0] carry;
   logic [PW-1:0] sum_q;
   logic [PW-1:0] carry_q;
-  logic [PW-1:0] p_q;
 
   fsn_mul_tree #(
       .AW(AW),
@@ -32,12 +32,12 @@ module fsn_setup_mul #(
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      sum_q <= sum;
+      sum_q   <= sum;
       carry_q <= carry;
-      p_q <= sum_q + carry_q;
     end
   end
 
-  assign p_o = p_q;
+  assign sum_o   = sum_q;
+  assign carry_o = carry_q;
 
 endmodule

@@ -16,6 +16,25 @@ package fsn_setup_pkg;
   typedef logic signed [OffsetW-1:0] offset_t;
   typedef logic [Z_W-1:0] value_t;
 
+  // rows of a carry-save sum, wide enough for every product of setup
+  localparam int unsigned RowW = 128;
+
+  typedef logic [RowW-1:0] row_t;
+  typedef struct packed {
+    row_t sum;
+    row_t carry;
+  } rows_t;
+
+  function automatic rows_t add3(input row_t x, input row_t y, input row_t z);
+    return '{sum: x ^ y ^ z, carry: ((x & y) | (x & z) | (y & z)) << 1};
+  endfunction
+
+  function automatic rows_t add4(input row_t w, input row_t x, input row_t y, input row_t z);
+    rows_t first;
+    first = add3(w, x, y);
+    return add3(first.sum, first.carry, z);
+  endfunction
+
   // float inputs to 1.48 fixed point
   function automatic value_t round_shift(input logic [Z_W-1:0] value, input logic [8:0] shift);
     logic [Z_W:0] sum;

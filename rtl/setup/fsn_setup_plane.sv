@@ -80,8 +80,10 @@ module fsn_setup_plane
   end
 
   // back 0: depth coefficients times the reciprocal, perspective vertex values rounded
-  logic [RawW-1:0] raw_x;
-  logic [RawW-1:0] raw_y;
+  logic [RawW-1:0] raw_x_sum;
+  logic [RawW-1:0] raw_x_carry;
+  logic [RawW-1:0] raw_y_sum;
+  logic [RawW-1:0] raw_y_carry;
   value_t [2:0] back0_fq;
   value_t [1:0][2:0] back0_fk;
 
@@ -90,11 +92,12 @@ module fsn_setup_plane
       .BW(RecipW + 1),
       .PW(RawW)
   ) u_raw_x (
-      .clk_i(clk_i),
-      .en_i (adv),
-      .a_i  (ring_rdata.depth_nx),
-      .b_i  ({1'b0, recip}),
-      .p_o  (raw_x)
+      .clk_i  (clk_i),
+      .en_i   (adv),
+      .a_i    (ring_rdata.depth_nx),
+      .b_i    ({1'b0, recip}),
+      .sum_o  (raw_x_sum),
+      .carry_o(raw_x_carry)
   );
 
   fsn_setup_mul #(
@@ -102,11 +105,12 @@ module fsn_setup_plane
       .BW(RecipW + 1),
       .PW(RawW)
   ) u_raw_y (
-      .clk_i(clk_i),
-      .en_i (adv),
-      .a_i  (ring_rdata.depth_ny),
-      .b_i  ({1'b0, recip}),
-      .p_o  (raw_y)
+      .clk_i  (clk_i),
+      .en_i   (adv),
+      .a_i    (ring_rdata.depth_ny),
+      .b_i    ({1'b0, recip}),
+      .sum_o  (raw_y_sum),
+      .carry_o(raw_y_carry)
   );
 
   always_comb begin
@@ -131,71 +135,84 @@ module fsn_setup_plane
     end
   end
 
-  logic [2:0][2:0][ INTERP_COEF_W-1:0] plane_x_p;
-  logic [2:0][2:0][ INTERP_COEF_W-1:0] plane_y_p;
-  logic [2:0][2:0][INTERP_PLANE_W-1:0] plane_c_p;
+  rows_t [2:0][2:0][2:0] plane_rows;
 
   for (genvar k = 0; k < 3; k++) begin : g_plane
     for (genvar i = 0; i < 3; i++) begin : g_vertex
+      logic [ INTERP_COEF_W-1:0] x_sum;
+      logic [ INTERP_COEF_W-1:0] x_carry;
+      logic [ INTERP_COEF_W-1:0] y_sum;
+      logic [ INTERP_COEF_W-1:0] y_carry;
+      logic [INTERP_PLANE_W-1:0] c_sum;
+      logic [INTERP_PLANE_W-1:0] c_carry;
+
       fsn_setup_mul #(
           .AW(ValueW),
           .BW(CoordW),
           .PW(INTERP_COEF_W)
       ) u_x (
-          .clk_i(clk_i),
-          .en_i (adv),
-          .a_i  ({1'b0, back1_f_q[k][i]}),
-          .b_i  (back1_ctx_q.edge_a[(i+1)%3]),
-          .p_o  (plane_x_p[k][i])
+          .clk_i  (clk_i),
+          .en_i   (adv),
+          .a_i    ({1'b0, back1_f_q[k][i]}),
+          .b_i    (back1_ctx_q.edge_a[(i+1)%3]),
+          .sum_o  (x_sum),
+          .carry_o(x_carry)
       );
       fsn_setup_mul #(
           .AW(ValueW),
           .BW(CoordW),
           .PW(INTERP_COEF_W)
       ) u_y (
-          .clk_i(clk_i),
-          .en_i (adv),
-          .a_i  ({1'b0, back1_f_q[k][i]}),
-          .b_i  (back1_ctx_q.edge_b[(i+1)%3]),
-          .p_o  (plane_y_p[k][i])
+          .clk_i  (clk_i),
+          .en_i   (adv),
+          .a_i    ({1'b0, back1_f_q[k][i]}),
+          .b_i    (back1_ctx_q.edge_b[(i+1)%3]),
+          .sum_o  (y_sum),
+          .carry_o(y_carry)
       );
       fsn_setup_mul #(
           .AW(ValueW),
           .BW(CenterW),
           .PW(INTERP_PLANE_W)
       ) u_c (
-          .clk_i(clk_i),
-          .en_i (adv),
-          .a_i  ({1'b0, back1_f_q[k][i]}),
-          .b_i  (back1_ctx_q.center[(i+1)%3]),
-          .p_o  (plane_c_p[k][i])
+          .clk_i  (clk_i),
+          .en_i   (adv),
+          .a_i    ({1'b0, back1_f_q[k][i]}),
+          .b_i    (back1_ctx_q.center[(i+1)%3]),
+          .sum_o  (c_sum),
+          .carry_o(c_carry)
       );
+
+      assign plane_rows[k][0][i] = '{sum: row_t'(x_sum), carry: row_t'(x_carry)};
+      assign plane_rows[k][1][i] = '{sum: row_t'(y_sum), carry: row_t'(y_carry)};
+      assign plane_rows[k][2][i] = '{sum: row_t'(c_sum), carry: row_t'(c_carry)};
     end
   end
 
   // back 2: scale the depth coefficients, one bit short of the rounding
   context_t back2_ctx_q;
+  logic [RawW-1:0] back2_raw_x_q;
+  logic [RawW-1:0] back2_raw_y_q;
   logic [RawW-1:0] back2_shift_x;
   logic [RawW-1:0] back2_shift_y;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      back2_ctx_q <= back1_ctx_q;
+      back2_ctx_q   <= back1_ctx_q;
+      back2_raw_x_q <= raw_x_sum + raw_x_carry;
+      back2_raw_y_q <= raw_y_sum + raw_y_carry;
     end
   end
 
-  assign back2_shift_x = RawW'($signed(raw_x) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
-  assign back2_shift_y = RawW'($signed(raw_y) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
+  assign back2_shift_x = RawW'($signed(back2_raw_x_q) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
+  assign back2_shift_y = RawW'($signed(back2_raw_y_q) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
 
-  // back 3: round the depth coefficients, sum the perspective planes
+  // back 3: round the depth coefficients
   context_t back3_ctx_q;
   logic [RawW-1:0] back3_shift_x_q;
   logic [RawW-1:0] back3_shift_y_q;
   logic [DEPTH_COEF_W-1:0] back3_depth_x;
   logic [DEPTH_COEF_W-1:0] back3_depth_y;
-  logic [2:0][INTERP_COEF_W-1:0] back3_plane_x;
-  logic [2:0][INTERP_COEF_W-1:0] back3_plane_y;
-  logic [2:0][INTERP_PLANE_W-1:0] back3_plane_c;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
@@ -212,29 +229,80 @@ module fsn_setup_plane
       back3_shift_y_q
   ) + 1) >>> 1);
 
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      back3_plane_x[k] = plane_x_p[k][0] + plane_x_p[k][1] + plane_x_p[k][2];
-      back3_plane_y[k] = plane_y_p[k][0] + plane_y_p[k][1] + plane_y_p[k][2];
-      back3_plane_c[k] = plane_c_p[k][0] + plane_c_p[k][1] + plane_c_p[k][2];
+  // perspective planes, three products a sum
+  // The six carry-save rows of a sum are reduced to two in back 2, and the last add is split
+  // over back 3 and back 4, because a whole add of up to 100 bits after the reduction does not
+  // keep its margin in the whole builds.
+  logic [2:0][ INTERP_COEF_W-1:0] back5_plane_x;
+  logic [2:0][ INTERP_COEF_W-1:0] back5_plane_y;
+  logic [2:0][INTERP_PLANE_W-1:0] back5_plane_c;
+
+  for (genvar k = 0; k < 3; k++) begin : g_sum
+    for (genvar j = 0; j < 3; j++) begin : g_part
+      localparam int unsigned W = (j == 2) ? INTERP_PLANE_W : INTERP_COEF_W;
+      localparam int unsigned Low = W / 2;
+
+      rows_t first;
+      rows_t second;
+      rows_t pair;
+      logic [W-1:0] back3_sum_q;
+      logic [W-1:0] back3_carry_q;
+      logic [Low-1:0] back4_low_q;
+      logic back4_low_carry_q;
+      logic [W-Low-1:0] back4_high_sum_q;
+      logic [W-Low-1:0] back4_high_carry_q;
+      logic [W-1:0] back5_total_q;
+
+      assign first = add3(
+          plane_rows[k][j][0].sum, plane_rows[k][j][0].carry, plane_rows[k][j][1].sum
+      );
+      assign second = add3(
+          plane_rows[k][j][1].carry, plane_rows[k][j][2].sum, plane_rows[k][j][2].carry
+      );
+      assign pair = add4(first.sum, first.carry, second.sum, second.carry);
+
+      always_ff @(posedge clk_i) begin
+        if (adv) begin
+          back3_sum_q <= W'(pair.sum);
+          back3_carry_q <= W'(pair.carry);
+          {back4_low_carry_q, back4_low_q} <= (Low + 1)'(back3_sum_q[Low-1:0]) +
+              (Low + 1)'(back3_carry_q[Low-1:0]);
+          back4_high_sum_q <= back3_sum_q[W-1:Low];
+          back4_high_carry_q <= back3_carry_q[W-1:Low];
+          back5_total_q <= {
+            back4_high_sum_q + back4_high_carry_q + (W - Low)'(back4_low_carry_q), back4_low_q
+          };
+        end
+      end
+
+      if (j == 0) begin : g_x
+        assign back5_plane_x[k] = back5_total_q;
+      end else if (j == 1) begin : g_y
+        assign back5_plane_y[k] = back5_total_q;
+      end else begin : g_c
+        assign back5_plane_c[k] = back5_total_q;
+      end
     end
   end
 
   // The corner products take the rounded coefficients before they are registered, so that
   // the products are ready one stage earlier and no stage only waits for them.
-  logic [DEPTH_PLANE_W-1:0] corner_zx;
-  logic [DEPTH_PLANE_W-1:0] corner_zy;
+  logic [DEPTH_PLANE_W-1:0] corner_zx_sum;
+  logic [DEPTH_PLANE_W-1:0] corner_zx_carry;
+  logic [DEPTH_PLANE_W-1:0] corner_zy_sum;
+  logic [DEPTH_PLANE_W-1:0] corner_zy_carry;
 
   fsn_setup_mul #(
       .AW(DEPTH_COEF_W),
       .BW(OffsetW),
       .PW(DEPTH_PLANE_W)
   ) u_corner_zx (
-      .clk_i(clk_i),
-      .en_i (adv),
-      .a_i  (back3_depth_x),
-      .b_i  (back3_ctx_q.corner_dx),
-      .p_o  (corner_zx)
+      .clk_i  (clk_i),
+      .en_i   (adv),
+      .a_i    (back3_depth_x),
+      .b_i    (back3_ctx_q.corner_dx),
+      .sum_o  (corner_zx_sum),
+      .carry_o(corner_zx_carry)
   );
 
   fsn_setup_mul #(
@@ -242,42 +310,45 @@ module fsn_setup_plane
       .BW(OffsetW),
       .PW(DEPTH_PLANE_W)
   ) u_corner_zy (
-      .clk_i(clk_i),
-      .en_i (adv),
-      .a_i  (back3_depth_y),
-      .b_i  (back3_ctx_q.corner_dy),
-      .p_o  (corner_zy)
+      .clk_i  (clk_i),
+      .en_i   (adv),
+      .a_i    (back3_depth_y),
+      .b_i    (back3_ctx_q.corner_dy),
+      .sum_o  (corner_zy_sum),
+      .carry_o(corner_zy_carry)
   );
 
-  // back 4 and 5: wait for the corner products, then the depth plane at the corner
+  // back 4: depth plane at the corner, with half a step of rounding below the start value
   context_t back4_ctx_q;
   context_t back5_ctx_q;
   logic [DEPTH_COEF_W-1:0] back4_depth_x_q;
   logic [DEPTH_COEF_W-1:0] back4_depth_y_q;
   logic [DEPTH_COEF_W-1:0] back5_depth_x_q;
   logic [DEPTH_COEF_W-1:0] back5_depth_y_q;
-  logic [2:0][INTERP_COEF_W-1:0] back4_plane_x_q;
-  logic [2:0][INTERP_COEF_W-1:0] back4_plane_y_q;
-  logic [2:0][INTERP_PLANE_W-1:0] back4_plane_c_q;
-  logic [2:0][INTERP_COEF_W-1:0] back5_plane_x_q;
-  logic [2:0][INTERP_COEF_W-1:0] back5_plane_y_q;
-  logic [2:0][INTERP_PLANE_W-1:0] back5_plane_c_q;
+  logic [DEPTH_PLANE_W-1:0] back5_depth_c_q;
+  rows_t corner_first;
+  rows_t corner_pair;
   setup_t back5_out;
+
+  assign corner_first = add3(row_t'(corner_zx_sum), row_t'(corner_zx_carry), row_t'(corner_zy_sum));
+  assign corner_pair = add4(
+      corner_first.sum,
+      corner_first.carry,
+      row_t'(corner_zy_carry),
+      row_t'({
+        back4_ctx_q.depth0, 16'h8000
+      })
+  );
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
       back4_ctx_q <= back3_ctx_q;
       back4_depth_x_q <= back3_depth_x;
       back4_depth_y_q <= back3_depth_y;
-      back4_plane_x_q <= back3_plane_x;
-      back4_plane_y_q <= back3_plane_y;
-      back4_plane_c_q <= back3_plane_c;
       back5_ctx_q <= back4_ctx_q;
       back5_depth_x_q <= back4_depth_x_q;
       back5_depth_y_q <= back4_depth_y_q;
-      back5_plane_x_q <= back4_plane_x_q;
-      back5_plane_y_q <= back4_plane_y_q;
-      back5_plane_c_q <= back4_plane_c_q;
+      back5_depth_c_q <= DEPTH_PLANE_W'(corner_pair.sum) + DEPTH_PLANE_W'(corner_pair.carry);
     end
   end
 
@@ -293,13 +364,12 @@ module fsn_setup_plane
     back5_out.box_y0 = back5_ctx_q.box_y0;
     back5_out.box_x1 = back5_ctx_q.box_x1;
     back5_out.box_y1 = back5_ctx_q.box_y1;
-    back5_out.depth_c = (DEPTH_PLANE_W'(back5_ctx_q.depth0) << 16) + DEPTH_PLANE_W'(1 << 15) + corner_zx +
-        corner_zy;
+    back5_out.depth_c = back5_depth_c_q;
     back5_out.depth_x = back5_depth_x_q;
     back5_out.depth_y = back5_depth_y_q;
-    back5_out.interp_c = back5_plane_c_q;
-    back5_out.interp_x = back5_plane_x_q;
-    back5_out.interp_y = back5_plane_y_q;
+    back5_out.interp_c = back5_plane_c;
+    back5_out.interp_x = back5_plane_x;
+    back5_out.interp_y = back5_plane_y;
     back5_out.handle = back5_ctx_q.handle;
     back5_out.front_facing = back5_ctx_q.front_facing;
     back5_out.slot = back5_ctx_q.slot;
