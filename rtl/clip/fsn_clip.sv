@@ -346,14 +346,14 @@ module fsn_clip
     in_range_q <= in_range;
   end
 
-  // area products, each split in two partial products to meet the clock
-  typedef logic signed [FIX_W+13:0] partial_t;
-
+  // area products in carry-save form
   logic partial_valid_q;
   projected_t [2:0] partial_vertex_q;
-  partial_t [1:0] partial_low_q;
-  partial_t [1:0] partial_high_q;
+  product_t [1:0] partial_sum_q;
+  product_t [1:0] partial_carry_q;
   logic partial_in_range_q;
+  product_t [1:0] partial_sum;
+  product_t [1:0] partial_carry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,21 +363,52 @@ module fsn_clip
     end
   end
 
+  for (genvar i = 0; i < 2; i++) begin : g_product
+    fsn_mul_tree #(
+        .AW($bits(delta_t)),
+        .BW($bits(delta_t)),
+        .PW($bits(product_t)),
+        .Signed(1'b1)
+    ) u_tree (
+        .a_i(delta_q[2*i]),
+        .b_i(delta_q[2*i+1]),
+        .sum_o(partial_sum[i]),
+        .carry_o(partial_carry[i])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     partial_vertex_q   <= delta_vertex_q;
     partial_in_range_q <= in_range_q;
-    for (int i = 0; i < 2; i++) begin
-      partial_low_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed(
-          {1'b0, delta_q[2*i+1][12:0]}
-      ));
-      partial_high_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed(delta_q[2*i+1][FIX_W:13]));
-    end
+    partial_sum_q      <= partial_sum;
+    partial_carry_q    <= partial_carry;
   end
 
+  // difference of the products, a - b as a + ~b + 1 for both rows of b
   logic product_valid_q;
   projected_t [2:0] product_vertex_q;
-  product_t [1:0] product_q;
+  product_t difference_q;
   logic product_in_range_q;
+  product_t product_first_sum;
+  product_t product_first_carry;
+  product_t product_sum;
+  product_t product_carry;
+
+  always_comb begin
+    product_t x;
+    product_t y;
+    product_t z;
+    x = partial_sum_q[0];
+    y = partial_carry_q[0];
+    z = ~partial_sum_q[1];
+    product_first_sum = x ^ y ^ z;
+    product_first_carry = ((x & y) | (x & z) | (y & z)) << 1;
+    x = product_first_sum;
+    y = product_first_carry;
+    z = ~partial_carry_q[1];
+    product_sum = x ^ y ^ z;
+    product_carry = (((x & y) | (x & z) | (y & z)) << 1) | product_t'(1);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,9 +421,7 @@ module fsn_clip
   always_ff @(posedge clk_i) begin
     product_vertex_q   <= partial_vertex_q;
     product_in_range_q <= partial_in_range_q;
-    for (int i = 0; i < 2; i++) begin
-      product_q[i] <= (product_t'(partial_high_q[i]) <<< 13) + product_t'(partial_low_q[i]);
-    end
+    difference_q       <= product_sum + product_carry + product_t'(1);
   end
 
   // doubled area
@@ -413,8 +442,8 @@ module fsn_clip
   always_ff @(posedge clk_i) begin
     area_vertex_q <= product_vertex_q;
     area_in_range_q <= product_in_range_q;
-    area_zero_q <= (product_q[0] == product_q[1]);
-    area_positive_q <= (product_q[0] > product_q[1]);
+    area_zero_q <= (difference_q == '0);
+    area_positive_q <= (difference_q > 0);
   end
 
   // final decision

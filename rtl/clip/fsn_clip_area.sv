@@ -3,7 +3,7 @@ module fsn_clip_area
 #(
     parameter type tag_t = logic [3:0],
     localparam int unsigned AreaWidth = 2 * FIX_W + 6,
-    localparam int unsigned Latency = 3
+    localparam int unsigned Latency = 4
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -17,15 +17,22 @@ module fsn_clip_area
 );
 
   typedef logic signed [FIX_W:0] delta_t;
-  typedef logic signed [FIX_W+13:0] partial_t;
   typedef logic signed [AreaWidth-1:0] area_t;
 
   logic [Latency-1:0] valid_q;
   tag_t [Latency-1:0] tag_q;
+  fix_t [2:0] x_q;
+  fix_t [2:0] y_q;
   delta_t [3:0] delta_q;
-  partial_t [1:0] low_q;
-  partial_t [1:0] high_q;
-  area_t [1:0] product_q;
+  area_t [1:0] sum;
+  area_t [1:0] carry;
+  area_t [1:0] sum_q;
+  area_t [1:0] carry_q;
+  area_t first_sum;
+  area_t first_carry;
+  area_t last_sum;
+  area_t last_carry;
+  area_t area_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -35,22 +42,50 @@ module fsn_clip_area
     end
   end
 
-  // edge vectors, then products split in two to meet the clock
+  // The corners are registered before the edge vectors are taken, because the caller picks
+  // them from its polygon by an index that it works out in the same cycle.
   always_ff @(posedge clk_i) begin
     tag_q <= {tag_q[Latency-2:0], tag_i};
-    delta_q[0] <= delta_t'(x_i[1]) - delta_t'(x_i[0]);
-    delta_q[1] <= delta_t'(y_i[2]) - delta_t'(y_i[0]);
-    delta_q[2] <= delta_t'(x_i[2]) - delta_t'(x_i[0]);
-    delta_q[3] <= delta_t'(y_i[1]) - delta_t'(y_i[0]);
-    for (int i = 0; i < 2; i++) begin
-      low_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed({1'b0, delta_q[2*i+1][12:0]}));
-      high_q[i] <= partial_t'(delta_q[2*i]) * partial_t'($signed(delta_q[2*i+1][FIX_W:13]));
-      product_q[i] <= (area_t'(high_q[i]) <<< 13) + area_t'(low_q[i]);
-    end
+    x_q <= x_i;
+    y_q <= y_i;
+    delta_q[0] <= delta_t'(x_q[1]) - delta_t'(x_q[0]);
+    delta_q[1] <= delta_t'(y_q[2]) - delta_t'(y_q[0]);
+    delta_q[2] <= delta_t'(x_q[2]) - delta_t'(x_q[0]);
+    delta_q[3] <= delta_t'(y_q[1]) - delta_t'(y_q[0]);
+  end
+
+  // products in carry-save form
+  for (genvar i = 0; i < 2; i++) begin : g_product
+    fsn_mul_tree #(
+        .AW($bits(delta_t)),
+        .BW($bits(delta_t)),
+        .PW(AreaWidth),
+        .Signed(1'b1)
+    ) u_tree (
+        .a_i(delta_q[2*i]),
+        .b_i(delta_q[2*i+1]),
+        .sum_o(sum[i]),
+        .carry_o(carry[i])
+    );
+  end
+
+  // difference of the products, a - b as a + ~b + 1 for both rows of b
+  always_comb begin
+    first_sum = sum_q[0] ^ carry_q[0] ^ ~sum_q[1];
+    first_carry = ((sum_q[0] & carry_q[0]) | (sum_q[0] & ~sum_q[1]) | (carry_q[0] & ~sum_q[1])) << 1;
+    last_sum = first_sum ^ first_carry ^ ~carry_q[1];
+    last_carry = (((first_sum & first_carry) | (first_sum & ~carry_q[1]) |
+                   (first_carry & ~carry_q[1])) << 1) | area_t'(1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_q   <= sum;
+    carry_q <= carry;
+    area_q  <= last_sum + last_carry + area_t'(1);
   end
 
   assign valid_o = valid_q[Latency-1];
   assign tag_o   = tag_q[Latency-1];
-  assign area_o  = product_q[0] - product_q[1];
+  assign area_o  = area_q;
 
 endmodule

@@ -431,7 +431,7 @@ module fsn_clip_ear
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == EAR_IDLE);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_i |-> count_i > index_t'(3) && count_i <= index_t'(VERTICES));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= 3'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= 3'd4);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == EAR_TEST || state_q == EAR_SEND |-> remaining_q > index_t'(3));
 
