@@ -537,22 +537,23 @@ A triangle that needs clipping goes down the same pipeline as a placeholder that
 the output queue, and its positions go to a queue of two clipping jobs. Triangles behind it keep
 flowing into the output queue. The clipper works on one polygon at a time. With ``n`` the vertices
 of the polygon before a plane, each plane takes ``n + 13`` clocks for the distances (``n + 2`` for
-the near plane) and, when crossed, ``n + 1`` clocks for the walk plus 45 for each of its two
+the near plane) and, when crossed, ``n`` clocks for the walk plus 44 for each of its two
 intersections. The polygon's vertices are then projected by the projection pipeline, three at a
 time. Each group takes the pipeline's input for one clock, in which no triangle is accepted, and
 comes back 37 clocks later. Projection and the removal of repeated vertices take
-``ceil(n / 3) + n + 39`` clocks in all. Each fan apex tried takes ``n + 3`` clocks for its fan
-triangles and, when none of them has the wrong sign, ``(n - 2)(n - 3) / 2 + 5`` more for the pairs
+``ceil(n / 3) + n + 39`` clocks in all. Each fan apex tried takes ``n + 4`` clocks for its fan
+triangles and, when none of them has the wrong sign, ``(n - 2)(n - 3) / 2 + 6`` more for the pairs
 of its rays. The sub-triangles of a fan then leave at one per clock, and a left-out zero-area
 sub-triangle costs one clock. Ear clipping, which is rare, tests one candidate ear at a time in
-about ``3 n + 10`` clocks, plus 18 for each sub-triangle already sent.
+about ``3 n + 11`` clocks, plus 18 for each sub-triangle already sent.
 
 A triangle that crosses the near plane alone becomes a polygon of 4 vertices and reaches its first
-sub-triangle 241 clocks after its job starts. Because one polygon is clipped at a time, a run of
-such triangles is clipped at one per 262 clocks, and projection keeps accepting the triangles
-behind a clipped one only until the output queue is full. A strip in which 1% of the triangles
-cross the near plane passes projection at 0.260 triangles per clock, and one with 5% at 0.077,
-against 0.661 with none.
+sub-triangle 243 clocks after its job starts. Because one polygon is clipped at a time, a run of
+such triangles is clipped at one per 245 clocks (264 over a list of 40, with its ends), and
+projection keeps accepting the triangles behind a clipped one only until the output queue is full.
+A strip in which 1% of the triangles cross the near plane passes projection at 0.259 triangles per
+clock, and one with 5% at 0.077, against 0.661 with none. :doc:`performance` gives the clocks of
+each step.
 
 .. list-table:: Rates measured by ``make run-geom_rate``
    :header-rows: 1
@@ -571,18 +572,18 @@ against 0.661 with none.
      - 1 clock
    * - clipping, clocks from the start of a polygon of 9 vertices to its first sub-triangle
      - none
-     - 752
+     - 754
    * - clipping, clocks from the start of a polygon of 4 vertices to its first sub-triangle, 220
        triangles that cross the near plane alone
      - none
-     - 241
+     - 243
    * - clipping, clocks per triangle in a list of 40 triangles that cross the near plane alone
      - none
-     - 262
+     - 264
    * - projection, triangles per clock from the first triangle in to the last out, strip of 3,000
        vertices with none, 1% (30) and 5% (150) of its triangles crossing the near plane
      - none
-     - 0.661, 0.260, 0.077
+     - 0.661, 0.259, 0.077
 
 Verification
 ------------

@@ -334,3 +334,82 @@ the tile out of its buffer and release the buffer before the bursts are sent,
 is not built. On this workload the two buffer pairs held a tile record for 455
 cycles over the large pass and none in the small one, against about 2,000
 cycles of ordering stalls.
+
+Clipper
+-------
+
+The clipper works on one polygon at a time, and each of its steps waits for the one before. A
+triangle that crosses the near plane alone enters as 3 vertices and leaves as a polygon of 4,
+cut into two sub-triangles. The table gives the clocks of each of its steps, averaged over the
+220 such triangles of ``make test TESTS=geom_rate``. The testbench counts the clocks in each
+state of ``fsn_clip_poly`` and of its fan stage (``fsn_clip_fan``) from the start of a job to
+its first sub-triangle, and the clocks from there to the start of the next job in the list of 40
+such triangles.
+
+.. list-table:: Steps of a triangle that crosses the near plane alone
+   :header-rows: 1
+
+   * - step
+     - unit in use
+     - clocks
+   * - near plane, distances and decision
+     - none (the distance is ``z``)
+     - 5
+   * - near plane, walk of the 3 edges
+     - none
+     - 3
+   * - near plane, two intersections
+     - ``fsn_clip_cut``
+     - 88
+   * - far plane and the four guard-band planes, distances and decision, 17 each
+     - ``fsn_clip_plane``
+     - 85
+   * - vertex check
+     - none
+     - 1
+   * - projection of the 4 vertices, in two groups
+     - projection pipeline
+     - 40
+   * - removal of repeated vertices
+     - none
+     - 5
+   * - fan from vertex 0, areas of its triangles and decision
+     - ``fsn_clip_area``
+     - 8
+   * - fan from vertex 0, areas of its ray pairs and decision
+     - ``fsn_clip_area``
+     - 7
+   * - first sub-triangle
+     - output queue
+     - 1
+   * - total to the first sub-triangle
+     -
+     - 243
+   * - second sub-triangle, end of the job, start of the next
+     -
+     - 2
+   * - total per triangle in a run
+     -
+     - 245
+
+The list of 40 such triangles took 264 clocks per triangle, because its first triangle passes the
+projection pipeline before its job starts and its last sub-triangles still have to leave. Three
+quarters of the time go to the plane steps. The two intersections are computed one after the
+other by a cut unit that takes one at a time, and the five planes that the triangle does not
+cross still take their distances, one plane after another.
+
+Between consecutive polygons the following steps could overlap, because they use different units
+and the later polygon needs nothing from the earlier one:
+
+* the plane steps of the next polygon (distances, walk and intersections), while the present one
+  is checked, projected and cut into sub-triangles, which takes 64 clocks here in which the plane
+  and cut units stand idle;
+* the projection of the next polygon, while the fan of the present one is chosen and sent.
+
+Each overlap needs a second copy of the state that the step holds, that is the polygon being
+clipped and the snapped polygon. With the first overlap alone, a run of such triangles would be
+bounded by the 181 clocks of the plane steps instead of 245, a figure worked out from the table
+and not measured. Inside one polygon, the two intersections of a plane could overlap if the cut
+unit took a new edge before the last one is done, and the distances against the planes that come
+before any cut depend only on the vertices of the triangle, so they could be issued together
+instead of one plane after another.

@@ -432,11 +432,38 @@ module tb_geom;
   longint size_latency[10];
   bit first_push;
 
+  // clocks of each step of a polygon up to its first sub-triangle, by plane while it clips, and by
+  // fan step once it is snapped
+  longint poly_step_cycles[string];
+  longint fan_step_cycles[string];
+  longint step_cycles[string];
+  longint step_polygons;
+  longint first_push_cycle;
+  longint run_first_push[$];
+  longint run_done[$];
+  longint run_next_start[$];
+  bit run_open;
+
   always @(posedge clk) begin
     if (rst_n && rate_test) begin
       if (u_clip.u_poly.state_q == u_clip.u_poly.STATE_IDLE && u_clip.job_valid) begin
+        if (run_open) run_next_start.push_back(cycle);
+        run_open = 1'b0;
         job_start_cycle = cycle;
         first_push = 1'b1;
+        poly_step_cycles.delete();
+        fan_step_cycles.delete();
+      end else if (first_push) begin
+        string step;
+        step = u_clip.u_poly.state_q.name();
+        if (u_clip.u_poly.state_q inside {u_clip.u_poly.STATE_DISTANCE, u_clip.u_poly.STATE_DECIDE,
+                                          u_clip.u_poly.STATE_WALK, u_clip.u_poly.STATE_CUT}) begin
+          step = $sformatf("%s plane %0d", step, u_clip.u_poly.plane_q);
+        end
+        poly_step_cycles[step] += 1;
+        if (u_clip.u_poly.state_q == u_clip.u_poly.STATE_TRIANGLES) begin
+          fan_step_cycles[u_clip.u_poly.u_fan.state_q.name()] += 1;
+        end
       end
       if (u_clip.u_poly.u_fan.push_valid_o && u_clip.u_poly.u_fan.push_ready_i
           && u_clip.u_poly.u_fan.state_q == u_clip.u_poly.u_fan.FAN_EMIT) begin
@@ -444,12 +471,24 @@ module tb_geom;
           polygons++;
           size_polygons[u_clip.u_poly.u_fan.count_q] += 1;
           size_latency[u_clip.u_poly.u_fan.count_q] += cycle - job_start_cycle;
+          if (u_clip.u_poly.u_fan.count_q == 4) begin
+            first_push_cycle = cycle;
+            step_polygons++;
+            foreach (poly_step_cycles[step]) step_cycles[step] += poly_step_cycles[step];
+            foreach (fan_step_cycles[step]) step_cycles[{"  ", step}] += fan_step_cycles[step];
+          end
         end else if (cycle - last_push_cycle > widest_gap) begin
           widest_gap = cycle - last_push_cycle;
         end
         first_push = 1'b0;
         last_push_cycle = cycle;
         sub_triangles++;
+      end
+      if (u_clip.job_done && u_clip.u_poly.state_q == u_clip.u_poly.STATE_TRIANGLES
+          && u_clip.u_poly.u_fan.count_q == 4) begin
+        run_first_push.push_back(first_push_cycle);
+        run_done.push_back(cycle);
+        run_open = 1'b1;
       end
     end
   end
@@ -653,6 +692,34 @@ module tb_geom;
         if (size_polygons[n] != 0) begin
           $display("rate clipping %0d polygons of %0d vertices: %0.1f clocks to the first",
                    size_polygons[n], n, real'(size_latency[n]) / real'(size_polygons[n]));
+        end
+      end
+      foreach (step_cycles[step]) begin
+        $display("rate clipping step of polygons of 4 vertices, %s: %0.1f clocks", step,
+                 real'(step_cycles[step]) / real'(step_polygons));
+      end
+      begin
+        longint tail;
+        longint gap;
+        longint count;
+        tail  = 0;
+        gap   = 0;
+        count = 0;
+        foreach (run_next_start[n]) begin
+          if (run_first_push[n] >= draw_first_in[3] && run_next_start[n] <= draw_last_out[3]) begin
+            tail += run_done[n] - run_first_push[n];
+            gap += run_next_start[n] - run_done[n];
+            count++;
+          end
+        end
+        if (count == 0) begin
+          $error("no polygon of the near-plane list was followed to the next job");
+          mismatches++;
+        end else begin
+          $display("rate clipping near-plane list, %0d polygons: %0.1f clocks from the first",
+                   count, real'(tail) / real'(count),
+                   " sub-triangle to the end, %0.1f from the end to the next job",
+                   real'(gap) / real'(count));
         end
       end
       if (size_polygons[4] == 0 || size_polygons[9] == 0) begin
