@@ -63,12 +63,18 @@ if {$keep ne "" && $keep ne "-"} {
 set_design_rules -same_polarity
 read_sdc $sdc
 
-# The inner stages guide the equivalence check and leave the netlist as it is.
+# The inner stages guide the equivalence check and leave the netlist as it is. A trade-off
+# frees the period, so the run shows the least period that the design reaches.
+set synth_options {}
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
-  synthesize -stages $::env(SYNTH_STAGES)
-} else {
-  synthesize
+  lappend synth_options -stages $::env(SYNTH_STAGES)
 }
+set tradeoff ""
+if {[info exists ::env(SYNTH_TRADEOFF)] && $::env(SYNTH_TRADEOFF) ne ""} {
+  set tradeoff $::env(SYNTH_TRADEOFF)
+  lappend synth_options -tradeoff $tradeoff
+}
+synthesize {*}$synth_options
 
 # reports
 write_netlist $out/netlist.v
@@ -154,7 +160,7 @@ foreach module $modules {
 }
 close $handle
 
-if {$estimate < 0} {
+if {$tradeoff eq "" && $estimate < 0} {
   puts stderr "synth: $top misses the clock by [format %.1f [expr {-$estimate}]] ps"
   exit 1
 }
