@@ -83,7 +83,7 @@ the first of these events:
 
 * a matching vertex with ``last`` set,
 * the matching vertex that brings the number of vertices taken to ``count``,
-* a vertex whose ``seq`` is ahead of the draw's (see below), which is left on the port for the
+* a vertex whose ``seq`` is ahead of the draw's (see below), which is left waiting for the
   following draws,
 * a header with ``count`` equal to zero, which ends the draw at once.
 
@@ -122,7 +122,10 @@ numbers wrap. The cut number is cleared, for the same reason, when an open draw 
 Vertex rules
 ~~~~~~~~~~~~
 
-Each vertex at the port is handled by the first of these rules that applies.
+The vertex port takes vertices into a skid register of two entries, and ``vertex_ready_o`` is
+driven from its registers. Each vertex at the head of the skid is handled by the first of these
+rules that applies, one cycle after the port at the earliest. A vertex that waits holds the
+head, so the port takes one more vertex and then drops its ready.
 
 .. list-table::
    :header-rows: 1
@@ -130,7 +133,8 @@ Each vertex at the port is handled by the first of these rules that applies.
 
    * - condition
      - action
-   * - ``ctrl_i.abort`` is asserted (``abort_o`` of the block)
+   * - ``ctrl_i.abort`` (``abort_o`` of the block) is asserted, or was asserted when the port
+       took the vertex
      - taken and dropped, whether or not a draw is open
    * - a draw is open and ``vertex.seq`` equals its ``seq``
      - taken by the draw
@@ -138,7 +142,7 @@ Each vertex at the port is handled by the first of these rules that applies.
        draw or an older one, or the cut number is set and equals ``vertex.seq``
      - taken and dropped without a log entry, whether or not a draw is open
    * - no draw is open
-     - waits on the port until a header is taken
+     - waits at the head of the skid until a header is taken
    * - ``d = vertex.seq - draw.seq`` modulo 2\ :sup:`16` is 1 to 32,767, so the vertex belongs to
        a later draw and the open draw has lost vertices
      - the open draw ends and the vertex waits

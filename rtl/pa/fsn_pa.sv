@@ -88,14 +88,6 @@ module fsn_pa
   assign draw_state = state_i[draw_q.slot];
   assign space = (32'(queue_count) + 32'(stage_valid_q)) < QueueDepth;
 
-  logic seq_match;
-  logic seq_ahead;
-  logic [DRAW_SEQ_W-1:0] seq_diff;
-
-  assign seq_diff  = vertex_i.seq - draw_q.seq;
-  assign seq_match = (seq_diff == '0);
-  assign seq_ahead = (seq_diff != '0) && !seq_diff[DRAW_SEQ_W-1];
-
   // no transfer is taken in the first cycle after reset
   logic started_q;
 
@@ -106,6 +98,51 @@ module fsn_pa
       started_q <= 1'b1;
     end
   end
+
+  // vertex skid
+  // The rules below act on the skid's head, a cycle after the port.
+  logic skid_ready;
+  logic head_valid;
+  logic head_drop_q;
+  logic vertex_valid;
+  vertex_t vertex;
+  logic vertex_ready;
+
+  assign vertex_ready_o = started_q && skid_ready;
+
+  fsn_skid #(
+      .data_t(vertex_t)
+  ) u_vertex_skid (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (vertex_valid_i && started_q),
+      .in_ready_o (skid_ready),
+      .in_data_i  (vertex_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(vertex_ready),
+      .out_data_o (vertex)
+  );
+
+  // A vertex taken in the last cycle of an abort reaches the head after the abort has ended, and
+  // must still be dropped. The abort empties the skid at one vertex a cycle, so such a vertex is
+  // always the head in the next cycle, and one flag marks it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_drop_q <= 1'b0;
+    end else begin
+      head_drop_q <= vertex_valid_i && vertex_ready_o && abort;
+    end
+  end
+
+  assign vertex_valid = head_valid && !head_drop_q;
+
+  logic seq_match;
+  logic seq_ahead;
+  logic [DRAW_SEQ_W-1:0] seq_diff;
+
+  assign seq_diff  = vertex.seq - draw_q.seq;
+  assign seq_match = (seq_diff == '0);
+  assign seq_ahead = (seq_diff != '0) && !seq_diff[DRAW_SEQ_W-1];
 
   // discard mark
   // A vertex at or behind the newest dropped draw is dropped whether or not a draw is open, so
@@ -138,10 +175,10 @@ module fsn_pa
   assign header_dropped = draw_valid_i && draw_ready_o && !draw_i.pass_end &&
       (draw_i.discard || abort);
   assign draw_cut = abort && (state_q != DRAW_IDLE);
-  assign mark_diff = vertex_i.seq - mark_q;
+  assign mark_diff = vertex.seq - mark_q;
   assign mark_behind = (mark_diff == '0) || mark_diff[DRAW_SEQ_W-1];
   assign own = (state_q == DRAW_ACTIVE) && seq_match;
-  assign stray = ((mark_valid_q && mark_behind) || (cut_valid_q && (vertex_i.seq == cut_seq_q)))
+  assign stray = ((mark_valid_q && mark_behind) || (cut_valid_q && (vertex.seq == cut_seq_q)))
       && !own;
   assign leftover_take = vertex_take && (state_q == DRAW_ACTIVE) && !seq_match && !stray;
 
@@ -181,14 +218,14 @@ module fsn_pa
     end else if (draw_take) begin
       leftover_valid_q <= 1'b0;
     end else if (leftover_take) begin
-      leftover_seq_q   <= vertex_i.seq;
+      leftover_seq_q   <= vertex.seq;
       leftover_valid_q <= 1'b1;
     end
   end
 
   assign draw_ready_o = started_q && (abort || ((state_q == DRAW_IDLE) && space));
-  assign vertex_ready_o = started_q &&
-      (abort || stray || ((state_q == DRAW_ACTIVE) && space && !seq_ahead));
+  assign vertex_ready = abort || head_drop_q || stray
+      || ((state_q == DRAW_ACTIVE) && space && !seq_ahead);
 
   logic vertex_ends;
   logic count_reached;
@@ -197,13 +234,17 @@ module fsn_pa
 
   // vertex wait limit
   // An open draw that is offered no vertex for vertex_limit_i cycles while assembly has room
-  // is malformed, so a draw whose vertices never come cannot hold the pass for ever.
-  assign wait_expired = !vertex_valid_i && (vertex_limit_i != '0) && (wait_q >= vertex_limit_i);
+  // is malformed, so a draw whose vertices never come cannot hold the pass for ever. The port is
+  // watched as well as the skid, so that the limit counts from the port as before the skid.
+  logic vertex_offered;
+
+  assign vertex_offered = vertex_valid_i || head_valid;
+  assign wait_expired   = !vertex_offered && (vertex_limit_i != '0) && (wait_q >= vertex_limit_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (abort || (state_q != DRAW_ACTIVE) || vertex_valid_i) begin
+    end else if (abort || (state_q != DRAW_ACTIVE) || vertex_offered) begin
       wait_q <= '0;
     end else if (space && !wait_expired) begin
       wait_q <= wait_q + 16'd1;
@@ -211,10 +252,10 @@ module fsn_pa
   end
 
   assign draw_take = draw_valid_i && draw_ready_o && !abort;
-  assign vertex_take = vertex_valid_i && vertex_ready_o && !abort;
+  assign vertex_take = vertex_valid && vertex_ready && !abort;
   assign count_reached = (taken_q + 32'd1 == draw_q.count);
-  assign vertex_ends = seq_match && (vertex_i.last || count_reached);
-  assign count_mismatch = seq_match && (vertex_i.last != count_reached);
+  assign vertex_ends = seq_match && (vertex.last || count_reached);
+  assign count_mismatch = seq_match && (vertex.last != count_reached);
 
   // vertex classification
   vertex_flags_t flags;
@@ -234,20 +275,19 @@ module fsn_pa
 
   always_comb begin
     f32_t w_neg;
-    w_neg = {!vertex_i.w[31], vertex_i.w[30:0]};
-    flags.nonfinite = (vertex_i.x[30:23] == 8'hff) || (vertex_i.y[30:23] == 8'hff)
-                      || (vertex_i.z[30:23] == 8'hff) || (vertex_i.w[30:23] == 8'hff);
-    flags.outcode[0] = less(vertex_i.x, w_neg);
-    flags.outcode[1] = less(vertex_i.w, vertex_i.x);
-    flags.outcode[2] = less(vertex_i.y, w_neg);
-    flags.outcode[3] = less(vertex_i.w, vertex_i.y);
-    flags.outcode[4] = less(vertex_i.z, 32'd0);
-    flags.outcode[5] = less(vertex_i.w, vertex_i.z);
-    flags.needs_clip = vertex_i.w[31] || (vertex_i.w[30:23] == '0) || flags.outcode[4]
-                       || flags.outcode[5] || beyond_guard(vertex_i.x[30:0], vertex_i.w[30:0],
-                                                           guard_x) ||
-        beyond_guard(vertex_i.y[30:0], vertex_i.w[30:0], guard_y);
-    flags.usable = usable_component(vertex_i.y[30:0]) && usable_component(vertex_i.w[30:0]);
+    w_neg = {!vertex.w[31], vertex.w[30:0]};
+    flags.nonfinite = (vertex.x[30:23] == 8'hff) || (vertex.y[30:23] == 8'hff)
+                      || (vertex.z[30:23] == 8'hff) || (vertex.w[30:23] == 8'hff);
+    flags.outcode[0] = less(vertex.x, w_neg);
+    flags.outcode[1] = less(vertex.w, vertex.x);
+    flags.outcode[2] = less(vertex.y, w_neg);
+    flags.outcode[3] = less(vertex.w, vertex.y);
+    flags.outcode[4] = less(vertex.z, 32'd0);
+    flags.outcode[5] = less(vertex.w, vertex.z);
+    flags.needs_clip = vertex.w[31] || (vertex.w[30:23] == '0) || flags.outcode[4]
+                       || flags.outcode[5] || beyond_guard(vertex.x[30:0], vertex.w[30:0], guard_x)
+        || beyond_guard(vertex.y[30:0], vertex.w[30:0], guard_y);
+    flags.usable = usable_component(vertex.y[30:0]) && usable_component(vertex.w[30:0]);
   end
 
   // token towards assembly
@@ -260,10 +300,10 @@ module fsn_pa
     token.cull_ccw = (draw_state.cull == CULL_FRONT) ? draw_state.front_ccw : !draw_state.front_ccw;
     token.slot = draw_q.slot;
     token.draw_id = draw_q.draw_id;
-    token.vertex.pos = '{x: vertex_i.x, y: vertex_i.y, z: vertex_i.z, w: vertex_i.w};
-    token.vertex.handle = vertex_i.handle;
+    token.vertex.pos = '{x: vertex.x, y: vertex.y, z: vertex.z, w: vertex.w};
+    token.vertex.handle = vertex.handle;
     token.vertex.flags = flags;
-    token.restart = draw_q.restart && (vertex_i.handle == RestartHandle);
+    token.restart = draw_q.restart && (vertex.handle == RestartHandle);
     if (draw_take && draw_i.pass_end) begin
       token_valid = !draw_i.discard;
       token.kind = TOKEN_PASS_END;
@@ -298,7 +338,7 @@ module fsn_pa
           end
         end
         DRAW_ACTIVE: begin
-          if (vertex_valid_i && space && seq_ahead && !stray) begin
+          if (vertex_valid && space && seq_ahead && !stray) begin
             state_q <= DRAW_ENDING;
           end else if (vertex_take && seq_match) begin
             taken_q <= taken_q + 32'd1;
@@ -323,7 +363,7 @@ module fsn_pa
 
   // malformed draw report
   assign err_set = !abort && (state_q == DRAW_ACTIVE) && !logged_q && (wait_expired ||
-      (vertex_valid_i && space && !stray &&
+      (vertex_valid && space && !stray &&
        (seq_ahead || (vertex_take && (!seq_match || count_mismatch)))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,5 +423,7 @@ module fsn_pa
       draw_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(draw_take && vertex_take && !stray));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop_q |-> head_valid && vertex_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !vertex_ready_o);
 
 endmodule

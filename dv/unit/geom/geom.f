@@ -7,6 +7,7 @@ rtl/common/fsn_f32_recip.sv
 rtl/common/fsn_ram_pkg.sv
 rtl/common/fsn_ram_1r1w.sv
 rtl/common/fsn_fifo.sv
+rtl/common/fsn_skid.sv
 rtl/pa/fsn_pa_pkg.sv
 rtl/pa/fsn_pa_delay.sv
 rtl/pa/fsn_pa_det.sv

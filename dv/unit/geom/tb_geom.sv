@@ -204,6 +204,7 @@ module tb_geom;
   bit abort_test = 1'b0;
   bit late_test = 1'b0;
   bit abort_last = 1'b0;
+  bit abort_tail = 1'b0;
   bit reset_test = 1'b0;
   int mismatches = 0;
   bit rate_test = 1'b0;
@@ -519,6 +520,7 @@ module tb_geom;
     abort_test = $test$plusargs("abort");
     late_test = $test$plusargs("late_vertex");
     abort_last = $test$plusargs("abort_last");
+    abort_tail = $test$plusargs("abort_tail");
     reset_test = $test$plusargs("reset");
     rate_test = $test$plusargs("rate");
     limit_test = $test$plusargs("limit_pause");
@@ -596,7 +598,25 @@ module tb_geom;
       wait (pa_status.idle && clip_status.idle);
       $display("idle %0d cycles after the abort", cycle - abort_cycle);
       wait_idle();
-      @(negedge clk);
+      if (abort_tail) begin
+        // A vertex of a draw after the batch's last header, which the front end never sent, is
+        // taken in the last cycle of the abort. It is ahead of the discard mark, so only the
+        // abort that it was taken under drops it.
+        fsn_vertex_t tail;
+        int tail_gap;
+        tail = vertices[vertices.size()-1];
+        tail.seq = draws[draws.size()-1].seq + 1'b1;
+        tail.last = 1'b0;
+        tail_gap = gap_pct;
+        gap_pct = 0;
+        @(negedge clk);
+        vertices.push_back(tail);
+        wait (vertex_index == vertices.size());
+        $display("vertex of seq %0d taken in the last cycle of the abort", tail.seq);
+        gap_pct = tail_gap;
+      end else begin
+        @(negedge clk);
+      end
       ctrl.abort = 1'b0;
       next_batch("b2_", late_test, cut_seq);
       tris_seen  = 0;

@@ -80,6 +80,12 @@ geom_abort_late_PRE := $(GEOM_GEN) abort --seed 4
 geom_abort_late_ARGS := +name=geom_abort_late +abort +late_vertex +ready_pct=60 +gap_pct=10
 
 # the same with the abort in the batch's last draw, so that only the cut draw sets the mark
+TESTS += geom_abort_tail
+geom_abort_tail_F := dv/unit/geom/geom.f
+geom_abort_tail_TOP := tb_geom
+geom_abort_tail_PRE := $(GEOM_GEN) abort --seed 4
+geom_abort_tail_ARGS := +name=geom_abort_tail +abort +abort_tail +ready_pct=60 +gap_pct=10
+
 TESTS += geom_abort_cut
 geom_abort_cut_F := dv/unit/geom/geom.f
 geom_abort_cut_TOP := tb_geom
