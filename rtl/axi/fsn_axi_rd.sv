@@ -99,7 +99,10 @@ module fsn_axi_rd
 
     assign blocked[c] = (|overlap) || read_blocked_i[c];
     assign under_budget[c] = client_count_q[c] < CountWidth'(BUDGET[c]);
-    assign req_ready_o[c] = !hold_valid_q[c] || (issue && grant[c]);
+    // The ready follows the hold register alone, because the clash compares with every pending
+    // write are too long to also reach the client in the cycle of the issue. A client can then
+    // hand over one read every two cycles.
+    assign req_ready_o[c] = !hold_valid_q[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
