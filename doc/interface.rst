@@ -238,6 +238,15 @@ valid before raising it. The block follows these rules on its outputs and
 requires them on its inputs. Lanes of the dispatch and return ports are
 independent streams.
 
+No output of the block depends on an input in the same cycle. Every ready
+and every other output is driven from registers of the block, at most through
+gates that combine those registers, so a path from an input port ends at a
+register. A port whose acceptance depends on what it is offered, such as the
+vertex port, whose rules read the offered ``seq``, therefore takes words into a
+skid register of two entries first. Such a port takes up to two words while
+the logic behind it waits, and holds them inside until that logic takes them.
+The command port and the vertex port work this way.
+
 Command port
 ~~~~~~~~~~~~
 
