@@ -27,6 +27,35 @@ module fsn_wout_crc (
     return state;
   endfunction
 
+  // Each bit of a term or of an advanced state is the parity of a fixed set of input bits. The
+  // sets are worked out here, so that synthesis builds one balanced xor tree for each bit, where
+  // the bytewise loop left chains of some 40 gates.
+  typedef logic [31:0][31:0] masks_t;
+
+  function automatic masks_t transpose(masks_t columns);
+    masks_t rows;
+    for (int k = 0; k < 32; k++) begin
+      for (int j = 0; j < 32; j++) rows[k][j] = columns[j][k];
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [Parts-1:0][31:0][31:0] term_masks();
+    logic [Parts-1:0][31:0][31:0] masks;
+    masks_t columns;
+    for (int p = 0; p < Parts; p++) begin
+      for (int j = 0; j < 32; j++) columns[j] = advance('0, 128'(1) << (32 * p + j), 16);
+      masks[p] = transpose(columns);
+    end
+    return masks;
+  endfunction
+
+  function automatic masks_t shift_masks(int unsigned bytes);
+    masks_t columns;
+    for (int j = 0; j < 32; j++) columns[j] = advance(32'(1) << j, '0, bytes);
+    return transpose(columns);
+  endfunction
+
   // align
   logic align_valid_q;
   logic align_last_q;
@@ -68,11 +97,13 @@ module fsn_wout_crc (
     end
   end
 
+  localparam logic [Parts-1:0][31:0][31:0] TermMasks = term_masks();
+
   always_ff @(posedge clk_i) begin
     if (align_valid_q) begin
       term_count_q <= align_count_q;
       for (int p = 0; p < Parts; p++) begin
-        term_q[p] <= advance('0, align_data_q & (128'(32'hffff_ffff) << (32 * p)), 16);
+        for (int k = 0; k < 32; k++) term_q[p][k] <= ^(align_data_q[32*p+:32] & TermMasks[p][k]);
       end
     end
   end
@@ -105,7 +136,11 @@ module fsn_wout_crc (
   logic [Counts-1:0][31:0] shifted;
 
   for (genvar c = 0; c < Counts; c++) begin : g_count
-    assign shifted[c] = advance(state_q, '0, 2 * (c + 1));
+    localparam masks_t Masks = shift_masks(2 * (c + 1));
+
+    for (genvar k = 0; k < 32; k++) begin : g_bit
+      assign shifted[c][k] = ^(state_q & Masks[k]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

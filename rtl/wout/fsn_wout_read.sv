@@ -121,6 +121,26 @@ module fsn_wout_read
     end
   end
 
+  // read data
+  // The read data enters a skid register, so that its ready follows that register and not the
+  // state of the load.
+  logic data_valid;
+  fsn_mem_rdata_t data;
+  logic data_ready;
+
+  fsn_skid #(
+      .data_t(fsn_mem_rdata_t)
+  ) u_data_skid (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (rd_data_valid_i),
+      .in_ready_o (rd_data_ready_o),
+      .in_data_i  (rd_data_i),
+      .out_valid_o(data_valid),
+      .out_ready_i(data_ready),
+      .out_data_o (data)
+  );
+
   fsn_fifo #(
       .data_t(owner_t),
       .DEPTH (OwnerDepth)
@@ -131,14 +151,14 @@ module fsn_wout_read
       .in_ready_o (owner_ready),
       .in_data_i  (owner_in),
       .out_valid_o(owner_valid),
-      .out_ready_i(rd_data_valid_i && rd_data_ready_o && rd_data_i.last),
+      .out_ready_i(data_valid && data_ready && data.last),
       .out_data_o (owner),
       .count_o    (),
       .full_o     (),
       .empty_o    ()
   );
 
-  assign rd_data_ready_o = owner_valid && (owner.signature || load_data_ready);
+  assign data_ready = owner_valid && (owner.signature || load_data_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,9 +166,9 @@ module fsn_wout_read
       stored_q <= '0;
     end else begin
       if (clear_i) stored_valid_q <= '0;
-      if (rd_data_valid_i && owner_valid && owner.signature) begin
+      if (data_valid && owner_valid && owner.signature) begin
         stored_valid_q[owner.target] <= 1'b1;
-        stored_q[owner.target] <= rd_data_i.data[32*owner.lane+:32];
+        stored_q[owner.target] <= data.data[32*owner.lane+:32];
       end
     end
   end
@@ -175,8 +195,8 @@ module fsn_wout_read
       .rd_req_valid_o(load_rd_valid),
       .rd_req_o(load_rd),
       .rd_req_ready_i(load_rd_ready),
-      .rd_data_valid_i(rd_data_valid_i && owner_valid && !owner.signature),
-      .rd_data_i,
+      .rd_data_valid_i(data_valid && owner_valid && !owner.signature),
+      .rd_data_i(data),
       .rd_data_ready_o(load_data_ready),
       .cbuf_valid_o(load_cbuf_valid),
       .cbuf_o(load_cbuf),
@@ -243,9 +263,8 @@ module fsn_wout_read
       rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_valid_i |-> owner_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_data_valid_i && owner.signature |-> rd_data_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid |-> owner_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid && owner.signature |-> data.last);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cbuf_req_valid_o && !cbuf_req_ready_i |=> cbuf_req_valid_o && $stable(
       cbuf_req_o
