@@ -43,7 +43,7 @@ module fsn_cbe
   localparam int unsigned BankQuadWidth = $clog2(BankQuads);
   localparam int unsigned BankAddrWidth = $clog2(RTS * BankQuads * 2);
   localparam int unsigned WordWidth = 512;
-  localparam int unsigned CountWidth = $clog2(TILE_QUADS + CFG.lanes + 1);
+  localparam int unsigned CountWidth = $clog2(TILE_QUADS + 2 * CFG.lanes + 1);
   localparam int unsigned TargetWidth = (RTS > 1) ? $clog2(RTS) : 1;
 
   logic [Banks-1:0] bank_in_valid;
@@ -84,8 +84,8 @@ module fsn_cbe
   logic [3:0][31:0] owner_destination;
 
   logic live_q;
-  logic [CFG.lanes-1:0] stage_valid_q;
-  retire_t [CFG.lanes-1:0] stage_q;
+  logic [CFG.lanes-1:0] stage_valid;
+  retire_t [CFG.lanes-1:0] stage;
   logic [CFG.lanes-1:0] stage_take;
 
   logic [CFG.lanes-1:0][BankSelWidth-1:0] lane_bank;
@@ -124,24 +124,25 @@ module fsn_cbe
     end
   end
 
-  // Each lane's retirement waits one cycle in a stage register, so that the ready towards quad
-  // ordering follows registers of this unit and never the valid or the position of a quad.
-  assign retire_ready_o = {CFG.lanes{live_q}} & (~stage_valid_q | stage_take);
+  // Each lane's retirement waits in a skid register of two entries, so that the ready towards
+  // quad ordering follows registers of this unit alone, and never the bank's state.
+  logic [CFG.lanes-1:0] stage_in_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else begin
-      for (int l = 0; l < CFG.lanes; l++) begin
-        if (retire_ready_o[l]) stage_valid_q[l] <= retire_valid_i[l];
-      end
-    end
-  end
+  assign retire_ready_o = {CFG.lanes{live_q}} & stage_in_ready;
 
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < CFG.lanes; l++) begin
-      if (retire_valid_i[l] && retire_ready_o[l]) stage_q[l] <= retire_i[l];
-    end
+  for (genvar l = 0; l < CFG.lanes; l++) begin : g_stage
+    fsn_skid #(
+        .data_t(retire_t)
+    ) u_stage (
+        .clk_i,
+        .rst_ni,
+        .in_valid_i (retire_valid_i[l] && live_q),
+        .in_ready_o (stage_in_ready[l]),
+        .in_data_i  (retire_i[l]),
+        .out_valid_o(stage_valid[l]),
+        .out_ready_i(stage_take[l]),
+        .out_data_o (stage[l])
+    );
   end
 
   // Quad ordering retires every quad on the lane of its bank, where a 2x2 group of quads spreads
@@ -149,27 +150,27 @@ module fsn_cbe
   for (genvar l = 0; l < CFG.lanes; l++) begin : g_lane
     if (Banks > 1) begin : g_banked
       assign lane_bank[l] = {retire_i[l].quad_y[0], retire_i[l].quad_x[0]};
-      assign lane_quad[l] = {stage_q[l].quad_y[QuadWidth-1:1], stage_q[l].quad_x[QuadWidth-1:1]};
+      assign lane_quad[l] = {stage[l].quad_y[QuadWidth-1:1], stage[l].quad_x[QuadWidth-1:1]};
     end else begin : g_single
       assign lane_bank[l] = '0;
-      assign lane_quad[l] = {stage_q[l].quad_y, stage_q[l].quad_x};
+      assign lane_quad[l] = {stage[l].quad_y, stage[l].quad_x};
     end
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     always_comb begin
-      bank_in_valid[b] = stage_valid_q[b];
-      bank_in_buffer[b] = stage_q[b].buffer;
+      bank_in_valid[b] = stage_valid[b];
+      bank_in_buffer[b] = stage[b].buffer;
       bank_in_quad[b] = lane_quad[b];
-      bank_in_phase[b] = {stage_q[b].quad_y[0], stage_q[b].quad_x[0]};
-      bank_in_mask[b] = stage_q[b].mask;
-      bank_in_constant[b] = rstate_i[stage_q[b].slot].blend.constant;
-      bank_in_dither[b] = rstate_i[stage_q[b].slot].blend.dither;
-      bank_in_color[b] = stage_q[b].color;
+      bank_in_phase[b] = {stage[b].quad_y[0], stage[b].quad_x[0]};
+      bank_in_mask[b] = stage[b].mask;
+      bank_in_constant[b] = rstate_i[stage[b].slot].blend.constant;
+      bank_in_dither[b] = rstate_i[stage[b].slot].blend.dither;
+      bank_in_color[b] = stage[b].color;
       for (int t = 0; t < RTS; t++) begin
-        bank_in_blend[b][t] = rstate_i[stage_q[b].slot].blend.target[t];
+        bank_in_blend[b][t] = rstate_i[stage[b].slot].blend.target[t];
         bank_in_cleared[b][t] =
-            cleared_q[stage_q[b].buffer][t][quad_index(stage_q[b].quad_x, stage_q[b].quad_y)];
+            cleared_q[stage[b].buffer][t][quad_index(stage[b].quad_x, stage[b].quad_y)];
       end
     end
 
@@ -296,9 +297,7 @@ module fsn_cbe
         if (stage_take[l]) begin
           for (int t = 0; t < RTS; t++) begin
             if (targets[t])
-              cleared_q[stage_q[l].buffer][t][quad_index(
-                  stage_q[l].quad_x, stage_q[l].quad_y
-              )] <= 1'b0;
+              cleared_q[stage[l].buffer][t][quad_index(stage[l].quad_x, stage[l].quad_y)] <= 1'b0;
           end
         end
       end
@@ -404,7 +403,7 @@ module fsn_cbe
 
   assign events_o = '0;
   assign status_o = '{
-          idle: (&bank_idle) && !tile_pending_q && (busy_q == '0) && (stage_valid_q == '0),
+          idle: (&bank_idle) && !tile_pending_q && (busy_q == '0) && (stage_valid == '0),
           default: '0
       };
 
