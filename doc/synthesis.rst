@@ -14,7 +14,8 @@ unit from the large build. A unit takes the build's struct types as type paramet
 synthesized under a top that ``syn/unit_top.py`` writes into the build folder, with the unit's
 ports and the build's configuration and no logic of its own. ``make synth-unit UNIT=fsn_tsched``
 runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
-with one table of all runs. These runs are not part of CI.
+with one table of all runs. It also runs the least-period runs of both builds (Least period
+below). These runs are not part of CI.
 
 Pass criterion
 --------------
@@ -84,11 +85,59 @@ Margin check
 ------------
 
 Because every path is built only as fast as the clock needs, a unit run does not show how much
-time a path has to spare. ``syn/fsn_unit_margin.sdc`` holds the unit constraints with 50 ps of
-setup uncertainty added, and ``syn/fsn_margin.sdc`` does the same for the whole builds. A unit
-that passes under it (``make synth-unit UNIT=fsn_setup SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``)
-keeps 50 ps on every path of the unit run. The 50 ps are room for the fan-out and wires that the
-whole builds add to a path. They are no bound, so the whole builds must still be run.
+time a path has to spare. ``syn/fsn_unit_margin.sdc`` holds the unit constraints with 222 ps of
+setup uncertainty added, a tenth of the period. A unit that passes under it
+(``make synth-unit UNIT=fsn_setup SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``) keeps 222 ps on every
+path of the unit run. ``syn/fsn_margin.sdc`` adds 50 ps to the constraints of the whole builds.
+
+The margin is a tenth of the period because a smaller one did not survive the whole builds.
+Units that met the margin of 50 ps alone had paths that were 54 to 143 ps late in the whole
+builds (the runs of the whole builds under Results under the unit budgets), from the fan-out and
+wires that a unit run does not see and from the spread between runs of the synthesis tool. The
+margin is still no bound, so the whole builds must be run as well.
+
+Least period
+------------
+
+``make synth-least-small`` and ``make synth-least-large`` synthesize a whole build with the
+period left free, where each 1% of the period is worth 100% of the area, so that every path is
+built about as fast as the cells allow. The input and output delays of the constraints count as
+shares of the period. The run reports the least period that the build reaches by the layout
+estimate and the latest paths of that estimate (``summary.txt`` and ``worst.txt`` in
+``build/synth/least_NAME``), and ``make synth-least-unit UNIT=fsn_NAME`` does the same for one
+unit under the unit budgets. ``make synth`` runs both builds this way beside the clocked runs.
+These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Least period
+     - Latest path
+   * - ``make synth-least-small``
+     - 1,488,771
+     - 279,914
+     - 272,610
+     - 2,381
+     - ``u_setup/u_plane`` sum of the vertex products of a plane (``p_q`` of ``u_y`` to
+       ``back4_plane_y_q``)
+
+The small build was run on the tree just before the skid register of the vertex port. It misses
+450 MHz by 7% even when built for speed alone. Its next latest paths between registers are the
+rasterizer's walk into its load and skid registers (``walk_by_q`` to ``load_q`` and ``skid_q``,
+5 ps behind the first). The four paths of its estimate from an input to an output of the block
+run through the vertex port (``vertex_i`` to ``vertex_ready_o``, 115 ps in hand) and the APB
+port (``apb_req_i`` to ``apb_rsp_o``, 400 ps in hand). The unit run
+of primitive assembly on the same tree (``make synth-least-unit UNIT=fsn_pa``) reaches 1,042 ps,
+set by its queue count to ``draw_ready_o``.
+
+The least period of the large build is not known. ``make synth-least-large`` was started once,
+on the tree with the skid register of the vertex port, and was stopped by hand after 37 minutes
+while still in an early step of synthesis, on a machine shared with other runs. Its run folder
+then held no period, so the run counted as failed.
 
 The sections below that give older unit runs with ``SYNTH_SDC=syn/fsn_margin.sdc`` were taken
 under 660 ps budgets on every port of the unit, which left 902 ps for a path from an input to an
@@ -99,9 +148,11 @@ Results under the unit budgets
 
 Each unit was synthesized alone from the large build under the unit budgets with the margin,
 ``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``, and the colour back end
-from the small build with ``SYNTH_UNIT_BUILD=small`` added. A slack of 0 or more
-therefore keeps 50 ps against the clock on every path. Areas are in square micrometres and
-include the memory macros, and slacks are in picoseconds by the layout estimate.
+from the small build with ``SYNTH_UNIT_BUILD=small`` added. The rows of ``fsn_pa``, ``fsn_axi``,
+``fsn_bary``, ``fsn_wout`` and ``fsn_cbe`` were taken under the margin of 222 ps, and the other
+rows under the earlier margin of 50 ps. A slack of 0 or more keeps that margin against the clock
+on every path. Areas are in square micrometres and include the memory macros, and slacks are in
+picoseconds by the layout estimate.
 
 .. list-table::
    :header-rows: 1
@@ -119,11 +170,11 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 6
      - ``u_seq.phase_q`` to ``ctrl_o.abort``
    * - ``fsn_pa``
-     - 52,779
-     - 9,699
-     - 9,385
-     - 21
-     - ``vertex_i`` to ``vertex_ready_o``
+     - 54,301
+     - 10,107
+     - 9,608
+     - 4
+     - low half of a binary32 product of the determinant test (``s1_b`` to ``s2_low``)
    * - ``fsn_clip`` (1)
      - 153,492
      - 35,005
@@ -172,37 +223,36 @@ include the memory macros, and slacks are in picoseconds by the layout estimate.
      - 41,755
      - 74
      - ``u_rsp.head_valid_q`` to ``zs_rsp_valid_o``
-   * - ``fsn_bary`` (3)
-     - 170,725
-     - 34,711
-     - 30,884
-     - 3
-     - last add of a binary32 product (``s2_carry`` to ``s3_product``)
+   * - ``fsn_bary``
+     - 166,698
+     - 34,130
+     - 30,321
+     - 8
+     - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
    * - ``fsn_cbe`` (5)
-     - 367,933
-     - 64,121
-     - 62,550
-     - 2
-     - ``u_bank.pending_q`` to ``retire_ready_o``
+     - 375,118
+     - 64,662
+     - 63,413
+     - 48
+     - held quad of a bank to its serial path (``u_bank.held_q`` to ``u_serial.convert_fixed_q``)
    * - ``fsn_wout``
-     - 86,663
-     - 17,329
-     - 13,569
-     - 3
-     - ``u_read.u_load.con_surface_q`` to ``rd_data_ready_o``
+     - 85,596
+     - 17,590
+     - 14,095
+     - 14
+     - ``cbuf_rsp_i`` to the fill's gathering register (``u_fill.fixed_q``)
    * - ``fsn_axi``
-     - 31,746
+     - 31,690
      - 5,581
-     - 4,790
-     - 34
-     - ``u_rd.hold_q`` to ``rd_req_ready_o``
+     - 4,742
+     - 0
+     - ``rd_req_i`` to the burst end of the read hold (``u_rd.hold_end_q``)
 
-Three runs were taken before the last change of the budgets or of the RTL, and each change
+Two runs were taken before the last change of the budgets or of the RTL, and each change
 can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
 of input delay on ``ctrl`` and ``state``. (2) The tile scheduler ran before the read
 requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge instead of 600 ps.
-(3) The barycentric unit ran before the low half of a binary32 product moved in front of the last
-add. (4) Quad ordering missed by 25 ps, on ``early_ready_i`` to ``events_o``, before its event
+(4) Quad ordering missed by 25 ps, on ``early_ready_i`` to ``events_o``, before its event
 counts were registered. Its run in the table is later, and misses by 7 ps only on registers that
 drive ``zs_req_valid_o`` and ``zs_req_o`` straight, whose budget leaves 550 ps for the clock to
 output time and the port. Its paths between registers keep 7 ps beyond the margin. Without the
@@ -216,15 +266,25 @@ the binner of this tree before them missed by 250 ps, with 32,478 registers, on 
 and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header base to
 ``rd_req_valid_o`` and on the edge products and differences of its setup stage. The changes add
 724 registers, 647 of them in the spare triangle register of setup. Write-out missed by 140 ps in
-the run that the table replaces, as it passed ``cbuf_req_ready_i`` through to
-``rd_data_ready_o``, and by 32 ps inside its CRC.
+an earlier run, as it passed ``cbuf_req_ready_i`` through to ``rd_data_ready_o``, and by 32 ps
+inside its CRC. Under the margin of 222 ps it missed by 119 ps, on the data term and the state
+update of the CRC, which synthesis had built as chains of some 40 xor gates, and then by 79 ps
+on ``rd_data_ready_o``, which followed the surface state of the load. Both were changed (Timing
+changes in the RTL).
 
 The colour back end used to take a buffer request and a retirement through to their ready in
 the same cycle (``cbuf_req_i`` to ``cbuf_req_ready_o``, -83 ps, and ``retire_valid_i`` to
 ``retire_ready_o``, -78 ps), and its ``status_o.idle`` followed ``retire_valid_i`` (-74 ps).
-The run in the table, from the small build, has no path from an input to an output left (see
-Timing changes in the RTL). A run before its clear flags were registered missed by 286 ps, from
-``clear_target_i`` to ``clear_flags_o``.
+The previous run, from the small build, had no path from an input to an output left (see
+Timing changes in the RTL). A run before its clear flags were registered missed by 286 ps,
+from ``clear_target_i`` to ``clear_flags_o``.
+
+Under the margin of 222 ps the colour back end missed by 175 ps, on one path only. The ready of
+a retirement (``retire_ready_o``) was high when the lane's stage register was empty or was taken
+by its bank in that cycle, and the bank's input ready is decoded from the quad that it holds
+(``held_q``), through a net of 50 loads. The stage register is now a skid register of two
+entries on each lane, whose ready is a register, and the run in the table meets with 48 ps to
+spare.
 
 The rasterizer meets under the margin in both builds. The run in the table is from the large
 build. The small build (``SYNTH_UNIT_BUILD=small``) gave 118,819 cells, 22,194 registers and an
@@ -245,9 +305,20 @@ slot queues of the binner and the manager. Under ideal clocks (``ideal_slack``, 
 decide) that run is 15 ps late from ``wr_rsp_ready_i`` into the manager's slot queue and 9 ps
 late on the add behind ``rd_req``.
 
+Under the margin of 222 ps that RTL missed by 55 ps, from the read hold to ``rd_req_ready_o``,
+since the ready also followed the issue of the held request through the clash compares and the
+arbiter. The ready of a read client now follows its hold register alone, so a client hands over
+at most one read every two cycles. The run in the table meets with 0.2 ps to spare, on the 9-bit
+add behind ``rd_req_i``, and its next latest path runs from the AXI response to ``mem_stats_o``
+(16 ps).
+
 The latest path of ``fsn_pa`` was a carry-propagate add of a binary32 product, which synthesis
 built as a ripple of full adders and then missed by 7 ps. Its low half is now added behind the
-multiplier tree, where time is left, and the unit keeps 21 ps beyond the margin.
+multiplier tree, where time is left. Under the margin of 50 ps the unit then kept 21 ps, with the
+vertex port (``vertex_i`` to ``vertex_ready_o``) as its latest path. That port now has a skid
+register (Timing changes in the RTL), and under the margin of 222 ps the unit keeps 4 ps, on the
+low half of a product of the determinant test. The barycentric unit keeps 8 ps under the same
+margin, on the low half of a product of its perspective divide.
 
 The whole builds of this tree were run once each, by ``make synth-small`` and
 ``make synth-large``, and their latest paths listed by ``make synth-paths RUN=small`` and
@@ -828,6 +899,35 @@ change.
        ``s3_depth_q``), 16 ps late in the large build under the margin
      - The upper half is added for both carries of the lower half and picked by that carry. The
        latency is unchanged.
+   * - ``fsn_wout_crc``
+     - data term (``align_data_q`` to ``term_q``) and state update (``state_q`` to ``state_q``),
+       119 ps late under the margin of 222 ps, built as chains of xor gates from the bytewise
+       loop
+     - The set of input bits of each output bit is worked out at elaboration, and each bit is the
+       parity of its set, which synthesis builds as a balanced tree. The latency is unchanged.
+   * - ``fsn_wout_read``
+     - the surface state of the load (``con_surface_q``) to ``rd_data_ready_o``, 79 ps late under
+       the margin of 222 ps
+     - The read data enters a skid register of two entries, whose ready is a register. Read data
+       reaches the load one cycle later.
+   * - ``fsn_cbe``
+     - the held quad of a bank (``held_q``) through the bank's input ready and the take of the
+       stage register to ``retire_ready_o``, 175 ps late in the small build under the margin of
+       222 ps
+     - The stage register of each lane is a skid register of two entries, and
+       ``retire_ready_o`` follows only its registers. A retirement still reaches its bank one
+       cycle after it is taken.
+   * - ``fsn_pa``
+     - ``vertex_i`` through the sequence number compares to ``vertex_ready_o``, a path from an
+       input of the block to an output, 143 ps late in the small build
+     - A skid register of two entries takes the vertices, and ``vertex_ready_o`` follows only its
+       registers. The vertex rules act on its head, one cycle later. The rate stays one vertex
+       a clock (``geom_rate``).
+   * - ``fsn_axi_rd``
+     - the read hold through the clash compares and the arbiter to ``rd_req_ready_o``, 55 ps
+       late under the margin of 222 ps
+     - The ready follows the hold register alone, so a read client hands over at most one read
+       every two cycles.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.
