@@ -1446,6 +1446,10 @@ largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
    * - Assembly state (``stage_q``, ``hub_q``, ``older_q``, ``newer_q``)
      - 705
      - Yes. They hold the vertices that strips and fans reuse.
+   * - Vertex skid (``u_vertex_skid``, ``head_drop_q``), added after this count
+     - 357
+     - Yes. Two vertices of 177 bits and three flags, so that ``vertex_ready_o`` comes from a
+       register.
    * - Other control
      - 177
      - Yes
