@@ -234,12 +234,16 @@ module fsn_pa
 
   // vertex wait limit
   // An open draw that is offered no vertex for vertex_limit_i cycles while assembly has room
-  // is malformed, so a draw whose vertices never come cannot hold the pass for ever. The port is
-  // watched as well as the skid, so that the limit counts from the port as before the skid.
+  // is malformed, so a draw whose vertices never come cannot hold the pass for ever. A vertex
+  // that waits at the skid's head counts as offered, and one that leaves it does not, so the
+  // limit counts the cycles of the port and is reached in the last of them.
   logic vertex_offered;
+  logic [16:0] wait_next;
 
-  assign vertex_offered = vertex_valid_i || head_valid;
-  assign wait_expired   = !vertex_offered && (vertex_limit_i != '0) && (wait_q >= vertex_limit_i);
+  assign vertex_offered = vertex_valid_i || (head_valid && !vertex_ready);
+  assign wait_next = {1'b0, wait_q} + 17'd1;
+  assign wait_expired = !vertex_offered && space && (vertex_limit_i != '0)
+      && (wait_next >= {1'b0, vertex_limit_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
