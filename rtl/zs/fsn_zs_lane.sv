@@ -401,7 +401,18 @@ module fsn_zs_lane
     end
   end
 
-  assign port_write_free_o = !s1_valid_q && !s2_valid_q;
+  // The free flag of the write-out port is registered, because it reaches that port's ready.
+  logic write_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_free_q <= 1'b1;
+    end else begin
+      write_free_q <= !(accept && (req_i.op != ZS_CLEAR)) && !s1_valid_q;
+    end
+  end
+
+  assign port_write_free_o = write_free_q;
 
   // answers
   assign rsp_push = s2_valid_q;
@@ -454,6 +465,8 @@ module fsn_zs_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) port_read_i |-> !accept || !tests);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    port_write_i |-> !(s2_valid_q && s2_q.write));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   port_write_free_o == (!s1_valid_q && !s2_valid_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_valid_i && !req_ready_o |=> req_valid_i && $stable(
       req_i
