@@ -591,11 +591,16 @@ module fsn_qord_lane
   // alone. The ready of the colour back end would otherwise reach the depth answers of the late
   // test through this lane in the same cycle.
   assign retire_load = !retire_spare_valid_q;
+
+  // A late quad leaves only into a free retire register, also in an abort, which keeps the
+  // abort off the ready of the depth answers. The abort clears that register in its first cycle.
   assign retiring_pop = retiring_valid && (!retiring.late || retire_rsp) &&
+      (retire_load || !retiring.late) &&
       (retire_load || abort_i);
   assign retire_push = retiring_pop && !abort_i;
   assign retire_fire = retire_valid_q && retire_ready_i;
-  assign zs_rsp_ready_o = live_q && (zs_rsp_i.retire ? (retiring_pop && retiring.late) : 1'b1);
+  assign zs_rsp_ready_o = live_q &&
+      (!zs_rsp_i.retire || (retiring_valid && retiring.late && retire_load));
   assign zs_rsp_fire = zs_rsp_valid_i && zs_rsp_ready_o;
 
   always_comb begin
