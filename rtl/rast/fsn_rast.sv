@@ -31,7 +31,8 @@ module fsn_rast
   localparam int unsigned EdgeW = EDGE_W + 1;
   localparam int unsigned GroupPx = (Lanes == 4) ? 4 : 2;
   localparam int unsigned ColW = $clog2(CFG.tile_size / GroupPx);
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 7;
+  localparam int unsigned DepthPart = DEPTH_PLANE_W / 4;
 
   // triangle as the walk and the lanes see it, pixel limits tile-relative and inclusive
   typedef struct packed {
@@ -106,18 +107,31 @@ module fsn_rast
   logic [Stages-1:0] stage_valid_q;
   logic [Stages-1:0] stage_marker_q;
   tri_t stage1_tri_q;
-  logic [7:0][DEPTH_PLANE_W-1:0] stage1_depth_step_x_q;
-  logic [7:0][DEPTH_PLANE_W-1:0] stage1_depth_step_y_q;
-  logic [2:0][QUAD_SAMPLES-1:0][EdgeW-1:0] stage2_edge_off_q;
-  logic [QUAD_SAMPLES-1:0][DEPTH_PLANE_W-1:0] stage2_depth_off_q;
+  logic [2:0][CoordW-1:0] stage2_edge_a_q;
+  logic [2:0][CoordW-1:0] stage2_edge_b_q;
+  logic [2:0][EDGE_W-1:0] stage2_edge_c_q;
+  logic [DEPTH_PLANE_W-1:0] stage2_depth_c_q;
+  logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_c_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_x_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_y_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dx_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dy_q;
+  logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dxy_q;
   logic [TileW-1:0] stage2_lo_x_q;
   logic [TileW-1:0] stage2_lo_y_q;
   logic [TileW-1:0] stage2_hi_x_q;
   logic [TileW-1:0] stage2_hi_y_q;
+  logic [2:0][QUAD_SAMPLES-1:0][EdgeW-1:0] stage3_edge_off_q;
+  logic [QUAD_SAMPLES-1:0][DEPTH_PLANE_W-1:0] stage3_depth_off_q;
+  logic [3:0][2:0][INTERP_PLANE_W-1:0] stage3_interp_off_q;
+  logic [TileW-1:0] stage3_lo_x_q;
+  logic [TileW-1:0] stage3_lo_y_q;
+  logic [TileW-1:0] stage3_hi_x_q;
+  logic [TileW-1:0] stage3_hi_y_q;
   raster_beat_t [Stages:2] stage_beat_q;
   quad_t [Lanes-1:0] lane_quad;
+  logic [Lanes-1:0][QuadW-1:0] lane_next_x;
+  logic [Lanes-1:0][QuadW-1:0] lane_next_y;
   logic [Lanes-1:0] lane_covered;
   zfix_t [Lanes-1:0] lane_depth_low;
   zfix_t [Lanes-1:0] lane_depth_high;
@@ -144,10 +158,6 @@ module fsn_rast
     if (adv) begin
       stage_marker_q <= {stage_marker_q[Stages-2:0], issue_marker};
       stage1_tri_q   <= issue_tri;
-      for (int j = 0; j < 8; j++) begin
-        stage1_depth_step_x_q[j] <= depth_step(issue_tri.depth_x, j);
-        stage1_depth_step_y_q[j] <= depth_step(issue_tri.depth_y, j);
-      end
     end
   end
 
@@ -162,12 +172,61 @@ module fsn_rast
     return (single * DEPTH_PLANE_W'(odd)) << 5;
   endfunction
 
+  // The offset add is split in four parts, each formed for both carries, because synthesis
+  // otherwise builds it as a ripple adder.
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_sum(logic [DEPTH_PLANE_W-1:0] a,
+                                                         logic [DEPTH_PLANE_W-1:0] b);
+    logic carry;
+    logic [DepthPart:0] plain;
+    logic [DepthPart:0] plus;
+    carry = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      plain = {1'b0, a[k*DepthPart+:DepthPart]} + {1'b0, b[k*DepthPart+:DepthPart]};
+      plus = {1'b0, a[k*DepthPart+:DepthPart]} + {1'b0, b[k*DepthPart+:DepthPart]} + 1'b1;
+      depth_sum[k*DepthPart+:DepthPart] = carry ? plus[DepthPart-1:0] : plain[DepthPart-1:0];
+      carry = carry ? plus[DepthPart] : plain[DepthPart];
+    end
+  endfunction
+
+  // plane constants, depth steps and pixel steps
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      stage2_edge_a_q   <= stage1_tri_q.edge_a;
+      stage2_edge_b_q   <= stage1_tri_q.edge_b;
+      stage2_edge_c_q   <= stage1_tri_q.edge_c;
+      stage2_depth_c_q  <= stage1_tri_q.depth_c;
+      stage2_interp_c_q <= stage1_tri_q.interp_c;
+      for (int j = 0; j < 8; j++) begin
+        stage2_depth_step_x_q[j] <= depth_step(stage1_tri_q.depth_x, j);
+        stage2_depth_step_y_q[j] <= depth_step(stage1_tri_q.depth_y, j);
+      end
+      for (int k = 0; k < 3; k++) begin
+        stage2_interp_dx_q[k] <= INTERP_PLANE_W'($signed(
+            stage1_tri_q.interp_x[k]
+        )) << SUBPIXEL_BITS;
+        stage2_interp_dy_q[k] <= INTERP_PLANE_W'($signed(
+            stage1_tri_q.interp_y[k]
+        )) << SUBPIXEL_BITS;
+        stage2_interp_dxy_q[k] <= (INTERP_PLANE_W'($signed(
+            stage1_tri_q.interp_x[k]
+        )) + INTERP_PLANE_W'($signed(
+            stage1_tri_q.interp_y[k]
+        ))) << SUBPIXEL_BITS;
+      end
+      stage2_lo_x_q <= stage1_tri_q.lo_x;
+      stage2_lo_y_q <= stage1_tri_q.lo_y;
+      stage2_hi_x_q <= stage1_tri_q.hi_x;
+      stage2_hi_y_q <= stage1_tri_q.hi_y;
+    end
+  end
+
   // sample s of a pixel sits at index SampleX[s], SampleY[s] of the 64-unit grid
   localparam logic [3:0][1:0] SampleX = {2'd2, 2'd0, 2'd3, 2'd1};
   localparam logic [3:0][1:0] SampleY = {2'd3, 2'd2, 2'd1, 2'd0};
 
-  // Sample offsets from the quad corner, one per sample of the quad. The x and y offsets are
-  // added here, once for all lanes, so that a lane adds a single offset to its corner value.
+  // Sample offsets from the quad corner, one per sample of the quad, and pixel offsets, one per
+  // pixel. The x and y parts are added here, once for all lanes, so that a lane adds a single
+  // offset to its corner value.
   always_ff @(posedge clk_i) begin
     if (adv) begin
       for (int b = 0; b < QUAD_SAMPLES; b++) begin
@@ -180,23 +239,21 @@ module fsn_rast
         offset_x = 256 * (jx / 4) + 32 + 64 * (jx % 4);
         offset_y = 256 * (jy / 4) + 32 + 64 * (jy % 4);
         for (int i = 0; i < 3; i++) begin
-          stage2_edge_off_q[i][b] <= EdgeW'($signed(stage1_tri_q.edge_a[i]) * offset_x) +
-              EdgeW'($signed(stage1_tri_q.edge_b[i]) * offset_y);
+          stage3_edge_off_q[i][b] <= EdgeW'($signed(stage2_edge_a_q[i]) * offset_x) +
+              EdgeW'($signed(stage2_edge_b_q[i]) * offset_y);
         end
-        stage2_depth_off_q[b] <= stage1_depth_step_x_q[jx] + stage1_depth_step_y_q[jy];
+        stage3_depth_off_q[b] <= depth_sum(stage2_depth_step_x_q[jx], stage2_depth_step_y_q[jy]);
       end
       for (int k = 0; k < 3; k++) begin
-        stage2_interp_dx_q[k] <= INTERP_PLANE_W'($signed(
-            stage1_tri_q.interp_x[k]
-        )) << SUBPIXEL_BITS;
-        stage2_interp_dy_q[k] <= INTERP_PLANE_W'($signed(
-            stage1_tri_q.interp_y[k]
-        )) << SUBPIXEL_BITS;
+        stage3_interp_off_q[0][k] <= '0;
+        stage3_interp_off_q[1][k] <= stage2_interp_dx_q[k];
+        stage3_interp_off_q[2][k] <= stage2_interp_dy_q[k];
+        stage3_interp_off_q[3][k] <= stage2_interp_dxy_q[k];
       end
-      stage2_lo_x_q <= stage1_tri_q.lo_x;
-      stage2_lo_y_q <= stage1_tri_q.lo_y;
-      stage2_hi_x_q <= stage1_tri_q.hi_x;
-      stage2_hi_y_q <= stage1_tri_q.hi_y;
+      stage3_lo_x_q <= stage2_lo_x_q;
+      stage3_lo_y_q <= stage2_lo_y_q;
+      stage3_hi_x_q <= stage2_hi_x_q;
+      stage3_hi_y_q <= stage2_hi_y_q;
     end
   end
 
@@ -238,31 +295,32 @@ module fsn_rast
         .CFG(CFG),
         .quad_t(quad_t)
     ) u_lane (
-        .clk_i       (clk_i),
-        .en_i        (adv),
-        .quad_x_i    (quad_x),
-        .quad_y_i    (quad_y),
-        .edge_a_i    (issue_tri.edge_a),
-        .edge_b_i    (issue_tri.edge_b),
-        .depth_x_i   (issue_tri.depth_x),
-        .depth_y_i   (issue_tri.depth_y),
-        .interp_x_i  (issue_tri.interp_x),
-        .interp_y_i  (issue_tri.interp_y),
-        .edge_c_i    (stage1_tri_q.edge_c),
-        .depth_c_i   (stage1_tri_q.depth_c),
-        .interp_c_i  (stage1_tri_q.interp_c),
-        .edge_off_i  (stage2_edge_off_q),
-        .depth_off_i (stage2_depth_off_q),
-        .interp_dx_i (stage2_interp_dx_q),
-        .interp_dy_i (stage2_interp_dy_q),
-        .lo_x_i      (stage2_lo_x_q),
-        .lo_y_i      (stage2_lo_y_q),
-        .hi_x_i      (stage2_hi_x_q),
-        .hi_y_i      (stage2_hi_y_q),
-        .quad_o      (lane_quad[l]),
-        .covered_o   (lane_covered[l]),
-        .depth_low_o (lane_depth_low[l]),
-        .depth_high_o(lane_depth_high[l])
+        .clk_i        (clk_i),
+        .en_i         (adv),
+        .quad_x_i     (quad_x),
+        .quad_y_i     (quad_y),
+        .edge_a_i     (issue_tri.edge_a),
+        .edge_b_i     (issue_tri.edge_b),
+        .depth_x_i    (issue_tri.depth_x),
+        .depth_y_i    (issue_tri.depth_y),
+        .interp_x_i   (issue_tri.interp_x),
+        .interp_y_i   (issue_tri.interp_y),
+        .edge_c_i     (stage2_edge_c_q),
+        .depth_c_i    (stage2_depth_c_q),
+        .interp_c_i   (stage2_interp_c_q),
+        .edge_off_i   (stage3_edge_off_q),
+        .depth_off_i  (stage3_depth_off_q),
+        .interp_off_i (stage3_interp_off_q),
+        .lo_x_i       (stage3_lo_x_q),
+        .lo_y_i       (stage3_lo_y_q),
+        .hi_x_i       (stage3_hi_x_q),
+        .hi_y_i       (stage3_hi_y_q),
+        .quad_o       (lane_quad[l]),
+        .next_quad_x_o(lane_next_x[l]),
+        .next_quad_y_o(lane_next_y[l]),
+        .covered_o    (lane_covered[l]),
+        .depth_low_o  (lane_depth_low[l]),
+        .depth_high_o (lane_depth_high[l])
     );
   end
 
@@ -279,11 +337,15 @@ module fsn_rast
       .started_i(started_q),
       .rstate_i,
       .pass_i,
+      .advance_i(adv),
+      .next_beat_i(stage_beat_q[Stages-1]),
       .beat_valid_i(beat_valid_o),
       .beat_ready_i,
       .marker_i(stage_marker_q[Stages-1]),
       .beat_i(stage_beat_q[Stages]),
       .lane_quad_i(lane_quad),
+      .lane_next_x_i(lane_next_x),
+      .lane_next_y_i(lane_next_y),
       .lane_covered_i(lane_covered),
       .lane_depth_low_i(lane_depth_low),
       .lane_depth_high_i(lane_depth_high),
@@ -296,7 +358,7 @@ module fsn_rast
   assign status_o = '{idle: walk_idle && (stage_valid_q == '0), default: '0};
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, stage1_tri_q.depth_x, stage1_tri_q.depth_y};
+  assign unused_inputs = ^ctrl_i;
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o && !beat_ready_i && !ctrl_i.abort

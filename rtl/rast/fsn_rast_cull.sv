@@ -13,12 +13,16 @@ module fsn_rast_cull
     input fsn_render_state_t [STATE_SETS-1:0] rstate_i,
     input fsn_pass_t pass_i,
 
-    // last lane stage
+    // last lane stage, and the beat a stage before it
+    input logic advance_i,
+    input raster_beat_t next_beat_i,
     input logic beat_valid_i,
     input logic beat_ready_i,
     input logic marker_i,
     input raster_beat_t beat_i,
     input quad_t [CFG.lanes-1:0] lane_quad_i,
+    input logic [CFG.lanes-1:0][$clog2(CFG.tile_size)-2:0] lane_next_x_i,
+    input logic [CFG.lanes-1:0][$clog2(CFG.tile_size)-2:0] lane_next_y_i,
     input logic [CFG.lanes-1:0] lane_covered_i,
     input zfix_t [CFG.lanes-1:0] lane_depth_low_i,
     input zfix_t [CFG.lanes-1:0] lane_depth_high_i,
@@ -44,14 +48,14 @@ module fsn_rast_cull
   zfix_t clear_low_q;
   zfix_t clear_high_q;
   logic d32f;
-  fsn_render_state_t out_state;
-  fsn_stencil_face_t out_face;
   logic out_fire;
   logic out_start;
   logic hiz_test;
   logic hiz_loosen;
   logic may_lower;
   logic may_raise;
+  logic may_lower_q;
+  logic may_raise_q;
   zfix_t [Lanes-1:0] lane_low;
   zfix_t [Lanes-1:0] lane_high;
   logic [Lanes-1:0] keep;
@@ -74,42 +78,58 @@ module fsn_rast_cull
   end
 
   // draw state of the beat at the output
-  assign out_fire = beat_valid_i && beat_ready_i && !abort_i;
+  assign out_fire  = beat_valid_i && beat_ready_i && !abort_i;
   assign out_start = out_fire && (beat_i.kind == RITEM_TILE_START);
-  assign out_state = rstate_i[beat_i.slot];
-  assign out_face = beat_i.front_facing ? out_state.stencil.front : out_state.stencil.back;
 
-  // Stencil updates of a failing quad would be lost with it, so a quad is tested only
-  // when a depth failure leaves its stencil alone.
-  assign hiz_test = out_state.depth.hiz_enable && out_state.depth.enable &&
-      !out_state.flags.shader_depth && (!out_state.stencil.enable || d32f ||
-      (out_face.write_mask == '0) ||
-      ((out_face.fail_op == STENCIL_KEEP) && (out_face.depth_fail_op == STENCIL_KEEP)));
+  // The draw state is decoded from the beat a stage before the output and registered with it,
+  // to keep the state table's read off the path through the bound test. A slot keeps its state
+  // while a beat of it is in flight.
+  fsn_render_state_t next_state;
+  fsn_stencil_face_t next_face;
+  logic test_draw_q;
+  logic test_stencil_q;
+  logic shader_depth_q;
+  fsn_cmp_e func_q;
 
-  // directions in which a quad of the draw can move a stored depth
-  always_comb begin
-    may_lower = 1'b0;
-    may_raise = 1'b0;
-    if (out_state.depth.enable && out_state.depth.write) begin
-      unique case (out_state.depth.func)
-        CMP_LESS, CMP_LEQUAL: may_lower = 1'b1;
-        CMP_GREATER, CMP_GEQUAL: may_raise = 1'b1;
-        CMP_NOTEQUAL, CMP_ALWAYS: begin
-          may_lower = 1'b1;
-          may_raise = 1'b1;
-        end
-        default: ;
-      endcase
+  assign next_state = rstate_i[next_beat_i.slot];
+  assign next_face  = next_beat_i.front_facing ? next_state.stencil.front : next_state.stencil.back;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      test_draw_q <= next_state.depth.hiz_enable && next_state.depth.enable &&
+          !next_state.flags.shader_depth;
+      test_stencil_q <= !next_state.stencil.enable || (next_face.write_mask == '0) ||
+          ((next_face.fail_op == STENCIL_KEEP) && (next_face.depth_fail_op == STENCIL_KEEP));
+      shader_depth_q <= next_state.flags.shader_depth;
+      func_q <= next_state.depth.func;
+      may_lower_q <= 1'b0;
+      may_raise_q <= 1'b0;
+      if (next_state.depth.enable && next_state.depth.write) begin
+        unique case (next_state.depth.func)
+          CMP_LESS, CMP_LEQUAL: may_lower_q <= 1'b1;
+          CMP_GREATER, CMP_GEQUAL: may_raise_q <= 1'b1;
+          CMP_NOTEQUAL, CMP_ALWAYS: begin
+            may_lower_q <= 1'b1;
+            may_raise_q <= 1'b1;
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
+  // Stencil updates of a failing quad would be lost with it, so a quad is tested only
+  // when a depth failure leaves its stencil alone.
+  assign hiz_test   = test_draw_q && (test_stencil_q || d32f);
+  assign may_lower  = may_lower_q;
+  assign may_raise  = may_raise_q;
   assign hiz_loosen = may_lower || may_raise;
 
   // the range a written sample can take, widened by the rounding of the conversion
   for (genvar l = 0; l < Lanes; l++) begin : g_range
-    assign lane_low[l] = out_state.flags.shader_depth ? '0 :
+    assign lane_low[l] = shader_depth_q ? '0 :
         (lane_depth_low_i[l] < DepthMargin) ? '0 : lane_depth_low_i[l] - DepthMargin;
-    assign lane_high[l] = out_state.flags.shader_depth ? DepthTop :
+    assign lane_high[l] = shader_depth_q ? DepthTop :
         (lane_depth_high_i[l] > DepthTop - DepthMargin) ? DepthTop : lane_depth_high_i[l] + DepthMargin;
   end
 
@@ -144,11 +164,17 @@ module fsn_rast_cull
           lane_quad_i[l].quad_y[QuadW-1-:BlockSideW],
           lane_quad_i[l].quad_x[QuadW-1-:BlockSideW]
         }),
+        .advance_i(advance_i),
+        .next_index_i({
+          next_beat_i.tile.buffer,
+          lane_next_y_i[l][QuadW-1-:BlockSideW],
+          lane_next_x_i[l][QuadW-1-:BlockSideW]
+        }),
         .depth_low_i(lane_depth_low_i[l]),
         .depth_high_i(lane_depth_high_i[l]),
         .write_low_i(lane_low[l]),
         .write_high_i(lane_high[l]),
-        .func_i(out_state.depth.func),
+        .func_i(func_q),
         .test_i(hiz_test),
         .may_lower_i(may_lower),
         .may_raise_i(may_raise),
@@ -206,7 +232,7 @@ module fsn_rast_cull
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{pass_i, out_state, out_face};
+  assign unused_inputs = ^{pass_i, next_state, next_face};
 
   // assertions
   for (genvar l = 0; l < Lanes; l++) begin : g_hiz_check

@@ -10,8 +10,10 @@ module fsn_rast_hiz
     input logic abort_i,
     input logic started_i,
 
-    // quad at the rasterizer output
+    // quad at the rasterizer output, and the one that follows it
     input logic [BlockIdxW:0] index_i,
+    input logic advance_i,
+    input logic [BlockIdxW:0] next_index_i,
     input zfix_t depth_low_i,
     input zfix_t depth_high_i,
     input zfix_t write_low_i,
@@ -57,9 +59,21 @@ module fsn_rast_hiz
   bound_t tight_entry;
   bound_t loose_entry;
 
+  // The bound of the output quad is read a cycle ahead, with that cycle's updates, so that the
+  // test starts from a register rather than from a read of the whole table.
+  bound_t [Entries-1:0] bound_next;
+  bound_t entry_q;
+  logic [BlockIdxW:0] entry_index;
+
+  assign entry_index = advance_i ? next_index_i : index_i;
+
+  always_ff @(posedge clk_i) begin
+    entry_q <= bound_next[entry_index];
+  end
+
   // test against the bound as it is when the beat is first offered
-  assign over  = depth_low_i > bound_q[index_i].high;
-  assign under = depth_high_i < bound_q[index_i].low;
+  assign over  = depth_low_i > entry_q.high;
+  assign under = depth_high_i < entry_q.low;
 
   always_comb begin
     unique case (func_i)
@@ -99,10 +113,33 @@ module fsn_rast_hiz
     if (tight_q.low > tight_entry.low) tight_entry.low = tight_q.low;
     if (tight_q.high < tight_entry.high) tight_entry.high = tight_q.high;
 
-    loose_entry = bound_q[index_i];
+    loose_entry = entry_q;
     if (may_lower_i && (write_low_i < loose_entry.low)) loose_entry.low = write_low_i;
     if (may_raise_i && (write_high_i > loose_entry.high)) loose_entry.high = write_high_i;
     loose_entry.count = loose_entry.count + 1'b1;
+  end
+
+  always_comb begin
+    bound_next = bound_q;
+    if (abort_i) begin
+      for (int e = 0; e < Entries; e++) begin
+        bound_next[e] = Unbounded;
+      end
+    end else if (start_i) begin
+      for (int e = 0; e < Entries / 2; e++) begin
+        bound_next[{
+          start_buffer_i, BlockIdxW'(e)
+        }] = start_reload_i ? Unbounded :
+        '{low: clear_low_i, high: clear_high_i, count: '0};
+      end
+    end else begin
+      if (tight_ok) begin
+        bound_next[tight_index] = tight_entry;
+      end
+      if (loosen_i) begin
+        bound_next[index_i] = loose_entry;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,26 +147,15 @@ module fsn_rast_hiz
       for (int e = 0; e < Entries; e++) begin
         bound_q[e] <= Unbounded;
       end
-    end else if (abort_i) begin
-      for (int e = 0; e < Entries; e++) begin
-        bound_q[e] <= Unbounded;
-      end
-    end else if (start_i) begin
-      for (int e = 0; e < Entries / 2; e++) begin
-        bound_q[{
-          start_buffer_i, BlockIdxW'(e)
-        }] <= start_reload_i ? Unbounded :
-        '{low: clear_low_i, high: clear_high_i, count: '0};
-      end
     end else begin
-      if (tight_ok) begin
-        bound_q[tight_index] <= tight_entry;
-      end
-      if (loosen_i) begin
-        bound_q[index_i] <= loose_entry;
-      end
+      bound_q <= bound_next;
     end
   end
+
+  // the entry read ahead is the bound of the output quad, once that quad is known
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started_i && !$isunknown(
+      index_i
+  ) |-> entry_q == bound_q[index_i]);
 
   // A conservative bound holds every stored value, so low can pass high by one step at most.
   for (genvar e = 0; e < Entries; e++) begin : g_check
