@@ -40,6 +40,9 @@ module fsn_rast_walk
   localparam int unsigned BlockW = ColW - GroupsSideW;
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned RectW = PIXEL_W + 3;
+  localparam int unsigned Blocks = CFG.tile_size / BlockPx;
+  localparam int unsigned BlockShift = SUBPIXEL_BITS + 3;
+  localparam int unsigned GroupShift = SUBPIXEL_BITS + GroupPxW;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
 
@@ -58,11 +61,13 @@ module fsn_rast_walk
   logic load_valid_q;
   setup_t load_q;
   tri_t load_tri;
-  logic load_skip;
   logic load_marker;
-  logic [2:0][EdgeW-1:0] load_reach;
-  logic [2:0][Cols-1:0][EdgeW-1:0] load_col_step;
-  logic [2:0][Cols-1:0][EdgeW-1:0] load_row_step;
+  rect_t load_lo_x;
+  rect_t load_lo_y;
+  rect_t load_hi_x;
+  rect_t load_hi_y;
+  logic [2:0][Blocks-1:0][EdgeW-1:0] load_reach_x;
+  logic [2:0][Blocks-1:0][EdgeW-1:0] load_reach_y;
 
   always_comb begin
     fsn_rect_t viewport;
@@ -70,10 +75,6 @@ module fsn_rast_walk
     logic scissor_enable;
     rect_t origin_x;
     rect_t origin_y;
-    rect_t lo_x;
-    rect_t lo_y;
-    rect_t hi_x;
-    rect_t hi_y;
 
     viewport = rstate_i[load_q.slot].viewport_rect;
     scissor = rstate_i[load_q.slot].scissor;
@@ -81,25 +82,30 @@ module fsn_rast_walk
     origin_x = rect_t'({load_q.tile.tile_x, TileW'(0)});
     origin_y = rect_t'({load_q.tile.tile_y, TileW'(0)});
 
-    lo_x = rect_t'(load_q.box_x0);
-    lo_y = rect_t'(load_q.box_y0);
-    hi_x = rect_t'(load_q.box_x1);
-    hi_y = rect_t'(load_q.box_y1);
-    if (rect_t'(viewport.x0) - origin_x > lo_x) lo_x = rect_t'(viewport.x0) - origin_x;
-    if (rect_t'(viewport.y0) - origin_y > lo_y) lo_y = rect_t'(viewport.y0) - origin_y;
-    if (rect_t'(viewport.x1) - origin_x - 1 < hi_x) hi_x = rect_t'(viewport.x1) - origin_x - 1;
-    if (rect_t'(viewport.y1) - origin_y - 1 < hi_y) hi_y = rect_t'(viewport.y1) - origin_y - 1;
+    load_lo_x = rect_t'(load_q.box_x0);
+    load_lo_y = rect_t'(load_q.box_y0);
+    load_hi_x = rect_t'(load_q.box_x1);
+    load_hi_y = rect_t'(load_q.box_y1);
+    if (rect_t'(viewport.x0) - origin_x > load_lo_x) load_lo_x = rect_t'(viewport.x0) - origin_x;
+    if (rect_t'(viewport.y0) - origin_y > load_lo_y) load_lo_y = rect_t'(viewport.y0) - origin_y;
+    if (rect_t'(viewport.x1) - origin_x - 1 < load_hi_x)
+      load_hi_x = rect_t'(viewport.x1) - origin_x - 1;
+    if (rect_t'(viewport.y1) - origin_y - 1 < load_hi_y)
+      load_hi_y = rect_t'(viewport.y1) - origin_y - 1;
     if (scissor_enable) begin
-      if (rect_t'(scissor.x0) - origin_x > lo_x) lo_x = rect_t'(scissor.x0) - origin_x;
-      if (rect_t'(scissor.y0) - origin_y > lo_y) lo_y = rect_t'(scissor.y0) - origin_y;
-      if (rect_t'(scissor.x1) - origin_x - 1 < hi_x) hi_x = rect_t'(scissor.x1) - origin_x - 1;
-      if (rect_t'(scissor.y1) - origin_y - 1 < hi_y) hi_y = rect_t'(scissor.y1) - origin_y - 1;
+      if (rect_t'(scissor.x0) - origin_x > load_lo_x) load_lo_x = rect_t'(scissor.x0) - origin_x;
+      if (rect_t'(scissor.y0) - origin_y > load_lo_y) load_lo_y = rect_t'(scissor.y0) - origin_y;
+      if (rect_t'(scissor.x1) - origin_x - 1 < load_hi_x)
+        load_hi_x = rect_t'(scissor.x1) - origin_x - 1;
+      if (rect_t'(scissor.y1) - origin_y - 1 < load_hi_y)
+        load_hi_y = rect_t'(scissor.y1) - origin_y - 1;
     end
-    if (rect_t'(pass_i.width) - origin_x - 1 < hi_x) hi_x = rect_t'(pass_i.width) - origin_x - 1;
-    if (rect_t'(pass_i.height) - origin_y - 1 < hi_y) hi_y = rect_t'(pass_i.height) - origin_y - 1;
+    if (rect_t'(pass_i.width) - origin_x - 1 < load_hi_x)
+      load_hi_x = rect_t'(pass_i.width) - origin_x - 1;
+    if (rect_t'(pass_i.height) - origin_y - 1 < load_hi_y)
+      load_hi_y = rect_t'(pass_i.height) - origin_y - 1;
 
     load_marker = (load_q.kind != RITEM_TRIANGLE);
-    load_skip = load_q.empty || (lo_x > hi_x) || (lo_y > hi_y);
 
     load_tri.kind = load_q.kind;
     load_tri.tile = load_q.tile;
@@ -116,45 +122,86 @@ module fsn_rast_walk
     load_tri.front_facing = load_q.front_facing;
     load_tri.slot = load_q.slot;
     load_tri.draw_id = load_q.draw_id;
-    load_tri.lo_x = TileW'(lo_x);
-    load_tri.lo_y = TileW'(lo_y);
-    load_tri.hi_x = TileW'(hi_x);
-    load_tri.hi_y = TileW'(hi_y);
+    load_tri.lo_x = TileW'(load_lo_x);
+    load_tri.lo_y = TileW'(load_lo_y);
+    load_tri.hi_x = TileW'(load_hi_x);
+    load_tri.hi_y = TileW'(load_hi_y);
   end
 
-  // each edge at the farthest sample of a group, as a constant plus column and row steps
+  // Each edge is taken at the farthest sample of a group, which lies 32 subpixels in from the
+  // group's near or far side by the sign of the gradient. Its x and y parts are formed for every
+  // block column and row of the tile, for the walk to start at any block.
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       logic signed [EdgeW-1:0] a;
       logic signed [EdgeW-1:0] b;
-      logic signed [EdgeW-1:0] reach_x;
-      logic signed [EdgeW-1:0] reach_y;
+      logic signed [EdgeW-1:0] far_x;
+      logic signed [EdgeW-1:0] far_y;
       a = EdgeW'($signed(load_q.edge_a[i]));
       b = EdgeW'($signed(load_q.edge_b[i]));
-      reach_x = (a < 0) ? (a <<< 5) : (a <<< (SUBPIXEL_BITS + GroupPxW)) - (a <<< 5);
-      reach_y = (b < 0) ? (b <<< 5) : (b <<< (SUBPIXEL_BITS + GroupPxW)) - (b <<< 5);
-      load_reach[i] = EdgeW'($signed(load_q.edge_c[i])) + reach_x + reach_y;
-      for (int col = 0; col < Cols; col++) begin
-        load_col_step[i][col] = EdgeW'(a * col) <<< (SUBPIXEL_BITS + GroupPxW);
-        load_row_step[i][col] = EdgeW'(b * col) <<< (SUBPIXEL_BITS + GroupPxW);
+      far_x = (a < 0) ? (a <<< 5) : (a <<< GroupShift) - (a <<< 5);
+      far_y = (b < 0) ? (b <<< 5) : (b <<< GroupShift) - (b <<< 5);
+      for (int k = 0; k < Blocks; k++) begin
+        load_reach_x[i][k] = far_x + (EdgeW'(a * k) <<< BlockShift);
+        load_reach_y[i][k] = far_y + (EdgeW'(b * k) <<< BlockShift);
+      end
+    end
+  end
+
+  // prepare stage, the first block of each item
+  logic prep_valid_q;
+  logic prep_empty_q;
+  logic prep_marker_q;
+  tri_t prep_tri_q;
+  rect_t prep_lo_x_q;
+  rect_t prep_lo_y_q;
+  rect_t prep_hi_x_q;
+  rect_t prep_hi_y_q;
+  logic [2:0][Blocks-1:0][EdgeW-1:0] prep_reach_x_q;
+  logic [2:0][Blocks-1:0][EdgeW-1:0] prep_reach_y_q;
+  logic prep_skip;
+  logic [BlockW-1:0] prep_bx;
+  logic [BlockW-1:0] prep_by;
+  logic [2:0][EdgeW-1:0] prep_base;
+  logic [2:0][Groups-1:0][EdgeW-1:0] prep_offset;
+
+  assign prep_skip = prep_empty_q || (prep_lo_x_q > prep_hi_x_q) || (prep_lo_y_q > prep_hi_y_q);
+  assign prep_bx   = BlockW'(prep_tri_q.lo_x >> 3);
+  assign prep_by   = BlockW'(prep_tri_q.lo_y >> 3);
+
+  // edges at the first block, and the offset of each group within a block
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      logic signed [EdgeW-1:0] a;
+      logic signed [EdgeW-1:0] b;
+      a = EdgeW'($signed(prep_tri_q.edge_a[i]));
+      b = EdgeW'($signed(prep_tri_q.edge_b[i]));
+      prep_base[i] = EdgeW'($signed(prep_tri_q.edge_c[i])) + prep_reach_x_q[i][prep_bx] +
+          prep_reach_y_q[i][prep_by];
+      for (int g = 0; g < Groups; g++) begin
+        prep_offset[i][g] = (EdgeW'(a * (g % GroupsSide)) <<< GroupShift) +
+            (EdgeW'(b * (g / GroupsSide)) <<< GroupShift);
       end
     end
   end
 
   // walk stage, one 8x8 block per cycle
+  // The edges are kept at the current block and at the first block of its row, and step by
+  // one block at a time, so that a block's mask is one add per group away from registers.
   logic walk_valid_q;
   logic walk_marker_q;
   logic walk_first_q;
   logic walk_spent_q;
   logic walk_skip_q;
   tri_t walk_tri_q;
-  logic [2:0][EdgeW-1:0] walk_reach_q;
-  logic [2:0][Cols-1:0][EdgeW-1:0] walk_col_step_q;
-  logic [2:0][Cols-1:0][EdgeW-1:0] walk_row_step_q;
+  logic [2:0][EdgeW-1:0] walk_base_q;
+  logic [2:0][EdgeW-1:0] walk_row_base_q;
+  logic [2:0][Groups-1:0][EdgeW-1:0] walk_offset_q;
   logic [BlockW-1:0] walk_bx_q;
   logic [BlockW-1:0] walk_by_q;
   logic [Groups-1:0] block_mask;
   logic walk_last_block;
+  logic walk_row_end;
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
@@ -171,14 +218,15 @@ module fsn_rast_walk
           (y0 <= (TileW + 1)'(walk_tri_q.hi_y)) && (y0 + (TileW + 1)'(GroupPx - 1) >= (TileW + 1)'(walk_tri_q.lo_y));
       for (int i = 0; i < 3; i++) begin
         logic [EdgeW-1:0] reach;
-        reach = walk_reach_q[i] + walk_col_step_q[i][col] + walk_row_step_q[i][row];
+        reach = walk_base_q[i] + walk_offset_q[i][g];
         live &= !reach[EdgeW-1];
       end
       block_mask[g] = live;
     end
   end
 
-  assign walk_last_block = (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3)) && (walk_by_q == BlockW'(walk_tri_q.hi_y >> 3));
+  assign walk_row_end = (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3));
+  assign walk_last_block = walk_row_end && (walk_by_q == BlockW'(walk_tri_q.hi_y >> 3));
 
   // group stage, one group of quads per cycle
   logic group_valid_q;
@@ -252,7 +300,7 @@ module fsn_rast_walk
   logic walk_block_done;
   logic walk_end;
   logic walk_move;
-  logic load_move;
+  logic prep_free;
 
   always_comb begin
     walk_block_done = 1'b0;
@@ -272,7 +320,7 @@ module fsn_rast_walk
     end
   end
 
-  assign load_move = walk_move;
+  assign prep_free = !prep_valid_q || walk_move;
 
   // input skid
   // Ready comes straight from a register, because it sets the stall of the whole setup unit.
@@ -289,7 +337,7 @@ module fsn_rast_walk
 
   assign setup_ready_o = ready_q;
   assign setup_fire = setup_valid_i && setup_ready_o;
-  assign load_take = adv_i && (!load_valid_q || load_move);
+  assign load_take = adv_i && (!load_valid_q || prep_free);
   assign load_next_valid = skid_valid_q || setup_fire;
   assign load_next = skid_valid_q ? skid_q : setup_i;
 
@@ -308,6 +356,7 @@ module fsn_rast_walk
       ready_q       <= 1'b0;
       skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
+      prep_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       walk_spent_q  <= 1'b0;
       group_valid_q <= 1'b0;
@@ -319,6 +368,7 @@ module fsn_rast_walk
       ready_q       <= 1'b1;
       skid_valid_q  <= 1'b0;
       load_valid_q  <= 1'b0;
+      prep_valid_q  <= 1'b0;
       walk_valid_q  <= 1'b0;
       walk_spent_q  <= 1'b0;
       group_valid_q <= 1'b0;
@@ -332,8 +382,11 @@ module fsn_rast_walk
       if (load_take) begin
         load_valid_q <= load_next_valid;
       end
+      if (adv_i && prep_free) begin
+        prep_valid_q <= load_valid_q;
+      end
       if (adv_i && walk_move) begin
-        walk_valid_q <= load_valid_q;
+        walk_valid_q <= prep_valid_q;
         walk_spent_q <= 1'b0;
       end else if (adv_i && walk_end) begin
         walk_spent_q <= 1'b1;
@@ -369,23 +422,48 @@ module fsn_rast_walk
       load_q <= load_next;
     end
 
+    if (adv_i && prep_free) begin
+      prep_empty_q <= load_q.empty;
+      prep_marker_q <= load_marker;
+      prep_tri_q <= load_tri;
+      prep_lo_x_q <= load_lo_x;
+      prep_lo_y_q <= load_lo_y;
+      prep_hi_x_q <= load_hi_x;
+      prep_hi_y_q <= load_hi_y;
+      prep_reach_x_q <= load_reach_x;
+      prep_reach_y_q <= load_reach_y;
+    end
+
     if (adv_i) begin
       if (walk_move) begin
         walk_first_q <= 1'b1;
-        walk_marker_q <= load_marker;
-        walk_skip_q <= load_skip;
-        walk_tri_q <= load_tri;
-        walk_reach_q <= load_reach;
-        walk_col_step_q <= load_col_step;
-        walk_row_step_q <= load_row_step;
-        walk_bx_q <= BlockW'(load_tri.lo_x >> 3);
-        walk_by_q <= BlockW'(load_tri.lo_y >> 3);
+        walk_marker_q <= prep_marker_q;
+        walk_skip_q <= prep_skip;
+        walk_tri_q <= prep_tri_q;
+        walk_base_q <= prep_base;
+        walk_row_base_q <= prep_base;
+        walk_offset_q <= prep_offset;
+        walk_bx_q <= prep_bx;
+        walk_by_q <= prep_by;
       end else begin
         if (walk_handoff) begin
           walk_first_q <= 1'b0;
         end
         if (walk_block_done) begin
-          if (walk_bx_q == BlockW'(walk_tri_q.hi_x >> 3)) begin
+          for (int i = 0; i < 3; i++) begin
+            if (walk_row_end) begin
+              walk_base_q[i] <= walk_row_base_q[i] + (EdgeW'($signed(
+                  walk_tri_q.edge_b[i]
+              )) <<< BlockShift);
+              walk_row_base_q[i] <= walk_row_base_q[i] + (EdgeW'($signed(
+                  walk_tri_q.edge_b[i]
+              )) <<< BlockShift);
+            end else begin
+              walk_base_q[i] <= walk_base_q[i] +
+                  (EdgeW'($signed(walk_tri_q.edge_a[i])) <<< BlockShift);
+            end
+          end
+          if (walk_row_end) begin
             walk_bx_q <= BlockW'(walk_tri_q.lo_x >> 3);
             walk_by_q <= walk_by_q + 1'b1;
           end else begin
@@ -428,7 +506,8 @@ module fsn_rast_walk
   assign issue_col_o = {group_bx_q, GroupsSideW'(group_pick_q % GroupsSide)};
   assign issue_row_o = {group_by_q, GroupsSideW'(group_pick_q / GroupsSide)};
   assign issue_tri_o = group_tri_q;
-  assign idle_o = !skid_valid_q && !load_valid_q && !walk_valid_q && !queue_valid && !group_valid_q;
+  assign idle_o = !skid_valid_q && !load_valid_q && !prep_valid_q && !walk_valid_q && !queue_valid &&
+      !group_valid_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{pass_i, group_tri_q.kind};
