@@ -124,6 +124,35 @@ module fsn_qord_lane
     retire_t quad;
   } retiring_t;
 
+  // More than one bit set, counted in bytes and then across them, so that the test is not one
+  // chain through every tag. It decides whether a late quad may take a tag at the early stage.
+  localparam int unsigned TagBytes = (LaneTags + 7) / 8;
+
+  function automatic logic several(logic [LaneTags-1:0] vec);
+    logic [TagBytes*8-1:0] padded;
+    logic [TagBytes-1:0] any;
+    logic [TagBytes-1:0] two;
+    logic seen;
+    logic result;
+    padded = (TagBytes * 8)'(vec);
+    for (int g = 0; g < TagBytes; g++) begin
+      any[g] = |padded[8*g+:8];
+      two[g] = 1'b0;
+      seen   = 1'b0;
+      for (int b = 0; b < 8; b++) begin
+        two[g] |= seen && padded[8*g+b];
+        seen |= padded[8*g+b];
+      end
+    end
+    result = |two;
+    seen   = 1'b0;
+    for (int g = 0; g < TagBytes; g++) begin
+      result |= seen && any[g];
+      seen |= any[g];
+    end
+    return result;
+  endfunction
+
   function automatic logic [TAG_IDX_W-1:0] tag_index(local_t index);
     return TAG_IDX_W'((32'(index) << BankBits) | LANE);
   endfunction
@@ -242,7 +271,7 @@ module fsn_qord_lane
     end
   end
 
-  assign free_two = free_any && (high_tag != free_tag);
+  assign free_two = several(free_vec);
 
   for (genvar t = 0; t < LaneTags; t++) begin : g_free
     assign free_vec[t] = (state[t] == TAG_FREE);
@@ -712,6 +741,8 @@ module fsn_qord_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire |-> alloc_quad_i.coverage != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_two == (free_any && (high_tag != free_tag)));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    zs_req_valid_o && (zs_req_o.op inside {ZS_STORE, ZS_CLEAR}) |->
                    !zs_req_o.hiz_loosen);

@@ -173,12 +173,11 @@ module fsn_qord_reorder
       .gnt_o  (select_gnt)
   );
 
+  // the grant is one-hot, so its index is an OR of the granted positions
   always_comb begin
     select_tag = '0;
     for (int i = 0; i < LaneTags; i++) begin
-      if (select_gnt[i]) begin
-        select_tag = local_t'(i);
-      end
+      select_tag |= select_gnt[i] ? local_t'(i) : '0;
     end
   end
 
@@ -229,5 +228,6 @@ module fsn_qord_reorder
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> read_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select_gnt));
 
 endmodule
