@@ -232,7 +232,7 @@ module fsn_rast_cull
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{pass_i, next_state, next_face};
+  assign unused_inputs = ^{pass_i, next_state, next_face, next_beat_i};
 
   // assertions
   for (genvar l = 0; l < Lanes; l++) begin : g_hiz_check

@@ -49,10 +49,12 @@ module fsn_rast_lane
   localparam int unsigned SumParts = 4;
   localparam int unsigned DepthPart = DEPTH_PLANE_W / SumParts;
   localparam int unsigned InterpPart = INTERP_PLANE_W / SumParts;
-  localparam int unsigned EdgePart = (EdgeW + SumParts - 1) / SumParts;
+  localparam int unsigned EdgeParts = 5;
+  localparam int unsigned EdgePart = EdgeW / EdgeParts;
 
-  if (DEPTH_PLANE_W % SumParts != 0 || INTERP_PLANE_W % SumParts != 0) begin : g_sum_check
-    $error("plane widths must split into %0d equal parts", SumParts);
+  if (DEPTH_PLANE_W % SumParts != 0 || INTERP_PLANE_W % SumParts != 0 || EdgeW % EdgeParts != 0)
+  begin : g_sum_check
+    $error("plane and edge widths must split into equal parts");
   end
 
   typedef logic [INTERP_PLANE_W-1:0] interp_t;
@@ -311,7 +313,7 @@ module fsn_rast_lane
   assign depth_low_o = low_q;
   assign depth_high_o = high_q;
 
-  // Wide sums are formed in four parts, each for both carries and picked by the carry of the
+  // Wide sums are formed in parts, each for both carries and picked by the carry of the
   // part below, because synthesis otherwise builds some of them as ripple adders.
   function automatic logic [DEPTH_PLANE_W-1:0] depth_sum(logic [DEPTH_PLANE_W-1:0] a,
                                                          logic [DEPTH_PLANE_W-1:0] b);
@@ -328,22 +330,16 @@ module fsn_rast_lane
   endfunction
 
   function automatic logic [EdgeW-1:0] edge_sum(logic [EdgeW-1:0] a, logic [EdgeW-1:0] b);
-    logic [SumParts*EdgePart-1:0] wide_a;
-    logic [SumParts*EdgePart-1:0] wide_b;
-    logic [SumParts*EdgePart-1:0] sum;
     logic carry;
     logic [EdgePart:0] plain;
     logic [EdgePart:0] plus;
-    wide_a = (SumParts * EdgePart)'(a);
-    wide_b = (SumParts * EdgePart)'(b);
-    carry  = 1'b0;
-    for (int k = 0; k < SumParts; k++) begin
-      plain = {1'b0, wide_a[k*EdgePart+:EdgePart]} + {1'b0, wide_b[k*EdgePart+:EdgePart]};
-      plus = {1'b0, wide_a[k*EdgePart+:EdgePart]} + {1'b0, wide_b[k*EdgePart+:EdgePart]} + 1'b1;
-      sum[k*EdgePart+:EdgePart] = carry ? plus[EdgePart-1:0] : plain[EdgePart-1:0];
+    carry = 1'b0;
+    for (int k = 0; k < EdgeParts; k++) begin
+      plain = {1'b0, a[k*EdgePart+:EdgePart]} + {1'b0, b[k*EdgePart+:EdgePart]};
+      plus = {1'b0, a[k*EdgePart+:EdgePart]} + {1'b0, b[k*EdgePart+:EdgePart]} + 1'b1;
+      edge_sum[k*EdgePart+:EdgePart] = carry ? plus[EdgePart-1:0] : plain[EdgePart-1:0];
       carry = carry ? plus[EdgePart] : plain[EdgePart];
     end
-    return EdgeW'(sum);
   endfunction
 
   function automatic interp_t interp_sum(interp_t a, interp_t b);

@@ -36,7 +36,6 @@ module fsn_rast_walk
   localparam int unsigned GroupsSide = BlockPx / GroupPx;
   localparam int unsigned GroupsSideW = $clog2(GroupsSide);
   localparam int unsigned Groups = GroupsSide * GroupsSide;
-  localparam int unsigned Cols = CFG.tile_size / GroupPx;
   localparam int unsigned BlockW = ColW - GroupsSideW;
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned RectW = PIXEL_W + 3;
@@ -179,8 +178,8 @@ module fsn_rast_walk
       prep_base[i] = EdgeW'($signed(prep_tri_q.edge_c[i])) + prep_reach_x_q[i][prep_bx] +
           prep_reach_y_q[i][prep_by];
       for (int g = 0; g < Groups; g++) begin
-        prep_offset[i][g] = (EdgeW'(a * (g % GroupsSide)) <<< GroupShift) +
-            (EdgeW'(b * (g / GroupsSide)) <<< GroupShift);
+        prep_offset[i][g] = (EdgeW'(a * EdgeW'(g % GroupsSide)) <<< GroupShift) +
+            (EdgeW'(b * EdgeW'(g / GroupsSide)) <<< GroupShift);
       end
     end
   end
