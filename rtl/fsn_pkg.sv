@@ -84,6 +84,12 @@ package fsn_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned CHUNK_BYTES = 4096;
   localparam int unsigned CHUNK_W = ADDR_W - 12;
+
+  // primitive blocks: vertex records after the header and 32 index records, x and y in 24 bits
+  localparam int unsigned PB_VERTEX_OFFSET = 144;
+  localparam int unsigned PB_VERTEX_BYTES = 18;
+  localparam int unsigned PB_VERTEX_BARY_BYTES = 26;
+  localparam int unsigned PB_VERTEX_W = 8 * PB_VERTEX_BARY_BYTES;
   localparam int unsigned EPOCH_W = 16;
   localparam int unsigned DRAW_ID_W = 16;
   localparam int unsigned DRAW_SEQ_W = 16;

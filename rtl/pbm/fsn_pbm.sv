@@ -32,10 +32,10 @@ module fsn_pbm
     output fsn_status_t status_o
 );
 
-  localparam int unsigned VertexWidth = 224;
+  localparam int unsigned VertexWidth = PB_VERTEX_W;
   localparam int unsigned BlockTriangles = 32;
   localparam int unsigned ChunkSegments = CHUNK_BYTES / 64;
-  localparam int unsigned IndexBytes = 144;
+  localparam int unsigned IndexBytes = PB_VERTEX_OFFSET;
   localparam int unsigned BeatAddrWidth = ADDR_W - 4;
   localparam logic [1:0] JobVertex = 2'd0;
   localparam logic [1:0] JobState = 2'd1;
@@ -218,7 +218,7 @@ module fsn_pbm
     end
   end
 
-  assign stride = plain_q ? 6'd20 : 6'd28;
+  assign stride = plain_q ? 6'(PB_VERTEX_BYTES) : 6'(PB_VERTEX_BARY_BYTES);
   assign grown_end = block_end_q + 13'(stride) * 13'(new_count);
   assign same_block = open_q && (open_slot_q == req_q.triangle.slot) &&
       (open_draw_q == req_q.triangle.draw_id) && (open_bary_q == !plain_q) &&
@@ -605,6 +605,7 @@ module fsn_pbm
       .issued_valid_o(),
       .issued_marks_o(),
       .error_o(),
+      .outstanding_o(),
       .busy_o(burst_busy)
   );
 

@@ -31,8 +31,8 @@ module fsn_pbm_pack
 
   localparam int unsigned WindowBytes = 48;
   localparam int unsigned OffsetWidth = 12;
-  localparam int unsigned BlockBeats = 168;
-  localparam int unsigned HeadBeats = 9;
+  localparam int unsigned BlockBeats = (96 * PB_VERTEX_BARY_BYTES + 15) / 16;
+  localparam int unsigned HeadBeats = PB_VERTEX_OFFSET / 16;
   localparam int unsigned BufferAddrWidth = $clog2(2 * BlockBeats);
   localparam logic [1:0] JobVertex = 2'd0;
   localparam logic [1:0] JobState = 2'd1;
@@ -80,7 +80,11 @@ module fsn_pbm_pack
   job_t op;
   logic op_pop;
   logic [7:0] op_beat_q;
+  logic [7:0] op_beat_next;
   logic [7:0] op_last;
+  logic [7:0] index_last;
+  logic read_q;
+  logic [BufferAddrWidth-1:0] read_addr_q;
   logic [11:0] vertex_section;
   logic [7:0] vertex_beats;
   logic issue;
@@ -114,7 +118,7 @@ module fsn_pbm_pack
   assign shifted_empty = (shifted_strobe == '0);
 
   // vertex insertion, at a byte offset into the vertex section of the block
-  assign vertex_bytes = job_i.bary ? 6'd28 : 6'd20;
+  assign vertex_bytes = job_i.bary ? 6'(PB_VERTEX_BARY_BYTES) : 6'(PB_VERTEX_BYTES);
   assign vertex_offset = (OffsetWidth + 1)'(job_i.addr[OffsetWidth-1:0]) -
       (OffsetWidth + 1)'({shifted_beat, 4'd0});
   assign insert_at = shifted_empty ? {2'd0, job_i.addr[3:0]} : vertex_offset[5:0];
@@ -147,7 +151,8 @@ module fsn_pbm_pack
 
   always_ff @(posedge clk_i) begin
     if (insert) begin
-      window_q <= (shifted_data & keep_mask) | ((WindowBytes * 8)'(job_i.payload[223:0]) << (insert_at * 8));
+      window_q <= (shifted_data & keep_mask) |
+          ((WindowBytes * 8)'(job_i.payload[PB_VERTEX_W-1:0]) << (insert_at * 8));
     end else begin
       window_q <= shifted_data & keep_mask;
     end
@@ -190,7 +195,8 @@ module fsn_pbm_pack
   );
 
   // a closed block goes out whole in address order: header, index records, then vertices
-  assign vertex_section = 12'(op.payload[46:40]) * (op.bary ? 12'd28 : 12'd20);
+  assign vertex_section = 12'(op.payload[46:40]) *
+      (op.bary ? 12'(PB_VERTEX_BARY_BYTES) : 12'(PB_VERTEX_BYTES));
   assign vertex_beats = 8'((vertex_section + 12'd15) >> 4);
   assign op_last = (op.kind == JobState) ? 8'd3 : 8'(HeadBeats - 1) + vertex_beats;
 
@@ -199,11 +205,40 @@ module fsn_pbm_pack
   assign issue_last = (op_beat_q == op_last);
   assign op_pop = (issue && issue_last) || (abort_i && op_valid);
 
+  // index beats past the block's last triangle are skipped
+  assign index_last = 8'((op.count + 6'd3) >> 2);
+  always_comb begin
+    op_beat_next = op_beat_q;
+    if (abort_i || (issue && issue_last)) begin
+      op_beat_next = '0;
+    end else if (issue) begin
+      op_beat_next = op_beat_q + 8'd1;
+      if (op.kind == JobClose && op_beat_q != 8'd0 && op_beat_q < 8'(HeadBeats) &&
+          op_beat_q >= index_last) begin
+        op_beat_next = 8'(HeadBeats);
+      end
+    end
+  end
+
   assign index_bank_o = op.bank;
   assign index_beat_o = 3'(op_beat_q - 8'd1);
-  assign buffer_re = issue && (op.kind == JobClose) && (op_beat_q >= 8'(HeadBeats));
-  assign buffer_raddr = BufferAddrWidth'(op_beat_q - 8'(HeadBeats)) +
-      (op.bank ? BufferAddrWidth'(BlockBeats) : '0);
+
+  // The read address is registered next to the buffer, one beat ahead. The buffer is read
+  // whenever the writer stands on a vertex beat, also while it waits, because the data is
+  // taken only in the cycle after an issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      read_addr_q <= '0;
+    end else begin
+      read_q <= (op_beat_next >= 8'(HeadBeats));
+      read_addr_q <= BufferAddrWidth'(op_beat_next - 8'(HeadBeats)) +
+          (op.bank ? BufferAddrWidth'(BlockBeats) : '0);
+    end
+  end
+
+  assign buffer_re = read_q;
+  assign buffer_raddr = read_addr_q;
 
   always_comb begin
     issue_beat = '0;
@@ -236,11 +271,7 @@ module fsn_pbm_pack
     end else begin
       stage_valid_q  <= issue;
       stage_buffer_q <= issue && issue_buffer;
-      if (abort_i) begin
-        op_beat_q <= '0;
-      end else if (issue) begin
-        op_beat_q <= issue_last ? 8'd0 : op_beat_q + 8'd1;
-      end
+      op_beat_q <= op_beat_next;
     end
   end
 
@@ -294,5 +325,9 @@ module fsn_pbm_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_we |-> window_beat_q < 8'(BlockBeats));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    buffer_we && buffer_re |-> buffer_waddr != buffer_raddr);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && issue_buffer |-> read_q && buffer_raddr == BufferAddrWidth'(
+      op_beat_q - 8'(HeadBeats)
+  ) + (op.bank ? BufferAddrWidth'(BlockBeats) : '0));
 
 endmodule

@@ -15,7 +15,7 @@ module fsn_pbm_place
 );
 
   localparam int unsigned ChunkUnits = CHUNK_BYTES / 16;
-  localparam int unsigned IndexBytes = 144;
+  localparam int unsigned IndexBytes = PB_VERTEX_OFFSET;
   localparam int unsigned StateUnits = 4;
 
   // a state record, then the block with room for three new vertex records

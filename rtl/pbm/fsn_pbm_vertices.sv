@@ -1,7 +1,7 @@
 module fsn_pbm_vertices
   import fsn_pkg::*;
 #(
-    localparam int unsigned VertexWidth = 224
+    localparam int unsigned VertexWidth = PB_VERTEX_W
 ) (
     // slot, draw, facing and the clipped flag are taken by the manager itself
     // verilator lint_off UNUSEDSIGNAL
@@ -25,14 +25,14 @@ module fsn_pbm_vertices
                                             logic bary);
     vertex_t record;
     record = '0;
-    record[31:0] = 32'(signed'(vertex.x));
-    record[63:32] = 32'(signed'(vertex.y));
-    record[95:64] = vertex.z;
-    record[127:96] = vertex.inv_w;
-    record[159:128] = handle;
+    record[23:0] = vertex.x;
+    record[47:24] = vertex.y;
+    record[79:48] = vertex.z;
+    record[111:80] = vertex.inv_w;
+    record[143:112] = handle;
     if (bary) begin
-      record[191:160] = vertex.bary[0];
-      record[223:192] = vertex.bary[1];
+      record[175:144] = vertex.bary[0];
+      record[207:176] = vertex.bary[1];
     end
     return record;
   endfunction
@@ -49,8 +49,8 @@ module fsn_pbm_vertices
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       for (int m = 0; m < 3; m++) begin
-        same_position[k][m] = (vertex_o[k][159:0] == ahead_i[m][159:0]);
-        same_bary[k][m] = (vertex_o[k][223:160] == ahead_i[m][223:160]);
+        same_position[k][m] = (vertex_o[k][143:0] == ahead_i[m][143:0]);
+        same_bary[k][m] = (vertex_o[k][207:144] == ahead_i[m][207:144]);
         same_o[k][m] = same_position[k][m] && (plain_o || same_bary[k][m]);
       end
     end

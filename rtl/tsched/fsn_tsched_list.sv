@@ -59,7 +59,7 @@ module fsn_tsched_list
     output logic render_done_o
 );
 
-  localparam int unsigned RecordWidth = 224;
+  localparam int unsigned RecordWidth = PB_VERTEX_W;
   localparam int unsigned VertexWidth = VERTEX_WIDTH;
   localparam int unsigned VertexMax = VERTEX_MAX;
 
@@ -468,13 +468,13 @@ module fsn_tsched_list
         item_o.triangle.kind = ITEM_TRIANGLE;
         for (int v = 0; v < 3; v++) begin
           item_o.triangle.vertex[v].x = emit_record_q[v][23:0];
-          item_o.triangle.vertex[v].y = emit_record_q[v][55:32];
-          item_o.triangle.vertex[v].z = emit_record_q[v][95:64];
-          item_o.triangle.vertex[v].inv_w = emit_record_q[v][127:96];
-          item_o.triangle.handle[v] = emit_record_q[v][159:128];
+          item_o.triangle.vertex[v].y = emit_record_q[v][47:24];
+          item_o.triangle.vertex[v].z = emit_record_q[v][79:48];
+          item_o.triangle.vertex[v].inv_w = emit_record_q[v][111:80];
+          item_o.triangle.handle[v] = emit_record_q[v][143:112];
           if (wide) begin
-            item_o.triangle.vertex[v].bary[0] = emit_record_q[v][191:160];
-            item_o.triangle.vertex[v].bary[1] = emit_record_q[v][223:192];
+            item_o.triangle.vertex[v].bary[0] = emit_record_q[v][175:144];
+            item_o.triangle.vertex[v].bary[1] = emit_record_q[v][207:176];
           end else begin
             item_o.triangle.vertex[v].bary[0] = (v == 1) ? 32'h3f80_0000 : 32'h0;
             item_o.triangle.vertex[v].bary[1] = (v == 2) ? 32'h3f80_0000 : 32'h0;

@@ -139,9 +139,9 @@ module fsn_tsched_snoop
 
   assign span_low_o = range_head.low;
   assign span_high_o = range_head.high;
-  assign stride = snoop_header_q[48] ? 6'd28 : 6'd20;
-  assign first_byte = 12'd144 + 12'(stride) * 12'(vmin_q);
-  assign last_byte = 12'd144 + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
+  assign stride = snoop_header_q[48] ? 6'(PB_VERTEX_BARY_BYTES) : 6'(PB_VERTEX_BYTES);
+  assign first_byte = 12'(PB_VERTEX_OFFSET) + 12'(stride) * 12'(vmin_q);
+  assign last_byte = 12'(PB_VERTEX_OFFSET) + 12'(stride) * (12'(vmax_q) + 12'd1) - 12'd1;
   assign vertex_valid_o = span_stage_q && !span_bad_q && !halted_q && !drop_i;
   assign vertex_addr_o = span_addr_q + addr_t'({first_byte[11:4], 4'h0});
   assign vertex_len_o = BURST_LEN_W'(last_byte[11:4] - first_byte[11:4]);

@@ -1,7 +1,7 @@
 module fsn_tsched_vertex
   import fsn_pkg::*;
 #(
-    parameter int unsigned RECORD_WIDTH = 224,
+    parameter int unsigned RECORD_WIDTH = PB_VERTEX_W,
     parameter int unsigned DEPTH = 128,
     localparam int unsigned IndexWidth = $clog2(DEPTH)
 ) (
@@ -45,7 +45,7 @@ module fsn_tsched_vertex
   logic write;
   logic [RECORD_WIDTH-1:0] write_record;
 
-  assign stride = wide_i ? 6'd28 : 6'd20;
+  assign stride = wide_i ? 6'(PB_VERTEX_BARY_BYTES) : 6'(PB_VERTEX_BYTES);
 
   // byte range of the span, a cycle ahead of its reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -53,8 +53,8 @@ module fsn_tsched_vertex
       first_byte_q <= '0;
       last_beat_q  <= '0;
     end else if (prepare_i) begin
-      first_byte_q <= 12'd144 + 12'(stride) * 12'(low_i);
-      last_beat_q  <= 8'((12'd144 + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
+      first_byte_q <= 12'(PB_VERTEX_OFFSET) + 12'(stride) * 12'(low_i);
+      last_beat_q  <= 8'((12'(PB_VERTEX_OFFSET) + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
     end
   end
 
@@ -83,7 +83,9 @@ module fsn_tsched_vertex
       automatic logic [ParseBytes-1:0][7:0] bytes = parse_q;
       automatic logic [CountWidth-1:0] count = count_q;
       if (write) begin
-        for (int k = 0; k < 36; k++) bytes[k] = wide_i ? bytes[k+28] : bytes[k+20];
+        for (int k = 0; k < ParseBytes - PB_VERTEX_BARY_BYTES; k++) begin
+          bytes[k] = wide_i ? bytes[k+PB_VERTEX_BARY_BYTES] : bytes[k+PB_VERTEX_BYTES];
+        end
         count -= CountWidth'(stride);
         next_q <= next_q + 1'b1;
         left_q <= left_q - 1'b1;
@@ -102,7 +104,8 @@ module fsn_tsched_vertex
     end
   end
 
-  assign write_record = wide_i ? RECORD_WIDTH'({parse_q[27:0]}) : RECORD_WIDTH'({parse_q[19:0]});
+  assign write_record = wide_i ? RECORD_WIDTH'({parse_q[PB_VERTEX_BARY_BYTES-1:0]}) :
+      RECORD_WIDTH'({parse_q[PB_VERTEX_BYTES-1:0]});
 
   fsn_ram_1r1w #(
       .WIDTH(RECORD_WIDTH),

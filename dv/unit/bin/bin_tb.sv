@@ -542,6 +542,9 @@ module bin_tb;
     chunk_kind[chunk] = kind;
   endfunction
 
+  // the most vertex records of a decoded block, without and with barycentrics
+  int most_vertices[2];
+
   // one triangle of a block against the triangle that was sent
   function automatic bit triangle_matches(longint unsigned block, int index, fsn_tri_t want);
     longint unsigned base = PoolBase + 16 * block;
@@ -550,7 +553,7 @@ module bin_tb;
     int vertices = int'(read_bytes(base + 5, 1));
     bit bary = read_bytes(base + 6, 1) & 1;
     int draw = int'(read_bytes(base + 8, 2));
-    int stride = bary ? 28 : 20;
+    int stride = bary ? 26 : 18;
     longint unsigned record = read_bytes(base + 16 + 4 * index, 4);
     logic [511:0] render_bits;
     if (index >= triangles || triangles > 32 || vertices > 96) return 0;
@@ -559,6 +562,12 @@ module bin_tb;
       errors++;
     end
     if (int'(read_bytes(base + 10, 2)) != epoch) return 0;
+    if (vertices > most_vertices[bary]) most_vertices[bary] = vertices;
+    for (longint unsigned pad = base + 144 + stride * vertices; pad % 16 != 0; pad++)
+    if (read_bytes(pad, 1) != 0) begin
+      $error("block %0d has %0h in its padding at %0h", block, read_bytes(pad, 1), pad);
+      errors++;
+    end
     own_chunk(block, 2, "block");
     if (!pointer_ok(state_pointer, "state")) return 0;
     own_chunk(state_pointer, 2, "state");
@@ -573,14 +582,14 @@ module bin_tb;
       logic [31:0] bary0 = (k == 1) ? 32'h3f80_0000 : 32'd0;
       logic [31:0] bary1 = (k == 2) ? 32'h3f80_0000 : 32'd0;
       if (j >= vertices) return 0;
-      if (32'(read_bytes(v, 4)) != 32'(signed'(want.vertex[k].x))) return 0;
-      if (32'(read_bytes(v + 4, 4)) != 32'(signed'(want.vertex[k].y))) return 0;
-      if (32'(read_bytes(v + 8, 4)) != want.vertex[k].z) return 0;
-      if (32'(read_bytes(v + 12, 4)) != want.vertex[k].inv_w) return 0;
-      if (32'(read_bytes(v + 16, 4)) != want.handle[k]) return 0;
+      if (24'(read_bytes(v, 3)) != want.vertex[k].x) return 0;
+      if (24'(read_bytes(v + 3, 3)) != want.vertex[k].y) return 0;
+      if (32'(read_bytes(v + 6, 4)) != want.vertex[k].z) return 0;
+      if (32'(read_bytes(v + 10, 4)) != want.vertex[k].inv_w) return 0;
+      if (32'(read_bytes(v + 14, 4)) != want.handle[k]) return 0;
       if (bary) begin
-        bary0 = 32'(read_bytes(v + 20, 4));
-        bary1 = 32'(read_bytes(v + 24, 4));
+        bary0 = 32'(read_bytes(v + 18, 4));
+        bary1 = 32'(read_bytes(v + 22, 4));
       end
       if (bary0 != want.vertex[k].bary[0] || bary1 != want.vertex[k].bary[1]) return 0;
     end
@@ -827,6 +836,38 @@ module bin_tb;
   endtask
 
   // tests
+
+  // Draws of up to 32 triangles with three vertices of their own each, so that blocks of up to
+  // 96 records, with and without barycentrics, put records and fields at every offset in a beat.
+  task automatic test_block();
+    start_pass(640, 480, 256, 5, 5);
+    random_states(0);
+    for (int d = 0; d < 40; d++) begin
+      int slot = $urandom_range(STATE_SETS - 1);
+      int draw = $urandom_range(65535);
+      bit clipped = d % 2 == 0;
+      int count = d < 12 ? 32 : $urandom_range(32, 1);
+      for (int k = 0; k < count; k++) begin
+        longint cx = 256 * $urandom_range(width - 1);
+        longint cy = 256 * $urandom_range(height - 1);
+        vertex_t v[3];
+        for (int i = 0; i < 3; i++)
+        v[i] = new_vertex(cx + longint'($urandom_range(8192)) - 4096,
+                          cy + longint'($urandom_range(8192)) - 4096, clipped);
+        add_triangle(v[0], v[1], v[2], slot, draw, clipped);
+      end
+      add_marker(ITEM_DRAW_END, slot, draw);
+    end
+    add_marker(ITEM_PASS_END, 0, 0);
+    most_vertices = '{0, 0};
+    run_and_check("blocks", 400000);
+    if (most_vertices[0] != 96 || most_vertices[1] != 96) begin
+      $error("largest blocks have %0d and %0d vertex records, not 96", most_vertices[0],
+             most_vertices[1]);
+      errors++;
+    end
+  endtask
+
   task automatic test_list();
     for (int pass_index = 0; pass_index < 2; pass_index++) begin
       start_pass(300, 200, 256, 7 + pass_index, 7 + pass_index);
@@ -1304,6 +1345,7 @@ module bin_tb;
       kind = kind.substr(0, kind.len() - 7);
     case (kind)
       "bin_list": test_list();
+      "bin_block": test_block();
       "bin_random": test_random();
       "bin_strip", "bin_strip_fast": test_strip(bands, layers, 4);
       "bin_pair": test_strip(bands, layers, 1);

@@ -169,6 +169,10 @@ module tb_tsched;
     for (int k = 0; k < 2; k++) mem[addr+k] = value[8*k+:8];
   endfunction
 
+  function automatic void put24(int unsigned addr, logic [23:0] value);
+    for (int k = 0; k < 3; k++) mem[addr+k] = value[8*k+:8];
+  endfunction
+
   typedef struct {
     int unsigned addr;
     int unsigned count;
@@ -196,24 +200,31 @@ module tb_tsched;
     return v;
   endfunction
 
-  // blocks keep each vertex once and share the first vertex across triangles, as a fan does
+  int unsigned separate_percent = 50;
+
+  // Half of the blocks share the first vertex across triangles, as a fan does, and the others
+  // give every triangle three records of its own, up to 96, so that records and fields fall at
+  // every offset in a beat and across beats.
   function automatic void make_block(int unsigned state);
     block_t b;
     int unsigned vertices = 0;
     logic [31:0] handles[96];
     fsn_snap_vertex_t records[96];
+    bit separate = $urandom_range(0, 99) < separate_percent;
     b.addr = block_cursor;
-    b.count = $urandom_range(1, 32);
+    b.count = (separate && $urandom_range(0, 1)) ? 32 : $urandom_range(1, 32);
     b.bary = $urandom_range(0, 1);
     b.state = state;
     b.draw_id = 16'($urandom);
-    records[0] = random_vertex(b.bary);
-    handles[0] = $urandom;
-    vertices = 1;
+    if (!separate) begin
+      records[0] = random_vertex(b.bary);
+      handles[0] = $urandom;
+      vertices   = 1;
+    end
     for (int i = 0; i < int'(b.count); i++) begin
       automatic int unsigned index[3];
       index[0] = 0;
-      for (int k = 1; k < 3; k++) begin
+      for (int k = separate ? 0 : 1; k < 3; k++) begin
         records[vertices] = random_vertex(b.bary);
         handles[vertices] = $urandom;
         index[k] = vertices;
@@ -252,20 +263,20 @@ module tb_tsched;
     put16(b.addr + 8, b.draw_id);
     put16(b.addr + 10, epoch);
     for (int j = 0; j < vertices; j++) begin
-      automatic int unsigned base = b.addr + 144 + (b.bary ? 28 : 20) * j;
-      put32(base, 32'(signed'(records[j].x)));
-      put32(base + 4, 32'(signed'(records[j].y)));
-      put32(base + 8, records[j].z);
-      put32(base + 12, records[j].inv_w);
-      put32(base + 16, handles[j]);
+      automatic int unsigned base = b.addr + 144 + (b.bary ? 26 : 18) * j;
+      put24(base, records[j].x);
+      put24(base + 3, records[j].y);
+      put32(base + 6, records[j].z);
+      put32(base + 10, records[j].inv_w);
+      put32(base + 14, handles[j]);
       if (b.bary) begin
-        put32(base + 20, records[j].bary[0]);
-        put32(base + 24, records[j].bary[1]);
+        put32(base + 18, records[j].bary[0]);
+        put32(base + 22, records[j].bary[1]);
       end
     end
     // the next block starts in a fresh chunk when this one would not fit
-    block_cursor = (b.addr + 144 + (b.bary ? 28 : 20) * vertices + 15) / 16 * 16;
-    if ((block_cursor % 4096) + 144 + 28 * 96 > 4096)
+    block_cursor = (b.addr + 144 + (b.bary ? 26 : 18) * vertices + 15) / 16 * 16;
+    if ((block_cursor % 4096) + 144 + 26 * 96 > 4096)
       block_cursor = (block_cursor + 4095) / 4096 * 4096;
     blocks.push_back(b);
   endfunction
@@ -859,11 +870,13 @@ module tb_tsched;
     spill_percent = 0;
     stale_percent = 17;
 
-    // at memory latency 100 to 400 the fetch keeps many reads in flight
+    // at memory latency 100 to 400 the fetch keeps many reads in flight, on fan blocks
     latency_min = 100;
     latency_max = 400;
+    separate_percent = 0;
     build_pass(8 * TILE, 8 * TILE, 60, 1'b0);
     render("latency 100 to 400");
+    separate_percent = 50;
     if (outstanding_max < 12 || real'(outstanding_sum) / real'(busy_cycles) < 6.0)
       $fatal(
           1,
