@@ -42,6 +42,8 @@ module fsn_tsched_vertex
   logic [IndexWidth-1:0] left_q;
   logic [ParseBytes-1:0][7:0] parse_q;
   logic [CountWidth-1:0] count_q;
+  logic [CountWidth-1:0] count_less_q;
+  logic full_q;
   logic write;
   logic [RECORD_WIDTH-1:0] write_record;
 
@@ -59,7 +61,9 @@ module fsn_tsched_vertex
   end
 
   assign beat_pop_o = beat_valid_i && ((active_i && span_beat_q != span_beats_q) || drain_i);
-  assign write = active_i && (32'(count_q) >= 32'(stride)) && (left_q != '0);
+  // the count less one record and whether a record is whole are kept registered, to keep the
+  // stride off the path into the parse buffer
+  assign write = active_i && full_q && (left_q != '0);
   assign done_o = (left_q == '0) && (span_beat_q == span_beats_q) && (span_beats_q != '0);
 
   // records arrive as a byte stream and are cut at the stride
@@ -72,6 +76,8 @@ module fsn_tsched_vertex
       left_q <= '0;
       parse_q <= '0;
       count_q <= '0;
+      count_less_q <= '0;
+      full_q <= 1'b0;
     end else if (start_i) begin
       skip_q <= 5'(first_byte_q[3:0]);
       span_beats_q <= last_beat_q - first_byte_q[11:4] + 8'd1;
@@ -79,6 +85,7 @@ module fsn_tsched_vertex
       next_q <= low_i;
       left_q <= high_i - low_i + 1'b1;
       count_q <= '0;
+      full_q <= 1'b0;
     end else if (active_i) begin
       automatic logic [ParseBytes-1:0][7:0] bytes = parse_q;
       automatic logic [CountWidth-1:0] count = count_q;
@@ -86,7 +93,7 @@ module fsn_tsched_vertex
         for (int k = 0; k < ParseBytes - PB_VERTEX_BARY_BYTES; k++) begin
           bytes[k] = wide_i ? bytes[k+PB_VERTEX_BARY_BYTES] : bytes[k+PB_VERTEX_BYTES];
         end
-        count -= CountWidth'(stride);
+        count = count_less_q;
         next_q <= next_q + 1'b1;
         left_q <= left_q - 1'b1;
       end
@@ -101,6 +108,8 @@ module fsn_tsched_vertex
       end
       parse_q <= bytes;
       count_q <= count;
+      count_less_q <= count - CountWidth'(stride);
+      full_q <= (32'(count) >= 32'(stride));
     end
   end
 
