@@ -605,7 +605,6 @@ module fsn_pbm
       .issued_valid_o(),
       .issued_marks_o(),
       .error_o(),
-      .outstanding_o(),
       .busy_o(burst_busy)
   );
 

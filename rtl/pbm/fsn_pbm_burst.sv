@@ -33,7 +33,6 @@ module fsn_pbm_burst
     output logic issued_valid_o,
     output logic [MarkWidth-1:0] issued_marks_o,
     output logic error_o,
-    output logic [7:0] outstanding_o,
     output logic busy_o
 );
 
@@ -223,7 +222,6 @@ module fsn_pbm_burst
     end
   end
 
-  assign outstanding_o = outstanding_q;
   assign busy_o = open_q || burst_fifo_valid || owed_valid || (beat_count != '0) || (outstanding_q != '0);
 
   // assertions

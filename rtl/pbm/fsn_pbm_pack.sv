@@ -82,7 +82,6 @@ module fsn_pbm_pack
   logic [7:0] op_beat_q;
   logic [7:0] op_beat_next;
   logic [7:0] op_last;
-  logic [7:0] index_last;
   logic read_q;
   logic [BufferAddrWidth-1:0] read_addr_q;
   logic [11:0] vertex_section;
@@ -205,18 +204,12 @@ module fsn_pbm_pack
   assign issue_last = (op_beat_q == op_last);
   assign op_pop = (issue && issue_last) || (abort_i && op_valid);
 
-  // index beats past the block's last triangle are skipped
-  assign index_last = 8'((op.count + 6'd3) >> 2);
   always_comb begin
     op_beat_next = op_beat_q;
     if (abort_i || (issue && issue_last)) begin
       op_beat_next = '0;
     end else if (issue) begin
       op_beat_next = op_beat_q + 8'd1;
-      if (op.kind == JobClose && op_beat_q != 8'd0 && op_beat_q < 8'(HeadBeats) &&
-          op_beat_q >= index_last) begin
-        op_beat_next = 8'(HeadBeats);
-      end
     end
   end
 
