@@ -9,7 +9,6 @@ package fsn_bin_pkg;
     S_FLUSH_MERGES,
     S_FLUSH_LINES,
     S_FLUSH_READ,
-    S_FLUSH_CAPTURE,
     S_FLUSH_HEADER,
     S_FLUSH_PBM,
     S_FLUSH_WAIT,

@@ -163,17 +163,13 @@ module fsn_bin_sequence
           if (abort_i) begin
             state_q <= S_ABORT;
           end else if (tail_scan_valid_i) begin
-            state_q <= S_FLUSH_CAPTURE;
+            state_q <= S_FLUSH_HEADER;
           end else begin
             scan_q <= scan_q + 1'b1;
             if (scan_q == TailWidth'(TailEntries - 1)) begin
               state_q <= S_FLUSH_PBM;
             end
           end
-        end
-
-        S_FLUSH_CAPTURE: begin
-          state_q <= S_FLUSH_HEADER;
         end
 
         S_FLUSH_HEADER: begin

@@ -28,6 +28,7 @@ module fsn_bin_tail
     input  logic   fresh_i,
     input  logic   capture_i,
     input  logic   load_i,
+    input  logic   scan_header_i,
     output logic   effective_valid_o,
     output entry_t effective_o,
     output logic   hit_o,
@@ -57,6 +58,7 @@ module fsn_bin_tail
   entry_t entry_now;
   logic read;
   logic [TailWidth-1:0] read_index;
+  logic scan_fresh_q;
   logic write;
   logic [TailWidth-1:0] write_index;
   entry_t write_entry;
@@ -65,7 +67,9 @@ module fsn_bin_tail
   assign evict_index = visit_line_i.tile[TailWidth-1:0];
   assign line_index = scan_line_i.tile[TailWidth-1:0];
   assign scan_valid_o = tail_valid_q[scan_index_i];
-  assign entry_o = entry_q;
+  // The scan writes a header straight from the entry read in the cycle before. The read
+  // data lasts one cycle, so the entry is also captured for a header that has to wait.
+  assign entry_o = (scan_header_i && scan_fresh_q) ? read_entry : entry_q;
 
   // entries written back
   always_comb begin
@@ -153,10 +157,18 @@ module fsn_bin_tail
   // captured entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      scan_fresh_q <= 1'b0;
+    end else begin
+      scan_fresh_q <= scan_read_i && scan_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       entry_q <= '0;
     end else if (capture_i) begin
       entry_q <= entry_now;
-    end else if (load_i) begin
+    end else if (load_i || scan_fresh_q) begin
       entry_q <= read_entry;
     end
   end
