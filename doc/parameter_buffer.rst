@@ -224,9 +224,10 @@ records that they name.
 
 The snapped coordinates are 24 bits wide in the triangle record, and projection keeps them within
 [-16384, 16384 - 2^-8] pixels, so ``x`` and ``y`` are stored exactly. A reader sign-extends them
-from bit 23. Fields are not aligned to 4 bytes, and a record can straddle two
-16-byte beats. The bytes between the last record and the end of the block's last beat are written
-as zero.
+from bit 23. Fields are not aligned to 4 bytes. A record can touch three 16-byte beats (record 1 of
+a block with barycentrics takes bytes 170 to 195), and a field can cross a beat boundary, so
+writers and readers place and cut records at byte granularity. The bytes between the last record
+and the end of the block's last beat are written as zero.
 
 A triangle is stored without barycentrics when its vertices carry exactly the barycentrics of an
 unclipped triangle, (0, 0) for vertex 0, (1.0, 0) for vertex 1 and (0, 1.0) for vertex 2 (binary32
@@ -384,10 +385,10 @@ contain unused slots. The spilled flag of the read header is kept when it counts
 
 Header writes pass through a merge stage that holds the headers of one 256-byte window of the header
 array (16 tiles). A header of the same window joins it, and a later header of the same tile replaces
-the earlier one. The stage sends its headers in address order, each run of consecutive headers as a
-burst of its own. It does so when a header of another window arrives, when all 16 are held, when a
-waiting header read names one of them, when the flush reaches its end, and after 64 clocks without a
-new header.
+the earlier one. The stage sends its headers as one burst, from the lowest to the highest header it
+holds, with no strobe on the beats between them that hold none. It does so when a header of another
+window arrives, when all 16 are held, when a waiting header read names one of them, when the flush
+reaches its end, and after 64 clocks without a new header.
 
 A header read fetches the 256-byte window of the header array that holds the tile's header, as one
 burst of up to 16 beats, clamped to the first and the last tile of the array. The binner keeps the
@@ -552,13 +553,16 @@ Memory traffic
      - Blocks and state records
 
 Both units combine writes to consecutive addresses into INCR bursts of up to 16 beats (256 bytes),
-never crossing a 256-byte boundary and so never a 4 KB one. Neither unit sends a beat without
-strobes. A burst is requested once all its beats are queued, so the AXI unit is given an address
-only for a burst whose data is complete, and an abort or a reset never leaves a burst half sent on
-the port (an abort lets every requested burst finish). An open burst is closed by a beat at another
-address, by the end of its 256 bytes, by the end of a run of the header merge stage or of a window
-of the gather stage, by the end of a flush, or after an idle time of 64 clocks in the binner and 256
-clocks in the manager.
+never crossing a 256-byte boundary and so never a 4 KB one. Beats without strobes are sent in three
+places only: the index beats of a block past its last triangle, the beats between the headers of a
+run of the merge stage, and the beats between the writes of a gathered window. Splitting a block or
+a window at such a gap would save data beats but cost an AW burst, which takes one of the 32 writes
+outstanding for the whole write latency. A burst is requested once all its beats are queued, so the
+AXI unit is given an address only for a burst whose data is complete, and an abort or a reset never
+leaves a burst half sent on the port (an abort lets every requested burst finish). An open burst is
+closed by a beat at another address, by the end of its 256 bytes, by the end of a run of the header
+merge stage or of a window of the gather stage, by the end of a flush, or after an idle time of 64
+clocks in the binner and 256 clocks in the manager.
 
 Block buffers
 ~~~~~~~~~~~~~
@@ -570,27 +574,26 @@ records of both blocks are kept in registers. Vertex records are packed into bea
 triangles are admitted, and each beat is written to the buffer once.
 
 When a block closes, it is written whole and in address order: the header, the eight beats of index
-records, then its vertex beats. Only the index beats that hold records of the block's triangles are
-sent, with strobes on those records, so a block of fewer than 29 triangles leaves as two runs of
-beats, the header with its index beats and then the vertex beats. A state record needed by the next
-block is written after the closed block, and the next block follows the record, so the block stream
-reaches the burst former in address order and consecutive blocks and records of a chunk share full
-bursts. A triangle that opens a block waits while the buffer it needs is still being written. A
-block never outgrows its buffer, because 32 triangles have at most 96 vertex records.
+records, then its vertex beats. The index beats carry strobes only on the records of the block's
+triangles, so the block leaves as one run of beats. A state record needed by the next block is
+written after the closed block, and the next block follows the record, so the block stream reaches
+the burst former in address order and consecutive blocks and records of a chunk share full bursts. A
+triangle that opens a block waits while the buffer it needs is still being written. A block never
+outgrows its buffer, because 32 triangles have at most 96 vertex records.
 
 Gather stage
 ~~~~~~~~~~~~
 
 The binner's segment and link writes pass a gather stage that holds two 256-byte windows of the pool
 (four segments each). A write to a held window is merged into it byte by byte, and a later byte
-replaces an earlier one. A window is sent in address order, and each run of consecutive beats that
-hold a write goes out as a burst of its own, so the beats between runs are not sent. It is sent when
-a write lands in its last segment, when a write needs a third window (the older one goes), after 64
-clocks without a write, and during the flush and the pass end. A write to a window that is being
-sent waits until it has gone. Segments are handed out in address order and the next tile row evicts
-the lines of the row before it in order, so the segment writes of neighbouring tiles share a window,
-and so do their link writes. Header runs of the merge stage pass the gather stage unchanged, and no
-window is sent while a run is on its way.
+replaces an earlier one. A window is sent as one burst, from its lowest to its highest beat that
+holds a write, with no strobe on the beats between. It is sent when a write lands in its last
+segment, when a write needs a third window (the older one goes), after 64 clocks without a write,
+and during the flush and the pass end. A write to a window that is being sent waits until it has
+gone. Segments are handed out in address order and the next tile row evicts the lines of the row
+before it in order, so the segment writes of neighbouring tiles share a window, and so do their link
+writes. Header runs of the merge stage pass the gather stage unchanged, and no window is sent while
+a run is on its way.
 
 Neither the block buffers nor the gather stage is checked against reads. The binner reads only the
 header array, and the tile scheduler reads the pool only after ``binning_done`` or ``flush_done``,
@@ -626,6 +629,10 @@ the pass spilled it.
    * - ``bin_list``
      - two passes of 800 random triangles on a 300 x 200 target, random viewport and scissor
        clamps, degenerate and clipped triangles, vertices shared with the previous triangle
+   * - ``bin_block``
+     - 40 draws of up to 32 triangles with three vertex records each, clipped and unclipped, so
+       that blocks of 96 records with and without barycentrics are decoded field by field and
+       their padding is checked
    * - ``bin_random``
      - 3,100 triangles up to 2,000 pixels on 1920 x 1080, ``epoch`` above ``first_epoch`` with
        stale and spilled headers in memory, input and memory backpressure
