@@ -10,6 +10,7 @@ class fsn_tb_bandwidth;
   // handshakes of the AXI write channels and the vertex port
   static tb_write_burst_t bursts[$];
   static longint unsigned beat_cycles[$];
+  static logic [15:0] beat_strobes[$];
   static longint unsigned response_cycles[$];
   static longint unsigned first_vertex, last_vertex;
   static int vertices;
@@ -27,6 +28,7 @@ class fsn_tb_bandwidth;
     longint unsigned pool_high = pool_low + 4096 * longint'(s.pool_chunks);
     bursts.delete();
     beat_cycles.delete();
+    beat_strobes.delete();
     response_cycles.delete();
     vertices = 0;
     render_seen = 0;
@@ -41,8 +43,10 @@ class fsn_tb_bandwidth;
         bursts.push_back('{e.vif.axi_req.aw.addr, int'(e.vif.axi_req.aw.len) + 1, e.vif.cycle});
         writes_out[id] = writes_out.exists(id) ? writes_out[id] + 1 : 1;
       end
-      if (e.vif.axi_req.w_valid === 1'b1 && e.vif.axi_rsp.w_ready === 1'b1)
+      if (e.vif.axi_req.w_valid === 1'b1 && e.vif.axi_rsp.w_ready === 1'b1) begin
         beat_cycles.push_back(e.vif.cycle);
+        beat_strobes.push_back(e.vif.axi_req.w.strb);
+      end
       if (e.vif.axi_rsp.b_valid === 1'b1 && e.vif.axi_req.b_ready === 1'b1) begin
         response_cycles.push_back(e.vif.cycle);
         writes_out[e.vif.axi_rsp.b.id]--;
@@ -221,6 +225,52 @@ class fsn_tb_bandwidth;
 
   // binner rate
 
+  static function string kind_name(tb_pool_kind_e kind);
+    case (kind)
+      POOL_VERTEX: return "vertex records";
+      POOL_INDEX: return "index records";
+      POOL_BLOCK_HEADER: return "block headers";
+      POOL_STATE: return "state records";
+      POOL_SEGMENT: return "segments";
+      POOL_LINK: return "links";
+      POOL_TILE_HEADER: return "tile headers";
+      POOL_UNSTROBED: return "unstrobed beats";
+      default: return "elsewhere";
+    endcase
+  endfunction
+
+  // Bytes of write data by what they hold, from the layout of the decoded lists.
+  // A beat without strobes counts whole as unstrobed, and the other bytes of a
+  // beat count as the record their address falls in, strobed or not.
+  static function void count_bytes(fsn_tb_env e, longint unsigned last_cycle,
+                                   ref longint unsigned bytes[]);
+    fsn_tb_pbuf pbuf = fsn_tb_tests::pbuf;
+    ref_pass pass = e.model.passes[0];
+    longint unsigned header_low = pass.desc.header_base;
+    longint unsigned header_high = header_low + 16 * longint'(fsn_tb_pbuf::tile_count(
+        pass, TB_CFG.tile_size
+    ));
+    int next = 0;
+    bytes = new[int'(POOL_OTHER) + 1];
+    foreach (bytes[kind]) bytes[kind] = 0;
+    foreach (bursts[i]) begin
+      for (int beat = 0; beat < bursts[i].beats; beat++, next++) begin
+        longint unsigned address = bursts[i].address + 16 * beat;
+        if (bursts[i].cycle > last_cycle || next >= beat_strobes.size()) continue;
+        if (beat_strobes[next] == '0) begin
+          bytes[POOL_UNSTROBED] += 16;
+          continue;
+        end
+        for (longint unsigned a = address; a < address + 16; a++) begin
+          tb_pool_kind_e kind = POOL_OTHER;
+          if (a >= header_low && a < header_high) kind = POOL_TILE_HEADER;
+          else if (pbuf.granule_kind.exists(a >> 3)) kind = pbuf.granule_kind[a>>3];
+          bytes[kind]++;
+        end
+      end
+    end
+  endfunction
+
   // A strip along one tile row, one new vertex a triangle and four vertex columns
   // a tile, so that each tile visit brings eight triangles that touch that tile
   // alone. The strip is two pixels high, so it touches the same tiles as a strip a
@@ -250,6 +300,7 @@ class fsn_tb_bandwidth;
     int beats = 0, write_bursts = 0;
     real target = 0.5, pass_rate, port_rate;
     longint unsigned window;
+    longint unsigned kind_bytes[], kind_total = 0;
 
     void'($value$plusargs("TILES_X=%d", tiles_x));
     void'($value$plusargs("TILES_Y=%d", tiles_y));
@@ -273,6 +324,7 @@ class fsn_tb_bandwidth;
     e.knobs.axi_stall = 0;
     if (e.watchdog_cycles < 4000000) e.watchdog_cycles = 4000000;
     fsn_tb_tests::begin_decoded_stream(e, s);
+    fsn_tb_tests::pbuf.map_layout = 1;
     measuring = 1;
     fork
       watch(e, s);
@@ -320,6 +372,16 @@ class fsn_tb_bandwidth;
     $display(
         "bin rate: %0d write bursts and %0d bytes of write data, %.1f bytes and %.3f bursts a triangle",
         write_bursts, 16 * beats, 16.0 * beats / triangles, real'(write_bursts) / triangles);
+    count_bytes(e, last_response_before_render, kind_bytes);
+    foreach (kind_bytes[kind]) kind_total += kind_bytes[kind];
+    $display("bin rate: bytes a triangle by kind");
+    foreach (kind_bytes[kind])
+    $display("bin rate:   %-18s %8.2f", kind_name(tb_pool_kind_e'(kind)),
+             real'(kind_bytes[kind]) / triangles);
+    $display("bin rate:   %-18s %8.2f", "all", real'(kind_total) / triangles);
+    if (kind_total != 16 * longint'(beats))
+      e.fail($sformatf(
+             "%0d bytes counted by kind, %0d bytes of write data", kind_total, 16 * beats));
     foreach (cycles_at[id]) begin
       int  most = 0;
       real mean = 0.0;

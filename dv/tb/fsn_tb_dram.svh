@@ -41,6 +41,9 @@ class fsn_tb_dram;
   int window_read_error_at;
   int window_write_error_at;
 
+  // address of every write beat without strobes
+  longint unsigned unstrobed[$];
+
   string violations[$];
   bit stop;
 
@@ -187,6 +190,7 @@ class fsn_tb_dram;
           fsn_axi_w_t wb = w_queue.pop_front();
           if (wb.last != (beat == w.ax.len))
             violation($sformatf("write at %h beat %0d has last %0d", w.ax.addr, beat, wb.last));
+          if (wb.strb == '0) unstrobed.push_back(longint'(w.ax.addr) + 16 * beat);
           for (int b = 0; b < 16; b++)
           if (wb.strb[b]) w.data.push_back({wb.data[8*b+:8], 64'(16 * beat + b)});
         end

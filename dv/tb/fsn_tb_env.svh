@@ -891,6 +891,7 @@ class fsn_tb_env;
     if (bary_dump != "") dump_barycentrics(bary_dump);
     finish_dram();
     foreach (dram.violations[i]) fail({"AXI: ", dram.violations[i]});
+    check_unstrobed();
     if (dram.read_error_at > 0 || dram.write_error_at > 0)
       if (!dram.error_sent) fail("the injected AXI error response was never given");
     if (shader.lost_percent > 0 && shader.lost_count == 0) fail("no quad was dispatched to lose");
@@ -909,6 +910,31 @@ class fsn_tb_env;
           reverse_quad_y
       );
   endtask
+
+  // The binner and the manager send no write beat without strobes into the pool
+  // or a header array.
+  function void check_unstrobed();
+    int count = 0;
+    longint unsigned pool_low = scene.pool_base & ~longint'(40'hFFF);
+    longint unsigned pool_high = pool_low + 4096 * longint'(scene.pool_chunks);
+    foreach (dram.unstrobed[i]) begin
+      longint unsigned a = dram.unstrobed[i];
+      string where = "";
+      if (a >= pool_low && a < pool_high) where = "the pool";
+      foreach (model.passes[p]) begin
+        int tile = TB_CFG.tile_size;
+        longint unsigned low = model.passes[p].desc.header_base;
+        longint unsigned tiles = longint'((int'(model.passes[p].desc.width) + tile - 1) / tile) *
+            ((int'(model.passes[p].desc.height) + tile - 1) / tile);
+        if (a >= low && a < low + 16 * tiles) where = $sformatf("the header array of pass %0d", p);
+      end
+      if (where == "") continue;
+      count++;
+      if (count <= 5) fail($sformatf("write beat at %h in %s has no strobe", a, where));
+    end
+    if (count > 5) fail($sformatf("%0d write beats without strobes in all", count));
+    dram.unstrobed.delete();
+  endfunction
 
   function void report();
     $display("%0d cycles", vif.cycle);

@@ -13,6 +13,19 @@ typedef struct {
 
 typedef tb_listed_triangle_t tb_listed_q[$];
 
+// what the binner and the manager write, for the byte counts of the binner's rate
+typedef enum {
+  POOL_VERTEX,
+  POOL_INDEX,
+  POOL_BLOCK_HEADER,
+  POOL_STATE,
+  POOL_SEGMENT,
+  POOL_LINK,
+  POOL_TILE_HEADER,
+  POOL_UNSTROBED,
+  POOL_OTHER
+} tb_pool_kind_e;
+
 // one epoch of the parameter buffer, read from memory as its render starts
 class fsn_tb_epoch;
   int pass_index;
@@ -40,6 +53,9 @@ class fsn_tb_pbuf;
   string corrupt_kind;
   bit corrupted;
   int renders;
+  // kind of every 8-byte granule of the decoded lists, kept when asked for
+  bit map_layout;
+  tb_pool_kind_e granule_kind[longint unsigned];
 
   function new(fsn_tb_env env);
     this.env = env;
@@ -55,6 +71,12 @@ class fsn_tb_pbuf;
     decode_errors = 0;
     corrupted = 0;
     renders = 0;
+    granule_kind.delete();
+  endfunction
+
+  function void mark(longint unsigned address, int bytes, tb_pool_kind_e kind);
+    if (!map_layout) return;
+    for (longint unsigned a = address; a < address + bytes; a += 8) granule_kind[a>>3] = kind;
   endfunction
 
   function bit in_pool(fsn_axi_ax_t ax);
@@ -218,6 +240,8 @@ class fsn_tb_pbuf;
         break;
       end
       claim(owner, segment, "segments");
+      mark(a, 56, POOL_SEGMENT);
+      mark(a + 56, 8, POOL_LINK);
       count = segment == tail ? int'(tail_count) : int'(byte_at(a + 62) & 8'h07);
       if (count < 1 || count > 7)
         error($sformatf("tile %0d: segment %h with %0d entries", tile_index, segment, count));
@@ -285,6 +309,10 @@ class fsn_tb_pbuf;
       return;
     end
     claim(owner, state_pointer, "blocks");
+    mark(a, 16, POOL_BLOCK_HEADER);
+    mark(a + 16, 128, POOL_INDEX);
+    mark(a + 144, (stride * vertices + 15) / 16 * 16, POOL_VERTEX);
+    mark(pointer_address(state_pointer), 64, POOL_STATE);
     for (int b = 0; b < 64; b++) state[8*b+:8] = byte_at(pointer_address(state_pointer) + b);
     for (int i = 0; i < 32; i++) begin
       tb_listed_triangle_t t;
