@@ -64,13 +64,13 @@ class fsn_ref_model extends fsn_ref_stream;
   // runs out depends on the binner's packing, so both pool errors are expected
   // any number of times (abort clear) where they are possible, and never
   // otherwise. Every binned triangle is charged a state record, a new block and
-  // three vertex records with barycentrics (304 bytes with padding), every
-  // block-stream chunk loses at most 292 bytes at its end, and every tile entry
+  // three vertex records with barycentrics (288 bytes with padding), every
+  // block-stream chunk loses at most 286 bytes at its end, and every tile entry
   // is charged a segment of its own. Tiles are counted by the bounding-box and
   // clamp conditions of the binning rules, which list at least every tile.
   local function void predict_pool(ref_pass pass);
-    longint block_bytes = 304 * longint'(pass.binned_triangles);
-    longint block_chunks = block_bytes / (4096 - 292) + 1;
+    longint block_bytes = 288 * longint'(pass.binned_triangles);
+    longint block_chunks = block_bytes / (4096 - 286) + 1;
     longint segment_chunks = (pass.tile_entries + 2) / 64 + 1;
     pass.buffer_chunks = block_chunks + segment_chunks;
     pass.pool_may_overflow = longint'(pool_chunks) < pass.buffer_chunks;

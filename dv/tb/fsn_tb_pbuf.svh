@@ -110,6 +110,10 @@ class fsn_tb_pbuf;
     return value;
   endfunction
 
+  function logic [23:0] coordinate_at(longint unsigned address);
+    return {byte_at(address + 2), byte_at(address + 1), byte_at(address)};
+  endfunction
+
   function void write_word(longint unsigned address, logic [31:0] value);
     for (int b = 0; b < 4; b++) env.dram.memory[address+b] = value[8*b+:8];
   endfunction
@@ -279,7 +283,7 @@ class fsn_tb_pbuf;
     triangles = byte_at(a + 4);
     vertices = byte_at(a + 5);
     bary = byte_at(a + 6) & 8'h01;
-    stride = bary ? 28 : 20;
+    stride = bary ? 26 : 18;
     if (triangles < 1 || triangles > 32 || vertices < 3 || vertices > 96)
       error($sformatf(
             "tile %0d: block %h with %0d triangles and %0d vertices",
@@ -309,6 +313,10 @@ class fsn_tb_pbuf;
       return;
     end
     claim(owner, state_pointer, "blocks");
+    for (longint unsigned pad = a + 144 + stride * vertices; pad % 16 != 0; pad++)
+    if (byte_at(pad) != 8'h00)
+      error($sformatf("tile %0d: block %h has %h in its padding at %h", tile_index, block,
+                      byte_at(pad), pad));
     mark(a, 16, POOL_BLOCK_HEADER);
     mark(a + 16, 128, POOL_INDEX);
     mark(a + 144, (stride * vertices + 15) / 16 * 16, POOL_VERTEX);
@@ -335,14 +343,14 @@ class fsn_tb_pbuf;
                 j,
                 vertices
                 ));
-        t.x[k] = longint'(signed'(word_at(v)));
-        t.y[k] = longint'(signed'(word_at(v + 4)));
-        t.z[k] = word_at(v + 8);
-        t.inv_w[k] = word_at(v + 12);
-        t.handle[k] = word_at(v + 16);
+        t.x[k] = longint'(signed'(coordinate_at(v)));
+        t.y[k] = longint'(signed'(coordinate_at(v + 3)));
+        t.z[k] = word_at(v + 6);
+        t.inv_w[k] = word_at(v + 10);
+        t.handle[k] = word_at(v + 14);
         if (bary) begin
-          t.bary[k][0] = word_at(v + 20);
-          t.bary[k][1] = word_at(v + 24);
+          t.bary[k][0] = word_at(v + 18);
+          t.bary[k][1] = word_at(v + 22);
         end else begin
           t.bary[k][0] = k == 1 ? 32'h3F80_0000 : 32'h0;
           t.bary[k][1] = k == 2 ? 32'h3F80_0000 : 32'h0;

@@ -470,10 +470,10 @@ class fsn_tb_tests;
 
   // partial renders
 
-  // Every vertex record takes at least 20 bytes of the block stream, which has at
+  // Every vertex record takes at least 18 bytes of the block stream, which has at
   // most pool_chunks - 1 chunks in one epoch, the rest going to list segments.
   static function int least_partials(int triangles, int pool_chunks);
-    longint bytes = 60 * longint'(triangles);
+    longint bytes = 54 * longint'(triangles);
     longint room = 4096 * longint'(pool_chunks - 1);
     return int'((bytes + room - 1) / room) - 1;
   endfunction
