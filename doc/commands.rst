@@ -524,7 +524,8 @@ ends with its final render.
    * - Phase
      - Ends when
    * - ``PHASE_IDLE``
-     - a valid ``PASS_BEGIN`` has been accepted and the pool and epoch checks pass
+     - a valid ``PASS_BEGIN`` has been accepted and has passed the pool, epoch
+       and surface checks
    * - ``PHASE_BIN``
      - the pass-end header has been handed over and then any unit reports
        ``binning_done`` (to ``PHASE_FINAL``), or a flush has ended with
@@ -546,8 +547,10 @@ starts binning only after the final render of the previous one has ended,
 however many partial renders that takes. State packets after a ``PASS_END``
 are taken while the previous pass still renders.
 
-The pool base, the pool size and the age limit are sampled from their
-registers when a pass starts and held in ``fsn_ctrl_t`` until it ends.
+The pool base and the pool size are sampled from their registers when the
+final word of a ``PASS_BEGIN`` is accepted, so the pool check, the surface
+check and the pass all use the same values. The age limit is sampled when the
+pass starts. All three are held in ``fsn_ctrl_t`` until the pass ends.
 
 Partial renders
 ~~~~~~~~~~~~~~~
@@ -588,6 +591,90 @@ A pass is rejected at its start with ``ERR_POOL_TOO_SMALL`` when the pool has
 fewer than 3 chunks, which is the space for one primitive block, one state
 record and one list segment, each in a chunk of its own.
 
+Surface check
+~~~~~~~~~~~~~
+
+A ``PASS_BEGIN`` whose words have no error is checked for overlapping
+surfaces before its pass starts, because a unit that waits for another unit's
+access to the same bytes could otherwise hang the block. The check takes the
+byte range of every surface that the pass can read or write, and it rejects
+the pass when any two of these ranges share a byte or when any range runs past
+the top of the 40-bit address space.
+
+.. list-table:: Surface ranges
+   :header-rows: 1
+   :widths: 26 18 20 36
+
+   * - Surface
+     - Takes part
+     - Start
+     - Size in bytes
+   * - render target *t*
+     - when *t* is enabled
+     - target base
+     - ``pitch * H``
+   * - signature array of target *t*
+     - when *t* is enabled
+     - signature array base
+     - ``4 * tiles16``
+   * - color spill surface of target *t*
+     - when *t* is enabled
+     - color spill surface base
+     - ``4096 * bpp * tiles32``
+   * - depth spill surface
+     - always
+     - depth spill surface base
+     - ``16384 * tiles32``
+   * - tile header array
+     - always
+     - tile header array base
+     - ``16 * tiles16``
+   * - pool
+     - always
+     - ``POOL_BASE``
+     - ``4096 * POOL_CHUNKS``
+
+``W`` and ``H`` are the width and height of the pass, ``bpp`` is the size of
+a pixel in the target's format (2, 4 or 8 bytes, the same in either layout),
+``tiles16 = ceil(W / 16) * ceil(H / 16)`` and
+``tiles32 = ceil(W / 32) * ceil(H / 32)``. The arrays that are indexed by tile
+are sized with tiles of 16 pixels and the spill surfaces with tiles of 32,
+which is the larger need of the two builds in each case, so both builds
+accept or reject a descriptor alike. The pool registers are the values
+sampled with the final word of the packet (see Pass sequence).
+
+The range of a surface is the bytes from its start up to, but not including,
+start plus size. The rules are:
+
+- Every pair of ranges is compared, two ranges of one kind included. Two
+  ranges overlap when each starts below the end of the other.
+- Ranges that touch, where the end of one equals the start of the other, do
+  not overlap.
+- A range whose end is above 2\ :sup:`40` wraps and fails the check on its
+  own. An end of exactly 2\ :sup:`40` is legal.
+- A disabled target, its signature array and its color spill surface take no
+  part, whatever their fields hold.
+- Every start is 16-byte aligned, so the check compares 16-byte words. A
+  signature array whose size is not a multiple of 16 bytes is taken to fill
+  its last word, which changes no outcome.
+
+A pass that fails the check is rejected at its start in the same way as one
+with ``ERR_POOL_TOO_SMALL``. It is logged with ``ERR_OVERLAP`` from source 8,
+with ``abort`` clear, the packet number of the ``PASS_BEGIN`` in
+``info[31:0]`` and 19, the index of its final word, in ``info[39:32]``. The
+pass does not start and takes no epoch, ``abort_o`` is not asserted, and a
+discarded stretch begins with the next word (see Errors between passes). A
+``PASS_BEGIN`` with an error in its words, ``ERR_POOL_TOO_SMALL`` and the
+``ERR_RANGE`` of used-up epochs included, is not checked for overlaps.
+
+The check is a pipeline that runs once the final word of the packet has been
+parsed. While ``CONTROL.ENABLE`` stays set, it ends at most 32 cycles after
+that word was accepted on the command port. Until it ends, the port takes at
+most the two further words that its input buffer holds and then stalls, no
+draw or pass-end header is handed over, ``STATUS.BUSY`` reads 1 and
+``STATUS.IDLE`` reads 0. A pass that passes the check enters ``PHASE_BIN`` as
+the check ends, and the words after the packet are then taken as usual.
+
 Errors
 ------
 
@@ -596,6 +683,8 @@ logged. When a pass is open, that pass is aborted and the rest of it is
 discarded up to its ``PASS_END`` or the next ``PASS_BEGIN``, whichever comes
 first. Errors outside an open pass are described under Errors between passes.
 Within a word the errors rank as follows, first reported first.
+``ERR_OVERLAP`` is found only after the final word of its packet, so it comes
+last.
 
 .. list-table::
    :header-rows: 1
@@ -617,6 +706,8 @@ Within a word the errors rank as follows, first reported first.
      - a target enabled beyond the build's count, clear value bits beyond the format, unequal equations with an advanced one, or an advanced equation with more than one target enabled at a draw
    * - ``ERR_POOL_TOO_SMALL``
      - pool below 3 chunks at pass start
+   * - ``ERR_OVERLAP``
+     - surfaces of a ``PASS_BEGIN`` that overlap or wrap (see Surface check)
 
 The log entry's source is 8 (:doc:`registers`). Its ``abort`` bit is set
 when a pass was open at the error. The info field gives the packet's
@@ -675,8 +766,8 @@ An error in a packet whose header arrives while no pass is open is logged
 once, with ``abort`` clear, and starts a discarded stretch that aborts no
 pass. Such errors are a ``DRAW`` or ``PASS_END`` outside a pass
 (``ERR_PHASE``), an unknown opcode, a malformed state packet, and a
-``PASS_BEGIN`` that is malformed or rejected at its start (for example
-``ERR_POOL_TOO_SMALL``). The stretch does not assert ``abort_o``, so neither
+``PASS_BEGIN`` that is malformed or rejected at its start
+(``ERR_POOL_TOO_SMALL`` or ``ERR_OVERLAP``). The stretch does not assert ``abort_o``, so neither
 source is told to drop anything. The block discards what belongs to the
 stretch: the command words up to its end, and at the vertex port the vertices
 of every ``DRAW`` packet in it, which primitive assembly tells apart by

@@ -517,7 +517,8 @@ Render passes
 
 The driver starts a pass with a ``PASS_BEGIN`` packet that holds the pass
 descriptor (``fsn_pass_t``). The pool (base and size in 4 KB chunks) and the
-age limit are registers, sampled when the pass starts.
+age limit are registers. The pool is sampled when the final word of the
+``PASS_BEGIN`` is accepted and the age limit when the pass starts.
 
 Epochs
 ~~~~~~
@@ -726,6 +727,10 @@ information.
      - 0x07
      - vertices of a draw disagree with its count, ``last`` or ``seq``, or stop coming
      - as ``ERR_OPCODE``
+   * - ``ERR_OVERLAP``
+     - 0x08
+     - surfaces of a pass that overlap or wrap
+     - as ``ERR_POOL_TOO_SMALL``
    * - ``ERR_NONFINITE``
      - 0x10
      - NaN or infinite vertex component
@@ -874,5 +879,7 @@ resource, and its outcome.
    * - ``PASS_BEGIN`` while the previous pass renders
      - it waits on the command port until the final render has ended
    * - render targets, spill surfaces, signature arrays, header array or
-       pool that overlap in memory
-     - not allowed, the result is undefined
+       pool that overlap in memory, or a surface that runs past the top of the
+       address space
+     - the pass is rejected at its ``PASS_BEGIN`` with ``ERR_OVERLAP`` and
+       does not start (:doc:`commands`, Surface check)

@@ -4,8 +4,9 @@ Memory
 The block reads and writes memory only through its AXI4 master. The driver
 gives every surface in the pass descriptor (:doc:`commands`), and all of them
 are little-endian and 16-byte aligned. The parameter buffer and the tile header
-array are specified in :doc:`parameter_buffer`. Surfaces must not overlap each
-other or the pool. The master keeps overlapping reads and writes in the order
+array are specified in :doc:`parameter_buffer`. A pass whose surfaces overlap
+each other or the pool, or run past the top of the address space, is rejected
+at its start with ``ERR_OVERLAP`` (:doc:`commands`, Surface check). The master keeps overlapping reads and writes in the order
 in which it accepted them, as the AXI rules in :doc:`interface` state, so a
 read returns the data of every write to its bytes that a unit handed over
 before the read.

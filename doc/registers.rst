@@ -222,13 +222,13 @@ software keeps bit 0 set when it writes a one-shot bit.
      - Meaning
    * - 0
      - ``IDLE``
-     - Phase idle, every unit idle, the command stream between passes and no word waiting at the port. After a reset it reads 0 for up to 132 cycles while the binner fills its free list of 128 segment lines, one a cycle
+     - Phase idle, every unit idle, the command stream between passes, no surface check running and no word waiting at the port. After a reset it reads 0 for up to 132 cycles while the binner fills its free list of 128 segment lines, one a cycle
    * - 3:1
      - ``PHASE``
      - ``fsn_phase_e`` of the pass sequence
    * - 4
      - ``BUSY``
-     - A pass is running or open on the command port, or a stretch is being discarded
+     - A pass is running or open on the command port, the surfaces of a ``PASS_BEGIN`` are being checked, or a stretch is being discarded
    * - 5
      - ``ERROR_PENDING``
      - The error log is not empty
@@ -296,7 +296,9 @@ loses an abort.
    * - 0 to 7
      - primitive assembly, clipper, binner, parameter-buffer manager, tile scheduler, quad ordering, write-out, AXI master
    * - 8
-     - command stream (see the command stream specification, section Errors)
+     - command stream, including the surface check of ``PASS_BEGIN``
+       (``ERR_OVERLAP``, see the command stream specification, sections Errors
+       and Surface check)
    * - 9
      - pass sequence (``ERR_POOL_OVERFLOW``, with the pass epoch as info)
 
@@ -435,7 +437,10 @@ Writes while a pass runs
 
    * - Register
      - Effect of a write while a pass runs
-   * - ``POOL_BASE_LO``, ``POOL_BASE_HI``, ``POOL_CHUNKS``, ``AGE_LIMIT``
+   * - ``POOL_BASE_LO``, ``POOL_BASE_HI``, ``POOL_CHUNKS``
+     - sampled when the final word of a ``PASS_BEGIN`` is accepted, so a write
+       takes effect at the next pass
+   * - ``AGE_LIMIT``
      - sampled when a pass starts, so a write takes effect at the next pass
    * - ``CONTROL.ENABLE``
      - immediate, and the pass waits at the command port

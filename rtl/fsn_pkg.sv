@@ -604,6 +604,7 @@ package fsn_pkg;
     ERR_PHASE          = 8'h05,
     ERR_COMBINATION    = 8'h06,
     ERR_VERTEX_COUNT   = 8'h07,
+    ERR_OVERLAP        = 8'h08,
     ERR_NONFINITE      = 8'h10,
     ERR_POOL_PRIMITIVE = 8'h20,
     ERR_POOL_TOO_SMALL = 8'h21,

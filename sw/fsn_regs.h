@@ -94,6 +94,7 @@
 #define FSN_ERR_PHASE           0x05u
 #define FSN_ERR_COMBINATION     0x06u
 #define FSN_ERR_VERTEX_COUNT    0x07u
+#define FSN_ERR_OVERLAP         0x08u
 #define FSN_ERR_NONFINITE       0x10u
 #define FSN_ERR_POOL_PRIMITIVE  0x20u
 #define FSN_ERR_POOL_TOO_SMALL  0x21u
