@@ -2,6 +2,7 @@ class fsn_ref_stream;
 
   int unsigned targets_in_build = TB_CFG.render_targets;
   int unsigned pool_chunks = 64;
+  longint unsigned pool_base;
 
   ref_err_t expected_errors[$];
   ref_pass passes[$];
@@ -359,6 +360,11 @@ class fsn_ref_stream;
           discard = 1;
           return;
         end
+        if (surface_conflict(begin_desc, pool_base, pool_chunks) != "") begin
+          log_error(ERR_OVERLAP, 19);
+          discard = 1;
+          return;
+        end
         open_pass = new();
         open_pass.desc = begin_desc;
         open_pass.index = passes.size();
@@ -444,6 +450,62 @@ class fsn_ref_stream;
       end
       default: ;
     endcase
+  endfunction
+
+  // surface check
+
+  static function longint unsigned target_row(fsn_target_desc_t td, longint unsigned width);
+    return width * bytes_per_pixel(td.format) * (td.per_sample ? 4 : 1);
+  endfunction
+
+  // Byte ranges [low, high) of every surface of a pass. A target ends with the
+  // word that holds the last byte of its last row. Arrays indexed by tile
+  // are sized for 16-pixel tiles and spill surfaces for 32-pixel tiles in both
+  // builds, so that a descriptor is accepted or rejected alike.
+  static function void surface_ranges(fsn_pass_t d, longint unsigned pool_base,
+                                      int unsigned pool_chunks, ref longint unsigned low[$],
+                                      ref longint unsigned high[$], ref string name[$]);
+    longint unsigned width = d.width, height = d.height;
+    longint unsigned tiles16 = ((width + 15) / 16) * ((height + 15) / 16);
+    longint unsigned tiles32 = ((width + 31) / 32) * ((height + 31) / 32);
+    low.delete();
+    high.delete();
+    name.delete();
+    for (int t = 0; t < MAX_RTS; t++) begin
+      fsn_target_desc_t td = d.target[t];
+      if (!d.target_enable[t]) continue;
+      low.push_back(td.base);
+      high.push_back(td.base + longint'(td.pitch) * (height - 1) + (target_row(td, width) + 15) / 16 * 16);
+      name.push_back($sformatf("target %0d", t));
+      low.push_back(td.signature_base);
+      high.push_back(td.signature_base + 4 * tiles16);
+      name.push_back($sformatf("signature array %0d", t));
+      low.push_back(td.spill_base);
+      high.push_back(td.spill_base + 4096 * longint'(bytes_per_pixel(td.format)) * tiles32);
+      name.push_back($sformatf("color spill surface %0d", t));
+    end
+    low.push_back(d.depth_spill_base);
+    high.push_back(d.depth_spill_base + 16384 * tiles32);
+    name.push_back("depth spill surface");
+    low.push_back(d.header_base);
+    high.push_back(d.header_base + 16 * tiles16);
+    name.push_back("tile header array");
+    low.push_back(pool_base);
+    high.push_back(pool_base + 4096 * longint'(pool_chunks));
+    name.push_back("pool");
+  endfunction
+
+  // the first wrapping surface or overlapping pair, or "" when the pass may start
+  static function string surface_conflict(fsn_pass_t d, longint unsigned pool_base,
+                                          int unsigned pool_chunks);
+    longint unsigned low[$], high[$];
+    string name[$];
+    surface_ranges(d, pool_base & ~longint'(40'hFFF), pool_chunks, low, high, name);
+    foreach (low[i]) if (high[i] > 64'h100_0000_0000) return {name[i], " wraps"};
+    foreach (low[i])
+    for (int j = i + 1; j < low.size(); j++)
+    if (low[i] < high[j] && low[j] < high[i]) return {name[i], " overlaps ", name[j]};
+    return "";
   endfunction
 
   static function automatic fsn_stencil_face_t stencil_face(logic [63:0] d);

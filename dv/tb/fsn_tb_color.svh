@@ -424,6 +424,7 @@ class fsn_tb_color;
     e.vertex.items = s.vertices;
     model.memory = e.dram.memory;
     model.pool_chunks = s.pool_chunks;
+    model.pool_base = s.pool_base;
     fsn_tb_updates::clear();
     e.shader.restart();
     e.monitor.last_cmd_cycle = 0;

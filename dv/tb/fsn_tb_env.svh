@@ -145,6 +145,7 @@ class fsn_tb_env;
     vertex.items = scene.vertices;
     model.memory = scene.memory;
     model.pool_chunks = scene.pool_chunks;
+    model.pool_base = scene.pool_base;
     dram.memory = scene.memory;
     fork
       dram.run();

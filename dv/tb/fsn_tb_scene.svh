@@ -116,6 +116,83 @@ class fsn_tb_scene;
     add(pass_end_packet());
   endfunction
 
+  // surfaces of the pass being built, by kind, with the target for the first three
+
+  localparam int SURFACE_TARGET = 0;
+  localparam int SURFACE_SIGNATURE = 1;
+  localparam int SURFACE_COLOR_SPILL = 2;
+  localparam int SURFACE_DEPTH_SPILL = 3;
+  localparam int SURFACE_HEADER = 4;
+  localparam int SURFACE_POOL = 5;
+  localparam int SURFACE_KINDS = 6;
+
+  static function string surface_name(int kind, int t);
+    case (kind)
+      SURFACE_TARGET: return $sformatf("target %0d", t);
+      SURFACE_SIGNATURE: return $sformatf("signature array %0d", t);
+      SURFACE_COLOR_SPILL: return $sformatf("color spill surface %0d", t);
+      SURFACE_DEPTH_SPILL: return "depth spill surface";
+      SURFACE_HEADER: return "tile header array";
+      default: return "pool";
+    endcase
+  endfunction
+
+  function longint unsigned surface_size(int kind, int t);
+    longint unsigned tiles16 = ((longint'(desc.width) + 15) / 16) * ((longint'(desc.height) + 15) / 16);
+    longint unsigned tiles32 = ((longint'(desc.width) + 31) / 32) * ((longint'(desc.height) + 31) / 32);
+    case (kind)
+      SURFACE_TARGET:
+      return longint'(desc.target[t].pitch) * (desc.height - 1) +
+          (fsn_ref_stream::target_row(desc.target[t], desc.width) + 15) / 16 * 16;
+      SURFACE_SIGNATURE: return (4 * tiles16 + 15) / 16 * 16;
+      SURFACE_COLOR_SPILL: return 4096 * longint'(bytes_per_pixel(desc.target[t].format)) * tiles32;
+      SURFACE_DEPTH_SPILL: return 16384 * tiles32;
+      SURFACE_HEADER: return 16 * tiles16;
+      default: return 4096 * longint'(pool_chunks);
+    endcase
+  endfunction
+
+  function longint unsigned surface_base(int kind, int t);
+    case (kind)
+      SURFACE_TARGET: return desc.target[t].base;
+      SURFACE_SIGNATURE: return desc.target[t].signature_base;
+      SURFACE_COLOR_SPILL: return desc.target[t].spill_base;
+      SURFACE_DEPTH_SPILL: return desc.depth_spill_base;
+      SURFACE_HEADER: return desc.header_base;
+      default: return pool_base & ~longint'(40'hFFF);
+    endcase
+  endfunction
+
+  // The pool is a register of the stream, so it cannot be moved here.
+  function void place_surface(int kind, int t, longint unsigned base);
+    case (kind)
+      SURFACE_TARGET: desc.target[t].base = base;
+      SURFACE_SIGNATURE: desc.target[t].signature_base = base;
+      SURFACE_COLOR_SPILL: desc.target[t].spill_base = base;
+      SURFACE_DEPTH_SPILL: desc.depth_spill_base = base;
+      SURFACE_HEADER: desc.header_base = base;
+      default: $fatal(1, "the pool cannot be placed by a pass");
+    endcase
+  endfunction
+
+  // Two surfaces of the pass share exactly one 16-byte word, the last of the
+  // lower one. The pair goes to fresh memory unless one of them is the pool.
+  function void overlap_surfaces(int kind_low, int t_low, int kind_high, int t_high);
+    longint unsigned low_size = surface_size(kind_low, t_low);
+    longint unsigned high_size = surface_size(kind_high, t_high);
+    longint unsigned low_base;
+    if (kind_low == SURFACE_POOL) low_base = surface_base(SURFACE_POOL, 0);
+    else if (kind_high == SURFACE_POOL) low_base = surface_base(SURFACE_POOL, 0) + 16 - low_size;
+    else low_base = allocate(low_size + high_size);
+    if (kind_low != SURFACE_POOL) place_surface(kind_low, t_low, low_base);
+    if (kind_high != SURFACE_POOL) place_surface(kind_high, t_high, low_base + low_size - 16);
+  endfunction
+
+  // a surface whose last word lies one word past the top of the address space
+  function void wrap_surface(int kind, int t);
+    place_surface(kind, t, 64'h100_0000_0000 + 16 - surface_size(kind, t));
+  endfunction
+
   static function logic [31:0] f32_of(real value);
     longint scaled = longint'(value * 65536.0);
     return f32_from_scaled(scaled, -16);

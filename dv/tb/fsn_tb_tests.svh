@@ -258,8 +258,12 @@ class fsn_tb_tests;
     end
   endfunction
 
-  // random scenes with one bit of a header, a state or draw word, or a last flag flipped per pass
-  static function void fuzz(fsn_tb_scene s, int passes);
+  // Random scenes with one bit of a header, a state or draw word, or a last flag
+  // flipped per pass. In one stream of eight the random pass also has two
+  // surfaces that share a word, or one that wraps. That choice comes from a hash
+  // of the key rather than the random generator, so every other draw of a stream
+  // stays as it was before surfaces were chosen.
+  static function void fuzz(fsn_tb_scene s, int passes, int unsigned key = 0);
     for (int p = 0; p < passes; p++) begin
       int first = s.packets.size();
       int pick;
@@ -267,6 +271,7 @@ class fsn_tb_tests;
       int flip;
       fsn_packet victim;
       random_scene(s, 1, 0);
+      fuzz_surfaces(s, fsn_ref_shader::mix(32'h5EED_0B1A + p, key));
       pick   = $urandom_range(first, s.packets.size() - 1);
       victim = s.packets[pick];
       word   = victim.pass_begin ? 0 : $urandom_range(0, victim.data.size() - 1);
@@ -283,6 +288,24 @@ class fsn_tb_tests;
       random_draw(s, TOPO_STRIP, 5);
       s.end_pass();
     end
+  endfunction
+
+  static function void fuzz_surfaces(fsn_tb_scene s, logic [31:0] hash);
+    int t = 0;
+    int kind_low = hash[10:8] % fsn_tb_scene::SURFACE_KINDS;
+    int kind_high = hash[14:12] % fsn_tb_scene::SURFACE_KINDS;
+    string conflict;
+    if (hash[2:0] != 0) return;
+    while (!s.desc.target_enable[t]) t++;
+    if (kind_low == kind_high || hash[4]) begin
+      if (kind_low == fsn_tb_scene::SURFACE_POOL) kind_low = fsn_tb_scene::SURFACE_HEADER;
+      s.wrap_surface(kind_low, t);
+    end else begin
+      s.overlap_surfaces(kind_low, t, kind_high, t);
+    end
+    rewrite_pass(s);
+    conflict = fsn_ref_stream::surface_conflict(s.desc, s.pool_base, s.pool_chunks);
+    $display("fuzz: surfaces moved, %s", conflict == "" ? "none overlaps or wraps" : conflict);
   endfunction
 
   // all_features adds the other formats and the load operation to RGBA8 cleared targets
@@ -357,6 +380,7 @@ class fsn_tb_tests;
       e.vertex.items = s.vertices;
       model.memory = s.memory;
       model.pool_chunks = s.pool_chunks;
+      model.pool_base = s.pool_base;
       e.dram.memory = s.memory;
     end
     fsn_tb_updates::clear();
@@ -1298,7 +1322,7 @@ class fsn_tb_tests;
       bit reached_idle = 0;
       logic [31:0] status;
       process::self().srandom(base + n);
-      fuzz(s, 1);
+      fuzz(s, 1, base + n);
       begin_stream(e, s);
       e.expect_error_bound = 1;
       fork

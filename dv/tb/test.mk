@@ -320,3 +320,7 @@ tb_wout_rate_small_TIMEOUT := 1200
 tb_bin_rate_large_TIMEOUT := 2400
 tb_bin_rate_small_TIMEOUT := 2400
 SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
+
+# Every pair of surface kinds overlapping by one word, wrapping surfaces, and
+# touching surfaces that render
+$(eval $(call tb_test,surfaces,TESTS))
