@@ -201,6 +201,9 @@ it instantiates, so the RTL is compiled without any define.
        error log and the abort protocol
    * - ``pool``
      - A pool below the minimum, rejected at the start of its pass
+   * - ``surfaces``
+     - Passes whose surfaces overlap or wrap, each rejected with ``ERR_OVERLAP`` and followed
+       by a pass that must render, and surfaces that touch, which render (see Surface check)
    * - ``reset``, ``backpressure``
      - Reset in mid-traffic for the shortest time that :doc:`interface` allows, and stalls on
        every port
@@ -440,7 +443,11 @@ stays inside its chunk, and that no chunk holds both segments and blocks. After 
 triangles of each tile, summed over the epochs of its pass, must equal the exact overlap of the
 model in submission order, with vertices, handles, facing, draw id and state record. Each tile
 listed after a partial render must carry the spilled flag exactly when an earlier epoch of the
-pass listed it.
+pass listed it. The bytes between a block's last vertex record and the end of its last beat
+must be zero.
+
+Every top-level test fails when a write beat into the pool or a header array of the stream
+carries no strobe, because neither the binner nor the parameter-buffer manager sends one.
 
 ``make bin-without`` also runs ``tb_axi_hold_*`` on a copy of the sources whose AXI unit never
 holds a read, a deliberate test bug, and passes only when the test fails there. Both builds
@@ -491,7 +498,12 @@ subpixel grid.
 The binning pass runs from the first vertex accepted to the last write response before the
 first read of the pool. The rate over the cycles from the first vertex to the last is printed
 too, with the write bytes and bursts a triangle and the writes outstanding on each AXI ID while
-binning. The test fails when the rate over the binning pass is below 0.5 triangles a clock, or
+binning. The write data of the binning pass is also printed in bytes a triangle by what it
+holds: vertex records, index records, block headers, state records, list segments, links (the
+last 8 bytes of a segment) and tile headers, with the kind taken from the address of each byte in
+the decoded lists. A beat without strobes counts whole as an unstrobed beat, and the other bytes
+of a beat count by their address whether strobed or not, so the kinds add up to the write data.
+The test fails when the rate over the binning pass is below 0.5 triangles a clock, or
 unless the model lists every triangle on exactly one tile and every tile of the target. The
 parameter buffer is decoded and compared as described in Parameter buffer.
 
@@ -504,10 +516,36 @@ counts as correct when every check of the model passes, so a corrupted stream mu
 in the model's image or in the error that the model predicts. A stream that is not idle within
 300,000 cycles counts as failed and is followed by a reset. A run prints its share of correct
 streams and lists the failures, and fails when the share is below 99%.
+In one stream of eight, chosen by a hash of the stream's seed rather than the random generator,
+the random pass also has two of its surfaces sharing one 16-byte word or one surface wrapping,
+so that the model predicts ``ERR_OVERLAP`` for it unless the flipped bit changes that.
 ``tb_fuzz_long_*`` runs 100 streams on each of 20 seeds, 2,000 a build.
 A stream of that run that once failed is kept in ``make test`` as a case of its own
 (``tb_fuzz_seed<seed>_stream<n>_<build>``), which runs that one stream on the build and seed
 where it failed.
+
+Surface check
+-------------
+
+The model rejects a ``PASS_BEGIN`` by the rule of :doc:`commands` (Surface check) and expects
+its ``ERR_OVERLAP`` entry with the packet's position as info. ``surfaces`` builds its cases
+from the surfaces of a scene, which never overlap, and moves one or two of them:
+
+* Every pair of the six kinds (render target, signature array, color spill surface, depth
+  spill surface, tile header array and pool) sharing exactly one 16-byte word, the lower
+  surface alternating between the two kinds of a pair, and target, signature array and color
+  spill surface each against the same kind of the other target.
+* Each kind but the pool ending one word past the top of the 40-bit address space.
+* A tile header array inside the padding of the first row of a target.
+
+Each rejected pass is 80 x 48 pixels with two targets, so that its signature array takes
+60 bytes and its last word is only partly used, and it holds a draw whose vertices must be
+dropped. A 32 x 32 pass follows each one and must render. Streams hold six cases, so that the
+error log never fills, and each stream must log exactly one ``ERR_OVERLAP`` per case. The
+last stream adds two passes that render: one whose surfaces lie back to back below and above
+the pool, each starting where the one before ends, and one whose target ends exactly at the
+top of the address space. The pool is a register of the stream, so it is never moved and
+never wraps here.
 
 Color and write-out unit test
 -----------------------------
