@@ -471,12 +471,13 @@ class fsn_tb_env;
         logic [7:0] expected[longint];
         fsn_target_desc_t d = pass.desc.target[t];
         int mismatches = 0;
+        // The padding after the last row can hold the next surface.
+        longint last = longint'(d.base) + longint'(d.pitch) * (pass.desc.height - 1) +
+            longint'((fsn_ref_stream::target_row(d, pass.desc.width) + 15) / 16 * 16);
         if (!pass.desc.target_enable[t]) continue;
         if (!pass.aborted) model.target_bytes(pass, t, expected);
         if (check_signatures_enabled && !pass.aborted) check_signatures(pass, t, expected);
-        for (
-            longint a = d.base; a < longint'(d.base) + longint'(d.pitch) * pass.desc.height; a++
-        ) begin
+        for (longint a = d.base; a < last; a++) begin
           logic [7:0] want = expected.exists(a) ? expected[a] : model.read_memory(a);
           logic [7:0] got = dram.memory.exists(a) ? dram.memory[a] : 8'h00;
           if (got !== want) begin
