@@ -689,39 +689,39 @@ to the last one taken at the input.
      - Header reads a triangle
      - Clocks a write client was at its limit
    * - ``run-bin_strip``
-     - 0.552
-     - 37.1
-     - 0.054, 0.104
+     - 0.551
+     - 35.7
+     - 0.057, 0.098
      - 0.005
      - none
    * - ``run-bin_strip_small``
-     - 0.561
-     - 34.6
-     - 0.039, 0.103
+     - 0.557
+     - 33.2
+     - 0.042, 0.098
      - 0.006
      - none
    * - ``run-bin_strip_fast``
-     - 0.557
-     - 37.2
-     - 0.052, 0.104
+     - 0.558
+     - 35.7
+     - 0.055, 0.098
      - 0.005
      - none
    * - ``run-bin_strip_fast_small``
-     - 0.561
-     - 34.6
-     - 0.039, 0.103
+     - 0.557
+     - 33.2
+     - 0.042, 0.098
      - 0.006
      - none
    * - ``run-bin_pair``
-     - 0.278
-     - 69.4
-     - 0.209, 0.107
+     - 0.273
+     - 68.2
+     - 0.207, 0.101
      - 0.019
      - none
    * - ``run-bin_pair_small``
-     - 0.264
-     - 59.5
-     - 0.152, 0.108
+     - 0.260
+     - 58.0
+     - 0.152, 0.099
      - 0.023
      - none
 
@@ -733,15 +733,16 @@ carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a clock.
 On the binner workload both units reach the target at memory latency 100 to 400, and neither client
 reaches its limit of outstanding writes. The rates at 10 to 30 clocks are the same within 1 %, so
 the binner itself, not memory, sets them. The manager's blocks leave in full bursts of 16 beats,
-and the manager writes 26.6 bytes a triangle. The binner's segment writes of four
+and the manager writes 25.2 bytes a triangle (26.6 with vertex records of 20 bytes). The binner's segment writes of four
 neighbouring tiles, and likewise their link writes, share one burst, so it sends 0.05 (large) and
-0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a write. Header reads hardly
+0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a write, and a window
+split at its gaps would come close to that again. Header reads hardly
 count once a window serves the next 15 tiles of a row, provided that the tile visits behind a window
 read are not held: the binner queues up to 16 header reads and 32 returned headers.
 
-The pair workload is bounded by the memory interface. Its traffic is 69.4 (large) and 59.5 (small)
+The pair workload is bounded by the memory interface. Its traffic is 68.2 (large) and 58.0 (small)
 bytes a triangle, so the single write channel of 16 bytes a clock at the top level bounds it at
-0.23 and 0.27 triangles a clock. In the unit tests each unit has a write data channel of its own,
+0.23 and 0.28 triangles a clock. In the unit tests each unit has a write data channel of its own,
 and the bound of the binner's write bursts, 0.21 and 0.15 a triangle against 0.08 to 0.13 a clock,
 is 0.38 to 0.62 (large) and 0.53 to 0.86 (small), above the measured rate. Header reads (0.02 a
 triangle) do not bound it.

@@ -160,6 +160,7 @@ module fsn_bin
   logic [$clog2(5)-1:0] visit_count;
 
   logic tile_request_valid;
+  logic tile_request_select;
   fsn_pbm_op_e tile_request_kind;
   logic tile_request_ready;
   logic entry_write;
@@ -233,11 +234,12 @@ module fsn_bin
   );
 
   // requests to the manager: segments and flushes, then replays, then new triangles
+  // the request is chosen without abort, which only gates valid, to keep abort off the wide mux
   assign pbm_req_valid_o = tile_request_valid || replay_request_valid ||
       (setup_request_valid && !resume_wait_q);
   always_comb begin
     pbm_req_o = '0;
-    if (tile_request_valid) begin
+    if (tile_request_select) begin
       pbm_req_o.kind = tile_request_kind;
     end else if (replay_request_valid) begin
       pbm_req_o.kind = PBM_TRIANGLE;
@@ -446,6 +448,7 @@ module fsn_bin
       .visit_i(tile_visit),
       .visit_ready_o(tile_visit_ready),
       .request_valid_o(tile_request_valid),
+      .request_select_o(tile_request_select),
       .request_kind_o(tile_request_kind),
       .request_ready_i(tile_request_ready),
       .response_valid_i(pbm_rsp_valid_i && pbm_rsp_i.kind != PBM_TRIANGLE),

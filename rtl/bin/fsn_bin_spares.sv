@@ -10,6 +10,7 @@ module fsn_bin_spares
     input logic consume_i,
 
     output logic request_valid_o,
+    output logic request_select_o,
     output fsn_pbm_op_e request_kind_o,
     input logic request_ready_i,
     input logic response_valid_i,
@@ -33,7 +34,8 @@ module fsn_bin_spares
 
   // up to two spare segments are kept ahead of need, one request at a time
   assign refill = refill_i && (spare_count_q != 2'd2) && !failed_q;
-  assign request_valid_o = !abort_i && (hold_q || (!owed_q && (refill || flush_i)));
+  assign request_select_o = hold_q || (!owed_q && (refill || flush_i));
+  assign request_valid_o = !abort_i && request_select_o;
   assign request_kind_o = hold_q ? held_q : (flush_i ? PBM_FLUSH : PBM_SEGMENT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -28,6 +28,7 @@ module fsn_bin_tile
     output logic   visit_ready_o,
 
     output logic request_valid_o,
+    output logic request_select_o,
     output fsn_pbm_op_e request_kind_o,
     input logic request_ready_i,
     input logic response_valid_i,
@@ -421,6 +422,7 @@ module fsn_bin_tile
       .flush_i(state_q == S_FLUSH_PBM),
       .consume_i(consume),
       .request_valid_o,
+      .request_select_o,
       .request_kind_o,
       .request_ready_i,
       .response_valid_i,
