@@ -547,9 +547,11 @@ starts binning only after the final render of the previous one has ended,
 however many partial renders that takes. State packets after a ``PASS_END``
 are taken while the previous pass still renders.
 
-The pool base and the pool size are sampled from their registers when the
-final word of a ``PASS_BEGIN`` is accepted, so the pool check, the surface
-check and the pass all use the same values. The age limit is sampled when the
+The pool base and the pool size are sampled from their registers once, in
+the cycle in which the front end parses the final word of a ``PASS_BEGIN``.
+That is the cycle in which the command port accepts the word, or a later one
+when words wait in the port's input buffer. The pool check, the surface check
+and ``fsn_ctrl_t`` all use this one sample. The age limit is sampled when the
 pass starts. All three are held in ``fsn_ctrl_t`` until the pass ends.
 
 Partial renders
@@ -594,8 +596,8 @@ record and one list segment, each in a chunk of its own.
 Surface check
 ~~~~~~~~~~~~~
 
-A ``PASS_BEGIN`` whose words have no error is checked for overlapping
-surfaces before its pass starts, because a unit that waits for another unit's
+Every ``PASS_BEGIN`` that would start a pass is checked for overlapping
+surfaces before the pass starts, because a unit that waits for another unit's
 access to the same bytes could otherwise hang the block. The check takes the
 byte range of every surface that the pass can read or write, and it rejects
 the pass when any two of these ranges share a byte or when any range runs past
@@ -612,7 +614,7 @@ the top of the 40-bit address space.
    * - render target *t*
      - when *t* is enabled
      - target base
-     - ``pitch * H``
+     - ``(H - 1) * pitch + ceil(row / 16) * 16``
    * - signature array of target *t*
      - when *t* is enabled
      - signature array base
@@ -635,13 +637,17 @@ the top of the 40-bit address space.
      - ``4096 * POOL_CHUNKS``
 
 ``W`` and ``H`` are the width and height of the pass, ``bpp`` is the size of
-a pixel in the target's format (2, 4 or 8 bytes, the same in either layout),
-``tiles16 = ceil(W / 16) * ceil(H / 16)`` and
-``tiles32 = ceil(W / 32) * ceil(H / 32)``. The arrays that are indexed by tile
-are sized with tiles of 16 pixels and the spill surfaces with tiles of 32,
-which is the larger need of the two builds in each case, so both builds
-accept or reject a descriptor alike. The pool registers are the values
-sampled with the final word of the packet (see Pass sequence).
+a pixel in the target's format (2, 4 or 8 bytes), ``row`` is the bytes of
+one row of the target (``W * bpp``, or ``4 * W * bpp`` in the per-sample
+layout), ``tiles16 = ceil(W / 16) * ceil(H / 16)`` and
+``tiles32 = ceil(W / 32) * ceil(H / 32)``. A render target ends with the 16-byte word
+that holds the last byte of its last row, so another surface may start in the
+padding after the last row but not in the padding of any other row. The
+arrays that are indexed by tile are sized with tiles of 16 pixels and the
+spill surfaces with tiles of 32 in both builds (:doc:`memory`), which covers
+what either build touches, so both builds accept or reject a descriptor
+alike. The pool registers are the values sampled with the final word of the
+packet (see Pass sequence).
 
 The range of a surface is the bytes from its start up to, but not including,
 start plus size. The rules are:
@@ -665,7 +671,12 @@ with ``abort`` clear, the packet number of the ``PASS_BEGIN`` in
 pass does not start and takes no epoch, ``abort_o`` is not asserted, and a
 discarded stretch begins with the next word (see Errors between passes). A
 ``PASS_BEGIN`` with an error in its words, ``ERR_POOL_TOO_SMALL`` and the
-``ERR_RANGE`` of used-up epochs included, is not checked for overlaps.
+``ERR_RANGE`` of used-up epochs included, starts no pass and is not checked
+for overlaps. A ``PASS_BEGIN`` that arrives inside an open pass logs
+``ERR_PHASE`` against that pass (see Errors), and is then checked like any
+other once the abort has drained, because that error is not one of its own.
+Such a packet can therefore give two entries, ``ERR_PHASE`` with ``abort``
+set and ``ERR_OVERLAP`` with ``abort`` clear.
 
 The check is a pipeline that runs once the final word of the packet has been
 parsed. While ``CONTROL.ENABLE`` stays set, it ends at most 32 cycles after

@@ -517,8 +517,9 @@ Render passes
 
 The driver starts a pass with a ``PASS_BEGIN`` packet that holds the pass
 descriptor (``fsn_pass_t``). The pool (base and size in 4 KB chunks) and the
-age limit are registers. The pool is sampled when the final word of the
-``PASS_BEGIN`` is accepted and the age limit when the pass starts.
+age limit are registers. The pool is sampled once, when the front end parses
+the final word of the ``PASS_BEGIN`` (:doc:`commands`, Pass sequence), and the
+age limit when the pass starts.
 
 Epochs
 ~~~~~~

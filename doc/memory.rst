@@ -4,7 +4,9 @@ Memory
 The block reads and writes memory only through its AXI4 master. The driver
 gives every surface in the pass descriptor (:doc:`commands`), and all of them
 are little-endian and 16-byte aligned. The parameter buffer and the tile header
-array are specified in :doc:`parameter_buffer`. A pass whose surfaces overlap
+array are specified in :doc:`parameter_buffer`, and both builds take a tile
+header array of ``16 * ceil(W / 16) * ceil(H / 16)`` bytes for a pass of
+``W`` x ``H`` pixels. A pass whose surfaces overlap
 each other or the pool, or run past the top of the address space, is rejected
 at its start with ``ERR_OVERLAP`` (:doc:`commands`, Surface check). The master keeps overlapping reads and writes in the order
 in which it accepted them, as the AXI rules in :doc:`interface` state, so a
@@ -72,6 +74,12 @@ holds at least one row.
      - ``base + y * pitch + (4 * x + s) * bpp``
      - ``4 * width * bpp``
 
+For the surface check of ``PASS_BEGIN`` (:doc:`commands`), a target
+occupies the bytes from ``base`` up to
+``base + (height - 1) * pitch + ceil(row_bytes / 16) * 16``. A surface that
+starts in the padding of any row but the last is therefore rejected as an
+overlap, even though that padding is never written.
+
 A resolved target holds the resolve of :doc:`numerics`, and a per-sample
 target holds the four samples of each pixel next to each other in sample
 order. Bytes between the end of a row and the next row are never written. A
@@ -116,9 +124,10 @@ A tile spills all ``T`` x ``T`` pixels, and the samples of pixels outside the
 target hold undefined values. A D24S8 sample is stored as depth in bits 23:0
 and stencil in bits 31:24, and a D32F sample as its binary32 value.
 
-A color spill surface needs ``tiles_x * tiles_y * 4 * T * T * bpp`` bytes and
-the depth surface ``tiles_x * tiles_y * 16 * T * T`` bytes. A surface sized with
-``T = 32`` is large enough for both builds. Spill surfaces are written only
+A color spill surface takes ``4096 * bpp * ceil(W / 32) * ceil(H / 32)``
+bytes and the depth surface ``16384 * ceil(W / 32) * ceil(H / 32)`` bytes in
+both builds. These are the sizes with ``T = 32``, which hold the spill of
+either build. Spill surfaces are written only
 by partial renders, so a pass without one never touches them.
 
 After the color and depth of a tile, the spill sets the tile's ``spilled``
@@ -341,7 +350,8 @@ Signature array
 Each render target has a signature array at ``signature_base`` with one
 CRC-32 (:doc:`numerics`) per tile, 4 bytes little-endian, the entry of tile
 (tx, ty) at ``signature_base + 4 * (tiles_x * ty + tx)``. The array takes
-``4 * tiles_x * tiles_y`` bytes. Because the tile size differs, an array
+``4 * ceil(W / 16) * ceil(H / 16)`` bytes in both builds, which holds the
+entries of either build. Because the tile size differs, an array
 written by one build must not be used by the other.
 
 A tile whose write is skipped because its signature matched (see the

@@ -296,9 +296,9 @@ loses an abort.
    * - 0 to 7
      - primitive assembly, clipper, binner, parameter-buffer manager, tile scheduler, quad ordering, write-out, AXI master
    * - 8
-     - command stream, including the surface check of ``PASS_BEGIN``
-       (``ERR_OVERLAP``, see the command stream specification, sections Errors
-       and Surface check)
+     - command stream, including the surface check of ``PASS_BEGIN``, which
+       logs ``ERR_OVERLAP`` (0x08) with the packet's position as info (see the
+       command stream specification, sections Errors and Surface check)
    * - 9
      - pass sequence (``ERR_POOL_OVERFLOW``, with the pass epoch as info)
 
@@ -438,8 +438,9 @@ Writes while a pass runs
    * - Register
      - Effect of a write while a pass runs
    * - ``POOL_BASE_LO``, ``POOL_BASE_HI``, ``POOL_CHUNKS``
-     - sampled when the final word of a ``PASS_BEGIN`` is accepted, so a write
-       takes effect at the next pass
+     - sampled once, when the front end parses the final word of a
+       ``PASS_BEGIN``, for the pool check, the surface check and the pass, so
+       a write takes effect at the next pass
    * - ``AGE_LIMIT``
      - sampled when a pass starts, so a write takes effect at the next pass
    * - ``CONTROL.ENABLE``
