@@ -280,8 +280,8 @@ Error log
 ---------
 
 The log is a FIFO of 16 entries with ten sources. Every error enters the log
-in the cycle in which its source reports it, and all sources may report in the
-same cycle. The errors of one cycle enter in the order of their source numbers.
+in the cycle after the one in which its source reports it, and all sources may
+report in the same cycle. The errors of one cycle enter in the order of their source numbers.
 An error is dropped, and the overflow flag is set, only when the log has no
 free entry for it. An entry that software removes in the same cycle counts as
 free. An aborting error starts its abort directly, so a dropped entry never
@@ -341,7 +341,8 @@ every clock and wraps. The counters can only be read, and ``COUNTER_CLEAR``
 resets them all at once. The inputs are registered and the read data is taken
 at the setup phase, so a read returns every event up to two clocks before its
 setup phase (three clocks for ``quads_rasterized`` and ``hiz_reject``, whose
-counts the rasterizer registers, and four clocks for the access time).
+counts the rasterizer registers, four clocks for the byte registers of DRAM
+accounting and six clocks for the access time).
 
 .. list-table::
    :header-rows: 1

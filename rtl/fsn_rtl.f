@@ -3,6 +3,7 @@ rtl/fsn_pkg.sv
 rtl/cfe/fsn_cfe_slots.sv
 rtl/cfe/fsn_cfe_pkg.sv
 rtl/cfe/fsn_cfe_check.sv
+rtl/cfe/fsn_cfe_overlap.sv
 rtl/cfe/fsn_cfe_parse.sv
 rtl/cfe/fsn_cfe_seq.sv
 rtl/cfe/fsn_cfe_errlog.sv

@@ -58,6 +58,13 @@ module fsn_cfe
   logic [15:0] t_ck;
   logic [1:0] width_log2;
 
+  logic check_start;
+  logic check_busy;
+  logic check_done;
+  logic check_overlap;
+  addr_t pass_pool_base;
+  logic [CHUNK_W-1:0] pass_pool_chunks;
+
   logic start;
   logic in_pass;
   logic discard;
@@ -73,6 +80,8 @@ module fsn_cfe
   logic [Slots-1:0] slots_used;
 
   logic seq_idle;
+  fsn_phase_e phase;
+  logic draining;
   logic [EPOCH_W-1:0] last_epoch;
   logic epoch_exhausted;
   logic seq_err_valid;
@@ -144,10 +153,14 @@ module fsn_cfe
       .cmd_ready_o(word_ready),
       .enable_i(enable),
       .seq_idle_i(seq_idle),
-      .abort_i(ctrl_o.abort),
+      .abort_i(draining),
       .pool_chunks_i(pool_chunks),
       .epoch_exhausted_i(epoch_exhausted),
       .pass_o,
+      .check_start_o(check_start),
+      .check_busy_i(check_busy),
+      .check_done_i(check_done),
+      .check_overlap_i(check_overlap),
       .start_o(start),
       .in_pass_o(in_pass),
       .discard_o(discard),
@@ -163,6 +176,23 @@ module fsn_cfe
       .slot_state_o(slot_state),
       .slot_ok_i(slot_ok),
       .slot_i(slot)
+  );
+
+  // surface check of a pass
+  fsn_cfe_overlap #(
+      .CFG(CFG)
+  ) u_overlap (
+      .clk_i,
+      .rst_ni,
+      .start_i(check_start),
+      .pass_i(pass_o),
+      .pool_base_i(pool_base),
+      .pool_chunks_i(pool_chunks),
+      .busy_o(check_busy),
+      .done_o(check_done),
+      .overlap_o(check_overlap),
+      .pool_base_o(pass_pool_base),
+      .pool_chunks_o(pass_pool_chunks)
   );
 
   // state table
@@ -201,8 +231,8 @@ module fsn_cfe
       .clk_i,
       .rst_ni,
       .start_i(start),
-      .pool_base_i(pool_base),
-      .pool_chunks_i(pool_chunks),
+      .pool_base_i(pass_pool_base),
+      .pool_chunks_i(pass_pool_chunks),
       .age_limit_i(age_limit),
       .epoch_restart_i(epoch_restart),
       .command_abort_i(parse_err_pass),
@@ -212,6 +242,8 @@ module fsn_cfe
       .end_handed_i(end_handed),
       .status_i,
       .ctrl_o,
+      .phase_o(phase),
+      .draining_o(draining),
       .idle_o(seq_idle),
       .last_epoch_o(last_epoch),
       .epoch_exhausted_o(epoch_exhausted),
@@ -302,9 +334,9 @@ module fsn_cfe
       .t_ck_o(t_ck),
       .width_log2_o(width_log2),
       .idle_i(seq_idle && units_idle && (discard || (at_end && !word_valid))),
-      .phase_i(ctrl_o.phase),
-      .busy_i(!seq_idle || in_pass || discard),
-      .abort_i(ctrl_o.abort),
+      .phase_i(phase),
+      .busy_i(!seq_idle || in_pass || discard || check_busy),
+      .abort_i(draining),
       .in_pass_i(in_pass),
       .discard_i(discard),
       .slots_used_i(slots_used),

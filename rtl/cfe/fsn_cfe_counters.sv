@@ -4,7 +4,10 @@ module fsn_cfe_counters
     localparam int unsigned Events = 17,
     localparam int unsigned WideWidth = 48,
     localparam int unsigned BurstWidth = BURST_LEN_W + 1 + 16 + 3,
-    localparam int unsigned FixedWidth = 16 + 3
+    localparam int unsigned FixedWidth = 16 + 3,
+    localparam int unsigned TermWidth = BurstWidth + 2,
+    localparam int unsigned Totals = 3,
+    localparam int unsigned LimbWidth = WideWidth / 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,10 +41,17 @@ module fsn_cfe_counters
   logic [BurstWidth-1:0] read_data_q;
   logic [BurstWidth-1:0] write_data_q;
   logic [1:0] bursts_q;
-  logic [BurstWidth+1:0] time_term_q;
-  logic [WideWidth-1:0] read_total_q;
-  logic [WideWidth-1:0] write_total_q;
-  logic [WideWidth-1:0] time_total_q;
+  logic [TermWidth-1:0] time_term_q;
+  logic [Totals-1:0][TermWidth-1:0] total_increment;
+  logic [Totals-1:0][LimbWidth-1:0] limb0_q;
+  logic [Totals-1:0][LimbWidth-1:0] limb1_q;
+  logic [Totals-1:0][LimbWidth-1:0] limb2_q;
+  logic [Totals-1:0] carry0_q;
+  logic [Totals-1:0] carry1_q;
+  logic [Totals-1:0][TermWidth-LimbWidth-1:0] increment_high_q;
+  logic [Totals-1:0][LimbWidth-1:0] limb0_late_q;
+  logic [Totals-1:0][LimbWidth-1:0] limb0_later_q;
+  logic [Totals-1:0][LimbWidth-1:0] limb1_late_q;
   logic [31:0] read_bursts_q;
   logic [31:0] write_bursts_q;
 
@@ -84,7 +94,7 @@ module fsn_cfe_counters
     end
   end
 
-  // access time per burst, four stages
+  // access time per burst
   assign transfer_shift = 3'd3 - 3'(width_log2_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,37 +124,62 @@ module fsn_cfe_counters
       write_data_q <= write_burst_q ? ((BurstWidth'(write_len_q) + BurstWidth'(1)) * BurstWidth'(t_ck_i)) << transfer_shift : '0;
       bursts_q <= 2'(read_burst_q) + 2'(write_burst_q);
 
-      time_term_q <= (BurstWidth + 2)'(read_data_q) + (BurstWidth + 2)'(write_data_q) +
-          (BurstWidth + 2)'(bursts_q) * (BurstWidth + 2)'(burst_fixed_q);
+      time_term_q <= TermWidth'(read_data_q) + TermWidth'(write_data_q) +
+          TermWidth'(bursts_q) * TermWidth'(burst_fixed_q);
     end
   end
 
+  // read bytes, write bytes and access time
+  // Each 48-bit total adds in three 16-bit limbs, each a clock after the one below, so
+  // that no adder is wider than a limb. The lower limbs go out late to match the top one.
+  assign total_increment = {time_term_q, TermWidth'(write_bytes_q), TermWidth'(read_bytes_q)};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_total_q   <= '0;
-      write_total_q  <= '0;
-      time_total_q   <= '0;
-      read_bursts_q  <= '0;
+      limb0_q <= '0;
+      limb1_q <= '0;
+      limb2_q <= '0;
+      carry0_q <= '0;
+      carry1_q <= '0;
+      increment_high_q <= '0;
+      limb0_late_q <= '0;
+      limb0_later_q <= '0;
+      limb1_late_q <= '0;
+      read_bursts_q <= '0;
       write_bursts_q <= '0;
     end else if (clear_i) begin
-      read_total_q   <= '0;
-      write_total_q  <= '0;
-      time_total_q   <= '0;
-      read_bursts_q  <= '0;
+      limb0_q <= '0;
+      limb1_q <= '0;
+      limb2_q <= '0;
+      carry0_q <= '0;
+      carry1_q <= '0;
+      increment_high_q <= '0;
+      limb0_late_q <= '0;
+      limb0_later_q <= '0;
+      limb1_late_q <= '0;
+      read_bursts_q <= '0;
       write_bursts_q <= '0;
     end else begin
-      read_total_q   <= read_total_q + WideWidth'(read_bytes_q);
-      write_total_q  <= write_total_q + WideWidth'(write_bytes_q);
-      time_total_q   <= time_total_q + WideWidth'(time_term_q);
+      for (int k = 0; k < Totals; k++) begin
+        {carry0_q[k], limb0_q[k]} <= (LimbWidth + 1)'(limb0_q[k]) +
+            (LimbWidth + 1)'(total_increment[k][LimbWidth-1:0]);
+        increment_high_q[k] <= total_increment[k][TermWidth-1:LimbWidth];
+        {carry1_q[k], limb1_q[k]} <= (LimbWidth + 1)'(limb1_q[k]) +
+            (LimbWidth + 1)'(increment_high_q[k]) + (LimbWidth + 1)'(carry0_q[k]);
+        limb2_q[k] <= limb2_q[k] + LimbWidth'(carry1_q[k]);
+        limb0_late_q[k] <= limb0_q[k];
+        limb0_later_q[k] <= limb0_late_q[k];
+        limb1_late_q[k] <= limb1_q[k];
+      end
       read_bursts_q  <= read_bursts_q + 32'(read_burst_q);
       write_bursts_q <= write_bursts_q + 32'(write_burst_q);
     end
   end
 
   assign event_count_o  = count_q;
-  assign read_bytes_o   = read_total_q;
-  assign write_bytes_o  = write_total_q;
-  assign access_time_o  = time_total_q;
+  assign read_bytes_o   = {limb2_q[0], limb1_late_q[0], limb0_later_q[0]};
+  assign write_bytes_o  = {limb2_q[1], limb1_late_q[1], limb0_later_q[1]};
+  assign access_time_o  = {limb2_q[2], limb1_late_q[2], limb0_later_q[2]};
   assign read_bursts_o  = read_bursts_q;
   assign write_bursts_o = write_bursts_q;
 

@@ -18,6 +18,10 @@ module fsn_cfe_parse
     input logic [CHUNK_W-1:0] pool_chunks_i,
     input logic epoch_exhausted_i,
     output fsn_pass_t pass_o,
+    output logic check_start_o,
+    input logic check_busy_i,
+    input logic check_done_i,
+    input logic check_overlap_i,
     output logic start_o,
     output logic in_pass_o,
     output logic discard_o,
@@ -51,6 +55,8 @@ module fsn_cfe_parse
   logic end_tail_q;
   logic dropping;
   logic [31:0] packet_count_q;
+  logic header_taken_q;
+  logic [31:0] packet_current;
   logic [31:0] packet_number_q;
   fsn_pass_t pass_q;
   fsn_state_t state_q;
@@ -79,6 +85,7 @@ module fsn_cfe_parse
   logic apply;
   logic apply_state;
   logic log_error;
+  logic rejected;
 
   logic [1:0] target;
   logic [1:0] target_word;
@@ -131,7 +138,10 @@ module fsn_cfe_parse
   );
 
   // flow control
-  assign draw_free = !draw_valid_o || draw_ready_i;
+  // A header goes only into an empty output register, so the command port's ready does not
+  // wait for draw_ready_i. Packets that hand over headers are two words apart at least,
+  // except a PASS_END right after a DRAW, which can wait one cycle.
+  assign draw_free = !draw_valid_o;
   assign begin_in_pass = valid && is_header && opcode == OP_PASS_BEGIN && in_pass_q && !dropping;
   assign begin_after_discard = valid && is_header && opcode == OP_PASS_BEGIN && dropping;
   assign begin_wait = is_header && opcode == OP_PASS_BEGIN && (dropping || in_pass_q || !seq_idle_i);
@@ -142,7 +152,9 @@ module fsn_cfe_parse
 
   always_comb begin
     cmd_ready_o = enable_i;
-    if (begin_wait) begin
+    if (check_busy_i) begin
+      cmd_ready_o = 1'b0;
+    end else if (begin_wait) begin
       cmd_ready_o = 1'b0;
     end else if ((end_header || draw_last) && !draw_free) begin
       cmd_ready_o = 1'b0;
@@ -155,7 +167,9 @@ module fsn_cfe_parse
   assign emit_draw = fire && draw_last;
   assign apply = fire && checking && !error_now && last && final_word;
   assign apply_state = apply && opcode != OP_PASS_END && opcode != OP_DRAW;
-  assign start_o = apply && opcode == OP_PASS_BEGIN;
+  assign check_start_o = apply && opcode == OP_PASS_BEGIN;
+  assign start_o = check_done_i && !check_overlap_i;
+  assign rejected = check_done_i && check_overlap_i;
   assign log_error = (fire && checking && error_now) || begin_in_pass;
 
   assign slot_need_o = dirty_q || (draw_flags != flags_q);
@@ -175,7 +189,6 @@ module fsn_cfe_parse
       ids_word_q <= '0;
       stage_q <= '0;
       packet_error_q <= 1'b0;
-      packet_count_q <= '0;
       packet_number_q <= '0;
     end else if (fire) begin
       if (last) begin
@@ -187,8 +200,7 @@ module fsn_cfe_parse
         opcode_q <= data[7:0];
         flags_word_q <= data[20:16];
         ids_word_q <= data[63:32];
-        packet_count_q <= packet_count_q + 32'd1;
-        packet_number_q <= packet_count_q;
+        packet_number_q <= packet_current;
       end
       if (index_q == 8'd1) begin
         stage_q <= data;
@@ -196,6 +208,20 @@ module fsn_cfe_parse
       packet_error_q <= !last && (is_header ? error_now : (packet_error_q || error_now));
     end
   end
+
+  // Headers are counted a cycle after they are taken, so that the count does not wait for
+  // the flow control, and a header in the next cycle adds the one in flight.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_taken_q <= 1'b0;
+      packet_count_q <= '0;
+    end else begin
+      header_taken_q <= fire && is_header;
+      packet_count_q <= packet_current;
+    end
+  end
+
+  assign packet_current = packet_count_q + 32'(header_taken_q);
 
   // pass and discard
   // a PASS_END without last ends its pass at the header, and the stretch with its final word
@@ -214,7 +240,7 @@ module fsn_cfe_parse
       end else if (fire && end_tail_q) begin
         discard_q  <= !last;
         end_tail_q <= !last;
-      end else if ((fire && checking && error_now) || (abort_i && in_pass_q)) begin
+      end else if ((fire && checking && error_now) || (abort_i && in_pass_q) || rejected) begin
         discard_q <= 1'b1;
       end else if (start_o) begin
         in_pass_q <= 1'b1;
@@ -386,12 +412,16 @@ module fsn_cfe_parse
       err_o <= '0;
       err_pass_o <= 1'b0;
     end else begin
-      err_valid_o <= log_error;
+      err_valid_o <= log_error || rejected;
       err_pass_o  <= log_error && in_pass_q;
-      if (log_error) begin
+      if (rejected) begin
+        err_o.code  <= ERR_OVERLAP;
+        err_o.abort <= 1'b0;
+        err_o.info  <= {8'(BeginWords - 1), packet_number_q};
+      end else if (log_error) begin
         err_o.code  <= begin_in_pass ? ERR_PHASE : error_code;
         err_o.abort <= in_pass_q;
-        err_o.info  <= {index_q, is_header ? packet_count_q : packet_number_q};
+        err_o.info  <= {index_q, is_header ? packet_current : packet_number_q};
       end
     end
   end
@@ -399,7 +429,7 @@ module fsn_cfe_parse
   assign pass_o = pass_q;
   assign in_pass_o = in_pass_q;
   assign discard_o = dropping;
-  assign at_end_o = !in_pass_q && !dropping && !draw_valid_o;
+  assign at_end_o = !in_pass_q && !dropping && !draw_valid_o && !check_busy_i;
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -409,6 +439,8 @@ module fsn_cfe_parse
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_end |-> draw_free);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(emit_end && emit_draw));
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> !in_pass_q && seq_idle_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_busy_i |-> !fire && !log_error);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_start_o |-> !in_pass_q && !dropping);
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_issue_o |-> slot_ok_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_tail_q |-> discard_q && !in_pass_q && !is_header);
 

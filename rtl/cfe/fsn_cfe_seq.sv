@@ -15,6 +15,8 @@ module fsn_cfe_seq
     input logic end_handed_i,
     input fsn_status_t [UNITS-1:0] status_i,
     output fsn_ctrl_t ctrl_o,
+    output fsn_phase_e phase_o,
+    output logic draining_o,
     output logic idle_o,
     output logic [EPOCH_W-1:0] last_epoch_o,
     output logic epoch_exhausted_o,
@@ -27,6 +29,10 @@ module fsn_cfe_seq
 );
 
   fsn_phase_e phase_q;
+  fsn_phase_e phase_d;
+  fsn_phase_e phase_out_q;
+  logic abort_out_q;
+  logic partial_out_q;
   logic end_handed_q;
   logic [EPOCH_W-1:0] last_epoch_q;
   logic [EPOCH_W-1:0] epoch_q;
@@ -68,9 +74,56 @@ module fsn_cfe_seq
       (phase_q == PHASE_DRAIN && units_idle && draws_quiet_i);
   assign resume = (phase_q == PHASE_PARTIAL) && render_done && !abort_request;
 
+  // next phase
+  always_comb begin
+    phase_d = phase_q;
+    case (phase_q)
+      PHASE_IDLE: begin
+        if (start_i) phase_d = PHASE_BIN;
+      end
+      PHASE_BIN: begin
+        if (abort_request) begin
+          phase_d = PHASE_DRAIN;
+        end else if (flushing_q) begin
+          if (flush_done) phase_d = PHASE_PARTIAL;
+        end else if (overflow && epoch_q == '1) begin
+          phase_d = PHASE_DRAIN;
+        end else if (!overflow && end_handed_q && binning_done) begin
+          phase_d = PHASE_FINAL;
+        end
+      end
+      PHASE_PARTIAL, PHASE_FINAL: begin
+        if (abort_request) begin
+          phase_d = PHASE_DRAIN;
+        end else if (render_done) begin
+          phase_d = (phase_q == PHASE_PARTIAL) ? PHASE_BIN : PHASE_IDLE;
+        end
+      end
+      PHASE_DRAIN: begin
+        if (leave) phase_d = PHASE_IDLE;
+      end
+      default: phase_d = PHASE_IDLE;
+    endcase
+  end
+
+  // The phase, the abort and render_partial go out from registers of their own, because
+  // phase_q fans out across the front end.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PHASE_IDLE;
+      phase_out_q <= PHASE_IDLE;
+      abort_out_q <= 1'b0;
+      partial_out_q <= 1'b0;
+    end else begin
+      phase_q <= phase_d;
+      phase_out_q <= phase_d;
+      abort_out_q <= (phase_d == PHASE_DRAIN);
+      partial_out_q <= (phase_d == PHASE_PARTIAL);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       end_handed_q <= 1'b0;
       last_epoch_q <= '0;
       epoch_q <= '0;
@@ -101,7 +154,6 @@ module fsn_cfe_seq
       case (phase_q)
         PHASE_IDLE: begin
           if (start_i) begin
-            phase_q <= PHASE_BIN;
             end_handed_q <= 1'b0;
             flushing_q <= 1'b0;
             epoch_q <= last_epoch_q + 1'b1;
@@ -118,60 +170,41 @@ module fsn_cfe_seq
         // overflow, flush, then a partial render in the same epoch
         PHASE_BIN: begin
           if (abort_request) begin
-            phase_q <= PHASE_DRAIN;
             flushing_q <= 1'b0;
           end else if (flushing_q) begin
             if (flush_done) begin
               flushing_q <= 1'b0;
-              phase_q <= PHASE_PARTIAL;
               render_start_q <= 1'b1;
               partial_o <= 1'b1;
             end
           end else if (overflow && epoch_q == '1) begin
-            phase_q <= PHASE_DRAIN;
             err_valid_o <= 1'b1;
-            err_o.code <= ERR_RANGE;
+            err_o.code  <= ERR_RANGE;
             err_o.abort <= 1'b1;
-            err_o.info <= ADDR_W'(epoch_q);
+            err_o.info  <= ADDR_W'(epoch_q);
           end else if (overflow) begin
             flushing_q <= 1'b1;
           end else if (end_handed_q && binning_done) begin
-            phase_q <= PHASE_FINAL;
             render_start_q <= 1'b1;
           end
         end
 
         PHASE_PARTIAL: begin
-          if (abort_request) begin
-            phase_q <= PHASE_DRAIN;
-          end else if (render_done) begin
-            phase_q <= PHASE_BIN;
+          if (!abort_request && render_done) begin
             epoch_q <= epoch_q + 1'b1;
             last_epoch_q <= epoch_q + 1'b1;
           end
         end
 
-        PHASE_FINAL: begin
-          if (abort_request) begin
-            phase_q <= PHASE_DRAIN;
-          end else if (render_done) begin
-            phase_q <= PHASE_IDLE;
-          end
-        end
-        PHASE_DRAIN: begin
-          if (leave) begin
-            phase_q <= PHASE_IDLE;
-          end
-        end
-        default: phase_q <= PHASE_IDLE;
+        default: ;
       endcase
     end
   end
 
   always_comb begin
     ctrl_o = '0;
-    ctrl_o.phase = phase_q;
-    ctrl_o.abort = (phase_q == PHASE_DRAIN);
+    ctrl_o.phase = phase_out_q;
+    ctrl_o.abort = abort_out_q;
     ctrl_o.epoch = epoch_q;
     ctrl_o.first_epoch = first_epoch_q;
     ctrl_o.pool_base = pool_base_q;
@@ -179,10 +212,12 @@ module fsn_cfe_seq
     ctrl_o.flush = flushing_q;
     ctrl_o.pool_release = pool_release_q;
     ctrl_o.render_start = render_start_q;
-    ctrl_o.render_partial = (phase_q == PHASE_PARTIAL);
+    ctrl_o.render_partial = partial_out_q;
     ctrl_o.age_limit = age_limit_q;
   end
 
+  assign phase_o = phase_q;
+  assign draining_o = (phase_q == PHASE_DRAIN);
   assign idle_o = (phase_q == PHASE_IDLE);
   assign last_epoch_o = last_epoch_q;
   assign epoch_exhausted_o = (last_epoch_q == '1);
@@ -198,5 +233,8 @@ module fsn_cfe_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    phase_q != PHASE_IDLE |-> epoch_q >= first_epoch_q && first_epoch_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !epoch_exhausted_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_out_q == phase_q && abort_out_q == (phase_q == PHASE_DRAIN) &&
+                   partial_out_q == (phase_q == PHASE_PARTIAL));
 
 endmodule

@@ -24,6 +24,8 @@ module fsn_cfe_slots
 
   logic [Slots-1:0][CountWidth-1:0] count_q;
   logic [SlotWidth-1:0] current_q;
+  logic issued_q;
+  logic [SlotWidth-1:0] issued_slot_q;
   logic current_valid_q;
   fsn_state_t [Slots-1:0] table_q;
   logic [Slots-1:0] free;
@@ -58,19 +60,27 @@ module fsn_cfe_slots
   end
 
   // reference counts
+  // A count rises in the cycle after its draw, which the parser's flow control leaves no
+  // time for. The slot is the current one by then, so it is never free in between, and
+  // draws are two words apart, so the next check of the count sees the rise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       current_q <= '0;
       current_valid_q <= 1'b0;
+      issued_q <= 1'b0;
+      issued_slot_q <= '0;
     end else if (clear_i) begin
       count_q <= '0;
       current_valid_q <= 1'b0;
+      issued_q <= 1'b0;
     end else begin
+      issued_q <= issue_i && ok_o;
+      issued_slot_q <= slot_o;
       for (int s = 0; s < Slots; s++) begin
         logic up;
         logic down;
-        up   = issue_i && ok_o && (slot_o == SlotWidth'(s));
+        up   = issued_q && (issued_slot_q == SlotWidth'(s));
         down = release_valid_i && (release_i == SlotWidth'(s)) && (count_q[s] != '0);
         if (up && !down) begin
           count_q[s] <= count_q[s] + 1'b1;
@@ -96,6 +106,8 @@ module fsn_cfe_slots
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> ok_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issued_q |-> !issue_i && !clear_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issued_q |-> current_valid_q && current_q == issued_slot_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    release_valid_i && !clear_i |-> count_q[release_i] != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && need_new_i |-> free[slot_o]);

@@ -290,7 +290,8 @@ module tb_cfe;
     status[UNIT_TSCHED].render_done <= 1'b0;
     abort_q <= ctrl.abort;
     phase_q <= ctrl.phase;
-    if (ctrl.abort && !abort_q) abort_rises++;
+    // the first clock edge resets a register that started at a random value
+    if (rst_n && ctrl.abort && !abort_q) abort_rises++;
     abort_out_q <= abort;
     if (rst_n && abort && !abort_out_q) abort_out_rises++;
 
@@ -606,6 +607,7 @@ module tb_cfe;
       "cfe_partial_epoch": test_partial_epoch();
       "cfe_log_repeat": test_log_repeat();
       "cfe_stray": test_stray();
+      "cfe_overlap": test_overlap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) $display("PASS %s", pass_name);

@@ -163,8 +163,19 @@ package tb_cfe_pkg;
     return $urandom_range(0, 99) < unbuilt_percent;
   endfunction
 
+  // Share of random passes whose surfaces are put anywhere, so that some overlap or wrap.
+  // The others put each surface at a random offset in a 64 GB slot of its own above the
+  // first, where no two meet and none meets a pool in the first slot.
+  int unsigned scatter_percent = 0;
+
+  function automatic bit [39:0] random_base(int slot, bit scatter);
+    if (scatter) return {36'($urandom), 4'h0};
+    return 40'(longint'(slot) << 36) | 40'({$urandom_range(0, 32'h3FFF_FFFF), 4'h0});
+  endfunction
+
   function automatic pass_desc_t random_pass(int targets);
     pass_desc_t p;
+    bit scatter = $urandom_range(0, 99) < scatter_percent;
     p.enable = 4'($urandom_range(1, (1 << targets) - 1));
     p.depth_format = 1'($urandom);
     p.write_all = 1'($urandom);
@@ -173,15 +184,15 @@ package tb_cfe_pkg;
     if ($urandom_range(0, 4) == 0) p.width = 14'($urandom_range(0, 1) ? 1 : 8192);
     p.depth_clear = p.depth_format ? 32'($urandom_range(0, 32'h3F80_0000)) :
         32'($urandom_range(0, 24'hFF_FFFF));
-    p.depth_spill = {36'($urandom), 4'h0};
+    p.depth_spill = random_base(13, scatter);
     p.stencil_clear = 8'($urandom);
-    p.header_base = {36'($urandom), 4'h0};
+    p.header_base = random_base(14, scatter);
     for (int t = 0; t < 4; t++) begin
       int minimum;
       p.format[t] = unbuilt() ? 2'($urandom) : 2'd0;
       p.per_sample[t] = 1'($urandom);
       p.load[t] = 1'($urandom);
-      p.base[t] = {36'($urandom), 4'h0};
+      p.base[t] = random_base(1 + 3 * t, scatter);
       minimum = int'(p.width) << (bytes_log2(p.format[t]) + (p.per_sample[t] ? 2 : 0));
       p.pitch[t] = 20'(((minimum + 15) / 16 + $urandom_range(0, 4)) * 16);
       case (p.format[t])
@@ -192,8 +203,8 @@ package tb_cfe_pkg;
         };
         default: p.clear[t] = 64'($urandom);
       endcase
-      p.signature[t] = {36'($urandom), 4'h0};
-      p.spill[t] = {36'($urandom), 4'h0};
+      p.signature[t] = random_base(2 + 3 * t, scatter);
+      p.spill[t] = random_base(3 + 3 * t, scatter);
     end
     return p;
   endfunction
@@ -410,9 +421,60 @@ package tb_cfe_pkg;
     endcase
   endfunction
 
+  // one surface of the surface check, in bytes
+  typedef struct {
+    string name;
+    longint unsigned start;
+    longint unsigned size;
+  } surface_t;
+
+  localparam longint unsigned AddressTop = 64'd1 << 40;
+
+  function automatic longint unsigned ceil_div(longint unsigned value, longint unsigned divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  // the surfaces of a PASS_BEGIN packet as the surface check table gives them
+  function automatic void pass_surfaces(packet_t p, int targets, longint unsigned pool_base,
+                                        longint unsigned pool_chunks, ref surface_t list[$]);
+    longint unsigned width = p[1].data[13:0];
+    longint unsigned height = p[1].data[29:16];
+    longint unsigned tiles16 = ceil_div(width, 16) * ceil_div(height, 16);
+    longint unsigned tiles32 = ceil_div(width, 32) * ceil_div(height, 32);
+    list.delete();
+    for (int t = 0; t < targets; t++) begin
+      bit [63:0] a = p[4+4*t].data;
+      longint unsigned bpp = 64'd1 << bytes_log2(a[61:60]);
+      longint unsigned row = width * bpp * (a[62] ? 4 : 1);
+      if (!p[0].data[16+t]) continue;
+      list.push_back('{$sformatf("target %0d", t), a[39:0],
+                     (height - 1) * a[59:40] + ceil_div(row, 16) * 16});
+      list.push_back('{$sformatf("signature array %0d", t), p[6+4*t].data[39:0], 4 * tiles16});
+      list.push_back('{$sformatf("colour spill %0d", t), p[7+4*t].data[39:0], 4096 * bpp * tiles32
+                     });
+    end
+    list.push_back('{"depth spill", p[2].data[39:0], 16384 * tiles32});
+    list.push_back('{"header array", p[3].data[39:0], 16 * tiles16});
+    list.push_back('{"pool", pool_base, 4096 * pool_chunks});
+  endfunction
+
+  // any pair that shares a byte, or any surface past the top of the address space
+  function automatic bit surfaces_fail(surface_t list[$]);
+    foreach (list[i]) begin
+      if (list[i].start + list[i].size > AddressTop) return 1;
+      for (int j = i + 1; j < list.size(); j++) begin
+        if (list[i].start < list[j].start + list[j].size &&
+            list[j].start < list[i].start + list[i].size)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // model of the front end, written from the command stream specification
   class cfe_model;
     int targets;
+    longint unsigned pool_base;
     int pool_chunks;
     int last_epoch;
     int unsigned packet_count;
@@ -427,9 +489,11 @@ package tb_cfe_pkg;
     int epochs[$];
     int unit_aborts;
     int errors_logged;
+    int overlaps;
 
     function new(int targets);
       this.targets = targets;
+      pool_base = 0;
       pool_chunks = 16;
       last_epoch = 0;
       packet_count = 0;
@@ -441,6 +505,7 @@ package tb_cfe_pkg;
       pass = '{default: '0};
       unit_aborts = 0;
       errors_logged = 0;
+      overlaps = 0;
     endfunction
 
     function void log(byte unsigned code, int index, int unsigned number);
@@ -696,6 +761,18 @@ package tb_cfe_pkg;
           push_draw(p, 1);
         end
         return;
+      end
+
+      // a pass whose surfaces overlap or wrap is rejected after its final word
+      if (op == OpBegin) begin
+        surface_t list[$];
+        pass_surfaces(p, targets, pool_base, longint'(pool_chunks), list);
+        if (surfaces_fail(list)) begin
+          log(ERR_OVERLAP, packet_words(OpBegin) - 1, number);
+          overlaps++;
+          discard = 1;
+          return;
+        end
       end
 
       case (op)

@@ -1,3 +1,8 @@
+// a pass that was sent is open on the command port and has passed its surface check
+task automatic wait_pass_open();
+  while (!dut.in_pass || dut.check_busy) @(posedge clk);
+endtask
+
 // registers and two ordinary passes
 task automatic test_basic();
   bit [31:0] data;
@@ -34,11 +39,13 @@ task automatic test_basic();
   reg_check(RegPoolBaseLo, 32'h1234_5000);
   reg_check(RegPoolBaseHi, 32'h0000_00AB);
   pool_base_expected = 40'hAB_1234_5000;
+  model.pool_base = 40'hAB_1234_5000;
   reg_write(RegAgeLimit, 32'h0000_ABCD, 0, 4'h1);
   reg_check(RegAgeLimit, 32'h0000_04CD);
   reg_write(RegAgeLimit, 32'd600);
   reg_write(RegPoolChunks, 32'd3);
   pool_chunks_expected = 3;
+  model.pool_chunks = 3;
 
   // a pass with every state packet
   desc = random_pass(Targets);
@@ -333,6 +340,7 @@ task automatic test_random();
   void'($value$plusargs("passes=%d", passes));
   cmd_idle_percent   = $urandom_range(0, 40);
   draw_stall_percent = $urandom_range(0, 60);
+  scatter_percent    = 20;
   for (int n = 0; n < passes; n++) begin
     packet_t pass_packets[$];
     int corrupt;
@@ -509,6 +517,7 @@ task automatic test_sources();
   send(begin_packet(random_pass(Targets)));
   send(draw_packet(0, 0, 0, 0, seq++, 16'd1, 32'd3));
   wait_stream();
+  wait_pass_open();
   repeat (5) @(posedge clk);
   abort_seen = 0;
   err_valid[5] <= 1'b1;
@@ -529,6 +538,7 @@ task automatic test_sources();
   send(begin_packet(random_pass(Targets)));
   send(draw_packet(0, 0, 0, 0, seq++, 16'd3, 32'd3));
   wait_stream();
+  wait_pass_open();
   repeat (5) @(posedge clk);
   reg_write(RegControl, 32'h3);
   model.external_abort();
@@ -541,6 +551,7 @@ task automatic test_sources();
   model.last_epoch++;
   send(draw_packet(0, 0, 0, 0, seq++, 16'd4, 32'd3));
   wait_stream();
+  wait_pass_open();
   repeat (5) @(posedge clk);
   status[UNIT_PBM].overflow <= 1'b1;
   while (!ctrl.flush) @(posedge clk);
@@ -709,7 +720,7 @@ task automatic test_epoch();
   bit [31:0] data;
   int passes = 65535;
   void'($value$plusargs("passes=%d", passes));
-  watchdog = 4_000_000;
+  watchdog = 6_000_000;
   cmd_idle_percent = 0;
   draw_stall_percent = 0;
   send_pass(2);
@@ -806,6 +817,7 @@ task automatic test_abort_idle();
     send(draw_packet(0, 0, 0, 0, seq++, 16'd1, 32'd3));
     send(draw_packet(0, 0, 0, 0, seq++, 16'd2, 32'd6));
     wait_stream();
+    wait_pass_open();
     repeat ($urandom_range(5, 60)) @(posedge clk);
     abort_seen = 0;
     err_valid[round] <= 1'b1;
@@ -955,7 +967,7 @@ endtask
 task automatic test_partial_epoch();
   bit found = 0;
   int passes_before;
-  watchdog = 4_000_000;
+  watchdog = 6_000_000;
   cmd_idle_percent = 0;
   draw_stall_percent = 0;
   poll_log = 0;
@@ -1091,4 +1103,272 @@ task automatic test_stray();
     fail($sformatf(
          "abort_o rose %0d times for errors between passes", abort_out_rises - rises_before));
   end
+endtask
+
+// surface check of PASS_BEGIN
+localparam longint unsigned SlotBytes = 64'd1 << 36;
+
+task automatic set_pool(longint unsigned base, int chunks);
+  reg_write(RegPoolBaseLo, 32'(base));
+  reg_write(RegPoolBaseHi, 32'(base >> 32));
+  reg_write(RegPoolChunks, 32'(chunks));
+  model.pool_base = base;
+  model.pool_chunks = chunks;
+  pool_base_expected = addr_t'(base);
+  pool_chunks_expected = chunks;
+endtask
+
+// every enabled target, each surface in a 64 GB slot of its own, the pool in the last slot
+function automatic pass_desc_t spread_pass();
+  pass_desc_t p = random_pass(Targets);
+  p.enable = 4'((1 << Targets) - 1);
+  p.width  = 14'($urandom_range(1, 2048));
+  p.height = 14'($urandom_range(1, 2048));
+  for (int t = 0; t < 4; t++) begin
+    int minimum;
+    p.format[t] = 2'($urandom);
+    minimum = int'(p.width) << (bytes_log2(p.format[t]) + (p.per_sample[t] ? 2 : 0));
+    p.pitch[t] = 20'(((minimum + 15) / 16 + $urandom_range(0, 4)) * 16);
+    p.clear[t] = '0;
+  end
+  for (int k = 0; k < 3 * Targets + 2; k++) begin
+    p = with_start(p, k, longint'(k + 1) * SlotBytes + {$urandom_range(0, 65535), 4'h0});
+  end
+  return p;
+endfunction
+
+// surface k in the order of the check: target, signature array and colour spill of each
+// target, then depth spill, header array and pool
+function automatic pass_desc_t with_start(pass_desc_t p, int k, longint unsigned start);
+  int t = k / 3;
+  if (k == 3 * Targets) p.depth_spill = 40'(start);
+  else if (k == 3 * Targets + 1) p.header_base = 40'(start);
+  else if (k % 3 == 0) p.base[t] = 40'(start);
+  else if (k % 3 == 1) p.signature[t] = 40'(start);
+  else p.spill[t] = 40'(start);
+  return p;
+endfunction
+
+function automatic longint unsigned round16(longint unsigned bytes);
+  return (bytes + 15) / 16 * 16;
+endfunction
+
+task automatic surfaces_of(pass_desc_t p, longint unsigned pool_base, int chunks,
+                           ref surface_t list[$]);
+  pass_surfaces(begin_packet(p), Targets, pool_base, longint'(chunks), list);
+endtask
+
+int overlap_passes = 0;
+int overlap_rejects = 0;
+
+// one pass with one draw, checked against the intended outcome before it is sent
+task automatic overlap_pass(pass_desc_t p, bit reject, string what);
+  surface_t list[$];
+  surfaces_of(p, model.pool_base, model.pool_chunks, list);
+  if (surfaces_fail(list) != reject) begin
+    fail($sformatf("%s: the model gives %0b, the case was built for %0b", what, !reject, reject));
+  end
+  send(begin_packet(p));
+  send(draw_packet(2'd0, 0, 0, 0, seq++, 16'(overlap_passes), 32'd3));
+  send(single(OpEnd));
+  overlap_passes++;
+  if (reject) overlap_rejects++;
+endtask
+
+// cycles from the final word of each PASS_BEGIN on the port to the end of its check
+int hold_longest = 0;
+int hold_words_most = 0;
+int holds_seen = 0;
+
+task automatic watch_port_hold();
+  int index = 0;
+  bit [7:0] opcode = '0;
+  bit measuring = 0;
+  bit busy_seen = 0;
+  int words = 0;
+  int unsigned start = 0;
+  forever begin
+    @(posedge clk);
+    // the parser may take the final word from the input buffer a cycle or two after the port
+    if (measuring) begin
+      if (dut.check_busy) begin
+        busy_seen = 1;
+      end else if (busy_seen || cycle > start + 3) begin
+        measuring = 0;
+        holds_seen++;
+        if (!busy_seen) fail("no surface check after a PASS_BEGIN");
+        if (cycle - start > 32) begin
+          fail($sformatf("surface check ended %0d cycles after the final word", cycle - start));
+        end
+        if (words > 2) fail($sformatf("%0d words taken during the surface check", words));
+        if (int'(cycle - start) > hold_longest) hold_longest = cycle - start;
+        if (words > hold_words_most) hold_words_most = words;
+      end
+    end
+    if (rst_n && cmd_valid && cmd_ready) begin
+      if (measuring) words++;
+      if (index == 0) opcode = cmd.data[7:0];
+      if (opcode == OpBegin && index == 19 && cmd.last) begin
+        measuring = 1;
+        busy_seen = 0;
+        words = 0;
+        start = cycle;
+      end
+      index = cmd.last ? 0 : index + 1;
+    end
+  end
+endtask
+
+task automatic test_overlap();
+  pass_desc_t p;
+  surface_t list[$];
+  int ranges = 3 * Targets + 3;
+  int pool = ranges - 1;
+  longint unsigned pool_base = longint'(ranges) * SlotBytes;
+  bit [31:0] data;
+
+  fork
+    watch_port_hold();
+  join_none
+  set_pool(pool_base, 16);
+
+  // surfaces apart, then packed end to end in check order after the pool
+  p = spread_pass();
+  overlap_pass(p, 0, "surfaces apart");
+  surfaces_of(p, model.pool_base, model.pool_chunks, list);
+  begin
+    longint unsigned next = pool_base + 4096 * 16;
+    for (int k = 0; k < pool; k++) begin
+      p = with_start(p, k, next);
+      next += round16(list[k].size);
+    end
+  end
+  overlap_pass(p, 0, "surfaces packed end to end");
+
+  // every pair, one 16-byte word into each other and touching, from either side
+  for (int i = 0; i < ranges; i++) begin
+    for (int j = i + 1; j < ranges; j++) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int reject = 0; reject < 2; reject++) begin
+          int mover = (j == pool) ? i : j;
+          int anchor = (j == pool) ? j : i;
+          longint unsigned start;
+          p = spread_pass();
+          surfaces_of(p, model.pool_base, model.pool_chunks, list);
+          if (side == 0) begin
+            start = list[anchor].start + round16(list[anchor].size) - (reject ? 16 : 0);
+          end else begin
+            start = list[anchor].start - round16(list[mover].size) + (reject ? 16 : 0);
+          end
+          p = with_start(p, mover, start);
+          overlap_pass(p, reject, $sformatf(
+                       "%s %s %s", list[mover].name, side ? "below" : "above", list[anchor].name));
+        end
+      end
+    end
+  end
+
+  // a surface that ends at the top of the address space, and one a word past it
+  for (int k = 0; k < pool; k++) begin
+    for (int reject = 0; reject < 2; reject++) begin
+      p = spread_pass();
+      surfaces_of(p, model.pool_base, model.pool_chunks, list);
+      p = with_start(p, k, AddressTop - round16(list[k].size) + (reject ? 16 : 0));
+      overlap_pass(p, reject, $sformatf("%s at the top, wrapping %0b", list[k].name, reject));
+    end
+  end
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  set_pool(AddressTop - 4096 * 16, 16);
+  overlap_pass(spread_pass(), 0, "pool at the top");
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  set_pool(AddressTop - 4096 * 15, 16);
+  overlap_pass(spread_pass(), 1, "pool wrapping");
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  set_pool(4096, 28'hFFF_FFFF);
+  overlap_pass(spread_pass(), 1, "largest pool, over every surface");
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  set_pool(pool_base, 16);
+
+  // a disabled target takes no part, whatever its surfaces hold
+  if (Targets > 1) begin
+    p = spread_pass();
+    p.enable[Targets-1] = 1'b0;
+    p.base[Targets-1] = p.header_base;
+    p.signature[Targets-1] = p.header_base;
+    p.spill[Targets-1] = AddressTop - 16;
+    overlap_pass(p, 0, "disabled target on the header array");
+  end
+
+  // a surface in the padding of the last row, and in that of the row before
+  p = spread_pass();
+  p.height = 14'($urandom_range(2, 2048));
+  surfaces_of(p, model.pool_base, model.pool_chunks, list);
+  p = with_start(p, 1, list[0].start + list[0].size);
+  overlap_pass(p, 0, "signature array after the last row");
+  p.pitch[0] = p.pitch[0] + 20'd32;
+  surfaces_of(p, model.pool_base, model.pool_chunks, list);
+  p = with_start(p, 1, list[0].start + (longint'(p.height) - 1) * p.pitch[0] - 16);
+  overlap_pass(p, 1, "signature array in the padding of the row before the last");
+
+  // the pool is sampled once, with the final word, whatever is written during the check
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  p = spread_pass();
+  overlap_pass(p, 0, "pool rewritten onto the header array during the check");
+  while (!dut.check_busy) @(posedge clk);
+  reg_write(RegPoolBaseLo, 32'(p.header_base) & 32'hFFFF_F000);
+  reg_write(RegPoolBaseHi, 32'(p.header_base >> 32));
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  if (ctrl.pool_base != addr_t'(pool_base)) fail("the pass took a pool written during its check");
+  set_pool(pool_base, 16);
+  p = spread_pass();
+  p.header_base = 40'(pool_base + 4096 * 8);
+  overlap_pass(p, 1, "header array in the pool, pool moved away during the check");
+  while (!dut.check_busy) @(posedge clk);
+  reg_write(RegPoolBaseLo, 32'(pool_base) + 32'h1000_0000);
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  set_pool(pool_base, 16);
+
+  // a PASS_BEGIN inside an open pass logs ERR_PHASE against it and is then checked itself
+  p = spread_pass();
+  send(begin_packet(p));
+  send(draw_packet(2'd0, 0, 0, 0, seq++, 16'd500, 32'd3));
+  p = spread_pass();
+  p.header_base = p.depth_spill;
+  send(begin_packet(p));
+  send(draw_packet(2'd0, 0, 0, 0, seq++, 16'd501, 32'd3));
+  send(single(OpEnd));
+  overlap_pass(spread_pass(), 0, "pass after the rejected one");
+
+  // STATUS during a check
+  wait_stream();
+  while (!dut.seq_idle || dut.check_busy) @(posedge clk);
+  cmd_idle_percent = 0;
+  send(begin_packet(spread_pass()));
+  while (!dut.check_busy) @(posedge clk);
+  reg_read(RegStatus, data);
+  if (!data[4] || data[0]) fail($sformatf("status %h during the surface check", data));
+  send(single(OpEnd));
+  for (int k = 0; k < 6; k++) send(single(OpRaster, k));
+  overlap_pass(spread_pass(), 0, "pass offered without gaps");
+  for (int k = 0; k < 6; k++) send(single(OpRaster, k));
+
+  finish_test();
+  if (model.overlaps != overlap_rejects + 1 || holds_seen < overlap_passes)
+    fail($sformatf(
+         "%0d rejected passes and %0d checks seen, of %0d passes and %0d built to fail",
+         model.overlaps,
+         holds_seen,
+         overlap_passes,
+         overlap_rejects + 1
+         ));
+  $display(
+      "%s: %0d passes, %0d rejected, longest check %0d cycles after the final word, at most %0d words taken",
+      test_name, overlap_passes, model.overlaps, hold_longest, hold_words_most);
 endtask

@@ -95,3 +95,15 @@ cfe_stray_SEEDS := 1 2
 cfe_small_stray_F := dv/unit/cfe/cfe_small.f
 cfe_small_stray_TOP := tb_cfe
 cfe_small_stray_ARGS := +test=cfe_stray +name=cfe_small_stray
+
+# surface check of PASS_BEGIN: every pair, wrapping, touching and the port hold
+TESTS += cfe_overlap cfe_small_overlap
+cfe_overlap_F := dv/unit/cfe/cfe.f
+cfe_overlap_TOP := tb_cfe
+cfe_overlap_ARGS := +test=cfe_overlap
+cfe_overlap_SEEDS := 1 2
+
+cfe_small_overlap_F := dv/unit/cfe/cfe_small.f
+cfe_small_overlap_TOP := tb_cfe
+cfe_small_overlap_ARGS := +test=cfe_overlap +name=cfe_small_overlap
+cfe_small_overlap_SEEDS := 1 2
