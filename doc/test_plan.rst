@@ -446,8 +446,11 @@ listed after a partial render must carry the spilled flag exactly when an earlie
 pass listed it. The bytes between a block's last vertex record and the end of its last beat
 must be zero.
 
-Every top-level test fails when a write beat into the pool or a header array of the stream
-carries no strobe, because neither the binner nor the parameter-buffer manager sends one.
+The binner and the parameter-buffer manager send a write beat without strobes only in the gaps
+of a block's index beats, a header run or a gathered window. Every top-level test therefore fails
+when such a beat into the pool or a header array of the stream is the first or the last beat of
+its burst, or has no strobed beat on one side in it. ``bin_rate`` also fails when such a beat
+lies in a block header, a vertex record or a state record of the decoded lists.
 
 ``make bin-without`` also runs ``tb_axi_hold_*`` on a copy of the sources whose AXI unit never
 holds a read, a deliberate test bug, and passes only when the test fails there. Both builds

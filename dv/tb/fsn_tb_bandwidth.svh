@@ -241,7 +241,9 @@ class fsn_tb_bandwidth;
 
   // Bytes of write data by what they hold, from the layout of the decoded lists.
   // A beat without strobes counts whole as unstrobed, and the other bytes of a
-  // beat count as the record their address falls in, strobed or not.
+  // beat count as the record their address falls in, strobed or not. Only index
+  // beats, headers and segments can be gaps without strobes, never a block
+  // header, a vertex record or a state record.
   static function void count_bytes(fsn_tb_env e, longint unsigned last_cycle,
                                    ref longint unsigned bytes[]);
     fsn_tb_pbuf pbuf = fsn_tb_tests::pbuf;
@@ -258,7 +260,11 @@ class fsn_tb_bandwidth;
         longint unsigned address = bursts[i].address + 16 * beat;
         if (bursts[i].cycle > last_cycle || next >= beat_strobes.size()) continue;
         if (beat_strobes[next] == '0) begin
+          tb_pool_kind_e kind = pbuf.granule_kind.exists(address >> 3) ?
+              pbuf.granule_kind[address>>3] : POOL_OTHER;
           bytes[POOL_UNSTROBED] += 16;
+          if (kind inside {POOL_VERTEX, POOL_BLOCK_HEADER, POOL_STATE})
+            e.fail($sformatf("write beat at %h of %s has no strobe", address, kind_name(kind)));
           continue;
         end
         for (longint unsigned a = address; a < address + 16; a++) begin

@@ -41,7 +41,8 @@ class fsn_tb_dram;
   int window_read_error_at;
   int window_write_error_at;
 
-  // address of every write beat without strobes
+  // address of every write beat without strobes that is not between two strobed
+  // beats of its burst
   longint unsigned unstrobed[$];
 
   string violations[$];
@@ -183,17 +184,27 @@ class fsn_tb_dram;
       while (aw_queue.size() > 0 && w_queue.size() > aw_queue[0].len) begin
         tb_burst_t w;
         int ordinal;
+        bit strobed[$];
+        int first_strobed = -1, last_strobed = -1;
         w.ax = aw_queue.pop_front();
         ordinal = aw_ordinals.pop_front();
         w.write = 1;
+        strobed.delete();
         for (int beat = 0; beat <= w.ax.len; beat++) begin
           fsn_axi_w_t wb = w_queue.pop_front();
           if (wb.last != (beat == w.ax.len))
             violation($sformatf("write at %h beat %0d has last %0d", w.ax.addr, beat, wb.last));
-          if (wb.strb == '0) unstrobed.push_back(longint'(w.ax.addr) + 16 * beat);
+          strobed.push_back(wb.strb != '0);
           for (int b = 0; b < 16; b++)
           if (wb.strb[b]) w.data.push_back({wb.data[8*b+:8], 64'(16 * beat + b)});
         end
+        foreach (strobed[beat]) begin
+          if (strobed[beat] && first_strobed < 0) first_strobed = beat;
+          if (strobed[beat]) last_strobed = beat;
+        end
+        foreach (strobed[beat])
+        if (!strobed[beat] && !(beat > first_strobed && beat < last_strobed && first_strobed >= 0))
+          unstrobed.push_back(longint'(w.ax.addr) + 16 * beat);
         w.resp = AXI_OKAY;
         if (ordinal == write_error_at) begin
           w.resp = error_resp;

@@ -913,8 +913,8 @@ class fsn_tb_env;
       );
   endtask
 
-  // The binner and the manager send no write beat without strobes into the pool
-  // or a header array.
+  // The binner and the manager send a write beat without strobes into the pool
+  // or a header array only between two strobed beats of its burst.
   function void check_unstrobed();
     int count = 0;
     longint unsigned pool_low = scene.pool_base & ~longint'(40'hFFF);
@@ -932,9 +932,11 @@ class fsn_tb_env;
       end
       if (where == "") continue;
       count++;
-      if (count <= 5) fail($sformatf("write beat at %h in %s has no strobe", a, where));
+      if (count <= 5)
+        fail($sformatf("write beat at %h in %s has no strobe and no strobed beat on one side",
+                       a, where));
     end
-    if (count > 5) fail($sformatf("%0d write beats without strobes in all", count));
+    if (count > 5) fail($sformatf("%0d such write beats without strobes in all", count));
     dram.unstrobed.delete();
   endfunction
 
