@@ -1,7 +1,7 @@
 module fsn_tsched_vertex
   import fsn_pkg::*;
 #(
-    parameter int unsigned RECORD_WIDTH = 224,
+    parameter int unsigned RECORD_WIDTH = PB_VERTEX_W,
     parameter int unsigned DEPTH = 128,
     localparam int unsigned IndexWidth = $clog2(DEPTH)
 ) (
@@ -42,10 +42,12 @@ module fsn_tsched_vertex
   logic [IndexWidth-1:0] left_q;
   logic [ParseBytes-1:0][7:0] parse_q;
   logic [CountWidth-1:0] count_q;
+  logic [CountWidth-1:0] count_less_q;
+  logic full_q;
   logic write;
   logic [RECORD_WIDTH-1:0] write_record;
 
-  assign stride = wide_i ? 6'd28 : 6'd20;
+  assign stride = wide_i ? 6'(PB_VERTEX_BARY_BYTES) : 6'(PB_VERTEX_BYTES);
 
   // byte range of the span, a cycle ahead of its reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -53,13 +55,15 @@ module fsn_tsched_vertex
       first_byte_q <= '0;
       last_beat_q  <= '0;
     end else if (prepare_i) begin
-      first_byte_q <= 12'd144 + 12'(stride) * 12'(low_i);
-      last_beat_q  <= 8'((12'd144 + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
+      first_byte_q <= 12'(PB_VERTEX_OFFSET) + 12'(stride) * 12'(low_i);
+      last_beat_q  <= 8'((12'(PB_VERTEX_OFFSET) + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
     end
   end
 
   assign beat_pop_o = beat_valid_i && ((active_i && span_beat_q != span_beats_q) || drain_i);
-  assign write = active_i && (32'(count_q) >= 32'(stride)) && (left_q != '0);
+  // the count less one record and whether a record is whole are kept registered, to keep the
+  // stride off the path into the parse buffer
+  assign write = active_i && full_q && (left_q != '0);
   assign done_o = (left_q == '0) && (span_beat_q == span_beats_q) && (span_beats_q != '0);
 
   // records arrive as a byte stream and are cut at the stride
@@ -72,6 +76,8 @@ module fsn_tsched_vertex
       left_q <= '0;
       parse_q <= '0;
       count_q <= '0;
+      count_less_q <= '0;
+      full_q <= 1'b0;
     end else if (start_i) begin
       skip_q <= 5'(first_byte_q[3:0]);
       span_beats_q <= last_beat_q - first_byte_q[11:4] + 8'd1;
@@ -79,12 +85,15 @@ module fsn_tsched_vertex
       next_q <= low_i;
       left_q <= high_i - low_i + 1'b1;
       count_q <= '0;
+      full_q <= 1'b0;
     end else if (active_i) begin
       automatic logic [ParseBytes-1:0][7:0] bytes = parse_q;
       automatic logic [CountWidth-1:0] count = count_q;
       if (write) begin
-        for (int k = 0; k < 36; k++) bytes[k] = wide_i ? bytes[k+28] : bytes[k+20];
-        count -= CountWidth'(stride);
+        for (int k = 0; k < ParseBytes - PB_VERTEX_BARY_BYTES; k++) begin
+          bytes[k] = wide_i ? bytes[k+PB_VERTEX_BARY_BYTES] : bytes[k+PB_VERTEX_BYTES];
+        end
+        count = count_less_q;
         next_q <= next_q + 1'b1;
         left_q <= left_q - 1'b1;
       end
@@ -99,10 +108,13 @@ module fsn_tsched_vertex
       end
       parse_q <= bytes;
       count_q <= count;
+      count_less_q <= count - CountWidth'(stride);
+      full_q <= (32'(count) >= 32'(stride));
     end
   end
 
-  assign write_record = wide_i ? RECORD_WIDTH'({parse_q[27:0]}) : RECORD_WIDTH'({parse_q[19:0]});
+  assign write_record = wide_i ? RECORD_WIDTH'({parse_q[PB_VERTEX_BARY_BYTES-1:0]}) :
+      RECORD_WIDTH'({parse_q[PB_VERTEX_BYTES-1:0]});
 
   fsn_ram_1r1w #(
       .WIDTH(RECORD_WIDTH),
