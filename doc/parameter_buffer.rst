@@ -233,7 +233,7 @@ A triangle is stored without barycentrics when its vertices carry exactly the ba
 unclipped triangle, (0, 0) for vertex 0, (1.0, 0) for vertex 1 and (0, 1.0) for vertex 2 (binary32
 patterns 0x00000000 and 0x3F800000). The reader then restores these values from the vertex position
 in the triangle. Any other triangle goes into a block with barycentrics, whose records keep them.
-Index records beyond ``triangles`` are not written.
+Index records beyond ``triangles`` are written as zero.
 
 Each vertex is stored once per block as far as consecutive triangles share it: a vertex of a
 triangle that is equal in every stored field to a vertex of the previous triangle in the same block
@@ -553,16 +553,16 @@ Memory traffic
      - Blocks and state records
 
 Both units combine writes to consecutive addresses into INCR bursts of up to 16 beats (256 bytes),
-never crossing a 256-byte boundary and so never a 4 KB one. Beats without strobes are sent in three
-places only: the index beats of a block past its last triangle, the beats between the headers of a
-run of the merge stage, and the beats between the writes of a gathered window. Splitting a block or
-a window at such a gap would save data beats but cost an AW burst, which takes one of the 32 writes
-outstanding for the whole write latency. A burst is requested once all its beats are queued, so the
-AXI unit is given an address only for a burst whose data is complete, and an abort or a reset never
-leaves a burst half sent on the port (an abort lets every requested burst finish). An open burst is
-closed by a beat at another address, by the end of its 256 bytes, by the end of a run of the header
-merge stage or of a window of the gather stage, by the end of a flush, or after an idle time of 64
-clocks in the binner and 256 clocks in the manager.
+never crossing a 256-byte boundary and so never a 4 KB one. Beats without strobes are sent in two
+places only, and always between two beats with strobes of the same burst: between the headers of a
+run of the merge stage and between the writes of a gathered window. Splitting a run or a window at
+such a gap would save data beats but cost an AW burst, which takes one of the 32 writes outstanding
+for the whole write latency. A burst is requested once all its beats are queued, so the AXI unit is
+given an address only for a burst whose data is complete, and an abort or a reset never leaves a
+burst half sent on the port (an abort lets every requested burst finish). An open burst is closed by
+a beat at another address, by the end of its 256 bytes, by the end of a run of the header merge
+stage or of a window of the gather stage, by the end of a flush, or after an idle time of 64 clocks
+in the binner and 256 clocks in the manager.
 
 Block buffers
 ~~~~~~~~~~~~~
@@ -574,12 +574,13 @@ records of both blocks are kept in registers. Vertex records are packed into bea
 triangles are admitted, and each beat is written to the buffer once.
 
 When a block closes, it is written whole and in address order: the header, the eight beats of index
-records, then its vertex beats. The index beats carry strobes only on the records of the block's
-triangles, so the block leaves as one run of beats. A state record needed by the next block is
-written after the closed block, and the next block follows the record, so the block stream reaches
-the burst former in address order and consecutive blocks and records of a chunk share full bursts. A
-triangle that opens a block waits while the buffer it needs is still being written. A block never
-outgrows its buffer, because 32 triangles have at most 96 vertex records.
+records, then its vertex beats. The index beats are written whole, with zero in the records past the
+block's last triangle, so the block leaves as one run of beats with strobes on every byte. A state
+record needed by the next block is written after the closed block, and the next block follows the
+record, so the block stream reaches the burst former in address order and consecutive blocks and
+records of a chunk share full bursts. A triangle that opens a block waits while the buffer it needs
+is still being written. A block never outgrows its buffer, because 32 triangles have at most 96
+vertex records.
 
 Gather stage
 ~~~~~~~~~~~~
@@ -726,7 +727,8 @@ to the last one taken at the input.
      - none
 
 Bytes count every beat sent, including the beats without strobes inside a gathered window, and a
-burst counts once whatever its length. A client's writes are answered in order, so with 32
+burst counts once whatever its length. The vertex records of 18 bytes took 1.4 bytes a triangle off
+``run-bin_strip`` (37.1 before) and ``run-bin_strip_small`` (34.6 before). A client's writes are answered in order, so with 32
 outstanding a write is held close to the longest latency rather than the mean, and one client
 carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a clock.
 

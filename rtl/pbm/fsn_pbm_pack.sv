@@ -244,9 +244,10 @@ module fsn_pbm_pack
     end else if (op_beat_q == 8'd0) begin
       issue_beat.data = op.payload[127:0];
     end else if (op_beat_q < 8'(HeadBeats)) begin
-      issue_beat.data = index_data_i;
+      // records past the block's last triangle are written as zero, so no beat goes without strobes
       for (int k = 0; k < 4; k++) begin
-        issue_beat.strb[4*k+:4] = {4{(6'(op_beat_q - 8'd1) * 6'd4 + 6'(k)) < op.count}};
+        issue_beat.data[32*k+:32] = ((6'(op_beat_q - 8'd1) * 6'd4 + 6'(k)) < op.count) ?
+            index_data_i[32*k+:32] : 32'd0;
       end
     end else begin
       issue_buffer = 1'b1;

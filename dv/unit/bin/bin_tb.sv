@@ -563,6 +563,11 @@ module bin_tb;
     end
     if (int'(read_bytes(base + 10, 2)) != epoch) return 0;
     if (vertices > most_vertices[bary]) most_vertices[bary] = vertices;
+    for (int i = triangles; i < 32; i++)
+    if (read_bytes(base + 16 + 4 * i, 4) != 0) begin
+      $error("block %0d has index record %0d past its %0d triangles", block, i, triangles);
+      errors++;
+    end
     for (longint unsigned pad = base + 144 + stride * vertices; pad % 16 != 0; pad++)
     if (read_bytes(pad, 1) != 0) begin
       $error("block %0d has %0h in its padding at %0h", block, read_bytes(pad, 1), pad);
