@@ -728,19 +728,20 @@ to the last one taken at the input.
 
 Bytes count every beat sent, including the beats without strobes inside a gathered window, and a
 burst counts once whatever its length. The vertex records of 18 bytes took 1.4 bytes a triangle off
-``run-bin_strip`` (37.1 before) and ``run-bin_strip_small`` (34.6 before). A client's writes are answered in order, so with 32
-outstanding a write is held close to the longest latency rather than the mean, and one client
-carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a clock.
+``run-bin_strip`` (37.1 before) and ``run-bin_strip_small`` (34.6 before). A client's writes are
+answered in order, so with 32 outstanding a write is held close to the longest latency rather than
+the mean, and one client carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a
+clock.
 
 On the binner workload both units reach the target at memory latency 100 to 400, and neither client
 reaches its limit of outstanding writes. The rates at 10 to 30 clocks are the same within 1 %, so
-the binner itself, not memory, sets them. The manager's blocks leave in full bursts of 16 beats,
-and the manager writes 25.2 bytes a triangle (26.6 with vertex records of 20 bytes). The binner's segment writes of four
-neighbouring tiles, and likewise their link writes, share one burst, so it sends 0.05 (large) and
-0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a write, and a window
-split at its gaps would come close to that again. Header reads hardly
-count once a window serves the next 15 tiles of a row, provided that the tile visits behind a window
-read are not held: the binner queues up to 16 header reads and 32 returned headers.
+the binner itself, not memory, sets them. The manager's blocks leave in full bursts of 16 beats, and
+the manager writes 25.2 bytes a triangle (26.6 with vertex records of 20 bytes). The binner's
+segment writes of four neighbouring tiles, and likewise their link writes, share one burst, so it
+sends 0.05 (large) and 0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a
+write, and a window split at its gaps would come close to that again. Header reads hardly count once
+a window serves the next 15 tiles of a row, provided that the tile visits behind a window read are
+not held: the binner queues up to 16 header reads and 32 returned headers.
 
 The pair workload is bounded by the memory interface. Its traffic is 68.2 (large) and 58.0 (small)
 bytes a triangle, so the single write channel of 16 bytes a clock at the top level bounds it at
@@ -749,18 +750,107 @@ and the bound of the binner's write bursts, 0.21 and 0.15 a triangle against 0.0
 is 0.38 to 0.62 (large) and 0.53 to 0.86 (small), above the measured rate. Header reads (0.02 a
 triangle) do not bound it.
 
+Binner rate at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the top level the binner and the manager share the block's one write channel of 16 bytes a
+clock and the AXI master's 32 outstanding writes with write-out. The scene ``bin_rate``
+(:doc:`test_plan`) bins the binner workload on 60 x 8 tiles (large) and 120 x 8 tiles (small),
+every tile visited four times, and counts triangles from the first vertex to the last write
+response before the render. The table gives the write data of that pass a triangle by what it
+holds (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``), before the vertex records took
+18 bytes and the pass-end scan two cycles a tile, and after. A beat without strobes counts whole
+as unstrobed, and the other bytes of a beat count as the record that holds them.
+
+.. list-table:: Bytes written a triangle on the top-level binner workload
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Kind
+     - Large, before
+     - Large, after
+     - Small, before
+     - Small, after
+   * - Vertex records
+     - 21.58
+     - 19.70
+     - 21.57
+     - 19.71
+   * - Index records
+     - 4.07
+     - 4.03
+     - 4.08
+     - 4.01
+   * - Block headers
+     - 0.54
+     - 0.59
+     - 0.53
+     - 0.58
+   * - State records
+     - 0.13
+     - 0.13
+     - 0.07
+     - 0.07
+   * - Segments
+     - 2.13
+     - 2.21
+     - 2.08
+     - 2.21
+   * - Links
+     - 0.01
+     - 0.04
+     - 0.00
+     - 0.00
+   * - Tile headers
+     - 0.50
+     - 0.50
+     - 0.80
+     - 0.80
+   * - Unstrobed beats
+     - 4.54
+     - 4.75
+     - 4.65
+     - 4.82
+   * - All
+     - 33.50
+     - 31.95
+     - 33.77
+     - 32.20
+   * - Write bursts a triangle
+     - 0.140
+     - 0.140
+     - 0.140
+     - 0.140
+   * - Triangles a clock, binning pass
+     - 0.447
+     - 0.468
+     - 0.445
+     - 0.469
+   * - Triangles a clock, first to last vertex
+     - 0.486
+     - 0.505
+     - 0.487
+     - 0.503
+
+The unstrobed beats are mostly the gaps of the gathered windows. A tile row moves in step, so the
+four neighbouring segments of a window take their new entry at the same beat offset, and a window
+leaves as 13 beats of which 4 hold writes. In these runs the index beats past a block's last
+triangle still went without strobes. They now carry zero records, which leaves the bytes as they
+are. The channel carries data on about 94 % of the cycles of the pass, so the rate follows the
+bytes. Every tile is still in the tail cache at the pass end and gets its header then, after the
+last vertex: the small build's pass ended 3,693 cycles after its last vertex at three cycles a
+tile for that scan, and ends 2,751 cycles after it at two.
+
 Known limits
 ------------
 
-* The AXI unit gives the binner and the manager 32 outstanding writes each at the top level, as
-  the unit tests do, but the two share the master's limit of 32 with write-out, and the block has
-  one write channel of 16 bytes a clock. The top-level scene ``bin_rate`` measures 0.447 (large) and
-  0.445 (small) triangles a clock over the binning pass, against the target of 0.5
-  (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``, :doc:`test_plan`). With the
-  manager held to 8 writes it measured 0.217 (large) and 0.216 (small), with the manager's ID at
-  its limit in 78% of the binning cycles.
-* Gathered windows send beats without strobes between the segments they hold, and these count
-  against the write channel. Their share of the binner's beats has not been measured.
+* The top-level scene ``bin_rate`` misses the target of 0.5 triangles a clock, with 0.468 (large)
+  and 0.469 (small) over the binning pass (``make test TESTS="tb_bin_rate_large
+  tb_bin_rate_small"``). From the first vertex to the last they reach 0.505 and 0.503. The block
+  writes 32.0 (large) and 32.2 (small) bytes a triangle, of which 4.5 to 4.8 are the gaps of
+  gathered windows, and the tile headers of the pass end follow the last vertex at half the
+  channel's rate. Sending the runs of a window as bursts of their own costs the AW bursts that the
+  32 outstanding writes at 400 clocks cannot carry, so the windows stay whole.
 * No test shows that the check of a window read against the merge stage, the wait for runs on their
   way to the AXI unit, the exclusion of headers whose writes had not reached the merge stage, or the
   dropping of a kept header when it is written are needed: the tests that could see them passed on
