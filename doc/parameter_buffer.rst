@@ -778,9 +778,9 @@ as unstrobed, and the other bytes of a beat count as the record that holds them.
      - 19.71
    * - Index records
      - 4.07
-     - 4.03
+     - 4.72
      - 4.08
-     - 4.01
+     - 4.68
    * - Block headers
      - 0.54
      - 0.59
@@ -808,9 +808,9 @@ as unstrobed, and the other bytes of a beat count as the record that holds them.
      - 0.80
    * - Unstrobed beats
      - 4.54
-     - 4.75
+     - 4.06
      - 4.65
-     - 4.82
+     - 4.15
    * - All
      - 33.50
      - 31.95
@@ -823,34 +823,34 @@ as unstrobed, and the other bytes of a beat count as the record that holds them.
      - 0.140
    * - Triangles a clock, binning pass
      - 0.447
-     - 0.468
+     - 0.470
      - 0.445
-     - 0.469
+     - 0.467
    * - Triangles a clock, first to last vertex
      - 0.486
      - 0.505
      - 0.487
-     - 0.503
+     - 0.502
 
-The unstrobed beats are mostly the gaps of the gathered windows. A tile row moves in step, so the
-four neighbouring segments of a window take their new entry at the same beat offset, and a window
-leaves as 13 beats of which 4 hold writes. In these runs the index beats past a block's last
-triangle still went without strobes. They now carry zero records, which leaves the bytes as they
-are. The channel carries data on about 94 % of the cycles of the pass, so the rate follows the
-bytes. Every tile is still in the tail cache at the pass end and gets its header then, after the
-last vertex: the small build's pass ended 3,693 cycles after its last vertex at three cycles a
-tile for that scan, and ends 2,751 cycles after it at two.
+The unstrobed beats are the gaps of the gathered windows. A tile row moves in step, so the four
+neighbouring segments of a window take their new entry at the same beat offset, and a window leaves
+as 13 beats of which 4 hold writes. The index beats past a block's last triangle, which went without
+strobes before, now carry zero records and count as index records. The channel carries data on about
+94 % of the cycles of the pass, so the rate follows the bytes. Every tile is still in the tail cache
+at the pass end and gets its header then, after the last vertex: the small build's pass ended 3,693
+cycles after its last vertex at three cycles a tile for that scan, and ends 2,891 cycles after it at
+two.
 
 Known limits
 ------------
 
-* The top-level scene ``bin_rate`` misses the target of 0.5 triangles a clock, with 0.468 (large)
-  and 0.469 (small) over the binning pass (``make test TESTS="tb_bin_rate_large
-  tb_bin_rate_small"``). From the first vertex to the last they reach 0.505 and 0.503. The block
-  writes 32.0 (large) and 32.2 (small) bytes a triangle, of which 4.5 to 4.8 are the gaps of
-  gathered windows, and the tile headers of the pass end follow the last vertex at half the
-  channel's rate. Sending the runs of a window as bursts of their own costs the AW bursts that the
-  32 outstanding writes at 400 clocks cannot carry, so the windows stay whole.
+* The top-level scene ``bin_rate`` misses the target of 0.5 triangles a clock, with 0.470 (large)
+  and 0.467 (small) over the binning pass
+  (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``). From the first vertex to the last
+  they reach 0.505 and 0.502. The block writes 32.0 (large) and 32.2 (small) bytes a triangle, of which 4.1 and 4.2
+  are the gaps of gathered windows, and the tile headers of the pass end follow the last vertex at
+  half the channel's rate. Sending the runs of a window as bursts of their own costs the AW bursts
+  that the 32 outstanding writes at 400 clocks cannot carry, so the windows stay whole.
 * No test shows that the check of a window read against the merge stage, the wait for runs on their
   way to the AXI unit, the exclusion of headers whose writes had not reached the merge stage, or the
   dropping of a kept header when it is written are needed: the tests that could see them passed on
