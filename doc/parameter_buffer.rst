@@ -135,7 +135,7 @@ records that they name.
    * - 16 + 4i
      - Index record of triangle ``i`` (0 to 31)
    * - 144 + S j
-     - Vertex record ``j``, with the vertex stride ``S`` = 20 bytes, or 28 bytes in a block with
+     - Vertex record ``j``, with the vertex stride ``S`` = 18 bytes, or 26 bytes in a block with
        barycentrics
 
 .. list-table:: Block header
@@ -156,7 +156,7 @@ records that they name.
      - Number of vertex records (3 to 96)
    * - 6
      - ``bary``
-     - Bit 0, the vertex records carry barycentrics (``S`` = 28)
+     - Bit 0, the vertex records carry barycentrics (``S`` = 26)
    * - 7
      - reserved
      -
@@ -200,33 +200,40 @@ records that they name.
    * - Bytes
      - Field
      - Meaning
-   * - 0-3
+   * - 0-2
      - ``x``
-     - Snapped x, 16.8 fixed point relative to the render target origin, sign-extended to 32 bits
-   * - 4-7
+     - Snapped x, 16.8 fixed point relative to the render target origin, 24-bit two's complement
+   * - 3-5
      - ``y``
      - Snapped y, as ``x``
-   * - 8-11
+   * - 6-9
      - ``z``
      - Window z, binary32
-   * - 12-15
+   * - 10-13
      - ``inv_w``
      - 1/w, binary32
-   * - 16-19
+   * - 14-17
      - ``handle``
      - Attribute handle of the vertex
-   * - 20-23
+   * - 18-21
      - ``bary0``
      - Blocks with barycentrics only: ``bary[0]`` of the vertex, binary32
-   * - 24-27
+   * - 22-25
      - ``bary1``
      - Blocks with barycentrics only: ``bary[1]`` of the vertex, binary32
+
+The snapped coordinates are 24 bits wide in the triangle record, and projection keeps them within
+[-16384, 16384 - 2^-8] pixels, so ``x`` and ``y`` are stored exactly. A reader sign-extends them
+from bit 23. Fields are not aligned to 4 bytes. A record can touch three 16-byte beats (record 1 of
+a block with barycentrics takes bytes 170 to 195), and a field can cross a beat boundary, so
+writers and readers place and cut records at byte granularity. The bytes between the last record
+and the end of the block's last beat are written as zero.
 
 A triangle is stored without barycentrics when its vertices carry exactly the barycentrics of an
 unclipped triangle, (0, 0) for vertex 0, (1.0, 0) for vertex 1 and (0, 1.0) for vertex 2 (binary32
 patterns 0x00000000 and 0x3F800000). The reader then restores these values from the vertex position
 in the triangle. Any other triangle goes into a block with barycentrics, whose records keep them.
-Index records beyond ``triangles`` are not written.
+Index records beyond ``triangles`` are written as zero.
 
 Each vertex is stored once per block as far as consecutive triangles share it: a vertex of a
 triangle that is equal in every stored field to a vertex of the previous triangle in the same block
@@ -376,12 +383,12 @@ point to the new segment, with ``count`` set to the header's ``tail_count``, and
 old head. The old tail segment may then
 contain unused slots. The spilled flag of the read header is kept when it counts.
 
-Header writes pass through a merge stage that holds the headers of one 256-byte window of the
-header array (16 tiles). A header of the same window joins it, and a later header of the same tile
-replaces the earlier one. The stage sends its headers as one burst, from the lowest to the highest
-header it holds, with no strobe on the beats between them that hold none. It does so when a header
-of another window arrives, when all 16 are held, when a waiting header read names one of them, when
-the flush reaches its end, and after 64 clocks without a new header.
+Header writes pass through a merge stage that holds the headers of one 256-byte window of the header
+array (16 tiles). A header of the same window joins it, and a later header of the same tile replaces
+the earlier one. The stage sends its headers as one burst, from the lowest to the highest header it
+holds, with no strobe on the beats between them that hold none. It does so when a header of another
+window arrives, when all 16 are held, when a waiting header read names one of them, when the flush
+reaches its end, and after 64 clocks without a new header.
 
 A header read fetches the 256-byte window of the header array that holds the tile's header, as one
 burst of up to 16 beats, clamped to the first and the last tile of the array. The binner keeps the
@@ -546,29 +553,34 @@ Memory traffic
      - Blocks and state records
 
 Both units combine writes to consecutive addresses into INCR bursts of up to 16 beats (256 bytes),
-never crossing a 256-byte boundary and so never a 4 KB one. A burst is requested once all its beats
-are queued, so the AXI unit is given an address only for a burst whose data is complete, and an
-abort or a reset never leaves a burst half sent on the port (an abort lets every requested burst
-finish). An open burst is closed by a beat at another address, by the end of its 256 bytes, by the
-end of a run of the header merge stage or of a window of the gather stage, by the end of a flush, or
-after an idle time of 64 clocks in the binner and 256 clocks in the manager.
+never crossing a 256-byte boundary and so never a 4 KB one. Beats without strobes are sent in two
+places only, and always between two beats with strobes of the same burst: between the headers of a
+run of the merge stage and between the writes of a gathered window. Splitting a run or a window at
+such a gap would save data beats but cost an AW burst, which takes one of the 32 writes outstanding
+for the whole write latency. A burst is requested once all its beats are queued, so the AXI unit is
+given an address only for a burst whose data is complete, and an abort or a reset never leaves a
+burst half sent on the port (an abort lets every requested burst finish). An open burst is closed by
+a beat at another address, by the end of its 256 bytes, by the end of a run of the header merge
+stage or of a window of the gather stage, by the end of a flush, or after an idle time of 64 clocks
+in the binner and 256 clocks in the manager.
 
 Block buffers
 ~~~~~~~~~~~~~
 
 The manager assembles a primitive block in one of two block buffers while the block before it is
-written from the other. A buffer holds the vertex section of one block, 168 beats (2,688 bytes, 96
-records of 28 bytes), and both sit in one 1R1W RAM of 336 beats. The header fields and the index
+written from the other. A buffer holds the vertex section of one block, 156 beats (2,496 bytes, 96
+records of 26 bytes), and both sit in one 1R1W RAM of 312 beats. The header fields and the index
 records of both blocks are kept in registers. Vertex records are packed into beats as their
 triangles are admitted, and each beat is written to the buffer once.
 
 When a block closes, it is written whole and in address order: the header, the eight beats of index
-records, then its vertex beats. The index beats carry strobes only on the records of the block's
-triangles, so the block leaves as one run of beats. A state record needed by the next block is
-written after the closed block, and the next block follows the record, so the block stream reaches
-the burst former in address order and consecutive blocks and records of a chunk share full bursts.
-A triangle that opens a block waits while the buffer it needs is still being written. A block never
-outgrows its buffer, because 32 triangles have at most 96 vertex records.
+records, then its vertex beats. The index beats are written whole, with zero in the records past the
+block's last triangle, so the block leaves as one run of beats with strobes on every byte. A state
+record needed by the next block is written after the closed block, and the next block follows the
+record, so the block stream reaches the burst former in address order and consecutive blocks and
+records of a chunk share full bursts. A triangle that opens a block waits while the buffer it needs
+is still being written. A block never outgrows its buffer, because 32 triangles have at most 96
+vertex records.
 
 Gather stage
 ~~~~~~~~~~~~
@@ -577,12 +589,12 @@ The binner's segment and link writes pass a gather stage that holds two 256-byte
 (four segments each). A write to a held window is merged into it byte by byte, and a later byte
 replaces an earlier one. A window is sent as one burst, from its lowest to its highest beat that
 holds a write, with no strobe on the beats between. It is sent when a write lands in its last
-segment, when a write needs a third window (the older one goes), after 64 clocks without a write, and
-during the flush and the pass end. A write to a window that is being sent waits until it has gone.
-Segments are handed out in address order and the next tile row evicts the lines of the row before
-it in order, so the segment writes of neighbouring tiles share a window, and so do their link
-writes. Header runs of the merge stage pass the gather stage unchanged, and no window is sent
-while a run is on its way.
+segment, when a write needs a third window (the older one goes), after 64 clocks without a write,
+and during the flush and the pass end. A write to a window that is being sent waits until it has
+gone. Segments are handed out in address order and the next tile row evicts the lines of the row
+before it in order, so the segment writes of neighbouring tiles share a window, and so do their link
+writes. Header runs of the merge stage pass the gather stage unchanged, and no window is sent while
+a run is on its way.
 
 Neither the block buffers nor the gather stage is checked against reads. The binner reads only the
 header array, and the tile scheduler reads the pool only after ``binning_done`` or ``flush_done``,
@@ -618,6 +630,10 @@ the pass spilled it.
    * - ``bin_list``
      - two passes of 800 random triangles on a 300 x 200 target, random viewport and scissor
        clamps, degenerate and clipped triangles, vertices shared with the previous triangle
+   * - ``bin_block``
+     - 40 draws of up to 32 triangles with three vertex records each, clipped and unclipped, so
+       that blocks of 96 records with and without barycentrics are decoded field by field and
+       their padding is checked
    * - ``bin_random``
      - 3,100 triangles up to 2,000 pixels on 1920 x 1080, ``epoch`` above ``first_epoch`` with
        stale and spilled headers in memory, input and memory backpressure
@@ -674,75 +690,167 @@ to the last one taken at the input.
      - Header reads a triangle
      - Clocks a write client was at its limit
    * - ``run-bin_strip``
-     - 0.552
-     - 37.1
-     - 0.054, 0.104
+     - 0.551
+     - 35.7
+     - 0.057, 0.098
      - 0.005
      - none
    * - ``run-bin_strip_small``
-     - 0.561
-     - 34.6
-     - 0.039, 0.103
+     - 0.557
+     - 33.2
+     - 0.042, 0.098
      - 0.006
      - none
    * - ``run-bin_strip_fast``
-     - 0.557
-     - 37.2
-     - 0.052, 0.104
+     - 0.558
+     - 35.7
+     - 0.055, 0.098
      - 0.005
      - none
    * - ``run-bin_strip_fast_small``
-     - 0.561
-     - 34.6
-     - 0.039, 0.103
+     - 0.557
+     - 33.2
+     - 0.042, 0.098
      - 0.006
      - none
    * - ``run-bin_pair``
-     - 0.278
-     - 69.4
-     - 0.209, 0.107
+     - 0.273
+     - 68.2
+     - 0.207, 0.101
      - 0.019
      - none
    * - ``run-bin_pair_small``
-     - 0.264
-     - 59.5
-     - 0.152, 0.108
+     - 0.260
+     - 58.0
+     - 0.152, 0.099
      - 0.023
      - none
 
 Bytes count every beat sent, including the beats without strobes inside a gathered window, and a
-burst counts once whatever its length. A client's writes are answered in order, so with 32
-outstanding a write is held close to the longest latency rather than the mean, and one client
-carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a clock.
+burst counts once whatever its length. The vertex records of 18 bytes took 1.4 bytes a triangle off
+``run-bin_strip`` (37.1 before) and ``run-bin_strip_small`` (34.6 before). A client's writes are
+answered in order, so with 32 outstanding a write is held close to the longest latency rather than
+the mean, and one client carries between 0.08 (400 clocks) and 0.13 (250 clocks) write bursts a
+clock.
 
 On the binner workload both units reach the target at memory latency 100 to 400, and neither client
 reaches its limit of outstanding writes. The rates at 10 to 30 clocks are the same within 1 %, so
-the binner itself, not memory, sets them. The manager's blocks leave in full bursts of 16 beats,
-and the manager writes 26.6 bytes a triangle. The binner's segment writes of four
-neighbouring tiles, and likewise their link writes, share one burst, so it sends 0.05 (large) and
-0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a write. Header reads hardly
-count once a window serves the next 15 tiles of a row, provided that the tile visits behind a window
-read are not held: the binner queues up to 16 header reads and 32 returned headers.
+the binner itself, not memory, sets them. The manager's blocks leave in full bursts of 16 beats, and
+the manager writes 25.2 bytes a triangle (26.6 with vertex records of 20 bytes). The binner's
+segment writes of four neighbouring tiles, and likewise their link writes, share one burst, so it
+sends 0.05 (large) and 0.04 (small) bursts a triangle where it sent 0.19 and 0.13 with one burst a
+write, and a window split at its gaps would come close to that again. Header reads hardly count once
+a window serves the next 15 tiles of a row, provided that the tile visits behind a window read are
+not held: the binner queues up to 16 header reads and 32 returned headers.
 
-The pair workload is bounded by the memory interface. Its traffic is 69.4 (large) and 59.5 (small)
+The pair workload is bounded by the memory interface. Its traffic is 68.2 (large) and 58.0 (small)
 bytes a triangle, so the single write channel of 16 bytes a clock at the top level bounds it at
-0.23 and 0.27 triangles a clock. In the unit tests each unit has a write data channel of its own,
+0.23 and 0.28 triangles a clock. In the unit tests each unit has a write data channel of its own,
 and the bound of the binner's write bursts, 0.21 and 0.15 a triangle against 0.08 to 0.13 a clock,
 is 0.38 to 0.62 (large) and 0.53 to 0.86 (small), above the measured rate. Header reads (0.02 a
 triangle) do not bound it.
 
+Binner rate at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the top level the binner and the manager share the block's one write channel of 16 bytes a
+clock and the AXI master's 32 outstanding writes with write-out. The scene ``bin_rate``
+(:doc:`test_plan`) bins the binner workload on 60 x 8 tiles (large) and 120 x 8 tiles (small),
+every tile visited four times, and counts triangles from the first vertex to the last write
+response before the render. The table gives the write data of that pass a triangle by what it
+holds (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``), before the vertex records took
+18 bytes and the pass-end scan two cycles a tile, and after. A beat without strobes counts whole
+as unstrobed, and the other bytes of a beat count as the record that holds them.
+
+.. list-table:: Bytes written a triangle on the top-level binner workload
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Kind
+     - Large, before
+     - Large, after
+     - Small, before
+     - Small, after
+   * - Vertex records
+     - 21.58
+     - 19.70
+     - 21.57
+     - 19.71
+   * - Index records
+     - 4.07
+     - 4.72
+     - 4.08
+     - 4.68
+   * - Block headers
+     - 0.54
+     - 0.59
+     - 0.53
+     - 0.58
+   * - State records
+     - 0.13
+     - 0.13
+     - 0.07
+     - 0.07
+   * - Segments
+     - 2.13
+     - 2.21
+     - 2.08
+     - 2.21
+   * - Links
+     - 0.01
+     - 0.04
+     - 0.00
+     - 0.00
+   * - Tile headers
+     - 0.50
+     - 0.50
+     - 0.80
+     - 0.80
+   * - Unstrobed beats
+     - 4.54
+     - 4.06
+     - 4.65
+     - 4.15
+   * - All
+     - 33.50
+     - 31.95
+     - 33.77
+     - 32.20
+   * - Write bursts a triangle
+     - 0.140
+     - 0.140
+     - 0.140
+     - 0.140
+   * - Triangles a clock, binning pass
+     - 0.447
+     - 0.470
+     - 0.445
+     - 0.467
+   * - Triangles a clock, first to last vertex
+     - 0.486
+     - 0.505
+     - 0.487
+     - 0.502
+
+The unstrobed beats are the gaps of the gathered windows. A tile row moves in step, so the four
+neighbouring segments of a window take their new entry at the same beat offset, and a window leaves
+as 13 beats of which 4 hold writes. The index beats past a block's last triangle, which went without
+strobes before, now carry zero records and count as index records. The channel carries data on about
+94 % of the cycles of the pass, so the rate follows the bytes. Every tile is still in the tail cache
+at the pass end and gets its header then, after the last vertex: the small build's pass ended 3,693
+cycles after its last vertex at three cycles a tile for that scan, and ends 2,891 cycles after it at
+two.
+
 Known limits
 ------------
 
-* The AXI unit gives the binner and the manager 32 outstanding writes each at the top level, as
-  the unit tests do, but the two share the master's limit of 32 with write-out, and the block has
-  one write channel of 16 bytes a clock. The top-level scene ``bin_rate`` measures 0.447 (large) and
-  0.445 (small) triangles a clock over the binning pass, against the target of 0.5
-  (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``, :doc:`test_plan`). With the
-  manager held to 8 writes it measured 0.217 (large) and 0.216 (small), with the manager's ID at
-  its limit in 78% of the binning cycles.
-* Gathered windows send beats without strobes between the segments they hold, and these count
-  against the write channel. Their share of the binner's beats has not been measured.
+* The top-level scene ``bin_rate`` misses the target of 0.5 triangles a clock, with 0.470 (large)
+  and 0.467 (small) over the binning pass
+  (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``). From the first vertex to the last
+  they reach 0.505 and 0.502. The block writes 32.0 (large) and 32.2 (small) bytes a triangle, of which 4.1 and 4.2
+  are the gaps of gathered windows, and the tile headers of the pass end follow the last vertex at
+  half the channel's rate. Sending the runs of a window as bursts of their own costs the AW bursts
+  that the 32 outstanding writes at 400 clocks cannot carry, so the windows stay whole.
 * No test shows that the check of a window read against the merge stage, the wait for runs on their
   way to the AXI unit, the exclusion of headers whose writes had not reached the merge stage, or the
   dropping of a kept header when it is written are needed: the tests that could see them passed on

@@ -145,6 +145,7 @@ class fsn_tb_env;
     vertex.items = scene.vertices;
     model.memory = scene.memory;
     model.pool_chunks = scene.pool_chunks;
+    model.pool_base = scene.pool_base;
     dram.memory = scene.memory;
     fork
       dram.run();
@@ -470,12 +471,13 @@ class fsn_tb_env;
         logic [7:0] expected[longint];
         fsn_target_desc_t d = pass.desc.target[t];
         int mismatches = 0;
+        // The padding after the last row can hold the next surface.
+        longint last = longint'(d.base) + longint'(d.pitch) * (pass.desc.height - 1) +
+            longint'((fsn_ref_stream::target_row(d, pass.desc.width) + 15) / 16 * 16);
         if (!pass.desc.target_enable[t]) continue;
         if (!pass.aborted) model.target_bytes(pass, t, expected);
         if (check_signatures_enabled && !pass.aborted) check_signatures(pass, t, expected);
-        for (
-            longint a = d.base; a < longint'(d.base) + longint'(d.pitch) * pass.desc.height; a++
-        ) begin
+        for (longint a = d.base; a < last; a++) begin
           logic [7:0] want = expected.exists(a) ? expected[a] : model.read_memory(a);
           logic [7:0] got = dram.memory.exists(a) ? dram.memory[a] : 8'h00;
           if (got !== want) begin
@@ -891,6 +893,7 @@ class fsn_tb_env;
     if (bary_dump != "") dump_barycentrics(bary_dump);
     finish_dram();
     foreach (dram.violations[i]) fail({"AXI: ", dram.violations[i]});
+    check_unstrobed();
     if (dram.read_error_at > 0 || dram.write_error_at > 0)
       if (!dram.error_sent) fail("the injected AXI error response was never given");
     if (shader.lost_percent > 0 && shader.lost_count == 0) fail("no quad was dispatched to lose");
@@ -909,6 +912,33 @@ class fsn_tb_env;
           reverse_quad_y
       );
   endtask
+
+  // The binner and the manager send a write beat without strobes into the pool
+  // or a header array only between two strobed beats of its burst.
+  function void check_unstrobed();
+    int count = 0;
+    longint unsigned pool_low = scene.pool_base & ~longint'(40'hFFF);
+    longint unsigned pool_high = pool_low + 4096 * longint'(scene.pool_chunks);
+    foreach (dram.unstrobed[i]) begin
+      longint unsigned a = dram.unstrobed[i];
+      string where = "";
+      if (a >= pool_low && a < pool_high) where = "the pool";
+      foreach (model.passes[p]) begin
+        int tile = TB_CFG.tile_size;
+        longint unsigned low = model.passes[p].desc.header_base;
+        longint unsigned tiles = longint'((int'(model.passes[p].desc.width) + tile - 1) / tile) *
+            ((int'(model.passes[p].desc.height) + tile - 1) / tile);
+        if (a >= low && a < low + 16 * tiles) where = $sformatf("the header array of pass %0d", p);
+      end
+      if (where == "") continue;
+      count++;
+      if (count <= 5)
+        fail($sformatf("write beat at %h in %s has no strobe and no strobed beat on one side",
+                       a, where));
+    end
+    if (count > 5) fail($sformatf("%0d such write beats without strobes in all", count));
+    dram.unstrobed.delete();
+  endfunction
 
   function void report();
     $display("%0d cycles", vif.cycle);

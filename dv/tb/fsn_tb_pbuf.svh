@@ -13,6 +13,19 @@ typedef struct {
 
 typedef tb_listed_triangle_t tb_listed_q[$];
 
+// what the binner and the manager write, for the byte counts of the binner's rate
+typedef enum {
+  POOL_VERTEX,
+  POOL_INDEX,
+  POOL_BLOCK_HEADER,
+  POOL_STATE,
+  POOL_SEGMENT,
+  POOL_LINK,
+  POOL_TILE_HEADER,
+  POOL_UNSTROBED,
+  POOL_OTHER
+} tb_pool_kind_e;
+
 // one epoch of the parameter buffer, read from memory as its render starts
 class fsn_tb_epoch;
   int pass_index;
@@ -40,6 +53,9 @@ class fsn_tb_pbuf;
   string corrupt_kind;
   bit corrupted;
   int renders;
+  // kind of every 8-byte granule of the decoded lists, kept when asked for
+  bit map_layout;
+  tb_pool_kind_e granule_kind[longint unsigned];
 
   function new(fsn_tb_env env);
     this.env = env;
@@ -55,6 +71,12 @@ class fsn_tb_pbuf;
     decode_errors = 0;
     corrupted = 0;
     renders = 0;
+    granule_kind.delete();
+  endfunction
+
+  function void mark(longint unsigned address, int bytes, tb_pool_kind_e kind);
+    if (!map_layout) return;
+    for (longint unsigned a = address; a < address + bytes; a += 8) granule_kind[a>>3] = kind;
   endfunction
 
   function bit in_pool(fsn_axi_ax_t ax);
@@ -86,6 +108,10 @@ class fsn_tb_pbuf;
     logic [31:0] value;
     for (int b = 0; b < 4; b++) value[8*b+:8] = byte_at(address + b);
     return value;
+  endfunction
+
+  function logic [23:0] coordinate_at(longint unsigned address);
+    return {byte_at(address + 2), byte_at(address + 1), byte_at(address)};
   endfunction
 
   function void write_word(longint unsigned address, logic [31:0] value);
@@ -218,6 +244,8 @@ class fsn_tb_pbuf;
         break;
       end
       claim(owner, segment, "segments");
+      mark(a, 56, POOL_SEGMENT);
+      mark(a + 56, 8, POOL_LINK);
       count = segment == tail ? int'(tail_count) : int'(byte_at(a + 62) & 8'h07);
       if (count < 1 || count > 7)
         error($sformatf("tile %0d: segment %h with %0d entries", tile_index, segment, count));
@@ -255,7 +283,7 @@ class fsn_tb_pbuf;
     triangles = byte_at(a + 4);
     vertices = byte_at(a + 5);
     bary = byte_at(a + 6) & 8'h01;
-    stride = bary ? 28 : 20;
+    stride = bary ? 26 : 18;
     if (triangles < 1 || triangles > 32 || vertices < 3 || vertices > 96)
       error($sformatf(
             "tile %0d: block %h with %0d triangles and %0d vertices",
@@ -285,6 +313,14 @@ class fsn_tb_pbuf;
       return;
     end
     claim(owner, state_pointer, "blocks");
+    for (longint unsigned pad = a + 144 + stride * vertices; pad % 16 != 0; pad++)
+    if (byte_at(pad) != 8'h00)
+      error($sformatf("tile %0d: block %h has %h in its padding at %h", tile_index, block,
+                      byte_at(pad), pad));
+    mark(a, 16, POOL_BLOCK_HEADER);
+    mark(a + 16, 128, POOL_INDEX);
+    mark(a + 144, (stride * vertices + 15) / 16 * 16, POOL_VERTEX);
+    mark(pointer_address(state_pointer), 64, POOL_STATE);
     for (int b = 0; b < 64; b++) state[8*b+:8] = byte_at(pointer_address(state_pointer) + b);
     for (int i = 0; i < 32; i++) begin
       tb_listed_triangle_t t;
@@ -307,14 +343,14 @@ class fsn_tb_pbuf;
                 j,
                 vertices
                 ));
-        t.x[k] = longint'(signed'(word_at(v)));
-        t.y[k] = longint'(signed'(word_at(v + 4)));
-        t.z[k] = word_at(v + 8);
-        t.inv_w[k] = word_at(v + 12);
-        t.handle[k] = word_at(v + 16);
+        t.x[k] = longint'(signed'(coordinate_at(v)));
+        t.y[k] = longint'(signed'(coordinate_at(v + 3)));
+        t.z[k] = word_at(v + 6);
+        t.inv_w[k] = word_at(v + 10);
+        t.handle[k] = word_at(v + 14);
         if (bary) begin
-          t.bary[k][0] = word_at(v + 20);
-          t.bary[k][1] = word_at(v + 24);
+          t.bary[k][0] = word_at(v + 18);
+          t.bary[k][1] = word_at(v + 22);
         end else begin
           t.bary[k][0] = k == 1 ? 32'h3F80_0000 : 32'h0;
           t.bary[k][1] = k == 2 ? 32'h3F80_0000 : 32'h0;
