@@ -392,6 +392,25 @@ it instantiates, so the RTL is compiled without any define.
        and in a strip of such triangles every sample is covered as often as the outlines wind
        round it in all. The test fails if no outline crosses or touches itself.
        ``clip_slivers_long`` runs 60 strips of each kind on ten seeds in ``make regress``.
+   * - ``clip_mesh``
+     - Closed meshes on a 32 x 32 target, one draw each, that cover the whole target: open fans
+       from a point just outside a guard-band corner whose ring runs just beyond the far side of
+       the target, fans round a sample point whose ring passes just outside the four guard-band
+       corners, fans round a point of the target and open fans from a point behind the eye or
+       exactly at ``w = 0``, and grids whose inner lines run through sample points and whose
+       outer lines lie past the guard band or behind the eye, with one line at ``w = 0``. Each
+       mesh is a triangulation of a plane tangent to the sphere of directions, with every vertex
+       scaled by its own positive factor (2^-8 to 2^8 at the guard-band corners), so every ray
+       through the target meets exactly one triangle. Every second mesh of a kind has a depth
+       plane that crosses the near and far planes inside the target. The corner fans are chosen
+       among candidates that the reference clipper judges, one of them with a polygon where no
+       ear qualifies, and the test fails unless such a polygon, a vertex behind the eye and one
+       at ``w = 0`` are drawn. Besides the comparison of every quad with the model, the
+       dispatched coverage of each mesh is counted per sample of the target: no sample may be
+       covered twice, a sample more than 1.5 pixels inside the depth range must be covered once
+       and one as far outside it not at all, and every count must equal the model's and the
+       winding of the model's snapped outlines. ``clip_mesh_long`` runs six meshes of each kind,
+       six of them with such a polygon, on ten seeds in ``make regress``.
    * - ``stray_draw``
      - Passes of one strip, each followed by a stray ``DRAW`` with the next sequence number. The
        command and vertex drivers hold the stray header and the pass's last vertex and let

@@ -320,3 +320,13 @@ tb_wout_rate_small_TIMEOUT := 1200
 tb_bin_rate_large_TIMEOUT := 2400
 tb_bin_rate_small_TIMEOUT := 2400
 SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
+
+# Closed meshes over the whole target through the guard band, the near and far planes and
+# w = 0, with polygons where no ear qualifies. The regression runs more meshes on more seeds.
+$(eval $(call tb_test,clip_mesh,TESTS))
+$(eval $(call tb_test,clip_mesh_long,LONG_TESTS))
+$(foreach build,large small,\
+  $(eval tb_clip_mesh_long_$(build)_ARGS := +TEST=clip_mesh +NAME=tb_clip_mesh_long_$(build) \
+    +MESHES=6 +FAILING=6 +TRIES=20000)\
+  $(eval tb_clip_mesh_long_$(build)_SEEDS := $(shell seq 1 10))\
+  $(eval tb_clip_mesh_long_$(build)_TIMEOUT := 3600))
