@@ -400,17 +400,21 @@ it instantiates, so the RTL is compiled without any define.
        exactly at ``w = 0``, and grids whose inner lines run through sample points and whose
        outer lines lie past the guard band or behind the eye, with one line at ``w = 0``. Each
        mesh is a triangulation of a plane tangent to the sphere of directions, with every vertex
-       scaled by its own positive factor (2^-8 to 2^8 at the guard-band corners), so every ray
-       through the target meets exactly one triangle. Every second mesh of a kind has a depth
-       plane that crosses the near and far planes inside the target. The corner fans are chosen
-       among candidates that the reference clipper judges, one of them with a polygon where no
-       ear qualifies, and the test fails unless such a polygon, a vertex behind the eye and one
-       at ``w = 0`` are drawn. Besides the comparison of every quad with the model, the
-       dispatched coverage of each mesh is counted per sample of the target: no sample may be
-       covered twice, a sample more than 1.5 pixels inside the depth range must be covered once
-       and one as far outside it not at all, and every count must equal the model's and the
-       winding of the model's snapped outlines. ``clip_mesh_long`` runs six meshes of each kind,
-       six of them with such a polygon, on ten seeds in ``make regress``.
+       scaled by its own positive factor, so every ray through the target meets exactly one
+       triangle. Every second mesh of a kind has a depth plane that crosses the near and far
+       planes inside the target. The others keep their depth in range out to the guard band,
+       and their vertices near it are scaled by 2^-8 to 2^8. Those of a crossing mesh stay within
+       a factor of 4, because a near-plane cut from a vertex scaled 2^16 times its neighbour can
+       land pixels off the plane. The corner fans are chosen among candidates that the reference
+       clipper judges, one of them with a polygon where no ear qualifies, and the test fails
+       unless such a polygon, a vertex behind the eye and one at ``w = 0`` are drawn. The first
+       pass also draws a corner ring kept from the campaign, whose two triangles at one corner
+       overlap along their shared edge (a known failure). Besides the comparison of every quad
+       with the model, the dispatched coverage of each mesh is counted per sample of the target:
+       no sample may be covered twice, a sample more than 1.5 pixels inside the depth range must
+       be covered once and one as far outside it not at all, and every count must equal the
+       model's and the winding of the model's snapped outlines. ``clip_mesh_long`` runs six
+       meshes of each kind, six of them with such a polygon, on ten seeds in ``make regress``.
    * - ``stray_draw``
      - Passes of one strip, each followed by a stray ``DRAW`` with the next sequence number. The
        command and vertex drivers hold the stray header and the pass's last vertex and let

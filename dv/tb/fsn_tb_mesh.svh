@@ -1,13 +1,14 @@
 // closed meshes over the whole target, clipped at the guard band, the near and far planes and w = 0
 class fsn_tb_mesh;
 
-  localparam string KINDS[6] = '{
+  localparam string KINDS[7] = '{
       "corner fan",
       "corner ring",
       "fan inside",
       "fan outside",
       "grid",
-      "tilted grid"
+      "tilted grid",
+      "kept ring"
   };
 
   // A chart is the plane tangent to the unit sphere of directions at n, with
@@ -136,10 +137,19 @@ class fsn_tb_mesh;
     return m;
   endfunction
 
+  // Scale of a vertex near the guard band. The near plane is cut from the
+  // inside vertex, so a cut from a vertex past the guard band scaled 2^16
+  // times its neighbour loses the neighbour in the rounding and can land
+  // pixels off the plane. Meshes whose depth crosses the target keep their
+  // scales within a factor of 4 to avoid that.
+  static function real spread(mesh_t m);
+    return m.crossing ? uniform(0.5, 2.0) : 2.0 ** uniform(-8.0, 8.0);
+  endfunction
+
   // Ring fan of the identity chart round a sample point of the target. Its ring
   // runs through the four points just outside the guard band's corners, and
   // between them through points beside the target, so that two edges of each
-  // triangle meet near a corner. Every ring vertex is scaled by 2^-8 to 2^8.
+  // triangle meet near a corner. Ring vertices are scaled by spread.
   static function void corner_fan(fsn_tb_scene scene, mesh_t m, output ref_vertex_t list[$]);
     chart_t c = tilted(0.0, 0.0);
     real g = guard();
@@ -158,14 +168,16 @@ class fsn_tb_mesh;
         along  = g * (1.0 + 2.0 ** (-uniform(4.0, 20.0)));
         across = g * (1.0 + 2.0 ** (-uniform(4.0, 20.0)));
       end else begin
+        // Side points keep 6 degrees inside the diagonals seen from the center,
+        // because the corners lie up to 2 degrees off them and the ring must not fold.
         along  = uniform(3.0, g / 2);
-        across = uniform(-1.0, 1.0) * (along - 2.2);
+        across = uniform(-0.8, 0.8) * (along - 2.2);
       end
 
       // rotated a quarter turn for each side, so that the ring runs counterclockwise
       s = run[i/2] * along - turn[i/2] * across;
       t = turn[i/2] * along + run[i/2] * across;
-      list.push_back(vertex_at(scene, c, m, s, t, 2.0 ** uniform(-8.0, 8.0)));
+      list.push_back(vertex_at(scene, c, m, s, t, spread(m)));
     end
     list.push_back(list[1]);
   endfunction
@@ -221,8 +233,8 @@ class fsn_tb_mesh;
   // Open fan from a point outside the target: just outside a guard-band corner
   // in the identity chart, or behind the eye or on the horizon in a tilted
   // one. From the corner the ring runs just beyond the far side of the target,
-  // so that every triangle has two edges that leave the corner, and every
-  // vertex is scaled by 2^-8 to 2^8.
+  // so that every triangle has two edges that leave the corner, and its
+  // vertices are scaled by spread.
   static function void fan_outside(fsn_tb_scene scene, mesh_t m, int variant,
                                    output ref_vertex_t list[$]);
     chart_t c = variant == 0 ? tilted(0.0, 0.0) : tilted(uniform(0.17, 0.52), uniform(0.0, 6.283));
@@ -261,23 +273,11 @@ class fsn_tb_mesh;
       ring(cs, ct, toward - span, 2.0 * span, $urandom_range(4, 7), low, high, 1.5, 4.5, s, t);
     end
     list.delete();
-    list.push_back(vertex_at(
-                   scene,
-                   c,
-                   m,
-                   cs,
-                   ct,
-                   variant == 0 ? 2.0 ** uniform(
-                       -8.0, 8.0
-                   ) : uniform(
-                       0.5, 2.0
-                   ),
-                   variant == 2
-                   ));
-    foreach (s[i])
     list.push_back(
-        vertex_at(
-        scene, c, m, s[i], t[i], variant == 0 ? 2.0 ** uniform(-8.0, 8.0) : uniform(0.5, 2.0)));
+        vertex_at(scene, c, m, cs, ct, variant == 0 ? spread(m) : uniform(0.5, 2.0), variant == 2));
+    foreach (s[i])
+    list.push_back(vertex_at(scene, c, m, s[i], t[i], variant == 0 ? spread(m) : uniform(0.5, 2.0)
+                   ));
   endfunction
 
   // Grid lines through sample points of the target and beyond the guard band
@@ -311,15 +311,9 @@ class fsn_tb_mesh;
     foreach (v[i]) begin
       v[i] = new[lines[1].size()];
       foreach (v[i][j]) begin
-        bit outer = i == 0 || j == 0 || i == lines[0].size() - 1 || j == lines[1].size() - 1;
-        bit on_horizon = tilt && lines[0][i] == c.horizon;
-        real scale = tilt ? uniform(
-            0.5, 2.0
-        ) : outer ? 2.0 ** uniform(
-            -8.0, 8.0
-        ) : 2.0 ** $urandom_range(
-            0, 4
-        );
+        bit  outer = i == 0 || j == 0 || i == lines[0].size() - 1 || j == lines[1].size() - 1;
+        bit  on_horizon = tilt && lines[0][i] == c.horizon;
+        real scale = tilt ? uniform(0.5, 2.0) : outer ? spread(m) : 2.0 ** $urandom_range(0, 4);
         v[i][j] = vertex_at(scene, c, m, lines[0][i], lines[1][j], scale, on_horizon);
       end
     end
@@ -344,6 +338,33 @@ class fsn_tb_mesh;
         end
       end
     end
+  endfunction
+
+  // A corner ring found by the campaign on the 32 x 32 target, center first.
+  // The triangles at its lower left corner, (A, V, C) and (V, B, C) as
+  // assembly sends them, both snap to polygons that cross themselves near V,
+  // and both leave out their last three vertices. Their first ears end on two
+  // different cut vertices near V, so they overlap in a thin wedge along the
+  // shared edge from C, which covers samples (0, 6), (1, 7) and (2, 8) twice.
+  static function void kept_ring(fsn_tb_scene scene, output ref_vertex_t list[$]);
+    logic [31:0] ring[9][4] = '{
+        '{32'hc0aa0000, 32'hc01c0000, 32'h4082f1e8, 32'h41000000},
+        '{32'h456582ec, 32'hc4fd3bd5, 32'h4248655d, 32'h42c4c025},
+        '{32'h448b2b32, 32'h448a8230, 32'h3f61c4de, 32'h400a0e32},
+        '{32'h3ed2ecc1, 32'h3f287495, 32'h3b31fddc, 32'h3bb4b870},
+        '{32'hc204edf7, 32'h4204cca9, 32'h3d0a1097, 32'h3d84cbe0},
+        '{32'hc6b48f62, 32'hc65842d6, 32'h427a88b1, 32'h42e6428f},
+        '{32'hc0766fe0, 32'hc0765d66, 32'h3b9714d5, 32'h3bf64b5e},
+        '{32'hc5f194ef, 32'hc70ed14f, 32'h42c72b75, 32'h433a90b0},
+        '{32'h415a7620, 32'hc15a8eb0, 32'h3c5bcad2, 32'h3cda7605}
+    };
+    list.delete();
+    foreach (ring[i]) begin
+      ref_vertex_t v = scene.clip_vertex(0.0, 0.0, 0.0, 1.0);
+      {v.x, v.y, v.z, v.w} = {ring[i][0], ring[i][1], ring[i][2], ring[i][3]};
+      list.push_back(v);
+    end
+    list.push_back(list[1]);
   endfunction
 
   static function fsn_state_t state_of();
@@ -439,6 +460,15 @@ class fsn_tb_mesh;
       if (failed > 0 && found < failing) found++;
       else if (failed == 0 && plain < count) plain++;
       else continue;
+      add_mesh(s, m, TOPO_FAN, list);
+    end
+    if (size == 32) begin
+      ref_vertex_t list[$];
+      mesh_t m = plane(6, 0);
+      m.alpha = 0.0;
+      m.beta  = 0.0;
+      m.gamma = 0.511;
+      kept_ring(s, list);
       add_mesh(s, m, TOPO_FAN, list);
     end
     s.end_pass();
