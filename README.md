@@ -242,6 +242,15 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   subpixels of a shared vertex, two neighbours may still both cover a sample; that is reasoned,
   not tested. `tb_clip_slivers_*` checks only that no sample of such a polygon is covered twice.
   The refused-apex and refused-ear paths are reached only by the unit test `geom_clip_cut`.
+- Data corruption, which blocks the release: two neighbours in a mesh can both cover samples
+  along their shared edge, far from the fold that causes it (`tb_clip_mesh_*`, known failures).
+  Where a vertex lies just outside a guard-band corner, the snapped polygons of both triangles
+  that share the edge to it can cross themselves near that corner. Each then leaves out its last
+  three vertices, and their ears end on two different cut vertices, so they overlap in a thin
+  wedge along the whole shared edge. The kept corner ring of the campaign covers five samples of
+  its 32 x 32 target twice, and the design agrees with the model on it in both builds. Seed 5 of
+  `tb_clip_mesh_long_small` drew another such ring, which covers 21 samples twice. The polygons
+  where no ear qualifies that the campaign draws left no sample of the target uncovered.
 - The clipper works on one polygon at a time, so a scene of many near-clipped triangles is slow
   (the clipper rows above).
 - Vertices are matched to draws by the `DRAW` sequence number, which the driver must advance by 1
