@@ -251,6 +251,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   its 32 x 32 target twice, and the design agrees with the model on it in both builds. Seed 5 of
   `tb_clip_mesh_long_small` drew another such ring, which covers 21 samples twice. The polygons
   where no ear qualifies that the campaign draws left no sample of the target uncovered.
+- The near plane is cut from the inside vertex, so where that vertex lies near the guard band
+  and its coordinates are about 2^16 times those of the outside vertex, the outside vertex is
+  lost in the rounding and the cut vertex can land several pixels off the plane. Neighbours still
+  share the cut vertex, so no gap or overlap results. This was found with the model alone, and
+  `tb_clip_mesh_*` keeps the scales of meshes whose depth crosses the target within a factor of
+  4 to stay clear of it.
 - The clipper works on one polygon at a time, so a scene of many near-clipped triangles is slow
   (the clipper rows above).
 - Vertices are matched to draws by the `DRAW` sequence number, which the driver must advance by 1
