@@ -407,7 +407,9 @@ it instantiates, so the RTL is compiled without any define.
        a factor of 4, because a near-plane cut from a vertex scaled 2^16 times its neighbour can
        land pixels off the plane. The corner fans are chosen among candidates that the reference
        clipper judges, one of them with a polygon where no ear qualifies, and the test fails
-       unless such a polygon, a vertex behind the eye and one at ``w = 0`` are drawn. The first
+       unless such a polygon, a vertex behind the eye and one at ``w = 0`` are drawn. Corner
+       rings whose depth stays in range are chosen among candidates with two or more polygons
+       cut into ears. The first
        pass also draws a corner ring kept from the campaign, whose two triangles at one corner
        overlap along their shared edge (a known failure). Besides the comparison of every quad
        with the model, the dispatched coverage of each mesh is counted per sample of the target:

@@ -378,37 +378,32 @@ class fsn_tb_mesh;
 
   // Path of every triangle through the model's clipper, in the order that
   // assembly sends it, with the provoking vertex first.
-  static function int judge(fsn_topology_e topology, ref_vertex_t list[$], bit count);
+  static function int judge(fsn_topology_e topology, ref_vertex_t list[$], bit count,
+                            output int cut_into_ears);
     fsn_state_t st = state_of();
     int failed = 0;
     int triangles = topology == TOPO_FAN ? list.size() - 2 : list.size() / 3;
+    cut_into_ears = 0;
     for (int k = 0; k < triangles; k++) begin
       ref_vertex_t v[3];
       ref_clip_out_t out;
       string path;
+      logic [5:0] shared = '1;
+      bit clip = 0;
       if (topology == TOPO_FAN) v = '{list[k+1], list[k+2], list[0]};
       else v = '{list[3*k], list[3*k+1], list[3*k+2]};
-      if ((fsn_ref_model::outcodes(
-              v[0]
-          ) & fsn_ref_model::outcodes(
-              v[1]
-          ) & fsn_ref_model::outcodes(
-              v[2]
-          )) != 0)
-        path = "frustum cull";
-      else if (!fsn_ref_model::needs_clip(
-              v[0], st
-          ) && !fsn_ref_model::needs_clip(
-              v[1], st
-          ) && !fsn_ref_model::needs_clip(
-              v[2], st
-          ))
-        path = "no clip";
+      foreach (v[i]) begin
+        shared &= fsn_ref_model::outcodes(v[i]);
+        clip |= fsn_ref_model::needs_clip(v[i], st);
+      end
+      if (shared != 0) path = "frustum cull";
+      else if (!clip) path = "no clip";
       else begin
         out = fsn_ref_clipper::clip(v, st);
         path = out.result != CLIP_SENT ? "clipped away" : out.ears_failed ? "no ear qualifies" :
             out.last_left_out ? "last three left out" : out.ears ? "ears" : "fan";
         if (out.ears_failed) failed++;
+        if (out.ears) cut_into_ears++;
       end
       if (count) paths[path] = paths.exists(path) ? paths[path] + 1 : 1;
     end
@@ -434,7 +429,8 @@ class fsn_tb_mesh;
 
   static function void add_mesh(fsn_tb_scene scene, mesh_t m, fsn_topology_e topology,
                                 ref_vertex_t list[$]);
-    m.ears_failed = judge(topology, list, 1);
+    int cut_into_ears;
+    m.ears_failed = judge(topology, list, 1, cut_into_ears);
     tally(list);
     m.pass_index = scene.pass_count - 1;
     m.draw_id = scene.draw(topology, list);
@@ -443,20 +439,22 @@ class fsn_tb_mesh;
 
   // Three passes: fans from a guard-band corner, some chosen among those with
   // a polygon where no ear qualifies, then the other fans, then the grids.
+  // Corner rings whose depth stays in range are chosen among those with two
+  // or more polygons cut into ears.
   // Every second mesh of a kind has a depth plane that crosses the near and
   // far planes inside the target.
   static task scene(fsn_tb_env e, fsn_tb_scene s, int count, int failing, int tries);
-    int found = 0, plain = 0;
+    int found = 0, plain = 0, first;
     s.begin_pass(size, size);
     s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
     for (int attempt = 0; attempt < tries && found + plain < count + failing; attempt++) begin
       ref_vertex_t list[$];
       mesh_t m = plane(0, attempt % 2);
-      int failed;
+      int failed, cut_into_ears;
       fan_outside(s, m, 0, list);
       candidates++;
       if (candidates % 16 == 0) @(posedge e.vif.clk);
-      failed = judge(TOPO_FAN, list, 0);
+      failed = judge(TOPO_FAN, list, 0, cut_into_ears);
       if (failed > 0 && found < failing) found++;
       else if (failed == 0 && plain < count) plain++;
       else continue;
@@ -477,10 +475,19 @@ class fsn_tb_mesh;
 
     s.begin_pass(size, size);
     s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+    first = candidates;
     for (int i = 0; i < count; i++) begin
       ref_vertex_t list[$];
-      mesh_t m = plane(1, i % 2);
-      corner_fan(s, m, list);
+      mesh_t m;
+      for (int attempt = 0; attempt < tries; attempt++) begin
+        int cut_into_ears;
+        m = plane(1, i % 2);
+        corner_fan(s, m, list);
+        candidates++;
+        if (candidates % 16 == 0) @(posedge e.vif.clk);
+        void'(judge(TOPO_FAN, list, 0, cut_into_ears));
+        if (m.crossing || cut_into_ears >= 2) break;
+      end
       add_mesh(s, m, TOPO_FAN, list);
       m = plane(2, (i + 1) % 2);
       fan_inside(s, m, list);
@@ -492,6 +499,7 @@ class fsn_tb_mesh;
       end
     end
     s.end_pass();
+    $display("corner rings: %0d candidates", candidates - first);
 
     s.begin_pass(size, size);
     s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
