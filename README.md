@@ -245,18 +245,21 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 - Data corruption, which blocks the release: two neighbours in a mesh can both cover samples
   along their shared edge, far from the fold that causes it (`tb_clip_mesh_*`, known failures).
   Where a vertex lies just outside a guard-band corner, the snapped polygons of both triangles
-  that share the edge to it can cross themselves near that corner. Each then leaves out its last
-  three vertices, and their ears end on two different cut vertices, so they overlap in a thin
-  wedge along the whole shared edge. The kept corner ring of the campaign covers five samples of
-  its 32 x 32 target twice, and the design agrees with the model on it in both builds. Seed 5 of
-  `tb_clip_mesh_long_small` drew another such ring, which covers 21 samples twice. The polygons
-  where no ear qualifies that the campaign draws left no sample of the target uncovered.
-- The near plane is cut from the inside vertex, so where that vertex lies near the guard band
-  and its coordinates are about 2^16 times those of the outside vertex, the outside vertex is
-  lost in the rounding and the cut vertex can land several pixels off the plane. Neighbours still
-  share the cut vertex, so no gap or overlap results. This was found with the model alone, and
-  `tb_clip_mesh_*` keeps the scales of meshes whose depth crosses the target within a factor of
-  4 to stay clear of it.
+  that share the edge to it can cross themselves near that corner. In the kept case the fold
+  comes from the cut of the left guard plane on an edge whose inside vertex is scaled about 2^14
+  above the outside one, which lands 8 pixels inside the guard line (see the next item). Each
+  polygon then leaves out its last three vertices, and their ears end on two different cut
+  vertices, so they overlap in a thin wedge along the whole shared edge. The kept corner ring of
+  the campaign covers five samples of its 32 x 32 target twice, and the design agrees with the
+  model on it in both builds. The polygons where no ear qualifies that the campaign draws left no
+  sample of the target uncovered.
+- Every plane is cut from the inside vertex, so where the coordinates of that vertex are some
+  2^14 times or more those of the outside vertex, the outside vertex is lost in the rounding and
+  the cut vertex can land several pixels off the plane. Neighbours still share the cut vertex.
+  At the near plane this moves the edge of a mesh by pixels, and at a guard-band corner it folds
+  polygons, as in the item above. This was found with the model alone, and `tb_clip_mesh_*`
+  keeps the scales of meshes whose depth crosses the target within a factor of 4 to stay clear
+  of it.
 - The clipper works on one polygon at a time, so a scene of many near-clipped triangles is slow
   (the clipper rows above).
 - Vertices are matched to draws by the `DRAW` sequence number, which the driver must advance by 1
