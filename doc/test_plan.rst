@@ -55,6 +55,8 @@ first, so that the longest runs do not come last.
        ``depth``, ``stencil``, ``reset`` and ``reverse_depth``
    * - ``depth_random_start``, ``backpressure_random_start``
      - ``smoke_random_start`` and ``reset_random_start``
+   * - ``tb_clip_mesh_long_*`` on 10 seeds
+     - ``clip_mesh``, with one mesh of each kind and the kept corner ring
 
 CI run time
 ~~~~~~~~~~~
