@@ -26,7 +26,6 @@ class fsn_tb_mesh;
   // per mesh: its draw, depth plane z / w = alpha u + beta v + gamma, and kind
   typedef struct {
     int  kind;
-    int  pass_index;
     int  draw_id;
     real alpha;
     real beta;
@@ -432,7 +431,6 @@ class fsn_tb_mesh;
     int cut_into_ears;
     m.ears_failed = judge(topology, list, 1, cut_into_ears);
     tally(list);
-    m.pass_index = scene.pass_count - 1;
     m.draw_id = scene.draw(topology, list);
     meshes.push_back(m);
   endfunction
