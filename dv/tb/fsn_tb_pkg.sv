@@ -20,5 +20,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_stray.svh"
   `include "fsn_tb_bandwidth.svh"
   `include "fsn_tb_surfaces.svh"
+  `include "fsn_tb_mesh.svh"
 
 endpackage
