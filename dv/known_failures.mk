@@ -8,3 +8,7 @@ KNOWN_FAILURES += tb_bin_rate_large tb_bin_rate_small
 
 # Units and cover points of make coverage below their goal, each with its reason.
 COVERAGE_KNOWN_MISSES :=
+
+# A draw paused exactly VERTEX_LIMIT cycles without a vertex offered renders, where the
+# specification has it reach the vertex wait limit. The limit is reached after VERTEX_LIMIT + 2.
+KNOWN_FAILURES += tb_vport_limit_large tb_vport_limit_small

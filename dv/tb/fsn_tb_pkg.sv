@@ -19,5 +19,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_slivers.svh"
   `include "fsn_tb_stray.svh"
   `include "fsn_tb_bandwidth.svh"
+  `include "fsn_tb_vport.svh"
 
 endpackage

@@ -437,6 +437,8 @@ module tb_top;
       fsn_tb_stray::run(env);
     end else if (fsn_tb_bandwidth::runs(test)) begin
       fsn_tb_bandwidth::run(test, env);
+    end else if (fsn_tb_vport::runs(test)) begin
+      fsn_tb_vport::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

@@ -320,3 +320,6 @@ tb_wout_rate_small_TIMEOUT := 1200
 tb_bin_rate_large_TIMEOUT := 2400
 tb_bin_rate_small_TIMEOUT := 2400
 SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
+
+# the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
+$(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
