@@ -413,13 +413,16 @@ it instantiates, so the RTL is compiled without any define.
        decoded.
    * - ``vport_abort``
      - Seven passes aborted by a packet with an unknown opcode and seven by
-       ``CONTROL.SOFT_ABORT``, each while a draw waits after two of its vertices. The vertex source
-       then offers the rest of that draw and a later draw of the pass in every cycle of the abort,
-       deciding in each cycle from ``abort_o`` of that cycle, and stops so that its last vertex is
-       taken 3 to 0 cycles before the last abort cycle (each offset must be reached for both
-       kinds). The next pass's vertices follow 1 to 3 cycles after the last abort cycle, before its
-       ``PASS_BEGIN`` is sent. Every aborted pass must leave its target untouched, every next pass
-       must render in full against the model, and the log must hold the unknown opcodes alone.
+       ``CONTROL.SOFT_ABORT``, each while a draw waits after two of its six vertices. The vertex
+       source then offers the rest of that draw and the vertices of a later draw, whose ``DRAW``
+       packet the command processor has dropped, in every cycle of the abort. It decides in each
+       cycle from ``abort_o`` of that cycle, and stops so that its last vertex is taken 3 to 0
+       cycles before the last abort cycle (each offset must be reached for both kinds). The next
+       pass's vertices follow 1 to 3 cycles after the last abort cycle, before its ``PASS_BEGIN``
+       is sent. Every aborted pass must leave its target untouched, every next pass must render in
+       full against the model, and the log must hold the unknown opcodes alone. A vertex of the
+       dropped draw that the block took as if no abort had been asserted would wait for a header
+       and end the next pass's first draw as malformed.
    * - ``vport_limit``
      - ``VERTEX_LIMIT`` is set to 64, and a list draw and a strip are paused three times, each
        time after a vertex that completes no triangle, for exactly 63 cycles without a vertex
@@ -428,11 +431,11 @@ it instantiates, so the RTL is compiled without any define.
        the draw's ``draw_id`` and ``seq``, and a pass sent after the abort must render without
        another entry.
    * - ``vport_rate``
-     - A strip of 1,200 vertices right of the frustum, which primitive assembly culls, offered in
-       every cycle once its draw has been open for 100 cycles, must be taken at 0.99 vertices a
-       clock or more over the draw. The rest of the stream, visible draws in two passes, is
-       offered with the source pausing before half of its vertices and must render against the
-       model.
+     - A strip of 1,200 vertices right of the frustum, which primitive assembly culls, is offered
+       in every cycle from 100 cycles after its ``DRAW`` header is taken. It must be taken at 0.99
+       vertices a clock or more, counted from its first vertex to its last. The rest of the
+       stream, visible draws in two passes, is offered with the source idle for a cycle with
+       probability one half before each vertex, and must render against the model.
 
 Tests of several streams reset the block before each stream and start the model, the
 monitors and their queues afresh, and the watchdog counts from the start of each stream.

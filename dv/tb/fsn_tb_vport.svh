@@ -106,6 +106,24 @@ class fsn_tb_vport;
 
   // Abort at the skid
 
+  // The vertices of a draw whose DRAW packet the command processor dropped at
+  // the abort. Such vertices are never matched by the discard mark, so one that
+  // the block took as if no abort had been asserted would stay at the skid's
+  // head and break the next pass's first draw.
+  static function void dropped_draw(fsn_tb_scene s, int count);
+    logic [15:0] seq = s.next_seq;
+    s.next_seq++;
+    s.next_draw_id++;
+    for (int i = 0; i < count; i++) begin
+      fsn_tb_vertex_item item = new();
+      item.v = s.random_vertex();
+      item.v.seq = seq;
+      item.v.last = i == count - 1;
+      item.pass_index = s.segment;
+      s.vertices.push_back(item);
+    end
+  endfunction
+
   // Each case is a pass that is aborted while a draw waits for its vertices,
   // by a packet with an unknown opcode or by SOFT_ABORT, and a pass that must
   // render after it.
@@ -117,7 +135,7 @@ class fsn_tb_vport;
       c.abort_pass   = s.segment;
       c.first_vertex = s.vertices.size();
       fsn_tb_tests::random_draw(s, TOPO_LIST, 3);
-      fsn_tb_tests::random_draw(s, TOPO_LIST, 120);
+      fsn_tb_tests::random_draw(s, TOPO_LIST, 6);
       c.first_supply = c.first_vertex + 5;
       c.malformed = -1;
       if (!c.soft_abort) begin
@@ -126,8 +144,8 @@ class fsn_tb_vport;
         c.malformed = s.packets.size();
         s.add(p);
       end
-      fsn_tb_tests::random_draw(s, TOPO_LIST, 150);
       s.end_pass();
+      dropped_draw(s, 150);
       c.end_supply = s.vertices.size();
       c.next_begin = s.packets.size();
       s.begin_pass(16, 16);
@@ -231,10 +249,10 @@ class fsn_tb_vport;
       for (int i = cases[k].first_next; i < cases[k].end_next; i++)
       send_at_negedge(e, s.vertices[i]);
       gaps.push_back(int'(offered[s.vertices[cases[k].first_next].v.handle]) - int'(span.last));
-      $display({"[%0d] case %0d (%s): %0d vertices in an abort of %0d cycles, the last at %0d ",
-                "(wanted %0d), the next pass's first at %0d"}, e.vif.cycle, k,
-                 cases[k].soft_abort ? "soft abort" : "unknown opcode", sent, duration[kind],
-                 offsets[$], cases[k].wanted, gaps[$]);
+      $display(
+          "[%0d] case %0d (%s): %0d vertices, abort %0d cycles, last %0d (wanted %0d), next %0d",
+          e.vif.cycle, k, cases[k].soft_abort ? "soft abort" : "unknown opcode", sent,
+          duration[kind], offsets[$], cases[k].wanted, gaps[$]);
     end
   endtask
 
