@@ -434,8 +434,8 @@ it instantiates, so the RTL is compiled without any define.
      - A strip of 1,200 vertices right of the frustum, which primitive assembly culls, is offered
        in every cycle from 100 cycles after its ``DRAW`` header is taken. It must be taken at 0.99
        vertices a clock or more, counted from its first vertex to its last. The rest of the
-       stream, visible draws in two passes, is offered with the source idle for a cycle with
-       probability one half before each vertex, and must render against the model.
+       stream, visible draws in two passes, is offered with each cycle before a vertex left idle
+       with probability one half, and must render against the model.
 
 Tests of several streams reset the block before each stream and start the model, the
 monitors and their queues afresh, and the watchdog counts from the start of each stream.
