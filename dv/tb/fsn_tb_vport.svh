@@ -1,4 +1,4 @@
-// the vertex port's skid register: aborts at its input, the vertex wait limit and its rate
+// tests at the vertex port's skid register
 class fsn_tb_vport;
 
   typedef struct {
@@ -104,7 +104,7 @@ class fsn_tb_vport;
     e.knobs.shader_latency_max = 40;
   endfunction
 
-  // Abort at the skid
+  // abort at the skid
 
   // The vertices of a draw whose DRAW packet the command processor dropped at
   // the abort. Such vertices are never matched by the discard mark, so one that
@@ -189,7 +189,7 @@ class fsn_tb_vport;
       span_t span;
       longint unsigned last_supply;
 
-      // the offset aimed at: the first one of the kind not yet met, all the abort long at first
+      // aim at the first offset of the kind not yet met, and at the whole abort at first
       cases[k].wanted = 0;
       if (duration[kind] > 0) begin
         cases[k].wanted = -int'($urandom_range(0, 3));
@@ -332,7 +332,7 @@ class fsn_tb_vport;
     end
   endtask
 
-  // Vertex wait limit
+  // vertex wait limit
 
   // Offered from a rising edge, with pause[i] cycles without a vertex before
   // item i. The rest of a pass is dropped once abort_o is seen.
@@ -451,7 +451,7 @@ class fsn_tb_vport;
     limit_stream(e, limit, limit, aborted);
   endtask
 
-  // Rate through the skid
+  // rate through the skid
 
   // A strip far right of the frustum, which primitive assembly culls whole, so
   // that nothing behind the port holds it. Random pauses of the source follow.
