@@ -21,5 +21,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_bandwidth.svh"
   `include "fsn_tb_surfaces.svh"
   `include "fsn_tb_mesh.svh"
+  `include "fsn_tb_vport.svh"
 
 endpackage

@@ -334,3 +334,6 @@ $(foreach build,large small,\
     +MESHES=6 +FAILING=6 +TRIES=20000)\
   $(eval tb_clip_mesh_long_$(build)_SEEDS := $(shell seq 1 10))\
   $(eval tb_clip_mesh_long_$(build)_TIMEOUT := 3600))
+
+# the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
+$(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
