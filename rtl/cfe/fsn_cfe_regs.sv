@@ -306,8 +306,8 @@ module fsn_cfe_regs
   always_comb begin
     apb_rsp_o = '0;
     apb_rsp_o.pready = pready_q;
-    apb_rsp_o.prdata = access && !apb_req_i.pwrite ? rdata_q : '0;
-    apb_rsp_o.pslverr = access && slverr_q;
+    apb_rsp_o.prdata = pready_q ? rdata_q : '0;
+    apb_rsp_o.pslverr = pready_q && slverr_q;
   end
 
   assign log_pop_o = read && pop_armed_q;
@@ -400,6 +400,7 @@ module fsn_cfe_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup && active_i |=> access);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_i |-> !apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pready |-> access);
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_pop_o |-> !log_empty_i);
 
 endmodule
