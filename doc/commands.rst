@@ -488,8 +488,10 @@ Draw headers towards primitive assembly
      - 1
      - End of a discarded stretch, forwarded no further
 
-A discarded stretch always ends with a ``pass_end`` header with ``discard``
-set. The ``count``, ``seq``, ``draw_id`` and ``slot`` fields of a ``pass_end``
+A header is issued only into an empty output register, so a ``PASS_END``
+header that follows the final word of a ``DRAW`` in the next cycle waits one
+cycle on the command port. A discarded stretch always ends with a ``pass_end``
+header with ``discard`` set. The ``count``, ``seq``, ``draw_id`` and ``slot`` fields of a ``pass_end``
 header are zero.
 
 State table
@@ -681,8 +683,8 @@ set and ``ERR_OVERLAP`` with ``abort`` clear.
 The check is a pipeline that runs once the final word of the packet has been
 parsed. While ``CONTROL.ENABLE`` stays set, it ends at most 32 cycles after
 that word was accepted on the command port. Until it ends, the port takes at
-most the two further words that its input buffer holds and then stalls, no
-draw or pass-end header is handed over, ``STATUS.BUSY`` reads 1 and
+most the two further words that its input buffer holds and then stalls, the
+front end issues no draw or pass-end header, ``STATUS.BUSY`` reads 1 and
 ``STATUS.IDLE`` reads 0. A pass that passes the check enters ``PHASE_BIN`` as
 the check ends, and the words after the packet are then taken as usual.
 
