@@ -15,6 +15,3 @@ COVERAGE_KNOWN_MISSES :=
 KNOWN_FAILURES += tb_clip_mesh_large tb_clip_mesh_small
 KNOWN_FAILURES += tb_clip_mesh_long_large tb_clip_mesh_long_small
 
-# A draw paused exactly VERTEX_LIMIT cycles without a vertex offered renders, where the
-# specification has it reach the vertex wait limit. The limit is reached after VERTEX_LIMIT + 2.
-KNOWN_FAILURES += tb_vport_limit_large tb_vport_limit_small

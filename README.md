@@ -189,11 +189,6 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   binner's checks of header reads against its merge stage and its queued header writes are needed,
   and `make bin-without` has not been run since the block buffers. The binner may take one more
   triangle in the cycle of a failure, which no test aims at.
-- The vertex wait limit is reached two cycles late (`tb_vport_limit_*`, a known failure). With
-  `VERTEX_LIMIT` at 64, a draw whose source offers no vertex for exactly 64 cycles renders without
-  a log entry, where `doc/geometry.rst` has it end with `ERR_VERTEX_COUNT`. In a probe of the
-  small build with pauses of 63 to 66 cycles, those of 63, 64 and 65 rendered and that of 66 ended
-  the pass with the specified entry. The test runs pauses of 63 and 64.
 - The AXI master holds a write until the last beat of every overlapping earlier read of another
   unit. The binner's and write-out's writes wait for their own reads only until AR, and those
   units order the two themselves. The top-level memory model reads data at AR, so only the unit
