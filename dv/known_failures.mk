@@ -1,9 +1,9 @@
 # each name here has a line in the README's known issues
 KNOWN_FAILURES :=
 
-# The binner's rate at the top level is 0.447 (large) and 0.445 (small) triangles a clock against
-# 0.5. The block's one write channel of 16 bytes a clock bounds it below 0.48 at 33.5 bytes a
-# triangle.
+# The binner's rate at the top level is 0.470 (large) and 0.467 (small) triangles a clock against
+# 0.5. The block's one write channel of 16 bytes a clock, busy in 94% of the pass, carries 32.0
+# and 32.2 bytes a triangle.
 KNOWN_FAILURES += tb_bin_rate_large tb_bin_rate_small
 
 # Units and cover points of make coverage below their goal, each with its reason.
