@@ -322,5 +322,6 @@ tb_bin_rate_small_TIMEOUT := 2400
 SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
 
 # Every pair of surface kinds overlapping by one word, wrapping surfaces, and
-# touching surfaces that render
+# touching surfaces that render. The runs took 125 s (small) and 163 s (large)
+# with their compiles beside one other job.
 $(eval $(call tb_test,surfaces,TESTS))
