@@ -44,6 +44,7 @@ class fsn_tb_dram;
   // address of every write beat without strobes that is not between two strobed
   // beats of its burst
   longint unsigned unstrobed[$];
+  string unstrobed_bursts[$];
 
   string violations[$];
   bit stop;
@@ -204,7 +205,14 @@ class fsn_tb_dram;
         end
         foreach (strobed[beat])
         if (!strobed[beat] && !(beat > first_strobed && beat < last_strobed && first_strobed >= 0))
+        begin
+          string pattern = "";
+          foreach (strobed[b]) pattern = {pattern, strobed[b] ? "1" : "0"};
           unstrobed.push_back(longint'(w.ax.addr) + 16 * beat);
+          unstrobed_bursts.push_back($sformatf(
+                                     "beat %0d of the burst at %h with strobed beats %s", beat,
+                                     w.ax.addr, pattern));
+        end
         w.resp = AXI_OKAY;
         if (ordinal == write_error_at) begin
           w.resp = error_resp;

@@ -933,11 +933,12 @@ class fsn_tb_env;
       if (where == "") continue;
       count++;
       if (count <= 5)
-        fail($sformatf("write beat at %h in %s has no strobe and no strobed beat on one side",
-                       a, where));
+        fail($sformatf("write beat at %h in %s has no strobe and no strobed beat on one side (%s)",
+                       a, where, dram.unstrobed_bursts[i]));
     end
     if (count > 5) fail($sformatf("%0d such write beats without strobes in all", count));
     dram.unstrobed.delete();
+    dram.unstrobed_bursts.delete();
   endfunction
 
   function void report();

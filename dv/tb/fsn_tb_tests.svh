@@ -271,7 +271,12 @@ class fsn_tb_tests;
       int flip;
       fsn_packet victim;
       random_scene(s, 1, 0);
-      fuzz_surfaces(s, fsn_ref_shader::mix(32'h5EED_0B1A + p, key));
+      begin
+        // a new packet object draws from this thread's generator
+        string state = process::self().get_randstate();
+        fuzz_surfaces(s, fsn_ref_shader::mix(32'h5EED_0B1A + p, key));
+        process::self().set_randstate(state);
+      end
       pick   = $urandom_range(first, s.packets.size() - 1);
       victim = s.packets[pick];
       word   = victim.pass_begin ? 0 : $urandom_range(0, victim.data.size() - 1);
