@@ -522,6 +522,9 @@ streams and lists the failures, and fails when the share is below 99%.
 In one stream of eight, chosen by a hash of the stream's seed rather than the random generator,
 the random pass also has two of its surfaces sharing one 16-byte word or one surface wrapping,
 so that the model predicts ``ERR_OVERLAP`` for it unless the flipped bit changes that.
+A concurrent assertion of the design that fails during a stream fails the run through the
+simulator's exit code, but it is not charged to the stream, so the printed share does not count
+it.
 ``tb_fuzz_long_*`` runs 100 streams on each of 20 seeds, 2,000 a build.
 A stream of that run that once failed is kept in ``make test`` as a case of its own
 (``tb_fuzz_seed<seed>_stream<n>_<build>``), which runs that one stream on the build and seed

@@ -115,6 +115,17 @@ $(eval $(call fuzz_stream,large,19,78))
 $(eval $(call fuzz_stream,small,2,78))
 $(eval $(call fuzz_stream,small,2,84))
 $(eval $(call fuzz_stream,small,4,28))
+# a block burst that ends in seven beats without strobes
+$(eval $(call fuzz_stream,small,1,9))
+
+# Streams 98 and 99 of the long run on seed 1. Stream 99's first pass is rejected
+# with ERR_OVERLAP, and the chunk allocator's checks fail in it only after stream 98.
+TESTS += tb_fuzz_seed1_stream98_small
+tb_fuzz_seed1_stream98_small_F := dv/tb/tb_small.f
+tb_fuzz_seed1_stream98_small_TOP := tb_top
+tb_fuzz_seed1_stream98_small_ARGS := +TEST=fuzz_long +NAME=tb_fuzz_seed1_stream98_small \
+  +FIRST_STREAM=98 +STREAMS=2
+tb_fuzz_seed1_stream98_small_SEEDS := 1
 
 # Image CRCs printed by a test in both builds, e.g. make image-compare IMAGES=partial. Every
 # run of one pass and target, whatever its label (latency seed or pool), must give one CRC.
