@@ -115,7 +115,7 @@ $(eval $(call fuzz_stream,large,19,78))
 $(eval $(call fuzz_stream,small,2,78))
 $(eval $(call fuzz_stream,small,2,84))
 $(eval $(call fuzz_stream,small,4,28))
-# a block burst that ends in seven beats without strobes
+# a block burst that once ended in seven beats without strobes
 $(eval $(call fuzz_stream,small,1,9))
 
 # Streams 98 and 99 of the long run on seed 1. Stream 99's first pass is rejected
