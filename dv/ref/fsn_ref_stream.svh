@@ -475,7 +475,8 @@ class fsn_ref_stream;
       fsn_target_desc_t td = d.target[t];
       if (!d.target_enable[t]) continue;
       low.push_back(td.base);
-      high.push_back(td.base + longint'(td.pitch) * (height - 1) + (target_row(td, width) + 15) / 16 * 16);
+      high.push_back(td.base + longint'(td.pitch) * (height - 1) + (target_row(td, width
+                     ) + 15) / 16 * 16);
       name.push_back($sformatf("target %0d", t));
       low.push_back(td.signature_base);
       high.push_back(td.signature_base + 4 * tiles16);

@@ -260,8 +260,9 @@ class fsn_tb_bandwidth;
         longint unsigned address = bursts[i].address + 16 * beat;
         if (bursts[i].cycle > last_cycle || next >= beat_strobes.size()) continue;
         if (beat_strobes[next] == '0) begin
-          tb_pool_kind_e kind = pbuf.granule_kind.exists(address >> 3) ?
-              pbuf.granule_kind[address>>3] : POOL_OTHER;
+          tb_pool_kind_e kind = pbuf.granule_kind.exists(
+              address >> 3
+          ) ? pbuf.granule_kind[address>>3] : POOL_OTHER;
           bytes[POOL_UNSTROBED] += 16;
           if (kind inside {POOL_VERTEX, POOL_BLOCK_HEADER, POOL_STATE})
             e.fail($sformatf("write beat at %h of %s has no strobe", address, kind_name(kind)));
@@ -382,12 +383,17 @@ class fsn_tb_bandwidth;
     foreach (kind_bytes[kind]) kind_total += kind_bytes[kind];
     $display("bin rate: bytes a triangle by kind");
     foreach (kind_bytes[kind])
-    $display("bin rate:   %-18s %8.2f", kind_name(tb_pool_kind_e'(kind)),
-             real'(kind_bytes[kind]) / triangles);
+      $display(
+          "bin rate:   %-18s %8.2f",
+          kind_name(
+              tb_pool_kind_e'(kind)
+          ),
+          real'(kind_bytes[kind]) / triangles
+      );
     $display("bin rate:   %-18s %8.2f", "all", real'(kind_total) / triangles);
     if (kind_total != 16 * longint'(beats))
-      e.fail($sformatf(
-             "%0d bytes counted by kind, %0d bytes of write data", kind_total, 16 * beats));
+      e.fail($sformatf("%0d bytes counted by kind, %0d bytes of write data", kind_total, 16 * beats
+             ));
     foreach (cycles_at[id]) begin
       int  most = 0;
       real mean = 0.0;

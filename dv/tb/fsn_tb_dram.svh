@@ -209,9 +209,9 @@ class fsn_tb_dram;
           string pattern = "";
           foreach (strobed[b]) pattern = {pattern, strobed[b] ? "1" : "0"};
           unstrobed.push_back(longint'(w.ax.addr) + 16 * beat);
-          unstrobed_bursts.push_back($sformatf(
-                                     "beat %0d of the burst at %h with strobed beats %s", beat,
-                                     w.ax.addr, pattern));
+          unstrobed_bursts.push_back(
+              $sformatf(
+              "beat %0d of the burst at %h with strobed beats %s", beat, w.ax.addr, pattern));
         end
         w.resp = AXI_OKAY;
         if (ordinal == write_error_at) begin

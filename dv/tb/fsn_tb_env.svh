@@ -473,7 +473,9 @@ class fsn_tb_env;
         int mismatches = 0;
         // The padding after the last row can hold the next surface.
         longint last = longint'(d.base) + longint'(d.pitch) * (pass.desc.height - 1) +
-            longint'((fsn_ref_stream::target_row(d, pass.desc.width) + 15) / 16 * 16);
+            longint'((fsn_ref_stream::target_row(
+            d, pass.desc.width
+        ) + 15) / 16 * 16);
         if (!pass.desc.target_enable[t]) continue;
         if (!pass.aborted) model.target_bytes(pass, t, expected);
         if (check_signatures_enabled && !pass.aborted) check_signatures(pass, t, expected);
@@ -933,8 +935,12 @@ class fsn_tb_env;
       if (where == "") continue;
       count++;
       if (count <= 5)
-        fail($sformatf("write beat at %h in %s has no strobe and no strobed beat on one side (%s)",
-                       a, where, dram.unstrobed_bursts[i]));
+        fail($sformatf(
+             "write beat at %h in %s has no strobe and no strobed beat on one side (%s)",
+             a,
+             where,
+             dram.unstrobed_bursts[i]
+             ));
     end
     if (count > 5) fail($sformatf("%0d such write beats without strobes in all", count));
     dram.unstrobed.delete();

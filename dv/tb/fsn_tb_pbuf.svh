@@ -315,8 +315,9 @@ class fsn_tb_pbuf;
     claim(owner, state_pointer, "blocks");
     for (longint unsigned pad = a + 144 + stride * vertices; pad % 16 != 0; pad++)
     if (byte_at(pad) != 8'h00)
-      error($sformatf("tile %0d: block %h has %h in its padding at %h", tile_index, block,
-                      byte_at(pad), pad));
+      error($sformatf(
+            "tile %0d: block %h has %h in its padding at %h", tile_index, block, byte_at(pad), pad
+            ));
     mark(a, 16, POOL_BLOCK_HEADER);
     mark(a + 16, 128, POOL_INDEX);
     mark(a + 144, (stride * vertices + 15) / 16 * 16, POOL_VERTEX);

@@ -142,8 +142,9 @@ class fsn_tb_scene;
     longint unsigned tiles32 = ((longint'(desc.width) + 31) / 32) * ((longint'(desc.height) + 31) / 32);
     case (kind)
       SURFACE_TARGET:
-      return longint'(desc.target[t].pitch) * (desc.height - 1) +
-          (fsn_ref_stream::target_row(desc.target[t], desc.width) + 15) / 16 * 16;
+      return longint'(desc.target[t].pitch) * (desc.height - 1) + (fsn_ref_stream::target_row(
+          desc.target[t], desc.width
+      ) + 15) / 16 * 16;
       SURFACE_SIGNATURE: return (4 * tiles16 + 15) / 16 * 16;
       SURFACE_COLOR_SPILL: return 4096 * longint'(bytes_per_pixel(desc.target[t].format)) * tiles32;
       SURFACE_DEPTH_SPILL: return 16384 * tiles32;

@@ -30,8 +30,15 @@ class fsn_tb_surfaces;
     end
     c.wrap = 0;
     c.padding = 0;
-    c.name = $sformatf("%s below %s", fsn_tb_scene::surface_name(c.kind_low, c.t_low),
-                       fsn_tb_scene::surface_name(c.kind_high, c.t_high));
+    c.name = $sformatf(
+        "%s below %s",
+        fsn_tb_scene::surface_name(
+            c.kind_low, c.t_low
+        ),
+        fsn_tb_scene::surface_name(
+            c.kind_high, c.t_high
+        )
+    );
     cases.push_back(c);
   endfunction
 
@@ -71,10 +78,12 @@ class fsn_tb_surfaces;
 
   // Target 0 gets a row padding that holds the whole surface, in fresh memory
   static function void padding_pass(fsn_tb_scene s, int kind);
-    longint unsigned row_end = (fsn_ref_stream::target_row(s.desc.target[0], s.desc.width) + 15) / 16 * 16;
+    longint unsigned row_end = (fsn_ref_stream::target_row(
+        s.desc.target[0], s.desc.width
+    ) + 15) / 16 * 16;
     s.desc.target[0].pitch = 20'(row_end + (s.surface_size(kind, 0) + 15) / 16 * 16);
-    s.place_surface(fsn_tb_scene::SURFACE_TARGET, 0,
-                    s.allocate(s.surface_size(fsn_tb_scene::SURFACE_TARGET, 0)));
+    s.place_surface(fsn_tb_scene::SURFACE_TARGET, 0, s.allocate(
+                    s.surface_size(fsn_tb_scene::SURFACE_TARGET, 0)));
     s.place_surface(kind, 0, s.desc.target[0].base + row_end);
   endfunction
 
@@ -140,8 +149,8 @@ class fsn_tb_surfaces;
     s.begin_pass(64, 32);
     address = 64'h100_0000_0000 - s.surface_size(fsn_tb_scene::SURFACE_TARGET, 0);
     move_target(s, 0, address);
-    s.place_surface(fsn_tb_scene::SURFACE_SIGNATURE, 0,
-                    address - s.surface_size(fsn_tb_scene::SURFACE_SIGNATURE, 0));
+    s.place_surface(fsn_tb_scene::SURFACE_SIGNATURE, 0, address - s.surface_size(
+                    fsn_tb_scene::SURFACE_SIGNATURE, 0));
     if (fsn_ref_stream::surface_conflict(s.desc, s.pool_base, s.pool_chunks) != "")
       e.fail("the model rejects touching surfaces");
     fsn_tb_tests::rewrite_pass(s);
@@ -168,11 +177,14 @@ class fsn_tb_surfaces;
       fsn_tb_tests::begin_stream(e, s);
       fsn_tb_tests::finish_stream(e, partials, primitive_entries);
       foreach (e.log_entries[i]) if (e.log_entries[i].code == ERR_OVERLAP) logged++;
-      foreach (e.model.passes[p]) if (e.model.passes[p].ended && !e.model.passes[p].aborted) rendered++;
-      $display("surfaces: stream from case %0d, %0d passes rejected, %0d ERR_OVERLAP logged, %0d rendered",
-               first, rejected, logged, rendered);
+      foreach (e.model.passes[p])
+      if (e.model.passes[p].ended && !e.model.passes[p].aborted) rendered++;
+      $display(
+          "surfaces: stream from case %0d, %0d passes rejected, %0d ERR_OVERLAP logged, %0d rendered",
+          first, rejected, logged, rendered);
       if (logged != rejected)
-        e.fail($sformatf("%0d ERR_OVERLAP entries logged for %0d rejected passes", logged, rejected));
+        e.fail($sformatf("%0d ERR_OVERLAP entries logged for %0d rejected passes", logged, rejected
+               ));
       if (rendered != s.pass_count - rejected)
         e.fail($sformatf("%0d passes rendered, %0d expected", rendered, s.pass_count - rejected));
     end

@@ -263,7 +263,7 @@ module fsn_pbm_pack
       stage_valid_q <= 1'b0;
       stage_buffer_q <= 1'b0;
     end else begin
-      stage_valid_q  <= issue;
+      stage_valid_q <= issue;
       stage_buffer_q <= issue && issue_buffer;
       op_beat_q <= op_beat_next;
     end

@@ -56,7 +56,7 @@ module fsn_tsched_vertex
       last_beat_q  <= '0;
     end else if (prepare_i) begin
       first_byte_q <= 12'(PB_VERTEX_OFFSET) + 12'(stride) * 12'(low_i);
-      last_beat_q  <= 8'((12'(PB_VERTEX_OFFSET) + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
+      last_beat_q <= 8'((12'(PB_VERTEX_OFFSET) + 12'(stride) * (12'(high_i) + 12'd1) - 12'd1) >> 4);
     end
   end
 

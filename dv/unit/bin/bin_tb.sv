@@ -857,8 +857,15 @@ module bin_tb;
         longint cy = 256 * $urandom_range(height - 1);
         vertex_t v[3];
         for (int i = 0; i < 3; i++)
-        v[i] = new_vertex(cx + longint'($urandom_range(8192)) - 4096,
-                          cy + longint'($urandom_range(8192)) - 4096, clipped);
+        v[i] = new_vertex(
+            cx + longint'($urandom_range(
+                8192
+            )) - 4096,
+            cy + longint'($urandom_range(
+                8192
+            )) - 4096,
+            clipped
+        );
         add_triangle(v[0], v[1], v[2], slot, draw, clipped);
       end
       add_marker(ITEM_DRAW_END, slot, draw);
