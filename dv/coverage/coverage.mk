@@ -11,12 +11,13 @@ COVERAGE_DIR := $(BUILD)/coverage
 # (partial_midway, reset, fuzz and 15 more were dropped that way). The random-start runs are left
 # out because their start state is an option of the simulator, the kept fuzz streams because
 # their stream depends on the simulator's seed, and the known failures because only passing runs
-# are merged.
+# are merged. The surface scene was added without such a run, because it alone reaches every
+# pair compare of the front end's surface check.
 COVERAGE_TB := bin_corrupt bin_decode bin_tail rgba16f bin_abort blend_advanced_rgba8 clip
 COVERAGE_TB += clip_ears blend_rgba16f scissor malformed clip_planes hiz_late release_abort
 COVERAGE_TB += formats signature_abort backpressure partial_reset partial_error load lost
 COVERAGE_TB += axi_errors stretch axi_write_error axi_read_error pool regs
-COVERAGE_TB += return_stall
+COVERAGE_TB += return_stall surfaces
 COVERAGE_TESTS := $(foreach test,$(COVERAGE_TB),tb_$(test)_large tb_$(test)_small)
 
 VERILATOR_COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user
