@@ -116,6 +116,7 @@ module fsn_tsched_list
   logic [4:0] emit_index;
   logic [1:0] emit_vertex_q;
   logic [2:0][RecordWidth-1:0] emit_record_q;
+  logic [1:0] emit_flags_q;
   logic fault_q;
   logic state_fault;
   fsn_err_code_e fault_code_q;
@@ -235,6 +236,7 @@ module fsn_tsched_list
       vmax_q <= '0;
       emit_vertex_q <= '0;
       emit_record_q <= '0;
+      emit_flags_q <= '0;
       fault_q <= 1'b0;
       fault_code_q <= ERR_NONE;
       partial_q <= 1'b0;
@@ -384,6 +386,7 @@ module fsn_tsched_list
         // three table reads a triangle
         LIST_EMIT: begin
           emit_vertex_q <= emit_vertex_q + 1'b1;
+          emit_flags_q <= index_q[emit_index][25:24];
           if (emit_vertex_q != '0) emit_record_q[emit_vertex_q-1] <= vertex_read_record;
           if (emit_vertex_q == 2'd3) begin
             emit_vertex_q <= '0;
@@ -480,8 +483,8 @@ module fsn_tsched_list
             item_o.triangle.vertex[v].bary[1] = (v == 2) ? 32'h3f80_0000 : 32'h0;
           end
         end
-        item_o.triangle.front_facing = index_q[emit_index][24];
-        item_o.triangle.clipped = index_q[emit_index][25];
+        item_o.triangle.front_facing = emit_flags_q[0];
+        item_o.triangle.clipped = emit_flags_q[1];
         item_o.triangle.slot = slot_t'(slot_q);
         item_o.triangle.draw_id = block_header_q[79:64];
       end
