@@ -544,7 +544,8 @@ ends with its final render.
 ``PHASE_PARTIAL``. ``pool_release`` is asserted for one cycle in the first
 cycle of ``PHASE_BIN`` after a partial render, and when a pass returns to
 ``PHASE_IDLE`` from ``PHASE_FINAL`` or ``PHASE_DRAIN``. A ``PASS_BEGIN`` header
-waits on the command port until the phase is ``PHASE_IDLE``, so the next pass
+waits until the phase is ``PHASE_IDLE``, held with at most one word behind it
+in the command port's skid register (:doc:`interface`), so the next pass
 starts binning only after the final render of the previous one has ended,
 however many partial renders that takes. State packets after a ``PASS_END``
 are taken while the previous pass still renders.

@@ -887,7 +887,9 @@ resource, and its outcome.
      - tiles already written stay written, the rest are not written, and
        signatures are undefined (``write_all`` for the next pass)
    * - ``PASS_BEGIN`` while the previous pass renders
-     - it waits on the command port until the final render has ended
+     - it waits in the command port's skid register, with at most one word
+       behind it, until the final render has ended, so only ``PASS_DONE`` or
+       the idle status marks the end of the previous pass
    * - render targets, spill surfaces, signature arrays, header array or
        pool that overlap in memory, or a surface that runs past the top of the
        address space
