@@ -296,7 +296,9 @@ nothing.
 
 Once a reservation has failed, every later reservation fails until the pool is started again. The
 binner keeps up to two segments allocated ahead of need and refills them as they are used, so that
-an entry that opens a segment does not wait for the manager. The failure point is the first entry
+an entry that opens a segment does not wait for the manager. It requests them only in
+``PHASE_BIN``, from the clock after the pool starts, so that no request reaches the manager while
+the pool is unsampled or starting. The failure point is the first entry
 that needs a segment when no spare is left and the last refill failed, or the first triangle whose
 reservation failed, whichever comes first in binning order. Spares that are left at the end of the
 pass or of an epoch are never linked and stay unused.

@@ -119,7 +119,7 @@ $(eval $(call fuzz_stream,small,4,28))
 $(eval $(call fuzz_stream,small,1,9))
 
 # Streams 98 and 99 of the long run on seed 1. Stream 99's first pass is rejected
-# with ERR_OVERLAP, and the chunk allocator's checks fail in it only after stream 98.
+# with ERR_OVERLAP, and the next one starts as the binner ends its fill after reset.
 TESTS += tb_fuzz_seed1_stream98_small
 tb_fuzz_seed1_stream98_small_F := dv/tb/tb_small.f
 tb_fuzz_seed1_stream98_small_TOP := tb_top

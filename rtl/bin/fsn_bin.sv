@@ -442,6 +442,7 @@ module fsn_bin
       .rst_ni,
       .abort_i(abort),
       .start_i(start),
+      .binning_i(phase_q == PHASE_BIN),
       .epoch_i(ctrl_i.epoch),
       .first_epoch_i(ctrl_i.first_epoch),
       .visit_valid_i(tile_visit_valid),

@@ -17,6 +17,7 @@ module fsn_bin_tile
     input logic rst_ni,
     input logic abort_i,
     input logic start_i,
+    input logic binning_i,
     input logic [EPOCH_W-1:0] epoch_i,
     input logic [EPOCH_W-1:0] first_epoch_i,
 
@@ -408,6 +409,8 @@ module fsn_bin_tile
   end
 
   // segments and flushes from the manager
+  // Spares are refilled only while a pass bins, from the clock after its start. A refill
+  // outside binning would reach the manager with no sampled pool, or while its pool starts.
   assign consume = !abort_i && visit_ready_o && visit_i.kind == VisitTile &&
       (((state_q == S_IDLE) && line_hit && !merge_last && line_full) ||
        ((state_q == S_DECIDE) && decide_need_segment));
@@ -417,8 +420,9 @@ module fsn_bin_tile
       .rst_ni,
       .abort_i,
       .clear_i((state_q == S_ABORT) || start_i),
-      .refill_i(!overflow_mode_q && ((state_q == S_IDLE) || (state_q == S_DECIDE) ||
-                                     (state_q == S_MERGE_LOOK) || (state_q == S_MERGE_WRITE))),
+      .refill_i(binning_i && !overflow_mode_q &&
+                ((state_q == S_IDLE) || (state_q == S_DECIDE) || (state_q == S_MERGE_LOOK) ||
+                 (state_q == S_MERGE_WRITE))),
       .flush_i(state_q == S_FLUSH_PBM),
       .consume_i(consume),
       .request_valid_o,
