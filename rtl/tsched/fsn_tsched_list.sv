@@ -386,7 +386,7 @@ module fsn_tsched_list
         // three table reads a triangle
         LIST_EMIT: begin
           emit_vertex_q <= emit_vertex_q + 1'b1;
-          emit_flags_q <= index_q[emit_index][25:24];
+          emit_flags_q  <= index_q[emit_index][25:24];
           if (emit_vertex_q != '0) emit_record_q[emit_vertex_q-1] <= vertex_read_record;
           if (emit_vertex_q == 2'd3) begin
             emit_vertex_q <= '0;
