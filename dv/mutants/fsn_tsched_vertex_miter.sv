@@ -70,9 +70,23 @@ module fsn_tsched_vertex_miter
     assert (!u_gold.write || (u_gold.write_record == u_gate.write_record));
   end
 
+  // The stride changes only when a span starts after the last one has taken all its records,
+  // as the list reader holds the block's barycentric flag for the whole span.
+  logic wide_q;
+
+  logic [5:0] stride_q;
+
+  always_ff @(posedge clk_i) wide_q <= wide_i;
+
+  assign stride_q = wide_q ? 6'(PB_VERTEX_BARY_BYTES) : 6'(PB_VERTEX_BYTES);
+
+  always_comb begin
+    if (!start_i || (u_gold.left_q != '0)) assume (wide_i == wide_q);
+  end
+
   // The copies may differ only in parse bytes past the count, which a beat overwrites before they
-  // count. A shift leaves fewer than 24 bytes, so byte 36 is never counted when the mutant writes
-  // it.
+  // count. Fewer than 42 bytes are counted while records are left, so a shift leaves fewer than
+  // 24, and byte 38 is never counted when the mutant writes it.
   always_comb begin
     assert (u_gold.count_q == u_gate.count_q);
     assert (u_gold.left_q == u_gate.left_q);
@@ -82,7 +96,12 @@ module fsn_tsched_vertex_miter
     assert (u_gold.span_beats_q == u_gate.span_beats_q);
     assert (u_gold.first_byte_q == u_gate.first_byte_q);
     assert (u_gold.last_beat_q == u_gate.last_beat_q);
-    assert ((u_gold.left_q == '0) || (u_gold.count_q < 6'd44));
+    assert (u_gold.count_less_q == u_gate.count_less_q);
+    assert (u_gold.full_q == u_gate.full_q);
+    assert ((u_gold.left_q == '0) || (u_gold.full_q == (u_gold.count_q >= stride_q)));
+    assert ((u_gold.left_q == '0) || !u_gold.full_q ||
+            (u_gold.count_less_q == u_gold.count_q - stride_q));
+    assert ((u_gold.left_q == '0) || (u_gold.count_q < 6'd42));
     for (int p = 0; p < 64; p++) begin
       assert ((6'(p) >= u_gold.count_q) || (u_gold.parse_q[p] == u_gate.parse_q[p]));
     end
