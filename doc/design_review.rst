@@ -847,20 +847,24 @@ ready and output of the block.
        binner and the manager would need 57 writes outstanding at 400 clocks (large build)
        against the 32 of the block.
      - medium
-     - A gathered window stays one burst, so its gaps still send beats without strobes. Splitting at every gap measured 0.365 triangles a clock (large build) against 0.470 with whole windows.
-     - ``tb_bin_rate_*`` give bytes and bursts a triangle by kind and the cycles each write client is at its limit (:doc:`parameter_buffer`, Binner rate at the top level).
+     - A gathered window stays one burst, so its gaps still send beats without strobes. Splitting at
+       every gap measured 0.365 triangles a clock (large build) against 0.470 with whole windows.
+     - ``tb_bin_rate_*`` give bytes and bursts a triangle by kind and the cycles each write client
+       is at its limit (:doc:`parameter_buffer`, Binner rate at the top level).
    * - 2
      - The merge stage's header runs send beats without strobes between the headers they hold,
        so a rule that no such beat is sent does not hold as stated.
      - low
-     - The merge stage keeps one run per window, and :doc:`parameter_buffer` states which gaps send beats without strobes. Every other beat without strobes fails a top-level test.
+     - The merge stage keeps one run per window, and :doc:`parameter_buffer` states which gaps send
+       beats without strobes. Every other beat without strobes fails a top-level test.
      - ``tb_bin_rate_*`` count the beats without strobes by kind.
    * - 3
      - With a stride of 26 bytes a record can touch three beats (record 1 is bytes 170 to 195),
        and fields cross beat boundaries (z of record 4 at bytes 254 to 257).
      - low
      - Records are packed and extracted at byte granularity over three beats.
-     - ``bin_block`` and ``tsched_small``: blocks of 96 records with and without barycentrics, masks that pick every beat offset, records compared field by field.
+     - ``bin_block`` and ``tsched_small``: blocks of 96 records with and without barycentrics, masks
+       that pick every beat offset, records compared field by field.
    * - 4
      - Range sizes taken from the larger of the two builds' needs reject passes that the sizes
        of the present specification allow, such as a pool placed right after the 1 MiB header
@@ -869,14 +873,18 @@ ready and output of the block.
      - The larger sizes are the specified sizes in both builds: the header array takes
        16 * ceil(W / 16) * ceil(H / 16) bytes, the signature array 4 * ceil(W / 16) *
        ceil(H / 16), and the spill surfaces are sized with tiles of 32 (:doc:`memory`).
-     - ``tb_surfaces_*``: every pair of surface kinds sharing one 16-byte word, wrapping surfaces, a surface in a row's padding, and touching surfaces that render, against the model. ``cfe_overlap`` and ``cfe_small_overlap`` at the unit.
+     - ``tb_surfaces_*``: every pair of surface kinds sharing one 16-byte word, wrapping surfaces, a
+       surface in a row's padding, and touching surfaces that render, against the model.
+       ``cfe_overlap`` and ``cfe_small_overlap`` at the unit.
    * - 5
      - Pitch times height is more than a target touches. Two targets that are the left and
        right halves of one image share no byte but would be rejected.
      - medium
      - A target occupies its rows up to the last written byte of its last row, rounded up to
        16 bytes (:doc:`memory`).
-     - ``tb_surfaces_*``: every pair of surface kinds sharing one 16-byte word, wrapping surfaces, a surface in a row's padding, and touching surfaces that render, against the model. ``cfe_overlap`` and ``cfe_small_overlap`` at the unit.
+     - ``tb_surfaces_*``: every pair of surface kinds sharing one 16-byte word, wrapping surfaces, a
+       surface in a row's padding, and touching surfaces that render, against the model.
+       ``cfe_overlap`` and ``cfe_small_overlap`` at the unit.
    * - 6
      - An APB write to the pool registers while the check runs would let a pass bin into a pool
        that was never checked.
@@ -895,22 +903,29 @@ ready and output of the block.
        entry were not given, so a model could not predict the entry.
      - low
      - ``ERR_OVERLAP`` for both, with the word index of the last word (:doc:`commands`).
-     - ``tb_surfaces_*``: every pair of surface kinds sharing one 16-byte word, wrapping surfaces, a surface in a row's padding, and touching surfaces that render, against the model. ``cfe_overlap`` and ``cfe_small_overlap`` at the unit.
+     - ``tb_surfaces_*``: every pair of surface kinds sharing one 16-byte word, wrapping surfaces, a
+       surface in a row's padding, and touching surfaces that render, against the model.
+       ``cfe_overlap`` and ``cfe_small_overlap`` at the unit.
    * - 9
      - With a register behind the vertex port, a vertex of a later draw taken in the last cycle
        of ``abort_o`` reaches the draw matching after the abort has ended, meets the next pass's
        first draw and makes it malformed.
      - medium
      - A vertex taken while ``abort_o`` is asserted is dropped at the register's input.
-     - ``geom_abort_tail`` and ``tb_vport_abort_*``: vertices of a later draw offered up to the last cycle of ``abort_o`` and after it, then a pass that must render with no log entry.
+     - ``geom_abort_tail`` and ``tb_vport_abort_*``: vertices of a later draw offered up to the last
+       cycle of ``abort_o`` and after it, then a pass that must render with no log entry.
    * - 10
      - With the register, the vertex wait limit would fire one cycle early.
      - low
      - The wait count restarts while a vertex is offered or held in the register.
-     - ``tb_vport_limit_*``: pauses of ``VERTEX_LIMIT`` - 1 cycles render and of ``VERTEX_LIMIT`` end the pass. The first register design reached the limit two cycles late and was corrected.
+     - ``tb_vport_limit_*``: pauses of ``VERTEX_LIMIT`` - 1 cycles render and of ``VERTEX_LIMIT``
+       end the pass. The first register design reached the limit two cycles late and was corrected.
    * - 11
      - A registered ready on the command port would take a ``PASS_BEGIN`` header while the
        previous pass still renders, against the stated rule of the command port.
      - low
-     - The command port already took words into a skid register of two entries. :doc:`commands` and :doc:`interface` now say that a waiting ``PASS_BEGIN`` is held there, and that ``PASS_DONE`` or the idle status marks the end of a pass.
-     - Specification change only. The front end's unit tests and ``tb_stretch_*`` check the port's handshakes.
+     - The command port already took words into a skid register of two entries. :doc:`commands` and
+       :doc:`interface` now say that a waiting ``PASS_BEGIN`` is held there, and that ``PASS_DONE``
+       or the idle status marks the end of a pass.
+     - Specification change only. The front end's unit tests and ``tb_stretch_*`` check the port's
+       handshakes.

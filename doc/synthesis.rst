@@ -146,13 +146,17 @@ output and 1,562 ps for each half of a path across a boundary.
 Results under the unit budgets
 ------------------------------
 
-Each unit was synthesized alone from the large build under the unit budgets with the margin,
-``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``, and the colour back end
-from the small build with ``SYNTH_UNIT_BUILD=small`` added. The rows of ``fsn_pa``, ``fsn_axi``,
-``fsn_bary``, ``fsn_wout`` and ``fsn_cbe`` were taken under the margin of 222 ps, and the other
-rows under the earlier margin of 50 ps. A slack of 0 or more keeps that margin against the clock
-on every path. Areas are in square micrometres and include the memory macros, and slacks are in
-picoseconds by the layout estimate.
+Each unit was synthesized alone from the large build under the unit budgets with the margin of
+222 ps, ``make synth-unit UNIT=fsn_NAME SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``, and the colour
+back end from the small build with ``SYNTH_UNIT_BUILD=small`` added. A slack of 0 or more keeps
+the margin against the clock on every path. A registered output of a unit (``ctrl``, ``pass``,
+``rstate``, ``setup_ready`` and the depth requests and answers) keeps its 550 ps under the margin,
+which is taken off the receiving unit alone, because a register's clock-to-output time and one
+gate use up that budget and no change of the RTL can shorten them. The runs of ``fsn_cfe``,
+``fsn_pa``, ``fsn_tsched``, ``fsn_rast``, ``fsn_qord`` and ``fsn_zs`` were taken with that
+budget, and the others before it, which can only have made their port paths shorter. Areas are
+in square micrometres and include the memory macros, and slacks are in picoseconds by the layout
+estimate.
 
 .. list-table::
    :header-rows: 1
@@ -164,72 +168,73 @@ picoseconds by the layout estimate.
      - Slack
      - Latest path
    * - ``fsn_cfe``
-     - 34,629
-     - 8,570
-     - 5,595
-     - 6
-     - ``u_seq.phase_q`` to ``ctrl_o.abort``
+     - 46,651
+     - 11,969
+     - 7,590
+     - 2
+     - the front end's write byte count, ``u_counters.write_len_q`` to ``write_data_q``
    * - ``fsn_pa``
-     - 54,301
+     - 54,293
      - 10,107
-     - 9,608
-     - 4
+     - 9,610
+     - 6
      - low half of a binary32 product of the determinant test (``s1_b`` to ``s2_low``)
-   * - ``fsn_clip`` (1)
-     - 153,492
-     - 35,005
-     - 24,164
-     - 80
-     - polygon area, ``delta_q`` to ``low_q``
-   * - ``fsn_bin``
-     - 138,294
-     - 33,202
-     - 31,367
-     - 45
-     - edge product of setup, ``dy_q2`` to ``product_q3``
+   * - ``fsn_clip``
+     - 155,078
+     - 35,018
+     - 24,345
+     - 22
+     - difference of the polygon area products, ``partial_sum_q`` to ``difference_q``
+   * - ``fsn_bin`` (1)
+     - 141,015
+     - 33,205
+     - 35,877
+     - 62
+     - edge product of setup, ``u_setup.dx_q2`` to ``product_q3``
    * - ``fsn_pbm``
-     - 33,813
-     - 7,062
-     - 5,317
-     - 20
-     - ``previous_valid_q`` to ``job_queue_q``
-   * - ``fsn_tsched`` (2)
-     - 49,176
-     - 13,319
-     - 11,327
-     - 30
-     - ``u_list.emit_mask_q`` to ``item_o``
+     - 35,139
+     - 7,827
+     - 7,927
+     - 21
+     - ``same_q`` to ``pbm_req_ready_o``
+   * - ``fsn_tsched``
+     - 70,136
+     - 18,195
+     - 16,546
+     - 8
+     - ``rd_data_i`` to the vertex span of the snoop (``u_fetch.u_snoop.vmin_q``)
    * - ``fsn_setup``
-     - 234,125
-     - 25,352
-     - 36,131
-     - 32
-     - corner product ``u_plane.u_corner_zx.p_q`` to ``setup_o``
+     - 231,290
+     - 26,040
+     - 35,946
+     - 23
+     - second half of a plane sum (``back3_carry_q`` to ``back4_low_q``)
    * - ``fsn_rast``
-     - 346,992
-     - 58,450
-     - 48,162
-     - 12
-     - depth step of a sample offset (``stage1_depth_step_x_q`` to ``stage2_depth_off_q``)
-   * - ``fsn_qord`` (4)
-     - 367,754
+     - 393,055
+     - 67,159
+     - 55,498
+     - 37
+     - position products of one lane into the interpolant sum of another (``s1_interp_y_q`` to
+       ``s2_interp_q``)
+   * - ``fsn_qord``
+     - 364,986
      - 107,210
-     - 75,299
-     - -7
-     - ``op_valid_q`` of a lane to ``zs_req_valid_o``
+     - 75,263
+     - 5
+     - ``early_ready_i`` to the pending queue's head of a lane (``u_pending.head_q``)
    * - ``fsn_zs``
-     - 176,329
-     - 24,246
-     - 41,755
-     - 74
-     - ``u_rsp.head_valid_q`` to ``zs_rsp_valid_o``
+     - 178,888
+     - 24,254
+     - 49,509
+     - 66
+     - ``s2_valid_q`` of a lane to ``status_o``
    * - ``fsn_bary``
      - 166,698
      - 34,130
      - 30,321
      - 8
      - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
-   * - ``fsn_cbe`` (5)
+   * - ``fsn_cbe`` (2)
      - 375,118
      - 64,662
      - 63,413
@@ -248,19 +253,19 @@ picoseconds by the layout estimate.
      - 0
      - ``rd_req_i`` to the burst end of the read hold (``u_rd.hold_end_q``)
 
-Two runs were taken before the last change of the budgets or of the RTL, and each change
-can only add time to the paths that it touches. (1) The clipper ran with 400 ps instead of 550 ps
-of input delay on ``ctrl`` and ``state``. (2) The tile scheduler ran before the read
-requests had their own budget, so ``rd_req`` was due 1,111 ps before the edge instead of 600 ps.
-(4) Quad ordering missed by 25 ps, on ``early_ready_i`` to ``events_o``, before its event
-counts were registered. Its run in the table is later, and misses by 7 ps only on registers that
-drive ``zs_req_valid_o`` and ``zs_req_o`` straight, whose budget leaves 550 ps for the clock to
-output time and the port. Its paths between registers keep 7 ps beyond the margin. Without the
-margin (``make synth-unit UNIT=fsn_qord``) it meets with 6 ps to spare (369,055 cells), on the
-tag states of one lane to the pending counts of another. (5) The colour back end was
-synthesized from the small build (``SYNTH_UNIT_BUILD=small``), because its large build had
-1,260,665 cells in its last run. Its large build was not run under the unit budgets.
+(1) The binner ran before its spare segments were refilled only while a pass bins, a change of
+one gate on the refill request. (2) The colour back end was synthesized from the small build
+(``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
+large build was not run under the unit budgets. The rasterizer's small build
+(``SYNTH_UNIT_BUILD=small``) gave 140,879 cells, 27,593 registers and an area of 20,221 and met
+with 15 ps to spare, on the sample depth sum of a lane (``s1_depth_x_q`` to ``s2_depth_q``).
 
+Under the margin of 222 ps and the registered-output budget of 550 ps minus that margin, the
+front end missed by 71 ps, the tile scheduler by 47 ps, the rasterizer by 48 ps (both builds),
+quad ordering by 71 ps and the depth unit by 52 ps, each only on a register that drives a
+registered output straight. The tile scheduler then missed by 2 ps on its render item, whose
+facing and clipped flags were read through the lowest-set search of the emit mask, and these
+flags are now registered while the triangle's vertices are read.
 The binner and write-out met after the changes listed under Timing changes in the RTL. A run of
 the binner of this tree before them missed by 250 ps, with 32,478 registers, on ``err_valid_o``
 and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header base to
@@ -286,11 +291,10 @@ by its bank in that cycle, and the bank's input ready is decoded from the quad t
 entries on each lane, whose ready is a register, and the run in the table meets with 48 ps to
 spare.
 
-The rasterizer meets under the margin in both builds. The run in the table is from the large
-build. The small build (``SYNTH_UNIT_BUILD=small``) gave 118,819 cells, 22,194 registers and an
-area of 16,782 and met with 5 ps to spare, on the depth steps of the sample offsets as well.
-Before the sample depth add of the lanes was split (Timing changes in the RTL), the large build
-missed by 16 ps on that add, and the small build met with 12 ps to spare.
+Under the margin of 50 ps the rasterizer had met in both builds, with 12 ps (large) and 5 ps
+(small) to spare. Under the margin of 222 ps its walk and lanes were split further (Timing changes
+in the RTL): the walk steps each edge from registers, a prepare stage forms the first block of an
+item, and every stage of a lane holds one two-input add.
 
 The AXI master used to accept a write request through its read-clash compares and its arbiter in
 the same cycle, so ``wr_req_ready_o`` followed ``wr_req_i`` and missed by 599 ps. Write requests
@@ -928,6 +932,54 @@ change.
        late under the margin of 222 ps
      - The ready follows the hold register alone, so a read client hands over at most one read
        every two cycles.
+   * - ``fsn_setup_plane``, ``fsn_setup_edge``
+     - Plane and edge product sums (``sum_q`` to ``p_q``) and a plane's vertex products to
+       ``back4_plane_y_q``, 88 to 126 ps late in a least-period run of the small build
+     - The multipliers leave their products in carry-save form, each plane sum reduces its rows in
+       one stage and adds them in two halves over the next two, and the edge differences, area and
+       gradient sums add a stage later. Setup's latency grows from 34 to 35 cycles.
+   * - ``fsn_clip_area``, ``fsn_clip``
+     - Fan corners to the area's edge vectors (``apex_q`` to ``delta_q``), 112 ps late in the same
+       run
+     - The picked corners are registered before the edge vectors, and the area products stay in
+       carry-save form up to the difference. The fan area takes 4 clocks instead of 3.
+   * - ``fsn_rast_walk``
+     - ``load_q`` to ``walk_reach_q`` and ``walk_bx_q`` to ``walk_row_step_q``, 150 and 88 ps late
+       in the same run
+     - Each edge is stepped from registers at the current block and at the first block of its row,
+       and a prepare stage between load and walk clips the pixel rectangle and forms the first
+       block.
+   * - ``fsn_rast_lane``
+     - Three-input interpolant add (``s2_interp_q`` to ``s3_interp_q``), 343 ps late in a small
+       build at 2,700 ps, and ``stage1_tri_q`` to ``s2_interp_q``
+     - Each stage holds one two-input add: the position products, then the plane constant, then the
+       offset. The pixel offsets are formed once for all lanes, and the leading-zero count has a
+       stage of its own. The lane takes 7 stages instead of 6.
+   * - ``fsn_qord_lane``, ``fsn_qord_tags``
+     - ``ctrl_i`` abort to ``zs_rsp_ready_o``, 115 ps late under the margin, and the free-tag pair
+       test
+     - A late quad leaves the retiring queue only into a free retire register, also in an abort. The
+       two-free-tags test is a tree and the retirement index an OR of the one-hot grant.
+   * - ``fsn_zs``
+     - Fan-out of the bank pipeline's valid bits to ``zbuf_req_ready_o``, 59 ps late under the
+       margin
+     - The free flag of the write-out port is a register.
+   * - ``fsn_cfe``
+     - ``u_seq.phase_q`` to ``ctrl_o.abort`` and the error reports into the log, 102 ps late under
+       the margin
+     - ``ctrl_o`` phase, abort and ``render_partial`` come from registers of their own, error
+       reports are registered before the log, the 48-bit totals add in three parts, and a draw
+       header enters only an empty output register.
+   * - ``fsn_cfe_regs``
+     - ``psel`` and ``penable`` to ``prdata`` and ``pslverr``, an input-to-output path of the block
+     - The read data and error are driven from the ready register.
+   * - ``fsn_tsched_list``
+     - ``emit_mask_q`` through the lowest-set search to ``item_o``, 2 ps late under the margin
+     - The facing and clipped flags are registered while the triangle's vertices are read.
+   * - ``fsn_pbm_pack``
+     - ``op_beat_q`` to the read address of the block-buffer macros, 662 ps late in a least-period
+       run of the large build
+     - The read address is a register a beat ahead that feeds the buffer directly.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.

@@ -49,6 +49,12 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   sequence number (`doc/commands.rst`, Errors between passes). A draw that is offered no vertex
   for `VERTEX_LIMIT` cycles (4,096 after reset) is reported as malformed and the pass aborts, so a
   draw whose vertices never come cannot hold the block (`doc/geometry.rst`).
+- The surface check of every `PASS_BEGIN`: the byte ranges of the enabled render targets, their
+  signature arrays and colour spill surfaces, the depth spill surface, the tile header array and
+  the pool are compared pairwise in a pipeline of about 20 cycles, and a pass whose surfaces
+  overlap or run past the 40-bit address space is rejected with `ERR_OVERLAP` and does not start.
+  Both builds take the same ranges, so they accept and reject alike (`doc/commands.rst`, Surface
+  check).
 - Triangle lists, strips and fans with restart, provoking vertex, non-finite and frustum
   rejection, early culling above a stated rounding bound, the correctly rounded reciprocal of w,
   viewport transform, snapping to 16.8 and facing from the exact snapped area.
@@ -60,7 +66,8 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
 - Binning with exact edge-against-tile tests, 64 write-combining lines, the 1,024-entry tail
   cache, a merge stage for header writes, segment and link writes of neighbouring tiles gathered
   into shared bursts, header reads 16 tiles at a time, primitive blocks with vertex de-duplication
-  assembled in two on-chip block buffers and written whole, state records, segments and headers
+  and vertex records of 18 bytes (26 with barycentrics) assembled in two on-chip block buffers and
+  written whole, state records, segments and headers
   with epochs, and the AXI master's ordering of writes against reads. Reservation is made tile by
   tile, and after a partial render the pool is released whole and binning resumes at the failing
   tile, so any pool from 3 chunks upwards gives the same image (`doc/parameter_buffer.rst`).
@@ -105,6 +112,9 @@ Both run 4x MSAA on one 450 MHz clock, with ASAP7 as the target library.
   `fakeregfile_128x64` fail the detailed route at the macro's own power straps (`doc/layout.rst`,
   Units with memory macros).
 - The block needs `rst_ni` low for at least one cycle of a running clock (`doc/interface.rst`).
+- No output of the block follows an input in the same cycle. The command and vertex ports take up
+  to two words into a skid register of two entries, whose ready is a register, and the APB port
+  answers from registers (`doc/interface.rst`).
 
 The specification starts at `doc/index.rst`. The register header is `sw/fsn_regs.h`.
 
@@ -178,12 +188,19 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 
 ## Known issues
 
-- The binner misses its rate at the top level (0.447 large and 0.445 small triangles a clock
-  against 0.5, `tb_bin_rate_*`, a known failure). Alone, where each of its two write clients has a
-  write channel of its own, it meets it. The block has one write channel of 16 bytes a clock, and
-  the binner workload writes 33.8 to 37.1 bytes a triangle, which bounds the top level below 0.48
-  triangles a clock. The gather stage's unstrobed beats raise that traffic from 30.8 to 37.1 bytes
-  a triangle (large). Reads are not checked against the block buffers and the gather stage, as the
+- The binner misses its rate at the top level (0.470 large and 0.467 small triangles a clock
+  against 0.5 over the binning pass, `tb_bin_rate_*`, a known failure). Alone, where each of its
+  two write clients has a write channel of its own, it meets it. The block has one write channel
+  of 16 bytes a clock, busy in about 94% of the pass, and the workload writes 32.0 (large) and
+  32.2 (small) bytes a triangle, against 33.5 and 33.8 with vertex records of 20 bytes
+  (`doc/parameter_buffer.rst`, Binner rate at the top level). Of these, 4.1 bytes a triangle are
+  beats without strobes in the gaps of the gathered windows and header runs. Sending each run of
+  strobed beats as a burst of its own gave 0.365 (large), because the bursts then need more
+  writes outstanding than the block has, so the windows keep their gaps. Index records of 3
+  bytes and header writes at one a clock at the end of the pass are the next savings, and neither
+  is built. From the first vertex to the last, the pass bins 0.505 (large) and 0.502 (small)
+  triangles a clock, and the end of the pass writes every tile's header after the last vertex.
+  Reads are not checked against the block buffers and the gather stage, as the
   plan has it. Nothing reads the pool while binning, and a render starts only once every binning
   write is answered, which `doc/parameter_buffer.rst` states instead. No test shows that the
   binner's checks of header reads against its merge stage and its queued header writes are needed,
@@ -195,8 +212,8 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   test `axi_random` can show a write overtaking a read. The read channel has one skid buffer, so a
   client that holds back read data, as the binner does while its own write waits, stalls every
   client's reads. That could hang a binner write that waits for another unit's read, which needs
-  overlapping memory regions that the specification forbids. It was found by reading and has no
-  test.
+  overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
+  (`tb_surfaces_*`). The hang itself was found by reading and has no test.
 - Timing: neither whole build meets 2,222 ps. The small build missed by 606 ps (`make
   synth-small`, on this design before the 1R1W memories took two banks) and the large build by
   1,021 ps on an older design. This is the fourth attempt. Synthesis relaxes every path once one
