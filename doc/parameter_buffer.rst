@@ -645,6 +645,12 @@ the pass spilled it.
      - 750 random triangles on 640 x 480 with pools of 256 chunks (no partial render), one chunk less
        than that pass used (one partial render), 12, 6, 4 and 3 chunks (several), and triangles over
        the whole target that fill the smaller pools by themselves
+   * - ``bin_partial_big``
+     - the same with triangles up to 480 pixels on pools of 6 and 13 chunks, whose lists fill
+       their lines before the blocks fill the pool, so that a full line meets a failed segment
+       reservation with no spare segment left
+   * - ``bin_partial_tight``
+     - the same on pools of 5 and 7 chunks (a known failure of the large build, see the README)
    * - ``bin_partial_strip``
      - strips and tiles that share a line and a tail-cache entry on 1920 x 1080 in a pool of 12
        chunks, with tiles in the tail cache at every overflow

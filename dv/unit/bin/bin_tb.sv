@@ -1146,6 +1146,21 @@ module bin_tb;
     $display("partial renders per pool: %p for pools %p", counts, pools);
   endtask
 
+  // larger triangles, whose lists fill their lines before the blocks fill the pool, so that a
+  // full line can meet a failed segment reservation with no spare segment left
+  task automatic test_partial_big(int pools[$]);
+    bit aborted;
+    for (int k = 0; k < pools.size(); k++) begin
+      start_pass(640, 480, pools[k], 100 + 200 * k, 100 + 200 * k);
+      partial_workload(600, 480, 1);
+      run_partial($sformatf("pool of %0d chunks", pools[k]), 4000000, -1, 0, aborted);
+    end
+    if (overflows == 0) begin
+      $error("no partial render");
+      errors++;
+    end
+  endtask
+
   // revisited tiles stay in the tail cache across the overflow
   task automatic test_partial_strip();
     bit aborted;
@@ -1362,6 +1377,8 @@ module bin_tb;
       "bin_strip", "bin_strip_fast": test_strip(bands, layers, 4);
       "bin_pair": test_strip(bands, layers, 1);
       "bin_partial": test_partial();
+      "bin_partial_big": test_partial_big('{6, 13});
+      "bin_partial_tight": test_partial_big('{5, 7});
       "bin_partial_strip": test_partial_strip();
       "bin_partial_abort": test_partial_abort();
       "bin_abort": test_abort();

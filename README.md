@@ -206,6 +206,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   binner's checks of header reads against its merge stage and its queued header writes are needed,
   and `make bin-without` has not been run since the block buffers. The binner may take one more
   triangle in the cycle of a failure, which no test aims at.
+- The binner's unit test `bin_partial_tight` fails in the large build (a known failure). On a
+  pool of 5 chunks with triangles up to 480 pixels, the log entry of the sixth overflow names tile
+  88, where the testbench expects tile 84, the first tile of the failing triangle not yet
+  written. No other check of the run fails, so the lists and the resume agree with the testbench,
+  and the cause (the binner or the testbench's expectation) has not been traced. The small build
+  passes it.
 - The AXI master holds a write until the last beat of every overlapping earlier read of another
   unit. The binner's and write-out's writes wait for their own reads only until AR, and those
   units order the two themselves. The top-level memory model reads data at AR, so only the unit
