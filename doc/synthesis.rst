@@ -118,6 +118,87 @@ These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
      - Least period
      - Latest path
    * - ``make synth-least-small``
+     - 1,541,297
+     - 288,803
+     - 277,954
+     - 2,269
+     - ``u_rast`` constant multiples of the depth gradient for the sample offsets
+       (``stage1_tri_q`` to ``stage2_depth_step_x_q``)
+
+The small build was run on this design before the binner's spare segments were refilled only
+while a pass bins, a change of one gate. It misses 450 MHz by 2% even when built for speed alone,
+and only on the rasterizer's depth steps, which meet under the margin in the unit runs (37 ps
+large and 15 ps small). The next latest paths of that run, from the block's return port into
+the tag states of quad ordering (``ret_i`` to ``u_tags.state_q``), keep 335 ps at 2,269 ps, and
+no path from an input to an output of the block is left. Before this landing's timing changes
+the same run reached 2,381 ps, set by the plane sums of setup, and 2,416 ps after the changes of
+setup, the clipper and the registered ports alone, set by the rasterizer's walk. ``make synth-least-large`` was
+stopped unfinished after 37 minutes on a loaded machine, so the large build's least period is not
+known.
+
+Whole builds
+------------
+
+``make synth-large`` and ``make synth-small`` were run on this design, and ``make sta-small`` and
+``make sta-large`` on their netlists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack
+     - Latest path
+   * - ``make synth-large``
+     - 3,230,384
+     - 619,342
+     - 631,348
+     - 1
+     - ``u_rast`` walk into the first stage of a lane (``u_walk.group_bx_q`` to
+       ``s1_interp_x_q``)
+   * - ``make synth-small``
+     - 1,498,267
+     - 287,979
+     - 268,238
+     - -472
+     - ``u_setup/u_div`` a step of the reciprocal (``divisor_q`` to ``rem_q``), a path that
+       synthesis built slow once the build missed by more than 15%
+
+The large build meets 2,222 ps. The small build misses by more than 15% because of the
+rasterizer's depth steps (Least period), so synthesis relaxed every path and its latest path is
+not the one that misses first. The open timer (``make sta-small``) reports a worst slack of
+-54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into the data pins of
+the tile scheduler's chain registers, a net that only layout buffers, so it gives no figure that
+bears on the clock before layout.
+
+Results under the unit budgets), from the fan-out and
+wires that a unit run does not see and from the spread between runs of the synthesis tool. The
+margin is still no bound, so the whole builds must be run as well.
+
+Least period
+------------
+
+``make synth-least-small`` and ``make synth-least-large`` synthesize a whole build with the
+period left free, where each 1% of the period is worth 100% of the area, so that every path is
+built about as fast as the cells allow. The input and output delays of the constraints count as
+shares of the period. The run reports the least period that the build reaches by the layout
+estimate and the latest paths of that estimate (``summary.txt`` and ``worst.txt`` in
+``build/synth/least_NAME``), and ``make synth-least-unit UNIT=fsn_NAME`` does the same for one
+unit under the unit budgets. ``make synth`` runs both builds this way beside the clocked runs.
+These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Least period
+     - Latest path
+   * - ``make synth-least-small``
      - 1,488,771
      - 279,914
      - 272,610

@@ -8,6 +8,22 @@ module tb_ref_selftest;
   int errors;
   int checks;
 
+  // the surfaces that a pass leaves at zero, each in a slot of its own, so that no two overlap
+  function automatic fsn_pass_t apart(fsn_pass_t d);
+    for (int t = 0; t < 4; t++) begin
+      if (d.target[t].signature_base == '0)
+        d.target[t].signature_base = addr_t'(40'h10_0000_0000 + 40'h1000_0000 * t);
+      if (d.target[t].spill_base == '0)
+        d.target[t].spill_base = addr_t'(40'h20_0000_0000 + 40'h1000_0000 * t);
+    end
+    for (int t = 0; t < 4; t++) begin
+      if (d.target[t].base == '0) d.target[t].base = addr_t'(40'h40_0000_0000 + 40'h1000_0000 * t);
+    end
+    if (d.depth_spill_base == '0) d.depth_spill_base = addr_t'(40'h30_0000_0000);
+    if (d.header_base == '0) d.header_base = addr_t'(40'h50_0000_0000);
+    return d;
+  endfunction
+
   task automatic check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -447,7 +463,7 @@ module tb_ref_selftest;
     d.target[0].base = 40'h20_0000;
     d.target[0].pitch = 32;
     d.target[0].clear_value = 64'h1122_3344;
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(viewport_packet(0, 0, 6, 5, 32'h0, 32'h3F80_0000));
     packets.push_back(scissor_packet(0, 0, 0, 8192, 8192));
     packets.push_back(raster_packet(CULL_NONE, 1, 0));
@@ -513,17 +529,17 @@ module tb_ref_selftest;
     d.width = 16;
     d.height = 16;
     d.target[0].pitch = 64;
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     bad = depth_packet(1, 1, CMP_LESS, 1, 0);
     bad.data[0][40] = 1;
     packets.push_back(bad);
     packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 1, 1, 3));
     packets.push_back(pass_end_packet());
     bad = viewport_packet(0, 0, 0, 16, 32'h0, 32'h3F80_0000);
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(bad);
     packets.push_back(pass_end_packet());
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(pass_end_packet());
     bad = scissor_packet(1, 0, 0, 4, 4);
     cut_at(bad, 0);
@@ -570,7 +586,7 @@ module tb_ref_selftest;
     d.width = 200;
     d.height = 200;
     d.target[0].pitch = 800;
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(viewport_packet(0, 0, 200, 200, 32'h0, 32'h3F80_0000));
     packets.push_back(raster_packet(CULL_NONE, 1, 0));
     blend.write_mask = 4'hF;
@@ -626,7 +642,7 @@ module tb_ref_selftest;
     d.width = 64;
     d.height = 64;
     d.target[0].pitch = 256;
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(viewport_packet(0, 0, 64, 64, 32'h0, 32'h3F80_0000));
     packets.push_back(raster_packet(CULL_NONE, 1, 0));
     blend.write_mask = 4'hF;
@@ -716,13 +732,13 @@ module tb_ref_selftest;
     d.target[0].pitch = 64;
     cut_end = pass_end_packet();
     cut_end.last[0] = 0;
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 1, 1, 3));
     packets.push_back(cut_end);
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 2, 2, 3));
     packets.push_back(pass_end_packet());
-    packets.push_back(pass_begin_packet(d));
+    packets.push_back(pass_begin_packet(apart(d)));
     packets.push_back(draw_packet(TOPO_LIST, 0, 0, 0, 3, 3, 3));
     packets.push_back(pass_end_packet());
     foreach (packets[p])

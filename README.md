@@ -220,16 +220,19 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
-- Timing: neither whole build meets 2,222 ps. The small build missed by 606 ps (`make
-  synth-small`, on this design before the 1R1W memories took two banks) and the large build by
-  1,021 ps on an older design. This is the fourth attempt. Synthesis relaxes every path once one
-  misses by more than 15%, so the reported paths are slowed adds, and the vertex port at -112 ps,
-  none of which crosses units, and the path that first misses has not been found. Every unit
-  alone meets the clock under the unit port budgets. Under the 50 ps margin quad ordering misses
-  by 7 ps on registers that drive its depth request port directly, and the tile scheduler,
-  clipper and barycentric unit were last run before later changes. The best whole-build figure is
-  still -97 ps (large), from before blending, hierarchical Z and the present write-out.
-- Layout (`make pnr-unit`, `doc/layout.rst`): every unit is laid out clean, but not every unit
+- Timing: the small build misses 2,222 ps. On this design `make synth-small` missed by 472 ps,
+  which relaxes every path, and its least period (`make synth-least-small`, on this design before
+  the binner's spare refill change) is 2,269 ps. Its latest path is the rasterizer's constant
+  multiples of the depth gradients for the sample offsets (`stage1_tri_q` to
+  `stage2_depth_step_x_q` of `fsn_rast`), which meets with 37 ps (large) and 15 ps (small) under
+  the margin in the unit runs, and the next kind, the return port into the tag states of quad
+  ordering, has 335 ps in hand at that period. The large build's least period was not measured,
+  because its run did not finish within 37 minutes on a loaded machine. This is the first attempt
+  under the margin of 222 ps. Every unit passes its margin check (`doc/synthesis.rst`).
+- Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit but the barycentric unit
+  changed after its layout, for timing, the packed vertex records, the surface check or the
+  registered ports, and no unit was laid out or proved equal to its routed netlist again since.
+  Every unit was laid out clean on its earlier RTL, but not every unit
   is below 40,000 cells at its layout configuration. Primitive assembly (53,044 cells) and the
   barycentric unit (41,106) read no field that a smaller configuration lowers, and the tile
   scheduler, quad ordering, write-out, the binner, the clipper, setup, the rasterizer and the
@@ -244,8 +247,8 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   their power straps as those of `fakeregfile_128x64`, and route clean all the same, for a reason
   not traced. The two-bank memories add 15,917 um2 of macro area to the large build and 9,550 um2
   to the small one (`doc/layout.rst`), and the whole builds were not synthesized again since.
-- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units are proved
-  equal to their RTL. The depth unit's two routed netlists ended undecided after 895 s and 943 s
+- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units were proved
+  equal to their RTL of the time, which has changed since in all of them but the barycentric unit. The depth unit's two routed netlists ended undecided after 895 s and 943 s
   on a loaded machine and were stopped, so they count as failed. The colour back end's routed
   netlist was not checked. The rasterizer's proof ran on the tree its layout came from, before its
   depth add was split. A fault far from the outputs can end undecided rather than with a
