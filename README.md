@@ -151,32 +151,32 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | primitive assembly, vertices per clock | 1 | 1.000 | `make test TESTS=geom_rate` |
 | projection, triangles per clock | 0.5 | 0.661 | `make test TESTS=geom_rate` |
 | clipping, sub-triangles per clock once a polygon's vertices are known | 0.5 | 1.0 | `make test TESTS=geom_rate` |
-| clipper, clocks to the first sub-triangle of a 9-vertex polygon, and of a triangle that crosses the near plane alone | | 752 and 241 (262 each in a run of such triangles) | `make test TESTS=geom_rate` |
-| projection of a strip with 1% and 5% of its triangles crossing the near plane, triangles per clock | | 0.260 and 0.077 | `make test TESTS=geom_rate` |
-| binner alone, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400, each write client with a write channel of its own | 0.5 | 0.552 large, 0.561 small | `make test TESTS="bin_strip bin_strip_small"` |
-| the same, bytes and write bursts per triangle | | 37.1 and 0.158 large, 34.6 and 0.142 small | `make test TESTS="bin_strip bin_strip_small"` |
-| binner alone, the same with memory latency 10 to 30 | | 0.557 large, 0.561 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
-| binner alone, tile-sized pairs, memory latency 100 to 400 (bound 0.23 and 0.27 at the block's one write channel, `doc/parameter_buffer.rst`) | | 0.278 large, 0.264 small | `make test TESTS="bin_pair bin_pair_small"` |
-| binner at the top level, one-tile triangles per clock over the binning pass on 60 x 8 and 120 x 8 tiles, memory latency 100 to 400 | 0.5 | 0.447 large, 0.445 small (0.217 and 0.216 with the manager held to 8 writes) | `make test TESTS="tb_bin_rate_large tb_bin_rate_small"` |
+| clipper, clocks to the first sub-triangle of a 9-vertex polygon, and of a triangle that crosses the near plane alone | | 754 and 243 (264 each in a run of such triangles, 245 in steady state) | `make test TESTS=geom_rate` |
+| projection of a strip with 1% and 5% of its triangles crossing the near plane, triangles per clock | | 0.259 and 0.077 | `make test TESTS=geom_rate` |
+| binner alone, one-tile triangles per clock, eight a tile visit, memory latency 100 to 400, each write client with a write channel of its own | 0.5 | 0.551 large, 0.557 small | `make test TESTS="bin_strip bin_strip_small"` |
+| the same, bytes and write bursts per triangle | | 35.7 and 0.155 large, 33.2 and 0.140 small | `make test TESTS="bin_strip bin_strip_small"` |
+| binner alone, the same with memory latency 10 to 30 | | 0.558 large, 0.557 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
+| binner alone, tile-sized pairs, memory latency 100 to 400 (bound 0.23 and 0.27 at the block's one write channel, `doc/parameter_buffer.rst`) | | 0.273 large, 0.260 small | `make test TESTS="bin_pair bin_pair_small"` |
+| binner at the top level, one-tile triangles per clock over the binning pass on 60 x 8 and 120 x 8 tiles, memory latency 100 to 400 | 0.5 | 0.469 large, 0.466 small at 32.0 and 32.2 bytes a triangle (0.447 and 0.445 at 33.5 and 33.8 with vertex records of 20 bytes) | `make test TESTS="tb_bin_rate_large tb_bin_rate_small"` |
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs (4,608 cycles at the least) | | 3.753 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
-| list reads in flight at memory latency 100 to 400, at most and on average | 16 | 14 and 7.0 | `make test TESTS="tsched_large tsched_small"` |
-| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.763 large, 0.997 small | `make test TESTS="tb_rate_large tb_rate_small"` |
-| the same over the whole pass, from the first list read to the last write response | | 3.619 large, 0.958 small | `make test TESTS="tb_rate_large tb_rate_small"` |
-| color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 1.99, 2.01, 0.93 large; 1.00, 0.50, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
-| blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 (measured with write-out's budget at 16) | at the bound | 1.834 large, 0.490 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
+| list reads in flight at memory latency 100 to 400, at most and on average | 16 | 16 and 5.5 | `make test TESTS="tsched_large tsched_small"` |
+| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.769 large, 0.998 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| the same over the whole pass, from the first list read to the last write response | | 3.608 large, 0.961 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 2.03, 2.01, 0.94 large; 1.00, 0.50, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
+| blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 (measured with write-out's budget at 16) | at the bound | 1.851 large, 0.492 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
 | advanced blend equations, clocks per sample | reduced rate | 27.0 to 131.2 in both builds | `make test TESTS="blend_advanced_large blend_advanced_small"` |
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
-| write-out on per-sample RGBA16F targets (every target of the build), memory latency 100 to 400, bytes per clock over the pass and lowest over a tile | 14.4 | 15.88 and 15.90 large, 15.48 and 15.74 small | `make test TESTS="tb_wout_rate_large tb_wout_rate_small"` |
+| write-out on per-sample RGBA16F targets (every target of the build), memory latency 100 to 400, bytes per clock over the pass and lowest over a tile | 14.4 | 15.87 and 15.90 large, 15.46 and 15.72 small | `make test TESTS="tb_wout_rate_large tb_wout_rate_small"` |
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
-| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.8% lines and 96.1% branches large, 97.7% and 96.1% small, every unit above 90% (clipper 94.1% and 91.4%), every cover point hit, in a `.ci/run` of the set before `return_stall` was added to it; `return_stall` then passed on that run's builds and hit `return_stalled` on both | `make coverage` |
-| bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 399, 605, 470 and 668 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds (the small run on this design before the 1R1W memories took two banks, the large one on an older design) | met | missed by 606 ps small and 1,021 ps large | `make synth-small`, `make synth-large` |
-| clock, units alone under the unit port budgets with 50 ps margin (`doc/synthesis.rst`) | met | met by cbe 2 (small build), rast 12 (large) and 5 (small), axi 34, bin 45, wout 3, setup 32, zs 74, pa 21, cfe 6 and pbm 20 ps (the last seven before later changes elsewhere); missed by qord 7 ps, on registers that drive its depth request port directly, which meet the clock itself by 43 ps; tsched, clip and bary last run before later changes | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
+| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.9% lines and 96.2% branches large, 97.8% and 96.1% small, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit | `make coverage` |
+| bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
+| clock, 2,222 ps at the slow corner, whole builds | met | met by 1 ps large (3,230,384 cells, 631,348 um2, latest path the rasterizer's walk into a lane), missed by 472 ps small (1,498,267 cells, 268,238 um2), whose least period is 2,269 ps, set by the rasterizer's depth steps (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
+| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 2, pa 6, clip 22, bin 62, pbm 21, tsched 8, setup 23, rast 37 (large) and 15 (small), qord 5, zs 66, bary 8, cbe 48 (small build), wout 14 and axi 0 ps, bin and pbm before the binner's spare refill change | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3, laid out before its depth add was split) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s), that of fsn_rast before its depth add was split; fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
-| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from this design before the colour back end's retire stage and the two-bank memories | `make gate-test`, `make gate-reset` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -206,6 +206,20 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   binner's checks of header reads against its merge stage and its queued header writes are needed,
   and `make bin-without` has not been run since the block buffers. The binner may take one more
   triangle in the cycle of a failure, which no test aims at.
+- A possible hang after a reset during a reload (`tb_partial_reset_*`, known failures, blocks the
+  release). Both builds' runs stop after the reset that falls while a spilled tile is reloaded,
+  with the simulator at full load and no simulated cycle to show, so they end at their
+  wall-clock limit before the cycle watchdog of 300,000 cycles can fire. They pass with the
+  rasterizer's pipeline changes of this landing alone (33 s) and with the binner's, the front
+  end's and the testbench's changes alone (13 s), and fail with both. The same scene passes under
+  Verilator on both builds (`make coverage`). Whether the design or the simulator's scheduling
+  is at fault has not been traced.
+- A malformed draw goes unreported in `tb_malformed_shifted_large` (a known failure), which
+  passed before the vertex port took its skid register. The stream's draw 12, which the model
+  finds malformed, is taken by the block without `ERR_VERTEX_COUNT`, and its pass renders where
+  the model expects it aborted. The cause has not been traced, and the same scene without the
+  shift and the small build pass. A malformed stream that renders is a robustness fault, which
+  blocks the release.
 - The binner's unit test `bin_partial_tight` fails in the large build (a known failure). On a
   pool of 5 chunks with triangles up to 480 pixels, the log entry of the sixth overflow names tile
   88, where the testbench expects tile 84, the first tile of the failing triangle not yet
@@ -264,9 +278,9 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   `doc/geometry.rst` specifies. The lobe wound against the polygon's sign is then not covered,
   samples of a left-out last triangle are covered once where the polygon winds zero times, and
   when no ear qualifies the rest of the polygon is culled, which can leave a gap (once in 15,000
-  random triangles with a vertex just outside a guard-band corner). Near a fold within a few
-  subpixels of a shared vertex, two neighbours may still both cover a sample; that is reasoned,
-  not tested. `tb_clip_slivers_*` checks only that no sample of such a polygon is covered twice.
+  random triangles with a vertex just outside a guard-band corner). The mesh campaign reaches
+  that case and found no sample of the target left uncovered by it, but it found two neighbours
+  that both cover samples along a whole shared edge (next item). `tb_clip_slivers_*` checks only that no sample of such a polygon is covered twice.
   The refused-apex and refused-ear paths are reached only by the unit test `geom_clip_cut`.
 - Data corruption, which blocks the release: two neighbours in a mesh can both cover samples
   along their shared edge, far from the fold that causes it (`tb_clip_mesh_*`, known failures).
@@ -326,27 +340,24 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   stall in the retirement path (mutant M25) is caught only by the testbench's watchdog.
 - Planted faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): rows whose
   lines moved or were reworded are followed through `dv/mutants/moves.tsv` and run again (M06,
-  M07, M13, M19 and M20), and M05 and M21 are listed there as gone, with the commits that removed
-  their logic. A row that is neither found nor listed fails the target. The replacements M31 to
-  M37 stay, so 35 rows are live. `make mutants` (CI's settings) passed on a loaded machine in
-  1,298 s: 29 caught, 2 gone, M24 and M35 waived with their reasons
-  (`dv/mutants/dispositions.tsv`), and M07, M27, M30 and M34 proved equivalent. M27, M30 and M34
-  are proved by SymbiYosys miters with abc on their own modules with the rest of the block cut
-  away, starting both copies from zero registers. M07 is proved on the vertex table by
-  k-induction with invariants written for it, each proved as well, and the module's own assertion
-  is left out of both copies. M35, the binner's pool-release flag set instead of cleared on an
-  abort, is equivalent only at block level, where the flag is cleared at the next pass start
-  before it is read. The longest jobs are M30's proof (1,065 s of its 1,200 s limit on a loaded
-  machine) and M26's test (749 s), so a heavily loaded machine can push either past its limit,
-  which fails the target.
-- Coverage (`make coverage`, Verilator) runs a set of 28 scenes on each build, each kept because
-  it alone hit a line, branch or cover point. `tb_return_stall`, which holds returns back on
-  purpose, had stopped at its watchdog under Verilator, because Verilator 5.052 runs a
-  nonblocking write of a static class task only once the task waits, and then took the lane
-  index past the last lane. The scene now writes its ports whole. It was added to the set after
-  the last full `.ci/run`, once its runs on that run's coverage builds had passed and hit
-  `return_stalled` on both builds, so the figures above do not include it. Functions that return
-  are left out of the figures, because Verilator 5.052 counts no coverage on them.
+  M07, M09, M13, M19 and M20), and M05, M11 and M21 are listed there as gone, with the commits that
+  removed their logic. A row that is neither found nor listed fails the target. The replacements
+  M31 to M37 stay, so 34 rows are live. In the last `.ci/run` `make mutants` took 896 s: 27
+  caught, 3 gone, M24 and M35 waived with their reasons (`dv/mutants/dispositions.tsv`), M07,
+  M27, M30 and M34 proved equivalent, and M19 survived, because its branch was no longer reached
+  once the vertex records took 18 bytes. M19 is now caught by the new unit test
+  `bin_partial_big` (its row alone was run). M27, M30 and M34 are proved by SymbiYosys miters
+  with abc on their own modules with the rest of the block cut away, starting both copies from
+  zero registers. M07 is proved on the vertex table by k-induction at depth 2 with invariants
+  written for it, each proved as well, and under the assumption that the stride changes only
+  when a span starts after the last one has taken all its records, which the list reader keeps
+  and no proof checks. M35, the binner's pool-release flag set instead of cleared on an abort, is
+  equivalent only at block level, where the flag is cleared at the next pass start before it is
+  read. M30's proof is the longest job (814 s in the last run).
+- Coverage (`make coverage`, Verilator) runs a set of 29 scenes on each build, each kept because
+  it alone hit a line, branch or cover point, and the surface scene, added without such a run
+  because it alone reaches every pair compare of the surface check. Functions that return are
+  left out of the figures, because Verilator 5.052 counts no coverage on them.
 - The block holds `ret_ready_o` low only in the first cycle after a reset (both builds) and, in
   the large build, while a return lane's queue of bogus-tag errors is full. The specification
   requires the hold only after a reset, and blending alone never holds a return
@@ -361,11 +372,15 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   large-limit and most hierarchical-Z runs were not reached on this design.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and height
   limits are tested in `make regress` (`tb_large_limit_*`).
-- CI is far above its aim of half an hour. The last `.ci/run` on this machine's 8 cores took 66
-  minutes of checks, and its targets used about 525 minutes of processor time (tests 368, coverage
-  115, mutants 19, formal 16, lint 6), so a 2-core machine would need about four and a half hours,
-  past CI's limit of 120 minutes. About 40 long top-level scenes hold most of the tests' time, and they
-  would have to be shortened. This was the second attempt at the time.
+- CI is far above its aim of half an hour. The last `.ci/run` on this machine's 8 cores, run
+  beside whole-build synthesis and timing runs, took 74 minutes of checks, and its targets used
+  about 480 minutes of processor time (tests 295, coverage 146, mutants 20, formal 13, lint 6),
+  so a 2-core machine would need about four hours, past CI's limit of 120 minutes. About 40 long
+  top-level scenes hold most of the tests' time, and they would have to be shortened. That run
+  ended with 320 passed and 5 failed, on a tree before the last changes: the reference model's
+  self-test, whose passes then had overlapping surfaces, and mutant M19, which no test reached
+  any more, were mended after it, and `tb_malformed_shifted_large` and `tb_partial_reset_*` were
+  listed as known failures. The mended pieces were run alone, not in a second full `.ci/run`.
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or
   fail per sample, not stored values (the image checks those), and it leaves out a failing depth
   test wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number
