@@ -626,6 +626,9 @@ generation.
    * - ``geom_abort_cut``
      - ``geom_abort_late`` with the abort in the last draw of the first stream, so that no header
        is dropped by the abort and only the cut draw sets the discard mark
+   * - ``geom_abort_tail``
+     - vertices of a later draw offered up to and in the last cycle of the abort, which the skid
+       register takes and must drop, then a second stream that must render without a log entry
    * - ``geom_limit_late``
      - the first stream's last draw ended by the vertex wait limit (64 cycles) while the vertex
        source pauses, the abort 4 cycles later, and one more vertex of that draw sent after the
