@@ -139,8 +139,8 @@ known.
 Whole builds
 ------------
 
-``make synth-large`` and ``make synth-small`` were run on this design, and ``make sta-small`` and
-``make sta-large`` on their netlists.
+``make synth-large`` and ``make synth-small`` were run on this design, and ``make sta-small`` on
+the small build's netlist. ``make sta-large`` was stopped unfinished.
 
 .. list-table::
    :header-rows: 1
