@@ -310,7 +310,8 @@ An empty rectangle is legal and passes no sample.
      - any
    * - 0
      - 20:18
-     - Compare function (``fsn_cmp_e``)
+     - Compare function (``fsn_cmp_e``: 0 ``NEVER``, 1 ``LESS``, 2 ``EQUAL``,
+       3 ``LEQUAL``, 4 ``GREATER``, 5 ``NOTEQUAL``, 6 ``GEQUAL``, 7 ``ALWAYS``)
      - any
    * - 0
      - 21
@@ -334,10 +335,11 @@ same layout, and every field takes any value.
      - Encoding
    * - 2:0
      - Compare function
-     - ``fsn_cmp_e``
+     - ``fsn_cmp_e``, as in ``DEPTH``
    * - 6:4
      - Stencil fail operation
-     - ``fsn_stencil_op_e``
+     - ``fsn_stencil_op_e``, numbered from 0 in the order of the table Stencil
+       operations of :doc:`numerics`
    * - 10:8
      - Depth fail operation
      - ``fsn_stencil_op_e``
@@ -372,7 +374,9 @@ same layout, and every field takes any value.
      - any
    * - 1
      - 12:8
-     - Color equation (``fsn_blend_eq_e``)
+     - Color equation (``fsn_blend_eq_e``, numbered from 0 in the order of the
+       tables Basic equations and Per-channel functions of :doc:`numerics`,
+       then ``BLEND_HSL_HUE`` to ``BLEND_HSL_LUMINOSITY`` as 16 to 19)
      - 0 to 19
    * - 1
      - 20:16
@@ -380,7 +384,8 @@ same layout, and every field takes any value.
      - 0 to 19
    * - 1
      - 27:24
-     - Color source factor (``fsn_blend_factor_e``)
+     - Color source factor (``fsn_blend_factor_e``, numbered from 0 in the
+       order of the table Blend factors of :doc:`numerics`)
      - 0 to 14
    * - 1
      - 31:28
@@ -535,7 +540,10 @@ ends with its final render.
    * - ``PHASE_PARTIAL``
      - any unit reports ``render_done`` (back to ``PHASE_BIN``)
    * - ``PHASE_FINAL``
-     - any unit reports ``render_done`` (to ``PHASE_IDLE``)
+     - any unit reports ``render_done`` (to ``PHASE_IDLE``), which comes only
+       once every write of the final render has been answered, so an AXI
+       error on any of those writes, the last one included, aborts the pass
+       and no ``PASS_DONE`` is raised
    * - ``PHASE_DRAIN``
      - every unit reports ``idle`` and the command stream has reached the end of the pass
 
@@ -727,7 +735,10 @@ The log entry's source is 8 (:doc:`registers`). Its ``abort`` bit is set
 when a pass was open at the error. The info field gives the packet's
 position. Bits 31:0 hold the number of the packet in the stream, counted from
 0 at reset over every header word, and bits 39:32 hold the index of the word
-within the packet, saturated at 255.
+within the packet, saturated at 255. That index is 19, the final word where
+both are found, for ``ERR_POOL_TOO_SMALL`` and for the ``ERR_RANGE`` of used-up
+epochs, and 0 for the ``ERR_COMBINATION`` of an advanced equation at a
+``DRAW``.
 
 While a stretch is discarded, state packets are not applied and every
 ``DRAW`` packet is handed over with ``discard`` set and its own ``seq``, so
@@ -762,7 +773,9 @@ is still open. They have no effect while the phase is idle.
 
 ``abort_o`` is asserted exactly while ``ctrl_o.abort`` is asserted. On seeing
 it, the command processor and the vertex source must drop the rest of the
-aborted pass and resume with the next ``PASS_BEGIN``. The abort ends when the
+aborted pass and resume with the next ``PASS_BEGIN``. The command processor
+first finishes a packet that it is inside up to its word with ``last``, and
+then drops whole packets (see :doc:`interface`, section Interrupt and abort). The abort ends when the
 units have drained, whether or not the rest of the pass was sent, so the block
 reaches idle without waiting for the sources. The block still discards
 whatever it is given up to the pass's ``PASS_END`` or the next

@@ -135,8 +135,10 @@ asserted, and in the first cycle after its synchronized release, no port
 accepts a transfer: ``cmd_ready_o``, ``vertex_ready_o``, ``ret_ready_o`` and
 ``pready`` are low, and every valid output (``disp_valid_o``, AXI
 ``aw_valid``, ``w_valid``, ``ar_valid``) as well as ``irq_o`` and ``abort_o``
-are low. An APB access that starts in that cycle waits in its access phase
-until the block is out of reset.
+are low. ``pready`` stays low one cycle longer than the stream readies, in
+the second cycle after the release as well, because it is registered from the
+access and from the front end's active flag. An APB access that starts in
+those cycles waits in its access phase until ``pready`` rises.
 
 A reset loses every pass, queue, counter, error log entry and register value
 (registers return to the reset values of :doc:`registers`). The last-used
@@ -500,7 +502,11 @@ It rises when the block aborts a pass and falls when the abort has drained,
 that is when every unit is idle again. While it is asserted the command
 processor and the vertex source must drop the rest of the aborted pass, its
 packets and its vertices, including any already queued, because the idle bound
-below depends on it. The block accepts and discards whatever they still
+below depends on it. A command processor that is inside a packet as
+``abort_o`` rises finishes that packet up to its word with ``last`` and then
+drops whole packets up to the next ``PASS_BEGIN``, because framing follows
+``last`` alone and a packet left open would swallow the next ``PASS_BEGIN``
+without a log entry. The block accepts and discards whatever they still
 present, and every vertex presented while ``abort_o`` is asserted is dropped.
 After ``abort_o`` falls the block goes on discarding command words up to the
 pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
@@ -552,7 +558,8 @@ Tile order
 
 A render visits the tiles in Morton order over the tile grid. Where the grid
 is not square, the bits of both coordinates are interleaved as far as the
-shorter side has bits, and the remaining bits of the longer side follow. The
+shorter side has bits (x takes the lower bit of each pair), and the remaining
+bits of the longer side follow. The
 order therefore depends on the tile size of the build (32 or 16 pixels). A
 partial render visits only the tiles with work in its epoch, so the tiles
 visited, and the order in which a tile's draws are rendered across partial
@@ -874,8 +881,8 @@ resource, and its outcome.
        kept unless the log is full, in which case it is dropped and sets the
        overflow flag (:doc:`registers`)
    * - counter read while counting
-     - the read returns the count of every event before the access cycle
-       (:doc:`registers`)
+     - the read returns the events up to the lag that :doc:`registers`,
+       Counters, gives for the register
    * - APB write while a pass runs
      - the pool and age-limit registers take effect at the next pass, the
        epoch restart is ignored unless the block is idle, and every other

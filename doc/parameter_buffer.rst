@@ -10,7 +10,8 @@ pass descriptor) gives the head and tail of each list. The tile scheduler reads 
 after ``binning_done``.
 
 All multi-byte fields are little-endian. Readers must ignore reserved fields. The units write them
-as zero wherever they write the bytes around them.
+as zero wherever they write the bytes around them, except byte 63 of a list segment, which is not
+written.
 
 Pool and pointers
 -----------------

@@ -79,7 +79,8 @@ counts the late and demoted quads in flight there.
        enabled, and the position's pending count is zero
      - at the early stage, before dispatch
    * - late
-     - the draw declares discard or shader depth
+     - the draw declares discard or shader depth, or its early test is
+       disabled
      - at retirement
    * - demoted
      - the draw allows early, but the position's pending count is not zero

@@ -4,9 +4,11 @@ Registers
 The registers sit on the APB4 slave port, which has a 12-bit address and 32-bit
 data. Every register is one word at a word-aligned offset, and address bits 1:0
 are ignored. The port answers in the access phase without wait states, except
-that ``PREADY`` stays low in reset and in the first cycle after it, so that an
-access begun then completes one cycle later. The command port is not ready in
-those cycles either. Writes honour ``PSTRB`` byte by byte, and ``PPROT`` is ignored.
+that ``PREADY`` stays low in reset and in the first two cycles after it, and an
+access begun then waits in its access phase. An access whose setup phase falls
+in the last cycle of reset completes with two wait states, and one whose setup
+phase falls in the first cycle after it with one. Writes honour ``PSTRB`` byte
+by byte, and ``PPROT`` is ignored.
 
 ``PSLVERR`` is asserted on a read or write of an offset that the map below does
 not list, and on a write to a read-only register. Such a write has no effect.
@@ -252,8 +254,9 @@ Interrupt
 ---------
 
 ``irq_o`` is asserted while any bit of ``IRQ_STATUS`` is set with its bit of
-``IRQ_ENABLE``. It follows a change of either register after two clocks. A
-status bit is set by its event and cleared by writing 1 to it. An event in the
+``IRQ_ENABLE``. It is a register, so it changes at the rising edge after the
+one at which ``IRQ_STATUS`` or ``IRQ_ENABLE`` changes, and a write changes
+those at the edge that ends its access phase. A status bit is set by its event and cleared by writing 1 to it. An event in the
 same cycle as the clearing write wins.
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
@@ -295,12 +298,15 @@ loses an abort.
      - Unit
    * - 0 to 7
      - primitive assembly, clipper, binner, parameter-buffer manager, tile scheduler, quad ordering, write-out, AXI master
+       (the binner logs both pool errors, ``ERR_POOL_OVERFLOW`` and ``ERR_POOL_PRIMITIVE``, with the
+       info that the parameter buffer specification gives, section Overflow and partial renders)
    * - 8
      - command stream, including the surface check of ``PASS_BEGIN``, which
        logs ``ERR_OVERLAP`` (0x08) with the packet's position as info (see the
        command stream specification, sections Errors and Surface check)
    * - 9
-     - pass sequence (``ERR_POOL_OVERFLOW``, with the pass epoch as info)
+     - pass sequence (``ERR_RANGE`` of a partial render that would need epoch 65,536, with the
+       epoch as info)
 
 .. list-table:: ``LOG_HEAD``
    :header-rows: 1
@@ -362,8 +368,8 @@ accounting and six clocks for the access time).
      - quads removed by the early depth test
    * - 0x10C
      - ``quads_rasterized``
-     - quads emitted by the rasterizer, not counting those rejected by
-       hierarchical Z
+     - quads with at least one covered sample that the rasterizer emits, not
+       counting those rejected by hierarchical Z
    * - 0x110
      - ``tile_skipped``
      - render targets of a tile left unwritten because their signature matched,
@@ -376,10 +382,11 @@ accounting and six clocks for the access time).
      - tiles rendered
    * - 0x11C
      - ``bin_entry``
-     - list entries written by the binner
+     - list entries written by the binner, one for each tile that a triangle
+       is listed in
    * - 0x120
      - ``tri_binned``
-     - triangles binned
+     - triangles that enter the binner's tile walk
    * - 0x124
      - ``tri_culled_degenerate``
      - triangles culled for zero area
