@@ -349,3 +349,7 @@ $(foreach build,large small,\
 
 # the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
 $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
+
+# stale slots of list segments past their count, soft aborts in the final render, and the
+# rate of setup and the rasterizer on one-quad triangles
+$(foreach test,stale_slots final_abort setup_rate,$(eval $(call tb_test,$(test),TESTS)))
