@@ -32,3 +32,16 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 # changes met the binner's, front end's and testbench's changes of the same landing, in neither
 # alone. The coverage runs of the same scene under Verilator pass on both builds.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
+
+# Setup and the rasterizer take 0.148 one-quad triangles a clock at the top level against 0.5,
+# in both builds and at both memory latencies of the scene.
+KNOWN_FAILURES += tb_setup_rate_large tb_setup_rate_small
+
+# The list reader reads the slots past a segment's count, so a pool that held other data before
+# gives ERR_POINTER from the tile scheduler and the pass is aborted. The small build also sends a
+# read burst that crosses 4 KB.
+KNOWN_FAILURES += tb_stale_slots_large tb_stale_slots_small
+
+# Write-out goes on after a soft abort in the final render: the tile under way is finished with the
+# clear value, and the large build also writes tiles that had not started.
+KNOWN_FAILURES += tb_final_abort_large tb_final_abort_small

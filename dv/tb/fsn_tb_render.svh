@@ -48,9 +48,8 @@ class fsn_tb_render;
     end
   endtask
 
-  // The image of a pass as if it had not been aborted, from a model fed the
-  // scene's words and vertices offline.
-  static function void full_image(fsn_tb_env e, fsn_tb_scene s, ref logic [7:0] bytes[longint]);
+  // a model fed the scene's words and vertices offline, so no pass of it is aborted
+  static function fsn_ref_model offline_model(fsn_tb_env e, fsn_tb_scene s);
     fsn_ref_model model = new();
     model.memory = e.dram.memory;
     model.pool_chunks = s.pool_chunks;
@@ -59,6 +58,12 @@ class fsn_tb_render;
     foreach (s.packets[i].data[k]) model.push_word(s.packets[i].data[k], s.packets[i].last[k], 0);
     foreach (s.vertices[i]) model.push_vertex(s.vertices[i].v, 0);
     model.finish();
+    return model;
+  endfunction
+
+  // the image of a one-pass scene as if the pass had not been aborted
+  static function void full_image(fsn_tb_env e, fsn_tb_scene s, ref logic [7:0] bytes[longint]);
+    fsn_ref_model model = offline_model(e, s);
     if (model.passes.size() != 1 || model.passes[0].aborted) begin
       e.fail("the offline model did not draw the pass");
       return;
@@ -140,6 +145,16 @@ class fsn_tb_render;
     if (partials != 0) e.fail($sformatf("%0d partial renders, none expected", partials));
     foreach (e.model.passes[p])
       if (e.model.passes[p].aborted) e.fail($sformatf("pass %0d was aborted", p));
+
+    // The decoder skips an aborted pass, so its lists are held against a model
+    // that saw no abort, to tell the binner's lists from their reading.
+    if (e.model.passes.size() == 2 && e.model.passes[1].aborted) begin
+      fsn_ref_model live = e.model;
+      e.model = offline_model(e, s);
+      $display("stale slots: the lists of the aborted pass against a model without the abort");
+      fsn_tb_tests::pbuf.compare();
+      e.model = live;
+    end
   endtask
 
   // soft abort in the final render

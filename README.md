@@ -159,6 +159,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | binner alone, tile-sized pairs, memory latency 100 to 400 (bound 0.23 and 0.27 at the block's one write channel, `doc/parameter_buffer.rst`) | | 0.273 large, 0.260 small | `make test TESTS="bin_pair bin_pair_small"` |
 | binner at the top level, one-tile triangles per clock over the binning pass on 60 x 8 and 120 x 8 tiles, memory latency 100 to 400 | 0.5 | 0.469 large, 0.466 small at 32.0 and 32.2 bytes a triangle (0.447 and 0.445 at 33.5 and 33.8 with vertex records of 20 bytes) | `make test TESTS="tb_bin_rate_large tb_bin_rate_small"` |
 | setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
+| setup and rasterizer at the top level, one-quad triangles per clock from the first to the last change of `quads_rasterized` on 2 x 2 tiles, memory latency 100 to 400 and 10 to 30 | 0.5 | 0.148 both builds at both latencies | `make test TESTS="tb_setup_rate_large tb_setup_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs (4,608 cycles at the least) | | 3.753 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 16 and 5.5 | `make test TESTS="tsched_large tsched_small"` |
@@ -206,6 +207,21 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   binner's checks of header reads against its merge stage and its queued header writes are needed,
   and `make bin-without` has not been run since the block buffers. The binner may take one more
   triangle in the cycle of a failure, which no test aims at.
+- Setup and the rasterizer take 0.148 one-quad triangles a clock at the top level in both builds,
+  against 0.5 (`tb_setup_rate_*`, known failures). The scene draws 600 such triangles a tile in
+  strips of 30 behind a front layer that the early test keeps, and the figure does not change
+  between memory latencies of 100 to 400 and 10 to 30. The figure of 0.870 above comes from the
+  unit test, where a testbench feeds setup.
+- The list reader reads all seven slots of a list segment that is not the tail, where only the
+  first `count` hold entries (`tb_stale_slots_*`, known failures). On a target of more than
+  1,024 tiles, tiles that share a tail-cache entry leave segments with fewer than 7 entries, and
+  with a pool that held other data before, the pass is aborted with `ERR_POINTER` from the tile
+  scheduler. The small build also sends a read burst of 207 beats that crosses 4 KB. The lists in
+  memory equal the model's, and the same pass on a zeroed pool renders.
+- Write-out goes on after a soft abort in the final render (`tb_final_abort_*`, known
+  failures). It finishes the tile under way with the clear value in place of the image, and in
+  the large build it also writes tiles that had not started when `abort_o` rose. The pass after
+  the aborts renders correctly.
 - A possible hang after a reset during a reload (`tb_partial_reset_*`, known failures, blocks the
   release). Both builds' runs stop after the reset that falls while a spilled tile is reloaded,
   with the simulator at full load and no simulated cycle to show, so they end at their
