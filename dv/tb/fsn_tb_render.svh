@@ -11,7 +11,7 @@ typedef struct {
   logic [15:0] strobes;
 } tb_write_beat_t;
 
-// scenes of the render phase: stale list slots, aborts in the final render, setup rate
+// scenes of the render phase
 class fsn_tb_render;
 
   // write channels and abort_o, watched while a frame runs
@@ -488,7 +488,7 @@ class fsn_tb_render;
   static task run(string test, fsn_tb_env e);
     case (test)
       "stale_slots": begin
-        if (e.watchdog_cycles < 2000000) e.watchdog_cycles = 2000000;
+        if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
         stale_slots(e);
       end
       "final_abort": final_abort(e);

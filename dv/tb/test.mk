@@ -350,6 +350,10 @@ $(foreach build,large small,\
 # the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
 $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
 
-# stale slots of list segments past their count, soft aborts in the final render, and the
-# rate of setup and the rasterizer on one-quad triangles
+# Slots past a segment's count on 128 x 9 tiles, soft aborts in the final render, and the rate
+# of setup and the rasterizer on one-quad triangles. The stale-slot pass on a zeroed pool, which
+# renders all 1,152 tiles, took 94 s (large) and 61 s (small, 277,201 cycles) at a load average
+# near 50. The wall-clock limits leave room for a machine twice as loaded.
 $(foreach test,stale_slots final_abort setup_rate,$(eval $(call tb_test,$(test),TESTS)))
+tb_stale_slots_large_TIMEOUT := 1200
+tb_stale_slots_small_TIMEOUT := 900
