@@ -179,7 +179,8 @@ class fsn_tb_render;
 
   // The pass runs with SOFT_ABORT written some cycles after its first target
   // write, and every target byte on the write channel is held against the
-  // image of the pass. Returns 1 when the abort came in the final render.
+  // image of the pass. A tile counts as started once a burst of it has been
+  // offered on AW, and only started tiles may be written after abort_o rises.
   static task abort_frame(fsn_tb_env e, fsn_tb_scene s, int index);
     logic [7:0] image[longint];
     bit done = 0, written = 0, started[int];
@@ -236,7 +237,7 @@ class fsn_tb_render;
              delay
              ));
 
-    // each burst with its beats, in address order
+    // each burst with its beats, which follow the order of AW
     foreach (write_bursts[i]) begin
       int tile, t;
       bit late_burst;

@@ -357,3 +357,5 @@ $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),
 $(foreach test,stale_slots final_abort setup_rate,$(eval $(call tb_test,$(test),TESTS)))
 tb_stale_slots_large_TIMEOUT := 1200
 tb_stale_slots_small_TIMEOUT := 900
+# the large build's abort scene took 389 s at a load average near 100
+tb_final_abort_large_TIMEOUT := 1200
