@@ -178,6 +178,9 @@ class fsn_tb_input_monitor;
   int abort_edges;
   bit stop;
   bit trace;
+  // A vertex that was presented while abort_o was asserted is dropped, also
+  // when the port takes it after abort_o has fallen.
+  bit drop_presented_in_abort;
 
   function new(virtual fsn_tb_if vif, fsn_ref_model model);
     this.vif = vif;
@@ -187,12 +190,16 @@ class fsn_tb_input_monitor;
 
   task run();
     bit abort_before = 0;
+    bit presented_in_abort = 0;
     while (!stop) begin
       @(posedge vif.clk);
       if (vif.rst_n !== 1'b1) begin
         abort_before = 0;
+        presented_in_abort = 0;
         continue;
       end
+      if (vif.vertex_valid !== 1'b1) presented_in_abort = 0;
+      else if (vif.abort === 1'b1) presented_in_abort = 1;
       if (trace && (vif.abort === 1'b1) != abort_before)
         $display("[%0d] abort_o %b", vif.cycle, vif.abort);
       if (vif.abort === 1'b1 && !abort_before) begin
@@ -225,7 +232,8 @@ class fsn_tb_input_monitor;
               v.last,
               vif.abort
           );
-        model.push_vertex(v, vif.abort === 1'b1);
+        model.push_vertex(v, vif.abort === 1'b1 || drop_presented_in_abort && presented_in_abort);
+        presented_in_abort = 0;
       end
       abort_before = vif.abort === 1'b1;
     end

@@ -27,6 +27,8 @@ class fsn_tb_shader;
   bit stop;
   // the return ports are left to the test
   bit paused;
+  // disp_ready held low on every lane while set
+  bit hold_dispatch;
 
   // latency from a generator of its own when seeded, so that the rest of the run keeps its draws
   int unsigned latency_seed;
@@ -244,7 +246,7 @@ class fsn_tb_shader;
             send_bogus(lane, presenting[lane]);
           end
         end
-        vif.disp_ready[lane] <= $urandom_range(0, 99) >= knobs.disp_stall;
+        vif.disp_ready[lane] <= $urandom_range(0, 99) >= knobs.disp_stall && !hold_dispatch;
       end
     end
   endtask
