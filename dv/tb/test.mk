@@ -349,3 +349,9 @@ $(foreach build,large small,\
 
 # the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
 $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
+
+# Triangles replayed after a pool release with a state version a draw, quads held at the dispatch
+# port past the age limit and with quads_dispatched read during the stalls, and a one-cycle abort
+# with vertices in the skid
+HOLD_TESTS := replay_mask replay_depth replay_flags dispatch_age dispatch_count skid_abort
+$(foreach test,$(HOLD_TESTS),$(eval $(call tb_test,$(test),TESTS)))
