@@ -42,8 +42,8 @@ class fsn_tb_holds;
         end
         "replay_depth": s.add(depth_packet(1, 1, fsn_cmp_e'(1 + d % 7), 1, 0));
         default: begin
-          shader_depth = d % 2;
-          may_discard  = d / 2 % 2;
+          shader_depth = d % 3 == 0;
+          may_discard  = d % 3 == 1;
         end
       endcase
       small_draw(s, 8, 32, 32, shader_depth, may_discard, shared > 7 ? 7 : shared);
@@ -55,7 +55,10 @@ class fsn_tb_holds;
   static task replay(fsn_tb_env e, string kind);
     fsn_tb_scene s = new();
     int draws = 40;
-    int shared = 0;
+    // Six shared vertices in the first draw move the first overflow from the
+    // first triangle of draw 13 to its fourth, by the block layout, so that one
+    // draw has triangles reserved on both sides of a pool release.
+    int shared = 6;
     int partials, primitive_entries;
     void'($value$plusargs("REPLAY_SHARED=%d", shared));
     replay_scene(s, kind, draws, shared);

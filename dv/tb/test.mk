@@ -355,3 +355,8 @@ $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),
 # with vertices in the skid
 HOLD_TESTS := replay_mask replay_depth replay_flags dispatch_age dispatch_count skid_abort
 $(foreach test,$(HOLD_TESTS),$(eval $(call tb_test,$(test),TESTS)))
+$(foreach test,$(HOLD_TESTS),$(foreach build,large small,\
+  $(eval tb_$(test)_$(build)_ARGS += +WATCHDOG=$(if $(filter replay_%,$(test)),200000,100000))))
+# the replay scenes run about 45,000 cycles with three spills
+$(foreach test,replay_mask replay_depth replay_flags,\
+  $(eval tb_$(test)_large_TIMEOUT := 900)$(eval tb_$(test)_small_TIMEOUT := 900))
