@@ -32,3 +32,24 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 # changes met the binner's, front end's and testbench's changes of the same landing, in neither
 # alone. The coverage runs of the same scene under Verilator pass on both builds.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
+
+# When the pool runs out inside a draw and every draw has a state version of its own, the image
+# differs from the model's (write mask), quads are dispatched with coverage that their depth test
+# cannot give (depth function), or returns are logged as ERR_UNDECLARED (declared flags).
+KNOWN_FAILURES += tb_replay_mask_large tb_replay_mask_small
+KNOWN_FAILURES += tb_replay_depth_large tb_replay_depth_small
+KNOWN_FAILURES += tb_replay_flags_large tb_replay_flags_small
+
+# With the dispatch port held for 1.5 age limits and every return 10 to 40 cycles after its
+# handshake, a quad is logged as lost (ERR_QUAD_LOST), the pass is aborted and the returns that
+# follow are logged as ERR_TAG_UNKNOWN.
+KNOWN_FAILURES += tb_dispatch_age_large tb_dispatch_age_small
+
+# quads_dispatched reads up to 128 (large) and 32 (small) quads ahead of the dispatch handshakes
+# while the port stalls. The count after the pass is right.
+KNOWN_FAILURES += tb_dispatch_count_large tb_dispatch_count_small
+
+# Two vertices that wait in the vertex port's skid at a one-cycle abort, or one presented during
+# it, survive the abort, so the next pass's draw is reported malformed (ERR_VERTEX_COUNT) and its
+# pass is aborted.
+KNOWN_FAILURES += tb_skid_abort_large tb_skid_abort_small

@@ -220,6 +220,24 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   the model expects it aborted. The cause has not been traced, and the same scene without the
   shift and the small build pass. A malformed stream that renders is a robustness fault, which
   blocks the release.
+- Data corruption, which blocks the release: when the pool runs out inside a draw and every
+  draw has a state version of its own, the pass is not drawn as its states give
+  (`tb_replay_mask_*`, `tb_replay_depth_*`, `tb_replay_flags_*`, known failures). On a pool of
+  3 chunks, 40 list draws of 8 triangles overflow it three times. The image then differs from
+  the model's in 58 (large) and 74 (small) bytes when the write mask varies, quads are dispatched
+  with coverage that their depth test cannot give when the depth function varies, and returns are
+  logged as `ERR_UNDECLARED` when the declared flags vary.
+- A quad ages while it waits for the dispatch port (`tb_dispatch_age_*`, known failures). With
+  `AGE_LIMIT` 510, the port held for 765 cycles at a time and every return 10 to 40 cycles after
+  its handshake, a quad is logged as lost (`ERR_QUAD_LOST`, source 5, abort set), the pass is
+  aborted and the returns that follow are logged as `ERR_TAG_UNKNOWN`.
+- `quads_dispatched` counts quads before the dispatch port takes them (`tb_dispatch_count_*`,
+  known failures). While the port stalls 300 cycles at a time, reads run up to 128 (large) and
+  32 (small) quads ahead of the handshakes. The count after the pass is right.
+- Vertices that wait in the vertex port's skid at a one-cycle abort survive it
+  (`tb_skid_abort_*`, known failures). With two vertices taken before the abort and a third
+  presented during it, the next pass's draw is reported malformed (`ERR_VERTEX_COUNT`, source 0,
+  abort set) and that pass is aborted.
 - The binner's unit test `bin_partial_tight` fails in the large build (a known failure). On a
   pool of 5 chunks with triangles up to 480 pixels, the log entry of the sixth overflow names tile
   88, where the testbench expects tile 84, the first tile of the failing triangle not yet
