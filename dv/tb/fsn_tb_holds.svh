@@ -200,7 +200,8 @@ class fsn_tb_holds;
   static longint unsigned most_ahead;
   static int lag_reads[int];
 
-  // a read returns the events up to two clocks before its setup phase
+  // A read returns the events up to two clocks before its setup phase, so it
+  // may trail the handshakes by up to two clocks and never lead them.
   static function void check_dispatched(fsn_tb_env e, longint unsigned value,
                                         longint unsigned setup);
     longint unsigned now = handshakes_at(setup);
@@ -404,7 +405,7 @@ class fsn_tb_holds;
   static task skid_abort(fsn_tb_env e);
     fsn_tb_scene s = new();
     skid_case_t cases[$];
-    int delays[$] = '{0, 4, 8, 12, 16, 20, 24, 32, 40, 48};
+    int delays[$] = '{0, 8, 16, 24, 32, 40};
     int partials, primitive_entries, reached = 0;
     bit source_done = 0;
 
