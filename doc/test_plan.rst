@@ -466,6 +466,39 @@ it instantiates, so the RTL is compiled without any define.
        vertices a clock or more, counted from its first vertex to its last. The rest of the
        stream, visible draws in two passes, is offered with each cycle before a vertex left idle
        with probability one half, and must render against the model.
+   * - ``replay_mask``, ``replay_depth``, ``replay_flags``
+     - A pool of 3 chunks, a 32 x 32 RGBA8 target with D24S8, depth ``LESS`` with writes and the
+       early test, and 40 list draws of 8 triangles of two to six pixels a side. Every draw has a
+       state version of its own that differs from its neighbours: a ``BLEND_TARGET`` packet with
+       another write mask, a ``DEPTH`` packet with another function (``LESS`` to ``ALWAYS``), or
+       other declared shader-depth and discard flags. Six vertices of the first draw are shared
+       with the triangle before, which by the block layout moves the first overflow from the
+       first triangle of draw 13 to its fourth, so that one draw has triangles reserved on both
+       sides of a pool release. The pool must overflow at least twice, the image must equal the
+       model's, and no log entry but the pool's may appear.
+   * - ``dispatch_age``
+     - ``AGE_LIMIT`` is drawn from 300 to 600, and six strips that cover a 32 x 32 target are
+       drawn, each nearer than the last, so that every quad is dispatched. The shader holds
+       ``disp_ready_i`` low on every lane for 1.5 age limits at a time with windows of 40 cycles
+       between, and returns every quad 10 to 40 cycles after its handshake. A quad must have waited
+       at the port for longer than the age limit, ``abort_o`` must never rise, the log must stay
+       empty, and the pass must render against the model.
+   * - ``dispatch_count``
+     - The same pass with ``AGE_LIMIT`` 3,000, the port held for 300 cycles at a time with 40 to
+       120 cycles of ready between, and ``quads_dispatched`` read every 5 to 80 cycles. Every read
+       must equal the testbench's count of dispatch handshakes at the setup phase or one or two
+       clocks before it, at least five reads must fall in a stall with a quad waiting, and the
+       count after the pass must equal the handshakes.
+   * - ``skid_abort``
+     - Six pairs of passes. The first pass of a pair has one strip of four vertices, and its
+       command stream waits after ``PASS_BEGIN``, so that the vertex port takes two vertices that
+       wait with no draw open. ``CONTROL.SOFT_ABORT`` is written 0 to 40 cycles after the pass has
+       left ``PHASE_IDLE``. The source holds a vertex that it presents during the abort until it is
+       taken and presents no other vertex of the pass, and the command stream drops the ``DRAW``
+       and ``PASS_END``. The second pass has one strip of four vertices with the next sequence
+       number and must render in full against the model. Vertices presented while ``abort_o`` is
+       asserted are dropped from the model. At least one pair must meet an abort of one cycle with
+       two vertices taken before it and one after it.
 
 Tests of several streams reset the block before each stream and start the model, the
 monitors and their queues afresh, and the watchdog counts from the start of each stream.
