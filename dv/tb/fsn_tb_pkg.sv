@@ -23,5 +23,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_mesh.svh"
   `include "fsn_tb_vport.svh"
   `include "fsn_tb_render.svh"
+  `include "fsn_tb_holds.svh"
 
 endpackage

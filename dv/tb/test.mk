@@ -359,3 +359,14 @@ tb_stale_slots_large_TIMEOUT := 1200
 tb_stale_slots_small_TIMEOUT := 900
 # the large build's abort scene took 389 s at a load average near 100
 tb_final_abort_large_TIMEOUT := 1200
+
+# Triangles replayed after a pool release with a state version a draw, quads held at the dispatch
+# port past the age limit and with quads_dispatched read during the stalls, and a one-cycle abort
+# with vertices in the skid
+HOLD_TESTS := replay_mask replay_depth replay_flags dispatch_age dispatch_count skid_abort
+$(foreach test,$(HOLD_TESTS),$(eval $(call tb_test,$(test),TESTS)))
+$(foreach test,$(HOLD_TESTS),$(foreach build,large small,\
+  $(eval tb_$(test)_$(build)_ARGS += +WATCHDOG=$(if $(filter replay_%,$(test)),200000,100000))))
+# the replay scenes run about 45,000 cycles with three spills
+$(foreach test,replay_mask replay_depth replay_flags,\
+  $(eval tb_$(test)_large_TIMEOUT := 900)$(eval tb_$(test)_small_TIMEOUT := 900))
