@@ -812,9 +812,10 @@ The information field of each code is specified by the unit that logs it
 render (see Partial renders), and the binner logs them with ``abort`` clear.
 
 An aborted pass leaves its render targets unwritten when the abort comes
-before the final render, and undefined when it comes during it. Spill
-surfaces, the tile header array and the signature arrays of an aborted pass are
-undefined.
+before the final render. When it comes during the final render, the targets
+hold the tiles written before it and the tile under way up to the end of its
+current surface, as Meeting points gives. Spill surfaces, the tile header
+array and the signature arrays of an aborted pass are undefined.
 
 Idle
 ~~~~
@@ -884,8 +885,13 @@ resource, and its outcome.
      - binning or the partial render stops, the pool is released, nothing is
        written to the render targets, and the next pass takes a new epoch
    * - abort during the final render
-     - tiles already written stay written, the rest are not written, and
-       signatures are undefined (``write_all`` for the next pass)
+     - tiles already written stay written, and tiles that write-out has not
+       started are not written. The tile under way finishes the pass over the
+       surface it is on, a target's CRC pass or its write, so every burst of
+       that write is whole and holds the image's values, and then writes no
+       other target and no signature. Every write is answered before
+       ``ABORT_DONE``. Signatures are undefined (``write_all`` for the next
+       pass)
    * - ``PASS_BEGIN`` while the previous pass renders
      - it waits in the command port's skid register, with at most one word
        behind it, until the final render has ended, so only ``PASS_DONE`` or

@@ -206,6 +206,17 @@ A tile end with ``partial`` spills instead, as described under Spill surfaces.
 The buffer is released when the last beat of the tile has been sent, or for a
 spill when the last response has come back.
 
+While ``ctrl.abort`` is asserted, the write engine releases every tile it takes
+without writing it. The tile that it holds when the abort comes
+finishes the pass over its current surface and then starts no other pass and
+writes no signature or spill header. Its buffer is released once every write
+of the tile has been answered and every signature read has returned, so that
+no late read reaches the next pass. The engine reports the buffer that it
+holds (``buffer_held_valid_o`` and ``buffer_held_o``), and the color back end
+keeps that buffer's clear flags through the abort, so every beat of the last
+pass holds the tile's values. The load engine takes and answers its requests
+during an abort as at any other time.
+
 Signatures and skipped tiles
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -284,10 +295,15 @@ ordering unit sends no depth clear for it.
 
 An abort drops the tiles in flight, and a buffer whose tile is never written
 out is never released. While ``ctrl.abort`` is asserted, the color back end
-therefore marks every quad of both buffers as cleared, which also undoes the
-words that a load cut short by the abort has written. The next pass then finds
-both buffers as a release would leave them. The depth unit needs no such step,
-because every tile that is not reloaded starts with a depth clear.
+therefore marks every quad of each buffer that write-out does not hold as
+cleared, which also undoes the words that a load cut short by the abort has
+written. The buffer that write-out holds is marked cleared when write-out
+releases it. The marking is registered and follows the abort by one cycle, so
+a buffer that write-out takes in the first cycle of the abort is marked too,
+which is safe because write-out drops every tile that it takes once the abort
+has begun. The next pass then finds both buffers as a release would leave
+them. The depth unit needs no such step, because every tile that is not
+reloaded starts with a depth clear.
 
 .. list-table:: Reload channel of ``fsn_wout``
    :header-rows: 1

@@ -641,6 +641,13 @@ testbench computes from the expected bytes.
    * - reset
      - A reload offered in the first cycle after reset, and a reset in the middle of a load and
        of a spill, followed by exact passes
+   * - abort
+     - An abort held until the units are idle, 0 to 1,500 cycles after the first write beat of
+       a final render, of a render reloaded from a spill and of a spill, with and without
+       stalls. Every byte outside the signature arrays must hold its old value or the image's,
+       every write burst taken after the abort must lie in the tile that write-out held, every
+       buffer taken must be released with its writes answered, and the next pass without a
+       reset must be exact
 
 Blending unit test
 ------------------
@@ -720,6 +727,13 @@ byte of memory is compared after each render.
        skipped), a signature array overwritten with random values (every tile written), and
        the target overwritten while the array still matches, with ``write_all`` (every tile
        written)
+   * - abort
+     - An abort 3 and 700 cycles after the first tile is taken and 0 to 300 cycles after the
+       first write beat, while targets are compared with random stored signatures and written.
+       The remaining tiles are handed over during the abort and must be released unwritten,
+       every byte outside the signature arrays must hold its old value or the image's, every
+       burst after the abort must lie in the tile held at it, and a pass under ``write_all``
+       must follow exactly
    * - odd edge
      - Per-sample targets that end in an odd column (RGBA8 of ``2T + 3`` x 1 on every target,
        RGBA16F of ``T + 1`` x 3 on target 0), each followed by a resolved RGBA8 target of

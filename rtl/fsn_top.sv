@@ -104,6 +104,8 @@ module fsn_top
   fsn_events_t events_pbm;
   logic buffer_free_valid;
   logic buffer_free;
+  logic buffer_held_valid;
+  logic buffer_held;
   logic item_valid;
   fsn_render_item_t item;
   logic reload_valid;
@@ -495,6 +497,8 @@ module fsn_top
       .abort_i(ctrl.abort),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
+      .buffer_held_valid_i(buffer_held_valid),
+      .buffer_held_i(buffer_held),
       .cbuf_req_valid_i(cbuf_req_valid),
       .cbuf_req_i(cbuf_req),
       .cbuf_req_ready_o(cbuf_req_ready),
@@ -521,6 +525,7 @@ module fsn_top
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .abort_i(ctrl.abort),
       .reload_valid_i(reload_valid),
       .reload_i(reload),
       .reload_ready_o(reload_ready),
@@ -541,6 +546,8 @@ module fsn_top
       .zbuf_rsp_i(zbuf_rsp),
       .buffer_free_valid_o(buffer_free_valid),
       .buffer_free_o(buffer_free),
+      .buffer_held_valid_o(buffer_held_valid),
+      .buffer_held_o(buffer_held),
       .rd_req_valid_o(rd_req_valid[RD_WOUT]),
       .rd_req_o(rd_req[RD_WOUT]),
       .rd_req_ready_i(rd_req_ready[RD_WOUT]),

@@ -20,6 +20,8 @@ module fsn_cbe
     input logic abort_i,
     input logic buffer_free_valid_i,
     input logic buffer_free_i,
+    input logic buffer_held_valid_i,
+    input logic buffer_held_i,
     input logic cbuf_req_valid_i,
     input fsn_cbuf_req_t cbuf_req_i,
     output logic cbuf_req_ready_o,
@@ -274,6 +276,21 @@ module fsn_cbe
       .rsp_color_o(adv_rsp_color)
   );
 
+  // The abort clear is registered, so a buffer that write-out takes in the first cycle of an
+  // abort is cleared too. That is safe because write-out drops every tile it takes once the
+  // abort has begun.
+  logic [1:0] abort_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_clear_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        abort_clear_q[b] <= abort_i && !(buffer_held_valid_i && (buffer_held_i == 1'(b)));
+      end
+    end
+  end
+
   // clear flags and work in flight per buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -309,9 +326,12 @@ module fsn_cbe
         cleared_q[cbuf_req_i.buffer][cbuf_req_i.target[TargetWidth-1:0]][cbuf_req_i.word[2*QuadWidth-1:0]] <= 1'b0;
       end
 
-      // An abort drops tiles that write-out never frees, so both buffers are
-      // marked clear until it ends, including words that a cut reload writes.
-      if (abort_i) cleared_q <= '1;
+      // An abort drops tiles that write-out never frees, so the buffers are marked clear until
+      // it ends, including words that a cut reload writes. The buffer that write-out holds keeps
+      // its flags, because the surface under way is still read from it.
+      for (int b = 0; b < 2; b++) begin
+        if (abort_clear_q[b]) cleared_q[b] <= '1;
+      end
     end
   end
 

@@ -11,6 +11,7 @@ module fsn_wout
     input fsn_tile_done_t tile_ready_i,
     output logic tile_ready_ready_o,
     input fsn_pass_t pass_i,
+    input logic abort_i,
     input logic reload_valid_i,
     input fsn_tile_t reload_i,
     output logic reload_ready_o,
@@ -31,6 +32,8 @@ module fsn_wout
     input fsn_zbuf_rsp_t zbuf_rsp_i,
     output logic buffer_free_valid_o,
     output logic buffer_free_o,
+    output logic buffer_held_valid_o,
+    output logic buffer_held_o,
     output logic rd_req_valid_o,
     output fsn_mem_req_t rd_req_o,
     input logic rd_req_ready_i,
@@ -102,6 +105,9 @@ module fsn_wout
   logic render_done_q;
   logic stored;
   logic match;
+  logic fetch_idle;
+  logic abort_q;
+  logic held_q;
 
   assign targets = pass_i.target_enable[Targets-1:0];
   assign spill   = tile_q.partial;
@@ -125,6 +131,16 @@ module fsn_wout
       live_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
+    end
+  end
+
+  // An abort holds until the tile under way is left, so that a tile taken in its last cycle is
+  // dropped too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort_i || (abort_q && (state_q != WOUT_IDLE));
     end
   end
 
@@ -222,7 +238,8 @@ module fsn_wout
             depth_q <= !next_target_found;
             compare_q <= !tile_ready_i.tile.partial && !pass_i.write_all;
             written_q <= 1'b0;
-            state_q <= (next_target_found || tile_ready_i.tile.partial) ? WOUT_INDEX : WOUT_FREE;
+            state_q <= (!abort_q && (next_target_found || tile_ready_i.tile.partial)) ?
+                WOUT_INDEX : WOUT_FREE;
           end
         end
         WOUT_INDEX: begin
@@ -232,17 +249,19 @@ module fsn_wout
         end
         WOUT_SETUP: state_q <= WOUT_ADDRESS;
         WOUT_ADDRESS: state_q <= WOUT_PASS;
-        WOUT_PASS: state_q <= WOUT_WAIT;
+        WOUT_PASS: state_q <= abort_q ? WOUT_DRAIN : WOUT_WAIT;
         WOUT_WAIT: begin
           if (pass_done) begin
             if (pass_q.crc) crc_q <= pass_crc;
-            if (!pass_q.write) state_q <= WOUT_DECIDE;
+            if (abort_q) state_q <= WOUT_DRAIN;
+            else if (!pass_q.write) state_q <= WOUT_DECIDE;
             else if (spill) state_q <= WOUT_NEXT;
             else state_q <= WOUT_SIGNATURE;
           end
         end
         WOUT_DECIDE: begin
-          if (stored) state_q <= match ? WOUT_NEXT : WOUT_PASS;
+          if (abort_q) state_q <= WOUT_DRAIN;
+          else if (stored) state_q <= match ? WOUT_NEXT : WOUT_PASS;
         end
         WOUT_SIGNATURE: begin
           if (wr_req_ready_i) state_q <= WOUT_SIGNATURE_DATA;
@@ -254,7 +273,9 @@ module fsn_wout
           end
         end
         WOUT_NEXT: begin
-          if (next_target_found && !depth_q) begin
+          if (abort_q) begin
+            state_q <= WOUT_DRAIN;
+          end else if (next_target_found && !depth_q) begin
             target_q <= next_target;
             state_q  <= WOUT_SETUP;
           end else if (spill && !depth_q) begin
@@ -271,7 +292,7 @@ module fsn_wout
           if (wr_data_ready_i) state_q <= WOUT_DRAIN;
         end
         WOUT_DRAIN: begin
-          if (pending_q == '0) state_q <= WOUT_FREE;
+          if ((pending_q == '0) && fetch_idle) state_q <= WOUT_FREE;
         end
         WOUT_FREE: begin
           state_q <= WOUT_IDLE;
@@ -306,7 +327,7 @@ module fsn_wout
   logic drain_data_valid;
   fsn_mem_wdata_t drain_data;
 
-  assign pass_start = (state_q == WOUT_PASS);
+  assign pass_start = (state_q == WOUT_PASS) && !abort_q;
 
   fsn_wout_fill #(
       .CFG(CFG)
@@ -442,6 +463,20 @@ module fsn_wout
   assign buffer_free_valid_o = (state_q == WOUT_FREE);
   assign buffer_free_o = tile_q.buffer;
 
+  // the buffer read from, which an abort must leave intact
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (tile_ready_valid_i && tile_ready_ready_o) begin
+      held_q <= 1'b1;
+    end else if (state_q == WOUT_FREE) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  assign buffer_held_valid_o = held_q;
+  assign buffer_held_o = tile_q.buffer;
+
   // signature reads, reload and load
   logic read_idle;
   logic idle;
@@ -460,6 +495,7 @@ module fsn_wout
       .crc_i(crc_q),
       .stored_o(stored),
       .match_o(match),
+      .fetch_idle_o(fetch_idle),
       .reload_valid_i,
       .reload_i,
       .reload_ready_o,
@@ -491,7 +527,7 @@ module fsn_wout
   always_comb begin
     events_o = '0;
     events_o.tile_written = (state_q == WOUT_FREE) && !spill && written_q;
-    events_o.tile_skipped = (state_q == WOUT_DECIDE) && match;
+    events_o.tile_skipped = (state_q == WOUT_DECIDE) && match && !abort_q;
   end
 
   // the reload flag and the load bit belong to the load engine, and entries are word aligned

@@ -17,6 +17,7 @@ module fsn_wout_read
     input logic [31:0] crc_i,
     output logic stored_o,
     output logic match_o,
+    output logic fetch_idle_o,
     input logic reload_valid_i,
     input fsn_tile_t reload_i,
     output logic reload_ready_o,
@@ -160,6 +161,22 @@ module fsn_wout_read
 
   assign data_ready = owner_valid && (owner.signature || load_data_ready);
 
+  // signature reads not yet answered
+  logic [TargetWidth:0] fetch_out_q;
+  logic fetch_return;
+
+  assign fetch_return = data_valid && data_ready && owner.signature;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_out_q <= '0;
+    end else begin
+      fetch_out_q <= fetch_out_q + (TargetWidth + 1)'(fetch_valid_q && fetch_ready) - (TargetWidth + 1)'(fetch_return);
+    end
+  end
+
+  assign fetch_idle_o = (fetch_q == '0) && !fetch_valid_q && (fetch_out_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_valid_q <= '0;
@@ -264,6 +281,7 @@ module fsn_wout_read
       rd_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid |-> owner_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_return |-> (fetch_out_q != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid && owner.signature |-> data.last);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cbuf_req_valid_o && !cbuf_req_ready_i |=> cbuf_req_valid_o && $stable(

@@ -52,6 +52,8 @@ module tb_cbe_blend;
       .pass_i(pass),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
+      .buffer_held_valid_i(1'b0),
+      .buffer_held_i(1'b0),
       .cbuf_req_valid_i(cbuf_req_valid),
       .cbuf_req_i(cbuf_req),
       .cbuf_req_ready_o(cbuf_req_ready),

@@ -36,6 +36,9 @@ module tb_color;
   fsn_pass_t pass;
   logic buffer_free_valid;
   logic buffer_free;
+  logic buffer_held_valid;
+  logic buffer_held;
+  logic abort;
   logic cbuf_req_valid;
   fsn_cbuf_req_t cbuf_req;
   logic cbuf_req_ready;
@@ -98,9 +101,11 @@ module tb_color;
       .tile_done_ready_o(tile_done_ready),
       .rstate_i(rstate),
       .pass_i(pass),
-      .abort_i(1'b0),
+      .abort_i(abort),
       .buffer_free_valid_i(buffer_free_valid),
       .buffer_free_i(buffer_free),
+      .buffer_held_valid_i(buffer_held_valid),
+      .buffer_held_i(buffer_held),
       .cbuf_req_valid_i(cbuf_req_valid),
       .cbuf_req_i(cbuf_req),
       .cbuf_req_ready_o(cbuf_req_ready),
@@ -157,6 +162,7 @@ module tb_color;
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .abort_i(abort),
       .reload_valid_i(reload_valid),
       .reload_i(reload),
       .reload_ready_o(reload_ready),
@@ -177,6 +183,8 @@ module tb_color;
       .zbuf_rsp_i(zbuf_rsp),
       .buffer_free_valid_o(buffer_free_valid),
       .buffer_free_o(buffer_free),
+      .buffer_held_valid_o(buffer_held_valid),
+      .buffer_held_o(buffer_held),
       .rd_req_valid_o(rd_req_valid),
       .rd_req_o(rd_req),
       .rd_req_ready_i(rd_req_ready),
@@ -219,6 +227,9 @@ module tb_color;
   int unsigned max_reads_out;
   int unsigned busy_cycles;
   int unsigned beats_written;
+  bit abort_seen;
+  addr_t late_bursts[$];
+  int unsigned last_response_at;
 
   always @(posedge clk) begin
     now <= now + 1;
@@ -230,6 +241,7 @@ module tb_color;
         $error("burst crosses 4 KB");
       if (wr_req.addr >= MemBytes) $error("write outside memory at %h", wr_req.addr);
       bursts.push_back(wr_req);
+      if (abort_seen) late_bursts.push_back(wr_req.addr);
     end
     if (rst_n && wr_data_valid && wr_data_ready) begin
       if (bursts.size() == 0) $error("write data ahead of its address");
@@ -251,6 +263,7 @@ module tb_color;
     if (responses_due.size() > 0 && responses_due[0] <= now) begin
       void'(responses_due.pop_front());
       wr_rsp_valid <= 1'b1;
+      last_response_at = now;
       write_bursts_seen++;
       if (write_error_at != 0 && write_bursts_seen == write_error_at) begin
         wr_rsp <= '{error: 1'b1};
@@ -449,7 +462,7 @@ module tb_color;
 
   task automatic send_quads(int unsigned tx, int unsigned ty, logic buffer, int unsigned quads);
     int unsigned sent = 0;
-    while (sent < quads) begin
+    while (sent < quads && !abort) begin
       automatic logic [Lanes-1:0] busy;
       automatic int taken[$];
       @(posedge clk);
@@ -470,7 +483,7 @@ module tb_color;
           end
           foreach (taken[i])
           if (taken[i] == int'({(TileWidth - 1)'(qy), (TileWidth - 1)'(qx)})) clash = 1'b1;
-          if (clash || sent >= quads || $urandom_range(0, 99) < stall) begin
+          if (clash || sent >= quads || abort || $urandom_range(0, 99) < stall) begin
             retire_valid[l] <= 1'b0;
             continue;
           end
@@ -576,11 +589,13 @@ module tb_color;
     for (int ty = 0; ty < tiles_y; ty++) begin
       for (int tx = 0; tx < tiles_x; tx++) begin
         automatic logic buffer = 1'((ty * tiles_x + tx) % 2);
+        if (abort) continue;
         while (buffer_busy[buffer]) @(posedge clk);
         if (from_spill || load) reload_tile(tx, ty, buffer, from_spill);
         if (!from_spill) clear_depth(buffer);
         send_quads(tx, ty, buffer, quads);
         @(posedge clk);
+        if (abort) continue;
         tile_done_valid <= 1'b1;
         buffer_busy[buffer] = 1'b1;
         tile_done.tile <= '{
@@ -595,7 +610,8 @@ module tb_color;
         tile_done_valid <= 1'b0;
       end
     end
-    for (int i = 0; i < 400000 && render_done_count == 0; i++) @(posedge clk);
+    for (int i = 0; i < 400000 && render_done_count == 0 && !abort; i++) @(posedge clk);
+    if (abort) return;
     if (render_done_count != 1) $fatal(1, "render_done seen %0d times", render_done_count);
     render_done_count = 0;
     if (partial && (buffer_busy != '0)) $fatal(1, "a spilled buffer was not freed");
@@ -772,6 +788,134 @@ module tb_color;
              layout, load, tiles_x * tiles_y);
   endtask
 
+  function automatic bit signature_entry(addr_t addr);
+    for (int t = 0; t < Targets; t++) begin
+      if (enabled[t] && addr >= pass.target[t].signature_base &&
+          addr < pass.target[t].signature_base + addr_t'(4 * tiles_x * tiles_y))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // whether a write burst lies in one tile's surfaces, signature entries or spill header
+  function automatic bit burst_in_tile(addr_t addr, int tile);
+    int unsigned tx = tile % tiles_x;
+    int unsigned ty = tile / tiles_x;
+    if (tile < 0) return 1'b0;
+    for (int t = 0; t < Targets; t++) begin
+      automatic int unsigned size = bpp(t) * (pass.target[t].per_sample ? 4 : 1);
+      automatic addr_t base = pass.target[t].base;
+      automatic addr_t spill_size = addr_t'(4 * Tile * Tile * bpp(t));
+      automatic addr_t signature = pass.target[t].signature_base + addr_t'(4 * tile);
+      if (!enabled[t]) continue;
+      if (addr >= base && addr < base + addr_t'(height) * pass.target[t].pitch) begin
+        automatic int unsigned y = int'((addr - base) / pass.target[t].pitch);
+        automatic int unsigned x = int'((addr - base) % pass.target[t].pitch) / size;
+        return (y / Tile == ty) && (x / Tile == tx);
+      end
+      if (addr == {signature[ADDR_W-1:4], 4'h0}) return 1'b1;
+      if (addr >= pass.target[t].spill_base + addr_t'(tile) * spill_size &&
+          addr < pass.target[t].spill_base + addr_t'(tile + 1) * spill_size)
+        return 1'b1;
+    end
+    if (addr >= pass.depth_spill_base + addr_t'(tile * 16 * Tile * Tile) &&
+        addr < pass.depth_spill_base + addr_t'((tile + 1) * 16 * Tile * Tile))
+      return 1'b1;
+    return addr == pass.header_base + addr_t'(16 * tile);
+  endfunction
+
+  // An abort some cycles after the first write beat of a final render or a spill, held until
+  // the units are idle. Every byte in memory is then its old value or the image's, every write
+  // burst taken after the abort lies in the tile that write-out held at it, every write is
+  // answered, and the next pass without a reset is exact. Signatures are left unchecked,
+  // because an abort leaves them undefined.
+  logic [7:0] old_mem[MemBytes];
+
+  task automatic abort_during_write(int unsigned w, int unsigned h, logic [Targets-1:0] layout,
+                                    logic partial, logic from_spill, int unsigned delay);
+    int held_tile = -1;
+    int unsigned abort_at;
+    int unsigned errors = 0;
+    int unsigned late = 0;
+    setup_pass(w, h, '1, layout, '0);
+    for (int i = 0; i < tiles_x * tiles_y * Tile * Tile; i++)
+      for (int s = 0; s < 4; s++) depth_model[i][s] = depth_clear_stored();
+    if (from_spill) begin
+      render(1'b0, 1'b0, 1'b1, 60);
+      expect_spill();
+      compare("spill before the aborted render");
+    end
+    foreach (mem[i]) old_mem[i] = mem[i];
+    late_bursts.delete();
+    abort_seen = 1'b0;
+    fork
+      render(from_spill, 1'b0, partial, 60);
+      begin
+        while (!(wr_data_valid && wr_data_ready)) @(posedge clk);
+        repeat (delay) @(posedge clk);
+        abort <= 1'b1;
+        abort_at = now;
+        @(posedge clk);
+        if (buffer_held_valid)
+          held_tile = int'(u_wout.tile_q.tile_y) * tiles_x + int'(u_wout.tile_q.tile_x);
+        abort_seen = 1'b1;
+      end
+    join
+
+    for (int i = 0; i < 20000 && !(cbe_status.idle && wout_status.idle && zs_status.idle); i++)
+      @(posedge clk);
+    if (!(cbe_status.idle && wout_status.idle && zs_status.idle))
+      $fatal(1, "not idle 20,000 cycles after the abort");
+    if (now - last_response_at > 10000)
+      $error("idle %0d cycles after the last response", now - last_response_at);
+    if (bursts.size() != 0 || responses_due.size() != 0)
+      $error("idle with %0d write bursts unanswered", bursts.size() + responses_due.size());
+    if (buffer_busy != '0) $error("a buffer taken before the abort was not freed");
+    abort <= 1'b0;
+    abort_seen = 1'b0;
+    @(posedge clk);
+    render_done_count = 0;
+
+    if (partial) expect_spill();
+    else begin
+      expect_targets();
+      expect_signatures();
+    end
+    for (int i = 0; i < MemBytes; i++) begin
+      if (signature_entry(addr_t'(i))) continue;
+      if (mem[i] !== old_mem[i] && mem[i] !== expect_mem[i]) begin
+        if (errors < 4)
+          $error("byte at %h is %h after the abort, the image has %h", i, mem[i], expect_mem[i]);
+        errors++;
+      end
+    end
+    foreach (late_bursts[i]) begin
+      if (!burst_in_tile(late_bursts[i], held_tile)) begin
+        if (late < 4)
+          $error("burst at %h after the abort, outside the tile under way", late_bursts[i]);
+        late++;
+      end
+    end
+    if (errors != 0 || late != 0)
+      $fatal(
+          1,
+          "abort %0d cycles into the write-out: %0d bytes of no image, %0d bursts outside the tile under way",
+          delay,
+          errors,
+          late
+      );
+    $display("abort %0d cycles into the %s at cycle %0d, tile %0d under way, %0d bursts after it",
+             delay, partial ? "spill" : (from_spill ? "render from a spill" : "final render"),
+             abort_at, held_tile, late_bursts.size());
+
+    // the next pass without a reset, with the same targets
+    setup_pass(w, h, '1, layout, '0);
+    render(1'b0, 1'b0, 1'b0, 60);
+    expect_targets();
+    expect_signatures();
+    compare("pass after the abort");
+  endtask
+
   // Reset the block while the load engine or a spill is busy. Every port must
   // be quiet in the first cycle after reset, and the next passes must be exact.
   task automatic reset_during(logic spill);
@@ -826,6 +970,9 @@ module tb_color;
     tile_done = '0;
     reload_valid = 1'b0;
     spilling = 1'b0;
+    abort = 1'b0;
+    abort_seen = 1'b0;
+    last_response_at = 0;
     rd_data_valid = 1'b0;
     rd_data = '0;
     read_beat = 0;
@@ -922,6 +1069,19 @@ module tb_color;
     run_load(Tile + 5, Tile + 1, '1, '1, '1, 40);
     stall = 0;
     run_load(2 * Tile + 3, Tile - 2, '1, '0, '1, 40);
+    foreach (target_format[t]) target_format[t] = FMT_RGBA8;
+
+    // aborts in the final render, in a render from a spill and in a spill, without a reset
+    target_format[0] = FMT_RGB565;
+    abort_during_write(3 * Tile - 5, 2 * Tile + 3, '0, 1'b0, 1'b0, 40);
+    abort_during_write(3 * Tile - 5, 2 * Tile + 3, '0, 1'b0, 1'b0, 700);
+    abort_during_write(2 * Tile + 7, 2 * Tile, Targets'(1), 1'b0, 1'b0, 1500);
+    stall = 30;
+    abort_during_write(3 * Tile, 2 * Tile - 1, '0, 1'b0, 1'b0, 0);
+    abort_during_write(3 * Tile, 2 * Tile - 1, '0, 1'b0, 1'b0, 400);
+    abort_during_write(2 * Tile + 1, Tile + 3, '0, 1'b0, 1'b1, 300);
+    abort_during_write(2 * Tile, 2 * Tile, '0, 1'b1, 1'b0, 600);
+    stall = 0;
     foreach (target_format[t]) target_format[t] = FMT_RGBA8;
 
     repeat (20) @(posedge clk);

@@ -62,6 +62,9 @@ module tb_wout;
   logic reload_ready;
   logic reload_done;
   logic zbuf_req_ready;
+  logic abort;
+  logic buffer_held_valid;
+  logic buffer_held;
 
   fsn_wout #(
       .CFG(CFG)
@@ -72,6 +75,7 @@ module tb_wout;
       .tile_ready_i(tile_ready),
       .tile_ready_ready_o(tile_ready_ready),
       .pass_i(pass),
+      .abort_i(abort),
       .reload_valid_i(reload_valid),
       .reload_i(reload),
       .reload_ready_o(reload_ready),
@@ -92,6 +96,8 @@ module tb_wout;
       .zbuf_rsp_i(zbuf_rsp),
       .buffer_free_valid_o(buffer_free_valid),
       .buffer_free_o(buffer_free),
+      .buffer_held_valid_o(buffer_held_valid),
+      .buffer_held_o(buffer_held),
       .rd_req_valid_o(rd_req_valid),
       .rd_req_o(rd_req),
       .rd_req_ready_i(rd_req_ready),
@@ -179,6 +185,8 @@ module tb_wout;
   int unsigned first_tile_at;
   int unsigned last_free_at;
   bit in_stream;
+  bit abort_seen;
+  addr_t late_bursts[$];
 
   function automatic bit signature_area(addr_t addr);
     for (int t = 0; t < Targets; t++) begin
@@ -199,6 +207,7 @@ module tb_wout;
       if (wr_req.addr >= MemBytes) $error("write outside memory at %h", wr_req.addr);
       bursts.push_back(wr_req);
       write_bursts++;
+      if (abort_seen) late_bursts.push_back(wr_req.addr);
     end
     if (rst_n && wr_data_valid && wr_data_ready) begin
       if (bursts.size() == 0) $error("write data ahead of its address");
@@ -648,6 +657,93 @@ module tb_wout;
              h, layout, tiles);
   endtask
 
+  // An abort while tiles are compared with their signatures and written. Tiles handed over during
+  // it are dropped, every byte is its old value or the image's (signatures aside, which the abort
+  // leaves undefined), every burst after it lies in the tile held at it, every write is answered,
+  // and a pass under write_all follows exactly.
+  logic [7:0] old_mem[MemBytes];
+
+  task automatic run_abort(int unsigned w, int unsigned h, logic [Targets-1:0] layout,
+                           int unsigned delay, bit from_write);
+    int held_tile = -1;
+    int unsigned errors = 0;
+    int unsigned late = 0;
+    setup_pass(w, h, '1, layout, 1'b0);
+    randomize_model();
+    for (int t = 0; t < Targets; t++)
+      for (int k = 0; k < 4 * tiles_x * tiles_y; k++)
+        mem[pass.target[t].signature_base+k] = 8'($urandom);
+    foreach (mem[i]) old_mem[i] = mem[i];
+    late_bursts.delete();
+    tiles_taken = 0;
+    fork
+      render(1'b0);
+      begin
+        while (tiles_taken == 0) @(posedge clk);
+        while (from_write && !(wr_data_valid && wr_data_ready)) @(posedge clk);
+        repeat (delay) @(posedge clk);
+        abort <= 1'b1;
+        @(posedge clk);
+        if (buffer_held_valid)
+          held_tile = int'(u_wout.tile_q.tile_y) * tiles_x + int'(u_wout.tile_q.tile_x);
+        abort_seen = 1'b1;
+      end
+    join
+    for (int i = 0; i < 20000 && !status.idle; i++) @(posedge clk);
+    if (!status.idle) $fatal(1, "write-out not idle 20,000 cycles after the abort");
+    if (bursts.size() != 0 || responses_due.size() != 0)
+      $error("idle with %0d write bursts unanswered", bursts.size() + responses_due.size());
+    if (buffer_busy != '0) $error("a tile taken during the abort was not freed");
+    abort <= 1'b0;
+    abort_seen = 1'b0;
+    @(posedge clk);
+
+    expect_targets();
+    for (int i = 0; i < MemBytes; i++) begin
+      if (signature_area(addr_t'(i))) continue;
+      if (mem[i] !== old_mem[i] && mem[i] !== expect_mem[i]) begin
+        if (errors < 4)
+          $error("byte at %h is %h after the abort, the image has %h", i, mem[i], expect_mem[i]);
+        errors++;
+      end
+    end
+    foreach (late_bursts[i]) begin
+      automatic addr_t a = late_bursts[i];
+      automatic bit in_tile = 1'b0;
+      for (int t = 0; t < Targets; t++) begin
+        automatic int unsigned size = bpp(t) * (pass.target[t].per_sample ? 4 : 1);
+        automatic addr_t base = pass.target[t].base;
+        if (held_tile >= 0 && a >= base && a < base + addr_t'(height) * pass.target[t].pitch) begin
+          automatic int unsigned y = int'((a - base) / pass.target[t].pitch);
+          automatic int unsigned x = int'((a - base) % pass.target[t].pitch) / size;
+          in_tile = (y / Tile == held_tile / tiles_x) && (x / Tile == held_tile % tiles_x);
+        end
+        if (held_tile >= 0 && signature_area(a)) in_tile = 1'b1;
+      end
+      if (!in_tile) begin
+        if (late < 4) $error("burst at %h after the abort, outside the tile under way", a);
+        late++;
+      end
+    end
+    if (errors != 0 || late != 0)
+      $fatal(
+          1,
+          "abort %0d cycles in: %0d bytes of no image, %0d bursts outside the tile under way",
+          delay,
+          errors,
+          late
+      );
+    $display("abort %0d cycles after the first %s, tile %0d under way, %0d bursts after it", delay,
+             from_write ? "write" : "tile", held_tile, late_bursts.size());
+
+    foreach (mem[i]) expect_mem[i] = mem[i];
+    setup_pass(w, h, '1, layout, 1'b1);
+    randomize_model();
+    render(1'b0);
+    expect_targets();
+    compare("write_all after the abort");
+  endtask
+
   task automatic run_spill(int unsigned w, int unsigned h, logic [Targets-1:0] layout);
     setup_pass(w, h, '1, layout, 1'b0);
     randomize_model();
@@ -773,6 +869,8 @@ module tb_wout;
 
   initial begin
     tile_ready_valid = 1'b0;
+    abort = 1'b0;
+    abort_seen = 1'b0;
     tile_ready = '0;
     pass = '0;
     buffer_busy = '0;
@@ -886,6 +984,18 @@ module tb_wout;
     format[0] = FMT_RGBA8;
     clear_percent = 100;
     run_write("all clear", Tile + 4, Tile, '1, '0);
+
+    // aborts during signature reads, compare passes and writes
+    foreach (format[t]) format[t] = FMT_RGBA8;
+    if (Targets > 1) format[1] = FMT_RGBA16F;
+    clear_percent = 10;
+    stall = 20;
+    run_abort(2 * Tile + 3, Tile + 5, Targets'(2), 3, 1'b0);
+    run_abort(2 * Tile + 3, Tile + 5, Targets'(2), 0, 1'b1);
+    run_abort(3 * Tile, 2 * Tile, '0, 40, 1'b1);
+    run_abort(3 * Tile, 2 * Tile, '0, 700, 1'b0);
+    stall = 0;
+    run_abort(3 * Tile, 2 * Tile, '1, 300, 1'b1);
 
     foreach (format[t]) format[t] = FMT_RGBA8;
     $display("PASS %s", Targets == 2 ? "wout_small" : "wout_large");
