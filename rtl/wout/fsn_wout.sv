@@ -291,6 +291,7 @@ module fsn_wout
         WOUT_HEADER_DATA: begin
           if (wr_data_ready_i) state_q <= WOUT_DRAIN;
         end
+        // a compare tile left by an abort can still have signature reads out
         WOUT_DRAIN: begin
           if ((pending_q == '0) && fetch_idle) state_q <= WOUT_FREE;
         end
