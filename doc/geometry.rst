@@ -133,8 +133,8 @@ head, so the port takes one more vertex and then drops its ready.
 
    * - condition
      - action
-   * - ``ctrl_i.abort`` (``abort_o`` of the block) is asserted, or was asserted when the port
-       took the vertex
+   * - ``ctrl_i.abort`` (``abort_o`` of the block) is asserted, or the vertex is marked by an
+       abort (see below)
      - taken and dropped, whether or not a draw is open
    * - a draw is open and ``vertex.seq`` equals its ``seq``
      - taken by the draw
@@ -178,6 +178,17 @@ An abort cuts the draw in progress. Its triangles still in primitive assembly ar
 produces no ``ITEM_DRAW_END`` and no log entry, and the headers taken during the abort are dropped.
 Any vertex of the cut draw that the vertex source sends after the abort is dropped through the
 mark.
+
+An abort also drops every vertex that the port holds or takes while ``ctrl_i.abort`` is asserted,
+and the vertex that is still presented on the port when it falls. The handshake keeps such a vertex
+presented until the port takes it, which can be some cycles after the abort when the skid was
+full. These vertices are always the oldest in the skid, so primitive assembly keeps a count of the
+vertices at the head that are marked by the abort, at most two. While ``ctrl_i.abort`` is asserted
+the count follows the number of vertices in the skid. After it falls, each marked vertex is dropped
+at the head in its own cycle, and one more is counted when the port takes the vertex that waited on
+it through the abort. The drop does not depend on the discard mark, so it also holds when no draw
+was open at the abort and the mark stays clear. It drops a vertex of a later pass in the same way,
+and the vertex source must therefore follow the rule of ``abort_o`` (:doc:`interface`).
 
 Topologies
 ----------
@@ -629,6 +640,11 @@ generation.
    * - ``geom_abort_tail``
      - vertices of a later draw offered up to and in the last cycle of the abort, which the skid
        register takes and must drop, then a second stream that must render without a log entry
+   * - ``geom_abort_skid``
+     - the first stream run in full, then aborts of 1, 2 and 3 cycles, each with 0, 1 or 2
+       vertices held in the skid and no draw open, and vertices presented in every abort cycle.
+       The vertices are numbered one behind the second stream's first draw. The skid must be
+       empty after each abort, and the second stream must render without a log entry.
    * - ``geom_limit_late``
      - the first stream's last draw ended by the vertex wait limit (64 cycles) while the vertex
        source pauses, the abort 4 cycles later, and one more vertex of that draw sent after the

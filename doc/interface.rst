@@ -502,6 +502,15 @@ processor and the vertex source must drop the rest of the aborted pass, its
 packets and its vertices, including any already queued, because the idle bound
 below depends on it. The block accepts and discards whatever they still
 present, and every vertex presented while ``abort_o`` is asserted is dropped.
+A vertex of a later pass that is presented while ``abort_o`` is asserted is
+dropped too, and so is one that the vertex port holds in its skid register when
+``abort_o`` rises. Because a pass can be aborted until it has ended, the vertex
+source must present a pass's vertices only after the previous pass has ended
+(``PASS_DONE`` or ``ABORT_DONE``). Both are bits of ``IRQ_STATUS``
+(:doc:`registers`), so a vertex source learns of them from the software that
+reads them. Vertices of a later pass presented earlier are lost
+when the previous pass is aborted, and the later pass's first draw is then
+malformed.
 After ``abort_o`` falls the block goes on discarding command words up to the
 pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
 A ``PASS_BEGIN`` header always ends a discard. Framing follows ``last`` alone,
@@ -510,10 +519,9 @@ malformed ``PASS_END`` ends its discard with its own final word. Words after
 that are checked as usual, also while ``abort_o`` is still asserted. The block
 is idle while it waits. State packets before the end of the discard are
 discarded too, so after an abort the driver sends the state of the next pass
-after its ``PASS_BEGIN``. After ``abort_o`` falls the vertex source should
-present only vertices of later passes. A vertex of the aborted pass that it
-still presents is dropped when its ``seq`` is at or behind the discard mark
-of :doc:`geometry`.
+after its ``PASS_BEGIN``. A vertex of the aborted pass that the vertex source
+still presents after ``abort_o`` has fallen is dropped when its ``seq`` is at
+or behind the discard mark of :doc:`geometry`.
 
 An error between passes (a stray ``DRAW`` after a ``PASS_END``, any other
 malformed packet outside a pass, or a rejected ``PASS_BEGIN``) is logged and

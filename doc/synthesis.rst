@@ -1579,10 +1579,10 @@ largest groups above (``u_queue`` of ``fsn_clip`` and of ``fsn_pa``) are now in
    * - Assembly state (``stage_q``, ``hub_q``, ``older_q``, ``newer_q``)
      - 705
      - Yes. They hold the vertices that strips and fans reuse.
-   * - Vertex skid (``u_vertex_skid``, ``head_drop_q``), added after this count
-     - 357
-     - Yes. Two vertices of 177 bits and three flags, so that ``vertex_ready_o`` comes from a
-       register.
+   * - Vertex skid (``u_vertex_skid``, ``drop_q``, ``presented_drop_q``), added after this count
+     - 359
+     - Yes. Two vertices of 177 bits, two flags and a count of two bits, so that
+       ``vertex_ready_o`` comes from a register and an abort drops the vertices it held.
    * - Other control
      - 177
      - Yes

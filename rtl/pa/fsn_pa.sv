@@ -103,7 +103,7 @@ module fsn_pa
   // The rules below act on the skid's head, a cycle after the port.
   logic skid_ready;
   logic head_valid;
-  logic head_drop_q;
+  logic head_drop;
   logic vertex_valid;
   vertex_t vertex;
   logic vertex_ready;
@@ -123,18 +123,38 @@ module fsn_pa
       .out_data_o (vertex)
   );
 
-  // A vertex taken in the last cycle of an abort reaches the head after the abort has ended, and
-  // must still be dropped. The abort empties the skid at one vertex a cycle, so such a vertex is
-  // always the head in the next cycle, and one flag marks it.
+  // abort drop
+  // Every vertex that the skid holds or the port takes while abort is asserted is dropped, and so
+  // is one still presented when it falls, which the port takes later. These are always the oldest
+  // vertices in the skid, so a count of them is kept instead of a flag an entry.
+  logic port_take;
+  logic head_pop;
+  logic [1:0] held;
+  logic [1:0] held_next;
+  logic [1:0] drop_q;
+  logic presented_drop_q;
+
+  assign port_take = vertex_valid_i && vertex_ready_o;
+  assign head_pop = head_valid && vertex_ready;
+  assign held = !skid_ready ? 2'd2 : {1'b0, head_valid};
+  assign held_next = held + {1'b0, port_take} - {1'b0, head_pop};
+  assign head_drop = (drop_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_drop_q <= 1'b0;
+      drop_q <= '0;
+      presented_drop_q <= 1'b0;
     end else begin
-      head_drop_q <= vertex_valid_i && vertex_ready_o && abort;
+      if (abort) begin
+        drop_q <= held_next;
+      end else begin
+        drop_q <= drop_q - {1'b0, head_pop && head_drop} + {1'b0, port_take && presented_drop_q};
+      end
+      presented_drop_q <= vertex_valid_i && !vertex_ready_o && (abort || presented_drop_q);
     end
   end
 
-  assign vertex_valid = head_valid && !head_drop_q;
+  assign vertex_valid = head_valid && !head_drop;
 
   logic seq_match;
   logic seq_ahead;
@@ -224,7 +244,7 @@ module fsn_pa
   end
 
   assign draw_ready_o = started_q && (abort || ((state_q == DRAW_IDLE) && space));
-  assign vertex_ready = abort || head_drop_q || stray
+  assign vertex_ready = abort || head_drop || stray
       || ((state_q == DRAW_ACTIVE) && space && !seq_ahead);
 
   logic vertex_ends;
@@ -427,7 +447,9 @@ module fsn_pa
       draw_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(draw_take && vertex_take && !stray));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop_q |-> head_valid && vertex_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q <= held);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop |-> head_valid && vertex_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) presented_drop_q |-> vertex_valid_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !vertex_ready_o);
 
 endmodule

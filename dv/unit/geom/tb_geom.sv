@@ -205,6 +205,7 @@ module tb_geom;
   bit late_test = 1'b0;
   bit abort_last = 1'b0;
   bit abort_tail = 1'b0;
+  bit abort_skid = 1'b0;
   bit reset_test = 1'b0;
   int mismatches = 0;
   bit rate_test = 1'b0;
@@ -553,6 +554,7 @@ module tb_geom;
     int abort_after;
     longint abort_cycle;
     logic [DRAW_SEQ_W-1:0] cut_seq;
+    logic [DRAW_SEQ_W-1:0] next_seq;
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
@@ -560,6 +562,7 @@ module tb_geom;
     late_test = $test$plusargs("late_vertex");
     abort_last = $test$plusargs("abort_last");
     abort_tail = $test$plusargs("abort_tail");
+    abort_skid = $test$plusargs("abort_skid");
     reset_test = $test$plusargs("reset");
     rate_test = $test$plusargs("rate");
     limit_test = $test$plusargs("limit_pause");
@@ -568,13 +571,68 @@ module tb_geom;
     ctrl = '0;
     triangle_ready = 1'b0;
     load_state();
-    load_batch((abort_test || reset_test || limit_test) ? "b1_" : "");
+    if (abort_skid) begin
+      load_batch("b2_");
+      next_seq = draws[0].seq;
+    end
+    load_batch((abort_test || reset_test || limit_test || abort_skid) ? "b1_" : "");
     draw_index   = 0;
     vertex_index = 0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    if (limit_test) begin
+    if (abort_skid) begin
+      // Vertices numbered one behind the second batch's first draw, so that a kept one ends that
+      // draw as a left-over vertex. With no draw open, 0, 1 or 2 of them wait in the skid, and
+      // the source goes on presenting more while the abort lasts 1, 2 or 3 cycles. Every one of
+      // them must be dropped, also the one presented in the last abort cycle and taken after it.
+      fsn_vertex_t held_vertex;
+      wait_idle();
+      held_vertex = vertices[vertices.size()-1];
+      held_vertex.seq = next_seq - 1'b1;
+      held_vertex.last = 1'b0;
+      gap_pct = 0;
+      for (int abort_cycles = 1; abort_cycles <= 3; abort_cycles++) begin
+        for (int skid_fill = 0; skid_fill <= 2; skid_fill++) begin
+          @(negedge clk);
+          repeat (skid_fill) vertices.push_back(held_vertex);
+          abort_cycle = cycle;
+          while (vertex_index != vertices.size() || (skid_fill == 2 && vertex_ready)) begin
+            @(negedge clk);
+            if (cycle - abort_cycle > 64) begin
+              $fatal(1, "the skid did not take %0d vertices within 64 cycles", skid_fill);
+            end
+          end
+          repeat (8) vertices.push_back(held_vertex);
+          ctrl.abort = 1'b1;
+          repeat (abort_cycles) @(posedge clk);
+          pause = 1'b1;
+          @(negedge clk);
+          ctrl.abort  = 1'b0;
+          abort_cycle = cycle;
+          while (vertex_valid) begin
+            @(negedge clk);
+            if (cycle - abort_cycle > 64) begin
+              $fatal(1, "the vertex presented in the abort was not taken within 64 cycles");
+            end
+          end
+          vertices = vertices[0:vertex_index-1];
+          pause = 1'b0;
+          repeat (4) @(negedge clk);
+          $display("abort of %0d cycles with %0d vertices in the skid, %0d vertices presented",
+                   abort_cycles, skid_fill, vertices.size());
+          if (u_pa.head_valid) begin
+            $error("a vertex is left in the skid after an abort of %0d cycles with %0d held",
+                   abort_cycles, skid_fill);
+            mismatches++;
+          end
+        end
+      end
+      next_batch("b2_");
+      tris_seen  = 0;
+      prims_seen = 0;
+      wait_idle();
+    end else if (limit_test) begin
       // the vertex source pauses in the batch's last draw until the wait limit ends it, the front
       // end aborts on the error, and the draw's next vertex comes after the abort
       wait (draw_index >= draws.size() && u_pa.state_q == u_pa.DRAW_ACTIVE &&

@@ -113,3 +113,10 @@ geom_limit_abort_F := dv/unit/geom/geom.f
 geom_limit_abort_TOP := tb_geom
 geom_limit_abort_PRE := $(GEOM_GEN) abort --seed 4
 geom_limit_abort_ARGS := +name=geom_limit_abort +limit_pause +abort_at_limit +vertex_limit=64 +ready_pct=60 +gap_pct=10
+
+# aborts of 1 to 3 cycles with 0 to 2 vertices in the skid and no draw open
+TESTS += geom_abort_skid
+geom_abort_skid_F := dv/unit/geom/geom.f
+geom_abort_skid_TOP := tb_geom
+geom_abort_skid_PRE := $(GEOM_GEN) abort --seed 4
+geom_abort_skid_ARGS := +name=geom_abort_skid +abort_skid +ready_pct=60 +gap_pct=10
