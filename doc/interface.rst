@@ -831,8 +831,8 @@ The block is idle when no AXI transaction is outstanding, no quad is in flight,
 every pipeline is empty, and the front end waits for a ``PASS_BEGIN``, whether
 it discards words meanwhile or not. ``STATUS.IDLE`` reports it. After any error
 the block is idle within 10,000 cycles of its last AXI response, provided that
-the command processor and the vertex source drop the aborted pass as required, that the shader cluster returns each
-dispatched quad within the age limit or not at all, and that the age limit is
+the command processor and the vertex source drop the aborted pass as required, that the shader cluster takes the
+quads offered on the dispatch port and returns each dispatched quad within the age limit or not at all, and that the age limit is
 below 4,096 cycles (its reset value is 1,024).
 
 Meeting points

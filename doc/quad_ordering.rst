@@ -44,7 +44,8 @@ decided, and an early quad takes its tag at dispatch, after the early test.
 An early quad that no sample passed leaves the lane at the early stage and
 never takes a tag. Every other quad waits for dispatch in the lane's hold
 queue of 8 quads, in rasterization order, and joins its position's chain when
-it leaves the queue. Tag exhaustion on a lane stalls the lane's dispatch at the
+it leaves the queue. It then waits in the barycentric unit's queue of 32 quads
+a lane until the dispatch port takes it. Tag exhaustion on a lane stalls the lane's dispatch at the
 head of the hold queue, while the early tests and kills of the quads behind it
 go on until the queue is full. A quad that the early test kills therefore never
 waits for a quad that waits for a tag.
@@ -363,15 +364,28 @@ parity, and drops the tightenings in flight.
 Watchdog and abort
 ------------------
 
-A tag that has been in flight for longer than ``AGE_LIMIT`` cycles is logged
-as ``ERR_QUAD_LOST`` and aborts the pass. During the abort, dispatch and
-retirement stop, the quads waiting ahead of the early stage are discarded, and
-every tag in flight is reclaimed with its generation advanced. Pending counts,
-tail entries and the hierarchical Z bounds of the pass are cleared. The return
-port keeps accepting returns during and after the abort. A return for a tag not
-yet reclaimed is checked as usual and its payload is discarded with the tag, and
-a return for a reclaimed tag is dropped as ``ERR_TAG_UNKNOWN`` or
-``ERR_TAG_GENERATION``.
+The age of a tag starts when the dispatch port takes its quad, so a quad that
+waits for the port does not age. The barycentric unit reports every handshake
+of the port, with the tag and its generation, one cycle later. A report starts
+the age of a tag only when the tag waits for its return, has that generation
+and has not been reported before. Any other report comes from a quad whose tag
+was freed or reclaimed since, and is ignored. A report changes no tag state,
+and a return that the shader sends in the cycle after the handshake, no later
+than the report, is taken as usual. Ages are counted in ticks of a quarter of ``AGE_LIMIT``
+cycles. A reported tag that has not returned after five ticks, that is about
+``AGE_LIMIT`` to 1.25 times ``AGE_LIMIT`` cycles after the handshake, is logged
+as ``ERR_QUAD_LOST`` and aborts the pass. A dispatch port that stops taking
+quads is therefore never logged, and the pass waits for it.
+
+During the abort, quad ordering sends no quad to the barycentric unit and
+retirement stops, while the quads already in the barycentric unit's queue are
+still offered on the dispatch port. The quads waiting ahead of the early stage
+are discarded, and every tag in flight is reclaimed with its generation
+advanced. Pending counts, tail entries and the hierarchical Z bounds of the pass
+are cleared. The return port keeps accepting returns during and after the abort.
+A return for a tag not yet reclaimed is checked as usual and its payload is
+discarded with the tag, and a return for a reclaimed tag is dropped as
+``ERR_TAG_UNKNOWN`` or ``ERR_TAG_GENERATION``.
 
 Protocol models
 ---------------

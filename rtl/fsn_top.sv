@@ -138,6 +138,9 @@ module fsn_top
   fsn_tile_done_t tile_done;
   logic tile_done_ready;
   fsn_events_t events_qord;
+  fsn_events_t events_bary;
+  logic [CFG.lanes-1:0] dispatched_valid;
+  tag_t [CFG.lanes-1:0] dispatched_tag;
   logic zbuf_req_valid;
   fsn_zbuf_req_t zbuf_req;
   logic zbuf_req_ready;
@@ -397,7 +400,8 @@ module fsn_top
       .retire_t(retire_t),
       .zs_req_t(zs_req_t),
       .zs_rsp_t(zs_rsp_t),
-      .quad_t(quad_t)
+      .quad_t(quad_t),
+      .tag_t(tag_t)
   ) u_qord (
       .clk_i,
       .rst_ni(rst_n),
@@ -415,6 +419,8 @@ module fsn_top
       .early_valid_o(early_valid),
       .early_o(early),
       .early_ready_i(early_ready),
+      .dispatched_valid_i(dispatched_valid),
+      .dispatched_tag_i(dispatched_tag),
       .ret_valid_i,
       .ret_i,
       .ret_ready_o,
@@ -474,6 +480,9 @@ module fsn_top
       .disp_valid_o,
       .disp_o,
       .disp_ready_i,
+      .dispatched_valid_o(dispatched_valid),
+      .dispatched_tag_o(dispatched_tag),
+      .events_o(events_bary),
       .status_o(status[UNIT_BARY])
   );
 
@@ -625,7 +634,8 @@ module fsn_top
                   ),
                   events_rast
               ),
-              events_qord
+              fsn_events_add(
+                  events_qord, events_bary)
           ),
           events_cbe
       ),

@@ -14,6 +14,8 @@ module fsn_qord_order_formal
     input fsn_draw_flags_t alloc_flags_i,
     input logic clear_valid_i,
     input logic early_ready_i,
+    input logic dispatched_valid_i,
+    input fsn_tag_t dispatched_tag_i,
     input logic ret_valid_i,
     input fsn_return_t ret_i,
     input logic retire_ready_i,
@@ -52,7 +54,6 @@ module fsn_qord_order_formal
   logic lost;
   logic [1:0] err_valid;
   fsn_err_t [1:0] err;
-  logic dispatched;
   logic killed;
   logic retired;
   logic idle;
@@ -95,6 +96,7 @@ module fsn_qord_order_formal
       .retire_t(fsn_retire_t),
       .zs_req_t(fsn_zs_req_t),
       .zs_rsp_t(fsn_zs_rsp_t),
+      .tag_t(fsn_tag_t),
       .LANE(0)
   ) dut (
       .clk_i,
@@ -118,6 +120,8 @@ module fsn_qord_order_formal
       .early_valid_o(early_valid),
       .early_o(early),
       .early_ready_i,
+      .dispatched_valid_i,
+      .dispatched_tag_i,
       .ret_valid_i,
       .ret_i,
       .ret_ready_o(ret_ready),
@@ -129,7 +133,6 @@ module fsn_qord_order_formal
       .err_valid_o(err_valid),
       .err_o(err),
       .err_ready_i(err_ready),
-      .dispatched_o(dispatched),
       .killed_o(killed),
       .retired_o(retired),
       .idle_o(idle)

@@ -18,6 +18,8 @@ module tb_qord_order;
   fsn_draw_flags_t alloc_flags;
   logic clear_valid;
   logic early_ready;
+  logic dispatched_valid = 1'b0;
+  fsn_tag_t dispatched_tag;
   logic ret_valid = 1'b0;
   fsn_return_t ret = '0;
   logic retire_ready;
@@ -38,6 +40,8 @@ module tb_qord_order;
       .alloc_flags_i(alloc_flags),
       .clear_valid_i(clear_valid),
       .early_ready_i(early_ready),
+      .dispatched_valid_i(dispatched_valid),
+      .dispatched_tag_i(dispatched_tag),
       .ret_valid_i(ret_valid),
       .ret_i(ret),
       .retire_ready_i(retire_ready),
@@ -45,6 +49,12 @@ module tb_qord_order;
       .zs_stall_i(zs_stall),
       .pass_i(pass)
   );
+
+  // every dispatch is reported in the next cycle
+  always @(posedge clk) begin
+    dispatched_valid <= rst_n && dut.early_valid && early_ready;
+    dispatched_tag   <= dut.early.tag;
+  end
 
   // the shader holds every quad it was sent with a live tag and returns it once, in any order
   fsn_tag_t held[$];

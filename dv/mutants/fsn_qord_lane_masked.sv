@@ -24,6 +24,8 @@ module fsn_qord_lane_masked
     output logic early_valid_o,
     output fsn_types#(CFG)::early_quad_t early_o,
     input logic early_ready_i,
+    input logic dispatched_valid_i,
+    input fsn_types#(CFG)::tag_t dispatched_tag_i,
     input logic ret_valid_i,
     input fsn_types#(CFG)::return_t ret_i,
     output logic ret_ready_o,
@@ -35,7 +37,6 @@ module fsn_qord_lane_masked
     output logic [1:0] err_valid_o,
     output fsn_err_t [1:0] err_o,
     input logic [1:0] err_ready_i,
-    output logic dispatched_o,
     output logic killed_o,
     output logic retired_o,
     output logic idle_o
@@ -55,6 +56,7 @@ module fsn_qord_lane_masked
       .retire_t(fsn_types #(CFG)::retire_t),
       .zs_req_t(fsn_types #(CFG)::zs_req_t),
       .zs_rsp_t(fsn_types #(CFG)::zs_rsp_t),
+      .tag_t(fsn_types #(CFG)::tag_t),
       .LANE(0)
   ) u_lane (
       .clk_i,
@@ -78,6 +80,8 @@ module fsn_qord_lane_masked
       .early_valid_o,
       .early_o(early),
       .early_ready_i,
+      .dispatched_valid_i,
+      .dispatched_tag_i,
       .ret_valid_i,
       .ret_i,
       .ret_ready_o,
@@ -89,7 +93,6 @@ module fsn_qord_lane_masked
       .err_valid_o,
       .err_o,
       .err_ready_i,
-      .dispatched_o,
       .killed_o,
       .retired_o,
       .idle_o

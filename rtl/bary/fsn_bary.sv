@@ -14,6 +14,9 @@ module fsn_bary
     output logic [CFG.lanes-1:0] disp_valid_o,
     output dispatch_t [CFG.lanes-1:0] disp_o,
     input logic [CFG.lanes-1:0] disp_ready_i,
+    output logic [CFG.lanes-1:0] dispatched_valid_o,
+    output tag_t [CFG.lanes-1:0] dispatched_tag_o,
+    output fsn_events_t events_o,
     output fsn_status_t status_o
 );
 
@@ -36,6 +39,37 @@ module fsn_bary
         .disp_ready_i(disp_ready_i[l]),
         .idle_o(lane_idle[l])
     );
+  end
+
+  // dispatch handshakes, to quad ordering and the counters
+  logic [CFG.lanes-1:0] handshake;
+  fsn_events_t events;
+
+  assign handshake = disp_valid_o & disp_ready_i;
+
+  always_comb begin
+    events = '0;
+    for (int l = 0; l < CFG.lanes; l++) begin
+      events.quads_dispatched = events.quads_dispatched + 3'(handshake[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatched_valid_o <= '0;
+      events_o <= '0;
+    end else begin
+      dispatched_valid_o <= handshake;
+      events_o <= events;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < CFG.lanes; l++) begin
+      if (handshake[l]) begin
+        dispatched_tag_o[l] <= disp_o[l].tag;
+      end
+    end
   end
 
   assign status_o = '{idle: &lane_idle, default: '0};

@@ -8,7 +8,8 @@ module fsn_qord
     parameter type retire_t = logic,
     parameter type zs_req_t = logic,
     parameter type zs_rsp_t = logic,
-    parameter type quad_t = logic
+    parameter type quad_t = logic,
+    parameter type tag_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +27,8 @@ module fsn_qord
     output logic [CFG.lanes-1:0] early_valid_o,
     output early_quad_t [CFG.lanes-1:0] early_o,
     input logic [CFG.lanes-1:0] early_ready_i,
+    input logic [CFG.lanes-1:0] dispatched_valid_i,
+    input tag_t [CFG.lanes-1:0] dispatched_tag_i,
     input logic [CFG.lanes-1:0] ret_valid_i,
     input return_t [CFG.lanes-1:0] ret_i,
     output logic [CFG.lanes-1:0] ret_ready_o,
@@ -76,7 +79,6 @@ module fsn_qord
   logic [Lanes-1:0][1:0] lane_err_valid;
   fsn_err_t [Lanes-1:0][1:0] lane_err;
   logic [Lanes-1:0][1:0] lane_err_ready;
-  logic [Lanes-1:0] dispatched;
   logic [Lanes-1:0] killed;
   logic [Lanes-1:0] retired;
   logic [Lanes-1:0] lane_idle;
@@ -158,6 +160,7 @@ module fsn_qord
         .retire_t(retire_t),
         .zs_req_t(zs_req_t),
         .zs_rsp_t(zs_rsp_t),
+        .tag_t(tag_t),
         .LANE(l)
     ) u_lane (
         .clk_i,
@@ -181,6 +184,8 @@ module fsn_qord
         .early_valid_o(early_valid_o[l]),
         .early_o(early_o[l]),
         .early_ready_i(early_ready_i[l]),
+        .dispatched_valid_i(dispatched_valid_i[l]),
+        .dispatched_tag_i(dispatched_tag_i[l]),
         .ret_valid_i(ret_valid_i[l]),
         .ret_i(ret_i[l]),
         .ret_ready_o(ret_ready_o[l]),
@@ -192,7 +197,6 @@ module fsn_qord
         .err_valid_o(lane_err_valid[l]),
         .err_o(lane_err[l]),
         .err_ready_i(lane_err_ready[l]),
-        .dispatched_o(dispatched[l]),
         .killed_o(killed[l]),
         .retired_o(retired[l]),
         .idle_o(lane_idle[l])
@@ -339,14 +343,13 @@ module fsn_qord
   end
 
   // events and status
-  // The counts are registered here, because a dispatch and an early kill follow the ready of the
-  // dispatch lanes in the same cycle.
+  // The counts are registered here, because an early kill follows the ready of the dispatch lanes
+  // in the same cycle. The barycentric unit counts the dispatches at its port.
   fsn_events_t events;
 
   always_comb begin
     events = '0;
     for (int l = 0; l < Lanes; l++) begin
-      events.quads_dispatched = events.quads_dispatched + 3'(dispatched[l]);
       events.quads_early_killed = events.quads_early_killed + 3'(killed[l]);
       events.quads_retired = events.quads_retired + 3'(retired[l]);
     end

@@ -10,6 +10,7 @@ module fsn_qord_lane
     parameter type retire_t = logic,
     parameter type zs_req_t = logic,
     parameter type zs_rsp_t = logic,
+    parameter type tag_t = logic,
     parameter int unsigned LANE = 0,
     localparam int unsigned RTS = CFG.render_targets,
     localparam int unsigned TILE_W = $clog2(CFG.tile_size),
@@ -44,6 +45,8 @@ module fsn_qord_lane
     output logic early_valid_o,
     output early_quad_t early_o,
     input logic early_ready_i,
+    input logic dispatched_valid_i,
+    input tag_t dispatched_tag_i,
     input logic ret_valid_i,
     input return_t ret_i,
     output logic ret_ready_o,
@@ -57,7 +60,6 @@ module fsn_qord_lane
     output logic [1:0] err_valid_o,
     output fsn_err_t [1:0] err_o,
     input logic [1:0] err_ready_i,
-    output logic dispatched_o,
     output logic killed_o,
     output logic retired_o,
     output logic idle_o
@@ -674,6 +676,14 @@ module fsn_qord_lane
       !issue_valid && !retiring_valid && !early_valid_q;
   assign reclaim = abort_i && pipe_empty;
 
+  local_t dispatched_local;
+
+  if (BankBits == 0) begin : g_sent_one
+    assign dispatched_local = dispatched_tag_i.idx;
+  end else begin : g_sent_banks
+    assign dispatched_local = dispatched_tag_i.idx[TAG_IDX_W-1:BankBits];
+  end
+
   fsn_qord_tags #(
       .CFG(CFG)
   ) u_tags (
@@ -691,6 +701,9 @@ module fsn_qord_lane
       .link_late_i(hold.late),
       .link_buffer_i(hold.buffer),
       .link_pos_i(link_pos),
+      .sent_i(dispatched_valid_i),
+      .sent_tag_i(dispatched_local),
+      .sent_gen_i(dispatched_tag_i.gen),
       .select_i(select_fire),
       .select_tag_i(select_tag),
       .ret_i(ret_accept),
@@ -720,7 +733,6 @@ module fsn_qord_lane
     end
   end
 
-  assign dispatched_o = early_valid_q && early_ready_i;
   assign killed_o = early_take && !abort_i && early_kill;
   assign retired_o = retire_valid_q && retire_ready_i;
   assign idle_o = pipe_empty && (free_vec == '1) && !early_valid_q && !retire_valid_q &&
@@ -729,6 +741,9 @@ module fsn_qord_lane
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_rsp |-> answer_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatched_valid_i |-> tag_index(
+      dispatched_local
+  ) == dispatched_tag_i.idx);
   assert property (@(posedge clk_i) disable iff (!rst_ni) answer_valid |-> pend_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    answer_valid && pend.late |-> answer.tag == {gen[pend.tag], tag_index(

@@ -27,6 +27,11 @@ module fsn_qord_tags
     input logic link_buffer_i,
     input logic [PosWidth-1:0] link_pos_i,
 
+    // dispatch handshake reported by the barycentric unit
+    input logic sent_i,
+    input logic [LocalWidth-1:0] sent_tag_i,
+    input logic [TAG_GEN_W-1:0] sent_gen_i,
+
     input logic select_i,
     input logic [LocalWidth-1:0] select_tag_i,
     input logic ret_i,
@@ -67,6 +72,7 @@ module fsn_qord_tags
   logic [LaneTags-1:0] buffer_q;
   pos_t [LaneTags-1:0] pos_q;
   local_t [LaneTags-1:0] succ_q;
+  logic [LaneTags-1:0] sent_q;
   logic [LaneTags-1:0][2:0] age_q;
   tail_t [1:0][Positions-1:0] tail_q;
   count_t [1:0][Positions-1:0] pending_q;
@@ -77,11 +83,12 @@ module fsn_qord_tags
   tail_t link_tail;
   logic pending_inc;
   logic pending_dec;
+  logic sent_apply;
 
   for (genvar t = 0; t < LaneTags; t++) begin : g_vec
     assign free_vec[t] = (state_q[t] == TAG_FREE);
     assign ready_o[t]  = (state_q[t] == TAG_BACK) && head_q[t];
-    assign lost_vec[t] = (state_q[t] == TAG_WAIT) && (age_q[t] >= 3'(AgeLost));
+    assign lost_vec[t] = (state_q[t] == TAG_WAIT) && sent_q[t] && (age_q[t] >= 3'(AgeLost));
   end
 
   assign lost_o = |lost_vec;
@@ -90,6 +97,12 @@ module fsn_qord_tags
   assign late_o = late_q;
   assign buffer_o = buffer_q;
   assign pos_o = pos_q;
+
+  // A report names the tag with its generation, and a stale one, for a quad whose tag was freed
+  // or reclaimed since, finds another generation or state and is ignored. It never changes the
+  // state, so a return that overtakes it is kept.
+  assign sent_apply = sent_i && (state_q[sent_tag_i] == TAG_WAIT) && !sent_q[sent_tag_i] &&
+      (gen_q[sent_tag_i] == sent_gen_i);
 
   // late quads still pending at a position
   assign alloc_pending_o = (pending_q[alloc_buffer_i][alloc_pos_i] != '0);
@@ -114,7 +127,7 @@ module fsn_qord_tags
       gen_q <= '0;
       head_q <= '0;
       late_q <= '0;
-
+      sent_q <= '0;
       age_q <= '0;
       tail_q <= '0;
       pending_q <= '0;
@@ -131,9 +144,15 @@ module fsn_qord_tags
       pending_q <= '0;
     end else begin
       for (int t = 0; t < LaneTags; t++) begin
-        if (tick_i && (state_q[t] == TAG_WAIT) && (age_q[t] != '1)) begin
+        if (tick_i && (state_q[t] == TAG_WAIT) && sent_q[t] && (age_q[t] != '1)) begin
           age_q[t] <= age_q[t] + 1'b1;
         end
+      end
+
+      // the age starts at the dispatch handshake
+      if (sent_apply) begin
+        sent_q[sent_tag_i] <= 1'b1;
+        age_q[sent_tag_i]  <= '0;
       end
 
       if (select_i) begin
@@ -148,6 +167,7 @@ module fsn_qord_tags
       if (link_i) begin
         state_q[link_tag_i] <= TAG_WAIT;
         late_q[link_tag_i]  <= link_late_i;
+        sent_q[link_tag_i]  <= 1'b0;
         age_q[link_tag_i]   <= '0;
       end
 
@@ -212,6 +232,8 @@ module fsn_qord_tags
   assert property (@(posedge clk_i) disable iff (!rst_ni) (free_vec & head_q) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    link_i |-> state_q[link_tag_i] == (link_late_i ? TAG_ALLOC : TAG_FREE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(sent_apply && link_i && (sent_tag_i == link_tag_i)));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    select_i |-> state_q[select_tag_i] == TAG_BACK && head_q[select_tag_i]);
 

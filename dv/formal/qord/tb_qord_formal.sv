@@ -18,6 +18,8 @@ module tb_qord_formal;
   fsn_draw_flags_t alloc_flags;
   logic clear_valid;
   logic early_ready;
+  logic dispatched_valid;
+  fsn_tag_t dispatched_tag;
   logic ret_valid;
   fsn_return_t ret;
   logic retire_ready;
@@ -39,6 +41,8 @@ module tb_qord_formal;
       .alloc_flags_i(alloc_flags),
       .clear_valid_i(clear_valid),
       .early_ready_i(early_ready),
+      .dispatched_valid_i(dispatched_valid),
+      .dispatched_tag_i(dispatched_tag),
       .ret_valid_i(ret_valid),
       .ret_i(ret),
       .retire_ready_i(retire_ready),
@@ -67,6 +71,9 @@ module tb_qord_formal;
     retire_ready <= ($urandom_range(3) != 0);
     err_ready <= 2'($urandom_range(3));
     pass <= 1'($urandom_range(1));
+    dispatched_valid <= ($urandom_range(1) == 0);
+    dispatched_tag.idx <= TAG_IDX_W'($urandom_range(3));
+    dispatched_tag.gen <= 2'($urandom_range(3));
   end
 
   always @(posedge clk) begin

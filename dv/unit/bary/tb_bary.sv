@@ -24,6 +24,9 @@ module tb_bary;
   logic [LANES-1:0] disp_valid;
   fsn_dispatch_t [LANES-1:0] disp;
   logic [LANES-1:0] disp_ready;
+  logic [LANES-1:0] dispatched_valid;
+  fsn_tag_t [LANES-1:0] dispatched_tag;
+  fsn_events_t events;
   fsn_status_t status;
 
   fsn_bary #(
@@ -40,6 +43,9 @@ module tb_bary;
       .disp_valid_o(disp_valid),
       .disp_o(disp),
       .disp_ready_i(disp_ready),
+      .dispatched_valid_o(dispatched_valid),
+      .dispatched_tag_o(dispatched_tag),
+      .events_o(events),
       .status_o(status)
   );
 
@@ -51,6 +57,35 @@ module tb_bary;
   int unsigned stall_percent;
   int unsigned busy_cycles;
   int unsigned done_cycles;
+  int unsigned report_errors;
+  longint counted;
+
+  // each handshake is reported and counted in the next cycle, with its tag
+  logic [LANES-1:0] handshake_q;
+  fsn_tag_t [LANES-1:0] handshake_tag_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      handshake_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (dispatched_valid[l] !== handshake_q[l] ||
+            (handshake_q[l] && dispatched_tag[l] !== handshake_tag_q[l])) begin
+          $error("lane %0d: dispatch report %b %h, handshake %b %h", l, dispatched_valid[l],
+                 dispatched_tag[l], handshake_q[l], handshake_tag_q[l]);
+          report_errors++;
+        end
+      end
+      if (int'(events.quads_dispatched) != $countones(handshake_q)) begin
+        $error("quads_dispatched %0d, handshakes %0d", events.quads_dispatched, $countones(
+                                                                                    handshake_q));
+        report_errors++;
+      end
+      counted += events.quads_dispatched;
+      handshake_q <= disp_valid & disp_ready;
+      for (int l = 0; l < LANES; l++) handshake_tag_q[l] <= disp[l].tag;
+    end
+  end
 
   // vector v goes to lane v % LANES, so each lane checks its own order
   function automatic fsn_early_quad_t make_quad(int unsigned v);
@@ -154,6 +189,8 @@ module tb_bary;
     repeat (5) @(posedge clk);
     if (checked != Vectors) $fatal(1, "%0d of %0d quads came out", checked, Vectors);
     if (!status.idle) $fatal(1, "not idle at the end");
+    if (counted != Vectors) $fatal(1, "%0d dispatches counted of %0d", counted, Vectors);
+    if (report_errors != 0) $fatal(1, "%0d dispatch reports or counts wrong", report_errors);
     $display("%0d quads, %0d cycles for the first %0d at %0d lanes", checked, busy_cycles,
              Vectors / 2, LANES);
     $display("PASS %s", LANES == 1 ? "bary_small" : "bary_large");

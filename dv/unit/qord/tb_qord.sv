@@ -25,7 +25,8 @@ module tb_qord;
 `endif
 
   // modes: 0 random mix, 1 bogus returns, 2 lost quad, 3 one pixel in reverse order,
-  // 4 reset in mid-traffic, 5 same-cycle races of the interlock and forwarding, 6 quad rate
+  // 4 reset in mid-traffic, 5 same-cycle races of the interlock and forwarding, 6 quad rate,
+  // 7 quads that wait longer than the age limit for the dispatch port, with spoofed returns
   localparam int Mode = `QORD_MODE;
 `ifdef QORD_STALL_ABORT
   localparam bit StallAbort = 1'b1;
@@ -41,6 +42,10 @@ module tb_qord;
   localparam int PosW = 2 * (TILE_W - 1) - BankBits;
   localparam int Cycles = 400000;
   localparam int AgeLimit = 1200;
+  // the dispatch port of mode 7, modelled behind the early port
+  localparam int PortStall = AgeLimit * 3 / 2;
+  localparam int PortWindow = 40;
+  localparam int PortDepth = 32;
 `ifdef QORD_D32F
   localparam bit Float = 1'b1;
 `else
@@ -66,6 +71,8 @@ module tb_qord;
   fsn_zs_rsp_t [Lanes-1:0] zr;
   logic [Lanes-1:0] early_valid, early_ready;
   fsn_early_quad_t [Lanes-1:0] early;
+  logic [Lanes-1:0] dispatched_valid;
+  fsn_tag_t [Lanes-1:0] dispatched_tag;
   logic [Lanes-1:0] ret_valid, ret_ready;
   fsn_return_t [Lanes-1:0] ret;
   logic [Lanes-1:0] retire_valid, retire_ready;
@@ -88,7 +95,8 @@ module tb_qord;
       .retire_t(fsn_retire_t),
       .zs_req_t(fsn_zs_req_t),
       .zs_rsp_t(fsn_zs_rsp_t),
-      .quad_t(fsn_quad_t)
+      .quad_t(fsn_quad_t),
+      .tag_t(fsn_tag_t)
   ) dut_qord (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -106,6 +114,8 @@ module tb_qord;
       .early_valid_o(early_valid),
       .early_o(early),
       .early_ready_i(early_ready),
+      .dispatched_valid_i(dispatched_valid),
+      .dispatched_tag_i(dispatched_tag),
       .ret_valid_i(ret_valid),
       .ret_i(ret),
       .ret_ready_o(ret_ready),
@@ -212,7 +222,7 @@ module tb_qord;
   int lost_seen = 0;
 
   function automatic string test_name();
-    string kinds[7] = '{"random", "bogus", "lost", "reverse", "reset", "races", "rate"};
+    string kinds[8] = '{"random", "bogus", "lost", "reverse", "reset", "races", "rate", "wait"};
     return $sformatf(
         "qord_%s_%s",
         (Float ? "d32f" : (StallAbort ? "stall_abort" : kinds[Mode])),
@@ -544,6 +554,19 @@ module tb_qord;
   bit force_undeclared[int];
   int reverse_events = 0;
 
+  typedef struct {
+    int id;
+    fsn_tag_t tag;
+  } port_entry_t;
+
+  port_entry_t port_q[Lanes][$];
+  bit port_open;
+  int port_dispatched = 0;
+  int stale_reports = 0;
+  int early_returns = 0;
+
+  assign port_open = (now % (PortStall + PortWindow)) >= PortStall;
+
   function automatic fsn_return_t make_return(int id, fsn_early_quad_t e);
     fsn_return_t r;
     fsn_render_state_t st;
@@ -600,7 +623,10 @@ module tb_qord;
   for (genvar l = 0; l < Lanes; l++) begin : g_shader
     // dispatch side
     always @(posedge clk) begin
-      if (rst_n) early_ready[l] <= !dispatch_stall && ((Mode == 6) || ($urandom_range(99) < 75));
+      if (rst_n)
+        early_ready[l] <= !dispatch_stall && ((Mode == 6) || ($urandom_range(
+            99
+        ) < 75)) && ((Mode != 7) || (port_q[l].size() < PortDepth - 1));
       if (rst_n && early_valid[l] && early_ready[l]) begin
         int id;
         pending_ret_t pr;
@@ -649,8 +675,54 @@ module tb_qord;
             due_q[l][$].due = -1;
           end else begin
             due_q[l].push_back(pr);
+            // the return is due only once the port has taken the quad
+            if (Mode == 7) begin
+              due_q[l][$].due = -1;
+              port_q[l].push_back('{id: id, tag: early[l].tag});
+            end
           end
         end
+      end
+    end
+
+    // dispatch reports, registered once as the barycentric unit sends them
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        dispatched_valid[l] <= 1'b0;
+      end else if (Mode != 7) begin
+        dispatched_valid[l] <= early_valid[l] && early_ready[l];
+        dispatched_tag[l]   <= early[l].tag;
+      end else begin
+        dispatched_valid[l] <= 1'b0;
+        if (port_open && port_q[l].size() > 0) begin
+          port_entry_t entry;
+          entry = port_q[l].pop_front();
+          dispatched_valid[l] <= 1'b1;
+          dispatched_tag[l]   <= entry.tag;
+          port_dispatched++;
+          // some returns come in the cycle after the handshake, with the report
+          for (int i = 0; i < due_q[l].size(); i++) begin
+            if (due_q[l][i].id == entry.id && due_q[l][i].due < 0 && due_q[l][i].kind == 0) begin
+              if ($urandom_range(7) == 0) begin
+                due_q[l][i].due = now;
+                early_returns++;
+              end else begin
+                due_q[l][i].due = now + $urandom_range(10, 40);
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // a report whose index is live again under another generation must be ignored
+    always @(posedge clk) begin
+      if (rst_n && dispatched_valid[l]) begin
+        int index;
+        index = int'(dispatched_tag[l].idx) / Lanes;
+        if (dut_qord.g_lane[l].u_lane.u_tags.state_q[index] == fsn_qord_pkg::TAG_WAIT &&
+            dut_qord.g_lane[l].u_lane.u_tags.gen_q[index] != dispatched_tag[l].gen)
+          stale_reports++;
       end
     end
 
@@ -716,7 +788,7 @@ module tb_qord;
 
   // bogus returns on live tags, chosen between edges so the victim is still held
   always @(negedge clk) begin
-    if (rst_n && Mode == 1 && !shader_hold && $urandom_range(60) == 0) begin
+    if (rst_n && (Mode == 1 || Mode == 7) && !shader_hold && $urandom_range(60) == 0) begin
       int l;
       int which;
       l = $urandom_range(Lanes - 1);
@@ -1312,6 +1384,13 @@ module tb_qord;
       1: run_pass(6, 100, 3);
       2: run_pass(6, 150, 4);
       3: run_pass(4, 100, 2);
+      7: begin
+        run_pass(6, 150, 8);
+        $display("port: %0d quads dispatched, %0d returned in the cycle after, %0d stale reports",
+                 port_dispatched, early_returns, stale_reports);
+        if (port_dispatched == 0 || early_returns == 0 || stale_reports == 0)
+          fail("no dispatch through the modelled port, return right after it or stale report");
+      end
       6: begin
         rstate[0] = random_state(0);
         rstate[0].depth = '{

@@ -40,3 +40,10 @@ qord_stall_abort_large_F := dv/unit/qord/qord_stall_abort_large.f
 qord_stall_abort_large_TOP := tb_qord
 qord_stall_abort_small_F := dv/unit/qord/qord_stall_abort_small.f
 qord_stall_abort_small_TOP := tb_qord
+
+# quads held behind a dispatch port that stalls for 1.5 age limits, with spoofed returns
+TESTS += qord_wait_large qord_wait_small
+qord_wait_large_F := dv/unit/qord/qord_wait_large.f
+qord_wait_large_TOP := tb_qord
+qord_wait_small_F := dv/unit/qord/qord_wait_small.f
+qord_wait_small_TOP := tb_qord
