@@ -187,10 +187,13 @@ class fsn_tb_input_monitor;
 
   task run();
     bit abort_before = 0;
+    // a vertex presented while abort_o is high is dropped also when it is taken after
+    bit vertex_offered_in_abort = 0;
     while (!stop) begin
       @(posedge vif.clk);
       if (vif.rst_n !== 1'b1) begin
         abort_before = 0;
+        vertex_offered_in_abort = 0;
         continue;
       end
       if (trace && (vif.abort === 1'b1) != abort_before)
@@ -225,7 +228,10 @@ class fsn_tb_input_monitor;
               v.last,
               vif.abort
           );
-        model.push_vertex(v, vif.abort === 1'b1);
+        model.push_vertex(v, vif.abort === 1'b1 || vertex_offered_in_abort);
+        vertex_offered_in_abort = 0;
+      end else if (vif.vertex_valid === 1'b1 && vif.abort === 1'b1) begin
+        vertex_offered_in_abort = 1;
       end
       abort_before = vif.abort === 1'b1;
     end
