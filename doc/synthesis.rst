@@ -234,8 +234,8 @@ the margin against the clock on every path. A registered output of a unit (``ctr
 ``rstate``, ``setup_ready`` and the depth requests and answers) keeps its 550 ps under the margin,
 which is taken off the receiving unit alone, because a register's clock-to-output time and one
 gate use up that budget and no change of the RTL can shorten them. The runs of ``fsn_cfe``,
-``fsn_pa``, ``fsn_tsched``, ``fsn_rast``, ``fsn_qord`` and ``fsn_zs`` were taken with that
-budget, and the others before it, which can only have made their port paths shorter. Areas are
+``fsn_pa``, ``fsn_tsched``, ``fsn_rast``, ``fsn_qord``, ``fsn_zs`` and ``fsn_bary`` were taken
+with that budget, and the others before it, which can only have made their port paths shorter. Areas are
 in square micrometres and include the memory macros, and slacks are in picoseconds by the layout
 estimate.
 
@@ -255,10 +255,10 @@ estimate.
      - 2
      - the front end's write byte count, ``u_counters.write_len_q`` to ``write_data_q``
    * - ``fsn_pa``
-     - 54,293
-     - 10,107
-     - 9,610
-     - 6
+     - 54,330
+     - 10,109
+     - 9,620
+     - 1
      - low half of a binary32 product of the determinant test (``s1_b`` to ``s2_low``)
    * - ``fsn_clip``
      - 155,078
@@ -298,11 +298,11 @@ estimate.
      - position products of one lane into the interpolant sum of another (``s1_interp_y_q`` to
        ``s2_interp_q``)
    * - ``fsn_qord``
-     - 364,986
-     - 107,210
-     - 75,263
-     - 5
-     - ``early_ready_i`` to the pending queue's head of a lane (``u_pending.head_q``)
+     - 378,344
+     - 107,463
+     - 76,031
+     - 10
+     - ``zs_req_ready_i`` to a pending count of a lane's tag table (``u_tags.pending_q``)
    * - ``fsn_zs``
      - 178,888
      - 24,254
@@ -310,10 +310,10 @@ estimate.
      - 66
      - ``s2_valid_q`` of a lane to ``status_o``
    * - ``fsn_bary``
-     - 166,698
-     - 34,130
-     - 30,321
-     - 8
+     - 165,760
+     - 34,177
+     - 30,299
+     - 11
      - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
    * - ``fsn_cbe`` (2)
      - 375,118
