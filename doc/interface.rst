@@ -508,7 +508,7 @@ dropped too, and so is one that the vertex port holds in its skid register when
 source must present a pass's vertices only after the previous pass has ended
 (``PASS_DONE`` or ``ABORT_DONE``). Both are bits of ``IRQ_STATUS``
 (:doc:`registers`), so a vertex source learns of them from the software that
-reads them. Vertices of a later pass presented earlier are lost
+reads them. Vertices of a later pass presented earlier can be lost
 when the previous pass is aborted, and the later pass's first draw is then
 malformed.
 After ``abort_o`` falls the block goes on discarding command words up to the
