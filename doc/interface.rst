@@ -508,6 +508,15 @@ drops whole packets up to the next ``PASS_BEGIN``, because framing follows
 ``last`` alone and a packet left open would swallow the next ``PASS_BEGIN``
 without a log entry. The block accepts and discards whatever they still
 present, and every vertex presented while ``abort_o`` is asserted is dropped.
+A vertex of a later pass that is presented while ``abort_o`` is asserted is
+dropped too, and so is one that the vertex port holds in its skid register when
+``abort_o`` rises. Because a pass can be aborted until it has ended, the vertex
+source must present a pass's vertices only after the previous pass has ended
+(``PASS_DONE`` or ``ABORT_DONE``). Both are bits of ``IRQ_STATUS``
+(:doc:`registers`), so a vertex source learns of them from the software that
+reads them. Vertices of a later pass presented earlier can be lost
+when the previous pass is aborted, and the later pass's first draw is then
+malformed.
 After ``abort_o`` falls the block goes on discarding command words up to the
 pass's ``PASS_END`` or the next ``PASS_BEGIN`` header, whichever comes first.
 A ``PASS_BEGIN`` header always ends a discard. Framing follows ``last`` alone,
@@ -516,10 +525,9 @@ malformed ``PASS_END`` ends its discard with its own final word. Words after
 that are checked as usual, also while ``abort_o`` is still asserted. The block
 is idle while it waits. State packets before the end of the discard are
 discarded too, so after an abort the driver sends the state of the next pass
-after its ``PASS_BEGIN``. After ``abort_o`` falls the vertex source should
-present only vertices of later passes. A vertex of the aborted pass that it
-still presents is dropped when its ``seq`` is at or behind the discard mark
-of :doc:`geometry`.
+after its ``PASS_BEGIN``. A vertex of the aborted pass that the vertex source
+still presents after ``abort_o`` has fallen is dropped when its ``seq`` is at
+or behind the discard mark of :doc:`geometry`.
 
 An error between passes (a stray ``DRAW`` after a ``PASS_END``, any other
 malformed packet outside a pass, or a rejected ``PASS_BEGIN``) is logged and
@@ -831,8 +839,8 @@ The block is idle when no AXI transaction is outstanding, no quad is in flight,
 every pipeline is empty, and the front end waits for a ``PASS_BEGIN``, whether
 it discards words meanwhile or not. ``STATUS.IDLE`` reports it. After any error
 the block is idle within 10,000 cycles of its last AXI response, provided that
-the command processor and the vertex source drop the aborted pass as required, that the shader cluster returns each
-dispatched quad within the age limit or not at all, and that the age limit is
+the command processor and the vertex source drop the aborted pass as required, that the shader cluster takes the
+quads offered on the dispatch port and returns each dispatched quad within the age limit or not at all, and that the age limit is
 below 4,096 cycles (its reset value is 1,024).
 
 Meeting points

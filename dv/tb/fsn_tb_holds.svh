@@ -414,7 +414,6 @@ class fsn_tb_holds;
     fsn_tb_vport::short_latencies(e);
     fsn_tb_tests::begin_stream(e, s);
     e.expect_error_bound = 1;
-    e.monitor.drop_presented_in_abort = 1;
     e.cmd.hold_packet = cases[0].hold;
     // SOFT_ABORT is ignored until the units have initialized after reset
     begin
