@@ -32,3 +32,14 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 # changes met the binner's, front end's and testbench's changes of the same landing, in neither
 # alone. The coverage runs of the same scene under Verilator pass on both builds.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
+
+# A draw whose state slot emptied and was filled again while the parameter-buffer manager's last
+# state record still names that slot is written with the record's state. D3 (write mask G) after
+# a fully culled D2 and a pause of 1,000 cycles takes D1's slot and is written with D1's mask
+# RGBA. The same streams without the pause render correctly.
+KNOWN_FAILURES += tb_slot_reuse_large tb_slot_reuse_small
+
+# Quads age while they wait for the dispatch port, so a stall of 1.5 age limits declares one lost
+# (ERR_QUAD_LOST) before the surplus returns of the scene can be checked. With an age limit of
+# 4,000 the small build's run passes.
+KNOWN_FAILURES += tb_bogus_stall_large tb_bogus_stall_small

@@ -22,5 +22,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_surfaces.svh"
   `include "fsn_tb_mesh.svh"
   `include "fsn_tb_vport.svh"
+  `include "fsn_tb_corners.svh"
 
 endpackage

@@ -27,6 +27,9 @@ class fsn_tb_shader;
   bit stop;
   // the return ports are left to the test
   bit paused;
+  // returns that a test places on a lane ahead of the model's own, and the cycles they were taken
+  fsn_return_t injected[LANES][$];
+  longint unsigned injected_taken[$];
 
   // latency from a generator of its own when seeded, so that the rest of the run keeps its draws
   int unsigned latency_seed;
@@ -91,7 +94,10 @@ class fsn_tb_shader;
   // A reset restarts the tag generations, so the tags seen before it are
   // forgotten to keep a spurious return from naming a live quad.
   function void reset();
-    for (int lane = 0; lane < LANES; lane++) pending[lane].delete();
+    for (int lane = 0; lane < LANES; lane++) begin
+      pending[lane].delete();
+      injected[lane].delete();
+    end
     dispatched_at.delete();
     returned_at.delete();
     last_tag.delete();
@@ -109,6 +115,7 @@ class fsn_tb_shader;
   function void restart();
     reset();
     dispatches.delete();
+    injected_taken.delete();
     dispatched_at.delete();
     returned_at.delete();
     last_tag.delete();
@@ -165,12 +172,14 @@ class fsn_tb_shader;
 
   task run();
     bit presenting[LANES];
+    bit presenting_injected[LANES];
     while (!stop) begin
       @(posedge vif.clk);
       if (paused) continue;
       if (vif.rst_n !== 1'b1) begin
         reset();
         presenting = '{default: 0};
+        presenting_injected = '{default: 0};
         vif.ret_valid  <= '0;
         vif.disp_ready <= '0;
         continue;
@@ -205,7 +214,10 @@ class fsn_tb_shader;
         if (presenting[lane] && vif.ret_ready[lane] === 1'b1) begin
           presenting[lane] = 0;
           vif.ret_valid[lane] <= 1'b0;
-          if (releasing && release_lane.size() > 0 && release_lane[0] == lane) begin
+          if (presenting_injected[lane]) begin
+            presenting_injected[lane] = 0;
+            injected_taken.push_back(vif.cycle);
+          end else if (releasing && release_lane.size() > 0 && release_lane[0] == lane) begin
             tb_return_t taken = release_queue.pop_front();
             int group = release_group.pop_front();
             longint unsigned dispatched = dispatched_at[taken.payload.tag.idx];
@@ -228,6 +240,11 @@ class fsn_tb_shader;
           presenting[lane] = 1;
           releasing = 1;
           in_flight--;
+        end else if (!presenting[lane] && injected[lane].size() > 0) begin
+          vif.ret[lane] <= injected[lane].pop_front();
+          vif.ret_valid[lane] <= 1'b1;
+          presenting[lane] = 1;
+          presenting_injected[lane] = 1;
         end else if (!presenting[lane] && $urandom_range(0, 99) >= knobs.ret_gap) begin
           int due[$];
           for (int i = 0; i < pending[lane].size(); i++)

@@ -443,6 +443,8 @@ module tb_top;
       fsn_tb_surfaces::run(env);
     end else if (fsn_tb_vport::runs(test)) begin
       fsn_tb_vport::run(test, env);
+    end else if (fsn_tb_corners::runs(test)) begin
+      fsn_tb_corners::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

@@ -349,3 +349,11 @@ $(foreach build,large small,\
 
 # the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
 $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
+
+# State slots emptied and filled again between two draws of the manager, a dispatch port that
+# stops taking quads before a soft abort, surplus returns during long dispatch stalls, short
+# aborts at the vertex skid, and aborts at the reloads of a partial render
+$(foreach test,slot_reuse disp_stuck bogus_stall vport_abort_short partial_abort,$(eval $(call tb_test,$(test),TESTS)))
+$(eval $(call tb_test,disp_stuck_full,TESTS))
+tb_disp_stuck_full_large_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_large
+tb_disp_stuck_full_small_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_small

@@ -220,6 +220,14 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   the model expects it aborted. The cause has not been traced, and the same scene without the
   shift and the small build pass. A malformed stream that renders is a robustness fault, which
   blocks the release.
+- A draw is written with another draw's state when its state slot was emptied and filled again
+  while the parameter-buffer manager's last state record still names that slot
+  (`tb_slot_reuse_*`, known failures, data wrong). A draw after a fully culled draw and a pause of
+  the command stream takes the emptied slot of an earlier draw, and its pixels get that draw's
+  write mask. The same streams without the pause render correctly.
+- Quads age while they wait for the dispatch port, so a port that stalls for longer than the age
+  limit makes a quad lost and aborts the pass (`tb_bogus_stall_*`, known failures). The surplus
+  returns of that scene are logged as specified when the age limit is 4,000.
 - The binner's unit test `bin_partial_tight` fails in the large build (a known failure). On a
   pool of 5 chunks with triangles up to 480 pixels, the log entry of the sixth overflow names tile
   88, where the testbench expects tile 84, the first tile of the failing triangle not yet
