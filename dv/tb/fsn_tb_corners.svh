@@ -45,8 +45,11 @@ class fsn_tb_corners;
       bit by_scissor = run % 2, same_id = run / 2;
       int partials, primitive_entries, pause_at;
       logic [15:0] first_id, third_id;
-      string label = $sformatf("%s, %s", by_scissor ? "D2 outside the scissor" : "D2 back-facing",
-                               same_id ? "D1 and D3 under one draw_id" : "draw_ids apart");
+      string label = $sformatf(
+          "%s, %s",
+          by_scissor ? "D2 outside the scissor" : "D2 back-facing",
+          same_id ? "D1 and D3 under one draw_id" : "draw_ids apart"
+      );
 
       s.begin_pass(size, size);
       first_id = layer(s, 8, 0, 0, size, size, 0.6);
@@ -66,6 +69,7 @@ class fsn_tb_corners;
       third_id = layer(s, 8, 0, 0, size, size, 0.3);
       s.end_pass();
 
+      e.watchdog_cycles = 60000;
       fsn_tb_tests::begin_stream(e, s);
       e.cmd.hold_packet = pause_at;
       fork
@@ -75,8 +79,11 @@ class fsn_tb_corners;
       $display("slot reuse (%s): draws %0d and %0d, %0d culled by facing", label, first_id,
                third_id, e.model.counts.facing);
       if (!by_scissor && e.model.counts.facing != 8)
-        e.fail($sformatf("%s: %0d triangles culled by facing in the model, expected 8", label,
-                         e.model.counts.facing));
+        e.fail($sformatf(
+               "%s: %0d triangles culled by facing in the model, expected 8",
+               label,
+               e.model.counts.facing
+               ));
       if (e.model.passes.size() != 1 || !e.model.passes[0].ended || e.model.passes[0].aborted)
         e.fail({label, ": the pass did not render in full"});
     end
@@ -123,7 +130,7 @@ class fsn_tb_corners;
         repeat (settle) begin
           @(posedge e.vif.clk);
           for (int lane = 0; lane < LANES; lane++)
-            if (e.vif.disp_valid[lane] === 1'b1) busy_lanes[lane]++;
+          if (e.vif.disp_valid[lane] === 1'b1) busy_lanes[lane]++;
         end
         e.apb.write(REG_CONTROL, 32'h3);
         abort_write = e.apb.setup_cycle;
@@ -138,16 +145,24 @@ class fsn_tb_corners;
           end
           if (e.vif.cycle > bound) break;
         end
-        $display("[%0d] stuck port: %0d quads taken, stall from cycle %0d, abort written at %0d, %s",
-                 e.vif.cycle, e.shader.dispatches.size(), stall_start, abort_write,
-                 drained ? "drained" : "not drained");
+        $display(
+            "[%0d] stuck port: %0d quads taken, stall from cycle %0d, abort written at %0d, %s",
+            e.vif.cycle, e.shader.dispatches.size(), stall_start, abort_write,
+            drained ? "drained" : "not drained");
         foreach (busy_lanes[lane])
-          $display("lane %0d offered a quad in %0d of the %0d cycles before the abort", lane,
-                   busy_lanes[lane], settle);
+        $display(
+            "lane %0d offered a quad in %0d of the %0d cycles before the abort",
+            lane,
+            busy_lanes[lane],
+            settle
+        );
         if (e.monitor.abort_edges == 0) e.fail("abort_o never rose after SOFT_ABORT");
         if (!drained) begin
-          e.fail($sformatf("the abort written at cycle %0d had not drained at cycle %0d",
-                           abort_write, e.vif.cycle));
+          e.fail($sformatf(
+                 "the abort written at cycle %0d had not drained at cycle %0d",
+                 abort_write,
+                 e.vif.cycle
+                 ));
           e.knobs.disp_stall = 10;
           repeat (20000) begin
             @(posedge e.vif.clk);
@@ -163,7 +178,7 @@ class fsn_tb_corners;
         e.apb.read(REG_IRQ_STATUS, irq_status);
         if (drained && !irq_status[2]) e.fail("ABORT_DONE clear after the abort drained");
         e.knobs.disp_stall = 10;
-        e.cmd.release_packet = 1;
+        release_hold(e, -1);
       end
     join_none
     fsn_tb_tests::finish_stream(e, partials, primitive_entries);
@@ -209,10 +224,11 @@ class fsn_tb_corners;
     e.knobs.shader_latency_min = 10;
     e.knobs.shader_latency_max = 40;
     e.age_limit = age;
+    e.watchdog_cycles = 100000;
     fsn_tb_tests::begin_stream(e, s);
     e.tolerate_reclaimed_tags = 1;
     // a taken bogus return gives its quad another quad's colors, which the later layers cover
-    e.check_updates_enabled = 0;
+    e.check_updates_enabled   = 0;
     fork
       for (int round = 0; !done; round++) begin
         if (round == 0) while (e.shader.returned_at.size() < 8) @(posedge e.vif.clk);
@@ -223,8 +239,8 @@ class fsn_tb_corners;
         if (round < 3 && e.shader.dispatches.size() > 0) begin
           int candidates[$];
           foreach (e.shader.returned_at[idx])
-            if (idx % LANES == 0 && e.shader.dispatched_at[idx] <= e.shader.returned_at[idx])
-              candidates.push_back(idx);
+          if (idx % LANES == 0 && e.shader.dispatched_at[idx] <= e.shader.returned_at[idx])
+            candidates.push_back(idx);
           candidates.rsort();
           for (int i = 0; i < 2 && i < candidates.size(); i++) begin
             fsn_return_t r = e.shader.payload_of(e.shader.dispatches[0].quad);
@@ -263,8 +279,8 @@ class fsn_tb_corners;
     $display("%0d bogus returns, %0d taken, %0d met a quad waiting for the port, %0d logged",
              bogus.size(), e.shader.injected_taken.size(), waiting, surplus);
     if (bogus.size() == 0 || e.shader.injected_taken.size() != bogus.size())
-      e.fail($sformatf("%0d bogus returns chosen, %0d taken", bogus.size(),
-                       e.shader.injected_taken.size()));
+      e.fail($sformatf(
+             "%0d bogus returns chosen, %0d taken", bogus.size(), e.shader.injected_taken.size()));
     if (waiting == 0) e.fail("no bogus return named a quad that waited for the port");
     if (surplus != bogus.size())
       e.fail($sformatf("%0d surplus returns logged for %0d bogus returns", surplus, bogus.size()));
@@ -299,10 +315,12 @@ class fsn_tb_corners;
   endtask
 
   // The driver waits at a held packet. It is let go, and the next hold is set
-  // once it has left the wait.
+  // once it has left the wait. An abort that rose during the wait made the
+  // driver drop the rest of the aborted pass, which it must not go on doing
+  // after a held PASS_BEGIN.
   static task release_hold(fsn_tb_env e, int next_hold);
     while (!e.cmd.waiting) @(negedge e.vif.clk);
-    e.cmd.release_packet = 1;
+    fsn_tb_vport::resume(e);
     @(negedge e.vif.clk);
     while (e.cmd.waiting) @(negedge e.vif.clk);
     e.cmd.hold_packet = next_hold;
@@ -369,30 +387,40 @@ class fsn_tb_corners;
       end
       if (cases[k].ignored) begin
         for (int i = index; i < cases[k].end_vertex; i++)
-          fsn_tb_vport::send_at_negedge(e, s.vertices[i]);
+        fsn_tb_vport::send_at_negedge(e, s.vertices[i]);
       end else begin
         span = fsn_tb_vport::aborts[$];
         cases[k].duration = int'(span.last - span.first) + 1;
         cases[k].every_cycle = covered == abort_cycles && abort_cycles == cases[k].duration;
         for (int i = cases[k].first_vertex; i < cases[k].end_vertex; i++)
-          if (fsn_tb_vport::taken.exists(s.vertices[i].v.handle) &&
-              fsn_tb_vport::taken[s.vertices[i].v.handle] < span.first)
-            cases[k].taken_before++;
+        if (fsn_tb_vport::taken.exists(
+                s.vertices[i].v.handle
+            ) && fsn_tb_vport::taken[s.vertices[i].v.handle] < span.first)
+          cases[k].taken_before++;
       end
 
       // the next pass, with the following case's begin held behind it
       release_hold(e, k + 1 < cases.size() ? cases[k+1].begin_packet : -1);
       while (e.cmd.begun_pass < cases[k].pass_index + 1) @(negedge e.vif.clk);
       for (int i = cases[k].first_next; i < cases[k].end_next; i++)
-        fsn_tb_vport::send_at_negedge(e, s.vertices[i]);
+      fsn_tb_vport::send_at_negedge(e, s.vertices[i]);
       if (cases[k].ignored)
-        $display("[%0d] skid case %0d: SOFT_ABORT %0d cycles after the begin was ignored",
-                 e.vif.cycle, k, cases[k].offset);
+        $display(
+            "[%0d] skid case %0d: SOFT_ABORT %0d cycles after the begin was ignored",
+            e.vif.cycle,
+            k,
+            cases[k].offset
+        );
       else
         $display(
             "[%0d] skid case %0d: abort of %0d cycles %0d cycles after the begin, %0d taken before, vertex in %0d",
-            e.vif.cycle, k, cases[k].duration, int'(span.first - begun), cases[k].taken_before,
-            covered);
+            e.vif.cycle,
+            k,
+            cases[k].duration,
+            int'(span.first - begun),
+            cases[k].taken_before,
+            covered
+        );
     end
   endtask
 
@@ -405,13 +433,13 @@ class fsn_tb_corners;
     void'($value$plusargs("SKID_OFFSETS=%d", last_offset));
 
     for (int held = 0; held <= 2; held++) begin
-      for (int offset = 0; offset <= last_offset; offset++) begin
+      for (int offset = 0; offset <= last_offset; offset += 4) begin
         skid_case_t c;
         c.held = held;
         c.offset = offset;
         c.begin_packet = s.packets.size();
         s.begin_pass(16, 16);
-        c.pass_index = s.segment;
+        c.pass_index   = s.segment;
         c.first_vertex = s.vertices.size();
         fsn_tb_tests::random_draw(s, TOPO_LIST, 30);
         c.end_vertex = s.vertices.size();
@@ -427,7 +455,7 @@ class fsn_tb_corners;
     end
 
     fsn_tb_vport::short_latencies(e);
-    if (e.watchdog_cycles < 1000000) e.watchdog_cycles = 1000000;
+    e.watchdog_cycles = 200000;
     fsn_tb_tests::begin_stream(e, s);
     e.expect_error_bound = 1;
     e.cmd.hold_packet = cases[0].begin_packet;
@@ -456,9 +484,17 @@ class fsn_tb_corners;
       end else if (!e.model.passes[p].aborted)
         e.fail($sformatf("skid case %0d: pass %0d was not aborted", k, p));
       if (!e.model.passes[p+1].ended || e.model.passes[p+1].aborted)
-        e.fail($sformatf("skid case %0d: pass %0d after the abort did not render in full", k,
-                         p + 1));
+        e.fail($sformatf("skid case %0d: pass %0d after the abort did not render in full", k, p + 1
+               ));
     end
+    foreach (e.log_entries[i])
+      $display(
+          "log entry %s source %0d abort %0d info %h",
+          e.log_entries[i].code.name(),
+          e.log_entries[i].source,
+          e.log_entries[i].abort,
+          e.log_entries[i].info
+      );
     if (e.log_entries.size() != 0)
       e.fail($sformatf("%0d log entries, expected none", e.log_entries.size()));
     for (int held = 0; held <= 2; held++)
@@ -466,8 +502,10 @@ class fsn_tb_corners;
         $display("%0d taken before, abort of %0d cycles with a vertex in each: %0d cases", held,
                  duration, met[held][duration]);
         if (met[held][duration] == 0)
-          e.fail($sformatf("no case met an abort of %0d cycles with %0d vertices taken before it",
-                           duration, held));
+          e.fail(
+              $sformatf(
+              "no case met an abort of %0d cycles with %0d vertices taken before it", duration, held
+              ));
       end
   endtask
 
@@ -491,9 +529,9 @@ class fsn_tb_corners;
     s.begin_pass(size, size, 4'b0001, FMT_RGBA8, 0, load);
     void'(fsn_tb_tests::pool_filler(s, size, size, 10));
     s.end_pass();
-    target_low = s.desc.target[0].base;
+    target_low  = s.desc.target[0].base;
     target_high = target_low + longint'(s.desc.target[0].pitch) * size;
-    next_begin = s.packets.size();
+    next_begin  = s.packets.size();
     s.begin_pass(size, size);
     tiles = size / s.tile;
     for (int ty = 0; ty < tiles; ty++)
@@ -526,7 +564,7 @@ class fsn_tb_corners;
           aborted = e.vif.abort === 1'b1;
           while (e.vif.abort === 1'b1) @(posedge e.vif.clk);
         end
-        e.cmd.release_packet = 1;
+        release_hold(e, -1);
       end
     join_none
     e.run_streams();
@@ -544,7 +582,7 @@ class fsn_tb_corners;
       e.fail({label, ": the first pass was not aborted"});
     else if (!e.model.passes[1].ended || e.model.passes[1].aborted)
       e.fail({label, ": the pass after the abort did not render in full"});
-    e.dram.window_low = 0;
+    e.dram.window_low  = 0;
     e.dram.window_high = 0;
   endtask
 

@@ -350,10 +350,12 @@ $(foreach build,large small,\
 # the vertex port's skid: aborts that meet it, the vertex wait limit at its boundary, and its rate
 $(foreach test,vport_abort vport_limit vport_rate,$(eval $(call tb_test,$(test),TESTS)))
 
-# State slots emptied and filled again between two draws of the manager, a dispatch port that
-# stops taking quads before a soft abort, surplus returns during long dispatch stalls, short
-# aborts at the vertex skid, and aborts at the reloads of a partial render
-$(foreach test,slot_reuse disp_stuck bogus_stall vport_abort_short partial_abort,$(eval $(call tb_test,$(test),TESTS)))
-$(eval $(call tb_test,disp_stuck_full,TESTS))
+# A state slot emptied and filled again between two requests of the parameter-buffer manager, a
+# dispatch port that stops taking quads before a soft abort (after some returns, and with the
+# dispatch FIFOs long full), bogus returns for quads that still wait for the port during stalls
+# of 1.5 age limits, aborts of one to three cycles at the vertex skid, and soft aborts at the
+# reloads and the target load of a partial render
+$(foreach test,slot_reuse disp_stuck disp_stuck_full bogus_stall vport_abort_short partial_abort,\
+  $(eval $(call tb_test,$(test),TESTS)))
 tb_disp_stuck_full_large_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_large
 tb_disp_stuck_full_small_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_small

@@ -228,6 +228,14 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 - Quads age while they wait for the dispatch port, so a port that stalls for longer than the age
   limit makes a quad lost and aborts the pass (`tb_bogus_stall_*`, known failures). The surplus
   returns of that scene are logged as specified when the age limit is 4,000.
+- A soft abort does not drain while the dispatch port takes no quads, because the quads waiting
+  in the dispatch FIFOs are still offered (`tb_disp_stuck_*` and `tb_disp_stuck_full_*`, known
+  failures, hang). `abort_o` falls only after `disp_ready_i` rises again, and the quads then
+  dispatched belong to the aborted pass.
+- An abort of one cycle with two vertices in the vertex skid keeps the vertex presented during
+  the abort, which is taken after it and makes the next pass's first draw malformed
+  (`tb_vport_abort_short_*`, known failures). Aborts of two and three cycles, and of one cycle
+  with fewer vertices held, pass.
 - The binner's unit test `bin_partial_tight` fails in the large build (a known failure). On a
   pool of 5 chunks with triangles up to 480 pixels, the log entry of the sixth overflow names tile
   88, where the testbench expects tile 84, the first tile of the failing triangle not yet
