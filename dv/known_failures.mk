@@ -66,3 +66,24 @@ KNOWN_FAILURES += tb_dispatch_count_large tb_dispatch_count_small
 # it, survive the abort, so the next pass's draw is reported malformed (ERR_VERTEX_COUNT) and its
 # pass is aborted.
 KNOWN_FAILURES += tb_skid_abort_large tb_skid_abort_small
+# A draw whose state slot emptied and was filled again while the parameter-buffer manager's last
+# state record still names that slot is written with the record's state. D3 (write mask G) after
+# a fully culled D2 and a pause of 1,000 cycles takes D1's slot and is written with D1's mask
+# RGBA. The same streams without the pause render correctly.
+KNOWN_FAILURES += tb_slot_reuse_large tb_slot_reuse_small
+
+# Quads age while they wait for the dispatch port, so a stall of 1.5 age limits declares one lost
+# (ERR_QUAD_LOST) before the surplus returns of the scene can be checked. With an age limit of
+# 4,000 the small build's run passes.
+KNOWN_FAILURES += tb_bogus_stall_large tb_bogus_stall_small
+
+# A dispatch port that stops taking quads keeps a soft abort from draining, because the quads
+# that wait in the dispatch FIFOs are still offered. abort_o stays high for more than 10,000
+# cycles after the write and falls only once disp_ready_i rises again, and the quads then
+# dispatched from the aborted pass disturb the next pass's depth results.
+KNOWN_FAILURES += tb_disp_stuck_large tb_disp_stuck_small
+KNOWN_FAILURES += tb_disp_stuck_full_large tb_disp_stuck_full_small
+
+# An abort of one cycle with two vertices in the skid keeps the vertex presented during the
+# abort, which is taken after it and breaks the next pass's first draw.
+KNOWN_FAILURES += tb_vport_abort_short_large tb_vport_abort_short_small

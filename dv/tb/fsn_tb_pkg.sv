@@ -24,5 +24,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_vport.svh"
   `include "fsn_tb_render.svh"
   `include "fsn_tb_holds.svh"
+  `include "fsn_tb_corners.svh"
 
 endpackage

@@ -447,6 +447,8 @@ module tb_top;
       fsn_tb_render::run(test, env);
     end else if (fsn_tb_holds::runs(test)) begin
       fsn_tb_holds::run(test, env);
+    end else if (fsn_tb_corners::runs(test)) begin
+      fsn_tb_corners::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

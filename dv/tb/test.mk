@@ -370,3 +370,12 @@ $(foreach test,$(HOLD_TESTS),$(foreach build,large small,\
 # the replay scenes run about 45,000 cycles with three spills
 $(foreach test,replay_mask replay_depth replay_flags,\
   $(eval tb_$(test)_large_TIMEOUT := 900)$(eval tb_$(test)_small_TIMEOUT := 900))
+# A state slot emptied and filled again between two requests of the parameter-buffer manager, a
+# dispatch port that stops taking quads before a soft abort (after some returns, and with the
+# dispatch FIFOs long full), bogus returns for quads that still wait for the port during stalls
+# of 1.5 age limits, aborts of one to three cycles at the vertex skid, and soft aborts at the
+# reloads and the target load of a partial render
+$(foreach test,slot_reuse disp_stuck disp_stuck_full bogus_stall vport_abort_short partial_abort,\
+  $(eval $(call tb_test,$(test),TESTS)))
+tb_disp_stuck_full_large_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_large
+tb_disp_stuck_full_small_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_small
