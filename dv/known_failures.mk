@@ -66,6 +66,7 @@ KNOWN_FAILURES += tb_dispatch_count_large tb_dispatch_count_small
 # it, survive the abort, so the next pass's draw is reported malformed (ERR_VERTEX_COUNT) and its
 # pass is aborted.
 KNOWN_FAILURES += tb_skid_abort_large tb_skid_abort_small
+
 # A draw whose state slot emptied and was filled again while the parameter-buffer manager's last
 # state record still names that slot is written with the record's state. D3 (write mask G) after
 # a fully culled D2 and a pause of 1,000 cycles takes D1's slot and is written with D1's mask
