@@ -505,11 +505,16 @@ draw, when its flags differ from those of the previous draw, or when it is the
 first draw of a pass. Otherwise it reuses the previous draw's slot.
 
 Each slot counts its draws in flight. The count rises when a draw header is
-handed over and falls on each ``slot_release`` that names the slot, which the
-binner sends once per draw when the draw's end marker leaves it. A slot is free
+handed over and falls on each ``slot_release`` that names the slot. The binner
+sends one release per draw once no triangle of the draw can be reserved again
+in the parameter buffer (see the parameter buffer's Overflow and partial
+renders), because a triangle reserved again after ``pool_release`` reads its
+state from the slot once more. A slot is free
 when its count is zero and it is not the slot of the most recent draw. When a
 draw needs a new slot and none is free, or its slot's count is at 255, the
-command port stalls on the draw's last word. Every count is cleared when a pass
+command port stalls on the draw's last word. Each slot that takes a new state
+is reported to the parameter-buffer manager one clock later
+(``slot_fill_valid_o``). Every count is cleared when a pass
 ends or an abort has drained, because no draw of the pass is then in flight.
 
 Pass sequence

@@ -271,7 +271,10 @@ the packed order of the package, the first declared in the highest bits.
 
 A record is written before the first block that refers to it. The geometry-side slot of a triangle
 names its state version while draws reuse the slot, so a new record is written whenever a triangle's
-slot differs from the slot of the previous binned triangle, and after every pool release.
+slot differs from the slot of the previous binned triangle, and after every pool release. The front
+end reports each slot that it fills with a new state (``slot_fill_valid_o``), and a fill of the slot
+of the last record also makes the next triangle write a new record, because the slot then holds a
+later draw's state.
 
 Allocation
 ----------
@@ -458,9 +461,8 @@ On ``ITEM_PASS_END`` the open block is closed, every open line is written, a hea
 every tile in a line or the tail cache, and ``binning_done`` is asserted when every write of both
 units has received its response. It stays asserted until the next pass starts (``phase`` enters
 ``PHASE_BIN``, or ``pool_release``) or the pass is aborted. Items behind ``ITEM_PASS_END`` wait at
-the input until then. The geometry state slot of a draw is released (``slot_release_valid_o``) when
-its ``ITEM_DRAW_END`` leaves the binner, after the parameter-buffer manager has taken the state of
-every triangle of the draw.
+the input until then. Every state slot that the pass held is released before ``binning_done`` is
+asserted (see Overflow and partial renders).
 
 Overflow and partial renders
 ----------------------------
@@ -490,6 +492,15 @@ the new epoch. Entries that were already queued for the walk take the new block 
 walk resumes at the failure point. Every tile therefore receives every triangle exactly once and in
 submission order, summed over the epochs of the pass. The lists of an epoch begin in new segments,
 and a tile's header from an earlier epoch is read only for its spilled flag.
+
+A triangle reserved again takes its state record from its geometry state slot once more, so the
+binner holds a draw's slot until no triangle of the draw can be reserved again. The draw's
+``ITEM_DRAW_END`` leaves setup into a queue of four, with the tag that the next triangle will take,
+and the slot is released (``slot_release_valid_o``) when the oldest triangle whose walk has not
+passed the failure point is at that tag or later. Triangles pass the failure point in tag order,
+each when the tile stage takes its last entry. A fifth draw end waits in setup, which then takes no
+new item. An abort empties the queue without releases, since the front end clears every slot's
+count.
 
 The spilled flag of a tile is set by write-out during a partial render, with a byte-strobed write of
 byte 11 of the header. A header that the binner writes in a later epoch of the pass carries the flag
@@ -654,6 +665,12 @@ the pass spilled it.
    * - ``bin_partial_strip``
      - strips and tiles that share a line and a tail-cache entry on 1920 x 1080 in a pool of 12
        chunks, with tiles in the tail cache at every overflow
+   * - ``bin_partial_state``
+     - draws of one to six triangles, each with its own state, on 640 x 480 with pools of 4 and 6
+       chunks, two or more partial renders each. Slots are taken as the front end takes them, and
+       a slot is given the next draw's state as soon as it is released. One draw in four bins
+       nothing, with 20 to 40 triangles outside the target, so that some slot is filled again while the manager's
+       last record names it, which the test requires at least once
    * - ``bin_partial_abort``
      - aborts on overflow, after ``flush_done`` and right after ``pool_release``, each followed by a
        new pass on the same header array with partial renders of its own

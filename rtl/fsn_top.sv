@@ -63,6 +63,8 @@ module fsn_top
   fsn_state_t [STATE_SETS-1:0] state;
   logic slot_release_valid;
   slot_t slot_release;
+  logic slot_fill_valid;
+  slot_t slot_fill;
   fsn_ctrl_t ctrl;
   logic [15:0] vertex_limit;
   fsn_pass_t pass;
@@ -187,6 +189,8 @@ module fsn_top
       .state_o(state),
       .slot_release_valid_i(slot_release_valid),
       .slot_release_i(slot_release),
+      .slot_fill_valid_o(slot_fill_valid),
+      .slot_fill_o(slot_fill),
       .ctrl_o(ctrl),
       .pass_o(pass),
       .vertex_limit_o(vertex_limit),
@@ -296,6 +300,8 @@ module fsn_top
       .pbm_rsp_o(pbm_rsp),
       .pbm_rsp_ready_i(pbm_rsp_ready),
       .state_i(state),
+      .slot_fill_valid_i(slot_fill_valid),
+      .slot_fill_i(slot_fill),
       .pass_i(pass),
       .ctrl_i(ctrl),
       .wr_req_valid_o(wr_req_valid[WR_PBM]),

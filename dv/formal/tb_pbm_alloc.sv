@@ -17,6 +17,8 @@ module tb_pbm_alloc;
   logic wr_data_ready;
   logic wr_rsp_valid;
   fsn_mem_wrsp_t wr_rsp;
+  logic slot_fill_valid;
+  slot_t slot_fill;
 
   fsn_pbm_formal dut (
       .clk_i(clk),
@@ -25,6 +27,8 @@ module tb_pbm_alloc;
       .pbm_req_valid_i(req_valid),
       .pbm_req_i(req),
       .state_i(state),
+      .slot_fill_valid_i(slot_fill_valid),
+      .slot_fill_i(slot_fill),
       .pass_i(pass),
       .wr_req_ready_i(wr_req_ready),
       .wr_data_ready_i(wr_data_ready),
@@ -68,6 +72,12 @@ module tb_pbm_alloc;
   always @(posedge clk) begin
     if (dut.wr_req_valid && wr_req_ready) owed.push_back($urandom_range(8, 1));
   end
+  // slots filled again at random
+  always @(negedge clk) begin
+    slot_fill_valid <= ($urandom_range(63) == 0);
+    slot_fill <= slot_t'($urandom_range(1));
+  end
+
   always @(negedge clk) begin
     wr_req_ready  <= ($urandom_range(3) != 0);
     wr_data_ready <= ($urandom_range(3) != 0);

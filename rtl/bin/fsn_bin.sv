@@ -50,6 +50,7 @@ module fsn_bin
   localparam int unsigned TilePosWidth = TILE_POS_W + 1;
   localparam int unsigned Tags = 16;
   localparam int unsigned TagWidth = $clog2(Tags);
+  localparam int unsigned Releases = 4;
   localparam logic [1:0] VisitPassEnd = 2'd1;
   localparam logic [1:0] VisitFail = 2'd2;
   localparam logic [1:0] VisitSkip = 2'd3;
@@ -90,6 +91,12 @@ module fsn_bin
     logic [4:0] index;
     logic [31:0] pointer;
   } answer_t;
+
+  // a draw end waits for every triangle ahead of it to pass the failure point
+  typedef struct packed {
+    slot_t slot;
+    logic [TagWidth-1:0] tag;
+  } draw_end_t;
 
   typedef struct packed {
     logic [1:0] kind;
@@ -137,6 +144,20 @@ module fsn_bin
   logic tile_visit_ready;
   logic tile_fail;
   logic flush_ended;
+
+  // slot releases
+  logic draw_end_valid;
+  slot_t draw_end_slot;
+  logic draw_end_ready;
+  draw_end_t draw_end;
+  logic release_valid;
+  draw_end_t release_head;
+  logic release_ready;
+  logic release_due;
+  logic [$clog2(Releases+1)-1:0] release_count;
+  logic [TagWidth-1:0] newest_tag;
+  logic [TagWidth-1:0] oldest_tag;
+  logic [TagWidth-1:0] walker_tag_q;
 
   logic setup_request_valid;
   fsn_tri_t setup_request;
@@ -222,8 +243,9 @@ module fsn_bin
       .triangle_ready_o,
       .state_i,
       .pass_i,
-      .slot_release_valid_o,
-      .slot_release_o,
+      .draw_end_valid_o(draw_end_valid),
+      .draw_end_slot_o(draw_end_slot),
+      .draw_end_ready_i(draw_end_ready),
       .request_valid_o(setup_request_valid),
       .request_o(setup_request),
       .request_ready_i(setup_request_ready),
@@ -355,6 +377,57 @@ module fsn_bin
         replay_q <= 1'b0;
         resume_wait_q <= 1'b0;
       end
+    end
+  end
+
+  // The slot of a draw is held until no triangle of the draw can be reserved again, because a
+  // replay after pool_release takes the triangle's state from the slot once more. Triangles
+  // are retired in tag order, so a draw end carries the tag that follows its draw's last
+  // triangle, and the slot is released once the oldest triangle still needed is at that tag.
+  assign newest_tag = resume_wait_q ? replay_end_q : request_tag_q;
+
+  always_comb begin
+    oldest_tag = newest_tag;
+    if (walk_valid && !walk.pass_end) oldest_tag = walk.tag;
+    if (walker_busy) oldest_tag = walker_tag_q;
+    if (visit_valid && visit.kind != VisitPassEnd) oldest_tag = visit.tag;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_valid && walk_ready && !walk.pass_end) walker_tag_q <= walk.tag;
+  end
+
+  assign draw_end.slot = draw_end_slot;
+  assign draw_end.tag  = newest_tag;
+
+  fsn_fifo #(
+      .data_t(draw_end_t),
+      .DEPTH (Releases)
+  ) u_releases (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i(draw_end_valid && !abort),
+      .in_ready_o(draw_end_ready),
+      .in_data_i(draw_end),
+      .out_valid_o(release_valid),
+      .out_ready_i(release_ready),
+      .out_data_o(release_head),
+      .count_o(release_count),
+      .full_o(),
+      .empty_o()
+  );
+
+  assign release_due = TagWidth'(newest_tag - oldest_tag) <= TagWidth'(newest_tag - release_head.tag);
+  assign release_ready = release_due || abort;
+
+  // an abort drains the queue without releases, since the front end clears every count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_release_valid_o <= 1'b0;
+      slot_release_o <= '0;
+    end else begin
+      slot_release_valid_o <= release_valid && release_due && !abort;
+      slot_release_o <= release_head.slot;
     end
   end
 
@@ -586,10 +659,10 @@ module fsn_bin
     status_o = '0;
     status_o.idle = tile_idle && !walker_busy && (walk_count == '0) && (visit_count == '0) &&
         (response_tag_q == request_tag_q) && !replay_q && !resume_wait_q && !writes_busy &&
-        !setup_busy;
+        !setup_busy && (release_count == '0) && !slot_release_valid_o;
     status_o.overflow = overflow_q;
     status_o.flush_done = flush_ended && ctrl_i.flush;
-    status_o.binning_done = done;
+    status_o.binning_done = done && (release_count == '0) && !slot_release_valid_o;
   end
 
   // assertions
@@ -607,6 +680,8 @@ module fsn_bin
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    resume |-> !replay_q && (response_tag_q == request_tag_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_q |-> resume_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   TagWidth'(newest_tag - oldest_tag) < TagWidth'(Tags - 1));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tile_visit_valid && !abort && visit.kind != VisitPassEnd |-> visit_answer.valid);
 

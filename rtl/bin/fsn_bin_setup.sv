@@ -18,8 +18,9 @@ module fsn_bin_setup
     input fsn_state_t [STATE_SETS-1:0] state_i,
     input fsn_pass_t pass_i,
 
-    output logic  slot_release_valid_o,
-    output slot_t slot_release_o,
+    output logic  draw_end_valid_o,
+    output slot_t draw_end_slot_o,
+    input  logic  draw_end_ready_i,
 
     output logic request_valid_o,
     output fsn_tri_t request_o,
@@ -155,6 +156,7 @@ module fsn_bin_setup
       case (marker_q[Stages-1].kind)
         ITEM_TRIANGLE: done = !keep || (request_ready_i && walk_ready_i);
         ITEM_PASS_END: done = walk_ready_i;
+        ITEM_DRAW_END: done = draw_end_ready_i;
         default: done = 1'b1;
       endcase
     end
@@ -189,8 +191,8 @@ module fsn_bin_setup
   assign walk_valid_o = out_valid && !flush_i &&
       ((keep && request_ready_i) || (marker_q[Stages-1].kind == ITEM_PASS_END));
   assign walk_o = walk_q7;
-  assign slot_release_valid_o = out_valid && !flush_i && (marker_q[Stages-1].kind == ITEM_DRAW_END);
-  assign slot_release_o = marker_q[Stages-1].slot;
+  assign draw_end_valid_o = out_valid && !flush_i && (marker_q[Stages-1].kind == ITEM_DRAW_END);
+  assign draw_end_slot_o = marker_q[Stages-1].slot;
 
   // triangles after a pass end wait for the next pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -500,5 +502,7 @@ module fsn_bin_setup
                    request_valid_o && !request_ready_i && !flush_i |=> request_valid_o || flush_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    walk_valid_o && !walk_ready_i && !flush_i |=> walk_valid_o || flush_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   draw_end_valid_o && !draw_end_ready_i && !flush_i |=> draw_end_valid_o || flush_i);
 
 endmodule

@@ -21,6 +21,8 @@ module fsn_cfe
     output fsn_state_t [STATE_SETS-1:0] state_o,
     input logic slot_release_valid_i,
     input slot_t slot_release_i,
+    output logic slot_fill_valid_o,
+    output slot_t slot_fill_o,
     output fsn_ctrl_t ctrl_o,
     output fsn_pass_t pass_o,
     output logic [15:0] vertex_limit_o,
@@ -76,6 +78,7 @@ module fsn_cfe
   logic slot_issue;
   fsn_state_t slot_state;
   logic slot_ok;
+  logic [SlotWidth-1:0] slot_fill;
   logic [SlotWidth-1:0] slot;
   logic [Slots-1:0] slots_used;
 
@@ -210,8 +213,11 @@ module fsn_cfe
       .ok_o(slot_ok),
       .slot_o(slot),
       .used_o(slots_used),
+      .fill_valid_o(slot_fill_valid_o),
+      .fill_o(slot_fill),
       .state_o
   );
+  assign slot_fill_o = slot_t'(slot_fill);
 
   // pass sequence
   always_comb begin

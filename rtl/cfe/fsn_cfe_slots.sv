@@ -16,6 +16,8 @@ module fsn_cfe_slots
     output logic ok_o,
     output logic [SlotWidth-1:0] slot_o,
     output logic [Slots-1:0] used_o,
+    output logic fill_valid_o,
+    output logic [SlotWidth-1:0] fill_o,
     output fsn_state_t [Slots-1:0] state_o
 );
 
@@ -95,12 +97,18 @@ module fsn_cfe_slots
     end
   end
 
-  // slot contents
+  // slot contents, and a fill reported with the table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q <= '0;
-    end else if (issue_i && ok_o && need_new_i) begin
-      table_q[free_slot] <= state_i;
+      fill_valid_o <= 1'b0;
+      fill_o <= '0;
+    end else begin
+      fill_valid_o <= issue_i && ok_o && need_new_i;
+      fill_o <= free_slot;
+      if (issue_i && ok_o && need_new_i) begin
+        table_q[free_slot] <= state_i;
+      end
     end
   end
 

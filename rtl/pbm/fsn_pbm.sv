@@ -12,6 +12,8 @@ module fsn_pbm
     output fsn_pbm_rsp_t pbm_rsp_o,
     input logic pbm_rsp_ready_i,
     input fsn_state_t [STATE_SETS-1:0] state_i,
+    input logic slot_fill_valid_i,
+    input slot_t slot_fill_i,
     // the pass descriptor is not needed here and stays for the common port list
     // verilator lint_off UNUSEDSIGNAL
     input fsn_pass_t pass_i,
@@ -97,6 +99,7 @@ module fsn_pbm
   logic bank_q;
   logic [1:0] bank_busy_q;
   logic record_valid_q;
+  logic record_stale_q;
   slot_t record_slot_q;
   logic [31:0] record_pointer_q;
   vertex_t [2:0] previous_q;
@@ -223,8 +226,8 @@ module fsn_pbm
   assign same_block = open_q && (open_slot_q == req_q.triangle.slot) &&
       (open_draw_q == req_q.triangle.draw_id) && (open_bary_q == !plain_q) &&
       (open_triangles_q != 6'(BlockTriangles)) && (grown_end <= 13'(CHUNK_BYTES)) &&
-      record_valid_q && (record_slot_q == req_q.triangle.slot);
-  assign need_record = !(record_valid_q && (record_slot_q == req_q.triangle.slot));
+      record_valid_q && !record_stale_q && (record_slot_q == req_q.triangle.slot);
+  assign need_record = !(record_valid_q && !record_stale_q && (record_slot_q == req_q.triangle.slot));
 
   // placement of a new state record and block in the block stream
   assign free_chunks = {1'b0, ctrl_i.pool_chunks} - next_chunk_q;
@@ -303,6 +306,7 @@ module fsn_pbm
       bank_q <= 1'b0;
       bank_busy_q <= '0;
       record_valid_q <= 1'b0;
+      record_stale_q <= 1'b0;
       record_slot_q <= '0;
       record_pointer_q <= '0;
       previous_valid_q <= 1'b0;
@@ -340,6 +344,7 @@ module fsn_pbm
                     if (need_record) begin
                       record_busy_q <= 1'b1;
                       record_valid_q <= 1'b1;
+                      record_stale_q <= 1'b0;
                       record_slot_q <= req_q.triangle.slot;
                       record_pointer_q <= 32'({record_chunk, record_at[7:0]});
                     end
@@ -419,6 +424,10 @@ module fsn_pbm
         open_q <= 1'b0;
         record_valid_q <= 1'b0;
         previous_valid_q <= 1'b0;
+      end
+      // a slot filled again holds a later draw's state, so its record no longer serves
+      if (slot_fill_valid_i && slot_fill_i == record_slot_q) begin
+        record_stale_q <= 1'b1;
       end
       if (ctrl_i.abort) begin
         open_q <= 1'b0;

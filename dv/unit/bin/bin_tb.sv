@@ -35,6 +35,8 @@ module bin_tb;
   fsn_ctrl_t ctrl;
   logic slot_release_valid;
   slot_t slot_release;
+  logic slot_fill_valid = 1'b0;
+  slot_t slot_fill = '0;
   logic pbm_req_valid;
   fsn_bin_req_t pbm_req;
   logic pbm_req_ready;
@@ -117,6 +119,8 @@ module bin_tb;
       .pbm_rsp_o(pbm_rsp),
       .pbm_rsp_ready_i(pbm_rsp_ready),
       .state_i(state),
+      .slot_fill_valid_i(slot_fill_valid),
+      .slot_fill_i(slot_fill),
       .pass_i(pass),
       .ctrl_i(ctrl),
       .wr_req_valid_o(wr_req_valid[1]),
@@ -190,6 +194,16 @@ module bin_tb;
   bit spilled_tiles[int];
   bit in_partial = 0;
 
+  // Slots taken as the front end takes them: a draw gets the lowest free slot but the current
+  // one, and its state is written there just before its first item, so a slot gets a later
+  // draw's state as soon as the binner has released it.
+  bit own_slots = 0;
+  fsn_state_t draw_state[int];
+  int slot_draws[STATE_SETS];
+  int current_draw = -1;
+  int current_slot = -1;
+  int fills_on_record = 0;
+
   logic triangle_ready_sampled = 1'b0;
   longint capped_cycles[2];
   longint stalled_cycles = 0;
@@ -202,14 +216,39 @@ module bin_tb;
     if (triangle_valid && !triangle_ready) stalled_cycles++;
   end
 
+  function automatic int free_slot();
+    for (int s = 0; s < STATE_SETS; s++) begin
+      if (s != current_slot && slot_draws[s] == releases[s]) return s;
+    end
+    return -1;
+  endfunction
+
   // triangle driver
   always @(negedge clk) begin
+    slot_fill_valid <= 1'b0;
     if (!rst_n) begin
       triangle_valid <= 1'b0;
     end else if (!triangle_valid || triangle_ready_sampled) begin
       if (items.size() != 0 && $urandom_range(99) < valid_percent) begin
-        triangle_valid <= 1'b1;
-        triangle <= items[0];
+        automatic fsn_tri_t next = items[0];
+        automatic bit ready = 1;
+        if (own_slots && int'(next.draw_id) != current_draw && next.kind != ITEM_PASS_END) begin
+          automatic int s = free_slot();
+          if (s < 0) begin
+            ready = 0;
+          end else begin
+            if (u_pbm.record_valid_q && u_pbm.record_slot_q == slot_t'(s)) fills_on_record++;
+            state[s] = draw_state[int'(next.draw_id)];
+            slot_fill_valid <= 1'b1;
+            slot_fill <= slot_t'(s);
+            slot_draws[s]++;
+            current_slot = s;
+            current_draw = int'(next.draw_id);
+          end
+        end
+        if (own_slots && next.kind != ITEM_PASS_END) next.slot = slot_t'(current_slot);
+        triangle_valid <= ready;
+        triangle <= next;
       end else begin
         triangle_valid <= 1'b0;
       end
@@ -242,6 +281,11 @@ module bin_tb;
     end
   end
 
+  function automatic fsn_render_state_t render_of(fsn_tri_t shape);
+    if (own_slots) return draw_state[int'(shape.draw_id)].render;
+    return state[shape.slot].render;
+  endfunction
+
   // reference model of tile overlap, from the binning rules
   function automatic longint floor_div(longint value, longint divisor);
     longint q = value / divisor;
@@ -257,7 +301,7 @@ module bin_tb;
     longint grid = 256 * T;
     longint cx0, cy0, cx1, cy1;
     longint tx0, tx1, ty0, ty1;
-    fsn_render_state_t render = state[shape.slot].render;
+    fsn_render_state_t render = render_of(shape);
     tiles.delete();
     start = -1;
     for (int i = 0; i < 3; i++) begin
@@ -578,7 +622,7 @@ module bin_tb;
     own_chunk(state_pointer, 2, "state");
     for (int b = 0; b < 64; b++)
     render_bits[b*8+:8] = 8'(read_bytes(PoolBase + 16 * state_pointer + b, 1));
-    if (render_bits[447:0] != 448'(state[want.slot].render) || render_bits[511:448] != '0) return 0;
+    if (render_bits[447:0] != 448'(render_of(want)) || render_bits[511:448] != '0) return 0;
     if (draw != int'(want.draw_id)) return 0;
     if (record[24] != want.front_facing || record[25] != want.clipped) return 0;
     for (int k = 0; k < 3; k++) begin
@@ -1146,6 +1190,66 @@ module bin_tb;
     $display("partial renders per pool: %p for pools %p", counts, pools);
   endtask
 
+  // Short draws, each with its own state, through several partial renders. A slot gets a later
+  // draw's state once it is released, so a triangle reserved again after a pool release finds
+  // another draw's state in its slot if the slot was released too early.
+  task automatic test_partial_state(int pools[$]);
+    bit aborted;
+    int draw = 2000;
+    own_slots = 1;
+    for (int k = 0; k < pools.size(); k++) begin
+      int empty_draws = 0;
+      int first_draw = draw;
+      start_pass(640, 480, pools[k], 400 + 100 * k, 400 + 100 * k);
+      random_states(0);
+      while (sent.size() < 700) begin
+        int count = $urandom_range(6, 1);
+        fsn_state_t st = state[$urandom_range(STATE_SETS-1)];
+        st.render.blend.constant[1] = 32'(draw);
+        st.render.stencil.back.ref_value = 8'(draw);
+        draw_state[draw] = st;
+        // Some draws bin nothing and take long enough for the draw ahead to be released, so
+        // that its slot, still named by the manager's record, can be filled again.
+        if (draw == first_draw + 1 || (draw != first_draw && $urandom_range(3) == 0)) begin
+          for (int t = $urandom_range(40, 20); t > 0; t--) begin
+            vertex_t corner = new_vertex(-256 * 200, -256 * 200, 0);
+            add_triangle(corner, new_vertex(-256 * 100, -256 * 200, 0), new_vertex(
+                         -256 * 200, -256 * 100, 0), 0, draw, 0);
+          end
+          empty_draws++;
+        end else begin
+          for (int t = 0; t < count; t++) begin
+            longint size = 256 * (4 + $urandom_range(60));
+            longint cx = $urandom_range(256 * width);
+            longint cy = $urandom_range(256 * height);
+            add_triangle(new_vertex(cx, cy, 0), new_vertex(cx + size, cy, t % 2), new_vertex(
+                         cx, cy + size, t % 2), 0, draw, t % 2);
+          end
+        end
+        add_marker(ITEM_DRAW_END, 0, draw);
+        draw++;
+      end
+      add_marker(ITEM_PASS_END, 0, 0);
+      run_partial($sformatf("own states, pool of %0d chunks", pools[k]), 4000000, -1, 0, aborted);
+      if (overflows < 2) begin
+        $error("%0d partial renders in a pool of %0d chunks, expected at least 2", overflows,
+               pools[k]);
+        errors++;
+      end
+      $display("own states: %0d draws of which %0d bin nothing, %0d partial renders", draw - 2000,
+               empty_draws, overflows);
+      current_slot = -1;
+      current_draw = -1;
+    end
+    $display("own states: %0d slots filled again while the manager held their record",
+             fills_on_record);
+    if (fills_on_record == 0) begin
+      $error("no slot was filled again while the manager held its record");
+      errors++;
+    end
+    own_slots = 0;
+  endtask
+
   // larger triangles, whose lists fill their lines before the blocks fill the pool, so that a
   // full line can meet a failed segment reservation with no spare segment left
   task automatic test_partial_big(int pools[$]);
@@ -1381,6 +1485,7 @@ module bin_tb;
       "bin_partial_tight": test_partial_big('{5, 7});
       "bin_partial_strip": test_partial_strip();
       "bin_partial_abort": test_partial_abort();
+      "bin_partial_state": test_partial_state('{4, 6});
       "bin_abort": test_abort();
       "bin_pingpong": test_pingpong();
       "bin_axi_hold": test_hold();

@@ -1,5 +1,5 @@
 # binner and parameter-buffer manager
-BIN_TESTS := bin_list bin_block bin_random bin_partial bin_partial_big bin_partial_tight bin_partial_strip bin_partial_abort bin_abort bin_pingpong \
+BIN_TESTS := bin_list bin_block bin_random bin_partial bin_partial_big bin_partial_tight bin_partial_strip bin_partial_state bin_partial_abort bin_abort bin_pingpong \
   bin_strip bin_strip_fast bin_pair
 BIN_TESTS += $(addsuffix _small,$(BIN_TESTS))
 TESTS += $(BIN_TESTS)

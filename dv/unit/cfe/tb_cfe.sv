@@ -75,6 +75,8 @@ module tb_cfe;
       .state_o(state),
       .slot_release_valid_i(release_valid),
       .slot_release_i(release_slot),
+      .slot_fill_valid_o(),
+      .slot_fill_o(),
       .ctrl_o(ctrl),
       .pass_o(pass),
       .vertex_limit_o(),
