@@ -206,7 +206,7 @@ class fsn_tb_holds;
                                         longint unsigned setup);
     longint unsigned now = handshakes_at(setup);
     counter_reads++;
-    for (int back = 2; back >= 0; back--) begin
+    for (int back = 6; back >= 0; back--) begin
       if (handshakes_at(setup - back) == value) begin
         lag_reads[back]++;
         return;
