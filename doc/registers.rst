@@ -347,8 +347,9 @@ every clock and wraps. The counters can only be read, and ``COUNTER_CLEAR``
 resets them all at once. The inputs are registered and the read data is taken
 at the setup phase, so a read returns every event up to two clocks before its
 setup phase (three clocks for ``quads_rasterized`` and ``hiz_reject``, whose
-counts the rasterizer registers, four clocks for the byte registers of DRAM
-accounting and six clocks for the access time).
+counts the rasterizer registers, four clocks for ``quads_dispatched``, which
+counts the handshakes of the dispatch port, and for the byte registers of DRAM
+accounting, and six clocks for the access time).
 
 .. list-table::
    :header-rows: 1

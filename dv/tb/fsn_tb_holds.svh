@@ -200,29 +200,29 @@ class fsn_tb_holds;
   static longint unsigned most_ahead;
   static int lag_reads[int];
 
-  // A read returns the events up to two clocks before its setup phase, so it
-  // may trail the handshakes by up to two clocks and never lead them.
+  // A read returns the handshakes up to four clocks before its setup phase, because the count
+  // is registered at the port, in the event merge and at the counters' input.
+  localparam int unsigned CountLag = 4;
+
   static function void check_dispatched(fsn_tb_env e, longint unsigned value,
                                         longint unsigned setup);
-    longint unsigned now = handshakes_at(setup);
+    longint unsigned expected = handshakes_at(setup - CountLag);
     counter_reads++;
-    for (int back = 6; back >= 0; back--) begin
-      if (handshakes_at(setup - back) == value) begin
-        lag_reads[back]++;
-        return;
-      end
+    if (value == expected) begin
+      lag_reads[CountLag]++;
+      return;
     end
     counter_faults++;
-    if (value > now && value - now > most_ahead) most_ahead = value - now;
+    if (value > expected && value - expected > most_ahead) most_ahead = value - expected;
     if (counter_faults <= 5)
       e.fail($sformatf(
-             "quads_dispatched %0d (read at cycle %0d), %0d handshakes two clocks before, %0d up to the setup phase",
+             "quads_dispatched %0d (read at cycle %0d), %0d handshakes four clocks before, %0d up to the setup phase",
              value,
              setup,
+             expected,
              handshakes_at(
-                 setup - 2
-             ),
-             now
+                 setup
+             )
              ));
   endfunction
 
