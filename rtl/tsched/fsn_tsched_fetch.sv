@@ -514,7 +514,10 @@ module fsn_tsched_fetch
   // A stop withdraws no read that is already on offer, because the read port holds its client to
   // it. Such a read is still made, and its data is dropped with the rest of the stopped render.
   assign vertex_ok = vertex_head_valid && vertex_room && (!stop_i || lock_q);
-  assign block_ok = block_head_valid && block_room && (!halted || lock_q) && (!stop_i || lock_q);
+  // A vertex span that leaves the snoop's stage while a block read waits for ready fills back the
+  // room that the offer was made on, so an offer that is locked no longer looks at the room.
+  assign block_ok = block_head_valid && (block_room || lock_q) && (!halted || lock_q) &&
+      (!stop_i || lock_q);
   assign segment_ok = chain_req_valid && (!stop_i || lock_q);
 
   always_comb begin
