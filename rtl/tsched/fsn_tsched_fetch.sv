@@ -159,6 +159,7 @@ module fsn_tsched_fetch
   logic chain_busy;
 
   logic head_work;
+  logic [2:0] segment_count;
   logic [31:0] entry_block;
   logic [31:0] entry_mask;
   logic entry_bad;
@@ -168,11 +169,14 @@ module fsn_tsched_fetch
   addr_t vertex_addr;
   logic [BURST_LEN_W-1:0] vertex_len;
 
-  assign head_work   = (tile_header[79:64] == epoch_i);
+  assign head_work = (tile_header[79:64] == epoch_i);
   // the segment shifts down an entry at a time, so the entry read needs no mux
   assign entry_block = segment_data_q[31:0];
-  assign entry_mask  = segment_data_q[63:32];
-  assign entry_bad   = (entry_block >= pool_limit_i);
+  assign entry_mask = segment_data_q[63:32];
+  assign entry_bad = (entry_block >= pool_limit_i);
+
+  // slots past the count are never written and can hold an old list's entries
+  assign segment_count = chain_data[498:496];
 
   // segment chains of the next tiles, read ahead of the walk through them
   fsn_tsched_chain #(
@@ -354,7 +358,7 @@ module fsn_tsched_fetch
             segment_data_q <= chain_data;
             link_q <= chain_data[479:448];
             entry_q <= '0;
-            entry_limit_q <= (segment_q == tail_q) ? tail_count_q : 3'd7;
+            entry_limit_q <= (segment_q == tail_q) ? tail_count_q : segment_count;
             code_q <= ERR_NONE;
             state_q <= chain_error ? FETCH_FAULT : FETCH_ENTRY;
           end

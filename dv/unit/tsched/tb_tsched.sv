@@ -300,6 +300,32 @@ module tb_tsched;
   logic partial = 1'b0;
   int unsigned visits_expected;
 
+  // Slots past a segment's count hold leftovers: entries of real blocks, as an old list in a
+  // reused pool has, and garbage pointers.
+  int unsigned short_percent = 15;
+  int unsigned short_segments;
+
+  function automatic void fill_unused(int unsigned segment, int unsigned used);
+    for (int s = used; s < 7; s++) begin
+      automatic int unsigned b = $urandom_range(0, blocks.size() - 1);
+      if ($urandom_range(0, 2) != 0) begin
+        put32(segment + 8 * s, (blocks[b].addr - PoolBase) / 16);
+        put32(segment + 8 * s + 4, $urandom | 32'h1);
+      end else begin
+        put32(segment + 8 * s, $urandom);
+        put32(segment + 8 * s + 4, $urandom);
+      end
+    end
+  endfunction
+
+  function automatic void close_segment(int unsigned segment, int unsigned used, int unsigned next);
+    fill_unused(segment, used);
+    put32(segment + 56, (next - PoolBase) / 16);
+    put16(segment + 60, epoch);
+    mem[segment+62] = 8'(used);
+    if (used < 7) short_segments++;
+  endfunction
+
   function automatic void make_list(int unsigned tile, int unsigned entries, logic corrupt);
     int unsigned segs[$];
     int unsigned tail_count;
@@ -317,8 +343,9 @@ module tb_tsched;
       next_block = b + 1;
       while (mask == 0)
       mask = $urandom & ((blocks[b].count == 32) ? 32'hffff_ffff : ((32'(1) << blocks[b].count) - 1));
-      if (slot == 7) begin
-        put32(segs[$] + 56, (segment_cursor - PoolBase) / 16);
+      // a list continued after a tail-cache miss leaves a segment short
+      if (slot == 7 || (slot > 0 && $urandom_range(0, 99) < short_percent)) begin
+        close_segment(segs[$], slot, segment_cursor);
         segs.push_back(segment_cursor);
         segment_cursor += 64;
         slot = 0;
@@ -341,6 +368,9 @@ module tb_tsched;
       spilled[tile]  = 1'b0;
       return;
     end
+    fill_unused(segs[$], slot);
+    put32(segs[$] + 56, $urandom);
+    put32(segs[$] + 60, $urandom);
     put32(header, (segs[0] - PoolBase) / 16);
     put32(header + 4, (segs[$] - PoolBase) / 16);
     put16(header + 8, epoch);
@@ -542,8 +572,11 @@ module tb_tsched;
     for (int t = 0; t < int'(tiles_x * tiles_y); t++) begin
       has_work[t] = 1'b0;
       spilled[t]  = $urandom_range(0, 99) < spill_percent;
-      // stale headers, from an earlier epoch of this pass or from an earlier pass
-      if ($urandom_range(0, 99) < stale_percent) begin
+      // stale headers, from an earlier epoch of this pass or from an earlier pass, and never on
+      // the tile that holds the bad pointer
+      if ($urandom_range(
+              0, 99
+          ) < stale_percent && !(corrupt && t == int'(tiles_x * tiles_y) / 2)) begin
         automatic
         logic [15:0]
         old = spilled[t] ? 16'($urandom_range(
@@ -810,7 +843,9 @@ module tb_tsched;
       $finish;
     end
 
+    short_segments = 0;
     build_pass(3 * TILE, 2 * TILE, 40, 1'b0);
+    if (short_segments == 0) $fatal(1, "no list has a short segment");
     render("3x2 tiles");
     release_pool();
     stall = 30;
