@@ -269,6 +269,60 @@ once. On the rate scene the rasterizer issues a group in every cycle of a
 tile (``raster_rate_large`` measures 17,408 quads of tile-sized triangle pairs
 in 4,638 cycles, where 4,608 is the least).
 
+List reader
+-----------
+
+The list reader works on three consecutive entries of a tile at once, in a
+block stage, a loader and an emitter. The block stage takes an entry record
+and the block's beats, writes the index records into one of three index banks
+and keeps the span of the masked triangles. The loader takes the entry from
+the block stage, finds the block's state record in the state cache or reads
+it, and cuts the vertex span into one half of the vertex table. It then hands
+the half to the emitter and goes on with the next entry in the other half.
+The emitter takes the triangles of its half in mask order, reads the three
+vertex records of a triangle in one cycle from three copies of the vertex
+table, and places the triangle in a queue from which setup takes it. A read is
+issued only when the queue has room for it and for the read in flight, so the
+emitter sends one triangle a clock for as long as setup takes one.
+
+.. list-table:: List reader storage
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Kind
+   * - Index banks
+     - 3 banks of 32 records of 26 bits
+     - flops
+   * - Vertex table
+     - 3 copies of 2 halves of 96 records of up to 26 bytes
+     - RAM
+   * - Triangle queue
+     - 3 triangles
+     - flops
+
+The block beats of one entry are taken while the loader waits for the vertex
+beats of the one before, so the loader needs about one cycle for each vertex
+beat and a few more an entry, plus the read of a state record that is not
+cached. A strip of 30 triangles with 32 vertex records of 18 bytes takes up to 37
+vertex beats, so it loads in about 40 cycles while the entry before it is
+emitted in 30.
+
+An index bank is held from its block read until its last triangle is read,
+and a half of the vertex table from the end of its span until then. Banks and
+halves are used in turn, so triangles leave in list order. The block stage
+takes a tile's entries only after its start, the loader takes a tile end or a
+fault record only when the block stage is empty, and the tile start and end
+items are offered only when the emitter and its queue are empty. A fault in a
+block header, or one that the fetch reports, is logged once the queue is
+empty. An abort or a read error clears the banks and halves, and nothing more
+enters the queue, but a triangle in the queue stays offered until setup takes
+it. A half's state slot is never evicted while the half waits or is emitted,
+because a slot stays held until every tile that used it has been retired and
+loader and emitter work in the same tile. When every slot is held, the loader
+waits for the emitter and the pipeline below to empty before the state cache
+is flushed.
+
 Segment chains read ahead
 -------------------------
 

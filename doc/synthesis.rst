@@ -279,11 +279,12 @@ estimate.
      - 21
      - ``same_q`` to ``pbm_req_ready_o``
    * - ``fsn_tsched``
-     - 70,136
-     - 18,195
-     - 16,546
-     - 8
-     - ``rd_data_i`` to the vertex span of the snoop (``u_fetch.u_snoop.vmin_q``)
+     - 80,757
+     - 21,242
+     - 24,751
+     - 12
+     - the list reader's triangle queue to the idle status (``u_list.u_queue.head_valid_q`` to
+       ``status_o``)
    * - ``fsn_setup``
      - 231,290
      - 26,040
@@ -344,9 +345,8 @@ with 15 ps to spare, on the sample depth sum of a lane (``s1_depth_x_q`` to ``s2
 Under the margin of 222 ps and the registered-output budget of 550 ps minus that margin, the
 front end missed by 71 ps, the tile scheduler by 47 ps, the rasterizer by 48 ps (both builds),
 quad ordering by 71 ps and the depth unit by 52 ps, each only on a register that drives a
-registered output straight. The tile scheduler then missed by 2 ps on its render item, whose
-facing and clipped flags were read through the lowest-set search of the emit mask, and these
-flags are now registered while the triangle's vertices are read.
+registered output straight. The list reader now drives its render item from the registers of
+its triangle queue.
 The binner and write-out met after the changes listed under Timing changes in the RTL. A run of
 the binner of this tree before them missed by 250 ps, with 32,478 registers, on ``err_valid_o``
 and ``triangle_ready_o`` from the visit queue, on ``events_o``, on the header base to
@@ -1054,9 +1054,6 @@ change.
    * - ``fsn_cfe_regs``
      - ``psel`` and ``penable`` to ``prdata`` and ``pslverr``, an input-to-output path of the block
      - The read data and error are driven from the ready register.
-   * - ``fsn_tsched_list``
-     - ``emit_mask_q`` through the lowest-set search to ``item_o``, 2 ps late under the margin
-     - The facing and clipped flags are registered while the triangle's vertices are read.
    * - ``fsn_pbm_pack``
      - ``op_beat_q`` to the read address of the block-buffer macros, 662 ps late in a least-period
        run of the large build
@@ -1742,7 +1739,9 @@ so its timing and area stand for a relaxed clock, but its registers do not depen
 the colour back end took 262,561 of the build's 587,500 square micrometres and 211,882 of its
 571,489 registers. The figures of the whole-build synthesis in Results were taken before
 blending, hierarchical Z and the present write-out were built. No register was removed by this
-audit.
+audit. The list reader was pipelined after the audit. Its two rows in the tile scheduler's table
+give the declared widths and the counts in the netlist of ``make synth-unit UNIT=fsn_tsched``,
+and the tile scheduler's totals below were not counted again.
 
 .. list-table:: Register bits by unit
    :header-rows: 1
@@ -1884,10 +1883,15 @@ audit.
      - 2,147
      - Yes. The span queue has one entry for each block read in flight, and the range queue
        one for each block that fits in the block beat buffer.
-   * - Index records and emitted vertices of a block (``u_list.index_q``, ``emit_record_q``)
-     - 1,504
-     - 1,328
-     - Yes, the 32 index records of a block and the three vertex records of a triangle.
+   * - Index banks of the list reader (``u_list.index_q``)
+     - 2,496
+     - 2,208
+     - Yes, the 32 index records of each of the three entries in the reader. The top bit of
+       each vertex index is never read, since a block holds at most 96 vertex records.
+   * - Triangle queue of the list reader (``u_list.u_queue``)
+     - 1,941
+     - 1,940
+     - Yes, three triangles, so that the emitter sends one a clock while setup takes one.
    * - Block and vertex read queues and the segment (``u_blocks``, ``u_vertices``,
        ``segment_data_q``)
      - 1,945

@@ -3,19 +3,21 @@ module fsn_tsched_vertex_miter
 #(
     localparam int unsigned IndexWidth = 7
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            prepare_i,
-    input logic                            start_i,
-    input logic                            active_i,
-    input logic                            drain_i,
-    input logic                            wide_i,
-    input logic           [IndexWidth-1:0] low_i,
-    input logic           [IndexWidth-1:0] high_i,
-    input logic                            beat_valid_i,
-    input fsn_mem_rdata_t                  beat_i,
-    input logic                            read_i,
-    input logic           [IndexWidth-1:0] read_index_i
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic                                            prepare_i,
+    input logic                                            start_i,
+    input logic                                            active_i,
+    input logic                                            drain_i,
+    input logic                                            wide_i,
+    input logic           [IndexWidth-1:0]                 low_i,
+    input logic           [IndexWidth-1:0]                 high_i,
+    input logic                                            beat_valid_i,
+    input fsn_mem_rdata_t                                  beat_i,
+    input logic                                            write_bank_i,
+    input logic                                            read_i,
+    input logic                                            read_bank_i,
+    input logic           [           2:0][IndexWidth-1:0] read_index_i
 );
 
   logic gold_pop;
@@ -37,7 +39,9 @@ module fsn_tsched_vertex_miter
       .beat_i,
       .beat_pop_o(gold_pop),
       .done_o(gold_done),
+      .write_bank_i,
       .read_i,
+      .read_bank_i,
       .read_index_i,
       .read_record_o()
   );
@@ -56,7 +60,9 @@ module fsn_tsched_vertex_miter
       .beat_i,
       .beat_pop_o(gate_pop),
       .done_o(gate_done),
+      .write_bank_i,
       .read_i,
+      .read_bank_i,
       .read_index_i,
       .read_record_o()
   );

@@ -140,7 +140,9 @@ module fsn_tb_timeline_probe
     input logic list_rec_tile_i,
     input logic list_buffer_busy_i,
     input logic list_block_beat_i,
+    input logic list_block_busy_i,
     input logic list_vertex_beat_i,
+    input logic list_bank_wait_i,
     input logic [3:0] fetch_state_i,
     input logic fetch_tile_valid_i,
     input logic fetch_ahead_full_i,
@@ -191,8 +193,8 @@ module fsn_tb_timeline_probe
   // Encodings of the state enums of the list reader, the fetch and write-out. They are
   // given here because Verilator cannot reference an enum item across the hierarchy.
   localparam int ListTile = 1, ListReload = 2, ListReloadWait = 3, ListEntry = 5;
-  localparam int ListBlockData = 6, ListStateDrain = 8, ListStateRead = 9, ListStateData = 10;
-  localparam int ListVertex = 11, ListVertexData = 12, ListEmit = 13, ListEmitWait = 14;
+  localparam int ListStateDrain = 7, ListStateRead = 8, ListStateData = 9;
+  localparam int ListVertex = 10, ListVertexData = 11;
   localparam int FetchTile = 1, FetchSegment = 3;
   localparam int WoutDecide = 6;
 
@@ -201,7 +203,6 @@ module fsn_tb_timeline_probe
   logic list_entry_wait;
   logic list_block_wait;
   logic list_vertex_wait;
-  logic list_emit;
   logic list_state_wait;
   logic list_reload_wait;
   logic fetch_segment_wait;
@@ -212,9 +213,8 @@ module fsn_tb_timeline_probe
   assign list_tile_wait = list_state_i == ListTile;
   assign list_tile_offered = list_tile_wait && list_rec_valid_i && list_rec_tile_i;
   assign list_entry_wait = list_state_i == ListEntry && !list_rec_valid_i;
-  assign list_block_wait = list_state_i == ListBlockData && !list_block_beat_i;
+  assign list_block_wait = list_block_busy_i && !list_block_beat_i;
   assign list_vertex_wait = list_state_i inside {ListVertex, ListVertexData};
-  assign list_emit = list_state_i inside {ListEmit, ListEmitWait};
   assign list_state_wait = list_state_i inside {ListStateDrain, ListStateRead, ListStateData};
   assign list_reload_wait = list_state_i inside {ListReload, ListReloadWait};
   assign fetch_segment_wait = fetch_state_i == FetchSegment;
@@ -259,7 +259,7 @@ module fsn_tb_timeline_probe
       count("list: waiting for index records", list_block_wait);
       count("list: loading a vertex span", list_vertex_wait);
       count("list: loading a vertex span, beat on hand", list_vertex_wait && list_vertex_beat_i);
-      count("list: emitting triangles", list_emit);
+      count("list: entry record waiting for the block stage", list_bank_wait_i);
       count("fetch: 16 reads in flight", reads_in_flight_i == 5'd16);
       count("fetch: 8 to 15 reads in flight",
             reads_in_flight_i >= 5'd8 && reads_in_flight_i < 5'd16);

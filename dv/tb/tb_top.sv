@@ -91,7 +91,10 @@ module tb_top;
       .list_rec_tile_i(u_tsched.u_list.rec_kind_i == 2'd0 && !u_tsched.u_list.rec_error_i),
       .list_buffer_busy_i(u_tsched.u_list.buffer_busy_q[u_tsched.u_list.next_buffer_q]),
       .list_block_beat_i(u_tsched.u_list.block_beat_valid_i),
+      .list_block_busy_i(u_tsched.u_list.block_busy_q),
       .list_vertex_beat_i(u_tsched.u_list.vertex_beat_valid_i),
+      .list_bank_wait_i(u_tsched.u_list.rec_valid_i && u_tsched.u_list.rec_kind_i == 2'd1 &&
+                        5'(u_tsched.u_list.state_q) == 5'd5 && !u_tsched.u_list.rec_ready_o),
       .fetch_state_i(4'(u_tsched.u_fetch.state_q)),
       .fetch_tile_valid_i(u_tsched.u_fetch.tile_valid_i),
       .fetch_ahead_full_i(u_tsched.u_fetch.ahead_q >= CFG.tiles_ahead),

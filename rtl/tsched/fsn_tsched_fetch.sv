@@ -585,7 +585,8 @@ module fsn_tsched_fetch
 
 
   // assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) block_issue |-> !halted);
+  // a block read offered before the halt is still taken, as the port requires
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_issue |-> !halted || lock_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(block_reserved_q) <= BLOCK_BEATS && 32'(vertex_reserved_q) <= VERTEX_BEATS);
   assert property (@(posedge clk_i) disable iff (!rst_ni) vertex_push |-> 32'(vertex_count) < READS);

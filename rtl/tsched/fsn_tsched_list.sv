@@ -74,15 +74,12 @@ module fsn_tsched_list
     LIST_RELOAD_WAIT,
     LIST_START,
     LIST_ENTRY,
-    LIST_BLOCK_DATA,
     LIST_STATE,
     LIST_STATE_DRAIN,
     LIST_STATE_READ,
     LIST_STATE_DATA,
     LIST_VERTEX,
     LIST_VERTEX_DATA,
-    LIST_EMIT,
-    LIST_EMIT_WAIT,
     LIST_END,
     LIST_FAULT,
     LIST_DRAIN
@@ -94,13 +91,9 @@ module fsn_tsched_list
   // headers and block headers are kept whole, though not every field is read yet
   // verilator lint_off UNUSEDSIGNAL
   logic [127:0] header_q;
-  logic [31:0] block_q;
   logic [31:0] mask_q;
-  logic [31:0] emit_mask_q;
   logic [127:0] block_header_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [31:0][25:0] index_q;
-  logic [3:0] block_beat_q;
   logic [1:0] buffer_busy_q;
   logic next_buffer_q;
   logic [SlotWidth-1:0] slot_q;
@@ -113,10 +106,7 @@ module fsn_tsched_list
   logic hit;
   logic [VertexWidth-1:0] vmin_q;
   logic [VertexWidth-1:0] vmax_q;
-  logic [4:0] emit_index;
-  logic [1:0] emit_vertex_q;
-  logic [2:0][RecordWidth-1:0] emit_record_q;
-  logic [1:0] emit_flags_q;
+  logic end_last_q;
   logic fault_q;
   logic state_fault;
   fsn_err_code_e fault_code_q;
@@ -125,9 +115,56 @@ module fsn_tsched_list
   logic render_done_q;
   logic wide;
   logic vertex_done;
-  logic vertex_read;
-  logic [VertexWidth-1:0] vertex_read_index;
-  logic [RecordWidth-1:0] vertex_read_record;
+
+  // block stage, three index banks
+  logic block_take;
+  logic block_busy_q;
+  logic [3:0] block_beat_q;
+  logic [1:0] block_bank_q;
+  logic [31:0] block_mask_q;
+  logic [2:0] index_held_q;
+  logic [2:0][31:0][25:0] index_q;
+  logic ready_q;
+  logic [1:0] ready_bank_q;
+  logic [31:0] ready_mask_q;
+  logic [127:0] ready_header_q;
+  logic [VertexWidth-1:0] ready_vmin_q;
+  logic [VertexWidth-1:0] ready_vmax_q;
+  logic ready_error_q;
+  logic ready_take;
+  logic [1:0] index_bank_q;
+
+  // entry banks of the vertex table, one loading while the other is emitted
+  logic [1:0] bank_full_q;
+  logic load_bank_q;
+  logic emit_bank_q;
+  logic [1:0][1:0] bank_index_q;
+  logic [1:0][31:0] bank_mask_q;
+  logic [1:0][SlotWidth-1:0] bank_slot_q;
+  logic [1:0][15:0] bank_draw_q;
+  logic [1:0] bank_wide_q;
+
+  // emitter
+  logic [31:0] emit_mask;
+  logic [4:0] emit_index;
+  // the top bit of each vertex index is not read, as a block holds at most 96 records
+  // verilator lint_off UNUSEDSIGNAL
+  logic [25:0] emit_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic emit_issue;
+  logic emit_idle;
+  logic [2:0][VertexWidth-1:0] vertex_read_index;
+  logic [2:0][RecordWidth-1:0] vertex_read_record;
+  logic read_q;
+  logic [1:0] read_flags_q;
+  logic [SlotWidth-1:0] read_slot_q;
+  logic [15:0] read_draw_q;
+  logic read_wide_q;
+  fsn_tri_t read_triangle;
+  logic queue_valid;
+  logic queue_pop;
+  fsn_tri_t queue_head;
+  logic [1:0] queue_count;
 
   // a block header that does not fit the pool or its own counts
   assign state_fault = block_header_q[31:0] >= pool_limit_i || block_header_q[39:32] > 8'd32 ||
@@ -154,7 +191,7 @@ module fsn_tsched_list
       .read_start_i(state_req_accept_i),
       .beat_valid_i(state_q == LIST_STATE_DATA && state_rsp_valid_i),
       .beat_i(rd_data_i),
-      .flush_i((state_q == LIST_STATE_DRAIN && drained_i && !item_valid_o) || ctrl_i.pool_release),
+      .flush_i((state_q == LIST_STATE_DRAIN && drained_i && emit_idle) || ctrl_i.pool_release),
       .rstate_o
   );
 
@@ -163,7 +200,7 @@ module fsn_tsched_list
 
   fsn_tsched_vertex #(
       .RECORD_WIDTH(RecordWidth),
-      .DEPTH(VertexMax + 32)
+      .DEPTH(VertexMax)
   ) u_vertex (
       .clk_i,
       .rst_ni,
@@ -178,40 +215,185 @@ module fsn_tsched_list
       .beat_i(vertex_beat_i),
       .beat_pop_o(vertex_pop_o),
       .done_o(vertex_done),
-      .read_i(vertex_read),
+      .write_bank_i(load_bank_q),
+      .read_i(emit_issue),
+      .read_bank_i(emit_bank_q),
       .read_index_i(vertex_read_index),
       .read_record_o(vertex_read_record)
   );
 
-  // lowest triangle still to emit
+  // lowest triangle still to emit in the bank
+  assign emit_mask = bank_mask_q[emit_bank_q];
+
   always_comb begin
     emit_index = '0;
     for (int i = 31; i >= 0; i--) begin
-      if (emit_mask_q[i]) emit_index = 5'(i);
+      if (emit_mask[i]) emit_index = 5'(i);
     end
   end
 
-  assign vertex_read = (state_q == LIST_EMIT) && (emit_vertex_q != 2'd3);
+  assign emit_entry = index_q[bank_index_q[emit_bank_q]][emit_index];
 
-  always_comb begin
-    unique case (emit_vertex_q)
-      2'd0: vertex_read_index = index_q[emit_index][VertexWidth-1:0];
-      2'd1: vertex_read_index = index_q[emit_index][8+:VertexWidth];
-      2'd2: vertex_read_index = index_q[emit_index][16+:VertexWidth];
-      default: vertex_read_index = '0;
-    endcase
+  for (genvar v = 0; v < 3; v++) begin : g_read_index
+    assign vertex_read_index[v] = emit_entry[8*v+:VertexWidth];
   end
 
-  // list reader, taking the fetch's records in order
+  // A triangle is read only when the queue will have room for it, counting the one in flight, so
+  // the emitter never holds a record that it cannot place.
+  assign emit_issue = bank_full_q[emit_bank_q] && (32'(queue_count) + 32'(read_q) < 3) &&
+      state_q != LIST_DRAIN;
+  assign emit_idle = bank_full_q == '0 && !read_q && !queue_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_bank_q <= 1'b0;
+      read_q <= 1'b0;
+      read_flags_q <= '0;
+      read_slot_q <= '0;
+      read_draw_q <= '0;
+      read_wide_q <= 1'b0;
+    end else begin
+      read_q <= emit_issue;
+      if (emit_issue) begin
+        read_flags_q <= emit_entry[25:24];
+        read_slot_q  <= bank_slot_q[emit_bank_q];
+        read_draw_q  <= bank_draw_q[emit_bank_q];
+        read_wide_q  <= bank_wide_q[emit_bank_q];
+        if ((emit_mask & (emit_mask - 32'd1)) == '0) emit_bank_q <= !emit_bank_q;
+      end
+      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) begin
+        read_q <= 1'b0;
+        emit_bank_q <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
-    rec_ready_o = 1'b0;
+    read_triangle = '0;
+    read_triangle.kind = ITEM_TRIANGLE;
+    for (int v = 0; v < 3; v++) begin
+      read_triangle.vertex[v].x = vertex_read_record[v][23:0];
+      read_triangle.vertex[v].y = vertex_read_record[v][47:24];
+      read_triangle.vertex[v].z = vertex_read_record[v][79:48];
+      read_triangle.vertex[v].inv_w = vertex_read_record[v][111:80];
+      read_triangle.handle[v] = vertex_read_record[v][143:112];
+      if (read_wide_q) begin
+        read_triangle.vertex[v].bary[0] = vertex_read_record[v][175:144];
+        read_triangle.vertex[v].bary[1] = vertex_read_record[v][207:176];
+      end else begin
+        read_triangle.vertex[v].bary[0] = (v == 1) ? 32'h3f80_0000 : 32'h0;
+        read_triangle.vertex[v].bary[1] = (v == 2) ? 32'h3f80_0000 : 32'h0;
+      end
+    end
+    read_triangle.front_facing = read_flags_q[0];
+    read_triangle.clipped = read_flags_q[1];
+    read_triangle.slot = slot_t'(read_slot_q);
+    read_triangle.draw_id = read_draw_q;
+  end
+
+  // A drain takes nothing more into the queue, and what the queue holds stays offered until setup
+  // takes it, because an item on offer must not be withdrawn.
+  assign queue_pop = queue_valid && item_ready_i;
+
+  fsn_fifo #(
+      .data_t(fsn_tri_t),
+      .DEPTH (3)
+  ) u_queue (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (read_q && state_q != LIST_DRAIN),
+      .in_ready_o (),
+      .in_data_i  (read_triangle),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    (queue_count),
+      .full_o     (),
+      .empty_o    ()
+  );
+
+  // The block stage takes a tile's entries once the tile has started, and writes an entry's
+  // index records into a bank that no later stage holds.
+  assign block_take = rec_valid_i && rec_kind_i == RecEntry && !block_busy_q && !ready_q &&
+      !index_held_q[block_bank_q] && state_q inside {LIST_ENTRY, LIST_STATE, LIST_STATE_DRAIN,
+      LIST_STATE_READ, LIST_STATE_DATA, LIST_VERTEX, LIST_VERTEX_DATA};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_busy_q <= 1'b0;
+      block_beat_q <= '0;
+      block_bank_q <= '0;
+      block_mask_q <= '0;
+      index_q <= '0;
+      ready_q <= 1'b0;
+      ready_bank_q <= '0;
+      ready_mask_q <= '0;
+      ready_header_q <= '0;
+      ready_vmin_q <= '0;
+      ready_vmax_q <= '0;
+      ready_error_q <= 1'b0;
+    end else begin
+      if (block_take) begin
+        block_busy_q <= 1'b1;
+        block_beat_q <= '0;
+        block_mask_q <= rec_header_i[63:32];
+      end
+      if (block_busy_q && block_beat_valid_i) begin
+        block_beat_q <= block_beat_q + 1'b1;
+        if (block_beat_q == '0) begin
+          ready_header_q <= block_beat_i.data;
+        end else begin
+          for (int k = 0; k < 4; k++) begin
+            index_q[block_bank_q][{3'(block_beat_q-1'b1), 2'(k)}] <= block_beat_i.data[32*k+:26];
+          end
+        end
+        if (block_beat_i.last) begin
+          block_busy_q <= 1'b0;
+          block_bank_q <= (block_bank_q == 2'd2) ? 2'd0 : block_bank_q + 2'd1;
+          ready_q <= 1'b1;
+          ready_bank_q <= block_bank_q;
+          ready_mask_q <= block_mask_q;
+          ready_vmin_q <= span_low_i;
+          ready_vmax_q <= span_high_i;
+          ready_error_q <= block_beat_i.error;
+        end
+      end
+      if (ready_take) ready_q <= 1'b0;
+      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) begin
+        block_busy_q <= 1'b0;
+        block_bank_q <= '0;
+        ready_q <= 1'b0;
+      end
+    end
+  end
+
+  // an index bank is held from its block read to the last triangle emitted from it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_held_q <= '0;
+    end else begin
+      if (block_take) index_held_q[block_bank_q] <= 1'b1;
+      if (emit_issue && (emit_mask & (emit_mask - 32'd1)) == '0)
+        index_held_q[bank_index_q[emit_bank_q]] <= 1'b0;
+      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) index_held_q <= '0;
+    end
+  end
+
+  // The loader takes the block stage's entries, and every other record only when the block
+  // stage is empty, so records keep their order.
+  assign ready_take = state_q == LIST_ENTRY && ready_q && !bank_full_q[load_bank_q];
+
+  always_comb begin
+    rec_ready_o = block_take;
     tile_done_o = 1'b0;
     unique case (state_q)
       LIST_TILE:
       rec_ready_o = rec_valid_i && (rec_kind_i != RecTile || rec_error_i || !buffer_busy_q[next_buffer_q]);
       LIST_ENTRY: begin
-        rec_ready_o = rec_valid_i;
-        tile_done_o = rec_valid_i && rec_kind_i == RecEnd;
+        if (rec_valid_i && rec_kind_i != RecEntry && !block_busy_q && !ready_q) begin
+          rec_ready_o = 1'b1;
+          tile_done_o = rec_kind_i == RecEnd;
+        end
       end
       default: ;
     endcase
@@ -222,21 +404,23 @@ module fsn_tsched_list
       state_q <= LIST_IDLE;
       tile_q <= '0;
       header_q <= '0;
-      block_q <= '0;
       mask_q <= '0;
-      emit_mask_q <= '0;
       block_header_q <= '0;
-      index_q <= '0;
-      block_beat_q <= '0;
+      index_bank_q <= '0;
+      bank_index_q <= '0;
+      bank_full_q <= '0;
+      load_bank_q <= 1'b0;
+      bank_mask_q <= '0;
+      bank_slot_q <= '0;
+      bank_draw_q <= '0;
+      bank_wide_q <= '0;
       next_buffer_q <= 1'b0;
       slot_q <= '0;
       state_addr_q <= '0;
       tiles_started_q <= '0;
       vmin_q <= '0;
       vmax_q <= '0;
-      emit_vertex_q <= '0;
-      emit_record_q <= '0;
-      emit_flags_q <= '0;
+      end_last_q <= 1'b0;
       fault_q <= 1'b0;
       fault_code_q <= ERR_NONE;
       partial_q <= 1'b0;
@@ -275,9 +459,8 @@ module fsn_tsched_list
               render_done_q <= 1'b1;
               state_q <= LIST_IDLE;
             end else begin
-              fault_q <= (rec_code_i != ERR_NONE);
               fault_code_q <= rec_code_i;
-              state_q <= LIST_DRAIN;
+              state_q <= LIST_FAULT;
             end
           end
         end
@@ -300,42 +483,20 @@ module fsn_tsched_list
         end
 
         LIST_ENTRY: begin
-          if (rec_ready_o) begin
-            unique case (rec_kind_i)
-              RecEntry: begin
-                block_q <= rec_header_i[31:0];
-                mask_q <= rec_header_i[63:32];
-                block_beat_q <= '0;
-                state_q <= LIST_BLOCK_DATA;
-              end
-              RecEnd: begin
-                tile_q.last <= rec_tile_i.last;
-                state_q <= LIST_END;
-              end
-              default: begin
-                fault_q <= (rec_code_i != ERR_NONE);
-                fault_code_q <= rec_code_i;
-                state_q <= LIST_DRAIN;
-              end
-            endcase
-          end
-        end
-
-        LIST_BLOCK_DATA: begin
-          if (block_beat_valid_i) begin
-            block_beat_q <= block_beat_q + 1'b1;
-            if (block_beat_q == '0) begin
-              block_header_q <= block_beat_i.data;
-            end else begin
-              for (int k = 0; k < 4; k++) begin
-                index_q[{3'(block_beat_q-1'b1), 2'(k)}] <= block_beat_i.data[32*k+:26];
-              end
-            end
-            if (block_beat_i.last) begin
-              vmin_q  <= span_low_i;
-              vmax_q  <= span_high_i;
-              state_q <= block_beat_i.error ? LIST_DRAIN : LIST_STATE;
-            end
+          if (ready_take) begin
+            block_header_q <= ready_header_q;
+            mask_q <= ready_mask_q;
+            vmin_q <= ready_vmin_q;
+            vmax_q <= ready_vmax_q;
+            index_bank_q <= ready_bank_q;
+            state_q <= ready_error_q ? LIST_DRAIN : LIST_STATE;
+          end else if (rec_ready_o && rec_kind_i == RecEnd) begin
+            // triangles still queued carry the tile as it was, so the flag waits for the end
+            end_last_q <= rec_tile_i.last;
+            state_q <= LIST_END;
+          end else if (rec_ready_o && rec_kind_i != RecEntry) begin
+            fault_code_q <= rec_code_i;
+            state_q <= LIST_FAULT;
           end
         end
 
@@ -345,7 +506,6 @@ module fsn_tsched_list
             pool_base_i + (ADDR_W - 12)'(block_header_q[31:8]), block_header_q[7:0], 4'h0
           };
           if (state_fault) begin
-            fault_q <= 1'b1;
             fault_code_q <= ERR_POINTER;
             state_q <= LIST_FAULT;
           end else if (hit) begin
@@ -361,7 +521,7 @@ module fsn_tsched_list
 
         // every slot is held by a tile in flight, so wait for the pipeline to empty
         LIST_STATE_DRAIN: begin
-          if (drained_i && !item_valid_o) state_q <= LIST_STATE;
+          if (drained_i && emit_idle) state_q <= LIST_STATE;
         end
 
         LIST_STATE_READ: begin
@@ -375,53 +535,51 @@ module fsn_tsched_list
 
         LIST_VERTEX: state_q <= LIST_VERTEX_DATA;
 
+        // the bank is handed to the emitter once its whole span is in the table
         LIST_VERTEX_DATA: begin
           if (vertex_done) begin
-            emit_mask_q <= mask_q;
-            emit_vertex_q <= '0;
-            state_q <= LIST_EMIT;
-          end
-        end
-
-        // three table reads a triangle
-        LIST_EMIT: begin
-          emit_vertex_q <= emit_vertex_q + 1'b1;
-          emit_flags_q  <= index_q[emit_index][25:24];
-          if (emit_vertex_q != '0) emit_record_q[emit_vertex_q-1] <= vertex_read_record;
-          if (emit_vertex_q == 2'd3) begin
-            emit_vertex_q <= '0;
-            state_q <= LIST_EMIT_WAIT;
-          end
-        end
-
-        LIST_EMIT_WAIT: begin
-          if (item_ready_i) begin
-            emit_mask_q[emit_index] <= 1'b0;
-            if (emit_mask_q == (32'(1) << emit_index)) begin
-              state_q <= LIST_ENTRY;
-            end else begin
-              state_q <= LIST_EMIT;
-            end
+            bank_full_q[load_bank_q] <= 1'b1;
+            bank_index_q[load_bank_q] <= index_bank_q;
+            bank_mask_q[load_bank_q] <= mask_q;
+            bank_slot_q[load_bank_q] <= slot_q;
+            bank_draw_q[load_bank_q] <= block_header_q[79:64];
+            bank_wide_q[load_bank_q] <= wide;
+            load_bank_q <= !load_bank_q;
+            state_q <= LIST_ENTRY;
           end
         end
 
         LIST_END: begin
-          if (item_ready_i) state_q <= tile_q.last ? LIST_IDLE : LIST_TILE;
+          if (emit_idle && item_ready_i) state_q <= end_last_q ? LIST_IDLE : LIST_TILE;
         end
 
+        // a fault is logged after the triangles ahead of it have left
         LIST_FAULT: begin
-          state_q <= LIST_DRAIN;
+          if (emit_idle) begin
+            fault_q <= (fault_code_q != ERR_NONE);
+            state_q <= LIST_DRAIN;
+          end
         end
 
         // an abort or a fault drops the rest of the render
         LIST_DRAIN: begin
-          if (fetch_empty_i && !reload_pending_q && !ctrl_i.render_start) begin
+          if (fetch_empty_i && !reload_pending_q && !ctrl_i.render_start && emit_idle) begin
             state_q <= LIST_IDLE;
           end
         end
 
         default: state_q <= LIST_IDLE;
       endcase
+
+      // the emitter takes the lowest triangle of its bank and frees the bank after the last
+      if (emit_issue) begin
+        bank_mask_q[emit_bank_q] <= emit_mask & (emit_mask - 32'd1);
+        if ((emit_mask & (emit_mask - 32'd1)) == '0) bank_full_q[emit_bank_q] <= 1'b0;
+      end
+      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) begin
+        bank_full_q <= '0;
+        load_bank_q <= 1'b0;
+      end
 
       // a reload request on offer is kept until it is taken
       if (ctrl_i.abort && !(state_q inside {LIST_IDLE, LIST_DRAIN, LIST_RELOAD, LIST_STATE_READ}))
@@ -430,6 +588,7 @@ module fsn_tsched_list
       end
       if (ctrl_i.abort && state_q == LIST_RELOAD && reload_ready_i) state_q <= LIST_DRAIN;
       if (ctrl_i.abort && state_q == LIST_STATE_READ && state_req_accept_i) state_q <= LIST_DRAIN;
+      if (ctrl_i.abort && state_q == LIST_FAULT) fault_q <= (fault_code_q != ERR_NONE);
     end
   end
 
@@ -462,34 +621,18 @@ module fsn_tsched_list
         item_o.kind  = RITEM_TILE_START;
       end
       LIST_END: begin
-        item_valid_o = 1'b1;
-        item_o.kind  = RITEM_TILE_END;
-      end
-      LIST_EMIT_WAIT: begin
-        item_valid_o = 1'b1;
-        item_o.kind = RITEM_TRIANGLE;
-        item_o.triangle.kind = ITEM_TRIANGLE;
-        for (int v = 0; v < 3; v++) begin
-          item_o.triangle.vertex[v].x = emit_record_q[v][23:0];
-          item_o.triangle.vertex[v].y = emit_record_q[v][47:24];
-          item_o.triangle.vertex[v].z = emit_record_q[v][79:48];
-          item_o.triangle.vertex[v].inv_w = emit_record_q[v][111:80];
-          item_o.triangle.handle[v] = emit_record_q[v][143:112];
-          if (wide) begin
-            item_o.triangle.vertex[v].bary[0] = emit_record_q[v][175:144];
-            item_o.triangle.vertex[v].bary[1] = emit_record_q[v][207:176];
-          end else begin
-            item_o.triangle.vertex[v].bary[0] = (v == 1) ? 32'h3f80_0000 : 32'h0;
-            item_o.triangle.vertex[v].bary[1] = (v == 2) ? 32'h3f80_0000 : 32'h0;
-          end
-        end
-        item_o.triangle.front_facing = emit_flags_q[0];
-        item_o.triangle.clipped = emit_flags_q[1];
-        item_o.triangle.slot = slot_t'(slot_q);
-        item_o.triangle.draw_id = block_header_q[79:64];
+        item_valid_o = emit_idle;
+        item_o.kind = RITEM_TILE_END;
+        item_o.tile.last = end_last_q;
       end
       default: ;
     endcase
+    if (queue_valid) begin
+      item_valid_o = 1'b1;
+      item_o.kind = RITEM_TRIANGLE;
+      item_o.triangle = queue_head;
+      item_o.tile.last = tile_q.last;
+    end
   end
 
   // buffers in use between tile start and write-out
@@ -519,15 +662,15 @@ module fsn_tsched_list
 
   always_comb begin
     events_o = '0;
-    events_o.tile_rendered = (state_q == LIST_END) && item_valid_o && item_ready_i;
+    events_o.tile_rendered = (state_q == LIST_END) && emit_idle && item_ready_i;
   end
 
-  assign block_pop_o = block_beat_valid_i && (state_q == LIST_BLOCK_DATA || state_q == LIST_DRAIN);
+  assign block_pop_o = block_beat_valid_i && (block_busy_q || state_q == LIST_DRAIN);
   assign state_req_valid_o = (state_q == LIST_STATE_READ);
   assign state_req_addr_o = state_addr_q;
   assign drain_o = (state_q == LIST_DRAIN);
   assign partial_o = partial_q;
-  assign idle_o = (state_q == LIST_IDLE) && !reload_pending_q;
+  assign idle_o = (state_q == LIST_IDLE) && !reload_pending_q && emit_idle;
   assign render_done_o = render_done_q;
 
   // assertions
@@ -546,5 +689,19 @@ module fsn_tsched_list
       (state_q == LIST_START) && item_valid_o |-> !reload_pending_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       item_valid_o && item_o.kind == RITEM_TILE_END |-> item_o.tile.partial == partial_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      item_valid_o && item_o.kind != RITEM_TRIANGLE |-> emit_idle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == LIST_VERTEX_DATA |-> !bank_full_q[load_bank_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_busy_q |-> index_held_q[block_bank_q] && block_bank_q != 2'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit_issue |-> index_held_q[bank_index_q[emit_bank_q]] &&
+      !(block_busy_q && block_bank_q == bank_index_q[emit_bank_q]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.render_start && state_q == LIST_IDLE |-> emit_idle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == LIST_DRAIN |-> !emit_issue);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_q && state_q != LIST_DRAIN |-> !queue_valid || queue_count < 2'd3);
 
 endmodule

@@ -2,8 +2,9 @@ module fsn_tsched_vertex
   import fsn_pkg::*;
 #(
     parameter int unsigned RECORD_WIDTH = PB_VERTEX_W,
-    parameter int unsigned DEPTH = 128,
-    localparam int unsigned IndexWidth = $clog2(DEPTH)
+    parameter int unsigned DEPTH = 96,
+    localparam int unsigned IndexWidth = $clog2(DEPTH),
+    localparam int unsigned TableWidth = $clog2(2 * DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,9 +25,11 @@ module fsn_tsched_vertex
     output logic           beat_pop_o,
     output logic           done_o,
 
-    input  logic                    read_i,
-    input  logic [  IndexWidth-1:0] read_index_i,
-    output logic [RECORD_WIDTH-1:0] read_record_o
+    input  logic                         write_bank_i,
+    input  logic                         read_i,
+    input  logic                         read_bank_i,
+    input  logic [2:0][  IndexWidth-1:0] read_index_i,
+    output logic [2:0][RECORD_WIDTH-1:0] read_record_o
 );
 
   localparam int unsigned ParseBytes = 64;
@@ -116,23 +119,39 @@ module fsn_tsched_vertex
   assign write_record = wide_i ? RECORD_WIDTH'({parse_q[PB_VERTEX_BARY_BYTES-1:0]}) :
       RECORD_WIDTH'({parse_q[PB_VERTEX_BYTES-1:0]});
 
-  fsn_ram_1r1w #(
-      .WIDTH(RECORD_WIDTH),
-      .DEPTH(DEPTH)
-  ) u_table (
-      .clk_i,
-      .rst_ni,
-      .we_i(write),
-      .waddr_i(next_q),
-      .wdata_i(write_record),
-      .wmask_i(1'b1),
-      .re_i(read_i),
-      .raddr_i(read_index_i),
-      .rdata_o(read_record_o)
-  );
+  // Two banks, one loading while the other is read, and a copy of the table for each
+  // vertex of a triangle, so that a triangle is read in one cycle. The second bank starts at
+  // word DEPTH.
+  logic [TableWidth-1:0] write_address;
+  logic [2:0][TableWidth-1:0] read_address;
+
+  assign write_address = TableWidth'(next_q) + (write_bank_i ? TableWidth'(DEPTH) : '0);
+
+  for (genvar v = 0; v < 3; v++) begin : g_copy
+    assign read_address[v] = TableWidth'(read_index_i[v]) + (read_bank_i ? TableWidth'(DEPTH) : '0);
+
+    fsn_ram_1r1w #(
+        .WIDTH(RECORD_WIDTH),
+        .DEPTH(2 * DEPTH)
+    ) u_table (
+        .clk_i,
+        .rst_ni,
+        .we_i(write),
+        .waddr_i(write_address),
+        .wdata_i(write_record),
+        .wmask_i(1'b1),
+        .re_i(read_i),
+        .raddr_i(read_address[v]),
+        .rdata_o(read_record_o[v])
+    );
+  end
 
   // assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active_i && beat_pop_o |-> 32'(count_q) + 16 < ParseBytes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> 32'(next_q) < DEPTH);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_i |-> 32'(read_index_i[0]) < DEPTH && 32'(read_index_i[1]) < DEPTH &&
+                   32'(read_index_i[2]) < DEPTH);
 
 endmodule

@@ -101,6 +101,11 @@ module tb_tsched;
   int unsigned error_readers;
   int unsigned late_segment_reads = 0;
 
+  // a block read answered with an error once armed, and the items offered while the reader drains
+  logic block_error_armed = 1'b0;
+  int unsigned drain_offers = 0;
+  always @(posedge clk) if (rst_n && dut.list_drain && item_valid) drain_offers++;
+
   always @(posedge clk) begin
     now <= now + 1;
     rd_req_ready <= $urandom_range(0, 99) >= stall;
@@ -109,6 +114,10 @@ module tb_tsched;
       if (rd_req.addr[3:0] != 0) $error("unaligned read %h", rd_req.addr);
       if (13'(rd_req.addr[11:0]) + ((13'(rd_req.len) + 1) << 4) > 13'd4096)
         $error("read crosses 4 KB");
+      if (block_error_armed && dut.u_fetch.block_issue) begin
+        failed = 1'b1;
+        block_error_armed = 1'b0;
+      end
       if (error_armed && dut.u_fetch.segment_issue && dut.u_fetch.u_chain.held_q &&
           dut.u_fetch.u_chain.request_slot_q != dut.u_fetch.u_chain.current_q &&
           $countones(
@@ -704,24 +713,33 @@ module tb_tsched;
 
     // A reset after three tiles, while three or more slots read and others wait, with
     // the memory model reset as well, then a new pass. Nothing of the old render may show.
+    // A pass whose walk ends before such a cycle is rendered in full, and another pass is tried.
     if ($test$plusargs("reset_slots")) begin
       int unsigned reading;
-      latency_min   = 100;
-      latency_max   = 400;
+      logic found;
+      found = 1'b0;
+      latency_min = 100;
+      latency_max = 400;
       stale_percent = 0;
-      build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
-      tiles_seen = 0;
-      @(posedge clk);
-      ctrl.render_start <= 1'b1;
-      @(posedge clk);
-      ctrl.render_start <= 1'b0;
-      for (int i = 0; i < 100000; i++) begin
+      for (int attempt = 0; attempt < 8 && !found; attempt++) begin
+        build_pass(6 * TILE, 6 * TILE, 60, 1'b0);
+        tiles_seen = 0;
+        saw_last = 1'b0;
+        visits_expected = tiles_x * tiles_y;
         @(posedge clk);
-        if (tiles_seen >= 3 && dut.u_fetch.u_chain.held_q && dut.u_fetch.u_chain.waiting_q >= 2 &&
-            $countones(
-                dut.u_fetch.u_chain.reading_q
-            ) >= 3)
-          break;
+        ctrl.render_start <= 1'b1;
+        @(posedge clk);
+        ctrl.render_start <= 1'b0;
+        for (int i = 0; i < 400000 && !found && !saw_last; i++) begin
+          @(posedge clk);
+          found = tiles_seen >= 3 && dut.u_fetch.u_chain.held_q &&
+              dut.u_fetch.u_chain.waiting_q >= 2 && $countones(dut.u_fetch.u_chain.reading_q) >= 3;
+        end
+        if (!found) begin
+          for (int i = 0; i < 2000 && !status.idle; i++) @(posedge clk);
+          while (tiles_in_flight.size() > 0 || buffer_free_valid) @(posedge clk);
+          release_pool();
+        end
       end
       reading = $countones(dut.u_fetch.u_chain.reading_q);
       if (reading < 3 || tiles_seen < 3)
@@ -788,6 +806,47 @@ module tb_tsched;
       render("after an abort that met a waiting segment read");
       release_pool();
       if (!$value$plusargs("name=%s", test_name)) test_name = "tsched_abort_offer";
+      $display("PASS %s", test_name);
+      $finish;
+    end
+
+    // A block read fails while setup holds triangles of the entries before it on offer. The
+    // reader drains without withdrawing them, and the next render is checked.
+    if ($test$plusargs("block_error")) begin
+      int unsigned cut;
+      latency_min   = 20;
+      latency_max   = 80;
+      stale_percent = 0;
+      for (cut = 0; cut < 10; cut++) begin
+        build_pass(4 * TILE, 4 * TILE, 40, 1'b0);
+        tiles_seen = 0;
+        triangles_seen = 0;
+        visits_expected = tiles_x * tiles_y;
+        @(posedge clk);
+        ctrl.render_start <= 1'b1;
+        @(posedge clk);
+        ctrl.render_start <= 1'b0;
+        for (int i = 0; i < 100000 && triangles_seen < 20 + 37 * cut; i++) @(posedge clk);
+        stall = 90;
+        block_error_armed = 1'b1;
+        for (int i = 0; i < 100000 && !dut.list_drain; i++) @(posedge clk);
+        if (!dut.list_drain) $fatal(1, "the reader did not drain after a failed block read");
+        repeat (20) @(posedge clk);
+        ctrl.abort <= 1'b1;
+        stall = 0;
+        for (int i = 0; i < 10000 && !status.idle; i++) @(posedge clk);
+        if (!status.idle) $fatal(1, "not idle after the abort that follows a block error");
+        ctrl.abort <= 1'b0;
+        while (tiles_in_flight.size() > 0) @(posedge clk);
+        buffer_open = '0;
+        release_pool();
+        build_pass(2 * TILE, 2 * TILE, 20, 1'b0);
+        render($sformatf("after a block error with items on offer, cut %0d", cut));
+        release_pool();
+      end
+      if (drain_offers == 0) $fatal(1, "no item was on offer while the reader drained");
+      $display("%0d cycles with an item on offer while the reader drained", drain_offers);
+      if (!$value$plusargs("name=%s", test_name)) test_name = "tsched_block_error";
       $display("PASS %s", test_name);
       $finish;
     end
@@ -871,11 +930,12 @@ module tb_tsched;
     build_pass(8 * TILE, 4 * TILE - 5, 40, 1'b0);
     reload_waits = 0;
     render("partial with spilled tiles");
-    if (reload_waits == 0) $fatal(1, "no reload request met backpressure");
     release_pool();
     stall = 30;
     build_pass(5 * TILE, 7 * TILE, 40, 1'b0);
     render("partial with spilled tiles and stalls");
+    // a few reloads a pass, each offered while ready is low in 60% of cycles
+    if (reload_waits == 0) $fatal(1, "no reload request met backpressure");
     release_pool();
     stall = 0;
     load_pass = 1'b1;

@@ -52,3 +52,12 @@ tsched_abort_offer_large_ARGS := +name=tsched_abort_offer_large +abort_offer
 tsched_abort_offer_small_F := dv/unit/tsched/tsched_small.f
 tsched_abort_offer_small_TOP := tb_tsched
 tsched_abort_offer_small_ARGS := +name=tsched_abort_offer_small +abort_offer
+
+# a block read that fails while setup holds triangles on offer
+TESTS += tsched_block_error_large tsched_block_error_small
+tsched_block_error_large_F := dv/unit/tsched/tsched_large.f
+tsched_block_error_large_TOP := tb_tsched
+tsched_block_error_large_ARGS := +name=tsched_block_error_large +block_error
+tsched_block_error_small_F := dv/unit/tsched/tsched_small.f
+tsched_block_error_small_TOP := tb_tsched
+tsched_block_error_small_ARGS := +name=tsched_block_error_small +block_error
