@@ -215,7 +215,9 @@ Each unit was laid out by ``make pnr-unit UNIT=fsn_NAME`` with the settings abov
 figures are those that ``make pnr-table`` prints from its reports. Cells and area are those of
 the final layout without taps, decaps and fill, and the synthesized count is that of the netlist
 that the flow read. Areas are in square micrometres and include the memory macros. Each slack is
-the worst over every timed endpoint of its corner and check, in picoseconds.
+the worst over every timed endpoint of its corner and check, in picoseconds. The row of
+``fsn_tsched`` is that of its layout before the list reader was pipelined, whose vertex table
+now has three copies of 192 words in place of one of 128, and it has not been laid out since.
 
 .. list-table::
    :header-rows: 1

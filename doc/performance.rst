@@ -47,19 +47,19 @@ Measured rates
      - small
    * - sustained, quads per clock
      - 3.6 and 0.9
-     - 3.765
-     - 0.996
+     - 3.769
+     - 0.997
    * - whole pass, quads per clock
      -
-     - 3.609
-     - 0.964
+     - 3.606
+     - 0.961
    * - cycles outside the sustained window, share of it
      - below 5%
-     - 4.3%
-     - 3.3%
+     - 4.5%
+     - 3.7%
    * - mean cycles from tile start to tile start
      - 604 and 640
-     - 580
+     - 582
      - 578
 
 Both builds meet their targets, with write-out's budget at 32 writes. The
@@ -371,8 +371,8 @@ rasterizer's time plus write-out. In the runs of the tables above write-out
 could keep 32 writes in flight, and it took 85 cycles a small tile and 355 a
 large one, where the 32 bursts of a tile wait for responses at a memory
 latency of 100 to 400. Its budget is 32 writes. With it the sustained rates on
-the 10 x 8 tile scene are 3.765 (large) and 0.996 (small), and the whole-pass
-rates 3.609 and 0.964 (``make test TESTS="tb_rate_large tb_rate_small"``).
+the 10 x 8 tile scene are 3.769 (large) and 0.997 (small), and the whole-pass
+rates 3.606 and 0.961 (``make test TESTS="tb_rate_large tb_rate_small"``).
 With a budget of 16 they were 2.937 and 0.996, and 2.807 and 0.963. A large tile
 then held its buffer pair for about 1,500 cycles, 750 of them in write-out, so
 the pairs turned around every 745 cycles while the rasterizer needs 576.

@@ -162,7 +162,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | rasterizer, quads per clock on tile-sized triangle pairs (4,608 cycles at the least) | | 3.753 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 16 and 5.5 | `make test TESTS="tsched_large tsched_small"` |
-| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.769 large, 0.998 small | `make test TESTS="tb_rate_large tb_rate_small"` |
+| system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.769 large, 0.997 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | the same over the whole pass, from the first list read to the last write response | | 3.608 large, 0.961 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 2.03, 2.01, 0.94 large; 1.00, 0.50, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
 | blending workload, quads retired per clock against the shading bound of 1.46 and 0.37 (measured with write-out's budget at 16) | at the bound | 1.851 large, 0.492 small | `make test TESTS="tb_blend_rate_large tb_blend_rate_small"` |
@@ -174,8 +174,8 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 1 ps large (3,230,384 cells, 631,348 um2, latest path the rasterizer's walk into a lane), missed by 472 ps small (1,498,267 cells, 268,238 um2), whose least period is 2,269 ps, set by the rasterizer's depth steps (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 2, pa 6, clip 22, bin 62, pbm 21, tsched 12, setup 23, rast 37 (large) and 15 (small), qord 5, zs 66, bary 8, cbe 48 (small build), wout 14 and axi 0 ps, bin and pbm before the binner's spare refill change | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
-| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3, laid out before its depth add was split) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
-| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s), that of fsn_rast before its depth add was split; fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
+| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4, laid out before the list reader was pipelined), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3, laid out before its depth add was split) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
+| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s), that of fsn_rast before its depth add was split and that of fsn_tsched before the list reader was pipelined; fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
