@@ -237,7 +237,9 @@ Every stream transfers a word in a cycle where valid and ready are both high.
 A sender that raises valid keeps it high, and its data unchanged, until the
 transfer. A receiver may raise or drop ready at any time and may wait for
 valid before raising it. The block follows these rules on its outputs and
-requires them on its inputs. Lanes of the dispatch and return ports are
+requires them on its inputs, with one exception. While ``abort_o`` is asserted
+the dispatch port may withdraw an offered quad without a transfer, and such a
+quad is never dispatched. Lanes of the dispatch and return ports are
 independent streams.
 
 No output of the block depends on an input in the same cycle. Every ready
@@ -343,6 +345,13 @@ dispatched. A quad that hierarchical Z rejects is never dispatched either, and
 the image is the same with hierarchical Z on and off. Quads of one triangle are dispatched in rasterization order on
 each lane, and the lanes are independent, so a receiver must not assume any
 order between lanes.
+
+No quad is dispatched while ``abort_o`` is asserted. When it rises, every
+quad of the aborted pass that has not yet been dispatched is dropped, and a
+quad offered in that cycle is withdrawn without a transfer. The shader cluster
+may hold ``disp_ready_i`` low for any time, which is not an error. The pass
+then waits for the port, and a soft abort (``CONTROL.SOFT_ABORT``) ends it
+without a transfer on the port.
 
 Quad return
 ~~~~~~~~~~~
@@ -839,9 +848,10 @@ The block is idle when no AXI transaction is outstanding, no quad is in flight,
 every pipeline is empty, and the front end waits for a ``PASS_BEGIN``, whether
 it discards words meanwhile or not. ``STATUS.IDLE`` reports it. After any error
 the block is idle within 10,000 cycles of its last AXI response, provided that
-the command processor and the vertex source drop the aborted pass as required, that the shader cluster takes the
-quads offered on the dispatch port and returns each dispatched quad within the age limit or not at all, and that the age limit is
-below 4,096 cycles (its reset value is 1,024).
+the command processor and the vertex source drop the aborted pass as required, that the shader cluster
+returns each dispatched quad within the age limit or not at all, and that the age limit is
+below 4,096 cycles (its reset value is 1,024). The bound holds with the dispatch port's
+ready held low, because an abort drops the quads that wait for the port.
 
 Meeting points
 --------------

@@ -376,13 +376,17 @@ than the report, is taken as usual. Ages are counted in ticks of a quarter of ``
 cycles. A reported tag that has not returned after five ticks, that is about
 ``AGE_LIMIT`` to 1.25 times ``AGE_LIMIT`` cycles after the handshake, is logged
 as ``ERR_QUAD_LOST`` and aborts the pass. A dispatch port that stops taking
-quads is therefore never logged, and the pass waits for it.
+quads is therefore never logged, and the pass waits for it until it is
+aborted.
 
-During the abort, quad ordering sends no quad to the barycentric unit and
-retirement stops, while the quads already in the barycentric unit's queue are
-still offered on the dispatch port. The quads waiting ahead of the early stage
-are discarded, and every tag in flight is reclaimed with its generation
-advanced. Pending counts, tail entries and the hierarchical Z bounds of the pass
+During the abort, dispatch and retirement stop. Quad ordering hands the
+barycentric unit the quad that it was offering when the abort rose and sends
+no other. The barycentric unit withdraws its offer on the dispatch port, drops
+every quad in its queues and arithmetic without a handshake and reports none
+of them, so the drain does not wait for ``disp_ready_i``. The quads waiting
+ahead of the early stage are discarded, and every tag in flight is reclaimed
+with its generation advanced. A dropped quad is never reported, and neither
+the reclaim nor the idle state of quad ordering waits for a report. Pending counts, tail entries and the hierarchical Z bounds of the pass
 are cleared. The return port keeps accepting returns during and after the abort.
 A return for a tag not yet reclaimed is checked as usual and its payload is
 discarded with the tag, and a return for a reclaimed tag is dropped as

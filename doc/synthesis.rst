@@ -310,10 +310,10 @@ estimate.
      - 66
      - ``s2_valid_q`` of a lane to ``status_o``
    * - ``fsn_bary``
-     - 165,760
+     - 165,913
      - 34,177
-     - 30,299
-     - 11
+     - 30,265
+     - 4
      - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
    * - ``fsn_cbe`` (2)
      - 375,118
@@ -402,7 +402,7 @@ built as a ripple of full adders and then missed by 7 ps. Its low half is now ad
 multiplier tree, where time is left. Under the margin of 50 ps the unit then kept 21 ps, with the
 vertex port (``vertex_i`` to ``vertex_ready_o``) as its latest path. That port now has a skid
 register (Timing changes in the RTL), and under the margin of 222 ps the unit keeps 4 ps, on the
-low half of a product of the determinant test. The barycentric unit keeps 8 ps under the same
+low half of a product of the determinant test. The barycentric unit keeps 4 ps under the same
 margin, on the low half of a product of its perspective divide.
 
 The whole builds of this tree were run once each, by ``make synth-small`` and

@@ -78,13 +78,6 @@ KNOWN_FAILURES += tb_slot_reuse_large tb_slot_reuse_small
 # 4,000 the small build's run passes.
 KNOWN_FAILURES += tb_bogus_stall_large tb_bogus_stall_small
 
-# A dispatch port that stops taking quads keeps a soft abort from draining, because the quads
-# that wait in the dispatch FIFOs are still offered. abort_o stays high for more than 10,000
-# cycles after the write and falls only once disp_ready_i rises again, and the quads then
-# dispatched from the aborted pass disturb the next pass's depth results.
-KNOWN_FAILURES += tb_disp_stuck_large tb_disp_stuck_small
-KNOWN_FAILURES += tb_disp_stuck_full_large tb_disp_stuck_full_small
-
 # An abort of one cycle with two vertices in the skid keeps the vertex presented during the
 # abort, which is taken after it and breaks the next pass's first draw.
 KNOWN_FAILURES += tb_vport_abort_short_large tb_vport_abort_short_small

@@ -476,6 +476,7 @@ module fsn_top
   ) u_bary (
       .clk_i,
       .rst_ni(rst_n),
+      .ctrl_i(ctrl),
       .early_valid_i(early_valid),
       .early_i(early),
       .early_ready_o(early_ready),

@@ -286,7 +286,10 @@ class fsn_tb_updates;
 
   // Early requests carry no tag. Early results and dispatches of one position
   // come in rasterization order, so each early or store result with samples
-  // left takes the next dispatch at its position. A retirement carries its tag.
+  // left takes the next dispatch at its position. An abort drops the quads that
+  // wait for dispatch, and the results of an aborted pass place no update, so a
+  // result never takes a dispatch across an abort. A retirement carries its
+  // tag.
   local function int dispatch_of(tb_zs_event_t request, tb_zs_event_t result, int quad_x,
                                  int quad_y);
     string tag = $sformatf("%0d.%0d", result.tag_idx, result.tag_gen);
@@ -294,8 +297,13 @@ class fsn_tb_updates;
     int best = -1;
     if (request.op != ZS_RETIRE) begin
       if (result.mask == 0 || !by_position.exists(position)) return -1;
-      foreach (by_position[position][k])
-      if (!early_used[by_position[position][k]]) return by_position[position][k];
+      foreach (by_position[position][k]) begin
+        int index = by_position[position][k];
+        longint unsigned first = shader.dispatches[index].cycle;
+        longint unsigned last = result.cycle;
+        if (first > last) {first, last} = {last, first};
+        if (!early_used[index] && !abort_between(first, last)) return index;
+      end
       return -1;
     end
     if (!by_tag.exists(tag)) return -1;

@@ -182,12 +182,15 @@ module tb_top;
     rst_q <= vif.rst_n === 1'b1;
   end
 
-  // outputs hold valid and data until ready
+  // outputs hold valid and data until ready, and an abort withdraws every dispatch offer
   for (genvar lane = 0; lane < LANES; lane++) begin : g_disp
     assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
-        vif.disp_valid[lane] && !vif.disp_ready[lane] |=> vif.disp_valid[lane] && $stable(
+        vif.disp_valid[lane] && !vif.disp_ready[lane] |=> vif.abort || (vif.disp_valid[lane] &&
+        $stable(
         vif.disp[lane]
-    ));
+    )));
+    assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
+        vif.abort |-> !vif.disp_valid[lane]);
   end
   assert property (@(posedge clk) disable iff (vif.rst_n !== 1'b1)
       vif.axi_req.aw_valid && !vif.axi_rsp.aw_ready |=> vif.axi_req.aw_valid && $stable(

@@ -8,6 +8,7 @@ module fsn_bary
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input fsn_ctrl_t ctrl_i,
     input logic [CFG.lanes-1:0] early_valid_i,
     input early_quad_t [CFG.lanes-1:0] early_i,
     output logic [CFG.lanes-1:0] early_ready_o,
@@ -31,6 +32,7 @@ module fsn_bary
     ) u_lane (
         .clk_i,
         .rst_ni,
+        .abort_i(ctrl_i.abort),
         .early_valid_i(early_valid_i[l]),
         .early_i(early_i[l]),
         .early_ready_o(early_ready_o[l]),

@@ -8,6 +8,7 @@ module fsn_bary_lane
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic abort_i,
 
     input  logic        early_valid_i,
     input  early_quad_t early_i,
@@ -171,8 +172,10 @@ module fsn_bary_lane
       .empty_o()
   );
 
-  assign disp_valid_o = result_valid;
-  assign leave = disp_valid_o && disp_ready_i;
+  // During an abort the offered quad is withdrawn and every result is popped as it arrives,
+  // so the drain never waits for the shader. Quad ordering reclaims the tags of these quads.
+  assign disp_valid_o = result_valid && !abort_i;
+  assign leave = result_valid && (disp_ready_i || abort_i);
   assign disp_o = '{
           tag: payload_head.tag,
           quad_x: payload_head.quad_x,
@@ -194,8 +197,8 @@ module fsn_bary_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept |-> ##(RecipLatency + MulLatency) bary_valid[0][0]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      disp_valid_o && !disp_ready_i |=> disp_valid_o && $stable(
+      disp_valid_o && !disp_ready_i |=> abort_i || (disp_valid_o && $stable(
       disp_o
-  ));
+  )));
 
 endmodule

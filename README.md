@@ -262,10 +262,6 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 - Quads age while they wait for the dispatch port, so a port that stalls for longer than the age
   limit makes a quad lost and aborts the pass (`tb_bogus_stall_*`, known failures). The surplus
   returns of that scene are logged as specified when the age limit is 4,000.
-- A soft abort does not drain while the dispatch port takes no quads, because the quads waiting
-  in the dispatch FIFOs are still offered (`tb_disp_stuck_*` and `tb_disp_stuck_full_*`, known
-  failures, hang). `abort_o` falls only after `disp_ready_i` rises again, and the quads then
-  dispatched belong to the aborted pass.
 - An abort of one cycle with two vertices in the vertex skid keeps the vertex presented during
   the abort, which is taken after it and makes the next pass's first draw malformed
   (`tb_vport_abort_short_*`, known failures). Aborts of two and three cycles, and of one cycle
@@ -293,9 +289,9 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   ordering, has 335 ps in hand at that period. The large build's least period was not measured,
   because its run did not finish within 37 minutes on a loaded machine. This is the first attempt
   under the margin of 222 ps. Every unit passes its margin check (`doc/synthesis.rst`).
-- Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit but the barycentric unit
-  changed after its layout, for timing, the packed vertex records, the surface check or the
-  registered ports, and no unit was laid out or proved equal to its routed netlist again since.
+- Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit changed after its layout, for
+  timing, the packed vertex records, the surface check, the registered ports or the dispatch
+  handshake and abort, and no unit was laid out or proved equal to its routed netlist again since.
   Every unit was laid out clean on its earlier RTL, but not every unit
   is below 40,000 cells at its layout configuration. Primitive assembly (53,044 cells) and the
   barycentric unit (41,106) read no field that a smaller configuration lowers, and the tile
@@ -312,7 +308,7 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   not traced. The two-bank memories add 15,917 um2 of macro area to the large build and 9,550 um2
   to the small one (`doc/layout.rst`), and the whole builds were not synthesized again since.
 - Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units were proved
-  equal to their RTL of the time, which has changed since in all of them but the barycentric unit. The depth unit's two routed netlists ended undecided after 895 s and 943 s
+  equal to their RTL of the time, which has changed since in all of them. The depth unit's two routed netlists ended undecided after 895 s and 943 s
   on a loaded machine and were stopped, so they count as failed. The colour back end's routed
   netlist was not checked. The rasterizer's proof ran on the tree its layout came from, before its
   depth add was split. A fault far from the outputs can end undecided rather than with a
