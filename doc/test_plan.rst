@@ -807,12 +807,16 @@ A line counts as covered when a statement on it has run. A branch is every point
 Verilator 5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional
 operator, and the false side of an ``if`` without an ``else`` has a point only in some blocks.
 Continuous assignments carry no point, so a unit written mostly in ``assign`` statements
-(``fsn_bary``) is hardly measured. The macro models (``rtl/macro``) and the lint tops
-(``rtl/lint``) are not counted. Every further exclusion is a row of
-``dv/coverage/exclusions.tsv`` with its reason. Every function that holds a ``return``
-statement is left out, because Verilator 5.052 increments the counter of a block after its
-statements, so a block that returns reads 0 whether it ran or not. The real misses in those
-functions (for example the clamps of shader depth in ``fsn_zs_lane``) are therefore not seen.
+(``fsn_bary``) is hardly measured. Functions declared in a package carry no point either,
+apart from the body of ``fsn_beats_overlap``, so the advanced blend equations of
+``fsn_cbe_advanced_pkg`` and the other package functions are not measured. The macro models
+(``rtl/macro``) and the lint tops (``rtl/lint``) are not counted. Every further exclusion is a
+row of ``dv/coverage/exclusions.tsv`` with its reason. In Verilator 5.052 a ``return`` jumps past
+the counters of the blocks that enclose it, and the counter of a function's body counts every
+call. Every block inside a function that holds a ``return`` at any depth (an ``if`` or
+``case`` arm, a loop body) is therefore left out, and so are the lines of a function's body
+after its first ``return``. The other arms of those functions and the sides of a conditional
+operator are counted.
 
 The goal is 90% of the lines and 90% of the branches of every unit and of the total, on each
 build. A cover point counts when either build hits it. The target fails when a run fails or

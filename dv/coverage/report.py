@@ -76,25 +76,92 @@ END_FUNCTION = re.compile(r"^\s*endfunction\b")
 
 
 def returning_functions(lines):
-    """Line numbers of every function that holds a return statement."""
-    numbers = set()
+    """First line, last line and first return of every function that holds a return."""
+    functions = []
     start = None
     for number, text in enumerate(lines, 1):
         if FUNCTION.search(text):
             start = number
         elif END_FUNCTION.search(text) and start is not None:
-            if any(RETURN.search(lines[k - 1]) for k in range(start, number)):
-                numbers.update(range(start, number + 1))
+            returns = [k for k in range(start, number) if RETURN.search(lines[k - 1])]
+            if returns:
+                functions.append((start, number, returns[0]))
             start = None
+    return functions
+
+
+def statement_lines(span):
+    numbers = []
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        numbers.extend(range(int(first), int(last or first) + 1))
     return numbers
 
 
-def excluded(rules, path, line, used, source):
+def block_lines(text, first):
+    """A line and the lines below it that are indented deeper."""
+    indent = len(text[first - 1]) - len(text[first - 1].lstrip())
+    numbers = [first]
+    for number in range(first + 1, len(text) + 1):
+        line = text[number - 1]
+        if line.strip() and len(line) - len(line.lstrip()) <= indent:
+            break
+        numbers.append(number)
+    return numbers
+
+
+def point_key(relative, point):
+    return (relative, point["l"], point.get("n", ""), point["o"], point.get("S", ""))
+
+
+def returning_points(points, in_scope, project_path, source):
+    """Points and lines of functions that a return leaves miscounted, per file."""
+    keys = set()
+    lines = {}
+    bodies = set()
+    for point in points:
+        relative = project_path(point["f"])
+        if not in_scope(relative) or not point["page"].startswith(("v_line/", "v_branch/")):
+            continue
+        if "S" not in point or point["o"] in ("cond_then", "cond_else"):
+            continue
+        functions, text = source(relative)
+        numbers = statement_lines(point["S"])
+        inside = [f for f in functions if f[0] <= numbers[0] <= f[1]]
+        if not inside:
+            continue
+        start, _, first_return = inside[0]
+        # the body's counter follows the return's jump target, so it counts every call
+        if point["o"] == "block" and int(point["l"]) == start:
+            bodies.add((relative, start))
+            lines.setdefault(relative, set()).update(n for n in numbers if n > first_return)
+            continue
+        # a block's counter follows its statements, which a return inside it skips
+        region = {k for n in numbers for k in block_lines(text, n)}
+        if any(RETURN.search(text[k - 1]) for k in region):
+            keys.add(point_key(relative, point))
+            lines.setdefault(relative, set()).update(numbers)
+
+    # a function with points and no body point would leave its body lines unchecked
+    for point in points:
+        relative = project_path(point["f"])
+        if not in_scope(relative):
+            continue
+        for start, end, _ in source(relative)[0]:
+            if start <= int(point["l"]) <= end and (relative, start) not in bodies:
+                sys.exit(f"{relative}:{start}: function that returns without a point on its body")
+    return keys, lines
+
+
+def excluded(rules, path, line, used, source, returning, point=None):
     for pattern, first, last, number in rules:
         if not fnmatch.fnmatch(path, pattern):
             continue
         if first == "return":
-            hit = line in source(path)[0]
+            if point is not None:
+                hit = point_key(path, point) in returning[0]
+            else:
+                hit = line in returning[1].get(path, ())
         elif first == "text":
             text = source(path)[1]
             hit = 0 < line <= len(text) and last.search(text[line - 1]) is not None
@@ -118,6 +185,7 @@ def percent(hit, total):
 def measure(data, in_scope, project_path, rules, used, source):
     """Lines and branch arms of rtl/ in one coverage file."""
     points = read_points(data)
+    returning = returning_points(points, in_scope, project_path, source)
 
     # cover points are left out of the line figures
     with tempfile.TemporaryDirectory() as folder:
@@ -141,7 +209,7 @@ def measure(data, in_scope, project_path, rules, used, source):
         if not in_scope(relative):
             continue
         for number, count in counts.items():
-            if excluded(rules, relative, number, used, source):
+            if excluded(rules, relative, number, used, source, returning):
                 continue
             key = (relative, number)
             lines[key] = max(lines.get(key, 0), count)
@@ -155,7 +223,7 @@ def measure(data, in_scope, project_path, rules, used, source):
         if not point["page"].startswith(("v_line/", "v_branch/")):
             continue
         number = int(point.get("S", point["l"]).split(",")[0].split("-")[0])
-        if excluded(rules, relative, number, used, source):
+        if excluded(rules, relative, number, used, source, returning, point):
             continue
         key = (relative, number, point.get("n", ""), point["o"], point.get("S", ""))
         arms[key] = arms.get(key, 0) + point["count"]

@@ -356,8 +356,11 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   read. M30's proof is the longest job (814 s in the last run).
 - Coverage (`make coverage`, Verilator) runs a set of 29 scenes on each build, each kept because
   it alone hit a line, branch or cover point, and the surface scene, added without such a run
-  because it alone reaches every pair compare of the surface check. Functions that return are
-  left out of the figures, because Verilator 5.052 counts no coverage on them.
+  because it alone reaches every pair compare of the surface check. Verilator 5.052 miscounts the
+  blocks of a function that hold a `return` and the lines of a function's body after its first
+  `return`, so those are left out of the figures (`dv/coverage/exclusions.tsv`). Functions
+  declared in a package carry no coverage point, apart from the body of `fsn_beats_overlap`, so
+  the advanced blend equations of `fsn_cbe_advanced_pkg` are not measured.
 - The block holds `ret_ready_o` low only in the first cycle after a reset (both builds) and, in
   the large build, while a return lane's queue of bogus-tag errors is full. The specification
   requires the hold only after a reset, and blending alone never holds a return
