@@ -803,20 +803,22 @@ whose points the others all hit. The 18 scenes that were dropped (among them
 ``make test``. A change of the design or of a scene can move a point to a scene outside the set,
 and the report then shows it as missed.
 
-A line counts as covered when a statement on it has run. A branch is every point that
-Verilator 5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional
-operator, and the false side of an ``if`` without an ``else`` has a point only in some blocks.
-Continuous assignments carry no point, so a unit written mostly in ``assign`` statements
-(``fsn_bary``) is hardly measured. Functions declared in a package carry no point either,
-apart from the body of ``fsn_beats_overlap``, so the advanced blend equations of
-``fsn_cbe_advanced_pkg`` and the other package functions are not measured. The macro models
-(``rtl/macro``) and the lint tops (``rtl/lint``) are not counted. Every further exclusion is a
-row of ``dv/coverage/exclusions.tsv`` with its reason. In Verilator 5.052 a ``return`` jumps past
-the counters of the blocks that enclose it, and the counter of a function's body counts every
-call. Every block inside a function that holds a ``return`` at any depth (an ``if`` or
-``case`` arm, a loop body) is therefore left out, and so are the lines of a function's body
-after its first ``return``. The other arms of those functions and the sides of a conditional
-operator are counted.
+A line counts as covered when a statement on it has run. A branch is every point that Verilator
+5.052 places on an arm of an ``if``, a ``case`` item or a side of a conditional operator, and
+the false side of an ``if`` without an ``else`` has a point only in some blocks. Continuous
+assignments carry no point, so a unit written mostly in ``assign`` statements (``fsn_bary``) is
+hardly measured. The functions of the RTL packages carry no point either, apart from the body of
+``fsn_beats_overlap``, so the advanced blend equations of ``fsn_cbe_advanced_pkg`` and the other
+package functions are not measured. Functions that only compute parameters (the xor masks of
+``fsn_wout_crc``, the tree sizes of ``fsn_mul_tree``) run while Verilator elaborates the design,
+so their lines read 0 and count as missed. The macro models (``rtl/macro``) and the lint tops
+(``rtl/lint``) are not counted. Every further exclusion is a row of
+``dv/coverage/exclusions.tsv`` with its reason. In Verilator 5.052 a ``return`` jumps past the
+counters of the blocks that enclose it, and the counter of a function's body counts every call.
+Every block inside a function that holds a ``return`` at any depth (an ``if`` or ``case`` arm, a
+loop body) is therefore left out, and so are the lines of a function's body after its first
+``return``. The other arms of those functions and the sides of a conditional operator are
+counted.
 
 The goal is 90% of the lines and 90% of the branches of every unit and of the total, on each
 build. A cover point counts when either build hits it. The target fails when a run fails or

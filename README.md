@@ -170,7 +170,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
 | write-out on per-sample RGBA16F targets (every target of the build), memory latency 100 to 400, bytes per clock over the pass and lowest over a tile | 14.4 | 15.87 and 15.90 large, 15.46 and 15.72 small | `make test TESTS="tb_wout_rate_large tb_wout_rate_small"` |
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
-| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.9% lines and 96.2% branches large, 97.8% and 96.1% small, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit | `make coverage` |
+| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.3% branches large, 97.5% and 96.2% small, every unit above 90% (clipper 94.5% and 91.7% on both builds), every cover point hit | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 1 ps large (3,230,384 cells, 631,348 um2, latest path the rasterizer's walk into a lane), missed by 472 ps small (1,498,267 cells, 268,238 um2), whose least period is 2,269 ps, set by the rasterizer's depth steps (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 2, pa 6, clip 22, bin 62, pbm 21, tsched 8, setup 23, rast 37 (large) and 15 (small), qord 5, zs 66, bary 8, cbe 48 (small build), wout 14 and axi 0 ps, bin and pbm before the binner's spare refill change | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
@@ -354,13 +354,19 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   and no proof checks. M35, the binner's pool-release flag set instead of cleared on an abort, is
   equivalent only at block level, where the flag is cleared at the next pass start before it is
   read. M30's proof is the longest job (814 s in the last run).
-- Coverage (`make coverage`, Verilator) runs a set of 29 scenes on each build, each kept because
-  it alone hit a line, branch or cover point, and the surface scene, added without such a run
-  because it alone reaches every pair compare of the surface check. Verilator 5.052 miscounts the
-  blocks of a function that hold a `return` and the lines of a function's body after its first
-  `return`, so those are left out of the figures (`dv/coverage/exclusions.tsv`). Functions
-  declared in a package carry no coverage point, apart from the body of `fsn_beats_overlap`, so
-  the advanced blend equations of `fsn_cbe_advanced_pkg` are not measured.
+- Coverage (`make coverage`, Verilator) runs a set of 29 scenes on each build, each kept because it
+  alone hit a line, branch or cover point, and the surface scene, added without such a run because
+  it alone reaches every pair compare of the surface check. Verilator 5.052 miscounts the blocks
+  of a function that hold a `return` and the lines of a function's body after its first `return`,
+  so those are left out of the figures (`dv/coverage/exclusions.tsv`). The depth lane's compares
+  and stencil operations, the fixed-point blend factors and the front end's reserved-field masks,
+  whose case items each return, are among them and are not measured. The functions of the RTL
+  packages carry no coverage point, apart from the body of `fsn_beats_overlap`, so the advanced
+  blend equations of `fsn_cbe_advanced_pkg` are not measured either. The other arms of functions
+  that return are all hit on both builds, except one arm of the depth lane's conversion of shader
+  depth. No top-level scene gives a shader depth that is rounded into a fixed-point depth format,
+  because the shader model's depth values are four special values (-0.5, NaN, -0 and 1.5) or bit
+  patterns below 2^24, which are denormals and the smallest normals and give 0 in those formats.
 - The block holds `ret_ready_o` low only in the first cycle after a reset (both builds) and, in
   the large build, while a return lane's queue of bogus-tag errors is full. The specification
   requires the hold only after a reset, and blending alone never holds a return
