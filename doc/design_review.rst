@@ -929,3 +929,128 @@ ready and output of the block.
        or the idle status marks the end of a pass.
      - Specification change only. The front end's unit tests and ``tb_stretch_*`` check the port's
        handshakes.
+
+Slot release, dispatch age, abort drops and the list reader
+-----------------------------------------------------------
+
+Five changes were reviewed from their text before their RTL, by working cases through the
+specification and the RTL they change: the release of a state slot only once no triangle of its
+draw can be reserved again, the age of a tag counted from its dispatch handshake, the drop of every
+vertex that the vertex port holds or takes during an abort, write-out's handling of an abort in
+the final render, and a list reader that loads the next entry while it emits the current one.
+The list reader's change was reviewed in an earlier form with two entry banks, and the rows below
+give the fix that the built design takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - The manager knows a state version only by its slot number. D1 takes slot 0, every triangle
+       of D2 (slot 1) is culled, the command stream pauses until D1's slot is released, and D3
+       takes slot 0 with a new write mask. D3's first request names slot 0, which the manager's
+       last record also names, so no record is written and D3 is written with D1's mask. A
+       generation bit carried with the slot would return to the same value after two fills.
+     - high
+     - The front end reports every fill of a slot, and a fill of the slot of the manager's last
+       record makes the next request write a new record and open a new block
+       (:doc:`parameter_buffer`, Render state records).
+     - ``tb_slot_reuse_*``: D2 culled by facing and by the scissor, with D1 and D3 under one
+       ``draw_id`` and under two, against the model. ``bin_partial_state`` at the unit.
+   * - 2
+     - A dispatch report applied by tag index alone starts the age of another quad. A bogus
+       return retires a quad that still waits for the port, its tag is taken again by a quad
+       behind it, and the first quad's report then starts the second one's age, so a stall of
+       1.5 age limits declares it lost.
+     - high
+     - The report carries the tag's generation, is applied only to a linked tag of that
+       generation that is not yet dispatched, and changes no tag state, so a return in the cycle
+       of the report is kept.
+     - ``qord_wait_*`` at the unit, with returns in the cycle after the handshake and bogus returns
+       for quads still waiting. ``tb_bogus_stall_*`` and ``tb_dispatch_age_*`` at the top level.
+   * - 3
+     - With the age counted from the handshake, a dispatch port that stops taking quads is never
+       reported, and a soft abort does not drain either, because the barycentric unit still
+       offers the quads in its queues.
+     - high
+     - The barycentric unit takes the abort. It withdraws its offer and drops every quad it holds
+       while the abort is asserted, and no quad is dispatched then (:doc:`interface`, Handshakes
+       and Quad dispatch).
+     - ``tb_disp_stuck_*`` and ``tb_disp_stuck_full_*``: ready held low after some returns, with
+       the queues full in the second, a soft abort that must drain within the idle bound, then a
+       pass that renders. ``bary_*`` at the unit.
+   * - 4
+     - A registered dispatch report counted in quad ordering would add a clock to the counter's
+       lag.
+     - low
+     - The barycentric unit counts the handshakes and registers the count itself. The lag of
+       ``quads_dispatched`` is stated in :doc:`registers`, Counters.
+     - ``tb_dispatch_count_*``: every read during port stalls equals the handshakes at that lag.
+   * - 5
+     - With drop flags on the skid entries alone, a one-cycle abort with two vertices held keeps
+       the vertex presented during the abort, because the full skid takes it only after the
+       abort, and the next pass's first draw is malformed.
+     - medium
+     - A vertex still presented when the abort falls is dropped when the port takes it
+       (:doc:`geometry`, Vertex rules).
+     - ``geom_abort_skid`` at the unit, aborts of 1 to 3 cycles with 0 to 2 vertices held.
+       ``tb_skid_abort_*`` and ``tb_vport_abort_short_*`` at the top level.
+   * - 6
+     - The vertex source's rule for the vertices of the next pass was not stated, and a source
+       that presents them while the previous pass can still be aborted loses them.
+     - low
+     - :doc:`interface`, Interrupt and abort, states that such vertices are dropped and that a
+       source presents a pass's vertices only after the previous pass has ended.
+     - Specification change only.
+   * - 7
+     - Write-out sends burst addresses ahead of their data, and the AXI master sends write data in
+       the order of the addresses of every client. Stopping after the burst under way leaves
+       accepted addresses without data, so the write channel stalls for every client and the
+       abort never drains.
+     - high
+     - Write-out finishes the surface under way, which gives every accepted address its data,
+       writes no further surface of that tile and releases every tile handed to it unwritten
+       (:doc:`interface`, Meeting points).
+     - ``tb_final_abort_*``: soft aborts 0 to 1,500 cycles into the final render, three passes
+       without a reset, every byte sent held against the image. ``color_*`` and ``wout_*`` at
+       the unit.
+   * - 8
+     - Setting the clear flags of a buffer once at the abort lets quads still retiring and a cut
+       reload write the buffer after it, so the next pass's first tile in it shows old colours.
+     - high
+     - The flags of every buffer that write-out does not hold are set in every cycle of the
+       abort, and those of the held buffer when write-out releases it.
+     - ``tb_partial_abort_*``: aborts during a spill reload and a load, each followed by a pass
+       that leaves quads of every tile uncovered, against the model.
+   * - 9
+     - A write-out that stops taking reload requests during an abort would keep the tile
+       scheduler from going idle.
+     - medium
+     - The reload engine takes and answers every request during an abort, as :doc:`interface`,
+       Reload channel, requires.
+     - ``tb_partial_abort_*``.
+   * - 10
+     - Signatures of an aborted tile with a finished first target are written before the abort,
+       so they cannot be said to be left unwritten.
+     - low
+     - Signatures stay undefined after an abort (:doc:`interface`, Meeting points).
+     - No test checks signatures after an abort.
+   * - 11
+     - A read error on the next entry's block beats would clear the queue of triangles that
+       setup has not yet taken, withdrawing an offered item before the abort reaches setup.
+     - low
+     - A drain keeps the queued triangles on offer and lets no new one in, and a loader fault is
+       logged once the queue is empty.
+     - ``tsched_block_error_*`` at the unit: a failed block read while setup holds triangles on
+       offer.
+   * - 12
+     - A vertex table of two halves of 128 records in three copies holds six times the bits of
+       the old table, where a block has at most 96 records.
+     - low
+     - Each half holds 96 records, so a copy is 192 words.
+     - ``tsched_*`` and the tile scheduler's synthesis run (:doc:`synthesis`).

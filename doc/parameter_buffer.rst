@@ -849,9 +849,9 @@ as unstrobed, and the other bytes of a beat count as the record that holds them.
      - 0.140
    * - Triangles a clock, binning pass
      - 0.447
-     - 0.470
+     - 0.469
      - 0.445
-     - 0.467
+     - 0.466
    * - Triangles a clock, first to last vertex
      - 0.486
      - 0.505
@@ -870,8 +870,8 @@ two.
 Known limits
 ------------
 
-* The top-level scene ``bin_rate`` misses the target of 0.5 triangles a clock, with 0.470 (large)
-  and 0.467 (small) over the binning pass
+* The top-level scene ``bin_rate`` misses the target of 0.5 triangles a clock, with 0.469 (large)
+  and 0.466 (small) over the binning pass
   (``make test TESTS="tb_bin_rate_large tb_bin_rate_small"``). From the first vertex to the last
   they reach 0.505 and 0.502. The block writes 32.0 (large) and 32.2 (small) bytes a triangle, of which 4.1 and 4.2
   are the gaps of gathered windows, and the tile headers of the pass end follow the last vertex at

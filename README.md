@@ -158,8 +158,8 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | binner alone, the same with memory latency 10 to 30 | | 0.558 large, 0.557 small | `make test TESTS="bin_strip_fast bin_strip_fast_small"` |
 | binner alone, tile-sized pairs, memory latency 100 to 400 (bound 0.23 and 0.27 at the block's one write channel, `doc/parameter_buffer.rst`) | | 0.273 large, 0.260 small | `make test TESTS="bin_pair bin_pair_small"` |
 | binner at the top level, one-tile triangles per clock over the binning pass on 60 x 8 and 120 x 8 tiles, memory latency 100 to 400 | 0.5 | 0.469 large, 0.466 small at 32.0 and 32.2 bytes a triangle (0.447 and 0.445 at 33.5 and 33.8 with vertex records of 20 bytes) | `make test TESTS="tb_bin_rate_large tb_bin_rate_small"` |
-| setup and rasterizer, triangles per clock, one quad each | 0.5 | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
-| setup and rasterizer at the top level, one-quad triangles per clock from the first to the last change of `quads_rasterized` on 2 x 2 tiles, memory latency 100 to 400 and 10 to 30 | 0.5 | 0.148 both builds at both latencies | `make test TESTS="tb_setup_rate_large tb_setup_rate_small"` |
+| setup and rasterizer alone, fed by a testbench, triangles per clock, one quad each | | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
+| setup and rasterizer at the top level, one-quad triangles per clock from the first to the last change of `quads_rasterized` on 2 x 2 tiles, memory latency 100 to 400 and 10 to 30 | 0.5 | 0.494 large and 0.499 small at latency 100 to 400, 0.632 both builds at 10 to 30 | `make test TESTS="tb_setup_rate_large tb_setup_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs (4,608 cycles at the least) | | 3.753 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
 | list reads in flight at memory latency 100 to 400, at most and on average | 16 | 16 and 5.5 | `make test TESTS="tsched_large tsched_small"` |
@@ -189,7 +189,7 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
 
 ## Known issues
 
-- The binner misses its rate at the top level (0.470 large and 0.467 small triangles a clock
+- The binner misses its rate at the top level (0.469 large and 0.466 small triangles a clock
   against 0.5 over the binning pass, `tb_bin_rate_*`, a known failure). Alone, where each of its
   two write clients has a write channel of its own, it meets it. The block has one write channel
   of 16 bytes a clock, busy in about 94% of the pass, and the workload writes 32.0 (large) and
@@ -207,21 +207,14 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   binner's checks of header reads against its merge stage and its queued header writes are needed,
   and `make bin-without` has not been run since the block buffers. The binner may take one more
   triangle in the cycle of a failure, which no test aims at.
-- Setup and the rasterizer take 0.148 one-quad triangles a clock at the top level in both builds,
-  against 0.5 (`tb_setup_rate_*`, known failures). The scene draws 600 such triangles a tile in
-  strips of 30 behind a front layer that the early test keeps, and the figure does not change
-  between memory latencies of 100 to 400 and 10 to 30. The figure of 0.870 above comes from the
-  unit test, where a testbench feeds setup.
-- The list reader reads all seven slots of a list segment that is not the tail, where only the
-  first `count` hold entries (`tb_stale_slots_*`, known failures). On a target of more than
-  1,024 tiles, tiles that share a tail-cache entry leave segments with fewer than 7 entries, and
-  with a pool that held other data before, the pass is aborted with `ERR_POINTER` from the tile
-  scheduler. The small build also sends a read burst of 207 beats that crosses 4 KB. The lists in
-  memory equal the model's, and the same pass on a zeroed pool renders.
-- Write-out goes on after a soft abort in the final render (`tb_final_abort_*`, known
-  failures). It finishes the tile under way with the clear value in place of the image, and in
-  the large build it also writes tiles that had not started when `abort_o` rose. The pass after
-  the aborts renders correctly.
+- Setup and the rasterizer take 0.494 (large) and 0.499 (small) one-quad triangles a clock at the
+  top level at memory latency 100 to 400, against 0.5, and 0.632 at 10 to 30 (`tb_setup_rate_*`,
+  known failures). The scene draws 600 such triangles a tile in strips of 30 behind a front layer
+  that the early test keeps, and its window from the first to the last change of
+  `quads_rasterized` includes the front layer. The list reader loads the next entry while it emits
+  the current one, and at latency 100 to 400 its 16 list reads in flight, not the reader, set the
+  pace. This is the first attempt at the target at the top level. The figure of 0.870 in the
+  results comes from the unit test, where a testbench feeds setup.
 - A possible hang after a reset during a reload (`tb_partial_reset_*`, known failures, blocks the
   release). Both builds' runs stop after the reset that falls while a spilled tile is reloaded,
   with the simulator at full load and no simulated cycle to show, so they end at their
@@ -236,36 +229,6 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   the model expects it aborted. The cause has not been traced, and the same scene without the
   shift and the small build pass. A malformed stream that renders is a robustness fault, which
   blocks the release.
-- Data corruption, which blocks the release: when the pool runs out inside a draw and every
-  draw has a state version of its own, the pass is not drawn as its states give
-  (`tb_replay_mask_*`, `tb_replay_depth_*`, `tb_replay_flags_*`, known failures). On a pool of
-  3 chunks, 40 list draws of 8 triangles overflow it three times. The image then differs from
-  the model's in 58 (large) and 74 (small) bytes when the write mask varies, quads are dispatched
-  with coverage that their depth test cannot give when the depth function varies, and returns are
-  logged as `ERR_UNDECLARED` when the declared flags vary.
-- A quad ages while it waits for the dispatch port (`tb_dispatch_age_*`, known failures). With
-  `AGE_LIMIT` 510, the port held for 765 cycles at a time and every return 10 to 40 cycles after
-  its handshake, a quad is logged as lost (`ERR_QUAD_LOST`, source 5, abort set), the pass is
-  aborted and the returns that follow are logged as `ERR_TAG_UNKNOWN`.
-- `quads_dispatched` counts quads before the dispatch port takes them (`tb_dispatch_count_*`,
-  known failures). While the port stalls 300 cycles at a time, reads run up to 128 (large) and
-  32 (small) quads ahead of the handshakes. The count after the pass is right.
-- Vertices that wait in the vertex port's skid at a one-cycle abort survive it
-  (`tb_skid_abort_*`, known failures). With two vertices taken before the abort and a third
-  presented during it, the next pass's draw is reported malformed (`ERR_VERTEX_COUNT`, source 0,
-  abort set) and that pass is aborted.
-- A draw is written with another draw's state when its state slot was emptied and filled again
-  while the parameter-buffer manager's last state record still names that slot
-  (`tb_slot_reuse_*`, known failures, data wrong). A draw after a fully culled draw and a pause of
-  the command stream takes the emptied slot of an earlier draw, and its pixels get that draw's
-  write mask. The same streams without the pause render correctly.
-- Quads age while they wait for the dispatch port, so a port that stalls for longer than the age
-  limit makes a quad lost and aborts the pass (`tb_bogus_stall_*`, known failures). The surplus
-  returns of that scene are logged as specified when the age limit is 4,000.
-- An abort of one cycle with two vertices in the vertex skid keeps the vertex presented during
-  the abort, which is taken after it and makes the next pass's first draw malformed
-  (`tb_vport_abort_short_*`, known failures). Aborts of two and three cycles, and of one cycle
-  with fewer vertices held, pass.
 - The binner's unit test `bin_partial_tight` fails in the large build (a known failure). On a
   pool of 5 chunks with triangles up to 480 pixels, the log entry of the sixth overflow names tile
   88, where the testbench expects tile 84, the first tile of the failing triangle not yet
@@ -289,10 +252,11 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   ordering, has 335 ps in hand at that period. The large build's least period was not measured,
   because its run did not finish within 37 minutes on a loaded machine. This is the first attempt
   under the margin of 222 ps. Every unit passes its margin check (`doc/synthesis.rst`).
-- Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit changed after its layout, for
-  timing, the packed vertex records, the surface check, the registered ports or the dispatch
-  handshake and abort, and no unit was laid out or proved equal to its routed netlist again since.
-  Every unit was laid out clean on its earlier RTL, but not every unit
+- Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit changed after its layout, and
+  no unit was laid out, signed off or proved equal to its routed netlist again since. The unit
+  constraints now time the release of the synchronized reset (`doc/synthesis.rst`, Timing
+  exceptions), which the recorded layouts did not, so their recovery and removal checks are
+  unknown. Every unit was laid out clean on its earlier RTL, but not every unit
   is below 40,000 cells at its layout configuration. Primitive assembly (53,044 cells) and the
   barycentric unit (41,106) read no field that a smaller configuration lowers, and the tile
   scheduler, quad ordering, write-out, the binner, the clipper, setup, the rasterizer and the
@@ -316,6 +280,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   RTL take any value. The gate-level smoke scene does not check the update log, because the
   testbench's probes cannot bind to the netlist, and the wiring of `fsn_top` is checked only by
   that scene.
+- The counter lags of `doc/registers.rst`, Counters, are checked by a test only for
+  `quads_dispatched` (`tb_dispatch_count_*`, four clocks). The other lags were not measured.
+- The proof properties' simulation runs `pbm_alloc_sim` and `qord_order_sim` are registered after
+  the test set of `make test` is fixed, so no target runs them. `pbm_alloc_sim` fails when run by
+  name, with its stimulus check ("stimulus too thin") and no assertion failure, and
+  `qord_order_sim` passes.
 - A changed tile whose signature is compared is still read twice by write-out (554 cycles large,
   `wout_large`), because the staging buffer of the plan is not built. A tile's stored-signature
   read that shares a 16-byte word with the previous tile's signature write waits for that write's
