@@ -68,9 +68,11 @@ Constraints
 Every unit is constrained by ``pnr/layout.sdc``, which reads ``syn/fsn_unit.sdc``, the file of
 the unit runs of synthesis. That file sets the clock of 2,222 ps (450 MHz) on ``clk_i`` and a
 maximum and a minimum delay on every input and output, with the port budgets given in
-:doc:`synthesis`. Minimum delays are 50 ps on inputs and 0 on outputs. ``rst_ni`` is
-asynchronous and has no timing relation to the clock. After the clock tree, clocks are
-propagated.
+:doc:`synthesis`. Minimum delays are 50 ps on inputs and 0 on outputs. A unit's ``rst_ni`` is
+the synchronized reset of the top, driven by the last register of the reset synchronizer, so it
+has the input delay of a registered port (550 ps), and its release into the asynchronous pins of
+the unit's reset registers is timed by the recovery and removal checks of the sign-off. After the
+clock tree, clocks are propagated.
 
 Once the clock is propagated, the registers of a unit see the latency of the clock tree, up to
 about 300 ps at WC. A port delay taken from the ideal clock edge would then reach every register that

@@ -1902,9 +1902,16 @@ Timing exceptions
 
    * - Exception
      - Reason
-   * - ``set_false_path -from [get_ports rst_ni]``
-     - ``rst_ni`` is asserted asynchronously and reaches only the reset synchronizer, so the
-       port has no timing relation to ``clk_i``. The release from the synchronizer is still
-       timed by the recovery and removal checks.
+   * - ``set_false_path -from [get_ports rst_ni]``, in the constraints of the whole builds only
+     - The block's ``rst_ni`` is asserted asynchronously and reaches only the reset synchronizer,
+       so the port has no timing relation to ``clk_i``.
+
+The release of the synchronized reset into the reset registers of the block is timed in the
+layouts of the units, which are the only runs with a buffered reset net. There the unit's
+``rst_ni`` is the synchronizer's output and carries the input delay of a registered port
+(550 ps, ``syn/fsn_unit.sdc``), and the sign-off checks recovery and removal at both corners
+(:doc:`layout`). The timing of a whole build's netlist leaves recovery and removal out, because
+its reset net is not buffered before layout, so the wire from the synchronizer to each unit is
+timed in no run.
 
 No other exception is set, and the clock is never relaxed to meet a path.

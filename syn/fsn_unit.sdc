@@ -76,7 +76,12 @@ if {[llength $block_outputs] > 0} {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load $port_load $outputs
 
-# rst_ni is asserted asynchronously and reaches only the reset synchronizer,
-# so the port has no timing relation to clk_i. The release from the
-# synchronizer is still timed by the recovery and removal checks.
-set_false_path -from [get_ports rst_ni]
+# In a unit, rst_ni is the synchronized reset of the top, which comes from a
+# register and drives the asynchronous pins of the unit's reset registers, so
+# its release is timed like any registered input by the recovery and removal
+# checks.
+set reset_input [get_ports -quiet rst_ni]
+if {[llength $reset_input] > 0} {
+  set_input_delay -clock clk_i -max $registered_delay $reset_input
+  set_input_delay -clock clk_i -min $port_delay_min $reset_input
+}
