@@ -139,8 +139,10 @@ known.
 Whole builds
 ------------
 
-``make synth-large`` and ``make synth-small`` were run on this design, and ``make sta-small`` on
-the small build's netlist. ``make sta-large`` was stopped unfinished.
+``make synth-large`` and ``make synth-small`` were run on this design, with the clipper as it was
+before the overflow guard of its cut. ``make sta-small`` was
+run on the small build's netlist of an earlier design, and ``make sta-large`` was stopped
+unfinished.
 
 .. list-table::
    :header-rows: 1
@@ -152,23 +154,22 @@ the small build's netlist. ``make sta-large`` was stopped unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,230,384
-     - 619,342
-     - 631,348
-     - 1
-     - ``u_rast`` walk into the first stage of a lane (``u_walk.group_bx_q`` to
-       ``s1_interp_x_q``)
+     - 3,255,773
+     - 625,706
+     - 642,060
+     - 24
+     - ``u_rast`` walk into the first stage of a lane (``u_walk.group_pick_q`` to
+       ``s1_interp_y_q``)
    * - ``make synth-small``
-     - 1,498,267
-     - 287,979
-     - 268,238
-     - -472
-     - ``u_setup/u_div`` a step of the reciprocal (``divisor_q`` to ``rem_q``), a path that
-       synthesis built slow once the build missed by more than 15%
+     - 1,511,898
+     - 291,176
+     - 276,784
+     - -537
+     - ``u_rast`` constant multiples of the depth gradients (``stage1_tri_q`` to
+       ``stage2_depth_step_y_q``)
 
 The large build meets 2,222 ps. The small build misses by more than 15% because of the
-rasterizer's depth steps (Least period), so synthesis relaxed every path and its latest path is
-not the one that misses first. The open timer (``make sta-small``) reports a worst slack of
+rasterizer's depth steps (Least period), so synthesis relaxed every path. The open timer (``make sta-small``) reports a worst slack of
 -54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into the data pins of
 the tile scheduler's chain registers, a net that only layout buffers, so it gives no figure that
 bears on the clock before layout.
