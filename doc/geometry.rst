@@ -387,19 +387,22 @@ For each plane the distances of every vertex of the current polygon ``P0 .. Pn-1
 When every vertex is inside, the plane is skipped. When none is, the triangle is culled. Otherwise
 the new polygon is built by going round the edges ``(Pi, Pi+1)`` for ``i`` from 0 to ``n - 1``, with
 ``Pn = P0``. For each edge, ``Pi`` is appended when it is inside, and then, when exactly one of
-``Pi`` and ``Pi+1`` is inside, their intersection is appended. The intersection is always computed
-from the inside endpoint ``I`` towards the outside endpoint ``O``, whatever the direction of the
-edge, so two triangles that share an edge produce bit-identical vertices on it. With distances
-``dI`` and ``dO``:
+``Pi`` and ``Pi+1`` is inside, their intersection is appended. The intersection is computed from
+the endpoint ``S`` whose distance is smaller in magnitude towards the other endpoint ``E``, whatever
+the direction of the edge. Magnitudes are compared as the low 31 bits of the distances, so a NaN
+distance counts as the larger, and on a tie ``S`` is the inside endpoint. Two triangles that share
+an edge therefore produce bit-identical vertices on it. With distances ``dS`` and ``dE``:
 
 .. code-block:: text
 
-   t = fl(dI * recip(fl(dI - dO)))
-   c = fl(I_c + fl(t * fl(O_c - I_c)))     for x, y, z, w, bary[0] and bary[1]
+   t = fl(dS * recip(fl(dS - dE)))
+   c = fl(S_c + fl(t * fl(E_c - S_c)))     for x, y, z, w, bary[0] and bary[1]
 
-where ``recip`` is the correctly rounded reciprocal. A triangle is cut into at most 9 vertices. A
-plane that would make the polygon longer than 9 vertices, which rounding can cause only for a
-polygon that is not convex in binary32, culls the triangle.
+where ``recip`` is the correctly rounded reciprocal. Starting from the endpoint nearer the plane
+keeps ``t`` at most one half before rounding, so an endpoint whose coordinates are thousands of
+times those of the other does not swamp it in the rounding. A triangle is cut into at most 9
+vertices. A plane that would make the polygon longer than 9 vertices, which rounding can cause
+only for a polygon that is not convex in binary32, culls the triangle.
 
 After the last plane, the triangle is culled when any vertex has a ``w`` that is not a positive
 normal number or an ``x``, ``y`` or ``z`` that is an infinity or a NaN. This covers a vertex at the

@@ -86,11 +86,24 @@ class fsn_ref_clipper;
     return f32_add(i, f32_mul(t, f32_sub(o, i)));
   endfunction
 
-  // always from the inside endpoint, so neighbours produce the same vertex
-  static function automatic ref_clip_vertex_t crossing(ref_clip_vertex_t i, ref_clip_vertex_t o,
-                                                       logic [31:0] d_i, logic [31:0] d_o);
-    ref_clip_vertex_t r;
-    logic [31:0] t = f32_mul(d_i, f32_recip(f32_sub(d_i, d_o)));
+  // From the endpoint nearer the plane, the inside one on a tie, so that neighbours produce the
+  // same vertex and a far endpoint does not swamp a near one in the rounding.
+  static function automatic ref_clip_vertex_t crossing(
+      ref_clip_vertex_t kept, ref_clip_vertex_t cut, logic [31:0] d_kept, logic [31:0] d_cut);
+    ref_clip_vertex_t r, i, o;
+    logic [31:0] d_i, d_o, t;
+    if (d_cut[30:0] < d_kept[30:0]) begin
+      i   = cut;
+      o   = kept;
+      d_i = d_cut;
+      d_o = d_kept;
+    end else begin
+      i   = kept;
+      o   = cut;
+      d_i = d_kept;
+      d_o = d_cut;
+    end
+    t = f32_mul(d_i, f32_recip(f32_sub(d_i, d_o)));
     r.x = towards(t, i.x, o.x);
     r.y = towards(t, i.y, o.y);
     r.z = towards(t, i.z, o.z);

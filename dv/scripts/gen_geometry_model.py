@@ -531,9 +531,9 @@ def plane_distance(plane, v, scale_x, scale_y):
     return add(m, c) if plane % 2 == 0 else sub(m, c)
 
 
-def intersect(inner, outer, d_inner, d_outer):
-    t = mul(d_inner, recip(sub(d_inner, d_outer)))
-    return tuple(add(a, mul(t, sub(b, a))) for a, b in zip(inner, outer))
+def intersect(start, end, d_start, d_end):
+    t = mul(d_start, recip(sub(d_start, d_end)))
+    return tuple(add(a, mul(t, sub(b, a))) for a, b in zip(start, end))
 
 
 def clip_polygon(slot, tri):
@@ -556,6 +556,8 @@ def clip_polygon(slot, tri):
                 result.append(polygon[i])
             if keep[i] != keep[j]:
                 a, b = (i, j) if keep[i] else (j, i)
+                if d[b] & 0x7FFFFFFF < d[a] & 0x7FFFFFFF:
+                    a, b = b, a
                 result.append(intersect(polygon[a], polygon[b], d[a], d[b]))
         if len(result) > MAX_POLYGON:
             return None

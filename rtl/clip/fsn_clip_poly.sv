@@ -142,6 +142,29 @@ module fsn_clip_poly
     none_inside  = ((on_inside & counted) == '0);
   end
 
+  // Each cut starts from the endpoint whose distance is smaller in magnitude, the inside one on a
+  // tie, so that a far endpoint cannot swamp a near one in the rounding. The choice is registered
+  // per edge while the polygon waits in STATE_DECIDE.
+  logic [MaxVertices-1:0] starts_next_q;
+  logic [MaxVertices-1:0] starts_first_q;
+  logic [MaxVertices-1:0] starts_next;
+  logic [MaxVertices-1:0] starts_first;
+
+  always_comb begin
+    for (int i = 0; i < MaxVertices; i++) begin
+      logic [30:0] magnitude;
+      logic [30:0] next_magnitude;
+      logic [30:0] first_magnitude;
+      magnitude = distance_q[i][30:0];
+      next_magnitude = distance_q[(i+1)%MaxVertices][30:0];
+      first_magnitude = distance_q[0][30:0];
+      starts_next[i] = (magnitude < next_magnitude)
+                       || (magnitude == next_magnitude && on_inside[i]);
+      starts_first[i] = (magnitude < first_magnitude)
+                        || (magnitude == first_magnitude && on_inside[i]);
+    end
+  end
+
   // edge walk
   index_t next_index;
   logic edge_cut;
@@ -194,8 +217,16 @@ module fsn_clip_poly
       .element_o(distance_next)
   );
 
+  logic [Slots-1:0] starts_next_flags;
+  logic [Slots-1:0] starts_first_flags;
+  logic starts_here;
+
+  assign starts_next_flags = Slots'(starts_next_q);
+  assign starts_first_flags = Slots'(starts_first_q);
+  assign starts_here = last_edge ? starts_first_flags[index_q] : starts_next_flags[index_q];
+
   always_comb begin
-    if (inside_flags[index_q]) begin
+    if (starts_here) begin
       inner = indexed;
       outer = following;
       inner_distance = distance_this;
@@ -593,6 +624,10 @@ module fsn_clip_poly
       end else if (plane_q != '0 && distance_valid) begin
         distance_q[received_q] <= distance;
       end
+    end
+    if (state_q == STATE_DECIDE) begin
+      starts_next_q  <= starts_next;
+      starts_first_q <= starts_first;
     end
     if (state_q == STATE_PROJECT && project_valid_i) begin
       for (int k = 0; k < 3; k++) begin
