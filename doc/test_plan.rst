@@ -409,19 +409,22 @@ it instantiates, so the RTL is compiled without any define.
        triangle. Every second mesh of a kind has a depth plane that crosses the near and far
        planes inside the target. The others keep their depth in range out to the guard band,
        and their vertices near it are scaled by 2^-8 to 2^8. Those of a crossing mesh stay within
-       a factor of 4, because a near-plane cut from a vertex scaled 2^16 times its neighbour can
-       land pixels off the plane. The corner fans are chosen among candidates that the reference
-       clipper judges, one of them with a polygon where no ear qualifies, and the test fails
-       unless such a polygon, a vertex behind the eye and one at ``w = 0`` are drawn. Corner
-       rings whose depth stays in range are chosen among candidates with two or more polygons
-       cut into ears. The first
-       pass also draws a corner ring kept from the campaign, whose two triangles at one corner
-       overlap along their shared edge (a known failure). Besides the comparison of every quad
+       a factor of 4. The corner fans are chosen among candidates that the reference clipper
+       judges, one of them with a polygon cut incompletely (no ear qualifies, or the last three
+       vertices are left out), and the test fails unless such a polygon, a vertex behind the eye
+       and one at ``w = 0`` are drawn. Corner rings whose depth stays in range are chosen among
+       candidates with two or more polygons cut into ears, or else the last candidate is kept.
+       The first pass also draws the corner ring of ``corner_ring``. Besides the comparison of every quad
        with the model, the dispatched coverage of each mesh is counted per sample of the target:
        no sample may be covered twice, a sample more than 1.5 pixels inside the depth range must
        be covered once and one as far outside it not at all, and every count must equal the
        model's and the winding of the model's snapped outlines. ``clip_mesh_long`` runs six
        meshes of each kind, six of them with such a polygon, on ten seeds in ``make regress``.
+   * - ``corner_ring``
+     - A corner ring kept from the mesh campaign, drawn alone as one fan of eight triangles on a
+       32 x 32 target. One rim vertex lies just outside the lower left guard-band corner, and its
+       two neighbours on the rim are scaled some 2^14 times above it. Every sample of the target
+       must be covered exactly once, with the counts of ``clip_mesh``.
    * - ``stray_draw``
      - Passes of one strip, each followed by a stray ``DRAW`` with the next sequence number. The
        command and vertex drivers hold the stray header and the pass's last vertex and let

@@ -31,7 +31,7 @@ class fsn_tb_mesh;
     real beta;
     real gamma;
     bit  crossing;
-    int  ears_failed;
+    int  incomplete;
   } mesh_t;
 
   static int size = 32;
@@ -120,7 +120,7 @@ class fsn_tb_mesh;
     m.kind = kind;
     m.crossing = crossing;
     m.gamma = uniform(0.45, 0.55);
-    m.ears_failed = 0;
+    m.incomplete = 0;
     if (crossing) begin
       m.alpha = either_sign(uniform(0.6, 1.0));
       m.beta  = either_sign(uniform(0.0, 0.3));
@@ -136,11 +136,8 @@ class fsn_tb_mesh;
     return m;
   endfunction
 
-  // Scale of a vertex near the guard band. The near plane is cut from the
-  // inside vertex, so a cut from a vertex past the guard band scaled 2^16
-  // times its neighbour loses the neighbour in the rounding and can land
-  // pixels off the plane. Meshes whose depth crosses the target keep their
-  // scales within a factor of 4 to avoid that.
+  // Scale of a vertex near the guard band. Meshes whose depth crosses the
+  // target keep their scales within a factor of 4.
   static function real spread(mesh_t m);
     return m.crossing ? uniform(0.5, 2.0) : 2.0 ** uniform(-8.0, 8.0);
   endfunction
@@ -340,11 +337,8 @@ class fsn_tb_mesh;
   endfunction
 
   // A corner ring found by the campaign on the 32 x 32 target, center first.
-  // The triangles at its lower left corner, (A, V, C) and (V, B, C) as
-  // assembly sends them, both snap to polygons that cross themselves near V,
-  // and both leave out their last three vertices. Their first ears end on two
-  // different cut vertices near V, so they overlap in a thin wedge along the
-  // shared edge from C, which covers samples (0, 6), (1, 7) and (2, 8) twice.
+  // Its lower left rim vertex lies just outside the guard-band corner, and its
+  // two neighbours on the rim are scaled some 2^14 times above it.
   static function void kept_ring(fsn_tb_scene scene, output ref_vertex_t list[$]);
     logic [31:0] ring[9][4] = '{
         '{32'hc0aa0000, 32'hc01c0000, 32'h4082f1e8, 32'h41000000},
@@ -401,7 +395,7 @@ class fsn_tb_mesh;
         out = fsn_ref_clipper::clip(v, st);
         path = out.result != CLIP_SENT ? "clipped away" : out.ears_failed ? "no ear qualifies" :
             out.last_left_out ? "last three left out" : out.ears ? "ears" : "fan";
-        if (out.ears_failed) failed++;
+        if (out.ears_failed || out.last_left_out) failed++;
         if (out.ears) cut_into_ears++;
       end
       if (count) paths[path] = paths.exists(path) ? paths[path] + 1 : 1;
@@ -429,14 +423,14 @@ class fsn_tb_mesh;
   static function void add_mesh(fsn_tb_scene scene, mesh_t m, fsn_topology_e topology,
                                 ref_vertex_t list[$]);
     int cut_into_ears;
-    m.ears_failed = judge(topology, list, 1, cut_into_ears);
+    m.incomplete = judge(topology, list, 1, cut_into_ears);
     tally(list);
     m.draw_id = scene.draw(topology, list);
     meshes.push_back(m);
   endfunction
 
   // Three passes: fans from a guard-band corner, some chosen among those with
-  // a polygon where no ear qualifies, then the other fans, then the grids.
+  // a polygon cut incompletely, then the other fans, then the grids.
   // Corner rings whose depth stays in range are chosen among those with two
   // or more polygons cut into ears.
   // Every second mesh of a kind has a depth plane that crosses the near and
@@ -468,7 +462,7 @@ class fsn_tb_mesh;
       add_mesh(s, m, TOPO_FAN, list);
     end
     s.end_pass();
-    $display("corner fans: %0d kept of %0d candidates, %0d with a polygon where no ear qualifies",
+    $display("corner fans: %0d kept of %0d candidates, %0d with a polygon cut incompletely",
              found + plain, candidates, found);
 
     s.begin_pass(size, size);
@@ -543,7 +537,7 @@ class fsn_tb_mesh;
   // outlines, and the depth plane. Where the plane is more than 1.5 pixels
   // inside the depth range the count must be one, and where it is as far
   // outside, zero. No count may pass one.
-  static function void check(fsn_tb_env e);
+  static function void check(fsn_tb_env e, bit campaign = 1);
     int dut[string], model[string], winding[string];
     int twice = 0, missed = 0, stray = 0, unequal = 0, unwound = 0, reported = 0;
     bit mesh_of[int];
@@ -608,8 +602,8 @@ class fsn_tb_mesh;
             if (fault == "" || reported >= 20) continue;
             reported++;
             $display(
-                "mesh %0d (%s, draw %0d, %0d polygons without an ear): sample (%0d, %0d) %0d %s: %0d times, model %0d, winding %0d, z %f",
-                m, KINDS[mesh.kind], mesh.draw_id, mesh.ears_failed, px, py, k, fault, seen,
+                "mesh %0d (%s, draw %0d, %0d polygons cut incompletely): sample (%0d, %0d) %0d %s: %0d times, model %0d, winding %0d, z %f",
+                m, KINDS[mesh.kind], mesh.draw_id, mesh.incomplete, px, py, k, fault, seen,
                 expected, wound, depth);
           end
         end
@@ -629,10 +623,33 @@ class fsn_tb_mesh;
     if (unequal > 0) e.fail($sformatf("%0d samples whose count differs from the model", unequal));
     if (unwound > 0)
       e.fail($sformatf("%0d samples covered other than the snapped outlines wind", unwound));
+    if (!campaign) return;
+    if (!paths.exists("no ear qualifies") && !paths.exists("last three left out"))
+      e.fail("no polygon of the campaign was cut incompletely");
     if (!paths.exists("no ear qualifies"))
-      e.fail("no polygon of the campaign reached the cut where no ear qualifies");
+      $display("no polygon of the campaign reached the cut where no ear qualifies");
     if (behind == 0 || at_horizon == 0) e.fail("no vertex behind the eye or at w = 0");
   endfunction
+
+  // The kept corner ring alone, on its 32 x 32 target. Every sample must be covered exactly once.
+  static task corner_ring(fsn_tb_env e);
+    fsn_tb_scene s = new();
+    ref_vertex_t list[$];
+    mesh_t m = plane(6, 0);
+    int partials, primitive_entries;
+    size = 32;
+    m.alpha = 0.0;
+    m.beta = 0.0;
+    m.gamma = 0.511;
+    s.begin_pass(size, size);
+    s.add(depth_packet(1, 1, CMP_ALWAYS, 0, 0));
+    kept_ring(s, list);
+    add_mesh(s, m, TOPO_FAN, list);
+    s.end_pass();
+    fsn_tb_tests::begin_stream(e, s);
+    fsn_tb_tests::finish_stream(e, partials, primitive_entries);
+    check(e, 0);
+  endtask
 
   static task run(fsn_tb_env e);
     fsn_tb_scene s = new();

@@ -435,6 +435,8 @@ module tb_top;
       fsn_tb_slivers::run(env);
     end else if (test == "clip_mesh") begin
       fsn_tb_mesh::run(env);
+    end else if (test == "corner_ring") begin
+      fsn_tb_mesh::corner_ring(env);
     end else if (test == "stray_draw") begin
       fsn_tb_stray::run(env);
     end else if (fsn_tb_bandwidth::runs(test)) begin

@@ -338,8 +338,12 @@ SLOW_TESTS += tb_bin_rate_large tb_bin_rate_small tb_wout_rate_large
 $(eval $(call tb_test,surfaces,TESTS))
 
 # Closed meshes over the whole target through the guard band, the near and far planes and
-# w = 0, with polygons where no ear qualifies. The regression runs more meshes on more seeds.
+# w = 0, with polygons cut incompletely. The regression runs more meshes on more seeds.
 $(eval $(call tb_test,clip_mesh,TESTS))
+
+# the corner ring of the mesh campaign alone, whose neighbours at its lower left corner once
+# covered samples of their shared edge twice
+$(eval $(call tb_test,corner_ring,TESTS))
 $(eval $(call tb_test,clip_mesh_long,LONG_TESTS))
 $(foreach build,large small,\
   $(eval tb_clip_mesh_long_$(build)_ARGS := +TEST=clip_mesh +NAME=tb_clip_mesh_long_$(build) \

@@ -292,30 +292,17 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   response, which can slow compared tiles. That was found by reading the design and has no test.
 - A clipped polygon that crosses itself after snapping may be cut incompletely, as
   `doc/geometry.rst` specifies. The lobe wound against the polygon's sign is then not covered,
-  samples of a left-out last triangle are covered once where the polygon winds zero times, and
-  when no ear qualifies the rest of the polygon is culled, which can leave a gap (once in 15,000
-  random triangles with a vertex just outside a guard-band corner). The mesh campaign reaches
-  that case and found no sample of the target left uncovered by it, but it found two neighbours
-  that both cover samples along a whole shared edge (next item). `tb_clip_slivers_*` checks only that no sample of such a polygon is covered twice.
-  The refused-apex and refused-ear paths are reached only by the unit test `geom_clip_cut`.
-- Data corruption, which blocks the release: two neighbours in a mesh can both cover samples
-  along their shared edge, far from the fold that causes it (`tb_clip_mesh_*`, known failures).
-  Where a vertex lies just outside a guard-band corner, the snapped polygons of both triangles
-  that share the edge to it can cross themselves near that corner. In the kept case the fold
-  comes from the cut of the left guard plane on an edge whose inside vertex is scaled about 2^14
-  above the outside one, which lands 8 pixels inside the guard line (see the next item). Each
-  polygon then leaves out its last three vertices, and their ears end on two different cut
-  vertices, so they overlap in a thin wedge along the whole shared edge. The kept corner ring of
-  the campaign covers five samples of its 32 x 32 target twice, and the design agrees with the
-  model on it in both builds. The polygons where no ear qualifies that the campaign draws left no
-  sample of the target uncovered.
-- Every plane is cut from the inside vertex, so where the coordinates of that vertex are some
-  2^14 times or more those of the outside vertex, the outside vertex is lost in the rounding and
-  the cut vertex can land several pixels off the plane. Neighbours still share the cut vertex.
-  At the near plane this moves the edge of a mesh by pixels, and at a guard-band corner it folds
-  polygons, as in the item above. This was found with the model alone, and `tb_clip_mesh_*`
-  keeps the scales of meshes whose depth crosses the target within a factor of 4 to stay clear
-  of it.
+  samples of a left-out last triangle are covered once where the polygon winds zero times, and when
+  no ear qualifies the rest of the polygon is culled, which can leave a gap. Each cut starts from
+  the endpoint nearer the plane, so a far endpoint no longer moves a cut vertex by pixels, but
+  snapping can still make a polygon near a guard-band corner cross itself. An ear of such a polygon
+  can then cover a sample in a thin wedge where the polygon winds zero times and a neighbour covers
+  it too, so that the sample is covered twice. That was found by reasoning and no test has shown it.
+  The mesh campaign (`tb_clip_mesh_*`) keeps corner fans with polygons whose last three vertices are
+  left out and finds every sample of its target covered once. It no longer reaches the cut where no
+  ear qualifies, which only the unit test `geom_clip_cut` reaches, together with the refused-apex
+  and refused-ear paths. `tb_clip_slivers_*` checks only that no sample of such a polygon is covered
+  twice.
 - The clipper works on one polygon at a time, so a scene of many near-clipped triangles is slow
   (the clipper rows above).
 - Vertices are matched to draws by the `DRAW` sequence number, which the driver must advance by 1
