@@ -389,9 +389,10 @@ the new polygon is built by going round the edges ``(Pi, Pi+1)`` for ``i`` from 
 ``Pn = P0``. For each edge, ``Pi`` is appended when it is inside, and then, when exactly one of
 ``Pi`` and ``Pi+1`` is inside, their intersection is appended. The intersection is computed from
 the endpoint ``S`` whose distance is smaller in magnitude towards the other endpoint ``E``, whatever
-the direction of the edge. Magnitudes are compared as the low 31 bits of the distances, so a NaN
-distance counts as the larger, and on a tie ``S`` is the inside endpoint. Two triangles that share
-an edge therefore produce bit-identical vertices on it. With distances ``dS`` and ``dE``:
+the direction of the edge. Magnitudes are compared as the low 31 bits of the distances, and on a
+tie ``S`` is the inside endpoint. When either distance is 2^127 or more in magnitude, an infinity
+or a NaN included, ``S`` is the inside endpoint too, because ``fl(dS - dE)`` could overflow. Two
+triangles that share an edge therefore produce bit-identical vertices on it. With distances ``dS`` and ``dE``:
 
 .. code-block:: text
 

@@ -87,12 +87,14 @@ class fsn_ref_clipper;
   endfunction
 
   // From the endpoint nearer the plane, the inside one on a tie, so that neighbours produce the
-  // same vertex and a far endpoint does not swamp a near one in the rounding.
+  // same vertex and a far endpoint does not swamp a near one in the rounding. From the inside
+  // one when either distance reaches 2^127, where their difference can overflow.
   static function automatic ref_clip_vertex_t crossing(
       ref_clip_vertex_t kept, ref_clip_vertex_t cut, logic [31:0] d_kept, logic [31:0] d_cut);
     ref_clip_vertex_t r, i, o;
     logic [31:0] d_i, d_o, t;
-    if (d_cut[30:0] < d_kept[30:0]) begin
+    bit huge = &d_kept[30:24] || &d_cut[30:24];
+    if (!huge && d_cut[30:0] < d_kept[30:0]) begin
       i   = cut;
       o   = kept;
       d_i = d_cut;

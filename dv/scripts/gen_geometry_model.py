@@ -531,6 +531,11 @@ def plane_distance(plane, v, scale_x, scale_y):
     return add(m, c) if plane % 2 == 0 else sub(m, c)
 
 
+def huge(distance):
+    """At least 2^127 in magnitude, an infinity or a NaN, where a distance difference can overflow."""
+    return distance & 0x7F000000 == 0x7F000000
+
+
 def intersect(start, end, d_start, d_end):
     t = mul(d_start, recip(sub(d_start, d_end)))
     return tuple(add(a, mul(t, sub(b, a))) for a, b in zip(start, end))
@@ -556,7 +561,7 @@ def clip_polygon(slot, tri):
                 result.append(polygon[i])
             if keep[i] != keep[j]:
                 a, b = (i, j) if keep[i] else (j, i)
-                if d[b] & 0x7FFFFFFF < d[a] & 0x7FFFFFFF:
+                if not (huge(d[a]) or huge(d[b])) and d[b] & 0x7FFFFFFF < d[a] & 0x7FFFFFFF:
                     a, b = b, a
                 result.append(intersect(polygon[a], polygon[b], d[a], d[b]))
         if len(result) > MAX_POLYGON:

@@ -6,6 +6,7 @@ import itertools
 import math
 import random
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 sys.dont_write_bytecode = True
@@ -488,11 +489,30 @@ def clip_draws(stream, rng, slots):
                            F(rng.uniform(-1.0, 2.0)), F(w)))
         stream.add(rng.choice([gm.TOPO_STRIP, gm.TOPO_FAN, gm.TOPO_LIST]), points,
                    rng.randrange(len(slots)))
+    # a far-plane cut whose distance difference overflows, in every position
+    huge = [(F(1000.0), F(0.0), F(2.0e38), F(1.0)), (F(0.0), F(0.0), F(5.0e37), F(3.0e38)),
+            (F(-1000.0), F(500.0), F(0.5), F(1.0))]
+    for turn in range(3):
+        stream.add(gm.TOPO_LIST, huge[turn:] + huge[:turn], 0)
     # every cull mode on clipped triangles
     tri = [(F(-0.5), F(-0.5), F(-0.5), F(1.0)), (F(0.5), F(-0.5), F(0.5), F(1.0)),
            (F(0.0), F(0.5), F(0.5), F(1.0))]
     for slot in range(8):
         stream.add(gm.TOPO_LIST, tri + [tri[0], tri[2], tri[1]], slot)
+
+
+def outside_depth_range(result, slots):
+    """Every clipped vertex lies within its slot's depth range, give or take 2^-10."""
+    for t in result.tris:
+        if t["kind"] != gm.ITEM_TRIANGLE or not t["clipped"]:
+            continue
+        near, far = gm.exact(slots[t["slot"]].near), gm.exact(slots[t["slot"]].far)
+        for v in t["vertex"]:
+            z = gm.exact(v[2]) if not gm.nonfinite(v[2]) else None
+            if z is None or not min(near, far) - Fraction(1, 1024) <= z <= \
+                    max(near, far) + Fraction(1, 1024):
+                raise AssertionError(f"draw {t['draw_id']}: clipped vertex with depth {v[2]:08x}"
+                                     f" outside the depth range")
 
 
 def shared_edges(result):
@@ -898,6 +918,7 @@ def main():
                   f" {sizes.count(MAX_POLYGON)} of {MAX_POLYGON} vertices")
             if args.scenario == "clip" and sizes.count(MAX_POLYGON) == 0:
                 raise AssertionError(f"no polygon of {MAX_POLYGON} vertices")
+            outside_depth_range(result, slots)
             if args.scenario in ("reversed", "nofan") and not args.no_coverage:
                 checked, extra = polygon_coverage(result, exact=args.scenario == "reversed")
                 print(f"coverage: {checked} samples checked, {extra} covered where the snapped"

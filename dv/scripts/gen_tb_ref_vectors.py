@@ -237,7 +237,8 @@ def is_inside(d):
 
 
 def crossing(inner, outer, d_in, d_out):
-    if d_out & 0x7FFFFFFF < d_in & 0x7FFFFFFF:
+    huge = d_in & 0x7F000000 == 0x7F000000 or d_out & 0x7F000000 == 0x7F000000
+    if not huge and d_out & 0x7FFFFFFF < d_in & 0x7FFFFFFF:
         inner, outer, d_in, d_out = outer, inner, d_out, d_in
     t = mul(d_in, recip(sub(d_in, d_out)))
     return tuple(add(i, mul(t, sub(o, i))) for i, o in zip(inner, outer))

@@ -143,8 +143,9 @@ module fsn_clip_poly
   end
 
   // Each cut starts from the endpoint whose distance is smaller in magnitude, the inside one on a
-  // tie, so that a far endpoint cannot swamp a near one in the rounding. The choice is registered
-  // per edge while the polygon waits in STATE_DECIDE.
+  // tie, so that a far endpoint cannot swamp a near one in the rounding. It starts from the inside
+  // one when either distance reaches 2^127, where their difference can overflow. The choice is
+  // registered per edge while the polygon waits in STATE_DECIDE.
   logic [MaxVertices-1:0] starts_next_q;
   logic [MaxVertices-1:0] starts_first_q;
   logic [MaxVertices-1:0] starts_next;
@@ -155,13 +156,21 @@ module fsn_clip_poly
       logic [30:0] magnitude;
       logic [30:0] next_magnitude;
       logic [30:0] first_magnitude;
+      logic huge;
+      logic next_huge;
+      logic first_huge;
       magnitude = distance_q[i][30:0];
       next_magnitude = distance_q[(i+1)%MaxVertices][30:0];
       first_magnitude = distance_q[0][30:0];
-      starts_next[i] = (magnitude < next_magnitude)
-                       || (magnitude == next_magnitude && on_inside[i]);
-      starts_first[i] = (magnitude < first_magnitude)
-                        || (magnitude == first_magnitude && on_inside[i]);
+      huge = &magnitude[30:24];
+      next_huge = &next_magnitude[30:24];
+      first_huge = &first_magnitude[30:24];
+      starts_next[i] = (huge || next_huge) ? on_inside[i]
+                       : (magnitude < next_magnitude)
+                         || (magnitude == next_magnitude && on_inside[i]);
+      starts_first[i] = (huge || first_huge) ? on_inside[i]
+                        : (magnitude < first_magnitude)
+                          || (magnitude == first_magnitude && on_inside[i]);
     end
   end
 
