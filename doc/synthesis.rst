@@ -261,12 +261,12 @@ estimate.
      - 6
      - low half of a binary32 product of the determinant test (``s1_b`` to ``s2_low``)
    * - ``fsn_clip``
-     - 156,965
+     - 156,248
      - 35,035
-     - 24,566
-     - 2
-     - low half of a binary32 product of the vertex projection, ``u_ndc_z.s1_b`` to
-       ``u_ndc_y.s2_low``
+     - 24,481
+     - 3
+     - low half of a binary32 product of the vertex projection, ``u_ndc_y.s1_b`` to
+       ``u_ndc_x.s2_low``
    * - ``fsn_bin`` (1)
      - 141,015
      - 33,205
