@@ -288,7 +288,7 @@ it instantiates, so the RTL is compiled without any define.
        planes (and the same fan unclipped, as a control), grids across all three, and slivers
        that snap to zero area. Three passes probe the rarer rules: unclipped triangles on a
        viewport that reaches past 8,192 and is clamped to the guard band, a cut that leaves a
-       NaN x with a finite w, and a sliver that one plane takes to 10 vertices. Besides the
+       NaN x with a finite w, and a sliver through three corners of the guard band. Besides the
        comparison with the model, every sample of a planar mesh inside its depth range must
        be covered exactly once, and none outside it. The barycentrics of clipped quads are
        checked against float64 on their sub-triangle, and each sub-triangle vertex's

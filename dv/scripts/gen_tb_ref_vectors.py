@@ -123,7 +123,7 @@ def main():
     for _ in range(args.clip_count):
         lines.append(clip_vector(rng))
     for turn in range(3):
-        lines.append(clip_line(TEN_VERTICES[turn:] + TEN_VERTICES[:turn], (0, 0, 1, 1, 0, ONE)))
+        lines.append(clip_line(CORNER_SLIVER[turn:] + CORNER_SLIVER[:turn], (0, 0, 1, 1, 0, ONE)))
     for _ in range(args.clip_count // 4):
         lines.append(cut_vector(rng))
     for _ in range(args.clip_count // 4):
@@ -473,9 +473,8 @@ def clip_vector(rng):
     return clip_line(vertices, view)
 
 
-# A sliver through the corners of the guard band that rounding leaves not convex, so that a plane
-# takes its polygon to 10 vertices. Found by a random search with the rules of this script.
-TEN_VERTICES = [(0x47b9faba, 0x47ba1a03, 0x4016b605, 0x40b9da92),
+# A sliver through three corners of the guard band on a 1 x 1 viewport, cut to 8 vertices.
+CORNER_SLIVER = [(0x47b9faba, 0x47ba1a03, 0x4016b605, 0x40b9da92),
                 (0x46027eb5, 0xc60631d5, 0xb2d2f5ce, 0x3f0631d4),
                 (0xc73189d5, 0xc73189ce, 0x403189cc, 0x403189c6)]
 

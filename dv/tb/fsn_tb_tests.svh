@@ -1018,7 +1018,7 @@ class fsn_tb_tests;
     void'(s.draw(TOPO_LIST, list));
     s.end_pass();
 
-    // a sliver that rounding leaves not convex, so that a plane takes its polygon to 10 vertices
+    // a sliver through three corners of the guard band, cut to 8 vertices
     s.begin_pass(64, 64);
     s.add(viewport_packet(0, 0, 1, 1, 32'h0, 32'h3F80_0000));
     list.delete();

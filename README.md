@@ -303,6 +303,11 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   ear qualifies, which only the unit test `geom_clip_cut` reaches, together with the refused-apex
   and refused-ear paths. `tb_clip_slivers_*` checks only that no sample of such a polygon is covered
   twice.
+- No test reaches the clipper's cull of a polygon that a plane would take past 9 vertices
+  (`overflow_q` in `fsn_clip_poly`), and no triangle is known that reaches it with each cut started
+  from the endpoint nearer the plane. The sliver of the `clip` scene and of the reference vectors is
+  cut to 8 vertices. The clipper's coverage figures were not measured again after the change of the
+  cut.
 - The clipper works on one polygon at a time, so a scene of many near-clipped triangles is slow
   (the clipper rows above).
 - Vertices are matched to draws by the `DRAW` sequence number, which the driver must advance by 1
