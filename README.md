@@ -174,7 +174,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.3% branches large, 97.5% and 96.2% small, every unit above 90% (clipper 94.5% and 91.7% on both builds), every cover point hit | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 24 ps large (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane, with the clipper before the overflow guard of its cut), missed by 537 ps small, which relaxes every path and whose latest path is the rasterizer's depth steps; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
-| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 22, bin 30, pbm 29, tsched 12, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 11, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
+| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 29, tsched 12, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | layouts of earlier RTL, which every unit has changed since, so none is a layout of this design: met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | on earlier RTL of every unit, as for layout: routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s); fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
@@ -293,30 +293,22 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   response, which can slow compared tiles. That was found by reading the design and has no test.
 - A clipped polygon that crosses itself after snapping may be cut incompletely, as
   `doc/geometry.rst` specifies. The lobe wound against the polygon's sign is then not covered,
-  samples of a left-out last triangle are covered once where the polygon winds zero times, and
-  when no ear qualifies the rest of the polygon is culled, which can leave a gap (once in 15,000
-  random triangles with a vertex just outside a guard-band corner). The mesh campaign reaches
-  that case and found no sample of the target left uncovered by it, but it found two neighbours
-  that both cover samples along a whole shared edge (next item). `tb_clip_slivers_*` checks only that no sample of such a polygon is covered twice.
-  The refused-apex and refused-ear paths are reached only by the unit test `geom_clip_cut`.
-- Data corruption, which blocks the release: two neighbours in a mesh can both cover samples
-  along their shared edge, far from the fold that causes it (`tb_clip_mesh_*`, known failures).
-  Where a vertex lies just outside a guard-band corner, the snapped polygons of both triangles
-  that share the edge to it can cross themselves near that corner. In the kept case the fold
-  comes from the cut of the left guard plane on an edge whose inside vertex is scaled about 2^14
-  above the outside one, which lands 8 pixels inside the guard line (see the next item). Each
-  polygon then leaves out its last three vertices, and their ears end on two different cut
-  vertices, so they overlap in a thin wedge along the whole shared edge. The kept corner ring of
-  the campaign covers five samples of its 32 x 32 target twice, and the design agrees with the
-  model on it in both builds. The polygons where no ear qualifies that the campaign draws left no
-  sample of the target uncovered.
-- Every plane is cut from the inside vertex, so where the coordinates of that vertex are some
-  2^14 times or more those of the outside vertex, the outside vertex is lost in the rounding and
-  the cut vertex can land several pixels off the plane. Neighbours still share the cut vertex.
-  At the near plane this moves the edge of a mesh by pixels, and at a guard-band corner it folds
-  polygons, as in the item above. This was found with the model alone, and `tb_clip_mesh_*`
-  keeps the scales of meshes whose depth crosses the target within a factor of 4 to stay clear
-  of it.
+  samples of a left-out last triangle are covered once where the polygon winds zero times, and when
+  no ear qualifies the rest of the polygon is culled, which can leave a gap. Each cut starts from
+  the endpoint nearer the plane, so a far endpoint no longer moves a cut vertex by pixels, but
+  snapping can still make a polygon near a guard-band corner cross itself. An ear of such a polygon
+  can then cover a sample in a thin wedge where the polygon winds zero times and a neighbour covers
+  it too, so that the sample is covered twice. That was found by reasoning and no test has shown it.
+  The mesh campaign (`tb_clip_mesh_*`) keeps corner fans with polygons whose last three vertices are
+  left out and finds every sample of its target covered once. It no longer reaches the cut where no
+  ear qualifies, which only the unit test `geom_clip_cut` reaches, together with the refused-apex
+  and refused-ear paths. `tb_clip_slivers_*` checks only that no sample of such a polygon is covered
+  twice.
+- No test reaches the clipper's cull of a polygon that a plane would take past 9 vertices
+  (`overflow_q` in `fsn_clip_poly`), and no triangle is known that reaches it with each cut started
+  from the endpoint nearer the plane. The sliver of the `clip` scene and of the reference vectors is
+  cut to 8 vertices. The clipper's coverage figures were not measured again after the change of the
+  cut.
 - The clipper works on one polygon at a time, so a scene of many near-clipped triangles is slow
   (the clipper rows above).
 - Vertices are matched to draws by the `DRAW` sequence number, which the driver must advance by 1
