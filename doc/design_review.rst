@@ -1054,3 +1054,38 @@ give the fix that the built design takes.
      - low
      - Each half holds 96 records, so a copy is 192 words.
      - ``tsched_*`` and the tile scheduler's synthesis run (:doc:`synthesis`).
+
+Clip cut from the nearer endpoint
+---------------------------------
+
+The cut of each clip plane now starts from the endpoint whose distance is the smaller in
+magnitude. The change was reviewed against this specification and the clipper's RTL by working
+the shared edge in both directions, ties, signed zeros, a vertex at ``w = 0``, the barycentrics,
+the per-edge choice for the closing edge and the corner ring, with binary32 arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - When the difference of the two distances overflows, the reciprocal gives zero and the cut
+       vertex is the outside endpoint. A triangle with a vertex at ``z = 2e38, w = 1`` and one at
+       ``w = 3e38`` is then sent with depths far beyond the far plane, where the old rule culled
+       it.
+     - medium
+     - A cut starts from the inside endpoint when either distance reaches 2\ :sup:`127`, as before
+       the change (:doc:`geometry`, Triangles that need clipping).
+     - The reference-vector generator draws that triangle and fails when a clipped depth is out of
+       range. ``tb_ref_selftest`` and the clipper's vectors.
+   * - 2
+     - The sliver that a plane took to 10 vertices is cut to 8 under the new rule, so no test
+       reaches the cull of a polygon longer than 9 vertices.
+     - low
+     - None found. A search of 200,000 perturbations of the sliver reached 10 vertices under
+       neither rule. The miss is listed among the known issues.
+     - None. The cull's path is reached by no test.
