@@ -21,10 +21,9 @@ KNOWN_FAILURES += bin_partial_tight
 # expects its pass aborted, and the block renders the pass without the log entry.
 KNOWN_FAILURES += tb_malformed_shifted_large
 
-# The simulator stops advancing after a reset during a reload, so the runs end at their
-# wall-clock limit before the cycle watchdog can fire. Seen since the rasterizer's pipeline
-# changes met the binner's, front end's and testbench's changes of the same landing, in neither
-# alone. The coverage runs of the same scene under Verilator pass on both builds.
+# On an earlier design the simulator stopped advancing after a reset during a reload, so the runs
+# ended at their wall-clock limit before the cycle watchdog could fire. They pass on this design,
+# but the cause was never traced.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
 
 # Setup and the rasterizer take 0.494 (large) and 0.499 (small) one-quad triangles a clock at the

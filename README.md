@@ -171,7 +171,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | write-out, resolved RGBA8, 128-bit beats per clock after a tile's first quad row, and over the tile | 1 | 1.000 and 0.973 large, 1.000 and 0.955 small | `make test TESTS="wout_large wout_small"` |
 | write-out on per-sample RGBA16F targets (every target of the build), memory latency 100 to 400, bytes per clock over the pass and lowest over a tile | 14.4 | 15.87 and 15.90 large, 15.46 and 15.72 small | `make test TESTS="tb_wout_rate_large tb_wout_rate_small"` |
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
-| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.3% branches large, 97.5% and 96.2% small, every unit above 90% (clipper 94.5% and 91.7% on both builds), every cover point hit | `make coverage` |
+| line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 24 ps large (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane, with the clipper before the overflow guard of its cut), missed by 537 ps small, which relaxes every path and whose latest path is the rasterizer's depth steps; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 29, tsched 12, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
@@ -215,14 +215,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   the current one, and at latency 100 to 400 its 16 list reads in flight, not the reader, set the
   pace. This is the first attempt at the target at the top level. The figure of 0.870 in the
   results comes from the unit test, where a testbench feeds setup.
-- A possible hang after a reset during a reload (`tb_partial_reset_*`, known failures, blocks the
-  release). Both builds' runs stop after the reset that falls while a spilled tile is reloaded,
-  with the simulator at full load and no simulated cycle to show, so they end at their
-  wall-clock limit before the cycle watchdog of 300,000 cycles can fire. They pass with the
-  rasterizer's pipeline changes of this landing alone (33 s) and with the binner's, the front
-  end's and the testbench's changes alone (13 s), and fail with both. The same scene passes under
-  Verilator on both builds (`make coverage`). Whether the design or the simulator's scheduling
-  is at fault has not been traced.
+- A possible hang after a reset during a reload (`tb_partial_reset_*`, still listed as known
+  failures, blocks the release until traced). On the previous design both builds' runs stopped
+  after the reset that falls while a spilled tile is reloaded, with the simulator at full load and
+  no simulated cycle to show, and ended at their wall-clock limit. On this design both passed in
+  the last `.ci/run` (19 s large, 29 s small). The cause was never traced, so the runs stay listed
+  until it is.
 - A malformed draw goes unreported in `tb_malformed_shifted_large` (a known failure), which
   passed before the vertex port took its skid register. The stream's draw 12, which the model
   finds malformed, is taken by the block without `ERR_VERTEX_COUNT`, and its pass renders where
@@ -390,15 +388,11 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   large-limit and most hierarchical-Z runs were not reached on this design.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and height
   limits are tested in `make regress` (`tb_large_limit_*`).
-- CI is far above its aim of half an hour. The last `.ci/run` on this machine's 8 cores, run
-  beside whole-build synthesis and timing runs, took 74 minutes of checks, and its targets used
-  about 480 minutes of processor time (tests 295, coverage 146, mutants 20, formal 13, lint 6),
-  so a 2-core machine would need about four hours, past CI's limit of 120 minutes. About 40 long
-  top-level scenes hold most of the tests' time, and they would have to be shortened. That run
-  ended with 320 passed and 5 failed, on a tree before the last changes: the reference model's
-  self-test, whose passes then had overlapping surfaces, and mutant M19, which no test reached
-  any more, were mended after it, and `tb_malformed_shifted_large` and `tb_partial_reset_*` were
-  listed as known failures. The mended pieces were run alone, not in a second full `.ci/run`.
+- CI is above its aim of half an hour. The last `.ci/run` on this machine's 8 cores took 37
+  minutes of checks and ended with 366 passed and 0 failed, with the six runs of the known
+  failures reported as such. Its targets used about 290 minutes of processor time (tests 180,
+  coverage 81, mutants 12, formal 9, lint 4), so a 2-core machine would need about two and a half
+  hours, past CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time.
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or
   fail per sample, not stored values (the image checks those), and it leaves out a failing depth
   test wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number
