@@ -275,18 +275,18 @@ estimate.
      - 62
      - edge product of setup, ``u_setup.dx_q2`` to ``product_q3``
    * - ``fsn_pbm``
-     - 35,139
-     - 7,827
-     - 7,927
-     - 21
-     - ``same_q`` to ``pbm_req_ready_o``
+     - 35,506
+     - 7,828
+     - 7,944
+     - 26
+     - ``ctrl_i`` to ``pbm_req_ready_o``
    * - ``fsn_tsched``
-     - 80,757
+     - 80,288
      - 21,242
-     - 24,751
+     - 24,748
      - 12
-     - the list reader's triangle queue to the idle status (``u_list.u_queue.head_valid_q`` to
-       ``status_o``)
+     - the fetch's vertex reservation to the read request (``u_fetch.vertex_reserved_q`` to
+       ``rd_req_o``)
    * - ``fsn_setup``
      - 231,290
      - 26,040

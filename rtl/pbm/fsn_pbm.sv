@@ -100,6 +100,7 @@ module fsn_pbm
   logic [1:0] bank_busy_q;
   logic record_valid_q;
   logic record_stale_q;
+  logic record_current;
   slot_t record_slot_q;
   logic [31:0] record_pointer_q;
   vertex_t [2:0] previous_q;
@@ -223,11 +224,14 @@ module fsn_pbm
 
   assign stride = plain_q ? 6'(PB_VERTEX_BYTES) : 6'(PB_VERTEX_BARY_BYTES);
   assign grown_end = block_end_q + 13'(stride) * 13'(new_count);
+  // the last record holds the state of the request's slot
+  assign record_current = record_valid_q && !record_stale_q &&
+      (record_slot_q == req_q.triangle.slot);
   assign same_block = open_q && (open_slot_q == req_q.triangle.slot) &&
       (open_draw_q == req_q.triangle.draw_id) && (open_bary_q == !plain_q) &&
       (open_triangles_q != 6'(BlockTriangles)) && (grown_end <= 13'(CHUNK_BYTES)) &&
-      record_valid_q && !record_stale_q && (record_slot_q == req_q.triangle.slot);
-  assign need_record = !(record_valid_q && !record_stale_q && (record_slot_q == req_q.triangle.slot));
+      record_current;
+  assign need_record = !record_current;
 
   // placement of a new state record and block in the block stream
   assign free_chunks = {1'b0, ctrl_i.pool_chunks} - next_chunk_q;

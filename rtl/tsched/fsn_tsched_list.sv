@@ -146,6 +146,8 @@ module fsn_tsched_list
 
   // emitter
   logic [31:0] emit_mask;
+  logic [31:0] emit_rest;
+  logic emit_last;
   logic [4:0] emit_index;
   // the top bit of each vertex index is not read, as a block holds at most 96 records
   // verilator lint_off UNUSEDSIGNAL
@@ -163,6 +165,7 @@ module fsn_tsched_list
   fsn_tri_t read_triangle;
   logic queue_valid;
   logic queue_pop;
+  logic list_clear;
   fsn_tri_t queue_head;
   logic [1:0] queue_count;
 
@@ -222,8 +225,11 @@ module fsn_tsched_list
       .read_record_o(vertex_read_record)
   );
 
-  // lowest triangle still to emit in the bank
-  assign emit_mask = bank_mask_q[emit_bank_q];
+  // lowest triangle still to emit in the bank, and the triangles after it
+  assign emit_mask  = bank_mask_q[emit_bank_q];
+  assign emit_rest  = emit_mask & (emit_mask - 32'd1);
+  assign emit_last  = (emit_rest == '0);
+  assign list_clear = (state_q == LIST_DRAIN) || (state_q == LIST_IDLE);
 
   always_comb begin
     emit_index = '0;
@@ -259,9 +265,9 @@ module fsn_tsched_list
         read_slot_q  <= bank_slot_q[emit_bank_q];
         read_draw_q  <= bank_draw_q[emit_bank_q];
         read_wide_q  <= bank_wide_q[emit_bank_q];
-        if ((emit_mask & (emit_mask - 32'd1)) == '0) emit_bank_q <= !emit_bank_q;
+        if (emit_last) emit_bank_q <= !emit_bank_q;
       end
-      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) begin
+      if (list_clear) begin
         read_q <= 1'b0;
         emit_bank_q <= 1'b0;
       end
@@ -359,7 +365,7 @@ module fsn_tsched_list
         end
       end
       if (ready_take) ready_q <= 1'b0;
-      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) begin
+      if (list_clear) begin
         block_busy_q <= 1'b0;
         block_bank_q <= '0;
         ready_q <= 1'b0;
@@ -373,9 +379,8 @@ module fsn_tsched_list
       index_held_q <= '0;
     end else begin
       if (block_take) index_held_q[block_bank_q] <= 1'b1;
-      if (emit_issue && (emit_mask & (emit_mask - 32'd1)) == '0)
-        index_held_q[bank_index_q[emit_bank_q]] <= 1'b0;
-      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) index_held_q <= '0;
+      if (emit_issue && emit_last) index_held_q[bank_index_q[emit_bank_q]] <= 1'b0;
+      if (list_clear) index_held_q <= '0;
     end
   end
 
@@ -573,10 +578,10 @@ module fsn_tsched_list
 
       // the emitter takes the lowest triangle of its bank and frees the bank after the last
       if (emit_issue) begin
-        bank_mask_q[emit_bank_q] <= emit_mask & (emit_mask - 32'd1);
-        if ((emit_mask & (emit_mask - 32'd1)) == '0) bank_full_q[emit_bank_q] <= 1'b0;
+        bank_mask_q[emit_bank_q] <= emit_rest;
+        if (emit_last) bank_full_q[emit_bank_q] <= 1'b0;
       end
-      if (state_q == LIST_DRAIN || state_q == LIST_IDLE) begin
+      if (list_clear) begin
         bank_full_q <= '0;
         load_bank_q <= 1'b0;
       end
