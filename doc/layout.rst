@@ -53,11 +53,6 @@ Settings
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
      - A unit has several thousand ports, more than its die takes at every second track.
-   * - ``PRE_*_TCL`` of floorplan, macro placement and placement
-     - ``pnr/data_pins.tcl``
-     - Recovery and removal checks are switched off until the clock tree is built, because
-       the asynchronous resets are unbuffered until the placement repair. From the clock
-       tree on, every check is timed.
    * - ``POST_FINAL_REPORT_TCL``
      - ``pnr/signoff.tcl``
      - Writes ``signoff.rpt`` with the figures below.
@@ -71,8 +66,10 @@ maximum and a minimum delay on every input and output, with the port budgets giv
 :doc:`synthesis`. Minimum delays are 50 ps on inputs and 0 on outputs. A unit's ``rst_ni`` is
 the synchronized reset of the top, driven by the last register of the reset synchronizer, so it
 has the input delay of a registered port (550 ps), and its release into the asynchronous pins of
-the unit's reset registers is timed by the recovery and removal checks of the sign-off. After the
-clock tree, clocks are propagated.
+the unit's reset registers is timed by the recovery and removal checks, which are on in every
+step. Until the placement repair buffers it, the reset net drives several thousand pins
+unbuffered, so the report of the floorplan shows recovery paths that miss by far more than a
+period. After the clock tree, clocks are propagated.
 
 Once the clock is propagated, the registers of a unit see the latency of the clock tree, up to
 about 300 ps at WC. A port delay taken from the ideal clock edge would then reach every register that

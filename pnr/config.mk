@@ -34,15 +34,5 @@ export PLACE_DENSITY ?= 0.60
 # second track, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The asynchronous resets stay unbuffered until the placement repair, so their
-# recovery and removal checks are left out until the clock tree is built.
-export PRE_FLOORPLAN_TCL = $(PNR_HOOKS)/data_pins.tcl
-export PRE_MACRO_PLACE_TCL = $(PNR_HOOKS)/data_pins.tcl
-export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_HOOKS)/data_pins.tcl
-export PRE_GLOBAL_PLACE_TCL = $(PNR_HOOKS)/data_pins.tcl
-export PRE_RESIZE_TCL = $(PNR_HOOKS)/data_pins.tcl
-export PRE_DETAIL_PLACE_TCL = $(PNR_HOOKS)/data_pins.tcl
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_HOOKS)/data_pins.tcl
-
 # per-corner timing and open nets of the final layout
 export POST_FINAL_REPORT_TCL = $(PNR_HOOKS)/signoff.tcl

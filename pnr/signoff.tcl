@@ -1,5 +1,6 @@
-# every check, recovery and removal included
-set sta_recovery_removal_checks_enabled 1
+# every check, recovery and removal included. The flow sources this file inside a
+# procedure, so the timer's variable is named in the global namespace.
+set ::sta_recovery_removal_checks_enabled 1
 
 set handle [open $::env(REPORTS_DIR)/signoff.rpt w]
 

@@ -1,1 +1,0 @@
-set sta_recovery_removal_checks_enabled 0
