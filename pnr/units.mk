@@ -2,7 +2,10 @@
 PNR_UNITS := pbm cfe zs pa axi bary tsched qord wout bin
 
 PNR_CFG_pbm := FSN_CFG_LARGE
-PNR_CFG_cfe := FSN_CFG_LARGE
+
+# The front end is past 40,000 cells at every configuration (46,557 large, 42,422
+# small and 40,142 reduced), so it is laid out at the smallest.
+PNR_CFG_cfe := FSN_CFG_REDUCED
 
 # The barycentric unit reads only the lane count, which is already one in the
 # small build, so it is laid out whole there.
