@@ -133,6 +133,9 @@ module fsn_tsched_list
   logic ready_error_q;
   logic ready_take;
   logic [1:0] index_bank_q;
+  logic [2:0] block_select;
+  logic [2:0] emit_select;
+  logic block_bank_free;
 
   // entry banks of the vertex table, one loading while the other is emitted
   logic [1:0] bank_full_q;
@@ -238,7 +241,26 @@ module fsn_tsched_list
     end
   end
 
-  assign emit_entry = index_q[bank_index_q[emit_bank_q]][emit_index];
+  // Bank indices run from 0 to 2, and the unused code 3 selects the last bank, so that no read
+  // falls past the banks.
+  function automatic logic [2:0] bank_select(logic [1:0] bank);
+    unique case (bank)
+      2'd0: return 3'b001;
+      2'd1: return 3'b010;
+      default: return 3'b100;
+    endcase
+  endfunction
+
+  assign block_select = bank_select(block_bank_q);
+  assign block_bank_free = (index_held_q & block_select) == '0;
+  assign emit_select = bank_select(bank_index_q[emit_bank_q]);
+
+  always_comb begin
+    emit_entry = '0;
+    for (int b = 0; b < 3; b++) begin
+      if (emit_select[b]) emit_entry = index_q[b][emit_index];
+    end
+  end
 
   for (genvar v = 0; v < 3; v++) begin : g_read_index
     assign vertex_read_index[v] = emit_entry[8*v+:VertexWidth];
@@ -321,7 +343,7 @@ module fsn_tsched_list
   // The block stage takes a tile's entries once the tile has started, and writes an entry's
   // index records into a bank that no later stage holds.
   assign block_take = rec_valid_i && rec_kind_i == RecEntry && !block_busy_q && !ready_q &&
-      !index_held_q[block_bank_q] && state_q inside {LIST_ENTRY, LIST_STATE, LIST_STATE_DRAIN,
+      block_bank_free && state_q inside {LIST_ENTRY, LIST_STATE, LIST_STATE_DRAIN,
       LIST_STATE_READ, LIST_STATE_DATA, LIST_VERTEX, LIST_VERTEX_DATA};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,8 +400,8 @@ module fsn_tsched_list
     if (!rst_ni) begin
       index_held_q <= '0;
     end else begin
-      if (block_take) index_held_q[block_bank_q] <= 1'b1;
-      if (emit_issue && emit_last) index_held_q[bank_index_q[emit_bank_q]] <= 1'b0;
+      index_held_q <= (index_held_q | ({3{block_take}} & block_select)) &
+          ~({3{emit_issue && emit_last}} & emit_select);
       if (list_clear) index_held_q <= '0;
     end
   end
@@ -699,9 +721,12 @@ module fsn_tsched_list
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LIST_VERTEX_DATA |-> !bank_full_q[load_bank_q]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      block_busy_q |-> index_held_q[block_bank_q] && block_bank_q != 2'd3);
+      block_busy_q |-> !block_bank_free && block_bank_q != 2'd3);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit_issue |-> index_held_q[bank_index_q[emit_bank_q]] &&
+      bank_index_q[0] != 2'd3 && bank_index_q[1] != 2'd3 && index_bank_q != 2'd3 &&
+      ready_bank_q != 2'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit_issue |-> (index_held_q & emit_select) != '0 &&
       !(block_busy_q && block_bank_q == bank_index_q[emit_bank_q]));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_i.render_start && state_q == LIST_IDLE |-> emit_idle);
