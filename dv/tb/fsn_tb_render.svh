@@ -459,6 +459,8 @@ class fsn_tb_render;
     $display(
         "setup rate: %.3f triangles a clock over %0d cycles from the first to the last change of quads_rasterized, target 0.5",
         rate, window);
+    foreach (fsn_tb_updates::stalls[cause])
+      $display("setup rate: stall %0d cycles, %s", fsn_tb_updates::stalls[cause], cause);
     if (partials != 0) e.fail($sformatf("%0d partial renders, none expected", partials));
     if (rasterized != e.model.quads.size())
       e.fail($sformatf("%0d quads rasterized, the model has %0d", rasterized, e.model.quads.size()
