@@ -594,7 +594,7 @@ and the index records of the masked triangles) and vertex spans of up to
 ``tiles_ahead`` tiles ahead as well. Up to ``list_reads`` reads are in flight
 on its AXI ID, and their data returns in request order. Room for the data of
 each block and vertex read is reserved in on-chip buffers (128 beats for
-blocks, 256 beats for vertex spans) before the read is sent, so the read data
+blocks, 384 beats for vertex spans) before the read is sent, so the read data
 channel is never held up by the scheduler. The segments of one tile are read
 one after another, because each holds the pointer to the next, but the chains
 of up to ``tiles_ahead`` tiles are read at the same time (:doc:`performance`).

@@ -219,7 +219,8 @@ the final layout without taps, decaps and fill, and the synthesized count is tha
 that the flow read. Areas are in square micrometres and include the memory macros. Each slack is
 the worst over every timed endpoint of its corner and check, in picoseconds. The row of
 ``fsn_tsched`` is that of its layout before the list reader was pipelined, whose vertex table
-now has three copies of 192 words in place of one of 128, and it has not been laid out since.
+now has three copies of 192 words in place of one of 128, and whose vertex beat buffer now has
+384 words of 128 bits in place of 256 of 130. It has not been laid out since.
 
 .. list-table::
    :header-rows: 1

@@ -304,9 +304,79 @@ emitter sends one triangle a clock for as long as setup takes one.
 The block beats of one entry are taken while the loader waits for the vertex
 beats of the one before, so the loader needs about one cycle for each vertex
 beat and a few more an entry, plus the read of a state record that is not
-cached. A strip of 30 triangles with 32 vertex records of 18 bytes takes up to 37
-vertex beats, so it loads in about 40 cycles while the entry before it is
-emitted in 30.
+cached. A strip of 30 triangles with 32 vertex records of 18 bytes takes up to 38
+vertex beats, so it loads in about 41 cycles while the entry before it is
+emitted in 30. Setup holds an offered one-quad triangle in at most 5 cycles of
+a pass of the setup rate scene, so on such triangles the loader, not setup,
+sets the rate.
+
+Vertex beat buffer
+~~~~~~~~~~~~~~~~~~
+
+Vertex beats wait between the read port and the loader in a buffer of 384
+beats. A vertex read is sent only when the buffer has room for its whole
+burst, and each beat keeps its room until the loader takes it, so the buffer
+must cover one in-order read latency at the loader's pace. At one triangle
+every two clocks a strip of 30 needs its 38 beats in 60 cycles, about 0.63
+beats a clock, against reads that return in order after 100 to 400 cycles.
+The buffer keeps no last or error flag, which the loader does not read, so a
+beat fits two RAM slices.
+
+With 256 beats a vertex read waited for room in most of the render, the
+16 reads in flight were seldom all in use, and the loader often waited for
+beats. The setup rate scene prints, for each of its streams,
+the stall counts of the whole pass. The table gives those of its stream at
+memory latency 100 to 400 with seed 1
+(``make test TESTS="tb_setup_rate_large tb_setup_rate_small"``).
+
+.. list-table:: Setup rate scene at memory latency 100 to 400
+   :header-rows: 1
+
+   * - figure
+     - large, 256 beats
+     - large
+     - small, 256 beats
+     - small
+   * - one-quad triangles a clock (target 0.5)
+     - 0.494
+     - 0.547
+     - 0.499
+     - 0.568
+   * - cycles from the first to the last change of ``quads_rasterized``
+     - 4,878
+     - 4,401
+     - 4,830
+     - 4,236
+   * - cycles with a vertex read queued without beat room
+     - 4,400
+     - 110
+     - 4,468
+     - 133
+   * - cycles with 16 reads in flight
+     - 393
+     - 3,003
+     - 400
+     - 2,699
+   * - cycles of the loader in a vertex span
+     - 4,590
+     - 4,106
+     - 4,548
+     - 3,939
+   * - of these, cycles without a vertex beat on hand
+     - 1,404
+     - 861
+     - 1,369
+     - 679
+
+Every strip entry reads a block of 9 beats and a vertex span of 37 or 38
+beats. With 384 beats the vertex reads seldom wait for room. All 16 reads are
+then in flight for much of the render, and the loader still waits for beats in
+861 (large) and 679 (small) cycles of the pass. At memory latency 10 to 30 the
+scene reaches 0.640 and 0.633, and the loader has a beat on hand in 94% and
+93% of the cycles of its spans. In the tile scheduler's own test at memory latency 100 to 400
+(``make test TESTS="tsched_large tsched_small"``) the reads in flight average
+13.1, against 10.4 with 256 beats, and its 64 tiles take 46,683 cycles
+against 53,359.
 
 An index bank is held from its block read until its last triangle is read,
 and a half of the vertex table from the end of its span until then. Banks and

@@ -281,12 +281,12 @@ estimate.
      - 26
      - ``ctrl_i`` to ``pbm_req_ready_o``
    * - ``fsn_tsched``
-     - 80,288
-     - 21,242
-     - 24,748
-     - 12
-     - the fetch's vertex reservation to the read request (``u_fetch.vertex_reserved_q`` to
-       ``rd_req_o``)
+     - 80,926
+     - 21,245
+     - 24,725
+     - 1
+     - the list reader's triangle queue to the render item (``u_list.u_queue.head_valid_q`` to
+       ``item_o``)
    * - ``fsn_setup``
      - 231,290
      - 26,040

@@ -25,7 +25,3 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 # ended at their wall-clock limit before the cycle watchdog could fire. They pass on this design,
 # but the cause was never traced.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
-
-# Setup and the rasterizer take 0.494 (large) and 0.499 (small) one-quad triangles a clock at the
-# top level against 0.5 at memory latency 100 to 400, and 0.632 at 10 to 30.
-KNOWN_FAILURES += tb_setup_rate_large tb_setup_rate_small

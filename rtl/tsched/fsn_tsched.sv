@@ -34,7 +34,9 @@ module fsn_tsched
 
   localparam int unsigned Reads = CFG.list_reads;
   localparam int unsigned BlockBeats = 128;
-  localparam int unsigned VertexBeats = 256;
+  // The room for vertex reads must cover an in-order read latency of up to 400 cycles at the
+  // loader's pace of about 0.63 beats a clock, hence 384 beats rather than a power of two.
+  localparam int unsigned VertexBeats = 384;
   localparam int unsigned VertexMax = 96;
   localparam int unsigned VertexWidth = 7;
 
@@ -262,8 +264,11 @@ module fsn_tsched
       .count_o(block_beats)
   );
 
+  // The loader reads neither the last nor the error flag of a vertex beat, so they are not
+  // stored either, and a vertex beat fits two RAM slices as well.
   fsn_tsched_beats #(
-      .DEPTH(VertexBeats)
+      .DEPTH(VertexBeats),
+      .FLAGS(1'b0)
   ) u_vertex_beats (
       .clk_i,
       .rst_ni,

@@ -3,6 +3,7 @@ module fsn_tsched_beats
 #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned DATA_WIDTH = AXI_DATA_W,
+    parameter bit FLAGS = 1'b1,
     localparam int unsigned AddrWidth = $clog2(DEPTH),
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
 ) (
@@ -10,14 +11,17 @@ module fsn_tsched_beats
     input logic rst_ni,
 
     input  logic                            in_valid_i,
+    // a buffer narrower than a beat, or without flags, leaves those bits of it unread
+    // verilator lint_off UNUSEDSIGNAL
     input  fsn_mem_rdata_t                  in_data_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                            out_valid_o,
     output fsn_mem_rdata_t                  out_data_o,
     input  logic                            out_ready_i,
     output logic           [CountWidth-1:0] count_o
 );
 
-  localparam int unsigned Width = DATA_WIDTH + 2;
+  localparam int unsigned Width = FLAGS ? DATA_WIDTH + 2 : DATA_WIDTH;
 
   logic [AddrWidth-1:0] write_q;
   logic [AddrWidth-1:0] read_q;
@@ -32,8 +36,7 @@ module fsn_tsched_beats
   logic pop;
 
   // the ram gives data a cycle after the read, so two output registers keep a beat a cycle
-  assign pop = out_valid_o && out_ready_i;
-  assign write_data = {in_data_i.data[DATA_WIDTH-1:0], in_data_i.last, in_data_i.error};
+  assign pop  = out_valid_o && out_ready_i;
   assign read = (stored_q != '0) && (2'(held_q) + 2'(reading_q) - 2'(pop) < 2'd2);
 
   fsn_ram_1r1w #(
@@ -61,8 +64,9 @@ module fsn_tsched_beats
       held_q <= '0;
       hold_q <= '0;
     end else begin
-      if (in_valid_i) write_q <= write_q + 1'b1;
-      if (read) read_q <= read_q + 1'b1;
+      // pointers wrap at DEPTH, which need not be a power of two
+      if (in_valid_i) write_q <= (write_q == AddrWidth'(DEPTH - 1)) ? '0 : write_q + 1'b1;
+      if (read) read_q <= (read_q == AddrWidth'(DEPTH - 1)) ? '0 : read_q + 1'b1;
       stored_q  <= stored_q + CountWidth'(in_valid_i) - CountWidth'(read);
       count_q   <= count_q + CountWidth'(in_valid_i) - CountWidth'(pop);
       reading_q <= read;
@@ -79,12 +83,20 @@ module fsn_tsched_beats
     end
   end
 
+  // beats with or without their last and error flags
+  if (FLAGS) begin : g_flags
+    assign write_data = {in_data_i.data[DATA_WIDTH-1:0], in_data_i.last, in_data_i.error};
+    assign out_data_o = '{
+            data: AXI_DATA_W'(hold_q[0][Width-1:2]),
+            last: hold_q[0][1],
+            error: hold_q[0][0]
+        };
+  end else begin : g_data
+    assign write_data = in_data_i.data[DATA_WIDTH-1:0];
+    assign out_data_o = '{data: AXI_DATA_W'(hold_q[0]), last: 1'b0, error: 1'b0};
+  end
+
   assign out_valid_o = (held_q != '0);
-  assign out_data_o = '{
-          data: AXI_DATA_W'(hold_q[0][Width-1:2]),
-          last: hold_q[0][1],
-          error: hold_q[0][0]
-      };
   assign count_o = count_q;
 
   // assertions

@@ -159,10 +159,10 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | binner alone, tile-sized pairs, memory latency 100 to 400 (bound 0.23 and 0.27 at the block's one write channel, `doc/parameter_buffer.rst`) | | 0.273 large, 0.260 small | `make test TESTS="bin_pair bin_pair_small"` |
 | binner at the top level, one-tile triangles per clock over the binning pass on 60 x 8 and 120 x 8 tiles, memory latency 100 to 400 | 0.5 | 0.469 large, 0.466 small at 32.0 and 32.2 bytes a triangle (0.447 and 0.445 at 33.5 and 33.8 with vertex records of 20 bytes) | `make test TESTS="tb_bin_rate_large tb_bin_rate_small"` |
 | setup and rasterizer alone, fed by a testbench, triangles per clock, one quad each | | 0.870 both builds | `make test TESTS="raster_rate_large raster_rate_small"` |
-| setup and rasterizer at the top level, one-quad triangles per clock from the first to the last change of `quads_rasterized` on 2 x 2 tiles, memory latency 100 to 400 and 10 to 30 | 0.5 | 0.494 large and 0.499 small at latency 100 to 400, 0.632 both builds at 10 to 30 | `make test TESTS="tb_setup_rate_large tb_setup_rate_small"` |
+| setup and rasterizer at the top level, one-quad triangles per clock from the first to the last change of `quads_rasterized` on 2 x 2 tiles, memory latency 100 to 400 and 10 to 30 | 0.5 | 0.547 large and 0.568 small at latency 100 to 400, 0.640 large and 0.633 small at 10 to 30 | `make test TESTS="tb_setup_rate_large tb_setup_rate_small"` |
 | rasterizer, quads per clock on tile-sized triangle pairs (4,608 cycles at the least) | | 3.753 large, 0.994 small | `make test TESTS="raster_rate_large raster_rate_small"` |
 | ordering and depth units alone, quads per clock, shader latency 50 to 300 | | 3.97 large, 0.99 small | `make test TESTS="qord_rate_large qord_rate_small"` |
-| list reads in flight at memory latency 100 to 400, at most and on average | 16 | 16 and 5.5 | `make test TESTS="tsched_large tsched_small"` |
+| list reads in flight at memory latency 100 to 400, at most and on average | 16 | 16 and 13.1 | `make test TESTS="tsched_large tsched_small"` |
 | system quad rate on the opaque workload, sustained from the first dispatch to the last retirement on 10 x 8 tiles | 3.6 large, 0.9 small | 3.769 large, 0.997 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | the same over the whole pass, from the first list read to the last write response | | 3.608 large, 0.961 small | `make test TESTS="tb_rate_large tb_rate_small"` |
 | color updates, quads per clock on one target: RGBA8 opaque, RGBA8 blended, RGBA16F opaque, RGBA16F blended | 4 and 2 large, 1 and 0.5 small, for a 32-bit target opaque and with a read | 4.00, 2.03, 2.01, 0.94 large; 1.00, 0.50, 0.50, 0.23 small | `make test TESTS="color_blend_large color_blend_small"` |
@@ -174,7 +174,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 24 ps large (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane, with the clipper before the overflow guard of its cut), missed by 537 ps small, which relaxes every path and whose latest path is the rasterizer's depth steps; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
-| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 12, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
+| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 1, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | layouts of earlier RTL, which every unit has changed since, so none is a layout of this design: met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | on earlier RTL of every unit, as for layout: routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s); fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
@@ -207,14 +207,6 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   binner's checks of header reads against its merge stage and its queued header writes are needed,
   and `make bin-without` has not been run since the block buffers. The binner may take one more
   triangle in the cycle of a failure, which no test aims at.
-- Setup and the rasterizer take 0.494 (large) and 0.499 (small) one-quad triangles a clock at the
-  top level at memory latency 100 to 400, against 0.5, and 0.632 at 10 to 30 (`tb_setup_rate_*`,
-  known failures). The scene draws 600 such triangles a tile in strips of 30 behind a front layer
-  that the early test keeps, and its window from the first to the last change of
-  `quads_rasterized` includes the front layer. The list reader loads the next entry while it emits
-  the current one, and at latency 100 to 400 its 16 list reads in flight, not the reader, set the
-  pace. This is the first attempt at the target at the top level. The figure of 0.870 in the
-  results comes from the unit test, where a testbench feeds setup.
 - A possible hang after a reset during a reload (`tb_partial_reset_*`, still listed as known
   failures, blocks the release until traced). On the previous design both builds' runs stopped
   after the reset that falls while a spilled tile is reloaded, with the simulator at full load and
