@@ -11,16 +11,15 @@ PNR_CFG_cfe := FSN_CFG_REDUCED
 # small build, so it is laid out whole there.
 PNR_CFG_bary := FSN_CFG_SMALL
 
+# The depth unit is below 40,000 cells in the small build (39,825).
+PNR_CFG_zs := FSN_CFG_SMALL
+
 # These units stay past 40,000 cells in the small build and are laid out at the
 # reduced configuration, which no build uses.
 PNR_CFG_tsched := FSN_CFG_REDUCED
 PNR_CFG_qord := FSN_CFG_REDUCED
 PNR_CFG_wout := FSN_CFG_REDUCED
 PNR_CFG_bin := FSN_CFG_REDUCED
-
-# The depth unit is 40,031 cells in the small build, and 16 tags take it below
-# 40,000.
-PNR_CFG_zs := FSN_CFG_REDUCED
 
 # Primitive assembly takes no field of the configuration, so it has the same
 # size in every build and is laid out whole, past 40,000 cells.
