@@ -5,8 +5,9 @@ usage: check.py RUN_DIR
        check.py --table RUN_DIR...
 
 A run passes when the flow ended without error, every signal net is routed,
-the router left no DRC violation and no setup or hold path has a negative
-slack at either corner. A report, line or figure that is missing fails the run.
+the router left no DRC violation and no setup, hold, recovery or removal path
+has a negative slack at either corner. A report, line or figure that is missing
+fails the run.
 """
 
 import glob
@@ -16,6 +17,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
 
 
 class Missing(Exception):
@@ -80,6 +82,17 @@ def parse(run):
                     raise Missing(f"no timed endpoint for {check} at {corner} in {path}")
                 worst = figure(text, rf"^corner {corner} {check} worst (-?[0-9.]+)$", path)
                 result[corner, check] = (float(worst.group(1)), float(tns), int(failing))
+            for check in RESET_CHECKS:
+                match = figure(
+                    text,
+                    rf"^corner {corner} {check} worst (-?[0-9.]+) failing ([0-9]+) "
+                    rf"endpoints ([0-9]+)$",
+                    path,
+                )
+                worst, failing, endpoints = match.groups()
+                if int(endpoints) == 0:
+                    raise Missing(f"no timed endpoint for {check} at {corner} in {path}")
+                result[corner, check] = (float(worst), int(failing))
         match = figure(text, r"^nets ([0-9]+) unrouted ([0-9]+)$", path)
         result["nets"], result["unrouted"] = int(match.group(1)), int(match.group(2))
         if result["nets"] == 0:
@@ -102,6 +115,9 @@ def faults(result):
         for check in CHECKS:
             if result[corner, check][2] > 0:
                 found.append(f"{check} at {corner}")
+        for check in RESET_CHECKS:
+            if result[corner, check][1] > 0:
+                found.append(f"{check} at {corner}")
     if result["unrouted"] > 0:
         found.append(f"{result['unrouted']} unrouted nets")
     if result["drc"] > 0:
@@ -114,12 +130,15 @@ def row(run):
     try:
         result = parse(run)
     except (Missing, OSError, ValueError) as error:
-        return [name] + ["-"] * 13 + [f"FAIL ({error})"], False
+        return [name] + ["-"] * 17 + [f"FAIL ({error})"], False
     timing = []
     for corner in CORNERS:
         for check in CHECKS:
             worst, tns, _ = result[corner, check]
             timing += [f"{worst:.1f}", f"{tns:.1f}"]
+    for corner in CORNERS:
+        for check in RESET_CHECKS:
+            timing.append(f"{result[corner, check][0]:.1f}")
     found = faults(result)
     verdict = "FAIL (" + ", ".join(found) + ")" if found else "pass"
     cells = [name, result["config"], str(result["synth_cells"]), str(result["cells"]),
@@ -135,7 +154,8 @@ def main():
         sys.exit(__doc__)
     header = ["unit", "config", "synthesized", "cells", "area",
               "WC setup", "TNS", "WC hold", "TNS",
-              "BC setup", "TNS", "BC hold", "TNS", "DRC", "result"]
+              "BC setup", "TNS", "BC hold", "TNS",
+              "WC recovery", "WC removal", "BC recovery", "BC removal", "DRC", "result"]
     rows = []
     passed = True
     for run in runs:

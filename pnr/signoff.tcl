@@ -29,6 +29,27 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# release of the asynchronous resets at each corner
+set reset_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set ends [find_timing_paths -corner $corner -path_delay $delay -to $reset_pins \
+      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $handle "corner $corner $check none"
+      continue
+    }
+    set failing 0
+    foreach end $ends {
+      if {[get_property $end slack] < 0} {
+        incr failing
+      }
+    }
+    puts $handle [format "corner %s %s worst %.1f failing %d endpoints %d" $corner $check \
+      [get_property [lindex $ends 0] slack] $failing [llength $ends]]
+  }
+}
+
 # signal nets with two or more pins and no wire
 set block [ord::get_db_block]
 set open 0
