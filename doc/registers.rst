@@ -345,73 +345,98 @@ Counters
 Each event counter is 32 bits wide, adds the count of its ``fsn_events_t`` field
 every clock and wraps. The counters can only be read, and ``COUNTER_CLEAR``
 resets them all at once. The inputs are registered and the read data is taken
-at the setup phase, so a read returns every event up to two clocks before its
-setup phase (three clocks for ``quads_rasterized`` and ``hiz_reject``, whose
-counts the rasterizer registers, four clocks for ``quads_dispatched``, which
-counts the handshakes of the dispatch port, and for the byte registers of DRAM
-accounting, and six clocks for the access time).
+at the setup phase, so a read trails the events by a fixed lag. A read returns
+every event counted at a rising edge that comes at least the lag in clocks
+before the edge that samples its setup phase. Where the table names a
+handshake or a release, the event is counted at the edge that completes it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 58
+   :widths: 10 24 54 12
 
    * - Offset
      - Field
      - Counts
+     - Lag
    * - 0x100
      - ``quads_retired``
-     - quads retired
+     - quads retired, at their handshake into the color back end
+     - 4
    * - 0x104
      - ``quads_dispatched``
-     - quads dispatched to the shader
+     - quads dispatched to the shader, at the handshakes of the dispatch port
+     - 4
    * - 0x108
      - ``quads_early_killed``
-     - quads removed by the early depth test
+     - quads removed by the early depth test, at the depth unit's early result
+       in which no sample passed
+     - 2
    * - 0x10C
      - ``quads_rasterized``
      - quads with at least one covered sample that the rasterizer emits, not
-       counting those rejected by hierarchical Z
+       counting those rejected by hierarchical Z, at the rasterizer's beats to
+       quad ordering
+     - 4
    * - 0x110
      - ``tile_skipped``
      - render targets of a tile left unwritten because their signature matched,
-       one count for each target
+       one count for each target, when write-out releases the tile buffer
+     - 1
    * - 0x114
      - ``tile_written``
-     - tiles of a final render with at least one render target written
+     - tiles of a final render with at least one render target written, when
+       write-out releases the tile buffer after the tile's last write data beat
+     - 3
    * - 0x118
      - ``tile_rendered``
-     - tiles rendered
+     - tiles rendered, at the tile end that reaches the color back end after the
+       tile's last retirement
+     - 2
    * - 0x11C
      - ``bin_entry``
      - list entries written by the binner, one for each tile that a triangle
        is listed in
+     - 2
    * - 0x120
      - ``tri_binned``
      - triangles that enter the binner's tile walk
+     - 2
    * - 0x124
      - ``tri_culled_degenerate``
      - triangles culled for zero area
+     - 2
    * - 0x128
      - ``tri_culled_facing``
      - triangles culled by facing
+     - 2
    * - 0x12C
      - ``tri_culled_frustum``
      - triangles rejected by the frustum test
+     - 2
    * - 0x130
      - ``tri_culled_nonfinite``
      - triangles culled for a NaN or infinite component
+     - 2
    * - 0x134
      - ``tri_needs_clip``
      - triangles sent to the clipper
+     - 2
    * - 0x138
      - ``tri_assembled``
-     - triangles assembled
+     - triangles assembled, at the vertex port handshake of the vertex that
+       completes the triangle
+     - 6
    * - 0x13C
      - ``partial_render``
      - partial renders
+     - 2
    * - 0x140
      - ``hiz_reject``
      - quads rejected by hierarchical Z
+     - 3
+
+A lag without a named handshake or release counts from the event inside its
+unit, which no port shows.
 
 DRAM accounting
 ---------------
@@ -422,7 +447,10 @@ specifies: read bytes, write bytes, read bursts, write bursts and the sum of
 ``t_burst`` over every read and write burst. The byte and access-time registers
 are 48 bits wide. Reading a ``_LO`` word copies the upper bits of the same
 register into a holding register, and the matching ``_HI`` word returns that
-copy, so a ``_LO`` then ``_HI`` pair reads one consistent value. The registers
+copy, so a ``_LO`` then ``_HI`` pair reads one consistent value. Each register
+counts at the AXI handshakes that :doc:`memory` names, with the lag rule of the
+event counters. The lag is four clocks for the byte registers, six for the
+access time and two for the burst registers. The registers
 count until ``COUNTER_CLEAR`` resets them, so software clears them at the start
 of the frame or pass that it measures.
 
