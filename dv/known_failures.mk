@@ -29,3 +29,9 @@ KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
 # Setup and the rasterizer take 0.494 (large) and 0.499 (small) one-quad triangles a clock at the
 # top level against 0.5 at memory latency 100 to 400, and 0.632 at 10 to 30.
 KNOWN_FAILURES += tb_setup_rate_large tb_setup_rate_small
+
+# The counter scene on both builds: quads_early_killed trails the depth unit's early results by
+# five clocks against two, and by up to 170 at a few reads a frame, and tile_rendered counts a
+# tile three clocks after its tile end enters setup, long before the tile end reaches the color
+# back end.
+KNOWN_FAILURES += tb_counter_lag_large tb_counter_lag_small

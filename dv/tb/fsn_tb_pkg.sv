@@ -25,5 +25,6 @@ package fsn_tb_pkg;
   `include "fsn_tb_render.svh"
   `include "fsn_tb_holds.svh"
   `include "fsn_tb_corners.svh"
+  `include "fsn_tb_counters.svh"
 
 endpackage

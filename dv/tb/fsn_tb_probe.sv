@@ -161,6 +161,8 @@ module fsn_tb_timeline_probe
     input logic beat_valid_i,
     input logic beat_ready_i,
     input logic beat_quads_i,
+    input fsn_ritem_e beat_kind_i,
+    input logic [2:0] beat_quad_count_i,
     input fsn_tile_t beat_tile_i,
     input logic raster_issue_i,
     input logic raster_walking_i,
@@ -294,6 +296,15 @@ module fsn_tb_timeline_probe
       count("raster: no group issued while a triangle is walked",
             !raster_issue_i && raster_walking_i);
       count("raster: idle, no triangle from setup, binning included", raster_setup_wait_i);
+      if (beat_valid_i === 1'b1 && beat_ready_i === 1'b1) begin
+        tb_beat_event_t b;
+        b.cycle = cycle;
+        b.kind  = beat_kind_i;
+        b.quads = beat_kind_i == RITEM_TRIANGLE ? int'(beat_quad_count_i) : 0;
+        fsn_tb_updates::raster_beats.push_back(b);
+      end
+      if (item_valid_i === 1'b1 && item_ready_i === 1'b1 && item_kind_i == RITEM_TILE_END)
+        fsn_tb_updates::setup_tile_ends.push_back(cycle);
       if (beat_valid_i === 1'b1 && beat_ready_i === 1'b1 && beat_quads_i === 1'b1) begin
         i = find(beat_tile_i);
         if (i >= 0) begin

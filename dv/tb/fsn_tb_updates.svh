@@ -45,6 +45,13 @@ typedef struct {
   logic [15:0] mask;
 } tb_zs_event_t;
 
+// a beat from the rasterizer to the ordering unit, or a tile end handed to setup
+typedef struct {
+  longint unsigned cycle;
+  fsn_ritem_e kind;
+  int quads;
+} tb_beat_event_t;
+
 // one update of one sample as the design applied it
 typedef struct {
   bit known;
@@ -66,6 +73,8 @@ class fsn_tb_updates;
   static tb_zs_event_t depth_events[$];
   static longint unsigned aborts[$];
   static tb_tile_time_t tile_times[$];
+  static tb_beat_event_t raster_beats[$];
+  static longint unsigned setup_tile_ends[$];
   static longint unsigned stalls[string];
   static longint unsigned first_dispatch;
   static longint unsigned last_retire;
@@ -104,6 +113,8 @@ class fsn_tb_updates;
     depth_events.delete();
     aborts.delete();
     tile_times.delete();
+    raster_beats.delete();
+    setup_tile_ends.delete();
     stalls.delete();
     first_dispatch = 0;
     last_retire = 0;

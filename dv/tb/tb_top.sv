@@ -113,6 +113,8 @@ module tb_top;
       .beat_valid_i(beat_valid),
       .beat_ready_i(beat_ready),
       .beat_quads_i(beat.kind == RITEM_TRIANGLE && |beat.lane_valid),
+      .beat_kind_i(beat.kind),
+      .beat_quad_count_i(3'($countones(beat.lane_valid))),
       .beat_tile_i(beat.tile),
       .raster_issue_i(u_rast.u_walk.group_valid_q && u_rast.adv),
       .raster_walking_i((u_rast.u_walk.walk_valid_q && !u_rast.u_walk.walk_marker_q &&
@@ -457,6 +459,8 @@ module tb_top;
       fsn_tb_holds::run(test, env);
     end else if (fsn_tb_corners::runs(test)) begin
       fsn_tb_corners::run(test, env);
+    end else if (fsn_tb_counters::runs(test)) begin
+      fsn_tb_counters::run(test, env);
     end else begin
       build_scene(test, env);
       env.run_test();

@@ -383,3 +383,8 @@ $(foreach test,slot_reuse disp_stuck disp_stuck_full bogus_stall vport_abort_sho
   $(eval $(call tb_test,$(test),TESTS)))
 tb_disp_stuck_full_large_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_large
 tb_disp_stuck_full_small_ARGS := +TEST=disp_stuck +SETTLE=3000 +NAME=tb_disp_stuck_full_small
+
+# Every counter read at random through a pass with the dispatch port held, shader and memory
+# latencies spread, the AXI channels stalling and partial renders, each read against its events
+$(eval $(call tb_test,counter_lag,TESTS))
+$(foreach build,large small,$(eval tb_counter_lag_$(build)_ARGS += +WATCHDOG=200000))
