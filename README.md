@@ -291,7 +291,9 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   builds.
   `tile_written` and `tile_skipped` are timed at write-out's buffer release, which follows a
   written tile's last write data beat by 7 to 10 clocks in that scene, so their lag behind the
-  AXI port varies. The tile counters were measured with one render target.
+  AXI port varies. The tile counters were measured with one render target. While the scene is a
+  known failure, a read of another counter off its lag shows only as a known issue in `make test`,
+  so its log must be read for them.
 - The lags of `bin_entry`, `tri_binned`, the four cull counters, `tri_needs_clip`,
   `partial_render` and `hiz_reject` are not measured, because no port or probe shows their
   events. `tb_counter_lag_*` checks only their final values and that no read falls below an
