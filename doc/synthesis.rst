@@ -281,12 +281,11 @@ estimate.
      - 26
      - ``ctrl_i`` to ``pbm_req_ready_o``
    * - ``fsn_tsched``
-     - 80,926
+     - 81,154
      - 21,245
-     - 24,725
-     - 1
-     - the list reader's triangle queue to the render item (``u_list.u_queue.head_valid_q`` to
-       ``item_o``)
+     - 24,753
+     - 5
+     - read data into a vertex bound of the snoop (``rd_data_i`` to ``u_fetch.u_snoop.vmax_q``)
    * - ``fsn_setup``
      - 231,290
      - 26,040
@@ -319,11 +318,11 @@ estimate.
      - 4
      - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
    * - ``fsn_cbe`` (2)
-     - 375,118
-     - 64,662
-     - 63,413
-     - 48
-     - held quad of a bank to its serial path (``u_bank.held_q`` to ``u_serial.convert_fixed_q``)
+     - 372,437
+     - 64,665
+     - 63,149
+     - 25
+     - a bank's slot to the tile hand-over (``u_bank.slot_q`` to ``tile_ready_valid_o``)
    * - ``fsn_wout``
      - 85,596
      - 17,590

@@ -27,7 +27,7 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
 
 # The counter scene on both builds: quads_early_killed trails the depth unit's early results by
-# five clocks against two, and by up to 170 at a few reads a frame, and tile_rendered counts a
-# tile three clocks after its tile end enters setup, long before the tile end reaches the color
-# back end.
+# five clocks against two, and by up to 170 at a few reads a frame. tile_rendered is counted at
+# the tile end that the color back end takes, and its reads fit a lag of 4 clocks after that
+# handshake on seeds 1 to 3 of both builds, where the register table gives 2.
 KNOWN_FAILURES += tb_counter_lag_large tb_counter_lag_small
