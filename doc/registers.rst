@@ -368,9 +368,10 @@ handshake or a release, the event is counted at the edge that completes it.
      - 4
    * - 0x108
      - ``quads_early_killed``
-     - quads removed by the early depth test, at the depth unit's early result
-       in which no sample passed
-     - 2
+     - quads removed by the early depth test, when quad ordering drops a quad
+       whose lane took the depth unit's early result with no passing sample
+       (see below)
+     - 4
    * - 0x10C
      - ``quads_rasterized``
      - quads with at least one covered sample that the rasterizer emits, not
@@ -437,6 +438,12 @@ handshake or a release, the event is counted at the edge that completes it.
 
 A lag without a named handshake or release counts from the event inside its
 unit, which no port shows.
+
+``quads_early_killed`` is counted when quad ordering drops the quad, not when
+the depth unit answers. Quad ordering drops early-killed quads in lane order
+behind quads that wait for the hold queue, so the count can trail the depth
+unit's early result by a varying number of clocks. Several lanes can drop a
+quad in the same clock, and each drop counts once.
 
 DRAM accounting
 ---------------

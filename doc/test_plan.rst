@@ -493,23 +493,24 @@ it instantiates, so the RTL is compiled without any define.
        phase, at least five reads must fall in a stall with a quad waiting, and the count after
        the pass must equal the handshakes.
    * - ``counter_lag``
-     - Two frames on one 32 x 32 RGBA8 target with a pool of 3 chunks, each a pass of 36 list
-       draws of 8 small triangles with three full-target layers between them, hierarchical Z on,
-       and a third of the draws with shader depth or discard. After every sixth draw come two
-       triangles under ``CULL_BOTH``, and one triangle each with two equal vertices, outside the
-       frustum, with a NaN coordinate and across the far plane. The second frame repeats the first
-       without ``write_all`` on a spoiled target, so every tile is skipped. The dispatch port is
-       held for 300 cycles at a time, shader latency is 50 to 300 cycles, memory latency 100 to
-       400, and the AXI ready and response signals stall 30% of the time. Every counter of
-       :doc:`registers` is read at random, and back to back for a few clocks after the events that
-       a rare counter may count, 2,000 or more reads a frame. Each read of a counter that the
-       table times at a handshake must equal the testbench's count of those handshakes at exactly
-       the lag given. For ``quads_retired``, ``quads_early_killed``, ``quads_rasterized``,
-       ``tile_skipped``, ``tile_written`` and ``tile_rendered`` those are handshakes between units
-       that the testbench's probes see. The final values must agree with each other, with the
-       model's triangle, quad, write and skip counts and with the pool entries of the log, no read
-       may fall below an earlier read of its counter, and both frames must render against the
-       model. The log lists, for every counter, the lags that fit all of its reads.
+     - Two frames on one 32 x 32 RGBA8 target with a pool of 3 chunks, each a pass of 36 list draws
+       of 8 small triangles with three full-target layers between them, hierarchical Z on, and a
+       third of the draws with shader depth or discard. After every sixth draw come two triangles
+       under ``CULL_BOTH``, and one triangle each with two equal vertices, outside the frustum, with
+       a NaN coordinate and across the far plane. The second frame repeats the first without
+       ``write_all`` on a spoiled target, so every tile is skipped. The dispatch port is held for
+       300 cycles at a time, shader latency is 50 to 300 cycles, memory latency 100 to 400, and the
+       AXI ready and response signals stall 30% of the time. Every counter of :doc:`registers` is
+       read at random, and back to back for a few clocks after the events that a rare counter may
+       count, 2,000 or more reads a frame. Each read of a counter that the table times at a
+       handshake must equal the testbench's count of those handshakes at exactly the lag given. For
+       ``quads_retired``, ``quads_rasterized``, ``tile_skipped``, ``tile_written`` and
+       ``tile_rendered`` those are handshakes between units that the testbench's probes see, and
+       ``quads_early_killed`` is checked against the quads that quad ordering drops after an early
+       result with no passing sample, counted over its lanes. The final values must agree with each
+       other, with the model's triangle, quad, write and skip counts and with the pool entries of
+       the log, no read may fall below an earlier read of its counter, and both frames must render
+       against the model. The log lists, for every counter, the lags that fit all of its reads.
    * - ``skid_abort``
      - Six pairs of passes. The first pass of a pair has one strip of four vertices, and its
        command stream waits after ``PASS_BEGIN``, so that the vertex port takes two vertices that

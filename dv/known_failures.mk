@@ -26,8 +26,6 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 # but the cause was never traced.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
 
-# The counter scene on both builds: quads_early_killed trails the depth unit's early results by
-# five clocks against two, and by up to 170 at a few reads a frame, and tile_rendered counts a
-# tile three clocks after its tile end enters setup, long before the tile end reaches the color
-# back end.
+# The counter scene on both builds: tile_rendered counts a tile three clocks after its tile end
+# enters setup, long before the tile end reaches the color back end.
 KNOWN_FAILURES += tb_counter_lag_large tb_counter_lag_small

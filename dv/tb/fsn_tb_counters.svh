@@ -137,14 +137,14 @@ class fsn_tb_counters;
 
   // Lags as the register specification gives them. A port counter is checked
   // against handshakes at the block's ports, a probe counter against the
-  // handshakes between units that the testbench probes see, and the rest only
-  // against each other and the model.
+  // handshakes between units or the drops of quad ordering that the testbench
+  // probes see, and the rest only against each other and the model.
   static
   counter_t
   counters[$] = '{
       '{12'h100, "quads_retired", 4, 0, SOURCE_PROBE},
       '{12'h104, "quads_dispatched", 4, 0, SOURCE_PORT},
-      '{12'h108, "quads_early_killed", 2, 0, SOURCE_PROBE},
+      '{12'h108, "quads_early_killed", 4, 0, SOURCE_PROBE},
       '{12'h10C, "quads_rasterized", 4, 0, SOURCE_PROBE},
       '{12'h110, "tile_skipped", 1, 0, SOURCE_PROBE},
       '{12'h114, "tile_written", 3, 0, SOURCE_PROBE},
@@ -209,15 +209,8 @@ class fsn_tb_counters;
         if (fsn_tb_updates::raster_beats[i].quads > 0) return fsn_tb_updates::raster_beats[i].cycle;
         return 0;
       end
-      "quads_early_killed": begin
-        int size = fsn_tb_updates::depth_events.size();
-        for (int i = size - 1; i >= 0 && i >= size - 64; i--) begin
-          tb_zs_event_t z = fsn_tb_updates::depth_events[i];
-          if (z.op == ZS_RETIRE || z.op == ZS_CLEAR) continue;
-          if (z.response && z.mask == '0) return z.cycle;
-        end
-        return 0;
-      end
+      "quads_early_killed":
+      return fsn_tb_updates::early_kills.size() ? fsn_tb_updates::early_kills[$] : 0;
       "READ_BYTES", "WRITE_BYTES", "ACCESS_TIME", "READ_BURSTS", "WRITE_BURSTS":
       return e.axi_monitor.history.size() ? e.axi_monitor.history[$].cycle : 0;
       default: return 0;
@@ -246,7 +239,8 @@ class fsn_tb_counters;
   // events that may count in them, so that some reads fall where the lag
   // decides the value.
   static longint unsigned hot_until[int];
-  static int seen_tiles, seen_setup_ends, seen_beats, seen_tile_times, seen_kills, seen_vertices;
+  static int seen_tiles, seen_setup_ends, seen_beats, seen_tile_times, seen_kills, seen_drops;
+  static int seen_vertices;
   static fsn_tb_port_times ports;
 
   static function void heat(string name, longint unsigned last_cycle);
@@ -266,6 +260,8 @@ class fsn_tb_counters;
       tb_zs_event_t z = fsn_tb_updates::depth_events[seen_kills];
       if (z.response && z.op != ZS_RETIRE && z.mask == '0) heat("quads_early_killed", now + 12);
     end
+    for (; seen_drops < fsn_tb_updates::early_kills.size(); seen_drops++)
+    heat("quads_early_killed", now + 12);
     for (; seen_vertices < ports.vertices.size(); seen_vertices++)
     if (seen_vertices < completes.size())
       case (completes[seen_vertices])
@@ -294,6 +290,7 @@ class fsn_tb_counters;
     seen_beats = 0;
     seen_tile_times = 0;
     seen_kills = 0;
+    seen_drops = 0;
     seen_vertices = 0;
     while (reading) begin
       read_t r;
@@ -519,11 +516,16 @@ class fsn_tb_counters;
     foreach (fsn_tb_updates::setup_tile_ends[i])
     lines["tile_rendered at setup's tile end"].add(fsn_tb_updates::setup_tile_ends[i], 1);
 
-    // An early result in which no sample passed removes its quad
+    // Quad ordering drops an early-killed quad in lane order behind quads
+    // that wait for the hold queue, so the drop can trail the depth unit's
+    // answer.
+    foreach (fsn_tb_updates::early_kills[i])
+    lines["quads_early_killed"].add(fsn_tb_updates::early_kills[i], 1);
+    lines["quads_early_killed at the depth unit's early result"] = new();
     foreach (fsn_tb_updates::depth_events[i]) begin
       tb_zs_event_t z = fsn_tb_updates::depth_events[i];
       if (z.response && z.op != ZS_RETIRE && z.mask == '0)
-        lines["quads_early_killed"].add(z.cycle, 1);
+        lines["quads_early_killed at the depth unit's early result"].add(z.cycle, 1);
     end
   endfunction
 

@@ -168,6 +168,7 @@ module fsn_tb_timeline_probe
     input logic raster_walking_i,
     input logic raster_setup_wait_i,
     input logic [CFG.lanes-1:0] alloc_blocked_i,
+    input logic [CFG.lanes-1:0] early_killed_i,
     input logic [CFG.lanes-1:0] zs_req_valid_i,
     input logic [CFG.lanes-1:0] zs_req_ready_i,
     input logic [CFG.lanes-1:0] retire_valid_i,
@@ -316,6 +317,7 @@ module fsn_tb_timeline_probe
       for (int lane = 0; lane < CFG.lanes; lane++) begin
         count($sformatf("ordering: lane %0d without a tag or a free slot", lane),
               alloc_blocked_i[lane]);
+        if (early_killed_i[lane] === 1'b1) fsn_tb_updates::early_kills.push_back(cycle);
         count($sformatf("depth: lane %0d request held", lane),
               zs_req_valid_i[lane] && !zs_req_ready_i[lane]);
         count($sformatf("color: lane %0d retirement held", lane),

@@ -122,6 +122,7 @@ module tb_top;
       .raster_setup_wait_i(u_rast.u_walk.idle_o && !setup_valid),
       .alloc_blocked_i({CFG.lanes{u_qord.beat_valid && u_qord.is_quads}} & u_qord.beat.lane_valid &
                        ~u_qord.alloc_ready),
+      .early_killed_i(u_qord.killed),
       .zs_req_valid_i(zs_req_valid),
       .zs_req_ready_i(zs_req_ready),
       .retire_valid_i(retire_valid),

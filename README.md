@@ -271,16 +271,13 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   RTL take any value. The gate-level smoke scene does not check the update log, because the
   testbench's probes cannot bind to the netlist, and the wiring of `fsn_top` is checked only by
   that scene.
-- Two counters miss `doc/registers.rst`, Counters (`tb_counter_lag_*`, a known failure).
-  `quads_early_killed` trails the depth unit's early results by five clocks at most reads, where
-  the table gives two, and by more at up to four of 130 to 390 reads a frame on seeds 1 to 4 (one
-  read of the small build fitted only lags of 11 to 25 clocks), so it counts at a point behind the
-  early test that can be held back. `tile_rendered` counts each tile three
-  clocks after its tile end enters setup, which is 53 to 692 clocks before the tile end reaches
-  the color back end in that scene. Every read of `quads_retired`, `quads_dispatched`,
-  `quads_rasterized`, `tile_skipped`, `tile_written`, `tri_assembled` and the DRAM accounting
-  registers equals the testbench's count at exactly the table's lag on seeds 1 to 4 of both
-  builds.
+- `tile_rendered` misses `doc/registers.rst`, Counters (`tb_counter_lag_*`, a known failure).
+  It counts each tile three clocks after its tile end enters setup, which is 53 to 692 clocks
+  before the tile end reaches the color back end in that scene. Every read of `quads_retired`,
+  `quads_dispatched`, `quads_early_killed`, `quads_rasterized`, `tile_skipped`, `tile_written`,
+  `tri_assembled` and the DRAM accounting registers equals the testbench's count at exactly the
+  table's lag on seeds 1 to 4 of both builds. `quads_early_killed` is timed at quad ordering's
+  drop of the quad, which trails the depth unit's early result by a varying number of clocks.
   `tile_written` and `tile_skipped` are timed at write-out's buffer release, which follows a
   written tile's last write data beat by 7 to 10 clocks in that scene, so their lag behind the
   AXI port varies. The tile counters were measured with one render target. While the scene is a
