@@ -100,6 +100,7 @@ module fsn_cbe
   logic [1:0][CountWidth-1:0] busy_q;
   logic tile_pending_q;
   fsn_tile_done_t tile_q;
+  logic tile_rendered_q;
 
   logic [BankSelWidth-1:0] read_bank;
   logic [BankQuadWidth-1:0] read_quad;
@@ -368,6 +369,16 @@ module fsn_cbe
     end
   end
 
+  // The count is taken a cycle after the tile end is accepted, so that no path runs from quad
+  // ordering's handshake to the counters.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_rendered_q <= 1'b0;
+    end else begin
+      tile_rendered_q <= tile_done_valid_i && tile_done_ready_o;
+    end
+  end
+
   always_comb begin
     write_pending = '0;
     for (int b = 0; b < Banks; b++) write_pending |= bank_write_pending[b];
@@ -421,7 +432,7 @@ module fsn_cbe
 
   assign cbuf_rsp_o.data = read_cleared_q ? {QUAD_SAMPLES{read_clear_q}} : read_bank_data;
 
-  assign events_o = '0;
+  assign events_o = '{tile_rendered: tile_rendered_q, default: '0};
   assign status_o = '{
           idle: (&bank_idle) && !tile_pending_q && (busy_q == '0) && (stage_valid == '0),
           default: '0

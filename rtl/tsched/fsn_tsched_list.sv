@@ -687,10 +687,7 @@ module fsn_tsched_list
           info: ADDR_W'({tile_q.tile_y, tile_q.tile_x})
       };
 
-  always_comb begin
-    events_o = '0;
-    events_o.tile_rendered = (state_q == LIST_END) && emit_idle && item_ready_i;
-  end
+  assign events_o = '0;
 
   assign block_pop_o = block_beat_valid_i && (block_busy_q || state_q == LIST_DRAIN);
   assign state_req_valid_o = (state_q == LIST_STATE_READ);
