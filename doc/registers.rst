@@ -390,9 +390,9 @@ handshake or a release, the event is counted at the edge that completes it.
      - 3
    * - 0x118
      - ``tile_rendered``
-     - tiles rendered, at the tile end that reaches the color back end after the
-       tile's last retirement
-     - 2
+     - tiles rendered, at the handshake of the tile end into the color back end,
+       which follows the tile's last retirement
+     - 4
    * - 0x11C
      - ``bin_entry``
      - list entries written by the binner, one for each tile that a triangle

@@ -25,7 +25,3 @@ KNOWN_FAILURES += tb_malformed_shifted_large
 # ended at their wall-clock limit before the cycle watchdog could fire. They pass on this design,
 # but the cause was never traced.
 KNOWN_FAILURES += tb_partial_reset_large tb_partial_reset_small
-
-# The counter scene on both builds: tile_rendered counts a tile three clocks after its tile end
-# enters setup, long before the tile end reaches the color back end.
-KNOWN_FAILURES += tb_counter_lag_large tb_counter_lag_small

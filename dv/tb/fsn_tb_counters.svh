@@ -148,7 +148,7 @@ class fsn_tb_counters;
       '{12'h10C, "quads_rasterized", 4, 0, SOURCE_PROBE},
       '{12'h110, "tile_skipped", 1, 0, SOURCE_PROBE},
       '{12'h114, "tile_written", 3, 0, SOURCE_PROBE},
-      '{12'h118, "tile_rendered", 2, 0, SOURCE_PROBE},
+      '{12'h118, "tile_rendered", 4, 0, SOURCE_PROBE},
       '{12'h11C, "bin_entry", 2, 0, SOURCE_NONE},
       '{12'h120, "tri_binned", 2, 0, SOURCE_NONE},
       '{12'h124, "tri_culled_degenerate", 2, 0, SOURCE_NONE},

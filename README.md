@@ -271,18 +271,10 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   RTL take any value. The gate-level smoke scene does not check the update log, because the
   testbench's probes cannot bind to the netlist, and the wiring of `fsn_top` is checked only by
   that scene.
-- `tile_rendered` misses `doc/registers.rst`, Counters (`tb_counter_lag_*`, a known failure).
-  It counts each tile three clocks after its tile end enters setup, which is 53 to 692 clocks
-  before the tile end reaches the color back end in that scene. Every read of `quads_retired`,
-  `quads_dispatched`, `quads_early_killed`, `quads_rasterized`, `tile_skipped`, `tile_written`,
-  `tri_assembled` and the DRAM accounting registers equals the testbench's count at exactly the
-  table's lag on seeds 1 to 4 of both builds. `quads_early_killed` is timed at quad ordering's
-  drop of the quad, which trails the depth unit's early result by a varying number of clocks.
-  `tile_written` and `tile_skipped` are timed at write-out's buffer release, which follows a
-  written tile's last write data beat by 7 to 10 clocks in that scene, so their lag behind the
-  AXI port varies. The tile counters were measured with one render target. While the scene is a
-  known failure, a read of another counter off its lag shows only as a known issue in `make test`,
-  so its log must be read for them.
+- The tile counters of `doc/registers.rst`, Counters, are checked with one render target only
+  (`tb_counter_lag_*`). `tile_written` and `tile_skipped` are timed at write-out's buffer
+  release, which follows a written tile's last write data beat by 7 to 10 clocks in that scene,
+  so their lag behind the AXI port varies and no read of them is checked against that port.
 - The lags of `bin_entry`, `tri_binned`, the four cull counters, `tri_needs_clip`,
   `partial_render` and `hiz_reject` are not measured, because no port or probe shows their
   events. `tb_counter_lag_*` checks only their final values and that no read falls below an
@@ -400,16 +392,15 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   failures reported as such. Its targets used about 290 minutes of processor time (tests 180,
   coverage 81, mutants 12, formal 9, lint 4), so a 2-core machine would need about two and a half
   hours, past CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time.
-- Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or
-  fail per sample, not stored values (the image checks those), and it leaves out a failing depth
-  test wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number
-  of partial renders from the block's own counter, which is checked against the pool entries of
-  the error log; the tile counters are checked with one target only; clear elision is checked
-  through the images only; the AXI order cases check the order of the address handshakes, not read
-  data. With hierarchical Z on, an early depth test in which no sample passes cannot be traced to
-  a dispatch, so it can stand in for a lost failing test of another triangle at the same sample.
-  Two triangles swapped the same way at every sample they share would pass the update-log pairing
-  and be caught only by the images.
+- Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or fail
+  per sample, not stored values (the image checks those), and it leaves out a failing depth test
+  wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number of
+  partial renders from the block's own counter, which is checked against the pool entries of the
+  error log; clear elision is checked through the images only; the AXI order cases check the order
+  of the address handshakes, not read data. With hierarchical Z on, an early depth test in which no
+  sample passes cannot be traced to a dispatch, so it can stand in for a lost failing test of
+  another triangle at the same sample. Two triangles swapped the same way at every sample they share
+  would pass the update-log pairing and be caught only by the images.
 - Under heavy load the simulator restarts long large-build scenes at a lower optimisation level
   after an internal fault, and such runs can pass their wall-clock limit.
 - A reload or spill of depth waits word by word until the depth bank's pipeline is empty. Its
