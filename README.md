@@ -275,6 +275,10 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   (`tb_counter_lag_*`). `tile_written` and `tile_skipped` are timed at write-out's buffer
   release, which follows a written tile's last write data beat by 7 to 10 clocks in that scene,
   so their lag behind the AXI port varies and no read of them is checked against that port.
+  One run does not always pin the lag of `tile_rendered`. A frame of the scene has 4 tile ends on
+  the large build and 16 on the small one, and on seeds 1 to 4 the reads of a single frame fit
+  lags as wide as 3 to 5 clocks, so a lag one clock off can pass a run (`make test` runs seed 1).
+  On each build the frames of seeds 1 to 4 taken together fit only four clocks.
 - The lags of `bin_entry`, `tri_binned`, the four cull counters, `tri_needs_clip`,
   `partial_render` and `hiz_reject` are not measured, because no port or probe shows their
   events. `tb_counter_lag_*` checks only their final values and that no read falls below an
