@@ -234,10 +234,8 @@ back end from the small build with ``SYNTH_UNIT_BUILD=small`` added. A slack of 
 the margin against the clock on every path. A registered output of a unit (``ctrl``, ``pass``,
 ``rstate``, ``setup_ready`` and the depth requests and answers) keeps its 550 ps under the margin,
 which is taken off the receiving unit alone, because a register's clock-to-output time and one
-gate use up that budget and no change of the RTL can shorten them. The runs of ``fsn_cfe``,
-``fsn_pa``, ``fsn_tsched``, ``fsn_rast``, ``fsn_qord``, ``fsn_zs`` and ``fsn_bary`` were taken
-with that budget, and the others before it, which can only have made their port paths shorter. Areas are
-in square micrometres and include the memory macros, and slacks are in picoseconds by the layout
+gate use up that budget and no change of the RTL can shorten them. Areas are in square
+micrometres and include the memory macros, and slacks are in picoseconds by the layout
 estimate.
 
 .. list-table::
@@ -250,11 +248,12 @@ estimate.
      - Slack
      - Latest path
    * - ``fsn_cfe``
-     - 46,651
-     - 11,969
-     - 7,590
-     - 2
-     - the front end's write byte count, ``u_counters.write_len_q`` to ``write_data_q``
+     - 46,728
+     - 11,973
+     - 7,594
+     - 11
+     - the clock period register into the read term of the access time (``u_regs.t_ck_q`` to
+       ``u_counters.read_data_q``)
    * - ``fsn_pa``
      - 54,330
      - 10,109
@@ -268,12 +267,12 @@ estimate.
      - 3
      - low half of a binary32 product of the vertex projection, ``u_ndc_y.s1_b`` to
        ``u_ndc_x.s2_low``
-   * - ``fsn_bin`` (1)
-     - 141,015
-     - 33,205
-     - 35,877
-     - 62
-     - edge product of setup, ``u_setup.dx_q2`` to ``product_q3``
+   * - ``fsn_bin``
+     - 141,122
+     - 33,249
+     - 35,794
+     - 30
+     - the header array's beat address to the read request (``header_beat_q`` to ``rd_req_o``)
    * - ``fsn_pbm``
      - 35,506
      - 7,828
@@ -318,18 +317,19 @@ estimate.
      - 30,265
      - 4
      - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
-   * - ``fsn_cbe`` (2)
-     - 375,118
-     - 64,662
-     - 63,413
-     - 48
-     - held quad of a bank to its serial path (``u_bank.held_q`` to ``u_serial.convert_fixed_q``)
+   * - ``fsn_cbe`` (1)
+     - 373,841
+     - 64,664
+     - 63,301
+     - 26
+     - cleared flag of a tile buffer read to its answer (``read_cleared_q`` to ``cbuf_rsp_o``)
    * - ``fsn_wout``
-     - 85,596
-     - 17,590
-     - 14,095
-     - 14
-     - ``cbuf_rsp_i`` to the fill's gathering register (``u_fill.fixed_q``)
+     - 84,726
+     - 17,595
+     - 14,052
+     - 21
+     - the pass descriptor through the read stage's pick into the depth buffer request
+       (``pass_i`` to ``zbuf_req_o``)
    * - ``fsn_axi``
      - 31,690
      - 5,581
@@ -337,8 +337,7 @@ estimate.
      - 0
      - ``rd_req_i`` to the burst end of the read hold (``u_rd.hold_end_q``)
 
-(1) The binner ran before its spare segments were refilled only while a pass bins, a change of
-one gate on the refill request. (2) The colour back end was synthesized from the small build
+(1) The colour back end was synthesized from the small build
 (``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
 large build was not run under the unit budgets. The rasterizer's small build
 (``SYNTH_UNIT_BUILD=small``) gave 140,879 cells, 27,593 registers and an area of 20,221 and met
@@ -371,7 +370,7 @@ Under the margin of 222 ps the colour back end missed by 175 ps, on one path onl
 a retirement (``retire_ready_o``) was high when the lane's stage register was empty or was taken
 by its bank in that cycle, and the bank's input ready is decoded from the quad that it holds
 (``held_q``), through a net of 50 loads. The stage register is now a skid register of two
-entries on each lane, whose ready is a register, and the run in the table meets with 48 ps to
+entries on each lane, whose ready is a register, and the run in the table meets with 26 ps to
 spare.
 
 Under the margin of 50 ps the rasterizer had met in both builds, with 12 ps (large) and 5 ps
