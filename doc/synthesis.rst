@@ -174,53 +174,6 @@ rasterizer's depth steps (Least period), so synthesis relaxed every path. The op
 the tile scheduler's chain registers, a net that only layout buffers, so it gives no figure that
 bears on the clock before layout.
 
-Results under the unit budgets), from the fan-out and
-wires that a unit run does not see and from the spread between runs of the synthesis tool. The
-margin is still no bound, so the whole builds must be run as well.
-
-Least period
-------------
-
-``make synth-least-small`` and ``make synth-least-large`` synthesize a whole build with the
-period left free, where each 1% of the period is worth 100% of the area, so that every path is
-built about as fast as the cells allow. The input and output delays of the constraints count as
-shares of the period. The run reports the least period that the build reaches by the layout
-estimate and the latest paths of that estimate (``summary.txt`` and ``worst.txt`` in
-``build/synth/least_NAME``), and ``make synth-least-unit UNIT=fsn_NAME`` does the same for one
-unit under the unit budgets. ``make synth`` runs both builds this way beside the clocked runs.
-These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Registers
-     - Area
-     - Least period
-     - Latest path
-   * - ``make synth-least-small``
-     - 1,488,771
-     - 279,914
-     - 272,610
-     - 2,381
-     - ``u_setup/u_plane`` sum of the vertex products of a plane (``p_q`` of ``u_y`` to
-       ``back4_plane_y_q``)
-
-The small build was run on the tree just before the skid register of the vertex port. It misses
-450 MHz by 7% even when built for speed alone. Its next latest paths between registers are the
-rasterizer's walk into its load and skid registers (``walk_by_q`` to ``load_q`` and ``skid_q``,
-5 ps behind the first). The four paths of its estimate from an input to an output of the block
-run through the vertex port (``vertex_i`` to ``vertex_ready_o``, 115 ps in hand) and the APB
-port (``apb_req_i`` to ``apb_rsp_o``, 400 ps in hand). The unit run
-of primitive assembly on the same tree (``make synth-least-unit UNIT=fsn_pa``) reaches 1,042 ps,
-set by its queue count to ``draw_ready_o``.
-
-The least period of the large build is not known. ``make synth-least-large`` was started once,
-on the tree with the skid register of the vertex port, and was stopped by hand after 37 minutes
-while still in an early step of synthesis, on a machine shared with other runs. Its run folder
-then held no period, so the run counted as failed.
-
 The sections below that give older unit runs with ``SYNTH_SDC=syn/fsn_margin.sdc`` were taken
 under 660 ps budgets on every port of the unit, which left 902 ps for a path from an input to an
 output and 1,562 ps for each half of a path across a boundary.
