@@ -186,6 +186,7 @@ module tb_gate_reset;
     if (id !== IdValue) fail($sformatf("ID read %h, expected %h", id, IdValue));
     repeat (4) @(posedge clk);
 
+    $display("%0d cycles", cycle);
     if (failures > 0) $error("gate_reset_small failed: %0d checks", failures);
     else $display("PASS gate_reset_small");
     $finish;
