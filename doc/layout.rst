@@ -435,8 +435,8 @@ outlines.
 
 Areas are in square micrometres. The 85 ``fakeregfile_128x64`` of the large build became 170
 ``fakeregfile_64x64`` and the 51 of the small build 102, which adds 15,917 and 9,550 square
-micrometres. Every other macro is unchanged. The whole builds were not synthesized again after
-the change.
+micrometres. Every other macro is unchanged. The whole builds of :doc:`synthesis` were
+synthesized with the two-bank memories.
 
 After synthesis the depth unit has 40,031 cells at ``FSN_CFG_SMALL``, just past the limit of
 40,000, and 39,887 at ``FSN_CFG_REDUCED``, whose 16 tags shorten the late-test buffer of the lane.

@@ -286,7 +286,7 @@ after the synchronized release. The other was run on the RTL from a drawn two-
 state start, and failed because the control outputs were known before the
 reset.
 
-.. list-table:: Gate-level runs of the small build (1,484,277 cells, 277,781 registers)
+.. list-table:: Gate-level runs of the small build (1,516,974 cells, 291,178 registers)
    :header-rows: 1
 
    * - Run
@@ -294,25 +294,21 @@ reset.
      - Result
      - Cycles
      - Wall time
-     - Memory
    * - ``gate_smoke_small``
      - ``make gate-test``
      - pass
-     - 3,622
-     - 200 s
-     - not measured
+     - 3,812
+     - 30 s
    * - ``gate_smoke_x_small``
      - ``make gate-test``
      - pass
-     - 3,622
-     - 176 s
-     - not measured
+     - 3,812
+     - 45 s
    * - ``gate_reset_small``
      - ``make gate-reset``
      - pass
-     - 312
-     - 52 s
-     - not measured
+     - 310
+     - 11 s
 
 The first runs from x stopped in the binner. The head of its empty read queue held an unknown
 window, and the merge stage compared it with the window of its waiting headers, so the unknown
@@ -323,7 +319,9 @@ overflow flush without reporting the failure, and the front end never started th
 render. The stale compare had closed merge runs early enough to keep that case away. The failure
 is now reported whenever the flush starts, and an assertion in ``fsn_bin_tile`` requires it.
 
-The wall times are those of runs on a loaded machine, with the compilation of
-the netlist included. The synthesis of the small build (``make synth-small``,
-three threads) took 21 minutes on the same machine, and its memory was not
-measured.
+The netlist is the one that ``make synth-small`` gives for this design. The wall
+times include the compilation of the netlist and were taken on a machine shared
+with other runs. The resident memory peaked at 3.2 GB in ``make gate-test``,
+over its two runs, and at 2.2 GB in ``make gate-reset``. The synthesis of the
+netlist (``make synth-small``, three threads) took 6 minutes and peaked at
+4.8 GB.

@@ -173,11 +173,11 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds | met | met by 24 ps large (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane, with the clipper before the overflow guard of its cut), missed by 537 ps small, which relaxes every path and whose latest path is the rasterizer's depth steps; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
+| clock, 2,222 ps at the slow corner, whole builds | met | missed by 454 ps small on this design (1,516,974 cells, 277,207 um2), which relaxes every path, with a step of setup's reciprocal as its latest path and the rasterizer's depth steps 12 ps behind; the large build did not finish on this design, as the machine's out-of-memory handler ended its runs, and met by 24 ps on an earlier design (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane), before the overflow guard of the clipper's cut and the latest changes of the tile scheduler; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 1, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | layouts of earlier RTL, which every unit has changed since, so none is a layout of this design: met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | on earlier RTL of every unit, as for layout: routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s); fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
-| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,516,974 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -233,16 +233,16 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
-- Timing: the small build misses 2,222 ps. On this design `make synth-small` missed by 537 ps,
+- Timing: the small build misses 2,222 ps. On this design `make synth-small` missed by 454 ps,
   which relaxes every path, and its least period (`make synth-least-small`, measured before the
   changes of the dispatch port, the list reader, write-out's abort and the slot release) was
-  2,269 ps. Its latest path is the rasterizer's constant
-  multiples of the depth gradients for the sample offsets (`stage1_tri_q` to
-  `stage2_depth_step_x_q` of `fsn_rast`), which meets with 37 ps (large) and 15 ps (small) under
-  the margin in the unit runs, and the next kind, the return port into the tag states of quad
-  ordering, has 335 ps in hand at that period. The large build's least period was not measured,
-  because its run did not finish within 37 minutes on a loaded machine. This is the first attempt
-  under the margin of 222 ps. Every unit passes its margin check (`doc/synthesis.rst`).
+  2,269 ps, set by the rasterizer's constant multiples of the depth gradients for the sample
+  offsets (`stage1_tri_q` to `stage2_depth_step_x_q` of `fsn_rast`), which meets with 37 ps
+  (large) and 15 ps (small) under the margin in the unit runs, and the next kind, the return port
+  into the tag states of quad ordering, has 335 ps in hand at that period. The large build's least
+  period was not measured, because its run did not finish within 37 minutes on a loaded machine.
+  This is the first attempt under the margin of 222 ps. Every unit passes its margin check
+  (`doc/synthesis.rst`).
 - Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit changed after its layout, and
   no unit was laid out, signed off or proved equal to its routed netlist again since. The unit
   constraints now time the release of the synchronized reset (`doc/synthesis.rst`, Timing
@@ -261,7 +261,7 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   of the unit enters every port path. The colour back end's fakeram macros have pins as close to
   their power straps as those of `fakeregfile_128x64`, and route clean all the same, for a reason
   not traced. The two-bank memories add 15,917 um2 of macro area to the large build and 9,550 um2
-  to the small one (`doc/layout.rst`), and the whole builds were not synthesized again since.
+  to the small one (`doc/layout.rst`).
 - Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units were proved
   equal to their RTL of the time, which has changed since in all of them. The depth unit's two routed netlists ended undecided after 895 s and 943 s
   on a loaded machine and were stopped, so they count as failed. The colour back end's routed
