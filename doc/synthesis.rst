@@ -139,11 +139,7 @@ known.
 Whole builds
 ------------
 
-``make synth-small`` was run on this design. The row of ``make synth-large`` comes from an
-earlier design, before the overflow guard of the clipper's cut and the changes of the tile
-scheduler's list reader and vertex beat buffer. Two runs of ``make synth-large`` on this design
-were ended by the machine's out-of-memory handler after about 9 minutes, at 8.5 GB and 9.5 GB of
-resident memory, on a machine shared with other runs, and left no figure. ``make sta-small`` was
+``make synth-large`` and ``make synth-small`` were run on this design. ``make sta-small`` was
 run on the small build's netlist of an earlier design, and ``make sta-large`` was stopped
 unfinished.
 
@@ -157,12 +153,12 @@ unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,255,773
-     - 625,706
-     - 642,060
-     - 24
+     - 3,269,447
+     - 622,752
+     - 641,798
+     - 1
      - ``u_rast`` walk into the first stage of a lane (``u_walk.group_pick_q`` to
-       ``s1_interp_y_q``)
+       ``s1_interp_x_q``)
    * - ``make synth-small``
      - 1,516,974
      - 291,178
@@ -170,14 +166,20 @@ unfinished.
      - -454
      - ``u_setup/u_div`` a step of the reciprocal (``divisor_q`` to ``rem_q``)
 
-The large build met 2,222 ps on the earlier design. The small build misses by more than 15%
-because of the rasterizer's depth steps (Least period), so synthesis relaxed every path. Its
-latest path is a step of setup's reciprocal that synthesis built slow on purpose, and the depth
-steps follow 12 ps behind it (``stage1_tri_q`` to ``stage2_depth_step_x_q`` of ``u_rast``). The
-run took 6 minutes with three threads and peaked at 4.8 GB. The open timer (``make sta-small``)
-reports a worst slack of -54,095 ps on the netlist, on the unbuffered net of the reset
-synchronizer into the data pins of the tile scheduler's chain registers, a net that only layout
-buffers, so it gives no figure that bears on the clock before layout.
+The large build meets 2,222 ps. Its four latest paths between registers all run from the walk
+into the lanes (1 to 12 ps). The latest path from an input of the block, from the return port
+into the tag states of quad ordering, keeps 276 ps, and the latest path to an output, from the
+front end's abort register to ``disp_valid_o``, keeps 268 ps. The small build misses by more
+than 15% because of the rasterizer's depth steps (Least period), so synthesis relaxed every path.
+Its latest path is a step of setup's reciprocal that synthesis built slow on purpose, and the
+depth steps follow 12 ps behind it (``stage1_tri_q`` to ``stage2_depth_step_x_q`` of
+``u_rast``).
+
+With three threads the large build took 8 minutes and peaked at 10.1 GB of resident memory, and
+the small build took 6 minutes and peaked at 4.8 GB. The open timer (``make sta-small``) reports
+a worst slack of -54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into
+the data pins of the tile scheduler's chain registers, a net that only layout buffers, so it
+gives no figure that bears on the clock before layout.
 
 The sections below that give older unit runs with ``SYNTH_SDC=syn/fsn_margin.sdc`` were taken
 under 660 ps budgets on every port of the unit, which left 902 ps for a path from an input to an
