@@ -139,8 +139,7 @@ known.
 Whole builds
 ------------
 
-``make synth-large`` and ``make synth-small`` were run on this design, with the clipper as it was
-before the overflow guard of its cut. ``make sta-small`` was
+``make synth-large`` and ``make synth-small`` were run on this design. ``make sta-small`` was
 run on the small build's netlist of an earlier design, and ``make sta-large`` was stopped
 unfinished.
 
@@ -154,72 +153,33 @@ unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,255,773
-     - 625,706
-     - 642,060
-     - 24
+     - 3,269,447
+     - 622,752
+     - 641,798
+     - 1
      - ``u_rast`` walk into the first stage of a lane (``u_walk.group_pick_q`` to
-       ``s1_interp_y_q``)
+       ``s1_interp_x_q``)
    * - ``make synth-small``
-     - 1,511,898
-     - 291,176
-     - 276,784
-     - -537
-     - ``u_rast`` constant multiples of the depth gradients (``stage1_tri_q`` to
-       ``stage2_depth_step_y_q``)
+     - 1,516,974
+     - 291,178
+     - 277,207
+     - -454
+     - ``u_setup/u_div`` a step of the reciprocal (``divisor_q`` to ``rem_q``)
 
-The large build meets 2,222 ps. The small build misses by more than 15% because of the
-rasterizer's depth steps (Least period), so synthesis relaxed every path. The open timer (``make sta-small``) reports a worst slack of
--54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into the data pins of
-the tile scheduler's chain registers, a net that only layout buffers, so it gives no figure that
-bears on the clock before layout.
+The large build meets 2,222 ps. Its four latest paths between registers all run from the walk
+into the lanes (1 to 12 ps). The latest path from an input of the block, from the return port
+into the tag states of quad ordering, keeps 276 ps, and the latest path to an output, from the
+front end's abort register to ``disp_valid_o``, keeps 268 ps. The small build misses by more
+than 15% because of the rasterizer's depth steps (Least period), so synthesis relaxed every path.
+Its latest path is a step of setup's reciprocal that synthesis built slow on purpose, and the
+depth steps follow 12 ps behind it (``stage1_tri_q`` to ``stage2_depth_step_x_q`` of
+``u_rast``).
 
-Results under the unit budgets), from the fan-out and
-wires that a unit run does not see and from the spread between runs of the synthesis tool. The
-margin is still no bound, so the whole builds must be run as well.
-
-Least period
-------------
-
-``make synth-least-small`` and ``make synth-least-large`` synthesize a whole build with the
-period left free, where each 1% of the period is worth 100% of the area, so that every path is
-built about as fast as the cells allow. The input and output delays of the constraints count as
-shares of the period. The run reports the least period that the build reaches by the layout
-estimate and the latest paths of that estimate (``summary.txt`` and ``worst.txt`` in
-``build/synth/least_NAME``), and ``make synth-least-unit UNIT=fsn_NAME`` does the same for one
-unit under the unit budgets. ``make synth`` runs both builds this way beside the clocked runs.
-These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Registers
-     - Area
-     - Least period
-     - Latest path
-   * - ``make synth-least-small``
-     - 1,488,771
-     - 279,914
-     - 272,610
-     - 2,381
-     - ``u_setup/u_plane`` sum of the vertex products of a plane (``p_q`` of ``u_y`` to
-       ``back4_plane_y_q``)
-
-The small build was run on the tree just before the skid register of the vertex port. It misses
-450 MHz by 7% even when built for speed alone. Its next latest paths between registers are the
-rasterizer's walk into its load and skid registers (``walk_by_q`` to ``load_q`` and ``skid_q``,
-5 ps behind the first). The four paths of its estimate from an input to an output of the block
-run through the vertex port (``vertex_i`` to ``vertex_ready_o``, 115 ps in hand) and the APB
-port (``apb_req_i`` to ``apb_rsp_o``, 400 ps in hand). The unit run
-of primitive assembly on the same tree (``make synth-least-unit UNIT=fsn_pa``) reaches 1,042 ps,
-set by its queue count to ``draw_ready_o``.
-
-The least period of the large build is not known. ``make synth-least-large`` was started once,
-on the tree with the skid register of the vertex port, and was stopped by hand after 37 minutes
-while still in an early step of synthesis, on a machine shared with other runs. Its run folder
-then held no period, so the run counted as failed.
+With three threads the large build took 8 minutes and peaked at 10.1 GB of resident memory, and
+the small build took 6 minutes and peaked at 4.8 GB. The open timer (``make sta-small``) reports
+a worst slack of -54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into
+the data pins of the tile scheduler's chain registers, a net that only layout buffers, so it
+gives no figure that bears on the clock before layout.
 
 The sections below that give older unit runs with ``SYNTH_SDC=syn/fsn_margin.sdc`` were taken
 under 660 ps budgets on every port of the unit, which left 902 ps for a path from an input to an
@@ -234,10 +194,8 @@ back end from the small build with ``SYNTH_UNIT_BUILD=small`` added. A slack of 
 the margin against the clock on every path. A registered output of a unit (``ctrl``, ``pass``,
 ``rstate``, ``setup_ready`` and the depth requests and answers) keeps its 550 ps under the margin,
 which is taken off the receiving unit alone, because a register's clock-to-output time and one
-gate use up that budget and no change of the RTL can shorten them. The runs of ``fsn_cfe``,
-``fsn_pa``, ``fsn_tsched``, ``fsn_rast``, ``fsn_qord``, ``fsn_zs`` and ``fsn_bary`` were taken
-with that budget, and the others before it, which can only have made their port paths shorter. Areas are
-in square micrometres and include the memory macros, and slacks are in picoseconds by the layout
+gate use up that budget and no change of the RTL can shorten them. Areas are in square
+micrometres and include the memory macros, and slacks are in picoseconds by the layout
 estimate.
 
 .. list-table::
@@ -250,11 +208,12 @@ estimate.
      - Slack
      - Latest path
    * - ``fsn_cfe``
-     - 46,651
-     - 11,969
-     - 7,590
-     - 2
-     - the front end's write byte count, ``u_counters.write_len_q`` to ``write_data_q``
+     - 46,728
+     - 11,973
+     - 7,594
+     - 11
+     - the clock period register into the read term of the access time (``u_regs.t_ck_q`` to
+       ``u_counters.read_data_q``)
    * - ``fsn_pa``
      - 54,330
      - 10,109
@@ -268,12 +227,12 @@ estimate.
      - 3
      - low half of a binary32 product of the vertex projection, ``u_ndc_y.s1_b`` to
        ``u_ndc_x.s2_low``
-   * - ``fsn_bin`` (1)
-     - 141,015
-     - 33,205
-     - 35,877
-     - 62
-     - edge product of setup, ``u_setup.dx_q2`` to ``product_q3``
+   * - ``fsn_bin``
+     - 141,122
+     - 33,249
+     - 35,794
+     - 30
+     - the header array's beat address to the read request (``header_beat_q`` to ``rd_req_o``)
    * - ``fsn_pbm``
      - 35,506
      - 7,828
@@ -317,18 +276,19 @@ estimate.
      - 30,265
      - 4
      - low half of a binary32 product (``s1_b`` to ``s2_low`` of a lane's ``u_mul``)
-   * - ``fsn_cbe`` (2)
+   * - ``fsn_cbe`` (1)
      - 372,437
      - 64,665
      - 63,149
      - 25
      - a bank's slot to the tile hand-over (``u_bank.slot_q`` to ``tile_ready_valid_o``)
    * - ``fsn_wout``
-     - 85,596
-     - 17,590
-     - 14,095
-     - 14
-     - ``cbuf_rsp_i`` to the fill's gathering register (``u_fill.fixed_q``)
+     - 84,726
+     - 17,595
+     - 14,052
+     - 21
+     - the pass descriptor through the read stage's pick into the depth buffer request
+       (``pass_i`` to ``zbuf_req_o``)
    * - ``fsn_axi``
      - 31,690
      - 5,581
@@ -336,8 +296,7 @@ estimate.
      - 0
      - ``rd_req_i`` to the burst end of the read hold (``u_rd.hold_end_q``)
 
-(1) The binner ran before its spare segments were refilled only while a pass bins, a change of
-one gate on the refill request. (2) The colour back end was synthesized from the small build
+(1) The colour back end was synthesized from the small build
 (``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
 large build was not run under the unit budgets. The rasterizer's small build
 (``SYNTH_UNIT_BUILD=small``) gave 140,879 cells, 27,593 registers and an area of 20,221 and met
@@ -370,7 +329,7 @@ Under the margin of 222 ps the colour back end missed by 175 ps, on one path onl
 a retirement (``retire_ready_o``) was high when the lane's stage register was empty or was taken
 by its bank in that cycle, and the bank's input ready is decoded from the quad that it holds
 (``held_q``), through a net of 50 loads. The stage register is now a skid register of two
-entries on each lane, whose ready is a register, and the run in the table meets with 48 ps to
+entries on each lane, whose ready is a register, and the run in the table meets with 26 ps to
 spare.
 
 Under the margin of 50 ps the rasterizer had met in both builds, with 12 ps (large) and 5 ps
