@@ -286,7 +286,7 @@ after the synchronized release. The other was run on the RTL from a drawn two-
 state start, and failed because the control outputs were known before the
 reset.
 
-.. list-table:: Gate-level runs of the small build (1,516,974 cells, 291,178 registers)
+.. list-table:: Gate-level runs of the small build (1,509,974 cells, 291,179 registers)
    :header-rows: 1
 
    * - Run
@@ -298,17 +298,17 @@ reset.
      - ``make gate-test``
      - pass
      - 3,812
-     - 30 s
+     - 29 s
    * - ``gate_smoke_x_small``
      - ``make gate-test``
      - pass
      - 3,812
-     - 45 s
+     - 34 s
    * - ``gate_reset_small``
      - ``make gate-reset``
      - pass
      - 310
-     - 11 s
+     - 7 s
 
 The first runs from x stopped in the binner. The head of its empty read queue held an unknown
 window, and the merge stage compared it with the window of its waiting headers, so the unknown
@@ -321,7 +321,8 @@ is now reported whenever the flush starts, and an assertion in ``fsn_bin_tile`` 
 
 The netlist is the one that ``make synth-small`` gives for this design. The wall
 times include the compilation of the netlist and were taken on a machine shared
-with other runs. The resident memory peaked at 3.2 GB in ``make gate-test``,
-over its two runs, and at 2.2 GB in ``make gate-reset``. The synthesis of the
+with other runs. On a netlist of the design before the ``tile_rendered`` count
+moved, 7,000 cells larger, the resident memory peaked at 3.2 GB in ``make
+gate-test``, over its two runs, and at 2.2 GB in ``make gate-reset``. The synthesis of the
 netlist (``make synth-small``, three threads) took 6 minutes and peaked at
 4.8 GB.

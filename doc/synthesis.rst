@@ -153,30 +153,32 @@ unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,269,447
+     - 3,260,967
      - 622,752
-     - 641,798
-     - 1
-     - ``u_rast`` walk into the first stage of a lane (``u_walk.group_pick_q`` to
-       ``s1_interp_x_q``)
+     - 641,576
+     - -23
+     - ``u_setup/u_plane`` the carry of a partial sum into its total
+       (``back4_low_carry_q`` to ``back5_total_q``)
    * - ``make synth-small``
-     - 1,516,974
-     - 291,178
-     - 277,207
-     - -454
+     - 1,509,974
+     - 291,179
+     - 276,991
+     - -440
      - ``u_setup/u_div`` a step of the reciprocal (``divisor_q`` to ``rem_q``)
 
-The large build meets 2,222 ps. Its four latest paths between registers all run from the walk
-into the lanes (1 to 12 ps). The latest path from an input of the block, from the return port
-into the tag states of quad ordering, keeps 276 ps, and the latest path to an output, from the
-front end's abort register to ``disp_valid_o``, keeps 268 ps. The small build misses by more
-than 15% because of the rasterizer's depth steps (Least period), so synthesis relaxed every path.
-Its latest path is a step of setup's reciprocal that synthesis built slow on purpose, and the
-depth steps follow 12 ps behind it (``stage1_tri_q`` to ``stage2_depth_step_x_q`` of
-``u_rast``).
+The large build misses 2,222 ps by 23 ps. Its latest path is the carry of a partial sum of
+setup's plane equations into the upper part of its total, which synthesis built as a chain of
+about forty full adders in the whole build, where the unit run of setup meets with 23 ps under
+the margin of 222 ps. A run of the design before the ``tile_rendered`` count moved from the list
+reader to the colour back end met by 1 ps, with the rasterizer's walk into the lanes as its
+latest path, so the large build sits within the spread that small changes give synthesis. The
+small build misses by more than 15% because of the rasterizer's depth steps (Least period), so
+synthesis relaxed every path. Its latest path is a step of setup's reciprocal that synthesis
+built slow on purpose.
 
 With three threads the large build took 8 minutes and peaked at 10.1 GB of resident memory, and
-the small build took 6 minutes and peaked at 4.8 GB. The open timer (``make sta-small``) reports
+the small build took 5 to 6 minutes and peaked at 4.8 GB. The open timer (``make sta-small``)
+reports
 a worst slack of -54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into
 the data pins of the tile scheduler's chain registers, a net that only layout buffers, so it
 gives no figure that bears on the clock before layout.

@@ -173,11 +173,11 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds | met | on this design, met by 1 ps large (3,269,447 cells, 641,798 um2, latest path the rasterizer's walk into a lane), missed by 454 ps small (1,516,974 cells, 277,207 um2), which relaxes every path, with a step of setup's reciprocal as its latest path and the rasterizer's depth steps 12 ps behind; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
+| clock, 2,222 ps at the slow corner, whole builds | met | missed by 23 ps large (3,260,967 cells, 641,576 um2, latest path a ripple carry in setup's plane sum), missed by 440 ps small (1,509,974 cells, 276,991 um2), which relaxes every path, with a step of setup's reciprocal as its latest path; the small build's least period, 2,269 ps, was measured on an earlier design (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | layouts of earlier RTL, which every unit has changed since, so none is a layout of this design: met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | on earlier RTL of every unit, as for layout: routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s); fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
-| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,516,974 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,509,974 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -233,7 +233,12 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
-- Timing: the small build misses 2,222 ps. On this design `make synth-small` missed by 454 ps,
+- Timing: both builds miss 2,222 ps. `make synth-large` misses by 23 ps on a carry chain of
+  about forty full adders that synthesis built for a partial sum of setup's plane equations
+  (`back4_low_carry_q` to `back5_total_q` of `u_plane`), a path that meets with 23 ps under the
+  margin in setup's unit run. The design before the `tile_rendered` count moved to the colour back
+  end met by 1 ps, on the rasterizer's walk into the lanes, so the large build sits at the clock
+  within the spread that small changes give synthesis. No attempt was made at this miss. `make synth-small` misses by 440 ps,
   which relaxes every path, and its least period (`make synth-least-small`, measured before the
   changes of the dispatch port, the list reader, write-out's abort and the slot release) was
   2,269 ps, set by the rasterizer's constant multiples of the depth gradients for the sample
