@@ -89,7 +89,8 @@ Pass criterion
 ``pnr/check.py`` reads the reports of a run and passes it only when all of the following hold:
 
 * the flow ended without error,
-* no setup or hold endpoint has a negative slack at WC or at BC,
+* no setup, hold, recovery or removal endpoint has a negative slack at WC or at BC,
+* the recovery and the removal check each have at least one timed endpoint at each corner,
 * every signal net with two or more pins has wire,
 * the router left no DRC violation, by the last count of its log, and ``5_route_drc.rpt``
   lists the same number,
@@ -97,8 +98,11 @@ Pass criterion
 
 A missing report, line or figure fails the run. ``signoff.rpt`` is written by the final report
 step after extraction, and gives for each corner and each of setup and hold the worst slack,
-the total negative slack, the count of failing endpoints and of timed endpoints. It also
-counts the signal nets without wire, and the cells and the area without taps, decaps and fill.
+the total negative slack, the count of failing endpoints and of timed endpoints. These figures
+include the recovery and removal paths. The worst recovery and removal slack of each corner is
+also given alone, over the asynchronous pins of the registers, with its failing and timed
+endpoints. The report also counts the signal nets without wire, and the cells and the area
+without taps, decaps and fill.
 
 Configurations
 --------------
@@ -162,9 +166,10 @@ follow the configuration as well.
      - Fields read in the unit's RTL
      - Reason
    * - ``fsn_cfe``
-     - ``FSN_CFG_LARGE``
+     - ``FSN_CFG_REDUCED``
      - ``lanes``, ``tags``, ``render_targets``, ``tile_size``
-     - Below 40,000 cells in the large build.
+     - Past 40,000 cells at every configuration (46,557 large, 42,422 small and 40,142
+       reduced), so it is laid out at the smallest.
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
      - none
@@ -184,7 +189,7 @@ follow the configuration as well.
    * - ``fsn_zs``
      - ``FSN_CFG_SMALL``
      - ``lanes``, ``tags``, ``tile_size``
-     - See Units with memory macros.
+     - Below 40,000 cells in the small build (39,825).
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``
      - ``list_reads``, ``tiles_ahead``, ``tile_size``
@@ -210,14 +215,11 @@ follow the configuration as well.
 Results
 -------
 
-Each unit was laid out by ``make pnr-unit UNIT=fsn_NAME`` with the settings above, and the
+Each unit is laid out by ``make pnr-unit UNIT=fsn_NAME`` with the settings above, and the
 figures are those that ``make pnr-table`` prints from its reports. Cells and area are those of
 the final layout without taps, decaps and fill, and the synthesized count is that of the netlist
 that the flow read. Areas are in square micrometres and include the memory macros. Each slack is
-the worst over every timed endpoint of its corner and check, in picoseconds. The row of
-``fsn_tsched`` is that of its layout before the list reader was pipelined, whose vertex table
-now has three copies of 192 words in place of one of 128, and whose vertex beat buffer now has
-384 words of 128 bits in place of 256 of 130. It has not been laid out since.
+the worst over every timed endpoint of its corner and check, in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -234,126 +236,240 @@ now has three copies of 192 words in place of one of 128, and whose vertex beat 
      - DRC
      - Result
    * - ``fsn_cfe``
-     - ``FSN_CFG_LARGE``
-     - 34,389
-     - 43,851
-     - 6,350
-     - 112.5
-     - 42.5
-     - 399.7
-     - 34.4
+     - ``FSN_CFG_REDUCED``
+     - 40,142
+     - 49,915
+     - 7,370
+     - 346.9
+     - 36.9
+     - 452.3
+     - 25.7
      - 0
      - pass
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
-     - 35,807
-     - 44,050
-     - 9,201
-     - 176.5
-     - 34.1
-     - 391.5
-     - 29.1
+     - 35,832
+     - 43,714
+     - 8,675
+     - 77.6
+     - 38.0
+     - 417.2
+     - 27.4
      - 0
      - pass
    * - ``fsn_zs``
-     - ``FSN_CFG_REDUCED``
-     - 39,887
-     - 48,756
-     - 11,562
-     - 133.8
-     - 53.0
-     - 424.8
-     - 33.5
+     - ``FSN_CFG_SMALL``
+     - 39,825
+     - 48,503
+     - 12,215
+     - 199.5
+     - 59.3
+     - 431.8
+     - 33.8
      - 0
      - pass
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
-     - 53,044
-     - 56,287
-     - 9,748
-     - 58.7
-     - 48.5
-     - 460.6
-     - 18.7
+     - 54,026
+     - 57,570
+     - 9,951
+     - 222.5
+     - 43.4
+     - 447.4
+     - 20.0
      - 0
      - pass
    * - ``fsn_axi``
      - ``FSN_CFG_LARGE``
-     - 31,766
-     - 35,569
-     - 5,085
-     - 175.0
-     - 50.4
-     - 330.9
-     - 31.2
+     - 31,625
+     - 35,535
+     - 5,053
+     - 107.0
+     - 52.7
+     - 346.5
+     - 32.8
      - 0
      - pass
    * - ``fsn_bary``
      - ``FSN_CFG_SMALL``
-     - 41,106
-     - 44,038
-     - 8,105
-     - 383.8
-     - 30.8
-     - 762.8
-     - 18.4
+     - 41,284
+     - 44,416
+     - 8,131
+     - 374.7
+     - 32.1
+     - 750.9
+     - 19.8
      - 0
      - pass
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``
-     - 52,540
-     - 65,677
-     - 15,181
-     - 128.4
-     - 20.5
-     - 428.6
-     - 20.9
+     - 66,623
+     - 83,586
+     - 24,116
+     - 145.3
+     - 23.7
+     - 415.3
+     - 22.9
      - 0
      - pass
    * - ``fsn_qord``
      - ``FSN_CFG_REDUCED``
-     - 58,758
-     - 67,627
-     - 10,786
-     - 157.4
-     - 47.4
-     - 371.0
-     - 19.9
+     - 59,258
+     - 67,698
+     - 10,805
+     - 203.8
+     - 34.1
+     - 389.7
+     - 25.1
      - 0
      - pass
    * - ``fsn_wout``
      - ``FSN_CFG_REDUCED``
-     - 77,525
-     - 85,190
-     - 12,621
-     - 80.5
-     - 44.5
+     - 76,339
+     - 83,901
+     - 12,366
+     - 141.3
+     - 52.8
      - 404.8
-     - 16.5
+     - 20.4
      - 0
      - pass
    * - ``fsn_bin``
      - ``FSN_CFG_REDUCED``
-     - 93,475
-     - 106,202
-     - 20,474
-     - 101.4
-     - 13.6
-     - 322.3
-     - 19.2
+     - 93,487
+     - 106,602
+     - 20,553
+     - 124.0
+     - 24.8
+     - 379.4
+     - 28.3
      - 0
      - pass
 
-Every unit of the table routed with no DRC violation and no unrouted net, and met setup and hold
-at both corners. The clipper, setup, the rasterizer and the colour back end are given under
-Large units. The rows of the buffer manager and the depth unit come from runs of the same
-command on a tree with the same RTL of those units. Quad ordering was laid out before its check of
-the tag count at elaboration, which leaves its logic as it was.
+Every unit of the table routed with no DRC violation and no unrouted net, and met setup, hold,
+recovery and removal at both corners. The clipper, setup, the rasterizer and the colour back end
+are given under Large units.
 
-Six units of the table stay past 40,000 cells at their configuration. Primitive assembly and the
-barycentric unit read no field that a smaller configuration lowers. The tile scheduler, quad
-ordering, write-out and the binner are past 40,000 cells at ``FSN_CFG_REDUCED`` as well, and
-were laid out there. Of these units the binner is the largest, with 93,475 cells.
+Seven units of the table stay past 40,000 cells at their configuration. Primitive assembly and
+the barycentric unit read no field that a smaller configuration lowers. The front end, the tile
+scheduler, quad ordering, write-out and the binner are past 40,000 cells at ``FSN_CFG_REDUCED``
+as well, and were laid out there. Of these units the binner is the largest, with 93,487 cells.
+
+The flow repeats itself. A unit laid out again from the same RTL and settings gives a routed
+netlist that is identical byte for byte.
+
+Reset release
+~~~~~~~~~~~~~
+
+The release of ``rst_ni`` into the asynchronous pins of the registers is timed by the recovery
+and removal checks. The table gives the worst slack of each check at both corners for every
+unit, the four of Large units included, as ``make pnr-table`` prints them, with the number of
+asynchronous pins that are timed. That number is the same for both checks and both corners.
+Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Timed asynchronous pins
+     - Recovery WC
+     - Removal WC
+     - Recovery BC
+     - Removal BC
+   * - ``fsn_pbm``
+     - 406
+     - 1,347.7
+     - 92.5
+     - 1,521.4
+     - 70.2
+   * - ``fsn_cfe``
+     - 7,866
+     - 594.3
+     - 145.8
+     - 1,149.9
+     - 89.4
+   * - ``fsn_zs``
+     - 886
+     - 1,165.0
+     - 201.7
+     - 1,432.2
+     - 121.3
+   * - ``fsn_pa``
+     - 308
+     - 1,458.8
+     - 100.3
+     - 1,570.9
+     - 71.1
+   * - ``fsn_axi``
+     - 4,157
+     - 934.6
+     - 144.2
+     - 1,310.1
+     - 94.0
+   * - ``fsn_bary``
+     - 80
+     - 1,403.9
+     - 46.1
+     - 1,537.7
+     - 44.8
+   * - ``fsn_tsched``
+     - 9,894
+     - 706.5
+     - 87.0
+     - 1,190.6
+     - 81.2
+   * - ``fsn_qord``
+     - 1,572
+     - 1,216.8
+     - 34.1
+     - 1,457.0
+     - 41.6
+   * - ``fsn_wout``
+     - 1,029
+     - 1,058.8
+     - 112.3
+     - 1,368.5
+     - 74.3
+   * - ``fsn_bin``
+     - 3,251
+     - 871.9
+     - 250.4
+     - 1,287.9
+     - 143.8
+   * - ``fsn_clip``
+     - 424
+     - 922.5
+     - 25.7
+     - 1,307.2
+     - 38.2
+   * - ``fsn_setup``
+     - 41
+     - 1,535.9
+     - 33.7
+     - 1,609.3
+     - 39.5
+   * - ``fsn_rast``
+     - 910
+     - 1,184.5
+     - 89.3
+     - 1,447.4
+     - 67.9
+   * - ``fsn_cbe``
+     - 1,029
+     - 779.9
+     - 173.0
+     - 1,233.9
+     - 99.8
+
+The setup and hold figures of the layout include these checks, so a removal check can set the
+worst hold slack of a unit. At WC this is so for quad ordering, the clipper and setup, whose
+worst hold slack equals their worst removal slack.
+
+At BC the timer leaves out one timing arc of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and
+``XNOR2x2``, and warns of it in the logs of every unit that uses them. The fast library gives these
+cells an unconditional arc from ``A`` to ``Y`` beside the two arcs conditioned on ``B``, and the
+slow library, to which the cells are linked, has only the conditional ones. The conditional arcs
+are timed at both corners. This was read from the libraries and the logs and not traced further.
 
 Before the port delays were taken from a register clock pin, the hold repair padded the inputs
 of the front end and primitive assembly by the latency of the tree. Primitive assembly then had
@@ -438,16 +554,9 @@ Areas are in square micrometres. The 85 ``fakeregfile_128x64`` of the large buil
 micrometres. Every other macro is unchanged. The whole builds were not synthesized again after
 the change.
 
-After synthesis the depth unit has 40,031 cells at ``FSN_CFG_SMALL``, just past the limit of
-40,000, and 39,887 at ``FSN_CFG_REDUCED``, whose 16 tags shorten the late-test buffer of the lane.
-At the reduced configuration it was laid out clean with 48,756 cells and 11,562 square micrometres,
-20 ``fakeregfile_64x64`` and 12 ``fakeregfile_32x46``, with 133.8 ps of setup slack and 53.0 ps of
-hold slack at WC and 424.8 ps and 33.5 ps at BC. At ``FSN_CFG_SMALL`` it routes clean as well, with
-49,125 cells and 12,265 square micrometres, 91.1 ps and 53.9 ps at WC, and 452.0 ps and 34.1 ps at
-BC. The buffer manager was laid out with 35,807 cells after synthesis and 44,050 after layout,
-9,201 square micrometres, 176.5 ps of setup slack and 34.1 ps of hold slack at WC, and 391.5 ps and
-29.1 ps at BC. These figures are from ``make pnr-unit``, with ``PNR_CFG_zs`` set on the command
-line for the configuration that ``pnr/units.mk`` does not name.
+After synthesis the depth unit has 39,825 cells at ``FSN_CFG_SMALL``, below the limit of
+40,000, and is laid out there with 28 ``fakeregfile_64x64``. The buffer manager is laid out with
+10 ``fakeregfile_64x64`` and 4 ``fakeregfile_32x46``. Both rows are in Results.
 
 One-port memories
 ~~~~~~~~~~~~~~~~~
@@ -493,7 +602,8 @@ endpoint at WC or BC.
 
 The pins of these two macros therefore do not fail the route as those of ``fakeregfile_128x64``
 do, at least at the low density of a test top. Why the obstruction makes the difference was not
-traced, and the colour back end itself has not been laid out. The other fakeram macros are used
+traced. The colour back end is laid out with its 16 ``fakeram7_128x64`` at ``FSN_CFG_REDUCED``
+(Large units), and ``fakeram7_256x256`` only in its test top. The other fakeram macros are used
 by no memory and were not laid out.
 
 The memory macros have one timing library, so their timing is the same at both corners.
@@ -524,19 +634,19 @@ lists, 16 tail entries and 2 list reads). No test runs at this configuration.
    * - ``fsn_clip``
      - none
      - 152,276
-     - 153,709
+     - 155,990
    * - ``fsn_setup``
      - ``tile_size``
      - 240,869
-     - 231,623
+     - 229,057
    * - ``fsn_rast``
      - ``tile_size``, ``lanes``
      - 126,396
-     - 118,570
+     - 136,490
    * - ``fsn_cbe``
      - ``tile_size``, ``lanes``, ``render_targets``
      - 376,179
-     - 360,207
+     - 361,633
 
 The small build's counts are those of its units in :doc:`synthesis`. The reduced counts are
 those of the synthesis that ``make pnr-unit`` runs before the layout.
@@ -554,51 +664,70 @@ those of the synthesis that ``make pnr-unit`` runs before the layout.
      - DRC
      - Result
    * - ``fsn_clip``
-     - 164,259
-     - 25,308
-     - 160.0
-     - 28.1
-     - 406.3
-     - 17.0
+     - 165,613
+     - 25,592
+     - 144.7
+     - 25.7
+     - 399.3
+     - 15.6
      - 0
      - pass
    * - ``fsn_setup``
-     - 256,288
-     - 38,070
-     - 172.3
-     - 47.0
-     - 406.7
-     - 15.1
+     - 251,361
+     - 37,692
+     - 114.3
+     - 33.7
+     - 397.8
+     - 21.4
      - 0
      - pass
    * - ``fsn_rast``
-     - 129,952
-     - 17,745
-     - 107.3
-     - 51.3
-     - 381.8
-     - 24.5
+     - 148,465
+     - 20,438
+     - 128.4
+     - 53.9
+     - 383.8
+     - 20.9
      - 0
      - pass
    * - ``fsn_cbe``
-     - 388,655
-     - 58,957
-     - 186.3
-     - 14.1
-     - 620.0
-     - 11.5
+     - 388,298
+     - 59,046
+     - 163.1
+     - 32.2
+     - 591.2
+     - 12.4
      - 0
      - pass
 
-Each row was taken by ``make pnr-unit UNIT=fsn_NAME``. The worst slacks are those of
-``signoff.rpt``, in picoseconds and positive, and the units that pass have no failing endpoint
-at either corner and every net routed. The clipper has 36,244 timed endpoints,
-10 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` macros, setup 28,135 endpoints and 25
-``fakeregfile_32x46`` macros, and the rasterizer 23,485 endpoints and no macro.
+Each row was taken by ``make pnr-unit UNIT=fsn_NAME`` and printed by ``make pnr-table``. The
+worst slacks are those of ``signoff.rpt``, in picoseconds and positive, and every unit has no
+failing endpoint at either corner and every net routed. Their recovery and removal slacks are
+given under Reset release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Timed endpoints
+     - Memory macros
+   * - ``fsn_clip``
+     - 36,832
+     - 10 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+   * - ``fsn_setup``
+     - 28,864
+     - 25 ``fakeregfile_32x46``
+   * - ``fsn_rast``
+     - 29,839
+     - none
+   * - ``fsn_cbe``
+     - 66,310
+     - 16 ``fakeram7_128x64``
+
+The timed endpoints are counted for setup and for hold at each corner, and all four counts are
+the same.
 
 Before its retirements took a stage register and its tile buffer port became always ready
 (:doc:`synthesis`), the colour back end stopped in synthesis on paths from port to port, the
-worst ``cbuf_req_i`` to ``cbuf_req_ready_o`` at -85.0 ps. Its row above was laid out from a tree
-whose colour back end and package are those of this one. At this configuration it takes 16
-``fakeram7_128x64`` macros in place of the ``fakeram7_256x256`` of the builds. The rasterizer was
-laid out before its depth add was split, and not again since.
+worst ``cbuf_req_i`` to ``cbuf_req_ready_o`` at -85.0 ps. At ``FSN_CFG_REDUCED`` it takes 16
+``fakeram7_128x64`` macros in place of the ``fakeram7_256x256`` of the builds.
