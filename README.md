@@ -134,11 +134,11 @@ the chunk allocator and the quad interlock as concurrent assertions (`doc/formal
 Outside CI, `make synth` runs the synthesis of both builds and of each unit, `make pnr` lays
 out the units one at a time at the slow and fast corners from one flow configuration and one
 SDC, and checks each run's reports (`doc/layout.rst`). The whole builds are far past 40,000
-cells, so the layout runs unit by unit. The front end, the buffer manager, the AXI master and
-primitive assembly are laid out at the large build's configuration, the barycentric unit at the
-small build's, and every other unit at `FSN_CFG_REDUCED` (tiles of 16, one lane, one render
-target, 16 tags), a configuration that no build uses, because the small build leaves them past
-40,000 cells. `make eqcheck UNIT=fsn_<unit>` proves a unit's synthesized or routed
+cells, so the layout runs unit by unit. The buffer manager, the AXI master and primitive
+assembly are laid out at the large build's configuration, the barycentric unit and the depth
+unit at the small build's, and every other unit at `FSN_CFG_REDUCED` (tiles of 16, one lane,
+one render target, 16 tags), a configuration that no build uses, because the small build leaves
+them past 40,000 cells. `make eqcheck UNIT=fsn_<unit>` proves a unit's synthesized or routed
 netlist equal to its RTL, `make gate-test` and `make gate-reset` run the small build's
 synthesized netlist (`doc/signoff.rst`), and `make model` runs the protocol models (it needs the
 Debian package `rumur`). The tools behind each step, and their versions, are listed in
@@ -175,7 +175,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 24 ps large (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane, with the clipper before the overflow guard of its cut), missed by 537 ps small, which relaxes every path and whose latest path is the rasterizer's depth steps; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 1, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
-| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | layouts of earlier RTL, which every unit has changed since, so none is a layout of this design: met by all 14 units, with cells after layout and worst setup slack at WC: at the large configuration fsn_cfe (43,851, 112.5 ps), fsn_pbm (44,050, 176.5), fsn_axi (35,569, 175.0) and fsn_pa (56,287, 58.7); at the small one fsn_bary (44,038, 383.8); at `FSN_CFG_REDUCED` fsn_zs (48,756, 133.8), fsn_tsched (65,677, 128.4), fsn_qord (67,627, 157.4), fsn_wout (85,190, 80.5), fsn_bin (106,202, 101.4), fsn_clip (164,259, 160.0), fsn_setup (256,288, 172.3), fsn_rast (129,952, 107.3) and fsn_cbe (388,655, 186.3); worst hold slack 11.5 ps (fsn_cbe at BC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
+| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,586, 145.3), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (251,361, 114.3), fsn_rast (148,465, 128.4) and fsn_cbe (388,298, 163.1); worst hold slack 12.4 ps (fsn_cbe at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | on earlier RTL of every unit, as for layout: routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s); fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
 
@@ -243,25 +243,20 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   ordering, has 335 ps in hand at that period. The large build's least period was not measured,
   because its run did not finish within 37 minutes on a loaded machine. This is the first attempt
   under the margin of 222 ps. Every unit passes its margin check (`doc/synthesis.rst`).
-- Layout (`make pnr-unit`, `doc/layout.rst`): the RTL of every unit changed after its layout, and
-  no unit was laid out, signed off or proved equal to its routed netlist again since. The unit
-  constraints now time the release of the synchronized reset (`doc/synthesis.rst`, Timing
-  exceptions), which the recorded layouts did not, so their recovery and removal checks are
-  unknown. Every unit was laid out clean on its earlier RTL, but not every unit
-  is below 40,000 cells at its layout configuration. Primitive assembly (53,044 cells) and the
-  barycentric unit (41,106) read no field that a smaller configuration lowers, and the tile
-  scheduler, quad ordering, write-out, the binner, the clipper, setup, the rasterizer and the
-  colour back end (up to 360,207 cells) stay past 40,000 at `FSN_CFG_REDUCED`, the smallest
-  configuration that elaborates. Each was laid out whole at those sizes. `FSN_CFG_REDUCED` is
-  elaborated and linted (`make lint-builds`) but no test runs at it. The rasterizer was laid out
-  before its depth add was split, and quad ordering before its tag rule was checked at
-  elaboration, and neither again since. The buffer manager's and depth unit's rows, and the
-  colour back end's, come from runs on other trees whose RTL of those units is that of this one.
-  The layout's port delays are taken from one register's clock pin, whose skew against the rest
-  of the unit enters every port path. The colour back end's fakeram macros have pins as close to
-  their power straps as those of `fakeregfile_128x64`, and route clean all the same, for a reason
-  not traced. The two-bank memories add 15,917 um2 of macro area to the large build and 9,550 um2
-  to the small one (`doc/layout.rst`), and the whole builds were not synthesized again since.
+- Layout (`make pnr-unit`, `doc/layout.rst`): not every unit is below 40,000 cells at its layout
+  configuration. Primitive assembly (54,026 cells) and the barycentric unit (41,284) read no field
+  that a smaller configuration lowers, and the front end, the tile scheduler, quad ordering,
+  write-out, the binner, the clipper, setup, the rasterizer and the colour back end (up to
+  361,633 cells) stay past 40,000 at `FSN_CFG_REDUCED`, the smallest configuration that
+  elaborates. Each was laid out whole at those sizes. `FSN_CFG_REDUCED` is elaborated and linted
+  (`make lint-builds`) but no test runs at it. The layout's port delays are taken from one
+  register's clock pin, whose skew against the rest of the unit enters every port path. At BC the
+  timer leaves out the unconditional arc from `A` to `Y` of the XOR2 and XNOR2 cells, which the
+  fast library has and the slow one lacks, and times only their conditional arcs. The colour back
+  end's fakeram macros have pins as close to their power straps as those of `fakeregfile_128x64`,
+  and route clean all the same, for a reason not traced. The two-bank memories add 15,917 um2 of
+  macro area to the large build and 9,550 um2 to the small one (`doc/layout.rst`), and the whole
+  builds were not synthesized again since.
 - Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units were proved
   equal to their RTL of the time, which has changed since in all of them. The depth unit's two routed netlists ended undecided after 895 s and 943 s
   on a loaded machine and were stopped, so they count as failed. The colour back end's routed
