@@ -79,9 +79,9 @@ the unit (``-reference_pin``, the first clock pin in name order), with the value
 ``syn/fsn_unit.sdc``. While the clock is ideal this pin has no latency, and once the tree is
 built its arrival follows the tree, as that of the driving and receiving registers in a whole
 build does. The skew of the chosen register against the other registers of the unit enters
-every port path. In primitive assembly the chosen pin sees the clock 308 ps after the edge at WC,
-while the worst pair of the clock skew report is a register at 310 ps and the read clock of a
-memory macro at 102 ps (``reports/asap7/fsn_pa_unit/base/6_finish.rpt``).
+every port path. In primitive assembly the chosen pin sees the clock 267 ps after the edge at WC,
+while the worst pair of the clock skew report is a register at 278 ps and the write clock of a
+memory macro at 92 ps (``reports/asap7/fsn_pa_unit/base/6_finish.rpt``).
 
 Pass criterion
 --------------
