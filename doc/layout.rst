@@ -104,6 +104,13 @@ also given alone, over the asynchronous pins of the registers, with its failing 
 endpoints. The report also counts the signal nets without wire, and the cells and the area
 without taps, decaps and fill.
 
+At BC the timer leaves out one timing arc of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and
+``XNOR2x2``, and warns of it in the logs of every unit that uses them. The fast library gives
+these cells an unconditional arc from ``A`` to ``Y`` beside the two arcs conditioned on ``B``,
+and the slow library, to which the cells are linked, has only the conditional ones. The
+conditional arcs are timed at both corners. This was read from the libraries and the logs and
+not traced further.
+
 Configurations
 --------------
 
@@ -358,6 +365,14 @@ as well, and were laid out there. Of these units the binner is the largest, with
 The flow repeats itself. A unit laid out again from the same RTL and settings gives a routed
 netlist that is identical byte for byte.
 
+Before the port delays were taken from a register clock pin, the hold repair padded the inputs
+of the front end and primitive assembly by the latency of the tree. Primitive assembly then had
+60,880 cells and missed setup at WC by 5.8 ps on paths from ``vertex_i`` to ``stage_q``, behind
+eight hold buffers, and the front end had 47,101 cells. The tile scheduler, laid out while its
+128-word memories still took ``fakeregfile_128x64``, had 1,468 DRC violations after six rounds of
+the detailed route, 1,219 of them M4 spacing, and the run was stopped there. With the same
+memories in two banks of ``fakeregfile_64x64`` it routed clean.
+
 Reset release
 ~~~~~~~~~~~~~
 
@@ -464,20 +479,6 @@ Slacks are in picoseconds.
 The setup and hold figures of the layout include these checks, so a removal check can set the
 worst hold slack of a unit. At WC this is so for quad ordering, the clipper and setup, whose
 worst hold slack equals their worst removal slack.
-
-At BC the timer leaves out one timing arc of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and
-``XNOR2x2``, and warns of it in the logs of every unit that uses them. The fast library gives these
-cells an unconditional arc from ``A`` to ``Y`` beside the two arcs conditioned on ``B``, and the
-slow library, to which the cells are linked, has only the conditional ones. The conditional arcs
-are timed at both corners. This was read from the libraries and the logs and not traced further.
-
-Before the port delays were taken from a register clock pin, the hold repair padded the inputs
-of the front end and primitive assembly by the latency of the tree. Primitive assembly then had
-60,880 cells and missed setup at WC by 5.8 ps on paths from ``vertex_i`` to ``stage_q``, behind
-eight hold buffers, and the front end had 47,101 cells. The tile scheduler, laid out while its
-128-word memories still took ``fakeregfile_128x64``, had 1,468 DRC violations after six rounds of
-the detailed route, 1,219 of them M4 spacing, and the run was stopped there. With the same
-memories in two banks of ``fakeregfile_64x64`` it routed clean.
 
 Units with memory macros
 ------------------------
