@@ -1,8 +1,8 @@
 Equivalence and gate level
 ==========================
 
-Every netlist that goes to layout or comes back from it is proved equal to the
-RTL it was built from, unit by unit, and the small build's synthesized netlist
+Every netlist that comes back from layout is proved equal to the RTL it was
+built from, unit by unit, and the small build's synthesized netlist
 is simulated whole at gate level. The commands, options and settings of the
 tools are given in ``tools/README.rst``.
 
@@ -50,168 +50,109 @@ runs below and not by a proof.
    * - ``fsn_axi``
      - ``FSN_CFG_LARGE``
      - routed
-     - 35,569
+     - 35,535
      - equivalent
-     - 101
-     - ``eqcheck-commit``
+     - 46
+     - ``eqcheck``
    * - ``fsn_bary``
      - ``FSN_CFG_SMALL``
      - routed
-     - 44,038
+     - 44,416
      - equivalent
-     - 116
-     - ``eqcheck-commit``
-   * - ``fsn_bin``
-     - ``FSN_CFG_REDUCED``
-     - synthesized
-     - 93,178
-     - equivalent (4)
-     - 225
-     - ``eqcheck-commit``
+     - 32
+     - ``eqcheck``
    * - ``fsn_bin``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 106,202
+     - 106,602
      - equivalent
-     - 118
-     - ``eqcheck-commit``
+     - 108
+     - ``eqcheck``
+   * - ``fsn_cbe``
+     - ``FSN_CFG_REDUCED``
+     - routed
+     - 388,298
+     - equivalent
+     - 641
+     - ``eqcheck``
    * - ``fsn_cfe``
-     - ``FSN_CFG_LARGE``
+     - ``FSN_CFG_REDUCED``
      - routed
-     - 43,851
+     - 49,915
      - equivalent
-     - 65
-     - ``eqcheck-commit``
-   * - ``fsn_clip``
-     - ``FSN_CFG_LARGE``
-     - synthesized
-     - 153,709
-     - equivalent
-     - 399
+     - 85
      - ``eqcheck``
    * - ``fsn_clip``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 164,259
+     - 165,613
      - equivalent
-     - 181
-     - ``eqcheck-commit``
+     - 366
+     - ``eqcheck``
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
      - routed
-     - 56,287
+     - 57,570
      - equivalent
-     - 51
-     - ``eqcheck-commit``
-   * - ``fsn_pbm``
-     - ``FSN_CFG_LARGE``
-     - synthesized
-     - 35,959
-     - equivalent (3)
-     - 128
+     - 32
      - ``eqcheck``
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
      - routed
-     - 44,050
+     - 43,714
      - equivalent
-     - 231
-     - ``eqcheck-commit``
+     - 111
+     - ``eqcheck``
    * - ``fsn_qord``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 67,627
+     - 67,698
      - equivalent
-     - 111
-     - ``eqcheck-commit``
+     - 49
+     - ``eqcheck``
    * - ``fsn_rast``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 129,952
-     - equivalent (4)
-     - 670
-     - ``eqcheck-commit``
-   * - ``fsn_setup``
-     - ``FSN_CFG_LARGE``
-     - synthesized
-     - 231,472
-     - equivalent (1)
-     - 1,199
+     - 148,465
+     - equivalent
+     - 138
      - ``eqcheck``
    * - ``fsn_setup``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 256,288
+     - 251,361
      - equivalent
-     - 214
-     - ``eqcheck-commit``
+     - 320
+     - ``eqcheck``
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 65,677
+     - 83,586
      - equivalent
-     - 138
-     - ``eqcheck-commit``
+     - 59
+     - ``eqcheck``
    * - ``fsn_wout``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 85,190
+     - 83,901
      - equivalent
-     - 177
-     - ``eqcheck-commit``
-   * - ``fsn_zs``
-     - ``FSN_CFG_LARGE``
-     - synthesized
-     - 176,071
-     - equivalent (1)
-     - 306
+     - 81
      - ``eqcheck``
    * - ``fsn_zs``
      - ``FSN_CFG_SMALL``
      - routed
-     - 49,125
-     - undecided (2)
-     - 895
-     - ``eqcheck-commit``
-   * - ``fsn_zs``
-     - ``FSN_CFG_REDUCED``
-     - routed
-     - 48,756
-     - undecided (2)
-     - 943
-     - ``eqcheck-commit``
+     - 48,503
+     - equivalent
+     - 3,084
+     - ``eqcheck``
 
 Cells are those of the netlist that was checked, without tap, filler and decap
 cells. Times are wall-clock times of the proof alone, on a machine shared with
-other jobs, and the synthesis before it is not counted. The target
-``eqcheck-commit`` names a run on the tree that the layout was built from, with
-the layout configuration given on the command line where the ``pnr/units.mk``
-of that tree did not yet name the unit.
-
-The notes of the table are these:
-
-1. Run on an earlier tree in the large build, before the configuration was
-   taken from ``pnr/units.mk``, and not run again.
-2. Neither layout of the depth unit had an answer, after 895 s of search at
-   ``FSN_CFG_SMALL`` and 943 s at ``FSN_CFG_REDUCED``, on a machine that other
-   runs kept at a load of about 50. Both runs were stopped to leave time for the
-   other units, so both stand as undecided. The layout moved to
-   ``FSN_CFG_REDUCED`` because the unit has 40,031 cells at ``FSN_CFG_SMALL``.
-3. Synthesized from the RTL before every 1R1W memory deeper than 64 words was
-   built from banks of ``fakeregfile_64x64``, so with ``fakeregfile_128x64``
-   macros. The routed netlist of the row below has the banks.
-4. Run on a tree older than the present RTL. The binner's reservation failure
-   report and header window compare, and the rasterizer's add of each lane's
-   sample depth, have changed since. The binner's routed netlist was checked
-   on the present RTL, and the rasterizer's was not.
-
-The clipper reads no field of the configuration, so its RTL is the same at
-``FSN_CFG_LARGE`` and at ``FSN_CFG_REDUCED``, where it is laid out. Its
-synthesis has 153,709 cells at both.
-
-The colour back end (``fsn_cbe``) was not checked. Its synthesis at
-``FSN_CFG_REDUCED`` has 360,768 cells and misses the clock, and it had no
-routed netlist.
+other jobs, and the synthesis before it is not counted. Every row is the routed
+netlist of a unit's layout in :doc:`layout`, checked by ``make eqcheck
+UNIT=fsn_NAME NETLIST=FILE`` on the tree that the layout was built from. The
+synthesized netlists that the layouts read were not checked on their own.
+The depth unit's proof took 3,084 s, far longer than those of larger units.
 
 To show that the check can fail, one cell of the synthesized netlist of
 ``fsn_pbm`` was changed in a copy (a deliberate test fault, never part of the
