@@ -176,7 +176,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 24 ps large (3,255,773 cells, 642,060 um2, latest path the rasterizer's walk into a lane, with the clipper before the overflow guard of its cut), missed by 537 ps small, which relaxes every path and whose latest path is the rasterizer's depth steps; the small build's least period, 2,269 ps, was measured before this landing's changes (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 1, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 26 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,586, 145.3), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (251,361, 114.3), fsn_rast (148,465, 128.4) and fsn_cbe (388,298, 163.1); worst hold slack 12.4 ps (fsn_cbe at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
-| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | on earlier RTL of every unit, as for layout: routed netlists of fsn_axi, fsn_bary, fsn_bin, fsn_cfe, fsn_clip, fsn_pa, fsn_pbm, fsn_qord, fsn_rast, fsn_setup, fsn_tsched and fsn_wout proved (51 to 670 s); fsn_zs undecided (stopped after 943 s); fsn_cbe not checked | `make eqcheck UNIT=fsn_<unit>`, `make eqcheck-commit` |
+| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of all 14 units proved equal to their RTL, in 32 to 3,084 s of proof: the colour back end (388,298 cells) in 641 s and the depth unit (48,503 cells) in 3,084 s, the longest | `make eqcheck UNIT=fsn_<unit> NETLIST=<routed netlist>` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,622, 3,622 and 312 cycles), on a netlist of 1,484,277 cells synthesized from an earlier design, before the colour back end's retire stage, the two-bank memories and every change of this landing | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
@@ -257,15 +257,14 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   and route clean all the same, for a reason not traced. The two-bank memories add 15,917 um2 of
   macro area to the large build and 9,550 um2 to the small one (`doc/layout.rst`), and the whole
   builds were not synthesized again since.
-- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of 12 units were proved
-  equal to their RTL of the time, which has changed since in all of them. The depth unit's two routed netlists ended undecided after 895 s and 943 s
-  on a loaded machine and were stopped, so they count as failed. The colour back end's routed
-  netlist was not checked. The rasterizer's proof ran on the tree its layout came from, before its
-  depth add was split. A fault far from the outputs can end undecided rather than with a
-  counterexample, as a planted fault in a copy of a netlist did. Every proof lets an unknown of the
-  RTL take any value. The gate-level smoke scene does not check the update log, because the
-  testbench's probes cannot bind to the netlist, and the wiring of `fsn_top` is checked only by
-  that scene.
+- Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of every unit are proved
+  equal to their RTL, but the synthesized netlists that the layouts read were not checked on their
+  own. The depth unit's proof took 3,084 s of its budget of 3,600 s on a shared machine, far longer
+  than those of larger units, so it can end undecided on a busier one. A fault far from the outputs
+  can end undecided rather than with a counterexample, as a planted fault in a copy of a netlist
+  did. Every proof lets an unknown of the RTL take any value. The gate-level smoke scene does not
+  check the update log, because the testbench's probes cannot bind to the netlist, and the wiring of
+  `fsn_top` is checked only by that scene.
 - The counter lags of `doc/registers.rst`, Counters, are checked by a test only for
   `quads_dispatched` (`tb_dispatch_count_*`, four clocks). The other lags were not measured.
 - The proof properties' simulation runs `pbm_alloc_sim` and `qord_order_sim` are registered after
