@@ -23,10 +23,6 @@ EQ_CFG = $(or $(PNR_CFG_$(EQ_NAME)),$(SYNTH_CFG_$(SYNTH_UNIT_BUILD)))
 EQ_RUN = eq_$(UNIT)
 EQ_LIST = $(SYNTH_DIR)/tops/$(UNIT)_eq.f
 
-# EQ_RESET=1 starts both designs from one cycle of rst_ni low, so a pass then
-# holds from the first reset on and not from every power-up state.
-EQ_RESET ?=
-
 # Filler, tap and decap cells have no function, so they are dropped from a
 # routed netlist.
 EQ_PHYSICAL_CELLS := 'TAPCELL*', 'FILLER*', 'DECAP*'
@@ -82,7 +78,6 @@ eqcheck:
 	  echo "coarse_cells: true"; \
 	  echo "clock: [clk_i]"; \
 	  echo "hints: [stages]"; \
-	  $(if $(EQ_RESET),echo "reset: {rst_ni: 0}"; echo "reset_cycles: 1";) \
 	  $(if $(NETLIST),echo "ignored_cells: [$(EQ_PHYSICAL_CELLS)]";) \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "budget_wall_s: $(EQ_BUDGET)"; \
@@ -93,7 +88,7 @@ eqcheck:
 	seconds=$$(( $$(date +%s) - start )); \
 	grep -h 'Verdict:' $$dir/out.txt || tail -n 5 $$dir/out.txt; \
 	case $$rc in 0) verdict=equivalent;; 2) verdict=undecided;; *) verdict=failed;; esac; \
-	echo "$(UNIT) $(EQ_CFG) $$kind cells $$cells $$verdict$(if $(EQ_RESET), from reset) exit $$rc after $$seconds s" | tee $$dir/result; \
+	echo "$(UNIT) $(EQ_CFG) $$kind cells $$cells $$verdict exit $$rc after $$seconds s" | tee $$dir/result; \
 	[ $$rc -eq 0 ]
 
 # A netlist laid out from another commit is checked against the RTL and the
@@ -106,4 +101,4 @@ eqcheck-commit:
 	git archive $(COMMIT) | tar -x -C $$tree && cp tools/eqcheck.mk $$tree/tools/eqcheck.mk && \
 	$(MAKE) --no-print-directory -C $$tree eqcheck UNIT=$(UNIT) \
 	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) $(if $(NETLIST_TOP),NETLIST_TOP=$(NETLIST_TOP)) \
-	  SYNTH_THREADS=$(SYNTH_THREADS) EQ_THREADS=$(EQ_THREADS) EQ_BUDGET=$(EQ_BUDGET) EQ_RESET=$(EQ_RESET)
+	  SYNTH_THREADS=$(SYNTH_THREADS) EQ_THREADS=$(EQ_THREADS) EQ_BUDGET=$(EQ_BUDGET)
