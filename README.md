@@ -389,11 +389,11 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   large-limit and most hierarchical-Z runs were not reached on this design.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and height
   limits are tested in `make regress` (`tb_large_limit_*`).
-- CI is above its aim of half an hour. The last `.ci/run` on this machine's 8 cores took 37
-  minutes of checks and ended with 366 passed and 0 failed, with the six runs of the known
-  failures reported as such. Its targets used about 290 minutes of processor time (tests 180,
-  coverage 81, mutants 12, formal 9, lint 4), so a 2-core machine would need about two and a half
-  hours, past CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time.
+- CI would run past its limit on a 2-core machine. The last `.ci/run` on this machine's 8 cores
+  took 28 minutes of checks and ended with 370 passed and 0 failed, with the four runs of the
+  known failures reported as such. Its targets used about 230 minutes of processor time (tests
+  142, coverage 66, mutants 9, formal 6, lint 3), so a 2-core machine would need about two hours,
+  at CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time.
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or fail
   per sample, not stored values (the image checks those), and it leaves out a failing depth test
   wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number of
