@@ -59,6 +59,7 @@ rtl/tsched/fsn_tsched_list.sv
 rtl/tsched/fsn_tsched.sv
 rtl/setup/fsn_setup_pkg.sv
 rtl/setup/fsn_setup_mul.sv
+rtl/setup/fsn_setup_sum.sv
 rtl/setup/fsn_setup_div.sv
 rtl/setup/fsn_setup_edge.sv
 rtl/setup/fsn_setup_plane.sv

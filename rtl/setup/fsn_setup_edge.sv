@@ -226,9 +226,7 @@ module fsn_setup_edge
                         row_t'(grad_carry[3]));
   end
 
-  // front 3: one add for each edge and the area, low half of the gradient sums
-  localparam int unsigned GradLow = GradW / 2;
-
+  // front 3: one add for each edge and the area, gradient sums in parts
   fsn_render_item_t front3_item_q;
   coord_t [2:0] front3_x_q;
   coord_t [2:0] front3_y_q;
@@ -281,10 +279,7 @@ module fsn_setup_edge
   value_t front4_depth0_q;
   logic [2:0][ProductW-1:0] front4_edge_q;
   logic signed [ProductW-1:0] front4_area_value_q;
-  logic [1:0][GradLow-1:0] front4_grad_low_q;
-  logic [1:0] front4_grad_low_carry_q;
-  logic [1:0][GradW-GradLow-1:0] front4_grad_high_sum_q;
-  logic [1:0][GradW-GradLow-1:0] front4_grad_high_carry_q;
+  logic [1:0][GradW-1:0] front4_grad;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
@@ -301,14 +296,20 @@ module fsn_setup_edge
         front4_edge_q[i] <= front3_edge_sum_q[i] + front3_edge_carry_q[i] + ProductW'(1);
       end
       front4_area_value_q <= front3_area_sum_q + front3_area_carry_q + ProductW'(1);
-      for (int k = 0; k < 2; k++) begin
-        {front4_grad_low_carry_q[k], front4_grad_low_q[k]} <=
-            (GradLow + 1)'(front3_grad_sum_q[k][GradLow-1:0]) +
-            (GradLow + 1)'(front3_grad_carry_q[k][GradLow-1:0]);
-        front4_grad_high_sum_q[k] <= front3_grad_sum_q[k][GradW-1:GradLow];
-        front4_grad_high_carry_q[k] <= front3_grad_carry_q[k][GradW-1:GradLow];
-      end
     end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_grad_total
+    fsn_setup_sum #(
+        .W(GradW),
+        .Parts(4)
+    ) u_total (
+        .clk_i  (clk_i),
+        .en_i   (adv),
+        .sum_i  (front3_grad_sum_q[k]),
+        .carry_i(front3_grad_carry_q[k]),
+        .total_o(front4_grad[k])
+    );
   end
 
   logic signed [ProductW-1:0] area;
@@ -420,13 +421,7 @@ module fsn_setup_edge
       front5_depth0_q <= front4_depth0_q;
       front5_neg_q <= area_neg;
       front5_area_q <= area_abs;
-      for (int k = 0; k < 2; k++) begin
-        front5_grad_q[k] <= {
-          front4_grad_high_sum_q[k] + front4_grad_high_carry_q[k] +
-              (GradW - GradLow)'(front4_grad_low_carry_q[k]),
-          front4_grad_low_q[k]
-        };
-      end
+      front5_grad_q <= front4_grad;
     end
   end
 

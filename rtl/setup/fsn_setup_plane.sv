@@ -191,21 +191,41 @@ module fsn_setup_plane
 
   // back 2: scale the depth coefficients, one bit short of the rounding
   context_t back2_ctx_q;
-  logic [RawW-1:0] back2_raw_x_q;
-  logic [RawW-1:0] back2_raw_y_q;
+  logic [RawW-1:0] back2_raw_x;
+  logic [RawW-1:0] back2_raw_y;
   logic [RawW-1:0] back2_shift_x;
   logic [RawW-1:0] back2_shift_y;
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      back2_ctx_q   <= back1_ctx_q;
-      back2_raw_x_q <= raw_x_sum + raw_x_carry;
-      back2_raw_y_q <= raw_y_sum + raw_y_carry;
+      back2_ctx_q <= back1_ctx_q;
     end
   end
 
-  assign back2_shift_x = RawW'($signed(back2_raw_x_q) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
-  assign back2_shift_y = RawW'($signed(back2_raw_y_q) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
+  fsn_setup_sum #(
+      .W(RawW),
+      .Parts(4)
+  ) u_raw_x_total (
+      .clk_i  (clk_i),
+      .en_i   (adv),
+      .sum_i  (raw_x_sum),
+      .carry_i(raw_x_carry),
+      .total_o(back2_raw_x)
+  );
+
+  fsn_setup_sum #(
+      .W(RawW),
+      .Parts(4)
+  ) u_raw_y_total (
+      .clk_i  (clk_i),
+      .en_i   (adv),
+      .sum_i  (raw_y_sum),
+      .carry_i(raw_y_carry),
+      .total_o(back2_raw_y)
+  );
+
+  assign back2_shift_x = RawW'($signed(back2_raw_x) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
+  assign back2_shift_y = RawW'($signed(back2_raw_y) >>> (7'd22 + 7'(back2_ctx_q.area_bits)));
 
   // back 3: round the depth coefficients
   context_t back3_ctx_q;
@@ -230,9 +250,9 @@ module fsn_setup_plane
   ) + 1) >>> 1);
 
   // perspective planes, three products a sum
-  // The six carry-save rows of a sum are reduced to two in back 2, and the last add is split
-  // over back 3 and back 4, because a whole add of up to 100 bits after the reduction does not
-  // keep its margin in the whole builds.
+  // The six carry-save rows of a sum are reduced to two in back 2, and the two are added over
+  // back 3 and back 4, because a whole add of up to 100 bits after the reduction does not keep
+  // its margin in the whole builds.
   logic [2:0][ INTERP_COEF_W-1:0] back5_plane_x;
   logic [2:0][ INTERP_COEF_W-1:0] back5_plane_y;
   logic [2:0][INTERP_PLANE_W-1:0] back5_plane_c;
@@ -240,17 +260,13 @@ module fsn_setup_plane
   for (genvar k = 0; k < 3; k++) begin : g_sum
     for (genvar j = 0; j < 3; j++) begin : g_part
       localparam int unsigned W = (j == 2) ? INTERP_PLANE_W : INTERP_COEF_W;
-      localparam int unsigned Low = W / 2;
 
       rows_t first;
       rows_t second;
       rows_t pair;
       logic [W-1:0] back3_sum_q;
       logic [W-1:0] back3_carry_q;
-      logic [Low-1:0] back4_low_q;
-      logic back4_low_carry_q;
-      logic [W-Low-1:0] back4_high_sum_q;
-      logic [W-Low-1:0] back4_high_carry_q;
+      logic [W-1:0] back4_total;
       logic [W-1:0] back5_total_q;
 
       assign first = add3(
@@ -263,17 +279,22 @@ module fsn_setup_plane
 
       always_ff @(posedge clk_i) begin
         if (adv) begin
-          back3_sum_q <= W'(pair.sum);
+          back3_sum_q   <= W'(pair.sum);
           back3_carry_q <= W'(pair.carry);
-          {back4_low_carry_q, back4_low_q} <= (Low + 1)'(back3_sum_q[Low-1:0]) +
-              (Low + 1)'(back3_carry_q[Low-1:0]);
-          back4_high_sum_q <= back3_sum_q[W-1:Low];
-          back4_high_carry_q <= back3_carry_q[W-1:Low];
-          back5_total_q <= {
-            back4_high_sum_q + back4_high_carry_q + (W - Low)'(back4_low_carry_q), back4_low_q
-          };
+          back5_total_q <= back4_total;
         end
       end
+
+      fsn_setup_sum #(
+          .W(W),
+          .Parts(4)
+      ) u_total (
+          .clk_i  (clk_i),
+          .en_i   (adv),
+          .sum_i  (back3_sum_q),
+          .carry_i(back3_carry_q),
+          .total_o(back4_total)
+      );
 
       if (j == 0) begin : g_x
         assign back5_plane_x[k] = back5_total_q;

@@ -3,6 +3,7 @@ rtl/fsn_pkg.sv
 -f rtl/common/common.f
 rtl/setup/fsn_setup_pkg.sv
 rtl/setup/fsn_setup_mul.sv
+rtl/setup/fsn_setup_sum.sv
 rtl/setup/fsn_setup_div.sv
 rtl/setup/fsn_setup_edge.sv
 rtl/setup/fsn_setup_plane.sv
