@@ -72,11 +72,38 @@ module fsn_setup
   logic [FrontStages-1:0] front_valid_q;
   logic [Digits-1:0] div_valid_q;
   logic [BackStages-1:0] back_valid_q;
+
+  // input skid
+  // Ready comes from a register, so that the rasterizer's ready does not pass through the
+  // enable of every pipeline register on its way to the tile scheduler. An item that arrives
+  // while the pipeline stalls waits in the skid register.
+  logic skid_valid_q;
+  fsn_render_item_t skid_item_q;
+  fsn_render_item_t item;
+  logic arrive;
   logic take;
 
   assign adv = !back_valid_q[BackStages-1] || setup_ready_i;
-  assign item_ready_o = started_q && (adv || abort);
-  assign take = item_valid_i && item_ready_o && !abort;
+  assign item_ready_o = started_q && (!skid_valid_q || abort);
+  assign arrive = item_valid_i && item_ready_o && !abort;
+  assign take = adv && (skid_valid_q || arrive) && !abort;
+  assign item = skid_valid_q ? skid_item_q : item_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else if (abort || adv) begin
+      skid_valid_q <= 1'b0;
+    end else if (arrive) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q && item_valid_i) begin
+      skid_item_q <= item_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,7 +134,7 @@ module fsn_setup
   ) u_edge (
       .clk_i    (clk_i),
       .en_i     (adv),
-      .item_i   (item_i),
+      .item_i   (item),
       .context_o(front4_ctx),
       .area_o   (area_norm)
   );
@@ -174,7 +201,10 @@ module fsn_setup
 
   assign setup_valid_o = back_valid_q[BackStages-1];
   assign setup_o = back5_out;
-  assign status_o = '{idle: !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q), default: '0};
+  assign status_o = '{
+          idle: !skid_valid_q && !(|front_valid_q) && !(|div_valid_q) && !(|back_valid_q),
+          default: '0
+      };
 
   logic unused_inputs;
   assign unused_inputs = ^{rstate_i, ctrl_i};
@@ -184,6 +214,13 @@ module fsn_setup
       setup_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q |-> !item_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive && !adv |=> skid_valid_q && skid_item_q == $past(
+      item_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q && !adv && !abort |=> skid_valid_q &&
+                   $stable(
+      skid_item_q
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) setup_valid_o && setup_o.kind == RITEM_TRIANGLE &&
                    !setup_o.empty |-> setup_o.box_x0 <= setup_o.box_x1 && setup_o.box_y0 <= setup_o.box_y1);
 
