@@ -6,11 +6,11 @@ abc scorr; pdr
 
 [script]
 !python3 syn/unit_top.py rtl/rast/fsn_rast.sv FSN_CFG_SMALL fsn_rast_unit.sv
-read_slang --ignore-assertions --keep-hierarchy rtl/fsn_pkg.sv rtl/rast/fsn_rast_walk.sv rtl/rast/fsn_rast_lane.sv rtl/rast/fsn_rast_hiz.sv rtl/zs/fsn_zs_bound.sv rtl/rast/fsn_rast_cull.sv rtl/rast/fsn_rast.sv fsn_rast_unit.sv --top fsn_rast_unit
+read_slang --ignore-assertions --keep-hierarchy rtl/fsn_pkg.sv rtl/common/fsn_mul_tree.sv rtl/rast/fsn_rast_walk.sv rtl/rast/fsn_rast_lane.sv rtl/rast/fsn_rast_hiz.sv rtl/zs/fsn_zs_bound.sv rtl/rast/fsn_rast_cull.sv rtl/rast/fsn_rast.sv fsn_rast_unit.sv --top fsn_rast_unit
 script cut.ys
 rename fsn_rast_unit gold
 design -stash gold
-read_slang --ignore-assertions --keep-hierarchy rtl/fsn_pkg.sv rtl/rast/fsn_rast_walk.sv rtl/rast/fsn_rast_lane.sv rtl/rast/fsn_rast_hiz.sv rtl/zs/fsn_zs_bound.sv rtl/rast/fsn_rast_cull.sv mutant/fsn_rast.sv fsn_rast_unit.sv --top fsn_rast_unit
+read_slang --ignore-assertions --keep-hierarchy rtl/fsn_pkg.sv rtl/common/fsn_mul_tree.sv rtl/rast/fsn_rast_walk.sv rtl/rast/fsn_rast_lane.sv rtl/rast/fsn_rast_hiz.sv rtl/zs/fsn_zs_bound.sv rtl/rast/fsn_rast_cull.sv mutant/fsn_rast.sv fsn_rast_unit.sv --top fsn_rast_unit
 script cut.ys
 rename fsn_rast_unit gate
 design -stash gate
@@ -31,6 +31,7 @@ setundef -init -zero
 [files]
 syn/unit_top.py ../../syn/unit_top.py
 rtl/fsn_pkg.sv ../../rtl/fsn_pkg.sv
+rtl/common/fsn_mul_tree.sv ../../rtl/common/fsn_mul_tree.sv
 rtl/rast/fsn_rast_walk.sv ../../rtl/rast/fsn_rast_walk.sv
 rtl/rast/fsn_rast_lane.sv ../../rtl/rast/fsn_rast_lane.sv
 rtl/rast/fsn_rast_hiz.sv ../../rtl/rast/fsn_rast_hiz.sv

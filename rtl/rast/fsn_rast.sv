@@ -112,8 +112,10 @@ module fsn_rast
   logic [2:0][EDGE_W-1:0] stage2_edge_c_q;
   logic [DEPTH_PLANE_W-1:0] stage2_depth_c_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_c_q;
-  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_x_q;
-  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_y_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_x_sum_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_x_carry_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_y_sum_q;
+  logic [7:0][DEPTH_PLANE_W-1:0] stage2_depth_step_y_carry_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dx_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dy_q;
   logic [2:0][INTERP_PLANE_W-1:0] stage2_interp_dxy_q;
@@ -162,18 +164,44 @@ module fsn_rast
   end
 
   // Index j of an axis sits at 256 * (j / 4) + 32 + 64 * (j % 4) in the quad, an odd multiple of
-  // 32. The depth step of each index is taken a stage before the sample offsets, so that each
-  // offset is one add of an x and a y step.
-  function automatic logic [DEPTH_PLANE_W-1:0] depth_step(logic [DEPTH_COEF_W-1:0] coef, int j);
-    logic [DEPTH_PLANE_W-1:0] single;
-    int odd;
-    single = DEPTH_PLANE_W'($signed(coef));
-    odd = 8 * (j / 4) + 1 + 2 * (j % 4);
-    return (single * DEPTH_PLANE_W'(odd)) << 5;
-  endfunction
+  // 32. The depth step of each index is taken a stage before the sample offsets as sum and carry
+  // rows, so that each offset is one sum of the rows of an x and a y step.
+  logic [7:0][DEPTH_PLANE_W-1:0] depth_step_x_sum;
+  logic [7:0][DEPTH_PLANE_W-1:0] depth_step_x_carry;
+  logic [7:0][DEPTH_PLANE_W-1:0] depth_step_y_sum;
+  logic [7:0][DEPTH_PLANE_W-1:0] depth_step_y_carry;
+
+  for (genvar j = 0; j < 8; j++) begin : g_step
+    localparam logic [4:0] Odd = 5'(8 * (j / 4) + 1 + 2 * (j % 4));
+
+    fsn_mul_tree #(
+        .AW(DEPTH_COEF_W),
+        .BW(5),
+        .PW(DEPTH_PLANE_W),
+        .Signed(1'b1)
+    ) u_x (
+        .a_i(stage1_tri_q.depth_x),
+        .b_i(Odd),
+        .sum_o(depth_step_x_sum[j]),
+        .carry_o(depth_step_x_carry[j])
+    );
+
+    fsn_mul_tree #(
+        .AW(DEPTH_COEF_W),
+        .BW(5),
+        .PW(DEPTH_PLANE_W),
+        .Signed(1'b1)
+    ) u_y (
+        .a_i(stage1_tri_q.depth_y),
+        .b_i(Odd),
+        .sum_o(depth_step_y_sum[j]),
+        .carry_o(depth_step_y_carry[j])
+    );
+  end
 
   // The offset add is split in four parts, each formed for both carries, because synthesis
-  // otherwise builds it as a ripple adder.
+  // otherwise builds it as a ripple adder. The four step rows are first reduced to two by two
+  // levels of full adders.
   function automatic logic [DEPTH_PLANE_W-1:0] depth_sum(logic [DEPTH_PLANE_W-1:0] a,
                                                          logic [DEPTH_PLANE_W-1:0] b);
     logic carry;
@@ -188,6 +216,16 @@ module fsn_rast
     end
   endfunction
 
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_sum4(
+      logic [DEPTH_PLANE_W-1:0] w, logic [DEPTH_PLANE_W-1:0] x, logic [DEPTH_PLANE_W-1:0] y,
+      logic [DEPTH_PLANE_W-1:0] z);
+    logic [DEPTH_PLANE_W-1:0] sum;
+    logic [DEPTH_PLANE_W-1:0] carry;
+    sum   = w ^ x ^ y;
+    carry = ((w & x) | (w & y) | (x & y)) << 1;
+    return depth_sum(sum ^ carry ^ z, ((sum & carry) | (sum & z) | (carry & z)) << 1);
+  endfunction
+
   // plane constants, depth steps and pixel steps
   always_ff @(posedge clk_i) begin
     if (adv) begin
@@ -197,8 +235,10 @@ module fsn_rast
       stage2_depth_c_q  <= stage1_tri_q.depth_c;
       stage2_interp_c_q <= stage1_tri_q.interp_c;
       for (int j = 0; j < 8; j++) begin
-        stage2_depth_step_x_q[j] <= depth_step(stage1_tri_q.depth_x, j);
-        stage2_depth_step_y_q[j] <= depth_step(stage1_tri_q.depth_y, j);
+        stage2_depth_step_x_sum_q[j]   <= depth_step_x_sum[j] << 5;
+        stage2_depth_step_x_carry_q[j] <= depth_step_x_carry[j] << 5;
+        stage2_depth_step_y_sum_q[j]   <= depth_step_y_sum[j] << 5;
+        stage2_depth_step_y_carry_q[j] <= depth_step_y_carry[j] << 5;
       end
       for (int k = 0; k < 3; k++) begin
         stage2_interp_dx_q[k] <= INTERP_PLANE_W'($signed(
@@ -242,7 +282,12 @@ module fsn_rast
           stage3_edge_off_q[i][b] <= EdgeW'($signed(stage2_edge_a_q[i]) * offset_x) +
               EdgeW'($signed(stage2_edge_b_q[i]) * offset_y);
         end
-        stage3_depth_off_q[b] <= depth_sum(stage2_depth_step_x_q[jx], stage2_depth_step_y_q[jy]);
+        stage3_depth_off_q[b] <= depth_sum4(
+            stage2_depth_step_x_sum_q[jx],
+            stage2_depth_step_x_carry_q[jx],
+            stage2_depth_step_y_sum_q[jy],
+            stage2_depth_step_y_carry_q[jy]
+        );
       end
       for (int k = 0; k < 3; k++) begin
         stage3_interp_off_q[0][k] <= '0;

@@ -70,37 +70,130 @@ module fsn_rast_lane
   // stage 1: quad position times the gradients
   logic [QuadW-1:0] s1_x_q;
   logic [QuadW-1:0] s1_y_q;
-  logic [2:0][EdgeW-1:0] s1_edge_x_q;
-  logic [2:0][EdgeW-1:0] s1_edge_y_q;
-  logic [DEPTH_PLANE_W-1:0] s1_depth_x_q;
-  logic [DEPTH_PLANE_W-1:0] s1_depth_y_q;
-  interp_t [2:0] s1_interp_x_q;
-  interp_t [2:0] s1_interp_y_q;
+  logic [2:0][EdgeW-1:0] s1_edge_x_sum_q;
+  logic [2:0][EdgeW-1:0] s1_edge_x_carry_q;
+  logic [2:0][EdgeW-1:0] s1_edge_y_sum_q;
+  logic [2:0][EdgeW-1:0] s1_edge_y_carry_q;
+  logic [DEPTH_PLANE_W-1:0] s1_depth_x_sum_q;
+  logic [DEPTH_PLANE_W-1:0] s1_depth_x_carry_q;
+  logic [DEPTH_PLANE_W-1:0] s1_depth_y_sum_q;
+  logic [DEPTH_PLANE_W-1:0] s1_depth_y_carry_q;
+  interp_t [2:0] s1_interp_x_sum_q;
+  interp_t [2:0] s1_interp_x_carry_q;
+  interp_t [2:0] s1_interp_y_sum_q;
+  interp_t [2:0] s1_interp_y_carry_q;
+  logic [2:0][EdgeW-1:0] edge_x_sum;
+  logic [2:0][EdgeW-1:0] edge_x_carry;
+  logic [2:0][EdgeW-1:0] edge_y_sum;
+  logic [2:0][EdgeW-1:0] edge_y_carry;
+  logic [DEPTH_PLANE_W-1:0] depth_x_sum;
+  logic [DEPTH_PLANE_W-1:0] depth_x_carry;
+  logic [DEPTH_PLANE_W-1:0] depth_y_sum;
+  logic [DEPTH_PLANE_W-1:0] depth_y_carry;
+  interp_t [2:0] interp_x_sum;
+  interp_t [2:0] interp_x_carry;
+  interp_t [2:0] interp_y_sum;
+  interp_t [2:0] interp_y_carry;
+
+  // products as sum and carry rows
+  for (genvar i = 0; i < 3; i++) begin : g_edge
+    fsn_mul_tree #(
+        .AW(CoordW),
+        .BW(QuadW + 1),
+        .PW(EdgeW),
+        .Signed(1'b1)
+    ) u_x (
+        .a_i(edge_a_i[i]),
+        .b_i({1'b0, quad_x_i}),
+        .sum_o(edge_x_sum[i]),
+        .carry_o(edge_x_carry[i])
+    );
+
+    fsn_mul_tree #(
+        .AW(CoordW),
+        .BW(QuadW + 1),
+        .PW(EdgeW),
+        .Signed(1'b1)
+    ) u_y (
+        .a_i(edge_b_i[i]),
+        .b_i({1'b0, quad_y_i}),
+        .sum_o(edge_y_sum[i]),
+        .carry_o(edge_y_carry[i])
+    );
+  end
+
+  for (genvar i = 0; i < 3; i++) begin : g_interp
+    fsn_mul_tree #(
+        .AW(INTERP_COEF_W),
+        .BW(QuadW + 1),
+        .PW(INTERP_PLANE_W),
+        .Signed(1'b1)
+    ) u_x (
+        .a_i(interp_x_i[i]),
+        .b_i({1'b0, quad_x_i}),
+        .sum_o(interp_x_sum[i]),
+        .carry_o(interp_x_carry[i])
+    );
+
+    fsn_mul_tree #(
+        .AW(INTERP_COEF_W),
+        .BW(QuadW + 1),
+        .PW(INTERP_PLANE_W),
+        .Signed(1'b1)
+    ) u_y (
+        .a_i(interp_y_i[i]),
+        .b_i({1'b0, quad_y_i}),
+        .sum_o(interp_y_sum[i]),
+        .carry_o(interp_y_carry[i])
+    );
+  end
+
+  fsn_mul_tree #(
+      .AW(DEPTH_COEF_W),
+      .BW(QuadW + 1),
+      .PW(DEPTH_PLANE_W),
+      .Signed(1'b1)
+  ) u_depth_x (
+      .a_i(depth_x_i),
+      .b_i({1'b0, quad_x_i}),
+      .sum_o(depth_x_sum),
+      .carry_o(depth_x_carry)
+  );
+
+  fsn_mul_tree #(
+      .AW(DEPTH_COEF_W),
+      .BW(QuadW + 1),
+      .PW(DEPTH_PLANE_W),
+      .Signed(1'b1)
+  ) u_depth_y (
+      .a_i(depth_y_i),
+      .b_i({1'b0, quad_y_i}),
+      .sum_o(depth_y_sum),
+      .carry_o(depth_y_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       s1_x_q <= quad_x_i;
       s1_y_q <= quad_y_i;
       for (int i = 0; i < 3; i++) begin
-        s1_edge_x_q[i] <= EdgeW'($signed(edge_a_i[i]) * $signed({1'b0, quad_x_i})) << QuadShift;
-        s1_edge_y_q[i] <= EdgeW'($signed(edge_b_i[i]) * $signed({1'b0, quad_y_i})) << QuadShift;
-        s1_interp_x_q[i] <= INTERP_PLANE_W'($signed(
-            interp_x_i[i]
-        ) * $signed(
-            {1'b0, quad_x_i}
-        )) << QuadShift;
-        s1_interp_y_q[i] <= INTERP_PLANE_W'($signed(
-            interp_y_i[i]
-        ) * $signed(
-            {1'b0, quad_y_i}
-        )) << QuadShift;
+        s1_edge_x_sum_q[i] <= edge_x_sum[i] << QuadShift;
+        s1_edge_x_carry_q[i] <= edge_x_carry[i] << QuadShift;
+        s1_edge_y_sum_q[i] <= edge_y_sum[i] << QuadShift;
+        s1_edge_y_carry_q[i] <= edge_y_carry[i] << QuadShift;
+        s1_interp_x_sum_q[i] <= interp_x_sum[i] << QuadShift;
+        s1_interp_x_carry_q[i] <= interp_x_carry[i] << QuadShift;
+        s1_interp_y_sum_q[i] <= interp_y_sum[i] << QuadShift;
+        s1_interp_y_carry_q[i] <= interp_y_carry[i] << QuadShift;
       end
-      s1_depth_x_q <= DEPTH_PLANE_W'($signed(depth_x_i) * $signed({1'b0, quad_x_i})) << QuadShift;
-      s1_depth_y_q <= DEPTH_PLANE_W'($signed(depth_y_i) * $signed({1'b0, quad_y_i})) << QuadShift;
+      s1_depth_x_sum_q   <= depth_x_sum << QuadShift;
+      s1_depth_x_carry_q <= depth_x_carry << QuadShift;
+      s1_depth_y_sum_q   <= depth_y_sum << QuadShift;
+      s1_depth_y_carry_q <= depth_y_carry << QuadShift;
     end
   end
 
-  // stage 2: products summed
+  // stage 2: product rows summed
   logic [QuadW-1:0] s2_x_q;
   logic [QuadW-1:0] s2_y_q;
   logic [2:0][EdgeW-1:0] s2_edge_q;
@@ -112,10 +205,19 @@ module fsn_rast_lane
       s2_x_q <= s1_x_q;
       s2_y_q <= s1_y_q;
       for (int i = 0; i < 3; i++) begin
-        s2_edge_q[i]   <= edge_sum(s1_edge_x_q[i], s1_edge_y_q[i]);
-        s2_interp_q[i] <= interp_sum(s1_interp_x_q[i], s1_interp_y_q[i]);
+        s2_edge_q[i] <= edge_sum4(
+            s1_edge_x_sum_q[i], s1_edge_x_carry_q[i], s1_edge_y_sum_q[i], s1_edge_y_carry_q[i]
+        );
+        s2_interp_q[i] <= interp_sum4(
+            s1_interp_x_sum_q[i],
+            s1_interp_x_carry_q[i],
+            s1_interp_y_sum_q[i],
+            s1_interp_y_carry_q[i]
+        );
       end
-      s2_depth_q <= depth_sum(s1_depth_x_q, s1_depth_y_q);
+      s2_depth_q <= depth_sum4(
+          s1_depth_x_sum_q, s1_depth_x_carry_q, s1_depth_y_sum_q, s1_depth_y_carry_q
+      );
     end
   end
 
@@ -353,6 +455,34 @@ module fsn_rast_lane
       interp_sum[k*InterpPart+:InterpPart] = carry ? plus[InterpPart-1:0] : plain[InterpPart-1:0];
       carry = carry ? plus[InterpPart] : plain[InterpPart];
     end
+  endfunction
+
+  // four rows to two by two levels of full adders, then the wide sum
+  function automatic logic [DEPTH_PLANE_W-1:0] depth_sum4(
+      logic [DEPTH_PLANE_W-1:0] w, logic [DEPTH_PLANE_W-1:0] x, logic [DEPTH_PLANE_W-1:0] y,
+      logic [DEPTH_PLANE_W-1:0] z);
+    logic [DEPTH_PLANE_W-1:0] sum;
+    logic [DEPTH_PLANE_W-1:0] carry;
+    sum   = w ^ x ^ y;
+    carry = ((w & x) | (w & y) | (x & y)) << 1;
+    return depth_sum(sum ^ carry ^ z, ((sum & carry) | (sum & z) | (carry & z)) << 1);
+  endfunction
+
+  function automatic logic [EdgeW-1:0] edge_sum4(logic [EdgeW-1:0] w, logic [EdgeW-1:0] x,
+                                                 logic [EdgeW-1:0] y, logic [EdgeW-1:0] z);
+    logic [EdgeW-1:0] sum;
+    logic [EdgeW-1:0] carry;
+    sum   = w ^ x ^ y;
+    carry = ((w & x) | (w & y) | (x & y)) << 1;
+    return edge_sum(sum ^ carry ^ z, ((sum & carry) | (sum & z) | (carry & z)) << 1);
+  endfunction
+
+  function automatic interp_t interp_sum4(interp_t w, interp_t x, interp_t y, interp_t z);
+    interp_t sum;
+    interp_t carry;
+    sum   = w ^ x ^ y;
+    carry = ((w & x) | (w & y) | (x & y)) << 1;
+    return interp_sum(sum ^ carry ^ z, ((sum & carry) | (sum & z) | (carry & z)) << 1);
   endfunction
 
 endmodule
