@@ -1089,3 +1089,49 @@ the per-edge choice for the closing edge and the corner ring, with binary32 arit
      - None found. A search of 200,000 perturbations of the sliver reached 10 vertices under
        neither rule. The miss is listed among the known issues.
      - None. The cull's path is reached by no test.
+
+Setup's input skid
+------------------
+
+Setup's item port takes an item into a skid register while the pipeline stalls, so that its
+ready comes from registers (:doc:`synthesis`, Timing changes in the RTL). The change was read
+against its parent and against the list reader by a reviewer who had no part in it. The cases
+worked through were steady flow, stalls of one cycle and of many, a stall that ends in the cycle
+in which the skid would fill, items with gaps, an abort with the skid empty, full, or full in
+the cycle the pipeline moves on, an item that arrives in the abort cycle, and an abort during the
+release of reset. A model of the control equations alone was run over 200 random seeds of
+20,000 cycles with stalls, gaps, aborts and resets, and no item was lost, repeated or taken out
+of order. The list reader's tile starts and ends and its state drain use the handshake alone,
+and setup's idle includes the skid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - The first assertion on the skid restated the assignment of ``item_ready_o`` and could not
+       fail.
+     - low
+     - It is replaced by a property that an item which arrives during a stall is held in the
+       skid in the next cycle.
+     - The assertions run in every top-level test, among them ``tb_setup_rate_*`` and
+       ``tb_backpressure_*``.
+   * - 2
+     - The skid's data register loaded the port's item in every cycle in which the skid was
+       empty, about 670 bits switching with no use.
+     - low
+     - It loads only while a valid item is offered.
+     - ``geom_*`` and the top-level tests.
+   * - 3
+     - ``ctrl.abort`` still reaches ``item_ready_o`` through one gate, a path from an input to
+       an output of setup.
+     - low
+     - None. The abort comes straight from a register of the front end, and the path is timed
+       under the control port's budget of 550 ps. Dropping the term would hold ready low for the
+       first cycle of an abort with a full skid.
+     - ``make synth-unit UNIT=fsn_setup SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc``

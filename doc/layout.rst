@@ -458,17 +458,17 @@ Slacks are in picoseconds.
      - 1,307.2
      - 38.2
    * - ``fsn_setup``
-     - 41
-     - 1,535.9
-     - 33.7
-     - 1,609.3
-     - 39.5
+     - 42
+     - 1,508.5
+     - 49.7
+     - 1,589.7
+     - 47.7
    * - ``fsn_rast``
      - 910
-     - 1,184.5
-     - 89.3
-     - 1,447.4
-     - 67.9
+     - 1,288.9
+     - 111.5
+     - 1,487.4
+     - 72.7
    * - ``fsn_cbe``
      - 1,030
      - 965.7
@@ -477,7 +477,7 @@ Slacks are in picoseconds.
      - 38.5
 
 The setup and hold figures of the layout include these checks, so a removal check can set the
-worst hold slack of a unit. At WC this is so for quad ordering, the clipper and setup, whose
+worst hold slack of a unit. At WC this is so for quad ordering and the clipper, whose
 worst hold slack equals their worst removal slack.
 
 Units with memory macros
@@ -634,22 +634,23 @@ lists, 16 tail entries and 2 list reads). No test runs at this configuration.
      - Cells, ``FSN_CFG_REDUCED``
    * - ``fsn_clip``
      - none
-     - 152,276
+     - 156,121
      - 155,990
    * - ``fsn_setup``
      - ``tile_size``
-     - 240,869
-     - 229,057
+     - 233,542
+     - 229,606
    * - ``fsn_rast``
      - ``tile_size``, ``lanes``
-     - 126,396
-     - 136,490
+     - 147,521
+     - 148,703
    * - ``fsn_cbe``
      - ``tile_size``, ``lanes``, ``render_targets``
-     - 376,179
+     - 371,848
      - 362,587
 
-The small build's counts are those of its units in :doc:`synthesis`. The reduced counts are
+The small build's counts are those of its units in the last run of ``make synth-small``
+(``units.txt``). The reduced counts are
 those of the synthesis that ``make pnr-unit`` runs before the layout.
 
 .. list-table:: Results at ``FSN_CFG_REDUCED``
@@ -674,21 +675,21 @@ those of the synthesis that ``make pnr-unit`` runs before the layout.
      - 0
      - pass
    * - ``fsn_setup``
-     - 251,361
-     - 37,692
-     - 114.3
-     - 33.7
-     - 397.8
-     - 21.4
+     - 252,207
+     - 38,086
+     - 169.4
+     - 42.5
+     - 486.5
+     - 20.6
      - 0
      - pass
    * - ``fsn_rast``
-     - 148,465
-     - 20,438
-     - 128.4
-     - 53.9
-     - 383.8
-     - 20.9
+     - 161,197
+     - 21,991
+     - 96.2
+     - 50.5
+     - 366.3
+     - 25.4
      - 0
      - pass
    * - ``fsn_cbe``
@@ -716,10 +717,10 @@ given under Reset release.
      - 36,832
      - 10 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - ``fsn_setup``
-     - 28,864
+     - 29,117
      - 25 ``fakeregfile_32x46``
    * - ``fsn_rast``
-     - 29,839
+     - 31,318
      - none
    * - ``fsn_cbe``
      - 66,313

@@ -113,16 +113,16 @@ runs below and not by a proof.
    * - ``fsn_rast``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 148,465
+     - 161,197
      - equivalent
-     - 138
+     - 125
      - ``eqcheck``
    * - ``fsn_setup``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 251,361
+     - 252,207
      - equivalent
-     - 320
+     - 167
      - ``eqcheck``
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``

@@ -125,10 +125,9 @@ These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
      - ``u_rast`` constant multiples of the depth gradient for the sample offsets
        (``stage1_tri_q`` to ``stage2_depth_step_x_q``)
 
-The small build was run on this design before the binner's spare segments were refilled only
-while a pass bins, a change of one gate. It misses 450 MHz by 2% even when built for speed alone,
-and only on the rasterizer's depth steps, which meet under the margin in the unit runs (37 ps
-large and 15 ps small). The next latest paths of that run, from the block's return port into
+The small build was run on an earlier design, before the rasterizer's depth steps and position
+products were kept as sum and carry rows (Timing changes in the RTL). It missed 450 MHz by 2% even
+when built for speed alone, and only on those depth steps. The next latest paths of that run, from the block's return port into
 the tag states of quad ordering (``ret_i`` to ``u_tags.state_q``), keep 335 ps at 2,269 ps, and
 no path from an input to an output of the block is left. Before this landing's timing changes
 the same run reached 2,381 ps, set by the plane sums of setup, and 2,416 ps after the changes of
@@ -153,27 +152,27 @@ unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,260,967
-     - 622,752
-     - 641,576
-     - -23
-     - ``u_setup/u_plane`` the carry of a partial sum into its total
-       (``back4_low_carry_q`` to ``back5_total_q``)
+     - 3,273,074
+     - 625,292
+     - 643,890
+     - 28
+     - ``u_rast`` the sum of a lane's position products (``s1_interp_x_carry_q`` to
+       ``s2_interp_q``)
    * - ``make synth-small``
-     - 1,509,974
-     - 291,179
-     - 276,991
-     - -440
-     - ``u_setup/u_div`` a step of the reciprocal (``divisor_q`` to ``rem_q``)
+     - 1,522,929
+     - 292,927
+     - 278,583
+     - -434
+     - ``u_setup/u_div`` a step of the reciprocal (``rem_q`` to ``rem_q``)
 
-The large build misses 2,222 ps by 23 ps. Its latest path is the carry of a partial sum of
-setup's plane equations into the upper part of its total, which synthesis built as a chain of
-about forty full adders in the whole build, where the unit run of setup meets with 23 ps under
-the margin of 222 ps. A run of the design before the ``tile_rendered`` count moved from the list
-reader to the colour back end met by 1 ps, with the rasterizer's walk into the lanes as its
-latest path, so the large build sits within the spread that small changes give synthesis. The
-small build misses by more than 15% because of the rasterizer's depth steps (Least period), so
-synthesis relaxed every path. Its latest path is a step of setup's reciprocal that synthesis
+The large build meets 2,222 ps with 28 ps to spare. Its four latest paths between registers are
+the sums of the position products of the rasterizer's lanes, at 28 to 43 ps, and the latest path
+from a port, the return port into the tag states of quad ordering, keeps 326 ps. Wide adds that
+fill a stage are where the whole builds differ most from the unit runs, because synthesis builds
+each only as fast as it judges the clock needs. The sums of setup and the products of the
+rasterizer's lanes are therefore added in parts of at most 30 bits, or kept as sum and carry rows
+into the next stage (Timing changes in the RTL). The small build misses by more than 15%, so
+synthesis relaxed every path, and its latest path is a step of setup's reciprocal that synthesis
 built slow on purpose.
 
 With three threads the large build took 8 minutes and peaked at 10.1 GB of resident memory, and
@@ -248,18 +247,18 @@ estimate.
      - 5
      - read data into a vertex bound of the snoop (``rd_data_i`` to ``u_fetch.u_snoop.vmax_q``)
    * - ``fsn_setup``
-     - 231,290
-     - 26,040
-     - 35,946
-     - 23
-     - second half of a plane sum (``back3_carry_q`` to ``back4_low_q``)
+     - 232,585
+     - 26,309
+     - 36,166
+     - 27
+     - a step of the reciprocal (``u_div.triple_q`` to ``u_div.rem_q``)
    * - ``fsn_rast``
-     - 393,055
-     - 67,159
-     - 55,498
-     - 37
-     - position products of one lane into the interpolant sum of another (``s1_interp_y_q`` to
-       ``s2_interp_q``)
+     - 412,657
+     - 69,434
+     - 58,094
+     - 33
+     - the corner depth constant into a lane's corner depth (``stage2_depth_c_q`` to
+       ``s3_depth_q``)
    * - ``fsn_qord``
      - 378,344
      - 107,463
@@ -301,8 +300,8 @@ estimate.
 (1) The colour back end was synthesized from the small build
 (``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
 large build was not run under the unit budgets. The rasterizer's small build
-(``SYNTH_UNIT_BUILD=small``) gave 140,879 cells, 27,593 registers and an area of 20,221 and met
-with 15 ps to spare, on the sample depth sum of a lane (``s1_depth_x_q`` to ``s2_depth_q``).
+(``SYNTH_UNIT_BUILD=small``) gave 153,815 cells, 29,072 registers and an area of 21,775 and met
+with 45 ps to spare, on the sample depth offsets of a lane (``s3_depth_q`` to ``s4_depth_q``).
 
 Under the margin of 222 ps and the registered-output budget of 550 ps minus that margin, the
 front end missed by 71 ps, the tile scheduler by 47 ps, the rasterizer by 48 ps (both builds),
@@ -837,8 +836,12 @@ change.
        The pool base is 4 KB aligned, so only its bits above 11 take part in a pool address.
    * - ``fsn_rast``
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
-       stage, 211 ps late in the small build
-     - Three times each coefficient is registered a stage earlier, so each step is one add.
+       stage, 211 ps late in the small build. Later the add of an x and a y step into a sample
+       offset (``stage2_depth_step_x_q`` to ``stage3_depth_off_q``), 0.6 ps late under the
+       margin in the small build.
+     - Each step is a product of the coefficient and a constant odd factor, kept as sum and
+       carry rows (``fsn_mul_tree``) and registered. The four rows of an x and a y step are
+       reduced to two and added once in the next stage.
    * - ``fsn_rast_walk``
      - block test of the walk (``walk_by_q`` through the three edge sums of a block) to
        ``setup_ready_o``, 393 ps late in a unit run under the port budgets of the units. In the
@@ -979,8 +982,8 @@ change.
      - Plane and edge product sums (``sum_q`` to ``p_q``) and a plane's vertex products to
        ``back4_plane_y_q``, 88 to 126 ps late in a least-period run of the small build
      - The multipliers leave their products in carry-save form, each plane sum reduces its rows in
-       one stage and adds them in two halves over the next two, and the edge differences, area and
-       gradient sums add a stage later. Setup's latency grows from 34 to 35 cycles.
+       one stage and adds them over the next two, and the edge differences, area and gradient sums
+       add a stage later. Setup's latency grows from 34 to 35 cycles.
    * - ``fsn_clip_area``, ``fsn_clip``
      - Fan corners to the area's edge vectors (``apex_q`` to ``delta_q``), 112 ps late in the same
        run
@@ -995,8 +998,8 @@ change.
    * - ``fsn_rast_lane``
      - Three-input interpolant add (``s2_interp_q`` to ``s3_interp_q``), 343 ps late in a small
        build at 2,700 ps, and ``stage1_tri_q`` to ``s2_interp_q``
-     - Each stage holds one two-input add: the position products, then the plane constant, then the
-       offset. The pixel offsets are formed once for all lanes, and the leading-zero count has a
+     - Each stage holds one add: the sum of the position products, then the plane constant, then
+       the offset. The pixel offsets are formed once for all lanes, and the leading-zero count has a
        stage of its own. The lane takes 7 stages instead of 6.
    * - ``fsn_qord_lane``, ``fsn_qord_tags``
      - ``ctrl_i`` abort to ``zs_rsp_ready_o``, 115 ps late under the margin, and the free-tag pair
@@ -1020,6 +1023,26 @@ change.
      - ``op_beat_q`` to the read address of the block-buffer macros, 662 ps late in a least-period
        run of the large build
      - The read address is a register a beat ahead that feeds the buffer directly.
+   * - ``fsn_setup_sum``
+     - upper half of a plane sum with the carry of its lower half (``back4_low_carry_q`` to
+       ``back5_total_q``), 23 ps late in the large build, built as a ripple of about forty full
+       adders. The edge gradients and the depth coefficients' products had the same form.
+     - The two rows are added in four parts, whose sums, carries out and propagate flags are
+       registered, and the carries between the parts are resolved after the register. No add
+       is wider than 30 bits. The latency is unchanged.
+   * - ``fsn_setup``
+     - ``setup_ready_i`` through the enable of every pipeline register to ``item_ready_o``, 7 ps
+       late under the margin
+     - An input skid register takes an item that arrives while the pipeline stalls, and
+       ``item_ready_o`` follows only that register, the reset release and the abort. The
+       latency is unchanged.
+   * - ``fsn_rast_lane``
+     - the walk's pick through the quad position's fan-out and the position products of a lane
+       (``group_bx_q`` to ``s1_interp_x_q``), 29 to 78 ps late in the large build, with the last
+       add of each product built as a ripple of about 45 full adders
+     - The position products of the edges, the depth and the interpolants are kept as sum and
+       carry rows (``fsn_mul_tree``), and the four rows of an x and a y product are reduced to
+       two and added in the next stage. The latency is unchanged.
 
 The multiplier change was measured on ``fsn_setup`` from the large build. Areas are in square
 micrometres, and slacks in picoseconds by the layout estimate.

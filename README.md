@@ -173,11 +173,11 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds | met | missed by 23 ps large (3,260,967 cells, 641,576 um2, latest path a ripple carry in setup's plane sum), missed by 440 ps small (1,509,974 cells, 276,991 um2), which relaxes every path, with a step of setup's reciprocal as its latest path; the small build's least period, 2,269 ps, was measured on an earlier design (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
-| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 23, rast 37 (large) and 15 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
-| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (251,361, 114.3), fsn_rast (148,465, 128.4) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
+| clock, 2,222 ps at the slow corner, whole builds | met | met by 28 ps large (3,273,074 cells, 643,890 um2, latest path the sum of a rasterizer lane's position products), missed by 434 ps small (1,522,929 cells, 278,583 um2), which relaxes every path, with a step of setup's reciprocal as its latest path; the small build's least period, 2,269 ps, was measured on an earlier design (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
+| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 27, rast 33 (large) and 45 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
+| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (252,207, 169.4), fsn_rast (161,197, 96.2) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of all 14 units proved equal to their RTL, in 32 to 3,084 s of proof: the colour back end (387,881 cells) in 293 s and the depth unit (48,503 cells) in 3,084 s, the longest | `make eqcheck UNIT=fsn_<unit> NETLIST=<routed netlist>` |
-| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,509,974 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,522,929 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -233,20 +233,14 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
-- Timing: both builds miss 2,222 ps. `make synth-large` misses by 23 ps on a carry chain of
-  about forty full adders that synthesis built for a partial sum of setup's plane equations
-  (`back4_low_carry_q` to `back5_total_q` of `u_plane`), a path that meets with 23 ps under the
-  margin in setup's unit run. The design before the `tile_rendered` count moved to the colour back
-  end met by 1 ps, on the rasterizer's walk into the lanes, so the large build sits at the clock
-  within the spread that small changes give synthesis. No attempt was made at this miss. `make synth-small` misses by 440 ps,
-  which relaxes every path, and its least period (`make synth-least-small`, measured before the
-  changes of the dispatch port, the list reader, write-out's abort and the slot release) was
-  2,269 ps, set by the rasterizer's constant multiples of the depth gradients for the sample
-  offsets (`stage1_tri_q` to `stage2_depth_step_x_q` of `fsn_rast`), which meets with 37 ps
-  (large) and 15 ps (small) under the margin in the unit runs, and the next kind, the return port
-  into the tag states of quad ordering, has 335 ps in hand at that period. The large build's least
-  period was not measured, because its run did not finish within 37 minutes on a loaded machine.
-  This is the first attempt under the margin of 222 ps. Every unit passes its margin check
+- Timing: the small build misses 2,222 ps. `make synth-small` misses by 434 ps, which relaxes
+  every path, and its least period (`make synth-least-small`, measured before the rasterizer's
+  depth steps were kept as sum and carry rows) was 2,269 ps, set by those depth steps, and the
+  next kind, the return port into the tag states of quad ordering, had 335 ps in hand at that
+  period. `make synth-large` meets with 28 ps to spare, and synthesis builds every path only as
+  fast as it judges the clock needs, so a small change of the RTL can move the large build's
+  slack by tens of picoseconds. The large build's least period was not measured, because its run
+  did not finish within 37 minutes on a loaded machine. Every unit passes its margin check
   (`doc/synthesis.rst`).
 - Layout (`make pnr-unit`, `doc/layout.rst`): not every unit is below 40,000 cells at its layout
   configuration. Primitive assembly (54,026 cells) and the barycentric unit (41,284) read no field
@@ -393,7 +387,9 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   took 28 minutes of checks and ended with 370 passed and 0 failed, with the four runs of the
   known failures reported as such. Its targets used about 230 minutes of processor time (tests
   142, coverage 66, mutants 9, formal 6, lint 3), so a 2-core machine would need about two hours,
-  at CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time.
+  at CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time. The
+  simulator runs several threads for each test, which the job count of `make test` does not bound,
+  so a run with `JOBS=2` can keep more than two cores busy.
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or fail
   per sample, not stored values (the image checks those), and it leaves out a failing depth test
   wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number of
