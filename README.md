@@ -239,7 +239,10 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   next kind, the return port into the tag states of quad ordering, had 335 ps in hand at that
   period. `make synth-large` meets with 28 ps to spare, and synthesis builds every path only as
   fast as it judges the clock needs, so a small change of the RTL can move the large build's
-  slack by tens of picoseconds. The large build's least period was not measured, because its run
+  slack by tens of picoseconds. Some wide adds still fill a stage and could be built slow in the
+  same way: setup's corner depth (a 68-bit add behind three levels of full adders), its edge and
+  area adds (51 bits), and the rasterizer's edge offsets. None is among the latest paths of the
+  last run. The large build's least period was not measured, because its run
   did not finish within 37 minutes on a loaded machine. Every unit passes its margin check
   (`doc/synthesis.rst`).
 - Layout (`make pnr-unit`, `doc/layout.rst`): not every unit is below 40,000 cells at its layout
