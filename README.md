@@ -172,7 +172,7 @@ Debian package `rumur`). The tools behind each step, and their versions, are lis
 | write-out on per-sample RGBA16F targets (every target of the build), memory latency 100 to 400, bytes per clock over the pass and lowest over a tile | 14.4 | 15.87 and 15.90 large, 15.46 and 15.72 small | `make test TESTS="tb_wout_rate_large tb_wout_rate_small"` |
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
-| bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 341, 542, 257 and 311 s of wall time beside the other targets of `make ci` | `make formal` |
+| bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 292, 325, 159 and 376 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 28 ps large (3,273,074 cells, 643,890 um2, latest path the sum of a rasterizer lane's position products), missed by 434 ps small (1,522,929 cells, 278,583 um2), which relaxes every path, with a step of setup's reciprocal as its latest path; the small build's least period, 2,269 ps, was measured on an earlier design (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 27, rast 33 (large) and 45 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (252,207, 169.4), fsn_rast (161,197, 96.2) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
@@ -211,7 +211,7 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   failures, blocks the release until traced). On the previous design both builds' runs stopped
   after the reset that falls while a spilled tile is reloaded, with the simulator at full load and
   no simulated cycle to show, and ended at their wall-clock limit. On this design both passed in
-  the last `.ci/run` (19 s large, 29 s small). The cause was never traced, so the runs stay listed
+  the last `.ci/run` (83 s large, 41 s small). The cause was never traced, so the runs stay listed
   until it is.
 - A malformed draw goes unreported in `tb_malformed_shifted_large` (a known failure), which
   passed before the vertex port took its skid register. The stream's draw 12, which the model
@@ -347,11 +347,10 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   lines moved or were reworded are followed through `dv/mutants/moves.tsv` and run again (M06,
   M07, M09, M13, M19 and M20), and M05, M11 and M21 are listed there as gone, with the commits that
   removed their logic. A row that is neither found nor listed fails the target. The replacements
-  M31 to M37 stay, so 34 rows are live. In the last `.ci/run` `make mutants` took 896 s: 27
-  caught, 3 gone, M24 and M35 waived with their reasons (`dv/mutants/dispositions.tsv`), M07,
-  M27, M30 and M34 proved equivalent, and M19 survived, because its branch was no longer reached
-  once the vertex records took 18 bytes. M19 is now caught by the new unit test
-  `bin_partial_big` (its row alone was run). M27, M30 and M34 are proved by SymbiYosys miters
+  M31 to M37 stay, so 34 rows are live. In the last `.ci/run` `make mutants` took 936 s: 28
+  caught, 3 gone, M24 and M35 waived with their reasons (`dv/mutants/dispositions.tsv`), and M07,
+  M27, M30 and M34 proved equivalent. M19's branch was no longer reached once the vertex records
+  took 18 bytes, and it is caught by the unit test `bin_partial_big`. M27, M30 and M34 are proved by SymbiYosys miters
   with abc on their own modules with the rest of the block cut away, starting both copies from
   zero registers. M07 is proved on the vertex table by k-induction at depth 2 with invariants
   written for it, each proved as well, and under the assumption that the stride changes only
@@ -386,13 +385,15 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   large-limit and most hierarchical-Z runs were not reached on this design.
 - No 8,192 x 8,192 target is simulated, since its write-out alone is 256 MB. The width and height
   limits are tested in `make regress` (`tb_large_limit_*`).
-- CI would run past its limit on a 2-core machine. The last `.ci/run` on this machine's 8 cores
-  took 28 minutes of checks and ended with 370 passed and 0 failed, with the four runs of the
-  known failures reported as such. Its targets used about 230 minutes of processor time (tests
-  142, coverage 66, mutants 9, formal 6, lint 3), so a 2-core machine would need about two hours,
-  at CI's limit of 120 minutes. The long top-level scenes hold most of the tests' time. The
-  simulator runs several threads for each test, which the job count of `make test` does not bound,
-  so a run with `JOBS=2` can keep more than two cores busy.
+- CI runs past its aim of half an hour, and would run past its limit on a 2-core machine. The
+  last `.ci/run` on this machine's 8 cores took 73 minutes of checks and ended with 371 passed and
+  0 failed, with the four runs of the known failures reported as such. Its targets used about 555
+  minutes of processor time (tests 381, coverage 135, mutants 21, formal 12, lint 6), against 230
+  minutes and 28 minutes of checks in the run before it. Two top-level scenes run alone on both
+  designs took the same time (`tb_smoke_large` 23 s on each, `tb_rate_large` 73 s and 76 s), so
+  the cause of the longer run was not traced. The simulator runs several threads for each test,
+  which the job count of `make test` does not bound, so a run with `JOBS=2` can keep more than
+  two cores busy, and the long top-level scenes hold most of the tests' time.
 - Weaknesses of the checks: the update-log comparison covers order, draw, triangle and pass or fail
   per sample, not stored values (the image checks those), and it leaves out a failing depth test
   wherever hierarchical Z may have rejected the quad; the `LAST_EPOCH` check takes the number of
