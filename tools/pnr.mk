@@ -24,10 +24,11 @@ pnr-table:
 # netlist and SDC are put where the flow's synthesis would leave them. The -o options
 # keep the flow's make from running synthesis again.
 $(addprefix pnr-fsn_,$(SYNTH_UNITS)): pnr-fsn_%:
+	@rm -rf $(PNR_DIR)/fsn_$*
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@[ -n "$(PNR_ROUTER)" ] || { echo "laypnr is not on PATH" >&2; exit 1; }
 	@[ -n "$(PNR_CFG_$*)" ] || { echo "no layout configuration for fsn_$* in pnr/units.mk" >&2; exit 1; }
-	@rm -rf $(PNR_DIR)/fsn_$*; mkdir -p $(SYNTH_DIR)/tops $(PNR_DIR)/fsn_$*
+	@mkdir -p $(SYNTH_DIR)/tops $(PNR_DIR)/fsn_$*
 	@echo "config $(PNR_CFG_$*)" > $(PNR_DIR)/fsn_$*/config.txt
 	python3 syn/unit_top.py rtl/$*/fsn_$*.sv $(PNR_CFG_$*) $(SYNTH_DIR)/tops/fsn_$*_layout.sv
 	@printf -- '-f rtl/fsn_rtl.f\n$(SYNTH_DIR)/tops/fsn_$*_layout.sv\n' > $(SYNTH_DIR)/tops/fsn_$*_layout.f

@@ -35,8 +35,8 @@ SYNTH_MACRO_LIBS = $(foreach model,$(MACRO_MODELS),$(SYNTH_LIB_DIR)/$(basename $
 # note gives the least period instead, which is reported and decides nothing, and
 # the run fails only when the note or the estimate is missing.
 define synth_run
-	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@rm -rf $(SYNTH_DIR)/$(1); mkdir -p $(SYNTH_DIR)/$(1)
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@echo "synthesis of $(2) from $(3) in $(SYNTH_DIR)/$(1)"
 	@dir=$(SYNTH_DIR)/$(1); \
 	TMPDIR=/tmp SYNTH_STAGES=$(SYNTH_STAGES) SYNTH_TRADEOFF=$(6) timeout $(SYNTH_TIMEOUT) \
@@ -116,10 +116,12 @@ define synth_unit_top
 endef
 
 $(addprefix synth-fsn_,$(SYNTH_UNITS)): synth-fsn_%:
+	@rm -rf $(SYNTH_DIR)/fsn_$*
 	$(call synth_unit_top,$*)
 	$(call synth_run,fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*.f,fsn_$*,$(SYNTH_UNIT_SDC))
 
 $(addprefix synth-least-fsn_,$(SYNTH_UNITS)): synth-least-fsn_%:
+	@rm -rf $(SYNTH_DIR)/least_fsn_$*
 	$(call synth_unit_top,$*)
 	$(call synth_run,least_fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*.f,fsn_$*,$(SYNTH_UNIT_SDC),$(SYNTH_TRADEOFF))
 
