@@ -37,10 +37,10 @@ def read(path):
 
 
 def figure(text, pattern, path):
-    match = re.search(pattern, text, re.M)
-    if match is None:
-        raise Missing(f"no line matching '{pattern}' in {path}")
-    return match
+    matches = list(re.finditer(pattern, text, re.M))
+    if len(matches) != 1:
+        raise Missing(f"{len(matches)} lines matching '{pattern}' in {path}")
+    return matches[0]
 
 
 def parse(run):
@@ -81,7 +81,7 @@ def parse(run):
                 if int(endpoints) == 0:
                     raise Missing(f"no timed endpoint for {check} at {corner} in {path}")
                 worst = figure(text, rf"^corner {corner} {check} worst (-?[0-9.]+)$", path)
-                result[corner, check] = (float(worst.group(1)), float(tns), int(failing))
+                result[corner, check] = (float(worst.group(1)), float(tns), int(failing), float(wns))
             for check in RESET_CHECKS:
                 match = figure(
                     text,
@@ -113,10 +113,12 @@ def faults(result):
         found.append(f"flow exit {result['flow_status']}")
     for corner in CORNERS:
         for check in CHECKS:
-            if result[corner, check][2] > 0:
+            worst, tns, failing, wns = result[corner, check]
+            if failing > 0 or min(worst, tns, wns) < 0:
                 found.append(f"{check} at {corner}")
         for check in RESET_CHECKS:
-            if result[corner, check][1] > 0:
+            worst, failing = result[corner, check]
+            if failing > 0 or worst < 0:
                 found.append(f"{check} at {corner}")
     if result["unrouted"] > 0:
         found.append(f"{result['unrouted']} unrouted nets")
@@ -134,7 +136,7 @@ def row(run):
     timing = []
     for corner in CORNERS:
         for check in CHECKS:
-            worst, tns, _ = result[corner, check]
+            worst, tns, _, _ = result[corner, check]
             timing += [f"{worst:.1f}", f"{tns:.1f}"]
     for corner in CORNERS:
         for check in RESET_CHECKS:
