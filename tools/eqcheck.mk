@@ -52,7 +52,7 @@ eqcheck:
 	  { echo "$(UNIT) has no layout configuration in pnr/units.mk" >&2; exit 1; }
 	@[ -z "$(NETLIST)" ] || [ -s "$(NETLIST)" ] || { echo "no netlist $(NETLIST)" >&2; exit 1; }
 	@rm -rf $(EQ_DIR)/$(UNIT); mkdir -p $(EQ_DIR)/$(UNIT)/in
-	-@$(MAKE) --no-print-directory eqcheck-synth UNIT=$(UNIT) SYNTH_STAGES=$(ROOT)/$(EQ_DIR)/$(UNIT)/stages
+	-@$(MAKE) --no-print-directory eqcheck-synth UNIT=$(UNIT) SYNTH_STAGES=$(abspath $(EQ_DIR))/$(UNIT)/stages
 	@[ -s $(SYNTH_DIR)/$(EQ_RUN)/netlist.v ] && [ -s $(EQ_DIR)/$(UNIT)/stages/ladder.txt ] || \
 	  { echo "synthesis of $(UNIT) left no netlist or stages" >&2; exit 1; }
 	@dir=$(EQ_DIR)/$(UNIT); \

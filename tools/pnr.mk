@@ -33,16 +33,16 @@ $(addprefix pnr-fsn_,$(SYNTH_UNITS)): pnr-fsn_%:
 	python3 syn/unit_top.py rtl/$*/fsn_$*.sv $(PNR_CFG_$*) $(SYNTH_DIR)/tops/fsn_$*_layout.sv
 	@printf -- '-f rtl/fsn_rtl.f\n$(SYNTH_DIR)/tops/fsn_$*_layout.sv\n' > $(SYNTH_DIR)/tops/fsn_$*_layout.f
 	$(call synth_run,layout_fsn_$*,fsn_$*_unit,$(SYNTH_DIR)/tops/fsn_$*_layout.f,fsn_$*,$(SYNTH_UNIT_SDC))
-	@results=$(ROOT)/$(PNR_DIR)/fsn_$*/results/asap7/fsn_$*_unit/base; \
+	@results=$(abspath $(PNR_DIR))/fsn_$*/results/asap7/fsn_$*_unit/base; \
 	mkdir -p $$results; \
 	cp $(SYNTH_DIR)/layout_fsn_$*/netlist.v $$results/1_2_yosys.v; \
 	cp pnr/layout.sdc $$results/1_2_yosys.sdc; \
 	echo "layout of fsn_$* ($(PNR_CFG_$*)) in $(PNR_DIR)/fsn_$*"; \
 	cp $(SYNTH_DIR)/layout_fsn_$*/summary.txt $(PNR_DIR)/fsn_$*/synth_summary.txt; \
 	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(ROOT)/pnr/config.mk WORK_HOME=$(ROOT)/$(PNR_DIR)/fsn_$* \
+	  DESIGN_CONFIG=$(ROOT)/pnr/config.mk WORK_HOME=$(abspath $(PNR_DIR))/fsn_$* \
 	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-	  PNR_TOP=fsn_$*_unit PNR_NETLIST=$$results/1_2_yosys.v PNR_SDC=$(ROOT)/pnr/layout.sdc PNR_UNIT_SDC=$(ROOT)/$(SYNTH_UNIT_SDC) \
+	  PNR_TOP=fsn_$*_unit PNR_NETLIST=$$results/1_2_yosys.v PNR_SDC=$(ROOT)/pnr/layout.sdc PNR_UNIT_SDC=$(abspath $(SYNTH_UNIT_SDC)) \
 	  PNR_HOOKS=$(ROOT)/pnr \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/fsn_$*/log 2>&1; \
