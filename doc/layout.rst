@@ -96,7 +96,8 @@ Pass criterion
   lists the same number,
 * the routed netlist and the GDS were written.
 
-A missing report, line or figure fails the run. ``signoff.rpt`` is written by the final report
+A missing report, line or figure fails the run, and so does a line of ``signoff.rpt`` that is
+given twice. ``signoff.rpt`` is written by the final report
 step after extraction, and gives for each corner and each of setup and hold the worst slack,
 the total negative slack, the count of failing endpoints and of timed endpoints. These figures
 include the recovery and removal paths. The worst recovery and removal slack of each corner is

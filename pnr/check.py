@@ -6,8 +6,8 @@ usage: check.py RUN_DIR
 
 A run passes when the flow ended without error, every signal net is routed,
 the router left no DRC violation and no setup, hold, recovery or removal path
-has a negative slack at either corner. A report, line or figure that is missing
-fails the run.
+has a negative slack at either corner. A report, line or figure that is missing,
+or a line given twice, fails the run.
 """
 
 import glob
