@@ -2,12 +2,16 @@
 """Check the reports of a unit's layout, or print the table of several.
 
 usage: check.py RUN_DIR
-       check.py --table RUN_DIR...
+       check.py --table [--proofs PROOF_DIR] RUN_DIR...
 
 A run passes when the flow ended without error, every signal net is routed,
 the router left no DRC violation and no setup, hold, recovery or removal path
 has a negative slack at either corner. A report, line or figure that is missing,
 or a line given twice, fails the run.
+
+With --proofs, a run also needs PROOF_DIR/NAME/result to prove its routed
+netlist equivalent, written after that netlist. The table then gives the proof
+and the wall time of the layout and the proof, each with its synthesis.
 """
 
 import glob
@@ -132,7 +136,7 @@ def row(run):
     try:
         result = parse(run)
     except (Missing, OSError, ValueError) as error:
-        return [name] + ["-"] * 17 + [f"FAIL ({error})"], False
+        return [name] + ["-"] * 17, [str(error)]
     timing = []
     for corner in CORNERS:
         for check in CHECKS:
@@ -141,29 +145,71 @@ def row(run):
     for corner in CORNERS:
         for check in RESET_CHECKS:
             timing.append(f"{result[corner, check][0]:.1f}")
-    found = faults(result)
-    verdict = "FAIL (" + ", ".join(found) + ")" if found else "pass"
     cells = [name, result["config"], str(result["synth_cells"]), str(result["cells"]),
              f"{result['area']:.0f}"]
-    return cells + timing + [str(result["drc"]), verdict], not found
+    return cells + timing + [str(result["drc"])], faults(result)
+
+
+def seconds(run, name):
+    try:
+        return str(int(read(os.path.join(run, name)).strip()))
+    except (OSError, ValueError):
+        return "-"
+
+
+# unit, configuration, kind, cells, verdict, exit status and seconds of a proof
+PROOF_LINE = r"(\S+) (\w+) (\w+) cells ([0-9]+) (\w+) exit (-?[0-9]+) after ([0-9]+) s"
+
+
+def proof(run, proof_dir):
+    name = os.path.basename(os.path.normpath(run))
+    path = os.path.join(proof_dir, name, "result")
+    if not os.path.exists(path):
+        return "none", "no proof result"
+    match = re.fullmatch(PROOF_LINE, read(path).strip())
+    if not match:
+        return "?", f"unparsed {path}"
+    unit, _, kind, _, verdict, code, _ = match.groups()
+    if unit != name or kind != "routed":
+        return verdict, f"{path} is no proof of the routed netlist of {name}"
+    netlists = glob.glob(os.path.join(run, "results/asap7/*/base/6_final.v"))
+    if len(netlists) != 1 or os.path.getmtime(path) < os.path.getmtime(netlists[0]):
+        return verdict, "proof older than the routed netlist"
+    if verdict != "equivalent" or code != "0":
+        return verdict, f"proof {verdict}, exit {code}"
+    return verdict, None
 
 
 def main():
     args = sys.argv[1:]
     table = bool(args) and args[0] == "--table"
     runs = args[1:] if table else args
+    proof_dir = None
+    if table and runs[:1] == ["--proofs"]:
+        if len(runs) < 2:
+            sys.exit(__doc__)
+        proof_dir, runs = runs[1], runs[2:]
     if not runs or (not table and len(runs) != 1):
         sys.exit(__doc__)
     header = ["unit", "config", "synthesized", "cells", "area",
               "WC setup", "TNS", "WC hold", "TNS",
               "BC setup", "TNS", "BC hold", "TNS",
-              "WC recovery", "WC removal", "BC recovery", "BC removal", "DRC", "result"]
+              "WC recovery", "WC removal", "BC recovery", "BC removal", "DRC"]
+    if proof_dir is not None:
+        header += ["layout s", "proof", "proof s"]
+    header.append("result")
     rows = []
     passed = True
     for run in runs:
-        cells, ok = row(run)
+        cells, found = row(run)
+        if proof_dir is not None:
+            verdict, fault = proof(run, proof_dir)
+            cells += [seconds(run, "layout_seconds"), verdict, seconds(run, "proof_seconds")]
+            if fault:
+                found.append(fault)
+        cells.append("FAIL (" + ", ".join(found) + ")" if found else "pass")
         rows.append(cells)
-        passed = passed and ok
+        passed = passed and not found
     widths = [max(len(line[i]) for line in [header] + rows) for i in range(len(header) - 1)]
     for line in [header] + rows:
         print("  ".join(cell.rjust(width) for cell, width in zip(line, widths)) + "  " + line[-1])
