@@ -47,11 +47,12 @@ eqcheck-synth:
 # make eqcheck UNIT=fsn_NAME [NETLIST=FILE NETLIST_TOP=TOP]
 eqcheck:
 	@[ -n "$(UNIT)" ] || { echo "give UNIT=fsn_NAME" >&2; exit 1; }
+	@rm -rf $(EQ_DIR)/$(UNIT)
 	@[ -n "$(EQ_CFG)" ] || { echo "no configuration for $(UNIT)" >&2; exit 1; }
 	@[ -z "$(NETLIST)" ] || [ -n "$(PNR_CFG_$(EQ_NAME))" ] || \
 	  { echo "$(UNIT) has no layout configuration in pnr/units.mk" >&2; exit 1; }
 	@[ -z "$(NETLIST)" ] || [ -s "$(NETLIST)" ] || { echo "no netlist $(NETLIST)" >&2; exit 1; }
-	@rm -rf $(EQ_DIR)/$(UNIT); mkdir -p $(EQ_DIR)/$(UNIT)/in
+	@mkdir -p $(EQ_DIR)/$(UNIT)/in
 	-@$(MAKE) --no-print-directory eqcheck-synth UNIT=$(UNIT) SYNTH_STAGES=$(abspath $(EQ_DIR))/$(UNIT)/stages
 	@[ -s $(SYNTH_DIR)/$(EQ_RUN)/netlist.v ] && [ -s $(EQ_DIR)/$(UNIT)/stages/ladder.txt ] || \
 	  { echo "synthesis of $(UNIT) left no netlist or stages" >&2; exit 1; }
