@@ -1,7 +1,8 @@
 # gate-level simulation of the small build's synthesized netlist
 
 GATE_DIR := $(BUILD)/gate
-GATE_NETLIST ?= $(SYNTH_DIR)/small/netlist.v
+GATE_RUN = $(SYNTH_DIR)/small
+GATE_NETLIST ?= $(GATE_RUN)/netlist.v
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_THREADS ?= 3
@@ -31,11 +32,31 @@ gate_reset_small_TOP := tb_gate_reset
 gate_reset_small_ARGS = $(GATE_SIM_ARGS)
 gate_reset_small_TIMEOUT ?= 3600
 
-# The netlist is synthesized if it is missing. Its timing does not decide here.
+# a file list and every file that it names, nested lists included
+gate_sources = $(1) $(foreach word,$(shell sed 's://.*::' $(1)), \
+  $(if $(filter %.f,$(word)),$(call gate_sources,$(word)),$(filter-out -% +%,$(word))))
+
+# The netlist of make synth-small is synthesized again when its run did not
+# finish or a file of rtl/fsn_small.f is newer. Its timing does not decide
+# here. A netlist given as GATE_NETLIST is taken as it is.
 gate-netlist:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	@if [ ! -s $(GATE_NETLIST) ]; then $(MAKE) --no-print-directory synth-small || true; fi
+ifeq ($(GATE_NETLIST),$(GATE_RUN)/netlist.v)
+	@reason=; \
+	if [ ! -s $(GATE_NETLIST) ]; then reason="there is no $(GATE_NETLIST)"; \
+	elif [ ! -f $(GATE_RUN)/finished ]; then reason="the run in $(GATE_RUN) did not finish"; \
+	elif ! newer=$$(find $(call gate_sources,rtl/fsn_small.f) -newer $(GATE_NETLIST)); then \
+	  reason="a file of rtl/fsn_small.f is missing"; \
+	elif [ -n "$$newer" ]; then reason="$$(echo "$$newer" | head -n 1) is newer than the netlist"; fi; \
+	if [ -n "$$reason" ]; then \
+	  echo "synthesis of the small build for the gate-level runs, because $$reason"; \
+	  $(MAKE) --no-print-directory synth-small || true; \
+	fi
+	@[ -s $(GATE_NETLIST) ] && [ -f $(GATE_RUN)/finished ] || \
+	  { echo "no finished netlist $(GATE_NETLIST)" >&2; exit 1; }
+else
 	@[ -s $(GATE_NETLIST) ] || { echo "no netlist $(GATE_NETLIST)" >&2; exit 1; }
+endif
 
 # Each list names the package and the netlist in place of the RTL. The macro
 # models are found by the simulator's library search.

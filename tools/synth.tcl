@@ -160,6 +160,10 @@ foreach module $modules {
 }
 close $handle
 
+# Every report is written, so the run has finished whatever its slack. The
+# gate-level runs reuse a netlist only from a finished run.
+close [open $out/finished w]
+
 if {$tradeoff eq "" && $estimate < 0} {
   puts stderr "synth: $top misses the clock by [format %.1f [expr {-$estimate}]] ps"
   exit 1
