@@ -61,18 +61,19 @@ define synth_run
 	exit $$rc
 endef
 
-.PHONY: synth synth-units synth-unit synth-table synth-paths synth-least-unit synth-least-table
+.PHONY: synth synth-units synth-unit synth-table synth-paths
+.PHONY: synth-least synth-least-unit synth-least-table
 .PHONY: $(addprefix synth-,$(BUILDS)) $(addprefix synth-fsn_,$(SYNTH_UNITS))
 .PHONY: $(addprefix synth-least-,$(BUILDS)) $(addprefix synth-least-fsn_,$(SYNTH_UNITS))
 
-# The least-period runs of the builds are a report beside the clocked runs, which alone decide.
 synth:
-	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(BUILDS)) $(addprefix synth-fsn_,$(SYNTH_UNITS)) \
-	  $(addprefix synth-least-,$(BUILDS))
-	@$(MAKE) --no-print-directory synth-least-table SYNTH_RUNS="$(addprefix least_,$(BUILDS))"; \
-	  least=$$?; \
-	  $(MAKE) --no-print-directory synth-table SYNTH_RUNS="$(BUILDS) $(addprefix fsn_,$(SYNTH_UNITS))" \
-	  && [ $$least -eq 0 ]
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(BUILDS)) $(addprefix synth-fsn_,$(SYNTH_UNITS))
+	@$(MAKE) --no-print-directory synth-table SYNTH_RUNS="$(BUILDS) $(addprefix fsn_,$(SYNTH_UNITS))"
+
+# The least periods of the builds are a report and decide nothing about the clock.
+synth-least:
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-least-,$(BUILDS))
+	@$(MAKE) --no-print-directory synth-least-table SYNTH_RUNS="$(addprefix least_,$(BUILDS))"
 
 synth-units:
 	-@$(MAKE) --no-print-directory -k $(addprefix synth-fsn_,$(SYNTH_UNITS))
