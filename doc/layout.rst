@@ -11,12 +11,41 @@ configuration of ``fsn_cfg_t``, where one makes it smaller. The tools that run e
 Running the flow
 ----------------
 
-``make pnr`` lays out every unit of ``PNR_UNITS`` in ``pnr/units.mk`` one after the other and
-then prints the table of results. ``make pnr-unit UNIT=fsn_pbm`` runs one unit. The run folder
-is ``build/pnr/fsn_NAME``, with the flow's ``logs``, ``reports`` and ``results`` below it and
-the routed netlist in ``results/asap7/fsn_NAME_unit/base/6_final.v``. The synthesized netlist
-and the unit's top are kept in ``build/synth/layout_fsn_NAME`` and ``build/synth/tops``. A run
-takes 3 cores (``PNR_CORES``).
+``make pnr`` is the release check of layout. It lays out every unit of ``PNR_UNITS`` in
+``pnr/units.mk``, proves the routed netlist of each unit equal to its RTL with ``make eqcheck
+UNIT=fsn_NAME NETLIST=FILE`` (:doc:`signoff`), and then runs ``make gate-test`` and ``make
+gate-reset`` on the small build's synthesized netlist. Its last output is one table with a row
+for each unit: the figures and the result of the layout, the proof's verdict, and the wall times
+of the layout and of the proof, each with the synthesis ahead of it. The gate-level results
+follow the table. ``make pnr`` fails in any of these cases:
+
+* a layout misses the pass criterion below or leaves no reports,
+* a proof ends in any verdict but equivalent, leaves no result, or was not run because the layout
+  left no routed netlist,
+* a gate-level run fails or cannot start,
+* a unit of ``SYNTH_UNITS`` is not in ``PNR_UNITS``.
+
+A failure stops no other step, so every unit is laid out and proved and the target fails at the
+end. A unit added to both lists with a ``PNR_CFG_NAME`` needs nothing else.
+
+``make pnr-unit UNIT=fsn_pbm`` lays out one unit, and ``make pnr-table`` prints the layout table
+alone. The run folder is ``build/pnr/fsn_NAME``, with the flow's ``logs``, ``reports`` and
+``results`` below it, the routed netlist in ``results/asap7/fsn_NAME_unit/base/6_final.v`` and
+the log of the proof in ``proof.log``. The synthesized netlist and the unit's top are kept in
+``build/synth/layout_fsn_NAME`` and ``build/synth/tops``.
+
+The layouts run one after the other, each on 3 cores (``PNR_CORES``). The proof of a unit starts
+when its layout ends and runs beside the next layout on 2 threads (``EQ_THREADS``), and at most
+two steps run at once (``PNR_JOBS``), so at most one layout and one proof, or two proofs, share
+the machine. Each takes a few GB. The synthesis ahead of each step takes ``SYNTH_THREADS``
+threads, by default as many as the machine has cores. On 8 cores the 14 layouts of ``make pnr``
+took 42 minutes one after the other, and the proofs took 32 to 3,084 s each. ``make pnr``
+therefore takes at least the time of the layouts, and is expected to run past an hour, held by the
+proof of the depth unit. A whole ``make pnr`` with its proofs and gate-level runs has not been
+run. On the AXI master alone, ``make pnr PNR_UNITS=axi SYNTH_UNITS=axi`` (the second setting
+keeps the other units from counting as left out) took 5 minutes on an idle machine: 165 s of
+synthesis and layout, 52 s of synthesis and proof, and the three gate-level runs on a current
+netlist.
 
 Settings
 --------
@@ -35,7 +64,8 @@ Settings
        selects the slow libraries wherever the flow reads a single corner.
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - the platform's RVT NLDM libraries of the corner and ``ADDITIONAL_LIBS``
-     - The memory macros have one timing library, which is read at both corners.
+     - The platform gives each memory macro one timing library, at the typical corner (TT,
+       0.7 V, 25 C), which is read at both corners.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - every fakeram and fakeregfile macro of ``rtl/macro``
      -
@@ -608,7 +638,9 @@ traced. The colour back end is laid out with its 16 ``fakeram7_128x64`` at ``FSN
 (Large units), and ``fakeram7_256x256`` only in its test top. The other fakeram macros are used
 by no memory and were not laid out.
 
-The memory macros have one timing library, so their timing is the same at both corners.
+The memory macros have one timing library, at the typical corner, so their timing is the same at
+both corners. Setup through a macro at WC and hold through a macro at BC are timed with the
+typical figures, and the margins of these paths at the slow and fast corners are not known.
 
 Large units
 -----------

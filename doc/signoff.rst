@@ -31,6 +31,15 @@ eqcheck-commit COMMIT=HASH UNIT=fsn_NAME NETLIST=FILE``, which runs the same
 check in a copy of that commit's tree, so that the RTL, the macro choice and
 the configuration are those that the layout was built from.
 
+``make pnr`` runs this check on the routed netlist of every unit as soon as
+the unit's layout ends (:doc:`layout`), and fails unless every proof ends
+equivalent. Its table takes each verdict from ``build/eq/fsn_NAME/result``,
+which a run writes once its proof has ended. Every run first removes the
+folder of the run before it, so a run that stops short of its proof, for want
+of a netlist, a synthesis or a reference, leaves no result at all. A result
+that is missing, that is not of the routed netlist, or that is older than that
+netlist fails the unit.
+
 Only a proof passes. A run that ends without an answer, or reaches its budget
 of one hour, fails and is listed as undecided. The whole builds are not checked
 in one run (1.4 million cells for the small build). Each unit is checked alone,
@@ -259,6 +268,15 @@ a reservation failure that met a returned header of another line sent the binner
 overflow flush without reporting the failure, and the front end never started the partial
 render. The stale compare had closed merge runs early enough to keep that case away. The failure
 is now reported whenever the flush starts, and an assertion in ``fsn_bin_tile`` requires it.
+
+``make pnr`` runs ``make gate-test`` and ``make gate-reset`` once every unit
+is laid out and proved, and fails if either fails. The netlist of an earlier
+``make synth`` or ``make synth-small`` is used while its run finished, with
+every report written whether or not it met the clock, and no file of
+``rtl/fsn_small.f``, nested lists included, is newer than the netlist.
+Otherwise the small build is synthesized again first. Its timing does not
+decide the gate-level runs. In ``make pnr PNR_UNITS=axi SYNTH_UNITS=axi`` on a
+current netlist the three runs passed in 28, 46 and 9 s.
 
 The netlist is the one that ``make synth-small`` gives for this design. The wall
 times include the compilation of the netlist and were taken on a machine shared

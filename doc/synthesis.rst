@@ -14,8 +14,10 @@ unit from the large build. A unit takes the build's struct types as type paramet
 synthesized under a top that ``syn/unit_top.py`` writes into the build folder, with the unit's
 ports and the build's configuration and no logic of its own. ``make synth-unit UNIT=fsn_tsched``
 runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
-with one table of all runs. It also runs the least-period runs of both builds (Least period
-below). These runs are not part of CI.
+with one table of all runs. It fails when any run misses the clock or leaves no clock figure. The
+runs go one after the other with ``SYNTH_THREADS`` threads each, by default as many as the machine
+has cores. With three threads the two builds took 8 and 5 to 6 minutes (Whole builds below), and
+the unit runs were not timed. These runs are not part of CI.
 
 Pass criterion
 --------------
@@ -105,8 +107,9 @@ built about as fast as the cells allow. The input and output delays of the const
 shares of the period. The run reports the least period that the build reaches by the layout
 estimate and the latest paths of that estimate (``summary.txt`` and ``worst.txt`` in
 ``build/synth/least_NAME``), and ``make synth-least-unit UNIT=fsn_NAME`` does the same for one
-unit under the unit budgets. ``make synth`` runs both builds this way beside the clocked runs.
-These runs are a report. The pass criterion stays the clocked run at 2,222 ps.
+unit under the unit budgets. ``make synth-least`` runs both builds this way and prints a table
+of their periods and latest paths, and fails when either run leaves no period. These runs are a
+report and are not part of ``make synth``. The pass criterion stays the clocked run at 2,222 ps.
 
 .. list-table::
    :header-rows: 1

@@ -131,18 +131,41 @@ top-level scenes of both builds, and `make test TESTS=name` runs one test, leavi
 scene of `make test` that stands for each. Every top-level test also runs the proof checkers of
 the chunk allocator and the quad interlock as concurrent assertions (`doc/formal.rst`).
 
-Outside CI, `make synth` runs the synthesis of both builds and of each unit, `make pnr` lays
-out the units one at a time at the slow and fast corners from one flow configuration and one
-SDC, and checks each run's reports (`doc/layout.rst`). The whole builds are far past 40,000
-cells, so the layout runs unit by unit. The buffer manager, the AXI master and primitive
-assembly are laid out at the large build's configuration, the barycentric unit and the depth
-unit at the small build's, and every other unit at `FSN_CFG_REDUCED` (tiles of 16, one lane,
-one render target, 16 tags), a configuration that no build uses, because the small build leaves
-them past 40,000 cells. `make eqcheck UNIT=fsn_<unit>` proves a unit's synthesized or routed
-netlist equal to its RTL, `make gate-test` and `make gate-reset` run the small build's
-synthesized netlist (`doc/signoff.rst`), and `make model` runs the protocol models (it needs the
-Debian package `rumur`). The tools behind each step, and their versions, are listed in
-`tools/README.rst`.
+Outside CI, `make synth` synthesizes both builds and each unit at the clock, and fails unless
+every run meets it (`doc/synthesis.rst`). With three threads the two builds took 8 and 5 to 6
+minutes (`make synth-large`, `make synth-small`), and the large one peaked at 10.1 GB. The unit
+runs were not timed. `make synth-least` reports the least period of both builds and decides
+nothing about the clock.
+
+`make pnr` is the release check of layout. It lays out every unit of `PNR_UNITS`
+(`pnr/units.mk`) at the slow and fast corners from one flow configuration and one SDC, proves each
+routed netlist equal to its RTL (`make eqcheck`), and then runs the small build's synthesized
+netlist at gate level (`make gate-test`, `make gate-reset`, `doc/signoff.rst`). It fails when a
+layout misses the pass criterion of `doc/layout.rst`, when a proof does not end equivalent, when a
+gate-level run fails, when any of these cannot run, and when a unit of `SYNTH_UNITS` is left out
+of `PNR_UNITS`. Every unit is still attempted after a failure, and the target ends with one table
+of each unit's layout, proof and wall times. The gate-level runs reuse the netlist of `make
+synth` while its run finished and no file of `rtl/fsn_small.f` is newer.
+
+The whole builds are far past 40,000 cells, so the layout runs unit by unit. The buffer
+manager, the AXI master and primitive assembly are laid out at the large build's configuration,
+the barycentric unit and the depth unit at the small build's, and every other unit at
+`FSN_CFG_REDUCED` (tiles of 16, one lane, one render target, 16 tags), a configuration that no
+build uses, because the small build leaves them past 40,000 cells. `make pnr-unit
+UNIT=fsn_<unit>` lays out one unit.
+
+One layout runs at a time on 3 cores (`PNR_CORES`), and the proof of each unit runs beside the
+next layout on 2 threads (`EQ_THREADS`), with at most two such steps at once (`PNR_JOBS`). The
+synthesis ahead of each step takes `SYNTH_THREADS`, by default every core. On 8 cores the 14
+layouts of `make pnr` took 42 minutes one after the other, and the proofs 32 to 3,084 s each, so
+`make pnr` is expected to run past an hour, held by the depth unit's proof. A whole `make pnr`
+with its proofs and gate-level runs has not been run. On the AXI master alone (`make pnr
+PNR_UNITS=axi SYNTH_UNITS=axi`) it took 5 minutes on an idle machine, with a current gate-level
+netlist. A layout or a proof takes a few GB, and the small build's synthesis,
+run where the gate-level netlist is not current, peaks at 4.8 GB.
+
+`make model` runs the protocol models (it needs the Debian package `rumur`). The tools behind each
+step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -251,19 +274,26 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   write-out, the binner, the clipper, setup, the rasterizer and the colour back end (up to
   362,587 cells) stay past 40,000 at `FSN_CFG_REDUCED`, the smallest configuration that
   elaborates. Each was laid out whole at those sizes. `FSN_CFG_REDUCED` is elaborated and linted
-  (`make lint-builds`) but no test runs at it. The layout's port delays are taken from one
-  register's clock pin, whose skew against the rest of the unit enters every port path. At BC the
-  timer leaves out the unconditional arc from `A` to `Y` of the XOR2 and XNOR2 cells, which the
-  fast library has and the slow one lacks, and times only their conditional arcs. The colour back
+  (`make lint-builds`) but no test runs at it. The layout's port delays are taken against the
+  first clock pin in name order among the unit's registers (`pnr/layout.sdc`), not against the
+  clock source, so the skew of that one register against the rest of the unit enters every port
+  path. At BC the timer leaves out the unconditional arc from `A` to `Y` of the XOR2 and XNOR2
+  cells, which the fast library has and the slow one lacks, and times only their conditional
+  arcs. The colour back
   end's fakeram macros have pins as close to their power straps as those of `fakeregfile_128x64`,
   and route clean all the same, for a reason not traced. The two-bank memories add 15,917 um2 of
   macro area to the large build and 9,550 um2 to the small one (`doc/layout.rst`).
+- The platform gives each memory macro a single timing library, at the typical corner (TT, 0.7 V,
+  25 C), and no slow or fast one. The layout reads that library at both WC and BC
+  (`pnr/config.mk`), and synthesis reads it beside the slow-corner cells. Setup through a macro
+  at WC and hold through a macro at BC are therefore timed with typical figures, and the margins
+  of the macro paths at the two corners are not known.
 - Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of every unit are proved
   equal to their RTL, but the synthesized netlists that the layouts read were not checked on their
   own. The depth unit's proof took 3,084 s of its budget of 3,600 s on a shared machine, far longer
-  than those of larger units, so it can end undecided on a busier one. A fault far from the outputs
-  can end undecided rather than with a counterexample, as a planted fault in a copy of a netlist
-  did. Every proof lets an unknown of the RTL take any value. The gate-level smoke scene does not
+  than those of larger units, so it can end undecided on a busier one, which fails `make pnr`. A
+  fault far from the outputs can end undecided rather than with a counterexample, as a planted
+  fault in a copy of a netlist did. Every proof lets an unknown of the RTL take any value. The gate-level smoke scene does not
   check the update log, because the testbench's probes cannot bind to the netlist, and the wiring of
   `fsn_top` is checked only by that scene.
 - The tile counters of `doc/registers.rst`, Counters, are checked with one render target only
