@@ -11,6 +11,10 @@ SYNTH_TIMEOUT ?= 3600
 SYNTH_STAGES ?=
 # The least-period run frees the period, and 1% of it is worth this many % of area.
 SYNTH_TRADEOFF := 100
+# The whole builds free the period with the clock of their SDC as its floor, at the
+# trade-off that the synthesis manual gives for aiming at a period.
+SYNTH_PERIOD := $(shell sed -n 's/^set clock_period \([0-9.]*\).*/\1/p' $(SYNTH_SDC))
+SYNTH_FLOOR_TRADEOFF := 3
 SYNTH_EMPTY :=
 SYNTH_SPACE := $(SYNTH_EMPTY) $(SYNTH_EMPTY)
 SYNTH_COMMA := ,
@@ -27,25 +31,36 @@ SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS = $(foreach model,$(MACRO_MODELS),$(SYNTH_LIB_DIR)/$(basename $(notdir $(model))).lib)
 
 # gatesyn tools/synth.tcl TOP LIST SDC OUT THREADS KEEP LIB.., called as
-# synth_run RUN TOP LIST KEEP SDC [TRADEOFF]
+# synth_run RUN TOP LIST KEEP SDC [TRADEOFF] [FLOOR]
 # The first library sets the time unit, so the cells come before the macros.
 # The slack that decides is the one of the closing note FLOW-040, which times
 # the whole with an estimate of the buffers, wires and clock tree of layout. The
 # script also fails on a negative slack of its own estimate. With a trade-off the
 # note gives the least period instead, which is reported and decides nothing, and
-# the run fails only when the note or the estimate is missing.
+# the run fails only when the note or the estimate is missing. With a floor the
+# period is freed down to the floor: the run fails when the note's period is
+# above the floor or the estimate's slack at that period is negative.
 define synth_run
 	@rm -rf $(SYNTH_DIR)/$(1); mkdir -p $(SYNTH_DIR)/$(1)
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@echo "synthesis of $(2) from $(3) in $(SYNTH_DIR)/$(1)"
 	@dir=$(SYNTH_DIR)/$(1); \
-	TMPDIR=/tmp SYNTH_STAGES=$(SYNTH_STAGES) SYNTH_TRADEOFF=$(6) timeout $(SYNTH_TIMEOUT) \
+	TMPDIR=/tmp SYNTH_STAGES=$(SYNTH_STAGES) SYNTH_TRADEOFF=$(or $(6),$(if $(7),$(SYNTH_FLOOR_TRADEOFF))) \
+	  SYNTH_FLOOR=$(7) timeout $(SYNTH_TIMEOUT) \
 	  gatesyn tools/synth.tcl $(2) $(3) $(5) \
 	  $$dir $(SYNTH_THREADS) $(4) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $$dir/log 2>&1; \
 	rc=$$?; \
 	note=$$(grep -h '\[FLOW-040\]' $$dir/log | tail -n 1); \
 	grep -h 'FLOW-04[026]\|^synth:\|ERROR' $$dir/log; \
-	if [ -n "$(6)" ]; then \
+	if [ -n "$(7)" ]; then \
+	  period=$$(echo "$$note" | sed -n 's/.* the period comes to \([0-9.]*\) ps.*/\1/p'); \
+	  slack=$$(awk '$$1 == "estimate_slack" { print $$2 }' $$dir/summary.txt 2>/dev/null); \
+	  if [ -z "$$period" ] || [ -z "$$slack" ]; then echo "no period or slack in $$dir" >&2; rc=1; \
+	  else echo "period $$period" >> $$dir/summary.txt; echo "slack $$slack" >> $$dir/summary.txt; \
+	    if awk -v p=$$period -v f=$(7) 'BEGIN { exit !(p > f) }'; then \
+	      echo "synth: $(2) reaches $$period ps, above the clock of $(7) ps" >&2; rc=1; fi; \
+	    case "$$slack" in -*) rc=1;; esac; fi; \
+	elif [ -n "$(6)" ]; then \
 	  period=$$(echo "$$note" | sed -n 's/.* the period comes to \([0-9.]*\) ps.*/\1/p'); \
 	  if [ -z "$$period" ]; then echo "no period in $$dir/log" >&2; rc=1; \
 	  else echo "period $$period" >> $$dir/summary.txt; \
@@ -81,7 +96,9 @@ synth-units:
 
 # whole builds, with the unit borders kept for the figures of each unit
 $(addprefix synth-,$(BUILDS)): synth-%:
-	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP),$(SYNTH_SDC))
+	@rm -rf $(SYNTH_DIR)/$*
+	@[ -n "$(SYNTH_PERIOD)" ] || { echo "no clock period in $(SYNTH_SDC)" >&2; exit 1; }
+	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP),$(SYNTH_SDC),,$(SYNTH_PERIOD))
 
 # least period of a whole build, e.g. make synth-least-small, into build/synth/least_small
 $(addprefix synth-least-,$(BUILDS)): synth-least-%:

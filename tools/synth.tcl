@@ -52,6 +52,15 @@ foreach lib $libs {
 # so that the netlist keeps to the cells that the router will accept.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# A floor frees the period but earns nothing below it, so that the design is built for the
+# clock as under a trade-off. A build that is given the clock and judges it out of reach by a
+# quick estimate builds every path only as fast as that estimate (FLOW-042).
+set floor ""
+if {[info exists ::env(SYNTH_FLOOR)] && $::env(SYNTH_FLOOR) ne ""} {
+  set floor $::env(SYNTH_FLOOR)
+  set_free_period -least $floor
+}
+
 set options [list -top $top]
 foreach name $defines {
   lappend options -define $name
@@ -164,7 +173,7 @@ close $handle
 # gate-level runs reuse a netlist only from a finished run.
 close [open $out/finished w]
 
-if {$tradeoff eq "" && $estimate < 0} {
+if {($tradeoff eq "" || $floor ne "") && $estimate < 0} {
   puts stderr "synth: $top misses the clock by [format %.1f [expr {-$estimate}]] ps"
   exit 1
 }
