@@ -16,14 +16,21 @@ ports and the build's configuration and no logic of its own. ``make synth-unit U
 runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
 with one table of all runs. It fails when any run misses the clock or leaves no clock figure. The
 runs go one after the other with ``SYNTH_THREADS`` threads each, by default as many as the machine
-has cores. With three threads the two builds took 8 and 5 to 6 minutes (Whole builds below), and
+has cores. With three threads the two builds took 16 and 11 minutes (Whole builds below), and
 the unit runs were not timed. These runs are not part of CI.
 
 Pass criterion
 --------------
 
 A run passes only when the setup slack is zero or more. The slack is timed over the whole
-design with an estimate of the buffers, wire loads and clock tree that layout will add. A run
+design with an estimate of the buffers, wire loads and clock tree that layout will add. The unit
+runs are given the clock. The whole builds are built with the period freed down to the clock of
+``syn/fsn.sdc``, which is its floor: a shorter period earns nothing, so a build that reaches the
+clock is built for it. Such a run passes only when the period that it reaches is no longer than
+the clock and the estimate's slack at that period is zero or more (``period`` and ``slack`` in
+``summary.txt``). Under the free period the estimate counts clock skews and a clock slew that a
+given clock leaves out, and the paths from the ports start later by them. The reason is in Whole
+builds below. A run
 that has no such figure, as for a unit without any register, fails. The slack under ideal
 clocks with unbuffered nets is also written to ``summary.txt`` (``ideal_slack``), but it does
 not decide, because the wide enable and mask nets of the RAMs and pipelines are left to layout
@@ -31,9 +38,9 @@ for buffering. Hold is not timed before layout.
 
 The synthesis tool builds every path only as fast as the clock needs and spends the rest of
 the time on area. A slack of a few picoseconds is therefore the normal result and is no
-measure of margin. Where one path misses the clock by more than 15%, the tool builds every path
-for the period that it can reach instead, so the latest paths of such a run are mostly adds that
-were built slow on purpose. ``make sta-large`` and ``make sta-small`` time the netlist of a whole
+measure of margin. Where it judges the clock out of reach, missed by more than 15%, the tool builds
+every path for the period that it judges in reach instead, so the latest paths of such a run are
+mostly adds that were built slow on purpose. ``make sta-large`` and ``make sta-small`` time the netlist of a whole
 build again under the same libraries and constraints, with data pins only, and list the 20 worst
 paths with the units that they start and end in (``build/sta/NAME/table.txt``).
 
@@ -109,7 +116,8 @@ estimate and the latest paths of that estimate (``summary.txt`` and ``worst.txt`
 ``build/synth/least_NAME``), and ``make synth-least-unit UNIT=fsn_NAME`` does the same for one
 unit under the unit budgets. ``make synth-least`` runs both builds this way and prints a table
 of their periods and latest paths, and fails when either run leaves no period. These runs are a
-report and are not part of ``make synth``. The pass criterion stays the clocked run at 2,222 ps.
+report and are not part of ``make synth``. The pass criterion stays with the runs of ``make synth``,
+whose floor is the clock of 2,222 ps.
 
 .. list-table::
    :header-rows: 1
@@ -121,27 +129,25 @@ report and are not part of ``make synth``. The pass criterion stays the clocked 
      - Least period
      - Latest path
    * - ``make synth-least-small``
-     - 1,541,297
-     - 288,803
-     - 277,954
-     - 2,269
-     - ``u_rast`` constant multiples of the depth gradient for the sample offsets
-       (``stage1_tri_q`` to ``stage2_depth_step_x_q``)
+     - 1,658,379
+     - 293,675
+     - 297,721
+     - 1,940
+     - ``u_cbe`` a bank's fixed-point conversion (``held_q`` to ``u_serial.convert_fixed_q``)
 
-The small build was run on an earlier design, before the rasterizer's depth steps and position
-products were kept as sum and carry rows (Timing changes in the RTL). It missed 450 MHz by 2% even
-when built for speed alone, and only on those depth steps. The next latest paths of that run, from the block's return port into
-the tag states of quad ordering (``ret_i`` to ``u_tags.state_q``), keep 335 ps at 2,269 ps, and
-no path from an input to an output of the block is left. Before this landing's timing changes
-the same run reached 2,381 ps, set by the plane sums of setup, and 2,416 ps after the changes of
-setup, the clipper and the registered ports alone, set by the rasterizer's walk. ``make synth-least-large`` was
+The small build reaches 1,940 ps when built for speed alone. Its next latest paths are the
+binner's fetch (``u_visits.head_q`` to ``u_fetch.usable_q``, 6.6 ps later than the first), and
+the block's ports keep 300 ps and more. An earlier design, before the rasterizer's depth steps
+and position products were kept as sum and carry rows (Timing changes in the RTL), reached
+2,269 ps, set by those depth steps. ``make synth-least-large`` was
 stopped unfinished after 37 minutes on a loaded machine, so the large build's least period is not
 known.
 
 Whole builds
 ------------
 
-``make synth-large`` and ``make synth-small`` were run on this design. ``make sta-small`` was
+``make synth-large`` and ``make synth-small`` were run on this design, with the period freed
+down to the clock. ``make sta-small`` was
 run on the small build's netlist of an earlier design, and ``make sta-large`` was stopped
 unfinished.
 
@@ -155,31 +161,41 @@ unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,273,074
-     - 625,292
-     - 643,890
-     - 28
-     - ``u_rast`` the sum of a lane's position products (``s1_interp_x_carry_q`` to
-       ``s2_interp_q``)
+     - 3,282,352
+     - 628,559
+     - 659,426
+     - 89.0
+     - ``u_cbe`` a bank's fixed-point conversion (``pending_q`` to ``u_serial.convert_fixed_q``)
    * - ``make synth-small``
-     - 1,522,929
-     - 292,927
-     - 278,583
-     - -434
-     - ``u_setup/u_div`` a step of the reciprocal (``rem_q`` to ``rem_q``)
+     - 1,526,871
+     - 295,202
+     - 285,332
+     - 60.3
+     - ``u_rast`` the sample depth offsets (``stage2_depth_step_y_sum_q`` to
+       ``stage3_depth_off_q``)
 
-The large build meets 2,222 ps with 28 ps to spare. Its four latest paths between registers are
-the sums of the position products of the rasterizer's lanes, at 28 to 43 ps, and the latest path
-from a port, the return port into the tag states of quad ordering, keeps 326 ps. Wide adds that
-fill a stage are where the whole builds differ most from the unit runs, because synthesis builds
-each only as fast as it judges the clock needs. The sums of setup and the products of the
-rasterizer's lanes are therefore added in parts of at most 30 bits, or kept as sum and carry rows
-into the next stage (Timing changes in the RTL). The small build misses by more than 15%, so
-synthesis relaxed every path, and its latest path is a step of setup's reciprocal that synthesis
-built slow on purpose.
+Both builds reach the clock, the floor of the period, and meet it with 89.0 ps (large) and
+60.3 ps (small) to spare. The small build's next latest paths are setup's barycentric plane
+(67.1 ps) and the interpolants of the rasterizer's lane (68.3 ps), and its latest path from a
+port, the register port into the front end's error log, keeps 220 ps. The large build's latest
+path from a port, the return port into the tag states of quad ordering, keeps 242 ps.
 
-With three threads the large build took 8 minutes and peaked at 10.1 GB of resident memory, and
-the small build took 5 to 6 minutes and peaked at 4.8 GB. The open timer (``make sta-small``)
+Given the clock itself, in place of the free period, the large build met with 28 ps to spare
+(3,273,074 cells, area 643,890) and the small build missed by 434 ps (1,522,929 cells, area
+278,583). Synthesis judged the small build's clock out of reach and built every path only as fast
+as it judged in reach, so its latest path was a step of setup's reciprocal built as a ripple of
+about forty full adders, although every unit of that build met the clock alone under the unit
+budgets with the margin (all but the clipper, 0.9 ps short) and the build reached 1,940 ps with
+the period free. Rewriting that divider step with its differences in parts moved the miss to a
+rasterizer sum, 557 ps, and the rewrite was not kept. Wide adds that fill a stage are where the
+whole builds differ most from the unit runs, because synthesis builds each only as fast as it
+judges the clock needs. The sums of setup and the products of the rasterizer's lanes are
+therefore added in parts of at most 30 bits, or kept as sum and carry rows into the next stage
+(Timing changes in the RTL).
+
+With three threads the large build took 16 minutes and the small build 11 minutes. Given the
+clock, they had taken 8 and 5 to 6 minutes and peaked at 10.1 and 4.8 GB of resident memory;
+the peaks under the free period were not measured. The open timer (``make sta-small``)
 reports
 a worst slack of -54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into
 the data pins of the tile scheduler's chain registers, a net that only layout buffers, so it

@@ -131,9 +131,9 @@ top-level scenes of both builds, and `make test TESTS=name` runs one test, leavi
 scene of `make test` that stands for each. Every top-level test also runs the proof checkers of
 the chunk allocator and the quad interlock as concurrent assertions (`doc/formal.rst`).
 
-Outside CI, `make synth` synthesizes both builds and each unit at the clock, and fails unless
-every run meets it (`doc/synthesis.rst`). With three threads the two builds took 8 and 5 to 6
-minutes (`make synth-large`, `make synth-small`), and the large one peaked at 10.1 GB. The unit
+Outside CI, `make synth` synthesizes both builds with the period freed down to the clock, and
+each unit at the clock, and fails unless every run meets it (`doc/synthesis.rst`). With three
+threads the two builds took 16 and 11 minutes (`make synth-large`, `make synth-small`). The unit
 runs were not timed. `make synth-least` reports the least period of both builds and decides
 nothing about the clock.
 
@@ -196,11 +196,11 @@ step, and their versions, are listed in `tools/README.rst`.
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 292, 325, 159 and 376 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds | met | met by 28 ps large (3,273,074 cells, 643,890 um2, latest path the sum of a rasterizer lane's position products), missed by 434 ps small (1,522,929 cells, 278,583 um2), which relaxes every path, with a step of setup's reciprocal as its latest path; the small build's least period, 2,269 ps, was measured on an earlier design (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
+| clock, 2,222 ps at the slow corner, whole builds | met | met by 89.0 ps large (3,282,352 cells, 659,426 um2, latest path a colour bank's fixed-point conversion) and by 60.3 ps small (1,526,871 cells, 285,332 um2, latest path the rasterizer's sample depth offsets), each built with the period freed down to the clock; the small build's least period is 1,940 ps (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 27, rast 33 (large) and 45 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (252,207, 169.4), fsn_rast (161,197, 96.2) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of all 14 units proved equal to their RTL, in 32 to 3,084 s of proof: the colour back end (387,881 cells) in 293 s and the depth unit (48,503 cells) in 3,084 s, the longest | `make eqcheck UNIT=fsn_<unit> NETLIST=<routed netlist>` |
-| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,522,929 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,526,871 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -256,18 +256,28 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
-- Timing: the small build misses 2,222 ps. `make synth-small` misses by 434 ps, which relaxes
-  every path, and its least period (`make synth-least-small`, measured before the rasterizer's
-  depth steps were kept as sum and carry rows) was 2,269 ps, set by those depth steps, and the
-  next kind, the return port into the tag states of quad ordering, had 335 ps in hand at that
-  period. `make synth-large` meets with 28 ps to spare, and synthesis builds every path only as
-  fast as it judges the clock needs, so a small change of the RTL can move the large build's
-  slack by tens of picoseconds. Some wide adds still fill a stage and could be built slow in the
+- Timing: the whole builds meet 2,222 ps only when synthesis frees the period down to the clock
+  (`make synth-large` 89.0 ps, `make synth-small` 60.3 ps). Given the clock itself, synthesis
+  judged the small build's clock out of reach and built every path only as fast as it judged in
+  reach, so it missed by 434 ps. Setup's divider step, rewritten with its differences in parts, only
+  moved that miss (557 ps, on a rasterizer sum), and that rewrite was not kept. Under the free period the slack is the layout estimate's at the
+  clock, with the skews and clock slew of that mode. Synthesis builds every path only as fast as
+  it judges the clock needs, so a small change of the RTL can move the slack by tens of
+  picoseconds. Some wide adds still fill a stage and could be built slow in the
   same way: setup's corner depth (a 68-bit add behind three levels of full adders), its edge and
   area adds (51 bits), and the rasterizer's edge offsets. None is among the latest paths of the
   last run. The large build's least period was not measured, because its run
   did not finish within 37 minutes on a loaded machine. Every unit passes its margin check
-  (`doc/synthesis.rst`).
+  (`doc/synthesis.rst`) from the large build, where the margin row above takes them. From the
+  small build (`SYNTH_UNIT_BUILD=small`) the clipper misses its margin by 0.9 ps, on its
+  partial sums into a difference (`partial_sum_q` to `difference_q`), and the other 13 units
+  meet it, by 0.2 ps (the AXI master) to 48.6 ps (setup).
+- The top's own logic belongs to no unit and is laid out by nothing: the reset synchronizer, the
+  register of the merged events with its adders, and the AND of six units' idle flags that tells
+  the tile scheduler the render side is empty (176 cells in `make synth-small`). Its paths are timed
+  only in the whole builds' synthesis. Moving it into a unit of its own was tried: the idle AND,
+  which joins half-period budgets on both sides, had no time of its own under the unit budgets,
+  and the drawn-start scenes failed with the synchronizer moved, so the move was not kept.
 - Layout (`make pnr-unit`, `doc/layout.rst`): not every unit is below 40,000 cells at its layout
   configuration. Primitive assembly (54,026 cells) and the barycentric unit (41,284) read no field
   that a smaller configuration lowers, and the front end, the tile scheduler, quad ordering,
@@ -446,8 +456,8 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   in `fsn_bary`). The state table of the command front end (4,352 bits) stays in flops, above the
   4,096-bit guideline, because every unit reads all eight state sets at once. The register groups
   of every unit are assessed in `doc/synthesis.rst`.
-- Past the 600-line split guideline: `fsn_qord_lane.sv` (726 lines), `fsn_top.sv` (635, wiring
-  only), `fsn_clip_poly.sv` (634, of which 561 are logic) and `fsn_pbm.sv` (632). The splits of
+- Past the 600-line split guideline: `fsn_qord_lane.sv` (726 lines), `fsn_top.sv` (659, wiring
+  and the top's own logic below), `fsn_clip_poly.sv` (634, of which 561 are logic) and `fsn_pbm.sv` (632). The splits of
   the clipper's polygon stage, the front end's parser, primitive assembly, the binner's tile stage
   and the manager have no equivalence proof. Their unit tests gave the same logs, cycle counts
   included.
