@@ -38,8 +38,9 @@ SYNTH_MACRO_LIBS = $(foreach model,$(MACRO_MODELS),$(SYNTH_LIB_DIR)/$(basename $
 # script also fails on a negative slack of its own estimate. With a trade-off the
 # note gives the least period instead, which is reported and decides nothing, and
 # the run fails only when the note or the estimate is missing. With a floor the
-# period is freed down to the floor: the run fails when the note's period is
-# above the floor or the estimate's slack at that period is negative.
+# period is freed down to the floor: the run fails when the period of the estimate,
+# which the note rounds to whole picoseconds, is above the floor or the estimate's
+# slack at that period is negative.
 define synth_run
 	@rm -rf $(SYNTH_DIR)/$(1); mkdir -p $(SYNTH_DIR)/$(1)
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set" >&2; exit 1; }
@@ -53,7 +54,7 @@ define synth_run
 	note=$$(grep -h '\[FLOW-040\]' $$dir/log | tail -n 1); \
 	grep -h 'FLOW-04[026]\|^synth:\|ERROR' $$dir/log; \
 	if [ -n "$(7)" ]; then \
-	  period=$$(echo "$$note" | sed -n 's/.* the period comes to \([0-9.]*\) ps.*/\1/p'); \
+	  period=$$(sed -n '1s/^Module [^:]*: period \([0-9.]*\),.*/\1/p' $$dir/estimate.txt 2>/dev/null); \
 	  slack=$$(awk '$$1 == "estimate_slack" { print $$2 }' $$dir/summary.txt 2>/dev/null); \
 	  if [ -z "$$period" ] || [ -z "$$slack" ]; then echo "no period or slack in $$dir" >&2; rc=1; \
 	  else echo "period $$period" >> $$dir/summary.txt; echo "slack $$slack" >> $$dir/summary.txt; \
@@ -97,7 +98,9 @@ synth-units:
 # whole builds, with the unit borders kept for the figures of each unit
 $(addprefix synth-,$(BUILDS)): synth-%:
 	@rm -rf $(SYNTH_DIR)/$*
-	@[ -n "$(SYNTH_PERIOD)" ] || { echo "no clock period in $(SYNTH_SDC)" >&2; exit 1; }
+	@[ -n "$(SYNTH_PERIOD)" ] && [ "$(words $(SYNTH_PERIOD))" = 1 ] && \
+	  grep -q '^create_clock .*-period \$$clock_period ' $(SYNTH_SDC) || \
+	  { echo "no single clock period in $(SYNTH_SDC) that create_clock takes" >&2; exit 1; }
 	$(call synth_run,$*,$(TOP)_$*,rtl/fsn_$*.f,$(SYNTH_KEEP),$(SYNTH_SDC),,$(SYNTH_PERIOD))
 
 # least period of a whole build, e.g. make synth-least-small, into build/synth/least_small
