@@ -16,8 +16,7 @@ ports and the build's configuration and no logic of its own. ``make synth-unit U
 runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
 with one table of all runs. It fails when any run misses the clock or leaves no clock figure. The
 runs go one after the other with ``SYNTH_THREADS`` threads each, by default as many as the machine
-has cores. With three threads the two builds took 16 and 11 minutes (Whole builds below), and
-the unit runs were not timed. These runs are not part of CI.
+has cores. On 8 cores plain ``make synth`` took 20 minutes (Whole builds below). These runs are not part of CI.
 
 Pass criterion
 --------------
@@ -28,9 +27,10 @@ runs are given the clock. The whole builds are built with the period freed down 
 ``syn/fsn.sdc``, which is its floor: a shorter period earns nothing, so a build that reaches the
 clock is built for it. Such a run passes only when the period that it reaches is no longer than
 the clock and the estimate's slack at that period is zero or more (``period`` and ``slack`` in
-``summary.txt``). Under the free period the estimate counts clock skews and a clock slew that a
-given clock leaves out, and the paths from the ports start later by them. The reason is in Whole
-builds below. A run
+``summary.txt``). Under the free period the estimate counts clock skews and a clock slew of
+30.5 ps that a given clock counts as 0, paths from the inputs start later (855 ps against 362 ps
+in the small build), and the inputs get a stronger buffer (``tools/README.rst``). The reason for
+the free period is in Whole builds below. A run
 that has no such figure, as for a unit without any register, fails. The slack under ideal
 clocks with unbuffered nets is also written to ``summary.txt`` (``ideal_slack``), but it does
 not decide, because the wide enable and mask nets of the RAMs and pipelines are left to layout
@@ -178,7 +178,7 @@ Both builds reach the clock, the floor of the period, and meet it with 89.0 ps (
 60.3 ps (small) to spare. The small build's next latest paths are setup's barycentric plane
 (67.1 ps) and the interpolants of the rasterizer's lane (68.3 ps), and its latest path from a
 port, the register port into the front end's error log, keeps 220 ps. The large build's latest
-path from a port, the return port into the tag states of quad ordering, keeps 242 ps.
+path from a port, the register port into the front end's error log as well, keeps 227 ps.
 
 Given the clock itself, in place of the free period, the large build met with 28 ps to spare
 (3,273,074 cells, area 643,890) and the small build missed by 434 ps (1,522,929 cells, area
@@ -193,9 +193,16 @@ judges the clock needs. The sums of setup and the products of the rasterizer's l
 therefore added in parts of at most 30 bits, or kept as sum and carry rows into the next stage
 (Timing changes in the RTL).
 
-With three threads the large build took 16 minutes and the small build 11 minutes. Given the
-clock, they had taken 8 and 5 to 6 minutes and peaked at 10.1 and 4.8 GB of resident memory;
-the peaks under the free period were not measured. The open timer (``make sta-small``)
+With three threads the large build took 15 minutes and the small build 6 minutes. Plain ``make
+synth`` on 8 cores, both builds and every unit, took 20 minutes, and the large build was seen at
+11.7 GB of resident memory there. Given the clock, the builds had taken 8 and 5 to 6 minutes with
+three threads.
+
+The slack under ideal clocks (``ideal_slack``) of the large build is -1,341.7 ps, on a full adder
+of write-out that drives 17 pins. Under a given clock synthesis builds buffer trees for such nets
+itself, and under the free period it leaves those with a tenth of the period to spare to layout,
+which counts them in the estimate. The whole builds are not laid out, so no layout checks that
+buffering. The open timer (``make sta-small``)
 reports
 a worst slack of -54,095 ps on the netlist, on the unbuffered net of the reset synchronizer into
 the data pins of the tile scheduler's chain registers, a net that only layout buffers, so it

@@ -132,9 +132,8 @@ scene of `make test` that stands for each. Every top-level test also runs the pr
 the chunk allocator and the quad interlock as concurrent assertions (`doc/formal.rst`).
 
 Outside CI, `make synth` synthesizes both builds with the period freed down to the clock, and
-each unit at the clock, and fails unless every run meets it (`doc/synthesis.rst`). With three
-threads the two builds took 16 and 11 minutes (`make synth-large`, `make synth-small`). The unit
-runs were not timed. `make synth-least` reports the least period of both builds and decides
+each unit at the clock, and fails unless every run meets it (`doc/synthesis.rst`). On 8 cores it
+took 20 minutes, and the large build was seen at 11.7 GB of resident memory. `make synth-least` reports the least period of both builds and decides
 nothing about the clock.
 
 `make pnr` is the release check of layout. It lays out every unit of `PNR_UNITS`
@@ -256,9 +255,9 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   client's reads. That could hang a binner write that waits for another unit's read, which needs
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
-- Timing: the whole builds meet 2,222 ps only when synthesis frees the period down to the clock
-  (`make synth-large` 89.0 ps, `make synth-small` 60.3 ps). Given the clock itself, synthesis
-  judged the small build's clock out of reach and built every path only as fast as it judged in
+- Timing: the small build meets 2,222 ps only when synthesis frees the period down to the clock
+  (`make synth-small` 60.3 ps, and `make synth-large` 89.0 ps the same way). Given the clock
+  itself, synthesis judged the small build's clock out of reach and built every path only as fast as it judged in
   reach, so it missed by 434 ps. Setup's divider step, rewritten with its differences in parts, only
   moved that miss (557 ps, on a rasterizer sum), and that rewrite was not kept. Under the free period the slack is the layout estimate's at the
   clock, with the skews and clock slew of that mode. Synthesis builds every path only as fast as
