@@ -32,7 +32,9 @@ module fsn_rast
   localparam int unsigned GroupPx = (Lanes == 4) ? 4 : 2;
   localparam int unsigned ColW = $clog2(CFG.tile_size / GroupPx);
   localparam int unsigned Stages = 7;
-  localparam int unsigned DepthPart = DEPTH_PLANE_W / 4;
+  localparam int unsigned DepthParts = 6;
+  localparam int unsigned DepthPart = (DEPTH_PLANE_W + DepthParts - 1) / DepthParts;
+  localparam int unsigned DepthWide = DepthParts * DepthPart;
 
   // triangle as the walk and the lanes see it, pixel limits tile-relative and inclusive
   typedef struct packed {
@@ -199,21 +201,28 @@ module fsn_rast
     );
   end
 
-  // The offset add is split in four parts, each formed for both carries, because synthesis
-  // otherwise builds it as a ripple adder. The four step rows are first reduced to two by two
-  // levels of full adders.
+  // The offset add is split in six parts, each formed for both carries, because synthesis
+  // otherwise builds it as a ripple adder. The words are padded to whole parts, and the carry
+  // out of the top is dropped. The four step rows are first reduced to two by two levels of
+  // full adders.
   function automatic logic [DEPTH_PLANE_W-1:0] depth_sum(logic [DEPTH_PLANE_W-1:0] a,
                                                          logic [DEPTH_PLANE_W-1:0] b);
     logic carry;
+    logic [DepthWide-1:0] a_wide;
+    logic [DepthWide-1:0] b_wide;
+    logic [DepthWide-1:0] sum;
     logic [DepthPart:0] plain;
     logic [DepthPart:0] plus;
-    carry = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      plain = {1'b0, a[k*DepthPart+:DepthPart]} + {1'b0, b[k*DepthPart+:DepthPart]};
-      plus = {1'b0, a[k*DepthPart+:DepthPart]} + {1'b0, b[k*DepthPart+:DepthPart]} + 1'b1;
-      depth_sum[k*DepthPart+:DepthPart] = carry ? plus[DepthPart-1:0] : plain[DepthPart-1:0];
+    a_wide = DepthWide'(a);
+    b_wide = DepthWide'(b);
+    carry  = 1'b0;
+    for (int k = 0; k < DepthParts; k++) begin
+      plain = {1'b0, a_wide[k*DepthPart+:DepthPart]} + {1'b0, b_wide[k*DepthPart+:DepthPart]};
+      plus = {1'b0, a_wide[k*DepthPart+:DepthPart]} + {1'b0, b_wide[k*DepthPart+:DepthPart]} + 1'b1;
+      sum[k*DepthPart+:DepthPart] = carry ? plus[DepthPart-1:0] : plain[DepthPart-1:0];
       carry = carry ? plus[DepthPart] : plain[DepthPart];
     end
+    return sum[DEPTH_PLANE_W-1:0];
   endfunction
 
   function automatic logic [DEPTH_PLANE_W-1:0] depth_sum4(
