@@ -29,3 +29,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: '*.u_rst_sync.sync_q'"
 // structs, and each unit reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: 'pass_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used: 'ctrl_i'*"
+
+// the rasterizer adds its sample depth offsets over whole parts, and the padding above the
+// word is dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rast/fsn_rast.sv" -match "Bits of function variable are not used: 'sum'*"
