@@ -16,7 +16,7 @@ ports and the build's configuration and no logic of its own. ``make synth-unit U
 runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
 with one table of all runs. It fails when any run misses the clock or leaves no clock figure. The
 runs go one after the other with ``SYNTH_THREADS`` threads each, by default as many as the machine
-has cores. On 8 cores plain ``make synth`` took 20 minutes (Whole builds below). These runs are not part of CI.
+has cores. On 8 cores plain ``make synth`` took 22 minutes (Whole builds below). These runs are not part of CI.
 
 Pass criterion
 --------------
@@ -135,9 +135,11 @@ whose floor is the clock of 2,222 ps.
      - 1,940
      - ``u_cbe`` a bank's fixed-point conversion (``held_q`` to ``u_serial.convert_fixed_q``)
 
-The small build reaches 1,940 ps when built for speed alone. Its next latest paths are the
+This run is of the design before the rasterizer's sample depth offsets were added in six parts
+(Timing changes in the RTL), and was not repeated after that change. The small build reached
+1,940 ps there when built for speed alone. Its next latest paths were the
 binner's fetch (``u_visits.head_q`` to ``u_fetch.usable_q``, 6.6 ps later than the first), and
-the block's ports keep 300 ps and more. An earlier design, before the rasterizer's depth steps
+the block's ports kept 300 ps and more. An earlier design, before the rasterizer's depth steps
 and position products were kept as sum and carry rows (Timing changes in the RTL), reached
 2,269 ps, set by those depth steps. ``make synth-least-large`` was
 stopped unfinished after 37 minutes on a loaded machine, so the large build's least period is not
@@ -161,27 +163,29 @@ unfinished.
      - Slack
      - Latest path
    * - ``make synth-large``
-     - 3,282,352
+     - 3,246,327
      - 628,559
-     - 659,426
-     - 89.0
-     - ``u_cbe`` a bank's fixed-point conversion (``pending_q`` to ``u_serial.convert_fixed_q``)
+     - 656,748
+     - 24.5
+     - ``u_cbe`` a bank's fixed-point conversion (``held_q`` to ``u_serial.convert_fixed_q``)
    * - ``make synth-small``
-     - 1,526,871
+     - 1,524,829
      - 295,202
-     - 285,332
-     - 60.3
-     - ``u_rast`` the sample depth offsets (``stage2_depth_step_y_sum_q`` to
-       ``stage3_depth_off_q``)
+     - 285,242
+     - 60.0
+     - ``u_setup`` a step of the reciprocal (``u_div.divisor_q`` to ``u_div.rem_q``)
 
-Both builds reach the clock, the floor of the period, and meet it with 89.0 ps (large) and
-60.3 ps (small) to spare. The small build's next latest paths are setup's barycentric plane
-(67.1 ps) and the interpolants of the rasterizer's lane (68.3 ps), and its latest path from a
-port, the register port into the front end's error log, keeps 220 ps. The large build's latest
-path from a port, the register port into the front end's error log as well, keeps 227 ps.
+Both builds reach the clock, the floor of the period, and meet it with 24.5 ps (large) and
+60.0 ps (small) to spare. The small build's next latest paths are setup's barycentric plane
+(65.4 ps), the binner's edge products (74.0 ps) and the interpolants of the rasterizer's lane
+(75.0 ps), and its latest path from a port, the shader return into quad ordering's return
+ring, keeps 211.0 ps. The large build's latest path from a port, the shader return into quad
+ordering's tag state, keeps 179.6 ps. Both runs are of this design, and so are the unit runs of
+plain ``make synth`` (Results under the unit budgets gives the margin runs).
 
-Given the clock itself, in place of the free period, the large build met with 28 ps to spare
-(3,273,074 cells, area 643,890) and the small build missed by 434 ps (1,522,929 cells, area
+Given the clock itself, in place of the free period, the design before the last change of the
+rasterizer met with 28 ps to spare in the large build
+(3,273,074 cells, area 643,890) and missed by 434 ps in the small build (1,522,929 cells, area
 278,583). Synthesis judged the small build's clock out of reach and built every path only as fast
 as it judged in reach, so its latest path was a step of setup's reciprocal built as a ripple of
 about forty full adders, although every unit of that build met the clock alone under the unit
@@ -193,13 +197,14 @@ judges the clock needs. The sums of setup and the products of the rasterizer's l
 therefore added in parts of at most 30 bits, or kept as sum and carry rows into the next stage
 (Timing changes in the RTL).
 
-With three threads the large build took 15 minutes and the small build 6 minutes. Plain ``make
-synth`` on 8 cores, both builds and every unit, took 20 minutes, and the large build was seen at
-11.7 GB of resident memory there. Given the clock, the builds had taken 8 and 5 to 6 minutes with
+Plain ``make synth`` on 8 cores took 22 minutes: 12 for the large build, 4 for the small build
+and 6 for the 14 units. The large build was seen at
+11.7 GB of resident memory in a plain ``make synth`` of the design before the last change of the
+rasterizer, and was not measured again. Given the clock, the builds had taken 8 and 5 to 6 minutes with
 three threads.
 
-The slack under ideal clocks (``ideal_slack``) of the large build is -1,341.7 ps, on a full adder
-of write-out that drives 17 pins. Under a given clock synthesis builds buffer trees for such nets
+The slack under ideal clocks (``ideal_slack``) of the large build is -803.7 ps, on a full adder
+of write-out's drain that drives 11 pins. Under a given clock synthesis builds buffer trees for such nets
 itself, and under the free period it leaves those with a tenth of the period to spare to layout,
 which counts them in the estimate. The whole builds are not laid out, so no layout checks that
 buffering. The open timer (``make sta-small``)
@@ -279,12 +284,12 @@ estimate.
      - 27
      - a step of the reciprocal (``u_div.triple_q`` to ``u_div.rem_q``)
    * - ``fsn_rast``
-     - 412,657
+     - 412,652
      - 69,434
-     - 58,094
-     - 33
-     - the corner depth constant into a lane's corner depth (``stage2_depth_c_q`` to
-       ``s3_depth_q``)
+     - 58,074
+     - 39
+     - a lane's sum of the y sample offsets into its corner depth (``s1_depth_y_sum_q`` to
+       ``s2_depth_q``)
    * - ``fsn_qord``
      - 378,344
      - 107,463
@@ -326,8 +331,10 @@ estimate.
 (1) The colour back end was synthesized from the small build
 (``SYNTH_UNIT_BUILD=small``), because its large build had 1,260,665 cells in its last run. Its
 large build was not run under the unit budgets. The rasterizer's small build
-(``SYNTH_UNIT_BUILD=small``) gave 153,815 cells, 29,072 registers and an area of 21,775 and met
-with 45 ps to spare, on the sample depth offsets of a lane (``s3_depth_q`` to ``s4_depth_q``).
+(``SYNTH_UNIT_BUILD=small``) gave 152,405 cells, 29,072 registers and an area of 21,672 and met
+with 10 ps to spare, on the edge offsets (``stage2_edge_a_q`` to ``stage3_edge_off_q``). Both
+rasterizer runs are of this design. The other rows were taken before the rasterizer's last
+change, which touched no other unit.
 
 Under the margin of 222 ps and the registered-output budget of 550 ps minus that margin, the
 front end missed by 71 ps, the tile scheduler by 47 ps, the rasterizer by 48 ps (both builds),
@@ -864,10 +871,12 @@ change.
      - depth steps (``stage1_tri_q`` to ``stage2_depth_dy_q``), a 66-bit product in one
        stage, 211 ps late in the small build. Later the add of an x and a y step into a sample
        offset (``stage2_depth_step_x_q`` to ``stage3_depth_off_q``), 0.6 ps late under the
-       margin in the small build.
+       margin in the small build. Later still that add, in four parts of 17 bits each built as a
+       ripple, 1.2 ps late in the plain unit run.
      - Each step is a product of the coefficient and a constant odd factor, kept as sum and
        carry rows (``fsn_mul_tree``) and registered. The four rows of an x and a y step are
-       reduced to two and added once in the next stage.
+       reduced to two and added once in the next stage, in six parts of 12 bits over words
+       padded to 72 bits, each part formed for both carries of the part below.
    * - ``fsn_rast_walk``
      - block test of the walk (``walk_by_q`` through the three edge sums of a block) to
        ``setup_ready_o``, 393 ps late in a unit run under the port budgets of the units. In the

@@ -133,7 +133,8 @@ the chunk allocator and the quad interlock as concurrent assertions (`doc/formal
 
 Outside CI, `make synth` synthesizes both builds with the period freed down to the clock, and
 each unit at the clock, and fails unless every run meets it (`doc/synthesis.rst`). On 8 cores it
-took 20 minutes, and the large build was seen at 11.7 GB of resident memory. `make synth-least` reports the least period of both builds and decides
+took 22 minutes, and the large build was seen at 11.7 GB of resident memory (before the last
+change of the rasterizer, not measured since). `make synth-least` reports the least period of both builds and decides
 nothing about the clock.
 
 `make pnr` is the release check of layout. It lays out every unit of `PNR_UNITS`
@@ -195,8 +196,8 @@ step, and their versions, are listed in `tools/README.rst`.
 | AXI bursts outstanding at once, reads and writes | 32 and 32 | 32 and 32 in both builds | `make test TESTS="tb_axi_outstanding_large tb_axi_outstanding_small"` |
 | line and branch coverage of rtl/ by the top-level scenes of the coverage set, every cover point hit | 90% on each build | 97.5% lines and 96.2% branches on each build, every unit above 90% (clipper 94.3% and 91.4%), every cover point hit, in the last `.ci/run` | `make coverage` |
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 292, 325, 159 and 376 s of wall time beside the other targets of `make ci` | `make formal` |
-| clock, 2,222 ps at the slow corner, whole builds | met | met by 89.0 ps large (3,282,352 cells, 659,426 um2, latest path a colour bank's fixed-point conversion) and by 60.3 ps small (1,526,871 cells, 285,332 um2, latest path the rasterizer's sample depth offsets), each built with the period freed down to the clock; the small build's least period is 1,940 ps (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
-| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 27, rast 33 (large) and 45 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
+| clock, 2,222 ps at the slow corner, whole builds | met | met by 24.5 ps large (3,246,327 cells, 656,748 um2, latest path a colour bank's fixed-point conversion) and by 60.0 ps small (1,524,829 cells, 285,242 um2, latest path a step of setup's reciprocal), each built with the period freed down to the clock; the small build's least period was 1,940 ps before the last change of the rasterizer, and was not measured since (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
+| clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 27, rast 39 (large) and 10 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
 | layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (252,207, 169.4), fsn_rast (161,197, 96.2) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
 | equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of all 14 units proved equal to their RTL, in 32 to 3,084 s of proof: the colour back end (387,881 cells) in 293 s and the depth unit (48,503 cells) in 3,084 s, the longest | `make eqcheck UNIT=fsn_<unit> NETLIST=<routed netlist>` |
 | gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,526,871 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
@@ -256,24 +257,27 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   overlapping memory regions, and a pass whose surfaces overlap is now rejected when it begins
   (`tb_surfaces_*`). The hang itself was found by reading and has no test.
 - Timing: the small build meets 2,222 ps only when synthesis frees the period down to the clock
-  (`make synth-small` 60.3 ps, and `make synth-large` 89.0 ps the same way). Given the clock
-  itself, synthesis judged the small build's clock out of reach and built every path only as fast as it judged in
-  reach, so it missed by 434 ps. Setup's divider step, rewritten with its differences in parts, only
-  moved that miss (557 ps, on a rasterizer sum), and that rewrite was not kept. Under the free period the slack is the layout estimate's at the
-  clock, with the skews and clock slew of that mode. Synthesis builds every path only as fast as
-  it judges the clock needs, so a small change of the RTL can move the slack by tens of
-  picoseconds. Some wide adds still fill a stage and could be built slow in the
-  same way: setup's corner depth (a 68-bit add behind three levels of full adders), its edge and
-  area adds (51 bits), and the rasterizer's edge offsets. None is among the latest paths of the
-  last run. The large build's least period was not measured, because its run
-  did not finish within 37 minutes on a loaded machine. Every unit passes its margin check
-  (`doc/synthesis.rst`) from the large build, where the margin row above takes them. From the
-  small build (`SYNTH_UNIT_BUILD=small`) the clipper misses its margin by 0.9 ps, on its
-  partial sums into a difference (`partial_sum_q` to `difference_q`), and the other 13 units
-  meet it, by 0.2 ps (the AXI master) to 48.6 ps (setup).
+  (`make synth-small` 60.0 ps, and `make synth-large` 24.5 ps the same way). Given the clock itself,
+  on the design before the last change of the rasterizer, synthesis judged the small build's clock
+  out of reach and built every path only as fast as it judged in reach, so it missed by 434 ps.
+  Setup's divider step, rewritten with its differences in parts, only moved that miss (557 ps, on a
+  rasterizer sum), and that rewrite was not kept. Under the free period the slack is the layout
+  estimate's at the clock, with the skews and clock slew of that mode. Synthesis builds every path
+  only as fast as it judges the clock needs, so a small change of the RTL can move the slack by tens
+  of picoseconds. Some wide adds still fill a stage and could be built slow in the same way: setup's
+  corner depth (a 68-bit add behind three levels of full adders), its edge and area adds (51 bits),
+  and the rasterizer's edge offsets, which are the latest path of the rasterizer's small-build
+  margin run (10 ps). None is among the latest paths of the whole builds' last runs. The large
+  build's least period was not measured, because its run did not finish within 37 minutes on a
+  loaded machine. Every unit passes its margin check (`doc/synthesis.rst`) from the large build,
+  where the margin row above takes them. From the small build (`SYNTH_UNIT_BUILD=small`) the clipper
+  misses its margin by 0.9 ps, on its partial sums into a difference (`partial_sum_q` to
+  `difference_q`), and the other 13 units meet it, by 0.2 ps (the AXI master) to 48.6 ps (setup).
+  The rasterizer's figure (10 ps) is of this design, and the others were taken before its last
+  change, which touched no other unit.
 - The top's own logic belongs to no unit and is laid out by nothing: the reset synchronizer, the
   register of the merged events with its adders, and the AND of six units' idle flags that tells
-  the tile scheduler the render side is empty (176 cells in `make synth-small`). Its paths are timed
+  the tile scheduler the render side is empty (141 cells in `make synth-small`). Its paths are timed
   only in the whole builds' synthesis. Moving it into a unit of its own was tried: the idle AND,
   which joins half-period budgets on both sides, had no time of its own under the unit budgets,
   and the drawn-start scenes failed with the synchronizer moved, so the move was not kept.
