@@ -37,15 +37,16 @@ the log of the proof in ``proof.log``. The synthesized netlist and the unit's to
 The layouts run one after the other, each on 3 cores (``PNR_CORES``). The proof of a unit starts
 when its layout ends and runs beside the next layout on 2 threads (``EQ_THREADS``), and at most
 two steps run at once (``PNR_JOBS``), so at most one layout and one proof, or two proofs, share
-the machine. Each takes a few GB. The synthesis ahead of each step takes ``SYNTH_THREADS``
-threads, by default as many as the machine has cores. On 8 cores the 14 layouts of ``make pnr``
-took 42 minutes one after the other, and the proofs took 32 to 3,084 s each. ``make pnr``
-therefore takes at least the time of the layouts, and is expected to run past an hour, held by the
-proof of the depth unit. A whole ``make pnr`` with its proofs and gate-level runs has not been
-run. On the AXI master alone, ``make pnr PNR_UNITS=axi SYNTH_UNITS=axi`` (the second setting
-keeps the other units from counting as left out) took 5 minutes on an idle machine: 165 s of
-synthesis and layout, 52 s of synthesis and proof, and the three gate-level runs on a current
-netlist.
+the machine. The synthesis ahead of each step takes ``SYNTH_THREADS``
+threads, by default as many as the machine has cores. On 8 cores, after ``make synth``, the whole
+``make pnr`` passed in 98 minutes. Its 14 steps of synthesis and layout took 71 minutes one after
+the other (``layout s`` in the table of ``make pnr-table``, from 93 s for ``fsn_bary`` to 842 s
+for ``fsn_cbe``), the proofs took 25 to 3,070 s each, the depth unit's beside the layouts, and the
+three gate-level runs took 28, 43 and 11 s. Its largest process peaked at 10.5 GiB of resident
+memory. On the AXI master alone, in a run of the design before the last change of the
+rasterizer, ``make pnr PNR_UNITS=axi SYNTH_UNITS=axi`` (the second setting keeps the other units
+from counting as left out) took 5 minutes on an idle machine: 165 s of synthesis and layout, 52 s
+of synthesis and proof, and the three gate-level runs on a current netlist.
 
 Settings
 --------
@@ -496,10 +497,10 @@ Slacks are in picoseconds.
      - 47.7
    * - ``fsn_rast``
      - 910
-     - 1,288.9
-     - 111.5
-     - 1,487.4
-     - 72.7
+     - 1,258.0
+     - 188.7
+     - 1,466.2
+     - 111.6
    * - ``fsn_cbe``
      - 1,030
      - 965.7
@@ -667,19 +668,19 @@ lists, 16 tail entries and 2 list reads). No test runs at this configuration.
      - Cells, ``FSN_CFG_REDUCED``
    * - ``fsn_clip``
      - none
-     - 156,121
+     - 158,432
      - 155,990
    * - ``fsn_setup``
      - ``tile_size``
-     - 233,542
+     - 243,982
      - 229,606
    * - ``fsn_rast``
      - ``tile_size``, ``lanes``
-     - 147,521
-     - 148,703
+     - 150,506
+     - 149,745
    * - ``fsn_cbe``
      - ``tile_size``, ``lanes``, ``render_targets``
-     - 371,848
+     - 387,139
      - 362,587
 
 The small build's counts are those of its units in the last run of ``make synth-small``
@@ -717,12 +718,12 @@ those of the synthesis that ``make pnr-unit`` runs before the layout.
      - 0
      - pass
    * - ``fsn_rast``
-     - 161,197
-     - 21,991
-     - 96.2
-     - 50.5
-     - 366.3
-     - 25.4
+     - 161,105
+     - 22,015
+     - 112.5
+     - 49.5
+     - 365.6
+     - 22.7
      - 0
      - pass
    * - ``fsn_cbe``

@@ -42,7 +42,7 @@ netlist fails the unit.
 
 Only a proof passes. A run that ends without an answer, or reaches its budget
 of one hour, fails and is listed as undecided. The whole builds are not checked
-in one run (1.4 million cells for the small build). Each unit is checked alone,
+in one run (1.5 million cells for the small build). Each unit is checked alone,
 so the connections between units in ``fsn_top`` are covered by the gate-level
 runs below and not by a proof.
 
@@ -61,98 +61,98 @@ runs below and not by a proof.
      - routed
      - 35,535
      - equivalent
-     - 46
+     - 29
      - ``eqcheck``
    * - ``fsn_bary``
      - ``FSN_CFG_SMALL``
      - routed
      - 44,416
      - equivalent
-     - 32
+     - 25
      - ``eqcheck``
    * - ``fsn_bin``
      - ``FSN_CFG_REDUCED``
      - routed
      - 106,602
      - equivalent
-     - 108
+     - 97
      - ``eqcheck``
    * - ``fsn_cbe``
      - ``FSN_CFG_REDUCED``
      - routed
      - 387,881
      - equivalent
-     - 293
+     - 673
      - ``eqcheck``
    * - ``fsn_cfe``
      - ``FSN_CFG_REDUCED``
      - routed
      - 49,915
      - equivalent
-     - 85
+     - 45
      - ``eqcheck``
    * - ``fsn_clip``
      - ``FSN_CFG_REDUCED``
      - routed
      - 165,613
      - equivalent
-     - 366
+     - 191
      - ``eqcheck``
    * - ``fsn_pa``
      - ``FSN_CFG_LARGE``
      - routed
      - 57,570
      - equivalent
-     - 32
+     - 44
      - ``eqcheck``
    * - ``fsn_pbm``
      - ``FSN_CFG_LARGE``
      - routed
      - 43,714
      - equivalent
-     - 111
+     - 119
      - ``eqcheck``
    * - ``fsn_qord``
      - ``FSN_CFG_REDUCED``
      - routed
      - 67,698
      - equivalent
-     - 49
+     - 68
      - ``eqcheck``
    * - ``fsn_rast``
      - ``FSN_CFG_REDUCED``
      - routed
-     - 161,197
+     - 161,105
      - equivalent
-     - 125
+     - 136
      - ``eqcheck``
    * - ``fsn_setup``
      - ``FSN_CFG_REDUCED``
      - routed
      - 252,207
      - equivalent
-     - 167
+     - 242
      - ``eqcheck``
    * - ``fsn_tsched``
      - ``FSN_CFG_REDUCED``
      - routed
      - 83,835
      - equivalent
-     - 43
+     - 46
      - ``eqcheck``
    * - ``fsn_wout``
      - ``FSN_CFG_REDUCED``
      - routed
      - 83,901
      - equivalent
-     - 81
+     - 98
      - ``eqcheck``
    * - ``fsn_zs``
      - ``FSN_CFG_SMALL``
      - routed
      - 48,503
      - equivalent
-     - 3,084
+     - 3,070
      - ``eqcheck``
 
 Cells are those of the netlist that was checked, without tap, filler and decap
@@ -161,7 +161,7 @@ other jobs, and the synthesis before it is not counted. Every row is the routed
 netlist of a unit's layout in :doc:`layout`, checked by ``make eqcheck
 UNIT=fsn_NAME NETLIST=FILE`` on the tree that the layout was built from. The
 synthesized netlists that the layouts read were not checked on their own.
-The depth unit's proof took 3,084 s, far longer than those of larger units.
+The depth unit's proof took 3,070 s, far longer than those of larger units.
 
 To show that the check can fail, one cell of the synthesized netlist of
 ``fsn_pbm`` was changed in a copy (a deliberate test fault, never part of the
@@ -236,7 +236,7 @@ after the synchronized release. The other was run on the RTL from a drawn two-
 state start, and failed because the control outputs were known before the
 reset.
 
-.. list-table:: Gate-level runs of the small build (1,509,974 cells, 291,179 registers)
+.. list-table:: Gate-level runs of the small build (1,524,829 cells, 295,202 registers)
    :header-rows: 1
 
    * - Run
@@ -248,17 +248,17 @@ reset.
      - ``make gate-test``
      - pass
      - 3,812
-     - 29 s
+     - 28 s
    * - ``gate_smoke_x_small``
      - ``make gate-test``
      - pass
      - 3,812
-     - 34 s
+     - 43 s
    * - ``gate_reset_small``
      - ``make gate-reset``
      - pass
      - 310
-     - 7 s
+     - 11 s
 
 The first runs from x stopped in the binner. The head of its empty read queue held an unknown
 window, and the merge stage compared it with the window of its waiting headers, so the unknown
@@ -276,12 +276,13 @@ every report written whether or not it met the clock, and no file of
 ``rtl/fsn_small.f``, nested lists included, is newer than the netlist.
 Otherwise the small build is synthesized again first. Its timing does not
 decide the gate-level runs. In ``make pnr PNR_UNITS=axi SYNTH_UNITS=axi`` on a
-current netlist the three runs passed in 28, 46 and 9 s.
+current netlist of the design before the last change of the rasterizer, the
+three runs passed in 28, 46 and 9 s.
 
-The netlist is the one that ``make synth-small`` gives for this design. The wall
-times include the compilation of the netlist and were taken on a machine shared
-with other runs. On a netlist of the design before the ``tile_rendered`` count
+The netlist is the one that ``make synth-small`` gives for this design, and the
+table is of the last ``make pnr``. The wall times include the compilation of the
+netlist and were taken on a machine shared with other runs. On a netlist of the design before the ``tile_rendered`` count
 moved, 7,000 cells larger, the resident memory peaked at 3.2 GB in ``make
 gate-test``, over its two runs, and at 2.2 GB in ``make gate-reset``. The synthesis of the
-netlist (``make synth-small``, three threads) took 6 minutes and peaked at
-4.8 GB.
+netlist took 4 minutes in ``make synth`` on 8 cores and reported a peak of
+5,533 MB.

@@ -16,7 +16,7 @@ ports and the build's configuration and no logic of its own. ``make synth-unit U
 runs a single unit. Netlists and reports are written to ``build/synth/NAME``, and the target ends
 with one table of all runs. It fails when any run misses the clock or leaves no clock figure. The
 runs go one after the other with ``SYNTH_THREADS`` threads each, by default as many as the machine
-has cores. On 8 cores plain ``make synth`` took 22 minutes (Whole builds below). These runs are not part of CI.
+has cores. On 8 cores plain ``make synth`` took 21 minutes (Whole builds below). These runs are not part of CI.
 
 Pass criterion
 --------------
@@ -197,11 +197,10 @@ judges the clock needs. The sums of setup and the products of the rasterizer's l
 therefore added in parts of at most 30 bits, or kept as sum and carry rows into the next stage
 (Timing changes in the RTL).
 
-Plain ``make synth`` on 8 cores took 22 minutes: 12 for the large build, 4 for the small build
-and 6 for the 14 units. The large build was seen at
-11.7 GB of resident memory in a plain ``make synth`` of the design before the last change of the
-rasterizer, and was not measured again. Given the clock, the builds had taken 8 and 5 to 6 minutes with
-three threads.
+Plain ``make synth`` on 8 cores took 21 minutes: 11 for the large build, 4 for the small build
+and 6 for the 14 units. The large build's synthesis reported a peak of 11,812 MB of memory and
+the small build's 5,533 MB. Given the clock, in runs of the design before the last change of the
+rasterizer, the builds had taken 8 and 5 to 6 minutes with three threads.
 
 The slack under ideal clocks (``ideal_slack``) of the large build is -803.7 ps, on a full adder
 of write-out's drain that drives 11 pins. Under a given clock synthesis builds buffer trees for such nets

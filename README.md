@@ -133,9 +133,8 @@ the chunk allocator and the quad interlock as concurrent assertions (`doc/formal
 
 Outside CI, `make synth` synthesizes both builds with the period freed down to the clock, and
 each unit at the clock, and fails unless every run meets it (`doc/synthesis.rst`). On 8 cores it
-took 22 minutes, and the large build was seen at 11.7 GB of resident memory (before the last
-change of the rasterizer, not measured since). `make synth-least` reports the least period of both builds and decides
-nothing about the clock.
+took 21 minutes, and the large build's synthesis reported a peak of 11,812 MB of memory.
+`make synth-least` reports the least period of both builds and decides nothing about the clock.
 
 `make pnr` is the release check of layout. It lays out every unit of `PNR_UNITS`
 (`pnr/units.mk`) at the slow and fast corners from one flow configuration and one SDC, proves each
@@ -156,13 +155,14 @@ UNIT=fsn_<unit>` lays out one unit.
 
 One layout runs at a time on 3 cores (`PNR_CORES`), and the proof of each unit runs beside the
 next layout on 2 threads (`EQ_THREADS`), with at most two such steps at once (`PNR_JOBS`). The
-synthesis ahead of each step takes `SYNTH_THREADS`, by default every core. On 8 cores the 14
-layouts of `make pnr` took 42 minutes one after the other, and the proofs 32 to 3,084 s each, so
-`make pnr` is expected to run past an hour, held by the depth unit's proof. A whole `make pnr`
-with its proofs and gate-level runs has not been run. On the AXI master alone (`make pnr
-PNR_UNITS=axi SYNTH_UNITS=axi`) it took 5 minutes on an idle machine, with a current gate-level
-netlist. A layout or a proof takes a few GB, and the small build's synthesis,
-run where the gate-level netlist is not current, peaks at 4.8 GB.
+synthesis ahead of each step takes `SYNTH_THREADS`, by default every core. On 8 cores, after
+`make synth`, the whole `make pnr` passed in 98 minutes: the 14 steps of synthesis and layout took
+71 minutes one after the other, the proofs 25 to 3,070 s each (the depth unit's the longest, beside
+the layouts), and the three gate-level runs 28, 43 and 11 s. Its largest process peaked at 10.5 GiB of
+resident memory. On the AXI master alone (`make pnr PNR_UNITS=axi SYNTH_UNITS=axi`), in a run of
+the design before the last change of the rasterizer, it took 5 minutes on an idle machine, with a
+current gate-level netlist. The small build's synthesis, run first where the gate-level netlist is
+not current, reported a peak of 5,533 MB in `make synth`.
 
 `make model` runs the protocol models (it needs the Debian package `rumur`). The tools behind each
 step, and their versions, are listed in `tools/README.rst`.
@@ -198,9 +198,9 @@ step, and their versions, are listed in `tools/README.rst`.
 | bounded proofs of the chunk allocator and the quad interlock (depth 12, 12, 14 and 15) | | 292, 325, 159 and 376 s of wall time beside the other targets of `make ci` | `make formal` |
 | clock, 2,222 ps at the slow corner, whole builds | met | met by 24.5 ps large (3,246,327 cells, 656,748 um2, latest path a colour bank's fixed-point conversion) and by 60.0 ps small (1,524,829 cells, 285,242 um2, latest path a step of setup's reciprocal), each built with the period freed down to the clock; the small build's least period was 1,940 ps before the last change of the rasterizer, and was not measured since (`doc/synthesis.rst`) | `make synth-large`, `make synth-small`, `make synth-least-small` |
 | clock, units alone under the unit port budgets with 222 ps margin, a tenth of the period (`doc/synthesis.rst`) | met | met by every unit: cfe 11, pa 1, clip 3, bin 30, pbm 26, tsched 5, setup 27, rast 39 (large) and 10 (small), qord 10, zs 66, bary 4, cbe 25 (small build), wout 21 and axi 0 ps | `make synth-unit UNIT=fsn_<unit> SYNTH_UNIT_SDC=syn/fsn_unit_margin.sdc` |
-| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (252,207, 169.4), fsn_rast (161,197, 96.2) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
-| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of all 14 units proved equal to their RTL, in 32 to 3,084 s of proof: the colour back end (387,881 cells) in 293 s and the depth unit (48,503 cells) in 3,084 s, the longest | `make eqcheck UNIT=fsn_<unit> NETLIST=<routed netlist>` |
-| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,526,871 cells that `make synth-small` gives for this design | `make gate-test`, `make gate-reset` |
+| layout, unit by unit at WC and BC, 450 MHz: every net routed, no DRC violation, no negative setup or hold slack (`doc/layout.rst`) | met | met by all 14 units, and none has a negative recovery or removal slack either. Cells after layout and worst setup slack at WC: at the large configuration fsn_pbm (43,714, 77.6 ps), fsn_axi (35,535, 107.0) and fsn_pa (57,570, 222.5); at the small one fsn_bary (44,416, 374.7) and fsn_zs (48,503, 199.5); at `FSN_CFG_REDUCED` fsn_cfe (49,915, 346.9), fsn_tsched (83,835, 117.0), fsn_qord (67,698, 203.8), fsn_wout (83,901, 141.3), fsn_bin (106,602, 124.0), fsn_clip (165,613, 144.7), fsn_setup (252,207, 169.4), fsn_rast (161,105, 112.5) and fsn_cbe (387,881, 192.4); worst hold slack 13.5 ps (fsn_tsched at BC), worst removal slack 25.7 ps (fsn_clip at WC) and worst recovery slack 594.3 ps (fsn_cfe at WC) | `make pnr-unit UNIT=fsn_<unit>`, `make pnr-table` |
+| equivalence of a unit's netlist with its RTL, at its layout configuration | proved | routed netlists of all 14 units proved equal to their RTL, in 25 to 3,070 s of proof in the last `make pnr`: the colour back end (387,881 cells) in 673 s and the depth unit (48,503 cells) in 3,070 s, the longest | `make eqcheck UNIT=fsn_<unit> NETLIST=<routed netlist>` |
+| gate level: the small build's synthesized netlist in the smoke scene, from drawn values and from unknown values, and its control outputs known after the shortest reset (one cycle) from unknown values | pass | pass, all three (3,812, 3,812 and 310 cycles), on the netlist of 1,524,829 cells that `make synth-small` gives for this design, in the last `make pnr` | `make gate-test`, `make gate-reset` |
 
 The quad-rate scene prints each tile's timeline and every unit's stall cycles by cause, and
 `doc/performance.rst` gives the breakdown. On the 6 x 4 tile scene that it used before (one
@@ -303,7 +303,7 @@ traffic. These byte and access-time figures were not measured again on the 10 x 
   of the macro paths at the two corners are not known.
 - Equivalence (`make eqcheck`, `doc/signoff.rst`): the routed netlists of every unit are proved
   equal to their RTL, but the synthesized netlists that the layouts read were not checked on their
-  own. The depth unit's proof took 3,084 s of its budget of 3,600 s on a shared machine, far longer
+  own. The depth unit's proof took 3,070 s of its budget of 3,600 s on a shared machine in the last `make pnr`, far longer
   than those of larger units, so it can end undecided on a busier one, which fails `make pnr`. A
   fault far from the outputs can end undecided rather than with a counterexample, as a planted
   fault in a copy of a netlist did. Every proof lets an unknown of the RTL take any value. The gate-level smoke scene does not
